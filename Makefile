@@ -1,0 +1,74 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests, proofs and reports
+# =============================================================================
+
+BUILD    ?= build
+VARIANTS := edge reach
+VARIANT_edge  := 0
+VARIANT_reach := 1
+JOBS     ?= $(shell nproc)
+PYTHON   ?= python3
+
+RTL_F    := rtl/jj_dsp.f
+RTL_SV   := $(shell find rtl -name '*.sv' | sort)
+DV_SV    := $(shell find dv -name '*.sv' | sort)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test formal ser clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for v in $(VARIANTS); do \
+	  echo "verilator -Wall: $$v"; \
+	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module jj_dsp \
+	    -GVARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || exit 1; \
+	done
+
+lint-slang:
+	@for v in $(VARIANTS); do \
+	  echo "slang: $$v"; \
+	  slang -q -f $(RTL_F) --top jj_dsp -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || exit 1; \
+	done
+
+lint-format:
+	verible-verilog-format --verify $(RTL_SV) $(DV_SV)
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for v in $(VARIANTS); do \
+	  echo "yosys elab: $$v"; \
+	  yosys -q -l $(BUILD)/elab/$$v.log -p "read_slang -f $(RTL_F) --top jj_dsp \
+	    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ); \
+	    hierarchy -check -top jj_dsp; proc; opt_clean; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	    check -assert" || exit 1; \
+	done
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+test:
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra dv
+
+formal:
+	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra dv/formal
+
+ser:
+	@mkdir -p $(BUILD)/ser
+	$(PYTHON) dv/model/jj_float.py ser --variant edge --out $(BUILD)/ser/edge.txt --cache $(BUILD)/ser/cache
+	$(PYTHON) dv/model/jj_float.py ser --variant reach --out $(BUILD)/ser/reach.txt --cache $(BUILD)/ser/cache
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,179 @@
+==========================
+Jiujiang-DSP Design Review
+==========================
+
+1 Findings on the Plan
+======================
+
+The architecture plan was reviewed before design work by reviewers who had only the requirements and the
+plan. Each finding below was shown with a failing case, and the plan was fixed before the RTL was
+written. The last column names the test or run that covers the finding, or states that the part it
+concerns is not built yet. Test names are pytest node names under ``dv/``.
+
+.. list-table:: Findings on the architecture plan
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - With pairs swapped, the decoder combines y of one physical pair with the first postcursor of
+       another, leaving a residual term in every branch metric.
+     - Serious
+     - The pair map moves the decoder postcursors with y, permuted but not negated.
+     - PENDING
+   * - 2
+     - The master trains its cancellers against the preset FFE, then only the FFE and DFE adapt, so
+       residual echo grows with any FFE scale change and timing never acquires.
+     - Serious
+     - Positive slicer gain after the sum, FFE cursor held, cancellers adapt from their start in every
+       phase, reference symbols in the reference phase.
+     - Not built yet (adaptation engine and sequencer). Link-up at 1 m, 50 m and 100 m or 150 m is
+       planned.
+   * - 3
+     - The slave sets its gain with its transmitter silent, so its own echo clips the ADC when it starts
+       to transmit, and five-level data overloads both ends.
+     - Serious
+     - Gain targets with headroom for the local echo and five-level data, gain held after the gain
+       phase, defined overload response.
+     - Not built yet (sequencer). ADC saturation on a 1 m cable is PENDING.
+   * - 4
+     - A master retraining alone exits the echo phase at once on far-end energy with zero cancellers
+       and repeats forever.
+     - Serious
+     - PHY control silences the transmitter on loss of loc_rcvr_ok, and the echo phase always dwells.
+     - Not built yet (sequencer). The PHY control assumption is in the specification, section 11.
+   * - 5
+     - Overload at the minimum gain code sends the master back to the echo phase forever, and each
+       phase entry restarts its timeout, so the sequencer bound is false.
+     - Serious
+     - Overload handled within the phase, one attempt timer, overload at the minimum code fails the
+       attempt.
+     - Not built yet (sequencer and its bound proof).
+   * - 6
+     - A core reset while a coefficient read waits leaves PREADY low forever, and an APB reset lets a
+       stale response land in the next transfer.
+     - Serious
+     - A waiting transfer completes with PSLVERR when the core reset asserts, and requests carry tags.
+     - PENDING
+   * - 7
+     - A core reset returns phase_code from 64 to 0 in one clock, a 4 ns jump of the shared clock.
+     - Serious
+     - Phase-code output stage moves at most one step per clock and is reset only at power-on.
+     - PENDING
+   * - 8
+     - Path metrics sized for the survivor spread let a candidate wrap, so the worse path wins.
+     - Serious
+     - Metric width set so that (connectivity depth + 1) times the largest branch metric stays below
+       half the range, with candidate differences checked against an unbounded reference.
+     - PENDING
+   * - 9
+     - The planned test list needs far more than ten minutes of CI.
+     - Serious
+     - Cycle budget per test, converged starts loaded through APB, batched model, cached curves.
+     - CI run time recorded in the README at each landing.
+   * - 10
+     - The reference paper's own r = 1 hybrid loses about 1.3 dB to the full-trellis decoder, above the
+       1.0 dB EDGE limit.
+     - Serious
+     - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
+       the step schedule.
+     - PENDING
+   * - 11
+     - Thirty mutants that each rebuild the whole top level add hours of CPU time.
+     - Serious
+     - Short catching tests on unit testbenches, compiler cache.
+     - PENDING
+   * - 12
+     - An APB reset alone drops the shadows to defaults, and the next commit loads them into the
+       running link.
+     - Minor
+     - Shadows loaded from the active set when the APB reset ends.
+     - PENDING
+   * - 13
+     - The kept state of the output stage starts at 0, so the first outputs are path breaks in seven
+       cases of eight.
+     - Minor
+     - Kept state loaded from the best survivor at the first emission.
+     - PENDING
+   * - 14
+     - A five-level slicer on the three-level training signal decides +1 plus ISI as +2, and a DC
+       restore driven by that error wanders.
+     - Minor
+     - Three-level slicer until the trellis phase, DC restore driven by the per-pair error.
+     - PENDING
+   * - 15
+     - Summing after the FFE spreads the echo past the last canceller tap.
+     - Minor
+     - None to the structure. The uncovered echo energy is reported from the cable model.
+     - PENDING
+   * - 16
+     - A 0 dB burst leaves energy in the averaged MSE after the flag drops and kicks the timing
+       integrator.
+     - Minor
+     - Freezes for the flagged interval plus the detection latency, retrain held until the MSE window
+       refills.
+     - Not built yet (monitor).
+   * - 17
+     - The REACH decoder alone exceeds the 40,000-cell layout limit.
+     - Minor
+     - EDGE block at reduced size and the REACH decoder as two units in layout.
+     - Not run yet (make pnr is not built).
+
+2 Second Review of the Plan
+===========================
+
+A second reading of the plan and the requirements raised the cases below. Each was checked against the
+design as it stands.
+
+.. list-table:: Cases from the second review
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - The adaptive FFE and DFE cancel both terms of the Mueller-Muller timing function, so a slave's
+       phase has no restoring force and wanders.
+     - Serious
+     - FFE taps 0 and 1 held on the slave's timing pair while the loop runs (specification,
+       section 12).
+     - Not built yet (timing loop). A long slave run with a phase offset is in the test plan.
+   * - 2
+     - An APB reset alone moves the phase code from 64 to 0 because the output stage was in the APB
+       reset domain.
+     - Serious
+     - The output stage is reset only at power-on (both resets low).
+     - PENDING
+   * - 3
+     - An impulse burst that clips the ADC lowers the gain by one code, which the cancellers cannot
+       follow within 512 symbols, and later bursts exhaust the gain steps.
+     - Serious
+     - Overload ignored while an impulse is flagged, persistence over several windows after the gain
+       phase (specification, section 12).
+     - Not built yet (monitor and sequencer). A clipping burst in data mode is in the test plan.
+   * - 4
+     - A reset of one domain asserting asynchronously corrupts flip-flops of the other domain that are
+       capturing signals from it, which simulation and default timing do not show.
+     - Serious
+     - A lone reset asserts through a clocked path one clock after a warning that blocks crossings.
+       Power-on keeps asynchronous assertion.
+     - PENDING
+   * - 5
+     - A lasting disturbance keeps the impulse flag set, freezes the MSE and blocks retraining forever.
+     - Serious
+     - The flagged interval is limited, then every freeze is released and no flag is raised until a
+       full MSE window (specification, section 12).
+     - Not built yet (monitor). A lasting 0 dB disturbance is in the test plan.
+   * - 6
+     - A core reset between two related shadow writes starts the link on a mixture that was never
+       committed.
+     - Serious
+     - An uncommitted flag skips the load at core reset release and sets cfg_hold until a commit.
+     - PENDING

@@ -1,0 +1,597 @@
+==========================================
+Jiujiang-DSP Interface Specification
+==========================================
+
+1 Design
+========
+
+Jiujiang-DSP is the receive signal processor of one port of a four-pair 1 Gb/s copper PHY. It runs on one
+125 MHz symbol clock, takes one 10-bit ADC sample per pair in every clock and delivers one decoded quartet
+of five-level symbols per clock. The APB4 register port runs on the same clock. Nothing on the receive path
+stalls, so every unit has a fixed latency.
+
+The receive path of each physical pair contains the front end (input register, DC restore, overload
+detection and AGC), the FFE, the sum stage that subtracts the echo and NEXT replicas and applies the slicer
+gain, and the tail DFE. The deskew FIFOs and the pair map then move the four pairs into logical order for
+the eight-state lookahead trellis decoder. The phase-code output stage drives the sampling phase of the
+ADC clock interpolator.
+
+Two variants are built from the same RTL. The top-level parameter ``VARIANT`` selects one of the two
+constants of the configuration struct (``jj_pkg::JJ_CFG_EDGE`` or ``jj_pkg::JJ_CFG_REACH``). The figures
+that differ are listed below.
+
+=============================================  ==========  ==========
+Figure                                         EDGE        REACH
+=============================================  ==========  ==========
+Echo taps per pair                             128         192
+NEXT paths per pair, taps per path             3, 64       3, 64
+FFE taps, cursor index                         16, 2       16, 2
+Postcursors inside the decoder (P)             1           2
+Tail DFE postcursors                           2 to 16     3 to 16
+Lookahead values per pair and subset type      5           25
+Survivor depth (D)                             16          24
+Sample-to-decision latency (L)                 30          38
+Latency limit                                  32          40
+=============================================  ==========  ==========
+
+The block does not yet contain the timing loop, the adaptation engine, the startup sequencer, the
+monitor or the correlation search of the deskew unit. Until they exist, the outputs they would drive are
+set from registers (section 9), and the rules they must follow are given in section 12.
+
+2 Ports
+=======
+
+All ports are synchronous to ``clk``. Multi-pair ports are packed arrays with pair 0 in the least
+significant element. Symbols are 3-bit two's complement values from -2 to +2.
+
+==================  =====  ==========  ==============================================================
+Port                Dir    Width       Description
+==================  =====  ==========  ==============================================================
+clk                 in     1           Symbol clock, also PCLK
+rst_n               in     1           Core reset, active low, asynchronous input
+presetn             in     1           APB reset, active low, asynchronous input
+adc_sample          in     4 x 10      Signed ADC sample per physical pair
+tx_symbol           in     4 x 3       Local transmit symbol per pair, -2 to +2
+master_select       in     1           1 selects master timing (synchronized, reported only)
+link_enable         in     1           Receive path may run while 1 (synchronized)
+psel                in     1           APB select
+penable             in     1           APB enable
+pwrite              in     1           APB write
+paddr               in     16          APB byte address
+pwdata              in     32          APB write data
+pstrb               in     4           APB write byte strobes
+pprot               in     3           APB protection, accepted and ignored
+prdata              out    32          APB read data, zero unless a read completes without error
+pready              out    1           APB ready, driven by a flip-flop
+pslverr             out    1           APB error, valid with pready
+rx_symbol           out    4 x 3       Decoded quartet, logical pair order
+rx_valid            out    1           rx_symbol valid
+pga_gain            out    4 x 5       Gain code per physical pair
+phase_code          out    7           ADC sampling phase, 128 steps per symbol
+rx_status           out    8           Local receiver status (table below)
+irq                 out    1           Level interrupt, driven by a flip-flop
+==================  =====  ==========  ==============================================================
+
+The fields of ``rx_status`` are listed below.
+
+======  =============  ================================================================
+Bits    Field          Meaning
+======  =============  ================================================================
+0       loc_rcvr_ok    Local receiver status, CTRL.loc_ok while the path runs
+3:1     phase          Sequencer phase, reads 0 (idle) in this release
+4       fail           Startup failure, reads 0 in this release
+7:5     reserved       Read 0
+======  =============  ================================================================
+
+3 Clocks and Resets
+===================
+
+3.1 Reset domains
+-----------------
+
+There is one clock. There are three internal reset domains.
+
+=============  ==================================================================================
+Domain         Contents
+=============  ==================================================================================
+core           Receive path state, coefficients, active configuration, live status, counters
+APB            APB interface, shadow registers, uncommitted flag, interrupt status and mask, irq
+power-on       Phase-code output stage, the reset synchronizers themselves
+=============  ==================================================================================
+
+The power-on reset is asserted asynchronously whenever ``rst_n`` and ``presetn`` are both low. It
+asserts the core and APB internal resets at once, and it is released two clocks after either input rises.
+
+A reset of one domain alone is applied through a clocked path to avoid corrupting flip-flops of the other
+domain that are capturing signals from it. When ``rst_n`` falls while ``presetn`` is high, the internal
+core reset asserts at the third rising edge of ``clk`` after the fall (two synchronizer stages and one
+warning stage). In the clock before it asserts, every signal from the core into the APB domain (commit
+acceptance, interrupt events, coefficient responses) is blocked, and no new transfer to a core-backed
+location is accepted. The APB reset behaves the same way towards the core. The internal reset of a domain
+is released two clocks after its input rises. An input reset pulse must be at least three clocks long.
+
+3.2 Core reset alone
+--------------------
+
+A core reset stops the receive path, clears ``rx_valid`` and ``rx_status``, and returns every gain code
+to its reset value (16) and every coefficient to its reset value (FFE tap 2 is 8192, slicer gain 8192,
+every other coefficient 0). The phase code is not moved. Shadow registers, the interrupt status and mask
+keep their contents. While the internal core reset is asserted, an APB access to a core-backed location
+completes with PSLVERR and read data zero, and a transfer that is waiting for a coefficient response
+completes with PSLVERR in the clock after the internal reset asserts.
+
+When the internal core reset is released, the active configuration is loaded from the shadow registers in
+the first clock after release. If the uncommitted flag is set at that moment, the load is skipped, the
+active configuration keeps its reset values and ``STATUS.cfg_hold`` is set. Software must then commit to
+leave this state, because a mixture of committed and uncommitted shadows must never reach the link.
+An access to a core-backed location in the first clock after ``rst_n`` rises still completes with
+PSLVERR, because the internal reset is released two clocks later.
+
+3.3 APB reset alone
+-------------------
+
+An APB reset alone leaves the link running on its active configuration and coefficients. It clears the
+interrupt status, the interrupt mask, ``irq`` and the uncommitted flag, and aborts a transfer in
+progress without a response. When the internal APB reset is released, the shadow registers are loaded
+from the active configuration in the first clock after release, and ``pready`` stays low until that load
+is done. A transfer presented in the first clock after ``presetn`` rises is therefore held with ``pready``
+low and completes normally once the APB domain is out of reset. A coefficient response that arrives for
+a transfer aborted by an APB reset is discarded because its tag does not match.
+
+3.4 Synchronized inputs
+-----------------------
+
+``link_enable`` and ``master_select`` pass through a two-stage synchronizer in the core domain. The
+receive path runs while the synchronized ``link_enable`` and ``CTRL.run`` are both 1.
+
+4 Number Formats
+================
+
+Every word that crosses a unit boundary has a named width and a stated position of symbol level 1.0.
+The widths are fields of ``jj_cfg_t``, so proofs can instantiate the units at small widths. Values are
+two's complement unless marked unsigned. ``frac`` gives the weight of the least significant bit.
+
+==================  =========================  ======  ===================================================
+Word                Field (width, frac)        Bits    LSB weight
+==================  =========================  ======  ===================================================
+ADC sample a, x     adc_w                      10      1 ADC LSB
+FFE coefficient     ffe_coef_w, ffe_coef_frac  16      2^-13 (1.0 = 8192)
+Sum point s, v      sum_w, sum_frac            16      2^-4 ADC LSB (v is exact, up to 22 bits)
+Canceller coef.     can_coef_w, can_coef_frac  18      2^-8 ADC LSB per symbol unit
+Replica             rep_w                      20      2^-4 ADC LSB (sum point scale)
+Slicer gain g       gain_w, gain_shift         16      unsigned, z = v * g / 2^16
+Equalized z, y, d   eq_w, eq_frac              12      2^-7 symbol (symbol 1.0 = 128)
+Slicer error e      eq_w, eq_frac              12      2^-7 symbol
+DFE coefficient     dfe_coef_w, dfe_coef_frac  14      2^-11 symbol (1.0 = 2048)
+1D metric error     bm_err_w, bm_err_frac      6       unsigned, 2^-5 symbol
+1D branch metric    2 * bm_err_w               12      unsigned, 2^-10 symbol squared
+4D branch metric    2 * bm_err_w + 2           14      unsigned
+Path metric         pm_w                       17      unsigned modulo 2^17
+==================  =========================  ======  ===================================================
+
+The following operators are used in this specification, for integers v and k >= 1.
+
+* ``rnd_k(v) = floor((v + 2^(k-1)) / 2^k)``, rounding half up.
+* ``sat_W(v)`` clamps v to the range -2^(W-1) to 2^(W-1) - 1.
+* ``sgn(v)`` is +1, 0 or -1.
+
+5 Timing Reference
+==================
+
+The receive path is described by sample index. While the path is stopped (``CTRL.run`` = 0 or
+``link_enable`` = 0, or the core in reset) every delay line, pipeline register, decision history,
+accumulator, window counter, FIFO, path metric and survivor of the path is held at zero, the DC estimate
+is zero and every gain code is held at 16 (or at the override). Coefficients and the active configuration
+are not cleared by a stop.
+
+The path runs from the second clock after the access clock of the commit that sets ``CTRL.run``,
+provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0. Let c0 be the first
+clock in which the path runs. The ADC samples presented in clock c0 + k are samples
+a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. All values with a
+negative index are zero. The figures below give the clock in which each word of sample k is first
+visible at the output of its unit.
+
+==========================================  =================
+Word                                        Clock
+==========================================  =================
+input register a_p[k]                       c0 + k + 1
+front-end output x_p[k]                     c0 + k + 2
+pga_gain after processing sample k          c0 + k + 3
+replicas of sample k at the sum stage       c0 + k + 5
+equalized z_p[k]                            c0 + k + 7
+y_p[k], d_p[k], tentative decision, error   c0 + k + 9
+logical y_l[k]                              c0 + k + 10
+rx_symbol for index k                       c0 + k + L
+==========================================  =================
+
+L is 30 (EDGE) or 38 (REACH). The configuration must not change while the path runs if a bit-exact
+comparison is made, with the one exception of the phase override.
+
+6 Receive Path
+==============
+
+6.1 Front end
+-------------
+
+The front end holds one input register, one DC restore, one overload counter and one AGC per physical
+pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resolution.
+
+* ``x_p[k] = sat_10(a_p[k] - rnd_14(dc_p))``, where dc_p is the value after the updates from the slicer
+  errors e_p[m] with m <= k - 9.
+* When ``CTRL.dc_en`` is 1, the error e_p[m] of the tail DFE (section 6.5) updates
+  ``dc_p = sat_24(dc_p + sgn(e_p[m]) * DC_CFG.step)``. When ``CTRL.dc_en`` is 0, dc_p holds.
+
+Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
+sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` (values below 4 act as
+4). At the end of a window, ``over_p`` is 1 when the pair's count including sample k is at least
+``OVL_CFG.thresh`` and the threshold is not zero. ``OVL_FLAGS[p]`` is set to over_p. If any over_p is 1,
+one overload event is raised, the 16-bit saturating counter ``OVL_EVENTS`` increments and
+``IRQ_STATUS.overload`` is set. The counts then restart.
+
+The AGC measures the mean absolute value of x_p over its own window of 2^Wa samples, where Wa is
+``AGC_CFG.win_log2`` (values below 4 act as 4) and a window ends with sample k when the low Wa bits of k
+are all ones. At the end of an AGC window, with mean = floor(sum of abs(x_p) / 2^Wa), target T and
+hysteresis H from ``AGC_CFG``:
+
+* if ``CTRL.agc_en`` is 1 and mean > T + H, the code decreases by one, not below 0;
+* if ``CTRL.agc_en`` is 1 and mean + H < T, the code increases by one, not above 31.
+
+At the end of an overload window with over_p = 1 and ``CTRL.agc_en`` = 1, the code of pair p decreases
+by ``AGC_CFG.attack`` (0 to 3), not below 0. When both windows end with the same sample, the overload
+rule applies and the level rule is skipped. While ``GAIN_OVR.enable`` is 1 the code of every pair
+equals its override field, so that the AGC continues from the override value when it is released.
+``pga_gain`` presents the codes.
+
+6.2 FFE and sum stage
+---------------------
+
+The FFE of pair p has 16 coefficients c_0 to c_15, with c_2 as the cursor.
+
+* ``s[k] = sat_16(rnd_9(sum over i = 0..15 of c_i * x[k + 2 - i]))``
+* ``v[k] = s[k] - r_echo[k] - r_next[k]`` (exact)
+* ``z[k] = sat_12(rnd_16(v[k] * g))``, where g is the pair's slicer gain
+
+6.3 Echo canceller
+------------------
+
+The echo canceller of pair p has T coefficients (T = 128 or 192) and uses the local transmit symbols of
+the same pair, delayed by the alignment value A (``ALIGN.delay``, 0 to 7).
+
+* ``r_echo[k] = sat_20(rnd_4(sum over j = 0..T-1 of ce_j * t_p[k + 2 - A - j]))``
+
+Tap 0 with A = 0 therefore uses the symbol presented two clocks after the ADC sample. Software adds the
+analog echo delay in symbol periods to choose A.
+
+6.4 NEXT canceller
+------------------
+
+The NEXT canceller of receive pair p has three paths. Path q (0 to 2) is driven by transmit pair
+(p + 1 + q) mod 4 and has 64 coefficients.
+
+* ``r_next[k] = sat_20(rnd_4(sum over q, j of cn_q,j * t_((p+1+q) mod 4)[k + 2 - A - j]))``
+
+6.5 Tail DFE
+------------
+
+The tail DFE of physical pair p holds postcursor coefficients f_1 to f_16. F is 2 (EDGE) or 3 (REACH),
+so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y for the decoder.
+
+* ``y[k] = sat_12(z[k] - rnd_4(sum over i = F..16 of f_i * b[k - i]))``
+* ``d[k] = sat_12(rnd_4(16 * y[k] - sum over i = 1..F-1 of f_i * b[k - i]))``
+* ``b[k] = clamp(floor((d[k] + 64) / 128), -M, +M)`` is the tentative decision, with M = 2 when
+  ``CTRL.trellis_en`` is 1 and M = 1 otherwise
+* ``e[k] = d[k] - 128 * b[k]``
+
+6.6 Deskew and pair map
+-----------------------
+
+Each physical pair has an alignment FIFO of depth 8 that delays y by ``SKEW.p`` (0 to 7) clocks. The pair
+map gives, for every logical pair l, a physical pair m_l (``PAIR_MAP.phys_l``) and an inversion bit
+(``PAIR_MAP.invert_l``).
+
+* ``y_l[k] = sat_12(u_l * y_(m_l)[k - SKEW.(m_l)])``, with u_l = -1 when inverted and +1 otherwise
+* ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change
+
+A change of a pair's skew while the path runs clears that pair's FIFO, so its delayed samples read zero
+until the new delay has filled. The postcursors move with y but keep their sign, because an inverted pair inverts both y and the symbols
+that the postcursors multiply. The map need not be a permutation. The skew of the latest-arriving pair is
+0, so it sets the latency.
+
+6.7 Lookahead decoder
+---------------------
+
+The decoder runs the trellis of section 8 on the logical quartet y_l[k]. Every state s keeps a survivor of
+D entries, each holding a quartet and the state it leaves, and a path metric PM_s. At the start of the path
+every path metric is 0 and every survivor entry holds the zero quartet and state 0.
+
+**Hypotheses.** For state s, pair l and step k, the hypothesis h1 is the pair-l symbol of the newest entry
+of survivor s, and (REACH) h2 is that of the second newest entry.
+
+**1D metrics.** For each pair l and type (A or B), with
+``t = 16 * y_l[k] - fd_l,1 * h1 - fd_l,2 * h2`` (the h2 term only for REACH):
+
+* nearest A point: +1 when t >= 0, otherwise -1;
+* nearest B point: +2 when t >= 2048, -2 when t < -2048, otherwise 0;
+* ``q = min(63, floor((abs(t - 2048 * point) + 32) / 64))``;
+* ``m = q * q``.
+
+The decoder precomputes m for every hypothesis (5 values of h1, or 25 pairs h1, h2) and each state selects
+with its own survivor. The result equals this direct form for every survivor history.
+
+**4D metrics.** For subset S with A-type pattern P_S (section 8), mA is the sum over the four pairs of m
+for the type given by P_S, and mB the sum for the complementary pattern. The branch metric is
+min(mA, mB), with the A-type half chosen when mA <= mB. The branch quartet holds the nearest points of the
+chosen types.
+
+**Add-compare-select.** For next state n, the four predecessors are taken in ascending state order
+(k = 0 to 3). Candidate k is ``(PM_s + BM_s,S) mod 2^17``, where S is the subset of the branch from s to
+n and BM_s,S is computed with the hypotheses of s. Candidate a is smaller than candidate b when
+``(a - b) mod 2^17 >= 2^16``. The smallest candidate wins, and among equal candidates the lowest k. The
+new survivor of n is the winning branch (its quartet and the state s it leaves) followed by the first D-1
+entries of survivor s.
+
+**Output stage.** After step k + D - 1, the oldest entry of every survivor belongs to index k. The output
+stage keeps the state kappa reached by the last emitted quartet.
+
+1. At the first emission after ``rx_valid`` rises, kappa is set to the state left by the oldest entry of
+   the best survivor (smallest path metric by the comparison above, lowest state on a tie).
+2. Among the survivors whose oldest entry leaves kappa, the one with the smallest path metric (lowest
+   state on a tie) is emitted.
+3. When no survivor leaves kappa, the oldest entry of the best survivor is corrected to a legal branch
+   from kappa and a path break is counted. Its type pattern is compared with the eight patterns of the
+   four branches leaving kappa (both halves of each subset). The pattern at the smallest Hamming distance
+   wins, with ties to the lowest branch and then to the A-type half. Every pair whose type differs is
+   replaced: -1 and +1 become 0, -2 becomes -1, 0 and +2 become +1.
+4. kappa moves to the next state of the emitted branch.
+
+Every emitted quartet is therefore a legal branch from the previous one. ``rx_valid`` is 1 in every clock
+in which the path runs, ``CTRL.trellis_en`` is 1 and at least L clocks have passed since c0. Path breaks
+while ``rx_valid`` is 1 increment the 16-bit saturating counter ``PATH_BREAKS`` and set
+``IRQ_STATUS.path_break``.
+
+**Metric bounds.** The largest 4D branch metric is 4 x 63^2 = 15876. The connectivity depth of the
+trellis is 2, so candidate differences stay within 3 x 15876 = 47628, below half the 2^17 range. The
+widths follow the configuration struct at other sizes under the same rule.
+
+6.8 Phase-code output stage
+---------------------------
+
+The phase code steps by at most one per clock, modulo 128, toward its target. The target is
+``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, and the current code otherwise (the timing loop is
+not built). With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
+decreases by one when delta is 65 to 127, and holds when delta is 0. The stage is reset to 0 by the
+power-on reset only, so neither reset alone moves the sampling clock.
+
+7 Latency
+=========
+
+Latency is counted from the clock edge that registers ``adc_sample`` of the latest-arriving pair to the
+edge that presents the decoded quartet. Each unit publishes its share as a constant in ``jj_pkg``.
+
+==========================================  =========  =========  ===================
+Stage                                       EDGE       REACH      Constant
+==========================================  =========  =========  ===================
+Input register and front end                2          2          LatFrontEnd
+FFE, sum and gain                           5          5          LatFfe
+Tail DFE                                    2          2          LatDfe
+Deskew FIFO (latest pair) and pair map      1          1          LatMap
+1D metric precompute                        2          2          LatMetric
+ACS and survivor memory                     16         24         surv_depth
+Output stage and port register              2          2          LatDecTail
+Total                                       30         38         lat_total()
+==========================================  =========  =========  ===================
+
+The latency is the same at every start because every delay in the path is fixed and the skew of the
+latest pair is zero.
+
+8 Trellis Code and Training Sequence
+====================================
+
+8.1 Subset partition
+--------------------
+
+The 1D partition is A = {-1, +1} and B = {-2, 0, +2}. A type pattern has bit j set when logical pair j
+carries a B symbol. Each 4D subset is the union of an A-type pattern (pair 0 of type A) and its
+complement. The tables are the project's own eight-state code. No IEEE 802.3 interoperability is claimed.
+
+=======  ============================  ======================
+Subset   A-type pattern (bits 3..0)    B-type pattern
+=======  ============================  ======================
+S0       0000                          1111
+S1       0010                          1101
+S2       0110                          1001
+S3       0100                          1011
+S4       1010                          0101
+S5       1000                          0111
+S6       1100                          0011
+S7       1110                          0001
+=======  ============================  ======================
+
+8.2 Transitions
+---------------
+
+Every state s has four branches b = 0 to 3.
+
+* Even state s = 2i: next state b, subset 2 x ((i + b) mod 4).
+* Odd state s = 2i + 1: next state 4 + b, subset 2 x ((i + b) mod 4) + 1.
+
+Even states emit even subsets, and every state has four outgoing and four incoming branches with distinct
+subsets, so the minimum squared distance between paths is 4. The predecessors of state n are the even
+states 0, 2, 4, 6 when n < 4 and the odd states 1, 3, 5, 7 otherwise, each taking branch n mod 4.
+
+8.3 Training-sequence generator
+-------------------------------
+
+A 33-bit LFSR produces the bit sequence s[n]. The master uses s[n] = s[n-13] xor s[n-33] and the slave
+s[n] = s[n-20] xor s[n-33]. State bit k holds s[n-1-k] before step n, and s[n] is shifted in at bit 0.
+The seeds (state before the first step) are 33'h1_2345_6789 (master) and 33'h0_9876_5432 (slave).
+After step n the symbols of the four logical pairs are:
+
+* pair 0: -1 when s[n] is 1, otherwise +1;
+* pair j = 1 to 3: 0 when s[n - Zj] is 1, otherwise -1 when s[n - Gj] xor s[n - Hj] is 1 and +1 when
+  it is 0.
+
+The taps are listed below.
+
+======  ====  ====  ====
+Pair    Zj    Gj    Hj
+======  ====  ====  ====
+1       3     8     17
+2       11    5     26
+3       19    2     30
+======  ====  ====  ====
+
+Pair 0 never sends zero, so a receiver can rebuild the LFSR state from 33 consecutive signs of one pair
+at either polarity.
+
+9 Registers
+===========
+
+9.1 APB protocol
+----------------
+
+The port is an APB4 slave with a 16-bit byte address. ``paddr[1:0]`` is ignored. ``pready`` and
+``pslverr`` are driven by flip-flops, so no input reaches them combinationally. A configuration or status
+register access completes in its first access clock (no wait state). A coefficient write completes within
+two wait states, and a coefficient read within eight. ``pprot`` is ignored. Write strobes apply per byte
+to configuration registers. A coefficient write needs all four strobes.
+
+9.2 Shadowed configuration
+--------------------------
+
+Configuration registers are written to shadow copies in the APB domain. Reads return the shadow. A write
+of 1 to ``COMMIT.commit`` copies every shadow into the active set in one clock. The active set changes at
+the edge that ends the commit's access clock. A shadow write sets the uncommitted flag
+(``SHADOW_STATE.uncommitted``) and a commit clears it.
+
+9.3 Register map
+----------------
+
+Every register is 32 bits wide. Reserved bits read 0 and ignore writes. The domain column gives the reset
+domain, and "core" marks a core-backed location.
+
+=======  ============  ======  ======  ==============================================================
+Offset   Name          Access  Domain  Fields (reset value)
+=======  ============  ======  ======  ==============================================================
+0x000    ID            RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
+0x004    CTRL          RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0)
+0x008    COMMIT        WO      core    [0] commit, reads 0
+0x00C    STATUS        RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
+                                       [4] cfg_hold
+0x010    IRQ_STATUS    W1C     APB     [0] overload, [1] path_break (0)
+0x014    IRQ_MASK      RW      APB     [1:0] (0)
+0x018    SHADOW_STATE  RO      APB     [0] uncommitted
+0x020    ALIGN         RW      shadow  [2:0] delay (0)
+0x024    PAIR_MAP      RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
+                                       [11:8] invert_0..3 (0x0E4)
+0x028    SKEW          RW      shadow  [2:0] pair 0, [6:4] pair 1, [10:8] pair 2, [14:12] pair 3 (0)
+0x02C    PHASE_OVR     RW      shadow  [6:0] value, [8] enable (0)
+0x030    GAIN_OVR      RW      shadow  [4:0], [12:8], [20:16], [28:24] codes of pairs 0..3,
+                                       [31] enable (0x1010_1010)
+0x034    FREEZE        RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE (0)
+0x038    AGC_CFG       RW      shadow  [9:0] target (96), [15:12] win_log2 (10), [23:16] hysteresis
+                                       (8), [25:24] attack (2)
+0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
+0x040    DC_CFG        RW      shadow  [7:0] step (16)
+0x080    OVL_FLAGS     RO      core    [3:0] last-window flag per pair
+0x084    OVL_EVENTS    RO      core    [15:0] overload windows, saturating
+0x088    GAIN_CODE     RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
+0x08C    PHASE_CODE    RO      POR     [6:0] live phase code
+0x090    PATH_BREAKS   RO      core    [15:0] decoder path breaks, saturating
+=======  ============  ======  ======  ==============================================================
+
+The freeze bits are stored for the adaptation engine and have no effect in this release.
+
+9.4 Coefficient window
+----------------------
+
+Coefficients are reached through a direct-mapped window from 0x8000 to 0xFFFF. The word index
+w = paddr[14:2] selects class w[12:10], physical pair w[9:8] and tap w[7:0]. Reads return the value sign
+extended (zero extended for the slicer gain).
+
+=======  ============  ==============================  ==========  ===========  =================
+Class    Filter        Tap field                       Width       Signed       Reset
+=======  ============  ==============================  ==========  ===========  =================
+0        FFE           0 to 15                         16          yes          tap 2: 8192
+1        Slicer gain   0                               16          no           8192
+2        Echo          0 to 127 (EDGE), 191 (REACH)    18          yes          0
+3        NEXT          [7:6] path 0 to 2, [5:0] tap    18          yes          0
+4        Tail DFE      1 to 16 (postcursor number)     14          yes          0
+=======  ============  ==============================  ==========  ===========  =================
+
+A coefficient write is in use from the third clock after its access clock. An APB write to a coefficient
+wins over a lane update of the same coefficient in the same clock, and the lane result is discarded.
+
+9.5 Errors
+----------
+
+An access completes with PSLVERR and read data zero, and changes nothing, in each of these cases:
+
+* an unmapped address, including a class, pair, path or tap outside the table above;
+* a coefficient write whose value is outside the coefficient's range, or without all four strobes;
+* a write to a read-only register;
+* an access to a core-backed location while the internal core reset is asserted or about to assert.
+
+A transfer waiting for a coefficient response when the core reset asserts completes with PSLVERR in the
+next clock. Each coefficient request carries a tag, and a response is accepted only when its tag matches
+the waiting transfer, so a response to an aborted transfer is never returned to a later one.
+
+9.6 Interrupt
+-------------
+
+``irq`` is 1 one clock after any bit of ``IRQ_STATUS AND IRQ_MASK`` is 1. An event sets its status bit at
+the edge that ends the clock in which it occurs. A write of 1 clears a status bit, but an event in the same
+clock leaves it set.
+
+9.7 Requests that meet
+----------------------
+
+The outcome of every pair of requests that can meet on one register or coefficient is listed below.
+
+==================================================  ==============================================
+Requests in the same clock                          Outcome
+==================================================  ==============================================
+Event and write-one-to-clear on one status bit      Bit stays set
+APB write and lane update of one coefficient        APB value is stored, lane result discarded
+Commit and core reset assertion                     Commit refused with PSLVERR, active set reset
+Shadow write and APB reset                          Write lost, shadow reloaded at release
+Core reset release and uncommitted shadows          Load skipped, cfg_hold set until commit
+Gain override and AGC step                          Override wins
+Overload attack and AGC level step                  Attack applies, level step skipped
+==================================================  ==============================================
+
+10 Cable Model and Testbench Analog Front End
+=============================================
+
+To be completed with the cable model parameters.
+
+11 PHY Control Assumptions
+==========================
+
+PHY control outside the block decides when each end transmits. The slave stays silent until its receiver
+reaches the reference phase, and both ends send coded data once both report ``loc_rcvr_ok``. Whenever
+``loc_rcvr_ok`` drops or a failure is reported, PHY control silences the local transmitter for longer than
+the far end's loss-of-signal time, so a retrain always involves both ends. The testbench models these
+rules.
+
+12 Rules for Units Not Yet Built
+================================
+
+The timing loop, the adaptation engine, the startup sequencer, the monitor and the correlation search
+of the deskew unit are not built in this release. Their designs must follow the rules below, which
+settle cases found when the plan was reviewed.
+
+* **Timing reference on the slave.** The Mueller-Muller detector measures the residual first postcursor
+  minus the residual first precursor at the slicer input. The DFE adapts the first of these to zero, so
+  on the slave's timing pair FFE taps 0 and 1 are held, as well as the cursor, whenever the timing loop
+  runs. The residual precursor then still measures the phase, and the loop keeps one phase for as long as
+  the link runs.
+* **Overload during an impulse.** Overload counts are ignored while an impulse is flagged and for the
+  detection latency after it. After the gain phase the gain code is lowered only when overload persists
+  for several consecutive overload windows, each longer than the specified 64-symbol burst, so a burst
+  never changes the gain.
+* **Length of an impulse flag.** The flagged interval ends at most a fixed time after it starts, slightly
+  longer than the specified burst. At that point every freeze and retrain hold is released, and no new
+  flag can be raised until a full MSE window has been measured. A lasting disturbance therefore raises
+  the MSE and retrains the link instead of freezing it.
+* **Held configuration.** While ``STATUS.cfg_hold`` is set (section 3.2), the sequencer stays idle.

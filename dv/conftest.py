@@ -1,0 +1,11 @@
+# =============================================================================
+# conftest.py
+# Test collection settings
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent
+for folder in ("common", "model", "tests"):
+    sys.path.insert(0, str(ROOT / folder))

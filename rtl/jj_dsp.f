@@ -1,0 +1,11 @@
+rtl/pkg/jj_pkg.sv
+rtl/pkg/jj_trellis_pkg.sv
+-f rtl/wrap/wrap.f
+-f rtl/fe/fe.f
+-f rtl/fir/fir.f
+-f rtl/dfe/dfe.f
+-f rtl/map/map.f
+-f rtl/dec/dec.f
+-f rtl/tim/tim.f
+-f rtl/reg/reg.f
+rtl/top/jj_dsp.sv

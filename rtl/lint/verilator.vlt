@@ -1,0 +1,6 @@
+// =============================================================================
+// verilator.vlt
+// Verilator lint waivers, each with its reason
+// =============================================================================
+
+`verilator_config

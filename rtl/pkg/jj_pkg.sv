@@ -1,0 +1,260 @@
+// =============================================================================
+// jj_pkg.sv
+// Configuration, number formats, interfaces and latencies
+// =============================================================================
+
+package jj_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Configuration struct
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    VariantEdge  = 0,
+    VariantReach = 1
+  } variant_e;
+
+  typedef struct packed {
+    int variant;
+    int num_pairs;
+    // filter sizes
+    int ffe_taps;
+    int ffe_cursor;
+    int echo_taps;
+    int next_paths;
+    int next_taps;
+    int dfe_taps;
+    int dec_post;
+    int la_hyp;
+    int surv_depth;
+    int latency_limit;
+    // number formats (width, then fraction bits or shift)
+    int adc_w;
+    int ffe_coef_w;
+    int ffe_coef_frac;
+    int sum_w;
+    int sum_frac;
+    int can_coef_w;
+    int can_coef_frac;
+    int rep_w;
+    int gain_w;
+    int gain_shift;
+    int eq_w;
+    int eq_frac;
+    int dfe_coef_w;
+    int dfe_coef_frac;
+    int bm_err_w;
+    int bm_err_frac;
+    int pm_w;
+  } jj_cfg_t;
+
+  localparam jj_cfg_t JJ_CFG_EDGE = '{
+      variant       : VariantEdge,
+      num_pairs     : 4,
+      ffe_taps      : 16,
+      ffe_cursor    : 2,
+      echo_taps     : 128,
+      next_paths    : 3,
+      next_taps     : 64,
+      dfe_taps      : 16,
+      dec_post      : 1,
+      la_hyp        : 5,
+      surv_depth    : 16,
+      latency_limit : 32,
+      adc_w         : 10,
+      ffe_coef_w    : 16,
+      ffe_coef_frac : 13,
+      sum_w         : 16,
+      sum_frac      : 4,
+      can_coef_w    : 18,
+      can_coef_frac : 8,
+      rep_w         : 20,
+      gain_w        : 16,
+      gain_shift    : 16,
+      eq_w          : 12,
+      eq_frac       : 7,
+      dfe_coef_w    : 14,
+      dfe_coef_frac : 11,
+      bm_err_w      : 6,
+      bm_err_frac   : 5,
+      pm_w          : 17
+  };
+
+  localparam jj_cfg_t JJ_CFG_REACH = '{
+      variant       : VariantReach,
+      num_pairs     : 4,
+      ffe_taps      : 16,
+      ffe_cursor    : 2,
+      echo_taps     : 192,
+      next_paths    : 3,
+      next_taps     : 64,
+      dfe_taps      : 16,
+      dec_post      : 2,
+      la_hyp        : 25,
+      surv_depth    : 24,
+      latency_limit : 40,
+      adc_w         : 10,
+      ffe_coef_w    : 16,
+      ffe_coef_frac : 13,
+      sum_w         : 16,
+      sum_frac      : 4,
+      can_coef_w    : 18,
+      can_coef_frac : 8,
+      rep_w         : 20,
+      gain_w        : 16,
+      gain_shift    : 16,
+      eq_w          : 12,
+      eq_frac       : 7,
+      dfe_coef_w    : 14,
+      dfe_coef_frac : 11,
+      bm_err_w      : 6,
+      bm_err_frac   : 5,
+      pm_w          : 17
+  };
+
+  function automatic jj_cfg_t variant_cfg(int variant);
+    return (variant == VariantReach) ? JJ_CFG_REACH : JJ_CFG_EDGE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Fixed widths
+  // ---------------------------------------------------------------------------
+
+  localparam int NumPairs     = 4;
+  localparam int AdcPortW     = 10;
+  localparam int SymW         = 3;
+  localparam int GainCodeW    = 5;
+  localparam int PhaseW       = 7;
+  localparam int AlignW       = 3;
+  localparam int SkewW        = 3;
+  localparam int PairIdxW     = 2;
+  localparam int RxStatusW    = 8;
+  localparam int ApbAddrW     = 16;
+  localparam int ApbDataW     = 32;
+  localparam int CoefTagW     = 4;
+  localparam int CoefTapW     = 8;
+  localparam int CounterW     = 16;
+  localparam int FreezeW      = 5;
+
+  localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
+  localparam logic [PhaseW-1:0]    PhaseReset    = 7'd0;
+
+  typedef logic signed [SymW-1:0] sym_t;
+
+  // ---------------------------------------------------------------------------
+  // Latency, in clocks, from the registering edge of adc_sample
+  // ---------------------------------------------------------------------------
+
+  localparam int LatFrontEnd = 2;
+  localparam int LatFfe      = 5;
+  localparam int LatDfe      = 2;
+  localparam int LatMap      = 1;
+  localparam int LatMetric   = 2;
+  localparam int LatDecTail  = 2;
+
+  // replica for ADC sample n enters the sum stage in clock n + RepCycle
+  localparam int RepCycle    = LatFrontEnd + 3;
+  // echo tap j with alignment k multiplies tx_symbol of clock n + EchoLead - k - j
+  localparam int EchoLead    = 2;
+
+  function automatic int lat_decoder(jj_cfg_t cfg);
+    return LatMetric + cfg.surv_depth + LatDecTail;
+  endfunction
+
+  function automatic int lat_total(jj_cfg_t cfg);
+    return LatFrontEnd + LatFfe + LatDfe + LatMap + lat_decoder(cfg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Coefficient access bus
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    CoefFfe  = 3'd0,
+    CoefGain = 3'd1,
+    CoefEcho = 3'd2,
+    CoefNext = 3'd3,
+    CoefDfe  = 3'd4
+  } coef_class_e;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [CoefTagW-1:0]   tag;
+    coef_class_e           cls;
+    logic [PairIdxW-1:0]   pair;
+    logic [CoefTapW-1:0]   tap;
+    logic [ApbDataW-1:0]   wdata;
+  } coef_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [CoefTagW-1:0]   tag;
+    logic [ApbDataW-1:0]   rdata;
+  } coef_rsp_t;
+
+  // response latency of every filter unit, request clock to response clock
+  localparam int CoefRspLat = 3;
+
+  // ---------------------------------------------------------------------------
+  // Active configuration, core domain
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    FreezeFfe  = 0,
+    FreezeEcho = 1,
+    FreezeNext = 2,
+    FreezeGain = 3,
+    FreezeDfe  = 4
+  } freeze_bit_e;
+
+  typedef struct packed {
+    logic                                run;
+    logic                                loc_ok;
+    logic                                trellis_en;
+    logic                                agc_en;
+    logic                                dc_en;
+    logic [AlignW-1:0]                   align_delay;
+    logic [NumPairs-1:0][PairIdxW-1:0]   map_phys;
+    logic [NumPairs-1:0]                 map_invert;
+    logic [NumPairs-1:0][SkewW-1:0]      skew;
+    logic                                phase_ovr_en;
+    logic [PhaseW-1:0]                   phase_ovr;
+    logic                                gain_ovr_en;
+    logic [NumPairs-1:0][GainCodeW-1:0]  gain_ovr;
+    logic [FreezeW-1:0]                  freeze;
+    logic [9:0]                          agc_target;
+    logic [3:0]                          agc_win_log2;
+    logic [7:0]                          agc_hyst;
+    logic [1:0]                          agc_attack;
+    logic [15:0]                         ovl_thresh;
+    logic [3:0]                          ovl_win_log2;
+    logic [7:0]                          dc_step;
+  } jj_ctrl_t;
+
+  // ---------------------------------------------------------------------------
+  // Live status, core domain to the register block
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                                overload_event;
+    logic [NumPairs-1:0]                 ovl_flags;
+    logic [CounterW-1:0]                 ovl_events;
+    logic                                path_break;
+    logic [CounterW-1:0]                 path_breaks;
+    logic                                rx_valid;
+    logic                                run;
+    logic                                master;
+    logic                                link_enable;
+  } jj_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Fixed-point helpers
+  // ---------------------------------------------------------------------------
+
+  // symbol code to signed integer, codes 3 to 5 are never produced
+  function automatic int sym_to_int(sym_t symbol);
+    return int'(symbol);
+  endfunction
+
+endpackage
