@@ -27,7 +27,7 @@ lint: lint-verilator lint-slang lint-format
 lint-verilator:
 	@for v in $(VARIANTS); do \
 	  echo "verilator -Wall: $$v"; \
-	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f $(RTL_F) --top-module jj_dsp \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) --top-module jj_dsp \
 	    -GVARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || exit 1; \
 	done
 
@@ -38,7 +38,9 @@ lint-slang:
 	done
 
 lint-format:
-	verible-verilog-format --verify $(RTL_SV) $(DV_SV)
+	@fail=0; for f in $(RTL_SV) $(DV_SV); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; fail=1; }; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Elaboration checks

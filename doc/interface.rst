@@ -282,6 +282,8 @@ so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y
   ``CTRL.trellis_en`` is 1 and M = 1 otherwise
 * ``e[k] = d[k] - 128 * b[k]``
 
+M for b[k] follows ``CTRL.trellis_en`` in clock c0 + k + 8.
+
 6.6 Deskew and pair map
 -----------------------
 
@@ -519,7 +521,11 @@ Class    Filter        Tap field                       Width       Signed       
 4        Tail DFE      1 to 16 (postcursor number)     14          yes          0
 =======  ============  ==============================  ==========  ===========  =================
 
-A coefficient write is in use from the third clock after its access clock. An APB write to a coefficient
+A coefficient write is in use from the third clock after its access clock. While the path runs, each
+product uses the coefficient held in the clock in which the product is formed. The FFE products of s[k]
+use the coefficients held in clock c0 + k + 4 and z[k] uses the slicer gain held in clock c0 + k + 6. In
+the tail DFE each product f_i * b[m] uses f_i as held in clock c0 + m + 9, the clock in which b[m] is first
+visible. The canceller products of r[k] use the coefficients held in clock c0 + k + 4. An APB write to a coefficient
 wins over a lane update of the same coefficient in the same clock, and the lane result is discarded.
 
 9.5 Errors
@@ -563,7 +569,158 @@ Overload attack and AGC level step                  Attack applies, level step s
 10 Cable Model and Testbench Analog Front End
 =============================================
 
-To be completed with the cable model parameters.
+The testbench drives the receive DSP with ADC samples built from three kinds of
+impulse response: the far-end channel of each pair, the echo of each pair's own
+transmitter, and the near-end crosstalk (NEXT) from the three other
+transmitters. Every response is the line voltage at the receive input for one
+transmitted symbol unit, computed in the frequency domain and sampled 128 times
+per 8 ns symbol, which is the resolution of the phase interpolator. The
+responses are generated for 1 m, 50 m, 100 m and 150 m by the cable model in
+``dv/model/jj_cable.py`` and are fully defined by the parameters below.
+
+10.1 Cable
+----------
+
+The cable is a minimum-phase transfer whose magnitude follows the Category 5e
+style insertion loss per 100 m,
+IL(f) = 1.967 sqrt(f) + 0.023 f + 0.050 / sqrt(f) dB with f in MHz, scaled
+linearly with length. The phase is the minimum phase of that magnitude (real
+cepstrum over the full 0 to 8 GHz grid), and a pure propagation delay is added.
+The cable parameters are listed in the following table.
+
+=============================== ================== ====================================
+Parameter                       Value              Note
+=============================== ================== ====================================
+Insertion loss coefficients     1.967, 0.023, 0.050 per 100 m, f in MHz
+Loss below 1 MHz                IL(1 MHz)          formula held constant
+Propagation delay               5.0 ns/m
+Frequency grid                  2^19 points        16 GHz sampling, 4096 symbols
+Band limit of responses         2 GHz              spectrum set to zero above
+=============================== ================== ====================================
+
+10.2 Transmitter and Receive Filters
+------------------------------------
+
+The far-end and local transmitters are identical. A DAC holds each symbol for
+one period and a two-tap shaping filter is applied at the symbol rate. The
+receive path has a first-order transformer high-pass and a third-order
+Butterworth anti-alias low-pass, which apply to far-end, echo and NEXT alike.
+The values are given in the following table.
+
+=============================== ================== ====================================
+Parameter                       Value              Note
+=============================== ================== ====================================
+Line level                      0.5 V per unit     symbol +2 launches 1.0 V
+Transmit shaping                0.75 + 0.25 z^-1   symbol-spaced
+DAC pulse                       rectangular, 8 ns
+Transformer high-pass           50 kHz             first order
+Anti-alias low-pass             80 MHz             third-order Butterworth
+=============================== ================== ====================================
+
+Note that the transformer high-pass leaves a baseline-wander tail of several
+thousand symbols. About 0.2 % of the far-end energy at 1 m and about 1 % at
+150 m lie past the 64-tap far-end file, so the testbench sees that tail only
+through the 256-tap echo and NEXT files. The floating-point SER study leaves
+the high-pass out, which stands for an ideal baseline-wander restore.
+
+10.3 Echo
+---------
+
+The echo of a pair is the sum of a flat hybrid residual, structural return
+loss along the cable, and the reflection at the far-end termination. Structural
+return loss is modeled as reflection points every 0.5 m with Gaussian
+coefficients, each shaped by a first-order high-pass and seen through the round
+trip of cable to its position. The coefficient spread is set so that a 100 m
+cable has 20 dB return loss at 100 MHz (power average). Each pair has its own
+realisation. The echo parameters are listed in the following table.
+
+=============================== ================== ====================================
+Parameter                       Value              Note
+=============================== ================== ====================================
+Hybrid residual                 0.35               of the launched signal, flat
+Structural return loss          20 dB at 100 MHz   100 m cable, expected value
+Reflection point spacing        0.5 m
+Reflection shaping              30 MHz             first-order high-pass
+Far-end termination reflection  0.05               through 2L of cable
+Random seed                     2000 + 16 L + p    L in m, receive pair p
+=============================== ================== ====================================
+
+10.4 NEXT
+---------
+
+NEXT is modeled as coupling points every 0.5 m along the cable, each a
+differentiator with a Gaussian coefficient seen through the round trip of
+cable to its position, plus one near-end connector term. Because the loss of
+distant points rises with frequency, the sum falls at about 15 dB per decade.
+Receive pair p has three NEXT paths q = 0, 1, 2, driven by transmit pair
+(p + 1 + q) mod 4, and every one of the twelve paths has its own realisation.
+The NEXT parameters are listed in the following table.
+
+=============================== ================== ====================================
+Parameter                       Value              Note
+=============================== ================== ====================================
+NEXT loss                       35 dB at 100 MHz   100 m cable, expected value
+Coupling point spacing          0.5 m              coefficient spread per meter fixed
+Connector NEXT                  50 dB at 100 MHz   20 dB per decade
+Random seed                     1000 + 64 L + 4 p + q
+=============================== ================== ====================================
+
+10.5 Testbench Analog Front End
+-------------------------------
+
+The PGA scales the line voltage and the ADC rounds and clips it. The PGA law
+is chosen so that the far-end signal plus the hybrid residual of a 100 m cable
+fits the ADC near the middle of the code range, while a 1 m cable saturates
+the ADC slightly at the lowest gain codes. The front-end values are given in
+the following table.
+
+=============================== ================== ====================================
+Parameter                       Value              Note
+=============================== ================== ====================================
+PGA gain                        -3.0 + 0.25 c dB   5-bit code c = 0..31
+ADC resolution                  10 bits            codes -512..511
+ADC full scale                  +-1.0 V            at the ADC input, after the PGA
+ADC conversion                  round, then clip   LSB = 1/512 V
+=============================== ================== ====================================
+
+10.6 File Formats
+-----------------
+
+``python3 dv/model/jj_cable.py --length L --out DIR`` writes the files listed
+in the following table. Every coefficient file has two comment lines starting
+with ``//`` and then 128 rows, one per phase 0 to 127, of space-separated
+32-bit two's complement words in hexadecimal, so ``$readmemh`` loads it into a
+flat array with index phase * taps + tap. A coefficient is the response in
+volts per symbol unit multiplied by 2^20. Tap m of phase k is the response at
+time (start + m) * 8 ns + k * 62.5 ps after the start of the transmitted
+symbol, so the sample at symbol n is sum over m of coefficient[k][m] times
+symbol[n - start - m].
+
+=============================== ======== ==========================================
+File                            Taps     Content
+=============================== ======== ==========================================
+``far.hex``                     64       far-end channel, shared by the four pairs
+``echo_p<p>.hex``               256      echo of receive pair p, start 0
+``next_p<p>_q<q>.hex``          256      NEXT into pair p from pair (p + 1 + q) mod 4
+``cable.txt``                   -        key and integer value per line
+=============================== ======== ==========================================
+
+The keys of ``cable.txt`` are ``length_m``, ``phases``, ``scale_bits``,
+``far_taps``, ``far_start`` (the start of the far-end file in symbols, which
+holds the propagation delay), ``echo_taps``, ``next_taps``,
+``tx_volts_x1000``, ``adc_bits``, ``adc_full_scale_mv``,
+``pga_gain_at_zero_cdb`` and ``pga_step_cdb`` (gains in hundredths of a dB).
+Pair skew is not part of the files and is added by the testbench.
+
+10.7 SNR Definition
+-------------------
+
+SNR is the far-end signal power at the ADC input over the noise power. The
+signal power is the mean square of the noise-free far-end ADC input, averaged
+over all 128 sampling phases, with symbols of mean square 11/6 from the
+trellis transmitter. The noise is white Gaussian noise added to every
+symbol-rate ADC sample. Echo, NEXT and quantization are not part of this
+definition.
 
 11 PHY Control Assumptions
 ==========================

@@ -120,24 +120,24 @@ package jj_pkg;
   // Fixed widths
   // ---------------------------------------------------------------------------
 
-  localparam int NumPairs     = 4;
-  localparam int AdcPortW     = 10;
-  localparam int SymW         = 3;
-  localparam int GainCodeW    = 5;
-  localparam int PhaseW       = 7;
-  localparam int AlignW       = 3;
-  localparam int SkewW        = 3;
-  localparam int PairIdxW     = 2;
-  localparam int RxStatusW    = 8;
-  localparam int ApbAddrW     = 16;
-  localparam int ApbDataW     = 32;
-  localparam int CoefTagW     = 4;
-  localparam int CoefTapW     = 8;
-  localparam int CounterW     = 16;
-  localparam int FreezeW      = 5;
+  localparam int NumPairs = 4;
+  localparam int AdcPortW = 10;
+  localparam int SymW = 3;
+  localparam int GainCodeW = 5;
+  localparam int PhaseW = 7;
+  localparam int AlignW = 3;
+  localparam int SkewW = 3;
+  localparam int PairIdxW = 2;
+  localparam int RxStatusW = 8;
+  localparam int ApbAddrW = 16;
+  localparam int ApbDataW = 32;
+  localparam int CoefTagW = 4;
+  localparam int CoefTapW = 8;
+  localparam int CounterW = 16;
+  localparam int FreezeW = 5;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
-  localparam logic [PhaseW-1:0]    PhaseReset    = 7'd0;
+  localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
 
   typedef logic signed [SymW-1:0] sym_t;
 
@@ -146,16 +146,16 @@ package jj_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int LatFrontEnd = 2;
-  localparam int LatFfe      = 5;
-  localparam int LatDfe      = 2;
-  localparam int LatMap      = 1;
-  localparam int LatMetric   = 2;
-  localparam int LatDecTail  = 2;
+  localparam int LatFfe = 5;
+  localparam int LatDfe = 2;
+  localparam int LatMap = 1;
+  localparam int LatMetric = 2;
+  localparam int LatDecTail = 2;
 
   // replica for ADC sample n enters the sum stage in clock n + RepCycle
-  localparam int RepCycle    = LatFrontEnd + 3;
+  localparam int RepCycle = LatFrontEnd + 3;
   // echo tap j with alignment k multiplies tx_symbol of clock n + EchoLead - k - j
-  localparam int EchoLead    = 2;
+  localparam int EchoLead = 2;
 
   function automatic int lat_decoder(jj_cfg_t cfg);
     return LatMetric + cfg.surv_depth + LatDecTail;
@@ -178,19 +178,19 @@ package jj_pkg;
   } coef_class_e;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  write;
-    logic [CoefTagW-1:0]   tag;
-    coef_class_e           cls;
-    logic [PairIdxW-1:0]   pair;
-    logic [CoefTapW-1:0]   tap;
-    logic [ApbDataW-1:0]   wdata;
+    logic                valid;
+    logic                write;
+    logic [CoefTagW-1:0] tag;
+    coef_class_e         cls;
+    logic [PairIdxW-1:0] pair;
+    logic [CoefTapW-1:0] tap;
+    logic [ApbDataW-1:0] wdata;
   } coef_req_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [CoefTagW-1:0]   tag;
-    logic [ApbDataW-1:0]   rdata;
+    logic                valid;
+    logic [CoefTagW-1:0] tag;
+    logic [ApbDataW-1:0] rdata;
   } coef_rsp_t;
 
   // response latency of every filter unit, request clock to response clock
@@ -209,27 +209,27 @@ package jj_pkg;
   } freeze_bit_e;
 
   typedef struct packed {
-    logic                                run;
-    logic                                loc_ok;
-    logic                                trellis_en;
-    logic                                agc_en;
-    logic                                dc_en;
-    logic [AlignW-1:0]                   align_delay;
-    logic [NumPairs-1:0][PairIdxW-1:0]   map_phys;
-    logic [NumPairs-1:0]                 map_invert;
-    logic [NumPairs-1:0][SkewW-1:0]      skew;
-    logic                                phase_ovr_en;
-    logic [PhaseW-1:0]                   phase_ovr;
-    logic                                gain_ovr_en;
-    logic [NumPairs-1:0][GainCodeW-1:0]  gain_ovr;
-    logic [FreezeW-1:0]                  freeze;
-    logic [9:0]                          agc_target;
-    logic [3:0]                          agc_win_log2;
-    logic [7:0]                          agc_hyst;
-    logic [1:0]                          agc_attack;
-    logic [15:0]                         ovl_thresh;
-    logic [3:0]                          ovl_win_log2;
-    logic [7:0]                          dc_step;
+    logic                               run;
+    logic                               loc_ok;
+    logic                               trellis_en;
+    logic                               agc_en;
+    logic                               dc_en;
+    logic [AlignW-1:0]                  align_delay;
+    logic [NumPairs-1:0][PairIdxW-1:0]  map_phys;
+    logic [NumPairs-1:0]                map_invert;
+    logic [NumPairs-1:0][SkewW-1:0]     skew;
+    logic                               phase_ovr_en;
+    logic [PhaseW-1:0]                  phase_ovr;
+    logic                               gain_ovr_en;
+    logic [NumPairs-1:0][GainCodeW-1:0] gain_ovr;
+    logic [FreezeW-1:0]                 freeze;
+    logic [9:0]                         agc_target;
+    logic [3:0]                         agc_win_log2;
+    logic [7:0]                         agc_hyst;
+    logic [1:0]                         agc_attack;
+    logic [15:0]                        ovl_thresh;
+    logic [3:0]                         ovl_win_log2;
+    logic [7:0]                         dc_step;
   } jj_ctrl_t;
 
   // ---------------------------------------------------------------------------
@@ -237,15 +237,15 @@ package jj_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                                overload_event;
-    logic [NumPairs-1:0]                 ovl_flags;
-    logic [CounterW-1:0]                 ovl_events;
-    logic                                path_break;
-    logic [CounterW-1:0]                 path_breaks;
-    logic                                rx_valid;
-    logic                                run;
-    logic                                master;
-    logic                                link_enable;
+    logic                overload_event;
+    logic [NumPairs-1:0] ovl_flags;
+    logic [CounterW-1:0] ovl_events;
+    logic                path_break;
+    logic [CounterW-1:0] path_breaks;
+    logic                rx_valid;
+    logic                run;
+    logic                master;
+    logic                link_enable;
   } jj_status_t;
 
   // ---------------------------------------------------------------------------

@@ -5,18 +5,18 @@
 
 package jj_trellis_pkg;
 
-  localparam int NumStates   = 8;
+  localparam int NumStates = 8;
   localparam int NumBranches = 4;
-  localparam int NumSubsets  = 8;
-  localparam int StateW      = 3;
-  localparam int BranchW     = 2;
-  localparam int SubsetW     = 3;
-  localparam int PatternW    = 4;
-  localparam int TsgW        = 33;
+  localparam int NumSubsets = 8;
+  localparam int StateW = 3;
+  localparam int BranchW = 2;
+  localparam int SubsetW = 3;
+  localparam int PatternW = 4;
+  localparam int TsgW = 33;
 
-  typedef logic [StateW-1:0]   state_t;
-  typedef logic [BranchW-1:0]  branch_t;
-  typedef logic [SubsetW-1:0]  subset_t;
+  typedef logic [StateW-1:0] state_t;
+  typedef logic [BranchW-1:0] branch_t;
+  typedef logic [SubsetW-1:0] subset_t;
   typedef logic [PatternW-1:0] pattern_t;
 
   // ---------------------------------------------------------------------------
@@ -32,7 +32,7 @@ package jj_trellis_pkg;
     4'b0100,  // S3
     4'b0110,  // S2
     4'b0010,  // S1
-    4'b0000   // S0
+    4'b0000  // S0
   };
 
   function automatic pattern_t subset_pattern(subset_t subset, logic b_type);
@@ -54,7 +54,7 @@ package jj_trellis_pkg;
   // ---------------------------------------------------------------------------
 
   function automatic state_t next_state(state_t state, branch_t branch);
-    return state[0] ? state_t'(4 + branch) : state_t'(branch);
+    return {state[0], branch};
   endfunction
 
   function automatic subset_t branch_subset(state_t state, branch_t branch);
@@ -82,10 +82,10 @@ package jj_trellis_pkg;
   // ---------------------------------------------------------------------------
 
   localparam logic [TsgW-1:0] TsgSeedMaster = 33'h1_2345_6789;
-  localparam logic [TsgW-1:0] TsgSeedSlave  = 33'h0_9876_5432;
+  localparam logic [TsgW-1:0] TsgSeedSlave = 33'h0_9876_5432;
 
   localparam int TsgTapMaster = 13;
-  localparam int TsgTapSlave  = 20;
+  localparam int TsgTapSlave = 20;
 
   // state bit k holds s[n-1-k] before the step, s[n-k] after it
   function automatic logic [TsgW-1:0] tsg_step(logic [TsgW-1:0] state, logic master);
@@ -95,7 +95,7 @@ package jj_trellis_pkg;
     return {state[TsgW-2:0], feedback};
   endfunction
 
-  localparam int TsgZeroTap [1:3] = '{3, 11, 19};
+  localparam int TsgZeroTap[1:3] = '{3, 11, 19};
   localparam int TsgSignTapA[1:3] = '{8, 5, 2};
   localparam int TsgSignTapB[1:3] = '{17, 26, 30};
 

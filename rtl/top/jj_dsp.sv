@@ -8,42 +8,42 @@ module jj_dsp
 #(
     parameter int VARIANT = VariantEdge
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  presetn,
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 presetn,
     // receive and transmit samples
-    input  logic [NumPairs-1:0][AdcPortW-1:0]     adc_sample,
-    input  logic [NumPairs-1:0][SymW-1:0]         tx_symbol,
+    input  logic [  NumPairs-1:0][ AdcPortW-1:0] adc_sample,
+    input  logic [  NumPairs-1:0][     SymW-1:0] tx_symbol,
     // PHY control
-    input  logic                                  master_select,
-    input  logic                                  link_enable,
+    input  logic                                 master_select,
+    input  logic                                 link_enable,
     // APB4
-    input  logic                                  psel,
-    input  logic                                  penable,
-    input  logic                                  pwrite,
-    input  logic [ApbAddrW-1:0]                   paddr,
-    input  logic [ApbDataW-1:0]                   pwdata,
-    input  logic [ApbDataW/8-1:0]                 pstrb,
-    input  logic [2:0]                            pprot,
-    output logic [ApbDataW-1:0]                   prdata,
-    output logic                                  pready,
-    output logic                                  pslverr,
+    input  logic                                 psel,
+    input  logic                                 penable,
+    input  logic                                 pwrite,
+    input  logic [  ApbAddrW-1:0]                paddr,
+    input  logic [  ApbDataW-1:0]                pwdata,
+    input  logic [ApbDataW/8-1:0]                pstrb,
+    input  logic [           2:0]                pprot,
+    output logic [  ApbDataW-1:0]                prdata,
+    output logic                                 pready,
+    output logic                                 pslverr,
     // decoded data and analog controls
-    output logic [NumPairs-1:0][SymW-1:0]         rx_symbol,
-    output logic                                  rx_valid,
-    output logic [NumPairs-1:0][GainCodeW-1:0]    pga_gain,
-    output logic [PhaseW-1:0]                     phase_code,
-    output logic [RxStatusW-1:0]                  rx_status,
-    output logic                                  irq
+    output logic [  NumPairs-1:0][     SymW-1:0] rx_symbol,
+    output logic                                 rx_valid,
+    output logic [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
+    output logic [    PhaseW-1:0]                phase_code,
+    output logic [ RxStatusW-1:0]                rx_status,
+    output logic                                 irq
 );
 
   localparam jj_cfg_t CFG = variant_cfg(VARIANT);
 
-  localparam int AdcW     = CFG.adc_w;
-  localparam int EqW      = CFG.eq_w;
-  localparam int RepW     = CFG.rep_w;
+  localparam int AdcW = CFG.adc_w;
+  localparam int EqW = CFG.eq_w;
+  localparam int RepW = CFG.rep_w;
   localparam int DfeCoefW = CFG.dfe_coef_w;
-  localparam int DecPost  = CFG.dec_post;
+  localparam int DecPost = CFG.dec_post;
 
   // ---------------------------------------------------------------------------
   // Resets and synchronized inputs
@@ -144,7 +144,7 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   logic [NumPairs-1:0][AdcW-1:0] x;
-  logic [NumPairs-1:0][EqW-1:0]  slicer_error;
+  logic [NumPairs-1:0][ EqW-1:0] slicer_error;
   logic [NumPairs-1:0]           ovl_flags;
   logic [CounterW-1:0]           ovl_events;
   logic                          overload_event;
@@ -171,7 +171,7 @@ module jj_dsp
 
   logic [NumPairs-1:0][RepW-1:0] echo_replica;
   logic [NumPairs-1:0][RepW-1:0] next_replica;
-  logic [NumPairs-1:0][EqW-1:0]  z;
+  logic [NumPairs-1:0][ EqW-1:0] z;
 
   jj_canceller #(
       .CFG       (CFG),
@@ -209,9 +209,9 @@ module jj_dsp
   // Tail DFE
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][EqW-1:0]                  y;
-  logic [NumPairs-1:0][EqW-1:0]                  slicer_input;
-  logic [NumPairs-1:0][SymW-1:0]                 tentative;
+  logic [NumPairs-1:0][    EqW-1:0]               y;
+  logic [NumPairs-1:0][    EqW-1:0]               slicer_input;
+  logic [NumPairs-1:0][   SymW-1:0]               tentative;
   logic [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
 
   jj_tail_dfe #(
@@ -237,7 +237,7 @@ module jj_dsp
   // Deskew and pair map
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][EqW-1:0]                   y_logical;
+  logic [NumPairs-1:0][    EqW-1:0]               y_logical;
   logic [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] post_logical;
 
   jj_pair_map #(

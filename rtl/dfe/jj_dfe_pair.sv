@@ -1,0 +1,229 @@
+// =============================================================================
+// jj_dfe_pair.sv
+// Retimed tail DFE and slicer, one pair
+// =============================================================================
+
+module jj_dfe_pair
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      run,
+    input  logic                                      five_level,
+    input  logic [  CFG.eq_w-1:0]                     z,
+    input  logic [CFG.dfe_taps:1][CFG.dfe_coef_w-1:0] coef,
+    output logic [  CFG.eq_w-1:0]                     y,
+    output logic [  CFG.eq_w-1:0]                     slicer_input,
+    output logic [      SymW-1:0]                     tentative,
+    output logic [  CFG.eq_w-1:0]                     error
+);
+
+  localparam int Taps = CFG.dfe_taps;
+  localparam int CoefW = CFG.dfe_coef_w;
+  localparam int EqW = CFG.eq_w;
+  localparam int EqFrac = CFG.eq_frac;
+  localparam int TailFirst = CFG.dec_post + 1;
+  localparam int RoundShift = CFG.dfe_coef_frac - CFG.eq_frac;
+  localparam int ProdW = CoefW + 2;
+  localparam int TailW = ProdW + $clog2(Taps) + 1;
+  localparam int WorkW = TailW + 2;
+
+  // Postcursor 2 meets its decision in the y stage, so the partial-sum line starts at 3.
+  localparam int LineFirst = 3;
+
+  localparam logic signed [WorkW-1:0] RoundOffset = WorkW'(1) <<< (RoundShift - 1);
+  localparam logic signed [WorkW-1:0] EqMax = WorkW'((1 << (EqW - 1)) - 1);
+  localparam logic signed [WorkW-1:0] EqMin = WorkW'(-(1 << (EqW - 1)));
+  localparam logic signed [EqW:0] SliceOffset = (EqW + 1)'(1 << (EqFrac - 1));
+
+  localparam logic [SymW-1:0] SymPlusOne = SymW'(1);
+  localparam logic [SymW-1:0] SymPlusTwo = SymW'(2);
+  localparam logic [SymW-1:0] SymMinusOne = SymW'(-1);
+  localparam logic [SymW-1:0] SymMinusTwo = SymW'(-2);
+
+  // select 0, +-f or +-2f
+  function automatic logic signed [ProdW-1:0] tap_product(logic [CoefW-1:0] value,
+                                                          logic [SymW-1:0] symbol);
+    logic signed [ProdW-1:0] single;
+    single = ProdW'($signed(value));
+    case (symbol)
+      SymPlusOne:  return single;
+      SymPlusTwo:  return single <<< 1;
+      SymMinusOne: return -single;
+      SymMinusTwo: return -(single <<< 1);
+      default:     return '0;
+    endcase
+  endfunction
+
+  function automatic logic [EqW-1:0] saturate(logic signed [WorkW-1:0] value);
+    if (value > EqMax) begin
+      return EqMax[EqW-1:0];
+    end else if (value < EqMin) begin
+      return EqMin[EqW-1:0];
+    end
+    return value[EqW-1:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Transposed partial-sum line
+  // ---------------------------------------------------------------------------
+
+  // line[i] in the clock of y[k] holds the sum of f_j * b[k - j] for j = i .. Taps.
+  logic [Taps:LineFirst][TailW-1:0] line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line <= '0;
+    end else if (!run) begin
+      line <= '0;
+    end else begin
+      line[Taps] <= TailW'(tap_product(coef[Taps], tentative));
+      for (int i = LineFirst; i < Taps; i++) begin
+        line[i] <= TailW'(tap_product(coef[i], tentative)) + line[i+1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // y stage
+  // ---------------------------------------------------------------------------
+
+  // tentative holds b[k - 2] in this clock
+  logic signed [WorkW-1:0] tail;
+  logic signed [WorkW-1:0] head;
+  logic signed [WorkW-1:0] y_full;
+  logic        [  EqW-1:0] y_next;
+  logic signed [WorkW-1:0] partial_next;
+
+  always_comb begin
+    tail = WorkW'($signed(line[LineFirst]));
+    head = '0;
+    if (TailFirst == 2) begin
+      tail = tail + WorkW'(tap_product(coef[2], tentative));
+    end else begin
+      head = WorkW'(tap_product(coef[2], tentative));
+    end
+
+    y_full = WorkW'($signed(z)) - ((tail + RoundOffset) >>> RoundShift);
+    y_next = saturate(y_full);
+
+    // rounding offset of d is folded in here to keep it out of the decision loop
+    partial_next = (WorkW'($signed(y_next)) <<< RoundShift) - head + RoundOffset;
+  end
+
+  logic [  EqW-1:0] y_q;
+  logic [WorkW-1:0] partial_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y_q       <= '0;
+      partial_q <= '0;
+    end else if (!run) begin
+      y_q       <= '0;
+      partial_q <= '0;
+    end else begin
+      y_q       <= y_next;
+      partial_q <= partial_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision loop
+  // ---------------------------------------------------------------------------
+
+  // tentative holds b[k - 1] in this clock
+  logic signed [WorkW-1:0] d_full;
+  logic        [  EqW-1:0] d_next;
+  logic signed [    EqW:0] level;
+  logic signed [    EqW:0] max_level;
+  logic        [ SymW-1:0] b_next;
+  logic signed [    EqW:0] e_full;
+
+  always_comb begin
+    d_full    = ($signed(partial_q) - WorkW'(tap_product(coef[1], tentative))) >>> RoundShift;
+    d_next    = saturate(d_full);
+
+    max_level = five_level ? (EqW + 1)'(2) : (EqW + 1)'(1);
+    level     = ((EqW + 1)'($signed(d_next)) + SliceOffset) >>> EqFrac;
+    if (level > max_level) begin
+      b_next = max_level[SymW-1:0];
+    end else if (level < -max_level) begin
+      b_next = SymW'(-max_level);
+    end else begin
+      b_next = level[SymW-1:0];
+    end
+
+    e_full = (EqW + 1)'($signed(d_next)) - ((EqW + 1)'($signed(b_next)) <<< EqFrac);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      y            <= '0;
+      slicer_input <= '0;
+      tentative    <= '0;
+      error        <= '0;
+    end else if (!run) begin
+      y            <= '0;
+      slicer_input <= '0;
+      tentative    <= '0;
+      error        <= '0;
+    end else begin
+      y            <= y_q;
+      slicer_input <= d_next;
+      tentative    <= b_next;
+      error        <= e_full[EqW-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (TailFirst == 2 || TailFirst == 3)
+    else $fatal(1, "tail DFE supports dec_post of 1 or 2 only");
+    assert (RoundShift >= 1 && EqFrac >= 1 && Taps > LineFirst)
+    else $fatal(1, "tail DFE formats out of range");
+  end
+
+  logic signed [SymW-1:0] decision;
+  logic signed [ EqW-1:0] decided_input;
+  logic signed [ EqW-1:0] decided_error;
+
+  assign decision      = tentative;
+  assign decided_input = slicer_input;
+  assign decided_error = error;
+
+  decision_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) decision >= -2 && decision <= 2);
+
+  logic five_level_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      five_level_q <= 1'b0;
+    end else begin
+      five_level_q <= five_level;
+    end
+  end
+
+  three_level_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !five_level_q |-> decision >= -1 && decision <= 1);
+
+  error_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decided_error == decided_input - (EqW'(decision) <<< EqFrac));
+
+  error_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) e_full[EqW] == e_full[EqW-1]);
+
+  stopped_outputs_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !run |=> (y == '0 && slicer_input == '0 && tentative == '0 && error == '0));
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/fir/ffe.f
+-f rtl/fir/canceller.f

@@ -1,0 +1,153 @@
+// =============================================================================
+// jj_coef_regs.sv
+// Coefficient flip-flops of one class with readback
+// =============================================================================
+
+module jj_coef_regs
+  import jj_pkg::*;
+#(
+    parameter type         coef_req_t = jj_pkg::coef_req_t,
+    parameter coef_class_e Class      = CoefFfe,
+    parameter int          NumTaps    = 16,
+    parameter int          FirstTap   = 0,
+    parameter int          CoefW      = 16,
+    parameter bit          Signed     = 1'b1,
+    parameter int          ResetTap   = 0,
+    parameter int          ResetValue = 0
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  coef_req_t                                        coef_req,
+    output logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] coef,
+    output logic                                             read_valid,
+    output logic      [CoefTagW-1:0]                         read_tag,
+    output logic      [ApbDataW-1:0]                         read_data
+);
+
+  localparam logic [CoefW-1:0] ResetCoef = CoefW'(ResetValue);
+
+  // ---------------------------------------------------------------------------
+  // Request decode
+  // ---------------------------------------------------------------------------
+
+  logic                class_hit;
+  logic                write_hit;
+  logic                read_hit;
+  logic [CoefTapW-1:0] tap_offset;
+
+  assign class_hit  = coef_req.valid && coef_req.cls == Class;
+  assign write_hit  = class_hit && coef_req.write;
+  assign read_hit   = class_hit && !coef_req.write;
+  assign tap_offset = coef_req.tap - CoefTapW'(FirstTap);
+
+  // ---------------------------------------------------------------------------
+  // Coefficient storage
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        for (int t = 0; t < NumTaps; t++) begin
+          coef[p][t] <= (t == ResetTap) ? ResetCoef : '0;
+        end
+      end
+    end else if (write_hit) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        for (int t = 0; t < NumTaps; t++) begin
+          if (coef_req.pair == PairIdxW'(p) && tap_offset == CoefTapW'(t)) begin
+            coef[p][t] <= coef_req.wdata[CoefW-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read pipeline
+  // ---------------------------------------------------------------------------
+
+  logic                read_valid_q;
+  logic [CoefTagW-1:0] read_tag_q;
+  logic [PairIdxW-1:0] read_pair_q;
+  logic [CoefTapW-1:0] read_tap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_tag_q   <= '0;
+      read_pair_q  <= '0;
+      read_tap_q   <= '0;
+    end else begin
+      read_valid_q <= read_hit;
+      read_tag_q   <= read_hit ? coef_req.tag : '0;
+      read_pair_q  <= read_hit ? coef_req.pair : '0;
+      read_tap_q   <= read_hit ? tap_offset : '0;
+    end
+  end
+
+  logic [CoefW-1:0] selected;
+
+  always_comb begin
+    selected = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int t = 0; t < NumTaps; t++) begin
+        if (read_pair_q == PairIdxW'(p) && read_tap_q == CoefTapW'(t)) begin
+          selected = coef[p][t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      read_tag   <= '0;
+      read_data  <= '0;
+    end else if (read_valid_q) begin
+      read_valid <= 1'b1;
+      read_tag   <= read_tag_q;
+      read_data  <= {{(ApbDataW - CoefW) {Signed & selected[CoefW-1]}}, selected};
+    end else begin
+      read_valid <= 1'b0;
+      read_tag   <= '0;
+      read_data  <= '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CoefW <= ApbDataW && NumTaps >= 1 && ResetTap < NumTaps)
+    else $fatal(1, "coefficient bank sizes out of range");
+  end
+
+  localparam int ReadLat = 2;
+
+  logic [ReadLat-1:0]               request_seen;
+  logic [ReadLat-1:0][CoefTagW-1:0] request_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_seen <= '0;
+      request_tag  <= '0;
+    end else begin
+      request_seen <= {request_seen[ReadLat-2:0], read_hit};
+      request_tag  <= {request_tag[ReadLat-2:0], coef_req.tag};
+    end
+  end
+
+  response_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid == request_seen[ReadLat-1]);
+
+  response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_tag == request_tag[ReadLat-1]);
+
+  read_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !read_valid |-> (read_tag == '0 && read_data == '0));
+`endif
+
+endmodule

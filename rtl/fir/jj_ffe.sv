@@ -1,0 +1,133 @@
+// =============================================================================
+// jj_ffe.sv
+// Feed-forward equalizer, one physical pair
+// =============================================================================
+
+module jj_ffe
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG       = JJ_CFG_EDGE,
+    parameter int      GroupSize = 4
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        run,
+    input  logic [   CFG.adc_w-1:0]                     x,
+    input  logic [CFG.ffe_taps-1:0][CFG.ffe_coef_w-1:0] coef,
+    output logic [   CFG.sum_w-1:0]                     sum_point
+);
+
+  localparam int Taps = CFG.ffe_taps;
+  localparam int AdcW = CFG.adc_w;
+  localparam int CoefW = CFG.ffe_coef_w;
+  localparam int SumW = CFG.sum_w;
+  localparam int RoundShift = CFG.ffe_coef_frac - CFG.sum_frac;
+  localparam int ProdW = AdcW + CoefW;
+  localparam int GroupW = ProdW + $clog2(GroupSize) + 1;
+  localparam int Groups = (Taps + GroupSize - 1) / GroupSize;
+  localparam int AccW = GroupW + $clog2(Groups) + 1;
+
+  localparam logic signed [GroupW-1:0] RoundOffset = GroupW'(1 << (RoundShift - 1));
+  localparam logic signed [AccW-1:0] SumMax = {{(AccW - SumW + 1) {1'b0}}, {(SumW - 1) {1'b1}}};
+  localparam logic signed [AccW-1:0] SumMin = {{(AccW - SumW + 1) {1'b1}}, {(SumW - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Delay line
+  // ---------------------------------------------------------------------------
+
+  // Tap 0 takes x straight from the port, so the line holds taps 1 and up.
+  logic [Taps-1:1][AdcW-1:0] line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line <= '0;
+    end else if (!run) begin
+      line <= '0;
+    end else begin
+      line[1] <= x;
+      for (int i = 2; i < Taps; i++) begin
+        line[i] <= line[i-1];
+      end
+    end
+  end
+
+  logic [Taps-1:0][AdcW-1:0] tap_x;
+
+  always_comb begin
+    tap_x[0] = x;
+    for (int i = 1; i < Taps; i++) begin
+      tap_x[i] = line[i];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products and group sums
+  // ---------------------------------------------------------------------------
+
+  logic [Groups-1:0][GroupW-1:0] group_sum_q;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int First = g * GroupSize;
+    localparam int Count = (Taps - First < GroupSize) ? Taps - First : GroupSize;
+
+    logic signed [ProdW-1:0] product[Count];
+    logic signed [GroupW-1:0] group_sum;
+
+    // The rounding offset of the sum point rides in group 0 to keep an add off the next stage.
+    always_comb begin
+      group_sum = (g == 0) ? RoundOffset : '0;
+      for (int i = 0; i < Count; i++) begin
+        product[i] = $signed(coef[First+i]) * $signed(tap_x[First+i]);
+        group_sum  = group_sum + GroupW'(product[i]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_sum_q[g] <= '0;
+      end else if (!run) begin
+        group_sum_q[g] <= '0;
+      end else begin
+        group_sum_q[g] <= group_sum;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Total, rounding and saturation
+  // ---------------------------------------------------------------------------
+
+  logic signed [AccW-1:0] total;
+  logic signed [AccW-1:0] rounded;
+
+  always_comb begin
+    total = '0;
+    for (int g = 0; g < Groups; g++) begin
+      total = total + AccW'($signed(group_sum_q[g]));
+    end
+    rounded = total >>> RoundShift;
+
+    if (rounded > SumMax) begin
+      sum_point = SumMax[SumW-1:0];
+    end else if (rounded < SumMin) begin
+      sum_point = SumMin[SumW-1:0];
+    end else begin
+      sum_point = rounded[SumW-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (RoundShift >= 1 && Taps >= 2 && LatFfe == CFG.ffe_cursor + 3)
+    else $fatal(1, "FFE formats or cursor do not match the pipeline");
+  end
+
+  stopped_sum_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> sum_point == '0);
+`endif
+
+endmodule

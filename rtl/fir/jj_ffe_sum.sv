@@ -1,0 +1,168 @@
+// =============================================================================
+// jj_ffe_sum.sv
+// FFE, sum stage and slicer gain, four pairs
+// =============================================================================
+
+module jj_ffe_sum
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG        = JJ_CFG_EDGE,
+    parameter type     coef_req_t = jj_pkg::coef_req_t,
+    parameter type     coef_rsp_t = jj_pkg::coef_rsp_t
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    run,
+    input  logic      [NumPairs-1:0][CFG.adc_w-1:0] x,
+    input  logic      [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
+    input  logic      [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
+    input  coef_req_t                               coef_req,
+    output coef_rsp_t                               coef_rsp,
+    output logic      [NumPairs-1:0][ CFG.eq_w-1:0] z
+);
+
+  localparam int FfeTaps = CFG.ffe_taps;
+  localparam int FfeCoefW = CFG.ffe_coef_w;
+  localparam int GainW = CFG.gain_w;
+  localparam int SumW = CFG.sum_w;
+  localparam int UnityFfe = 1 << CFG.ffe_coef_frac;
+  localparam int GainReset = 8192;
+
+  // ---------------------------------------------------------------------------
+  // Coefficients
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0][FfeTaps-1:0][FfeCoefW-1:0] ffe_coef;
+  logic [NumPairs-1:0][        0:0][   GainW-1:0] gain_coef;
+
+  logic                                           ffe_read_valid;
+  logic [CoefTagW-1:0]                            ffe_read_tag;
+  logic [ApbDataW-1:0]                            ffe_read_data;
+  logic                                           gain_read_valid;
+  logic [CoefTagW-1:0]                            gain_read_tag;
+  logic [ApbDataW-1:0]                            gain_read_data;
+
+  jj_coef_regs #(
+      .coef_req_t(coef_req_t),
+      .Class     (CoefFfe),
+      .NumTaps   (FfeTaps),
+      .FirstTap  (0),
+      .CoefW     (FfeCoefW),
+      .Signed    (1'b1),
+      .ResetTap  (CFG.ffe_cursor),
+      .ResetValue(UnityFfe)
+  ) u_ffe_coef (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .coef_req  (coef_req),
+      .coef      (ffe_coef),
+      .read_valid(ffe_read_valid),
+      .read_tag  (ffe_read_tag),
+      .read_data (ffe_read_data)
+  );
+
+  jj_coef_regs #(
+      .coef_req_t(coef_req_t),
+      .Class     (CoefGain),
+      .NumTaps   (1),
+      .FirstTap  (0),
+      .CoefW     (GainW),
+      .Signed    (1'b0),
+      .ResetTap  (0),
+      .ResetValue(GainReset)
+  ) u_gain_coef (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .coef_req  (coef_req),
+      .coef      (gain_coef),
+      .read_valid(gain_read_valid),
+      .read_tag  (gain_read_tag),
+      .read_data (gain_read_data)
+  );
+
+  // both banks hold zero when idle, so the merge is an OR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coef_rsp <= '0;
+    end else begin
+      coef_rsp       <= '0;
+      coef_rsp.valid <= ffe_read_valid | gain_read_valid;
+      coef_rsp.tag   <= ffe_read_tag | gain_read_tag;
+      coef_rsp.rdata <= ffe_read_data | gain_read_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pairs
+  // ---------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    logic [SumW-1:0] sum_point;
+
+    jj_ffe #(
+        .CFG(CFG)
+    ) u_ffe (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .run      (run),
+        .x        (x[p]),
+        .coef     (ffe_coef[p]),
+        .sum_point(sum_point)
+    );
+
+    jj_sum_gain #(
+        .CFG(CFG)
+    ) u_sum_gain (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .run         (run),
+        .sum_point   (sum_point),
+        .echo_replica(echo_replica[p]),
+        .next_replica(next_replica[p]),
+        .gain        (gain_coef[p][0]),
+        .z           (z[p])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic read_request;
+
+  assign read_request = coef_req.valid && !coef_req.write &&
+      (coef_req.cls == CoefFfe || coef_req.cls == CoefGain);
+
+  initial begin
+    assert (GainReset < (1 << GainW))
+    else $fatal(1, "gain reset value does not fit");
+  end
+
+  logic [CoefRspLat-1:0]               request_seen;
+  logic [CoefRspLat-1:0][CoefTagW-1:0] request_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_seen <= '0;
+      request_tag  <= '0;
+    end else begin
+      request_seen <= {request_seen[CoefRspLat-2:0], read_request};
+      request_tag  <= {request_tag[CoefRspLat-2:0], coef_req.tag};
+    end
+  end
+
+  response_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_rsp.valid == request_seen[CoefRspLat-1]);
+
+  response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_rsp.valid |-> coef_rsp.tag == request_tag[CoefRspLat-1]);
+
+  response_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !coef_rsp.valid |-> coef_rsp == '0);
+
+  banks_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ffe_read_valid && gain_read_valid));
+`endif
+
+endmodule

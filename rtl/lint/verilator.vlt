@@ -1,6 +1,0 @@
-// =============================================================================
-// verilator.vlt
-// Verilator lint waivers, each with its reason
-// =============================================================================
-
-`verilator_config

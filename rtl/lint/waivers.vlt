@@ -1,0 +1,19 @@
+// =============================================================================
+// waivers.vlt
+// Lint waivers for Verilator, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// package helpers take whole words, and each caller uses only some bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
+
+// training-sequence seeds serve the deskew lock search, which is not built yet
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/jj_trellis_pkg.sv" -match "*TsgSeed*"
+
+// slicer input and tentative decisions feed the timing loop and monitor, not built yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*slicer_input*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*tentative*"
+
+// power-on reset releases the domain synchronizers, which sample it as data
+lint_off -rule SYNCASYNCNET -file "*rtl/wrap/jj_reset_sync.sv"
