@@ -108,7 +108,8 @@ core reset asserts at the third rising edge of ``clk`` after the fall (two synch
 warning stage). In the clock before it asserts, every signal from the core into the APB domain (commit
 acceptance, interrupt events, coefficient responses) is blocked, and no new transfer to a core-backed
 location is accepted. The APB reset behaves the same way towards the core. The internal reset of a domain
-is released two clocks after its input rises. An input reset pulse must be at least three clocks long.
+is released at the second rising edge of ``clk`` after its input rises (the power-on reset after either
+input rises). An input reset pulse must be at least three clocks long.
 
 3.2 Core reset alone
 --------------------
@@ -187,8 +188,9 @@ are not cleared by a stop.
 The path runs from the second clock after the access clock of the commit that sets ``CTRL.run``,
 provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0. Let c0 be the first
 clock in which the path runs. The ADC samples presented in clock c0 + k are samples
-a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. All values with a
-negative index are zero. The figures below give the clock in which each word of sample k is first
+a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. Every word of the
+path with a negative sample index (a, t, x, s, v, z, y, d, b, e, y_l and the replicas) is zero, even where
+a filter tap could reach a sample of index 0 or more. The figures below give the clock in which each word of sample k is first
 visible at the output of its unit.
 
 ==========================================  =================
@@ -196,6 +198,7 @@ Word                                        Clock
 ==========================================  =================
 input register a_p[k]                       c0 + k + 1
 front-end output x_p[k]                     c0 + k + 2
+overload event, flags and count of window   c0 + k + 2
 pga_gain after processing sample k          c0 + k + 3
 replicas of sample k at the sum stage       c0 + k + 5
 equalized z_p[k]                            c0 + k + 7
@@ -204,7 +207,10 @@ logical y_l[k]                              c0 + k + 10
 rx_symbol for index k                       c0 + k + L
 ==========================================  =================
 
-L is 30 (EDGE) or 38 (REACH). The configuration must not change while the path runs if a bit-exact
+L is 30 (EDGE) or 38 (REACH). Status words (``OVL_FLAGS``, ``OVL_EVENTS``, ``PATH_BREAKS``) are
+cleared by the core reset only, so a stop leaves them unchanged, and no window ends while the path is
+stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
+and 16 otherwise. The configuration must not change while the path runs if a bit-exact
 comparison is made, with the one exception of the phase override.
 
 6 Receive Path
@@ -237,10 +243,13 @@ hysteresis H from ``AGC_CFG``:
 * if ``CTRL.agc_en`` is 1 and mean + H < T, the code increases by one, not above 31.
 
 At the end of an overload window with over_p = 1 and ``CTRL.agc_en`` = 1, the code of pair p decreases
-by ``AGC_CFG.attack`` (0 to 3), not below 0. When both windows end with the same sample, the overload
-rule applies and the level rule is skipped. While ``GAIN_OVR.enable`` is 1 the code of every pair
-equals its override field, so that the AGC continues from the override value when it is released.
-``pga_gain`` presents the codes.
+by ``AGC_CFG.attack`` (0 to 3), not below 0. When an overload window and an AGC window end with the same
+sample, a pair with over_p = 1 takes the attack (also when ``AGC_CFG.attack`` is 0) and skips the level
+rule, and every other pair applies the level rule. The AGC window sum accumulates every sample while the
+path runs, whatever ``CTRL.agc_en`` and ``GAIN_OVR.enable``. Overload detection, ``OVL_FLAGS`` and
+``OVL_EVENTS`` do not depend on ``GAIN_OVR.enable``. While ``GAIN_OVR.enable`` is 1, the code of every
+pair is loaded with its override field in every clock, so the AGC continues from the override value when
+it is released. ``pga_gain`` presents the codes.
 
 6.2 FFE and sum stage
 ---------------------
@@ -294,8 +303,8 @@ map gives, for every logical pair l, a physical pair m_l (``PAIR_MAP.phys_l``) a
 * ``y_l[k] = sat_12(u_l * y_(m_l)[k - SKEW.(m_l)])``, with u_l = -1 when inverted and +1 otherwise
 * ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change
 
-A change of a pair's skew while the path runs clears that pair's FIFO, so its delayed samples read zero
-until the new delay has filled. The postcursors move with y but keep their sign, because an inverted pair inverts both y and the symbols
+A change of a pair's skew while the path runs clears that pair's FIFO in the first clock in which the new
+value is seen, so y_l[k] reads zero while clock c0 + k + 9 - SKEW lies before that clock. The postcursors move with y but keep their sign, because an inverted pair inverts both y and the symbols
 that the postcursors multiply. The map need not be a permutation. The skew of the latest-arriving pair is
 0, so it sets the latency.
 
@@ -305,6 +314,10 @@ that the postcursors multiply. The map need not be a permutation. The skew of th
 The decoder runs the trellis of section 8 on the logical quartet y_l[k]. Every state s keeps a survivor of
 D entries, each holding a quartet and the state it leaves, and a path metric PM_s. At the start of the path
 every path metric is 0 and every survivor entry holds the zero quartet and state 0.
+
+The first add-compare-select step is that of index 0. Until y_l[0] is presented, every path metric and
+survivor keeps its start value. The add-compare-select and the survivor memory run whenever the path
+runs, and ``CTRL.trellis_en`` only gates ``rx_valid`` (in the clock that presents the quartet).
 
 **Hypotheses.** For state s, pair l and step k, the hypothesis h1 is the pair-l symbol of the newest entry
 of survivor s, and (REACH) h2 is that of the second newest entry.
@@ -343,10 +356,12 @@ stage keeps the state kappa reached by the last emitted quartet.
    from kappa and a path break is counted. Its type pattern is compared with the eight patterns of the
    four branches leaving kappa (both halves of each subset). The pattern at the smallest Hamming distance
    wins, with ties to the lowest branch and then to the A-type half. Every pair whose type differs is
-   replaced: -1 and +1 become 0, -2 becomes -1, 0 and +2 become +1.
+   replaced: -1 and +1 become 0, -2 becomes -1, 0 and +2 become +1. A path break is counted whenever this
+rule applies, also when the correction leaves every symbol unchanged.
 4. kappa moves to the next state of the emitted branch.
 
-Every emitted quartet is therefore a legal branch from the previous one. ``rx_valid`` is 1 in every clock
+Every emitted quartet is therefore a legal branch from the previous one. ``rx_symbol`` is undefined
+while ``rx_valid`` is 0. ``rx_valid`` is 1 in every clock
 in which the path runs, ``CTRL.trellis_en`` is 1 and at least L clocks have passed since c0. Path breaks
 while ``rx_valid`` is 1 increment the 16-bit saturating counter ``PATH_BREAKS`` and set
 ``IRQ_STATUS.path_break``.
@@ -509,7 +524,9 @@ The freeze bits are stored for the adaptation engine and have no effect in this 
 
 Coefficients are reached through a direct-mapped window from 0x8000 to 0xFFFF. The word index
 w = paddr[14:2] selects class w[12:10], physical pair w[9:8] and tap w[7:0]. Reads return the value sign
-extended (zero extended for the slicer gain).
+extended (zero extended for the slicer gain). The write data is a 32-bit two's complement value for
+signed classes and an unsigned value for the slicer gain, and it must lie in the coefficient's range
+without truncation.
 
 =======  ============  ==============================  ==========  ===========  =================
 Class    Filter        Tap field                       Width       Signed       Reset

@@ -14,23 +14,44 @@ def unit_list(name):
     return jj_sim.read_filelist(name)
 
 
-# testbench top, its files, pass marker, variants
+# name: testbench top, its files, pass marker, parameter sets
 UNITS = {
     "ffe_sum": ("tb_ffe_sum", lambda: unit_list("rtl/fir/ffe.f") + ["dv/units/ffe_sum/tb_ffe_sum.sv"],
-                "tb_ffe_sum PASSED", (0, 1)),
+                "tb_ffe_sum PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "tail_dfe": ("tb_tail_dfe",
                  lambda: unit_list("rtl/dfe/dfe.f") + ["dv/units/tail_dfe/tb_tail_dfe.sv"],
-                 "tb_tail_dfe PASSED", (0, 1)),
+                 "tb_tail_dfe PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "frontend": ("tb_frontend", lambda: unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
+                 "PASS tb_frontend", [{"Variant": 0}, {"Variant": 1}]),
+    "pair_map": ("tb_pair_map",
+                 lambda: ["rtl/wrap/jj_align_fifo.sv"] + unit_list("rtl/map/map.f")
+                 + ["dv/units/pair_map/tb_pair_map.sv"],
+                 "PASS tb_pair_map", [{"Variant": 0}, {"Variant": 1}]),
+    "align_fifo": ("tb_align_fifo",
+                   lambda: ["rtl/wrap/jj_align_fifo.sv", "dv/units/pair_map/tb_align_fifo.sv"],
+                   "PASS tb_align_fifo", [{"Depth": 8}, {"Depth": 5}]),
+    "reset_sync": ("tb_reset_sync",
+                   lambda: ["rtl/wrap/jj_reset_sync.sv", "rtl/wrap/jj_bit_sync.sv",
+                            "dv/units/reset_sync/tb_reset_sync.sv"],
+                   "PASS tb_reset_sync", [{}]),
+    "phase_out": ("tb_phase_out",
+                  lambda: unit_list("rtl/tim/tim.f") + ["dv/units/reset_sync/tb_phase_out.sv"],
+                  "PASS tb_phase_out", [{}]),
 }
 
-CASES = [(unit, variant) for unit, entry in UNITS.items() for variant in entry[3]]
+CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
 
 
-@pytest.mark.parametrize("unit,variant", CASES,
-                         ids=[f"{unit}-{'reach' if v else 'edge'}" for unit, v in CASES])
-def test_unit(unit, variant):
-    top, sources, marker, _ = UNITS[unit]
-    binary = jj_sim.build(f"unit_{unit}_v{variant}", top, PKG + sources(),
-                          params={"VARIANT": variant})
+def case_id(unit, index):
+    params = UNITS[unit][3][index]
+    return "-".join([unit] + [f"{key}{value}" for key, value in params.items()])
+
+
+@pytest.mark.parametrize("unit,index", CASES, ids=[case_id(*case) for case in CASES])
+def test_unit(unit, index):
+    top, sources, marker, param_sets = UNITS[unit]
+    params = param_sets[index]
+    binary = jj_sim.build(case_id(unit, index), top, PKG + sources(), params=params,
+                          extra=["--timescale", "1ns/1ps"])
     returncode, output = jj_sim.run(binary)
     jj_sim.assert_passed(returncode, output, marker)

@@ -93,6 +93,30 @@ module jj_ffe_sum
   end
 
   // ---------------------------------------------------------------------------
+  // Start of the path
+  // ---------------------------------------------------------------------------
+
+  // The precursor taps reach x[0] and x[1] before z[0] is due, so the outputs of
+  // negative sample index are forced to zero until z[0] is loaded.
+  localparam int FirstOutput = LatFrontEnd + LatFfe - 1;
+  localparam int AgeW = $clog2(FirstOutput + 1);
+
+  logic [AgeW-1:0] run_age;
+  logic            output_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_age <= '0;
+    end else if (!run) begin
+      run_age <= '0;
+    end else if (!output_live) begin
+      run_age <= run_age + 1'b1;
+    end
+  end
+
+  assign output_live = run_age == AgeW'(FirstOutput);
+
+  // ---------------------------------------------------------------------------
   // Pairs
   // ---------------------------------------------------------------------------
 
@@ -116,6 +140,7 @@ module jj_ffe_sum
         .clk         (clk),
         .rst_n       (rst_n),
         .run         (run),
+        .live        (output_live),
         .sum_point   (sum_point),
         .echo_replica(echo_replica[p]),
         .next_replica(next_replica[p]),

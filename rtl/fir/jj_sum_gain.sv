@@ -11,6 +11,7 @@ module jj_sum_gain
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  run,
+    input  logic                  live,
     input  logic [ CFG.sum_w-1:0] sum_point,
     input  logic [ CFG.rep_w-1:0] echo_replica,
     input  logic [ CFG.rep_w-1:0] next_replica,
@@ -75,7 +76,7 @@ module jj_sum_gain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       z <= '0;
-    end else if (!run) begin
+    end else if (!run || !live) begin
       z <= '0;
     end else begin
       z <= z_next;

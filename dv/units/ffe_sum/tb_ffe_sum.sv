@@ -153,8 +153,10 @@ module tb_ffe_sum;
     longint result;
 
     if (clock < 1 || !active[clock-1]) return 0;
-    start         = run_start[clock-1];
-    k             = clock - start - 7;
+    start = run_start[clock-1];
+    k     = clock - start - 7;
+    // every word of negative sample index is zero
+    if (k < 0) return 0;
     product_clock = start + k + 4;
     replica_clock = start + k + 5;
     gain_clock    = start + k + 6;

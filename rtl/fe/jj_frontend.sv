@@ -1,0 +1,206 @@
+// =============================================================================
+// jj_frontend.sv
+// Input register, DC restore, overload detection and AGC
+// =============================================================================
+
+module jj_frontend
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   run,
+    // verilator lint_off UNUSEDSIGNAL
+    input  jj_ctrl_t                               ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     [NumPairs-1:0][ AdcPortW-1:0] adc_sample,
+    input  logic     [NumPairs-1:0][ CFG.eq_w-1:0] dc_error,
+    output logic     [NumPairs-1:0][CFG.adc_w-1:0] x,
+    output logic     [NumPairs-1:0][GainCodeW-1:0] pga_gain,
+    output logic                                   overload_event,
+    output logic     [NumPairs-1:0]                ovl_flags,
+    output logic     [CounterW-1:0]                ovl_events
+);
+
+  localparam int WinLog2W = $bits(ctrl.ovl_win_log2);
+  localparam int IndexW = 2 ** WinLog2W - 1;
+  localparam int MinWinLog2 = 4;
+
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [WinLog2W-1:0] win_log2_t;
+
+  function automatic index_t window_mask(win_log2_t win_log2);
+    win_log2_t bits;
+    bits = (win_log2 < win_log2_t'(MinWinLog2)) ? win_log2_t'(MinWinLog2) : win_log2;
+    return index_t'((2 ** IndexW - 1) >> (IndexW - int'(bits)));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input register and sample index
+  // ---------------------------------------------------------------------------
+
+  // Windows are counted on the sample index. sample_index is the index of the
+  // sample held in the input register, valid from the second clock of a run.
+  logic   [NumPairs-1:0][AdcPortW-1:0] sample_q;
+  logic                                sample_valid;
+  index_t                              sample_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q     <= '0;
+      sample_valid <= 1'b0;
+      sample_index <= '0;
+    end else if (!run) begin
+      sample_q     <= '0;
+      sample_valid <= 1'b0;
+      sample_index <= '0;
+    end else begin
+      sample_q     <= adc_sample;
+      sample_valid <= 1'b1;
+      if (sample_valid) begin
+        sample_index <= sample_index + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window ends
+  // ---------------------------------------------------------------------------
+
+  logic   ovl_window_end;
+  logic   agc_window_end;
+  logic   agc_window_end_q;
+
+  index_t ovl_mask;
+  index_t agc_mask;
+
+  assign ovl_mask       = window_mask(ctrl.ovl_win_log2);
+  assign agc_mask       = window_mask(ctrl.agc_win_log2);
+  assign ovl_window_end = run && sample_valid && (sample_index & ovl_mask) == ovl_mask;
+  assign agc_window_end = run && sample_valid && (sample_index & agc_mask) == agc_mask;
+
+  // the AGC sees x one clock after the input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_window_end_q <= 1'b0;
+    end else begin
+      agc_window_end_q <= agc_window_end;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-pair loops
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0] over;
+  logic [NumPairs-1:0] overload_hit;
+
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
+    jj_dc_restore #(
+        .CFG    (CFG),
+        .DcStepW($bits(ctrl.dc_step))
+    ) u_dc_restore (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .run    (run),
+        .dc_en  (ctrl.dc_en),
+        .dc_step(ctrl.dc_step),
+        .sample (sample_q[pair]),
+        .error  (dc_error[pair]),
+        .x      (x[pair])
+    );
+
+    jj_overload #(
+        .ThreshW($bits(ctrl.ovl_thresh))
+    ) u_overload (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .run       (run),
+        .thresh    (ctrl.ovl_thresh),
+        .sample    (sample_q[pair]),
+        .window_end(ovl_window_end),
+        .over      (over[pair])
+    );
+
+    jj_agc #(
+        .CFG     (CFG),
+        .WinLog2W($bits(ctrl.agc_win_log2)),
+        .TargetW ($bits(ctrl.agc_target)),
+        .HystW   ($bits(ctrl.agc_hyst)),
+        .AttackW ($bits(ctrl.agc_attack))
+    ) u_agc (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .run       (run),
+        .agc_en    (ctrl.agc_en),
+        .target    (ctrl.agc_target),
+        .hyst      (ctrl.agc_hyst),
+        .win_log2  (ctrl.agc_win_log2),
+        .attack    (ctrl.agc_attack),
+        .ovr_en    (ctrl.gain_ovr_en),
+        .ovr_code  (ctrl.gain_ovr[pair]),
+        .x         (x[pair]),
+        .window_end(agc_window_end_q),
+        .overload  (overload_hit[pair]),
+        .gain_code (pga_gain[pair])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overload flags and events
+  // ---------------------------------------------------------------------------
+
+  logic any_over;
+
+  assign any_over = ovl_window_end && |over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overload_hit   <= '0;
+      overload_event <= 1'b0;
+    end else begin
+      overload_hit   <= ovl_window_end ? over : '0;
+      overload_event <= any_over;
+    end
+  end
+
+  // status survives a stop, only the core reset clears it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovl_flags  <= '0;
+      ovl_events <= '0;
+    end else begin
+      if (ovl_window_end) begin
+        ovl_flags <= over;
+      end
+
+      if (any_over && ovl_events != '1) begin
+        ovl_events <= ovl_events + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  event_single_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) overload_event |=> !overload_event);
+
+  events_never_decrease :
+  assert property (@(posedge clk) disable iff (!rst_n) ovl_events >= $past(ovl_events));
+
+  event_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) overload_event && $past(
+      ovl_events
+  ) != '1 |-> ovl_events == $past(
+      ovl_events
+  ) + 1'b1);
+
+  stopped_output_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(run) |-> x == '0);
+`endif
+
+endmodule

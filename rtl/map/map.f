@@ -1,0 +1,1 @@
+rtl/map/jj_pair_map.sv

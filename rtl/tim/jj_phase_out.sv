@@ -1,0 +1,61 @@
+// =============================================================================
+// jj_phase_out.sv
+// Phase-code output stage, one step per clock
+// =============================================================================
+
+module jj_phase_out
+  import jj_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              ovr_en,
+    input  logic [PhaseW-1:0] ovr_value,
+    output logic [PhaseW-1:0] phase_code
+);
+
+  typedef logic [PhaseW-1:0] phase_t;
+
+  localparam phase_t HalfTurn = phase_t'(2 ** (PhaseW - 1));
+
+  phase_t target;
+  phase_t delta;
+  logic   step_up;
+  logic   step_down;
+
+  // the timing loop is not built, so without the override the code holds
+  assign target    = ovr_en ? ovr_value : phase_code;
+  assign delta     = target - phase_code;
+  assign step_up   = delta != '0 && delta <= HalfTurn;
+  assign step_down = delta > HalfTurn;
+
+  // Reset by the power-on reset only. The override comes from the core domain,
+  // whose lone reset asserts through flops, so it never changes asynchronously.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_code <= PhaseReset;
+    end else if (step_up) begin
+      phase_code <= phase_code + 1'b1;
+    end else if (step_down) begin
+      phase_code <= phase_code - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  one_step_per_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_t'(phase_code - $past(
+      phase_code
+  )) inside {phase_t'(0), phase_t'(1), '1});
+
+  holds_without_override :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      ovr_en
+  ) |-> phase_code == $past(
+      phase_code
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/tim/jj_phase_out.sv

@@ -1,0 +1,3 @@
+rtl/wrap/jj_reset_sync.sv
+rtl/wrap/jj_bit_sync.sv
+rtl/wrap/jj_align_fifo.sv
