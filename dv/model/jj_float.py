@@ -47,7 +47,7 @@ VARIANTS = {
     "reach": {"length": 150, "inside": 2, "depth": 24, "echo_taps": 192},
 }
 
-DEFAULT_CACHE = "/work/build_v1/cache"
+DEFAULT_CACHE = str(pathlib.Path(__file__).resolve().parents[2] / "build" / "ser" / "cache")
 
 
 # -----------------------------------------------------------------------------
