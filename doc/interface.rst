@@ -125,6 +125,8 @@ When the internal core reset is released, the active configuration is loaded fro
 the first clock after release. If the uncommitted flag is set at that moment, the load is skipped, the
 active configuration keeps its reset values and ``STATUS.cfg_hold`` is set. Software must then commit to
 leave this state, because a mixture of committed and uncommitted shadows must never reach the link.
+Neither load (this one, or the shadow load of section 3.3) takes place while the other domain's reset is
+due.
 An access to a core-backed location in the first clock after ``rst_n`` rises still completes with
 PSLVERR, because the internal reset is released two clocks later.
 
@@ -137,7 +139,8 @@ progress without a response. When the internal APB reset is released, the shadow
 from the active configuration in the first clock after release, and ``pready`` stays low until that load
 is done. A transfer presented in the first clock after ``presetn`` rises is therefore held with ``pready``
 low and completes normally once the APB domain is out of reset. A coefficient response that arrives for
-a transfer aborted by an APB reset is discarded because its tag does not match.
+a transfer aborted by an APB reset is discarded because its tag does not match. A coefficient write
+already issued when an APB reset aborts its transfer stays stored.
 
 3.4 Synchronized inputs
 -----------------------
@@ -268,7 +271,8 @@ the same pair, delayed by the alignment value A (``ALIGN.delay``, 0 to 7).
 
 * ``r_echo[k] = sat_20(rnd_4(sum over j = 0..T-1 of ce_j * t_p[k + 2 - A - j]))``
 
-Tap 0 with A = 0 therefore uses the symbol presented two clocks after the ADC sample. Software adds the
+Tap 0 with A = 0 therefore uses the symbol presented two clocks after the ADC sample. The replicas of
+negative sample index are zero, so the canceller outputs are zero in clocks c0 to c0 + 4. Software adds the
 analog echo delay in symbol periods to choose A.
 
 6.4 NEXT canceller
@@ -469,8 +473,11 @@ at either polarity.
 
 The port is an APB4 slave with a 16-bit byte address. ``paddr[1:0]`` is ignored. ``pready`` and
 ``pslverr`` are driven by flip-flops, so no input reaches them combinationally. A configuration or status
-register access completes in its first access clock (no wait state). A coefficient write completes within
-two wait states, and a coefficient read within eight. ``pprot`` is ignored. Write strobes apply per byte
+register access completes in its first access clock (no wait state), and a read returns the contents
+held in the clock in which the transfer is first selected. A coefficient write is stored at the edge
+that ends its first access clock and completes one clock later. A coefficient read completes within
+eight wait states (five in this release). A transfer first seen in its access phase, without a setup
+clock, takes one extra wait state. ``pprot`` is ignored. Write strobes apply per byte
 to configuration registers. A coefficient write needs all four strobes.
 
 9.2 Shadowed configuration
@@ -478,8 +485,10 @@ to configuration registers. A coefficient write needs all four strobes.
 
 Configuration registers are written to shadow copies in the APB domain. Reads return the shadow. A write
 of 1 to ``COMMIT.commit`` copies every shadow into the active set in one clock. The active set changes at
-the edge that ends the commit's access clock. A shadow write sets the uncommitted flag
-(``SHADOW_STATE.uncommitted``) and a commit clears it.
+the edge that ends the commit's access clock. Any shadow write that completes without error sets the
+uncommitted flag (``SHADOW_STATE.uncommitted``), whatever its strobes, and a commit clears it. A commit
+whose setup clock falls in the clock before the internal core reset asserts, or later, is refused with
+PSLVERR.
 
 9.3 Register map
 ----------------
@@ -542,7 +551,7 @@ A coefficient write is in use from the third clock after its access clock. While
 product uses the coefficient held in the clock in which the product is formed. The FFE products of s[k]
 use the coefficients held in clock c0 + k + 4 and z[k] uses the slicer gain held in clock c0 + k + 6. In
 the tail DFE each product f_i * b[m] uses f_i as held in clock c0 + m + 9, the clock in which b[m] is first
-visible. The canceller products of r[k] use the coefficients held in clock c0 + k + 4. An APB write to a coefficient
+visible. Every tap of the replicas of sample k uses the canceller coefficients held in clock c0 + k + 2. An APB write to a coefficient
 wins over a lane update of the same coefficient in the same clock, and the lane result is discarded.
 
 9.5 Errors

@@ -21,6 +21,15 @@ UNITS = {
     "tail_dfe": ("tb_tail_dfe",
                  lambda: unit_list("rtl/dfe/dfe.f") + ["dv/units/tail_dfe/tb_tail_dfe.sv"],
                  "tb_tail_dfe PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "canceller": ("tb_jj_canceller",
+                  lambda: unit_list("rtl/fir/canceller.f")
+                  + ["dv/units/canceller/tb_jj_canceller.sv"],
+                  "PASS", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "regs": ("tb_jj_regs",
+             lambda: unit_list("rtl/reg/reg.f")
+             + ["dv/units/regs/jj_coef_unit_model.sv", "dv/units/regs/jj_apb_checker.sv",
+                "dv/units/regs/tb_jj_regs.sv"],
+             "PASS: ", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "frontend": ("tb_frontend", lambda: unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
                  "PASS tb_frontend", [{"Variant": 0}, {"Variant": 1}]),
     "pair_map": ("tb_pair_map",

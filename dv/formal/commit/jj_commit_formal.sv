@@ -1,0 +1,235 @@
+// =============================================================================
+// jj_commit_formal.sv
+// Commit atomicity harness for the shadow registers
+// =============================================================================
+
+module jj_commit_formal
+  import jj_pkg::*;
+(
+    input logic                clk,
+    input logic                core_request,
+    input logic                apb_request,
+    input logic [ApbDataW-1:0] write_data,
+    input logic [ApbDataW-1:0] write_mask,
+    input logic [         9:0] write_select,
+    input logic                commit
+);
+
+  localparam int NumShadow = 10;
+
+  // ---------------------------------------------------------------------------
+  // Reset inputs and synchronizer model
+  // ---------------------------------------------------------------------------
+
+  // An input pulse lasts at least three clocks, so every warning clock is
+  // followed by an asserted internal reset.
+  logic [1:0] core_count = 2'd0;
+  logic [1:0] apb_count = 2'd0;
+  logic       core_low;
+  logic       apb_low;
+
+  assign core_low = core_count != 0 || core_request;
+  assign apb_low  = apb_count != 0 || apb_request;
+
+  always_ff @(posedge clk) begin
+    core_count <= (core_count != 0) ? core_count - 1'b1 : (core_low ? 2'd2 : 2'd0);
+    apb_count  <= (apb_count != 0) ? apb_count - 1'b1 : (apb_low ? 2'd2 : 2'd0);
+  end
+
+  logic core_sync1 = 1'b0;
+  logic core_sync2 = 1'b0;
+  logic core_stage = 1'b0;
+  logic apb_sync1 = 1'b0;
+  logic apb_sync2 = 1'b0;
+  logic apb_stage = 1'b0;
+
+  always_ff @(posedge clk) begin
+    core_sync1 <= !core_low;
+    core_sync2 <= core_sync1;
+    core_stage <= core_sync2;
+    apb_sync1  <= !apb_low;
+    apb_sync2  <= apb_sync1;
+    apb_stage  <= apb_sync2;
+  end
+
+  logic core_rst_n;
+  logic apb_rst_n;
+  logic core_rst_warn;
+  logic apb_rst_warn;
+
+  assign core_rst_n    = core_stage || (core_sync2 && core_sync1);
+  assign apb_rst_n     = apb_stage || (apb_sync2 && apb_sync1);
+  assign core_rst_warn = !core_sync2 || !core_rst_n;
+  assign apb_rst_warn  = !apb_sync2 || !apb_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  logic     [ApbDataW-1:0] shadow_word   [NumShadow];
+  logic                    uncommitted;
+  logic                    shadow_loaded;
+  logic                    hold_status;
+  jj_ctrl_t                ctrl;
+  logic                    cfg_hold;
+  logic     [         9:0] write_enable;
+
+  assign write_enable = shadow_loaded ? write_select : '0;
+
+  jj_shadow_regs u_shadow_regs (
+      .clk            (clk),
+      .apb_rst_n      (apb_rst_n),
+      .core_rst_n     (core_rst_n),
+      .apb_rst_warn   (apb_rst_warn),
+      .core_rst_warn  (core_rst_warn),
+      .write_data     (write_data),
+      .write_mask     (write_mask),
+      .write_ctrl     (write_enable[0]),
+      .write_align    (write_enable[1]),
+      .write_pair_map (write_enable[2]),
+      .write_skew     (write_enable[3]),
+      .write_phase_ovr(write_enable[4]),
+      .write_gain_ovr (write_enable[5]),
+      .write_freeze   (write_enable[6]),
+      .write_agc_cfg  (write_enable[7]),
+      .write_ovl_cfg  (write_enable[8]),
+      .write_dc_cfg   (write_enable[9]),
+      .commit         (commit && shadow_loaded),
+      .ctrl_word      (shadow_word[0]),
+      .align_word     (shadow_word[1]),
+      .pair_map_word  (shadow_word[2]),
+      .skew_word      (shadow_word[3]),
+      .phase_ovr_word (shadow_word[4]),
+      .gain_ovr_word  (shadow_word[5]),
+      .freeze_word    (shadow_word[6]),
+      .agc_cfg_word   (shadow_word[7]),
+      .ovl_cfg_word   (shadow_word[8]),
+      .dc_cfg_word    (shadow_word[9]),
+      .uncommitted    (uncommitted),
+      .shadow_loaded  (shadow_loaded),
+      .hold_status    (hold_status),
+      .ctrl           (ctrl),
+      .cfg_hold       (cfg_hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Active set in register layout
+  // ---------------------------------------------------------------------------
+
+  logic [ApbDataW-1:0] active_word[NumShadow];
+
+  always_comb begin
+    for (int index = 0; index < NumShadow; index++) active_word[index] = '0;
+    active_word[0][4:0] = {ctrl.loc_ok, ctrl.dc_en, ctrl.agc_en, ctrl.trellis_en, ctrl.run};
+    active_word[1][2:0] = ctrl.align_delay;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      active_word[2][2*pair+:2] = ctrl.map_phys[pair];
+      active_word[2][8+pair]    = ctrl.map_invert[pair];
+      active_word[3][4*pair+:3] = ctrl.skew[pair];
+      active_word[5][8*pair+:5] = ctrl.gain_ovr[pair];
+    end
+    active_word[4][8:0] = {ctrl.phase_ovr_en, 1'b0, ctrl.phase_ovr};
+    active_word[5][31] = ctrl.gain_ovr_en;
+    active_word[6][4:0] = ctrl.freeze;
+    active_word[7][25:0] = {
+      ctrl.agc_attack, ctrl.agc_hyst, ctrl.agc_win_log2, 2'b0, ctrl.agc_target
+    };
+    active_word[8][19:0] = {ctrl.ovl_win_log2, ctrl.ovl_thresh};
+    active_word[9][7:0] = ctrl.dc_step;
+  end
+
+  function automatic logic [ApbDataW-1:0] reset_word(int index);
+    case (index)
+      2:       return 32'h0000_00E4;
+      5:       return 32'h1010_1010;
+      7:       return 32'h0208_A060;
+      8:       return 32'h000A_0004;
+      9:       return 32'h0000_0010;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+
+  logic                commit_go;
+  logic                apb_reset_seen = 1'b0;
+  logic                past_apb_up = 1'b0;
+  logic                past_valid = 1'b0;
+  logic                past_commit = 1'b0;
+  logic                past_write = 1'b0;
+  logic                past_core_up = 1'b0;
+  logic                past2_core_up = 1'b0;
+  logic [ApbDataW-1:0] past_shadow           [NumShadow];
+  logic [ApbDataW-1:0] past_active           [NumShadow];
+
+  assign commit_go = commit && shadow_loaded && !apb_rst_warn;
+
+  always_ff @(posedge clk) begin
+    past_valid  <= 1'b1;
+    past_apb_up <= apb_rst_n;
+    if (past_apb_up && !apb_rst_n) apb_reset_seen <= 1'b1;
+    past_commit   <= commit_go;
+    past_write    <= write_enable != '0;
+    past_core_up  <= core_rst_n;
+    past2_core_up <= past_core_up;
+    past_shadow   <= shadow_word;
+    past_active   <= active_word;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+
+  for (genvar index = 0; index < NumShadow; index++) begin : g_word
+    always_comb begin
+      // whole active set equals the shadows of the commit clock
+      if (past_valid && past_core_up && core_rst_n && past_commit) begin
+        commit_copies_all : assert (active_word[index] == past_shadow[index]);
+      end
+
+      // no change outside a commit once the release load is over
+      if (past_valid && past2_core_up && past_core_up && core_rst_n && !past_commit) begin
+        active_only_by_commit : assert (active_word[index] == past_active[index]);
+      end
+
+      // a held link keeps the reset values
+      if (core_rst_n && cfg_hold) begin
+        hold_keeps_reset : assert (active_word[index] == reset_word(index));
+      end
+
+      // committed shadows are what the link runs on
+      if (past_valid && past_core_up && core_rst_n && apb_rst_n && shadow_loaded &&
+          !uncommitted && !core_rst_warn && !apb_rst_warn) begin
+        committed_match : assert (active_word[index] == shadow_word[index]);
+      end
+    end
+  end
+
+  // uncommitted flag follows shadow writes and commits
+  always_comb begin
+    if (past_valid && past_apb_up && apb_rst_n) begin
+      if (past_write) begin
+        write_sets_flag : assert (uncommitted);
+      end else if (past_commit) begin
+        commit_clears_flag : assert (!uncommitted);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (past_valid) begin
+      commit_seen : cover (past_commit && core_rst_n && active_word[7] != reset_word(7));
+      hold_seen : cover (cfg_hold && core_rst_n && uncommitted);
+      reload_seen :
+      cover (apb_reset_seen && shadow_loaded && apb_rst_n && !apb_rst_warn &&
+                           shadow_word[0] != 0 && !uncommitted);
+    end
+  end
+
+endmodule

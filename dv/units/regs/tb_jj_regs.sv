@@ -1,0 +1,1291 @@
+// =============================================================================
+// tb_jj_regs.sv
+// Self-checking testbench of the register block
+// =============================================================================
+
+module tb_jj_regs;
+  import jj_pkg::*;
+
+  parameter int VARIANT = VariantEdge;
+  parameter int NumRandom = 4000;
+
+  localparam jj_cfg_t CFG = variant_cfg(VARIANT);
+
+  // ---------------------------------------------------------------------------
+  // Figures of the specification
+  // ---------------------------------------------------------------------------
+
+  localparam int EchoTaps = (VARIANT == VariantReach) ? 192 : 128;
+  localparam int FfeTaps = 16;
+  localparam int NextPaths = 3;
+  localparam int NextTaps = 64;
+  localparam int DfeLast = 16;
+  localparam int MaxWriteWaits = 2;
+  localparam int MaxReadWaits = 8;
+
+  typedef enum int {
+    AccessRw,
+    AccessRo,
+    AccessWo,
+    AccessW1c
+  } access_e;
+
+  typedef struct {
+    logic [15:0]     offset;
+    string           name;
+    access_e access;
+    bit              core;
+    int              shadow;
+    logic [31:0]     writable;
+    logic [31:0]     reset;
+  } reg_info_t;
+
+  localparam int NumRegs = 21;
+  localparam int NumShadow = 10;
+
+  reg_info_t regs[NumRegs];
+
+  initial begin
+    regs[0] = '{
+        16'h000,
+        "ID",
+        AccessRo,
+        0,
+        -1,
+        32'h0,
+        32'h4A4A_0100 | 32'(VARIANT == VariantReach)
+    };
+    regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_001F, 32'h0};
+    regs[2] = '{16'h008, "COMMIT", AccessWo, 1, -1, 32'h0, 32'h0};
+    regs[3] = '{16'h00C, "STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_0003, 32'h0};
+    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_0003, 32'h0};
+    regs[6] = '{16'h018, "SHADOW_STATE", AccessRo, 0, -1, 32'h0, 32'h0};
+    regs[7] = '{16'h020, "ALIGN", AccessRw, 0, 1, 32'h0000_0007, 32'h0};
+    regs[8] = '{16'h024, "PAIR_MAP", AccessRw, 0, 2, 32'h0000_0FFF, 32'h0000_00E4};
+    regs[9] = '{16'h028, "SKEW", AccessRw, 0, 3, 32'h0000_7777, 32'h0};
+    regs[10] = '{16'h02C, "PHASE_OVR", AccessRw, 0, 4, 32'h0000_017F, 32'h0};
+    regs[11] = '{16'h030, "GAIN_OVR", AccessRw, 0, 5, 32'h9F1F_1F1F, 32'h1010_1010};
+    regs[12] = '{16'h034, "FREEZE", AccessRw, 0, 6, 32'h0000_001F, 32'h0};
+    regs[13] = '{16'h038, "AGC_CFG", AccessRw, 0, 7, 32'h03FF_F3FF, 32'h0208_A060};
+    regs[14] = '{16'h03C, "OVL_CFG", AccessRw, 0, 8, 32'h000F_FFFF, 32'h000A_0004};
+    regs[15] = '{16'h040, "DC_CFG", AccessRw, 0, 9, 32'h0000_00FF, 32'h0000_0010};
+    regs[16] = '{16'h080, "OVL_FLAGS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[17] = '{16'h084, "OVL_EVENTS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[18] = '{16'h088, "GAIN_CODE", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[19] = '{16'h08C, "PHASE_CODE", AccessRo, 0, -1, 32'h0, 32'h0};
+    regs[20] = '{16'h090, "PATH_BREAKS", AccessRo, 1, -1, 32'h0, 32'h0};
+  end
+
+  localparam int RegCommit = 2;
+  localparam int RegStatus = 3;
+  localparam int RegIrqStatus = 4;
+  localparam int RegIrqMask = 5;
+  localparam int RegShadowState = 6;
+
+  function automatic int find_reg(logic [15:0] addr);
+    for (int index = 0; index < NumRegs; index++) begin
+      if (regs[index].offset == {addr[15:2], 2'b00}) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int shadow_offset(int shadow);
+    for (int index = 0; index < NumRegs; index++) begin
+      if (regs[index].shadow == shadow) return int'(regs[index].offset);
+    end
+    return -1;
+  endfunction
+
+  // coefficient window classes
+  function automatic int class_width(int kind);
+    case (kind)
+      0, 1:    return 16;
+      4:       return 14;
+      default: return 18;
+    endcase
+  endfunction
+
+  function automatic bit coef_address_ok(logic [15:0] addr);
+    int kind, tap;
+    kind = int'(addr[14:12]);
+    tap  = int'(addr[9:2]);
+    case (kind)
+      0: return tap < FfeTaps;
+      1: return tap == 0;
+      2: return tap < EchoTaps;
+      3: return (tap / 64) < NextPaths && (tap % 64) < NextTaps;
+      4: return tap >= 1 && tap <= DfeLast;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit coef_value_ok(logic [15:0] addr, logic [31:0] value);
+    int kind, width;
+    longint signed_value;
+    kind  = int'(addr[14:12]);
+    width = class_width(kind);
+    if (kind == 1) return value < (32'd1 << width);
+    signed_value = longint'($signed(value));
+    return signed_value >= -(64'sd1 <<< (width - 1)) && signed_value < (64'sd1 <<< (width - 1));
+  endfunction
+
+  function automatic logic [31:0] coef_reset(int kind, int tap);
+    if (kind == 0 && tap == 2) return 32'd8192;
+    if (kind == 1) return 32'd8192;
+    return 32'd0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock and reset synchronizer model
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  always #4 clk = ~clk;
+
+  logic rst_n_in = 1'b0;
+  logic presetn_in = 1'b0;
+
+  logic core_sync1 = 1'b0;
+  logic core_sync2 = 1'b0;
+  logic core_stage = 1'b0;
+  logic apb_sync1 = 1'b0;
+  logic apb_sync2 = 1'b0;
+  logic apb_stage = 1'b0;
+
+  // assertion at the third edge after the fall, release two clocks after the rise
+  always @(posedge clk) begin
+    core_sync1 <= rst_n_in;
+    core_sync2 <= core_sync1;
+    core_stage <= core_sync2;
+    apb_sync1  <= presetn_in;
+    apb_sync2  <= apb_sync1;
+    apb_stage  <= apb_sync2;
+  end
+
+  logic core_rst_n;
+  logic apb_rst_n;
+  logic core_rst_warn;
+  logic apb_rst_warn;
+
+  assign core_rst_n    = core_stage || (core_sync2 && core_sync1);
+  assign apb_rst_n     = apb_stage || (apb_sync2 && apb_sync1);
+  assign core_rst_warn = !core_sync2 || !core_rst_n;
+  assign apb_rst_warn  = !apb_sync2 || !apb_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Device under test and unit models
+  // ---------------------------------------------------------------------------
+
+  logic                                       psel = 1'b0;
+  logic                                       penable = 1'b0;
+  logic                                       pwrite = 1'b0;
+  logic       [  ApbAddrW-1:0]                paddr = '0;
+  logic       [  ApbDataW-1:0]                pwdata = '0;
+  logic       [ApbDataW/8-1:0]                pstrb = '0;
+  logic       [           2:0]                pprot = '0;
+  logic       [  ApbDataW-1:0]                prdata;
+  logic                                       pready;
+  logic                                       pslverr;
+  jj_ctrl_t                                   ctrl;
+  logic                                       cfg_hold;
+  jj_status_t                                 status = '0;
+  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain = '0;
+  logic       [    PhaseW-1:0]                phase_code = '0;
+  logic       [ RxStatusW-1:0]                rx_status;
+  coef_req_t                                  coef_req;
+  coef_rsp_t                                  ffe_coef_rsp;
+  coef_rsp_t                                  canceller_coef_rsp;
+  coef_rsp_t                                  dfe_coef_rsp;
+  logic                                       irq;
+  bit                                         rogue_enable = 1'b0;
+
+  jj_regs #(
+      .CFG       (CFG),
+      .coef_req_t(coef_req_t),
+      .coef_rsp_t(coef_rsp_t)
+  ) dut (
+      .clk               (clk),
+      .core_rst_n        (core_rst_n),
+      .apb_rst_n         (apb_rst_n),
+      .core_rst_warn     (core_rst_warn),
+      .apb_rst_warn      (apb_rst_warn),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .ctrl              (ctrl),
+      .cfg_hold          (cfg_hold),
+      .status            (status),
+      .pga_gain          (pga_gain),
+      .phase_code        (phase_code),
+      .rx_status         (rx_status),
+      .coef_req          (coef_req),
+      .ffe_coef_rsp      (ffe_coef_rsp),
+      .canceller_coef_rsp(canceller_coef_rsp),
+      .dfe_coef_rsp      (dfe_coef_rsp),
+      .irq               (irq)
+  );
+
+  jj_coef_unit_model #(
+      .Classes(8'b0000_0011),
+      .Rogue  (1'b1)
+  ) u_ffe_model (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .coef_req    (coef_req),
+      .coef_rsp    (ffe_coef_rsp),
+      .rogue_enable(rogue_enable)
+  );
+
+  jj_coef_unit_model #(
+      .Classes(8'b0000_1100),
+      .Rogue  (1'b0)
+  ) u_canceller_model (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .coef_req    (coef_req),
+      .coef_rsp    (canceller_coef_rsp),
+      .rogue_enable(rogue_enable)
+  );
+
+  jj_coef_unit_model #(
+      .Classes(8'b0001_0000),
+      .Rogue  (1'b0)
+  ) u_dfe_model (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .coef_req    (coef_req),
+      .coef_rsp    (dfe_coef_rsp),
+      .rogue_enable(rogue_enable)
+  );
+
+  jj_apb_checker u_apb_checker (
+      .clk    (clk),
+      .enable (presetn_in && apb_rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error bookkeeping
+  // ---------------------------------------------------------------------------
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR at clock %0d: %s", cycle, message);
+      if (errors > 20) $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Live status stimulus
+  // ---------------------------------------------------------------------------
+
+  int event_percent = 5;
+  bit force_overload = 1'b0;
+  bit force_path_break = 1'b0;
+
+  always @(posedge clk) begin
+    status.overload_event <= force_overload || ($urandom % 100 < event_percent);
+    status.path_break     <= force_path_break || ($urandom % 100 < event_percent);
+    if ($urandom % 8 == 0) begin
+      status.ovl_flags   <= NumPairs'($urandom);
+      status.ovl_events  <= CounterW'($urandom);
+      status.path_breaks <= CounterW'($urandom);
+      status.rx_valid    <= 1'($urandom);
+      status.run         <= 1'($urandom);
+      status.master      <= 1'($urandom);
+      status.link_enable <= 1'($urandom);
+      pga_gain           <= (NumPairs * GainCodeW)'({$urandom, $urandom});
+      phase_code         <= PhaseW'($urandom);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register model
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    KindRegister,
+    KindCoefRead,
+    KindCoefWrite
+  } kind_e;
+
+  logic  [31:0] m_shadow                [NumShadow];
+  logic  [31:0] m_active                [NumShadow];
+  bit           m_uncommitted;
+  bit           m_shadow_loaded;
+  bit           m_active_loaded;
+  bit           m_cfg_hold;
+  logic  [ 1:0] m_irq_status;
+  logic  [ 1:0] m_irq_mask;
+  bit           m_irq;
+  bit           m_rx_ok;
+  logic  [31:0] m_coef                  [        8] [NumPairs][256];
+
+  // transfer in flight
+  bit           t_busy;
+  kind_e        t_kind;
+  int           t_reg;
+  bit           t_write;
+  logic  [15:0] t_addr;
+  bit           t_error;
+  logic  [31:0] t_rdata;
+  int           t_waits;
+  bit           t_abort;
+  bit           t_abort_due;
+
+  // coverage of the cases that must be reached
+  int           cover_w1c_collision = 0;
+  int           cover_core_abort = 0;
+  int           cover_apb_abort = 0;
+  int           cover_zero_wait = 0;
+  int           cover_coef_read = 0;
+  int           cover_coef_write = 0;
+  int           cover_error = 0;
+  int           cover_commit = 0;
+  int           cover_hold = 0;
+
+  function automatic logic [31:0] reset_image(int shadow);
+    for (int index = 0; index < NumRegs; index++) begin
+      if (regs[index].shadow == shadow) return regs[index].reset;
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [31:0] byte_mask(logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  // register images of the active set from the port
+  function automatic logic [31:0] active_image(jj_ctrl_t value, int shadow);
+    logic [31:0] word;
+    word = '0;
+    case (shadow)
+      0: word = {27'b0, value.loc_ok, value.dc_en, value.agc_en, value.trellis_en, value.run};
+      1: word[2:0] = value.align_delay;
+      2: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          word[2*pair+:2] = value.map_phys[pair];
+          word[8+pair]    = value.map_invert[pair];
+        end
+      end
+      3: for (int pair = 0; pair < NumPairs; pair++) word[4*pair+:3] = value.skew[pair];
+      4: word = {23'b0, value.phase_ovr_en, 1'b0, value.phase_ovr};
+      5: begin
+        for (int pair = 0; pair < NumPairs; pair++) word[8*pair+:5] = value.gain_ovr[pair];
+        word[31] = value.gain_ovr_en;
+      end
+      6: word[4:0] = value.freeze;
+      7:
+      word = {6'b0, value.agc_attack, value.agc_hyst, value.agc_win_log2, 2'b0, value.agc_target};
+      8: word = {12'b0, value.ovl_win_log2, value.ovl_thresh};
+      9: word[7:0] = value.dc_step;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic logic [31:0] model_read(int index);
+    logic [31:0] word;
+    word = '0;
+    if (regs[index].shadow >= 0) return m_shadow[regs[index].shadow];
+    case (index)
+      0: word = regs[0].reset;
+      RegStatus: begin
+        word[0] = m_rx_ok;
+        word[1] = status.rx_valid;
+        word[2] = status.master;
+        word[3] = status.link_enable;
+        word[4] = m_cfg_hold || (!m_active_loaded && !apb_rst_warn && m_uncommitted);
+      end
+      RegIrqStatus: word[1:0] = m_irq_status;
+      RegIrqMask: word[1:0] = m_irq_mask;
+      RegShadowState: word[0] = m_uncommitted;
+      16: word[3:0] = status.ovl_flags;
+      17: word[15:0] = status.ovl_events;
+      18: for (int pair = 0; pair < NumPairs; pair++) word[8*pair+:5] = pga_gain[pair];
+      19: word[6:0] = phase_code;
+      20: word[15:0] = status.path_breaks;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  logic model_accept;
+  logic model_complete;
+  logic model_good_write;
+  logic model_commit;
+  logic model_coef_write;
+
+  assign model_accept = psel && !t_busy && m_shadow_loaded && !apb_rst_warn;
+  assign model_complete = t_busy && pready;
+  // a master in reset may drop psel in the completing clock, then nothing is written
+  assign model_good_write = model_complete && psel && penable && t_write && !t_error && !t_abort;
+  assign model_commit = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
+      pstrb[0] && pwdata[0] && !apb_rst_warn;
+  // the units store a write at the end of its first access clock unless a reset is due
+  assign model_coef_write = t_busy && !pready && t_waits == 0 && t_kind == KindCoefWrite &&
+      !apb_rst_warn && !core_rst_warn;
+
+  // APB domain
+  always @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      for (int shadow = 0; shadow < NumShadow; shadow++) m_shadow[shadow] <= reset_image(shadow);
+      m_uncommitted   <= 1'b0;
+      m_shadow_loaded <= 1'b0;
+      m_irq_status    <= '0;
+      m_irq_mask      <= '0;
+      m_irq           <= 1'b0;
+      t_busy          <= 1'b0;
+    end else begin
+      logic [1:0] clear;
+      clear = '0;
+
+      if (!m_shadow_loaded) begin
+        m_shadow_loaded <= 1'b1;
+        if (!core_rst_warn) m_shadow <= m_active;
+      end
+
+      // completion and its checks
+      if (model_complete) begin
+        check(pslverr == (t_error || t_abort), $sformatf(
+              "pslverr %0d, expected %0d, addr %h write %0d",
+              pslverr,
+              t_error || t_abort,
+              t_addr,
+              t_write
+              ));
+        if (t_kind == KindRegister && !t_write && !t_error) begin
+          check(prdata == t_rdata, $sformatf(
+                "read %h returned %h, expected %h", t_addr, prdata, t_rdata));
+        end
+        if (t_kind == KindCoefRead && !(t_error || t_abort)) begin
+          check(prdata == m_coef[t_addr[14:12]][t_addr[11:10]][t_addr[9:2]], $sformatf(
+                "coefficient %h read %h, expected %h",
+                t_addr,
+                prdata,
+                m_coef[t_addr[14:12]][t_addr[11:10]][t_addr[9:2]]
+                ));
+        end
+        if (t_kind == KindRegister) begin
+          check(t_waits == 0, $sformatf("register %h took %0d extra clocks", t_addr, t_waits));
+        end
+        if (t_abort) cover_core_abort++;
+        if (t_error) cover_error++;
+        t_busy <= 1'b0;
+      end else if (pready) begin
+        check(0, "pready without a transfer");
+      end else if (t_busy) begin
+        if (t_kind == KindRegister && t_waits >= 0) begin
+          check(0, $sformatf("register %h not answered", t_addr));
+        end
+        if (t_kind == KindCoefWrite) begin
+          check(t_waits < MaxWriteWaits, $sformatf("coefficient write %h too slow", t_addr));
+        end
+        if (t_kind == KindCoefRead) begin
+          check(t_waits < MaxReadWaits, $sformatf("coefficient read %h too slow", t_addr));
+        end
+        check(!t_abort_due, $sformatf("transfer %h not aborted after core reset", t_addr));
+        t_waits <= t_waits + 1;
+        t_abort <= t_abort || (t_kind != KindRegister && core_rst_warn);
+        t_abort_due <= t_kind != KindRegister && core_rst_warn;
+      end
+
+      // writes take effect at the edge ending the completing clock
+      if (model_good_write && t_kind == KindRegister) begin
+        int shadow;
+        logic [31:0] mask;
+        mask   = byte_mask(pstrb) & regs[t_reg].writable;
+        shadow = regs[t_reg].shadow;
+        if (shadow >= 0) begin
+          m_shadow[shadow] <= (m_shadow[shadow] & ~mask) | (pwdata & mask);
+          m_uncommitted    <= 1'b1;
+        end
+        if (t_reg == RegIrqMask)
+          m_irq_mask <= (m_irq_mask & ~mask[1:0]) | (pwdata[1:0] & mask[1:0]);
+        if (t_reg == RegIrqStatus) clear = pwdata[1:0] & mask[1:0];
+      end
+      if (model_commit) m_uncommitted <= 1'b0;
+
+      // events win over a clear in the same clock
+      if (!core_rst_warn && (clear & {status.path_break, status.overload_event}) != 0) begin
+        cover_w1c_collision++;
+      end
+      m_irq_status <= (m_irq_status & ~clear) |
+          (core_rst_warn ? 2'b00 : {status.path_break, status.overload_event});
+      m_irq <= |(m_irq_status & m_irq_mask);
+
+      // acceptance and the expected response
+      if (model_accept) begin
+        int index;
+        bit error;
+        kind_e kind;
+        index = find_reg(paddr);
+        if (paddr[15]) begin
+          kind = pwrite ? KindCoefWrite : KindCoefRead;
+          error = !coef_address_ok(paddr) ||
+              (pwrite && (!coef_value_ok(paddr, pwdata) || pstrb != 4'hF)) || core_rst_warn;
+        end else begin
+          kind = KindRegister;
+          error = index < 0 || (pwrite && index >= 0 && regs[index].access == AccessRo) ||
+              (index >= 0 && regs[index].core && core_rst_warn);
+        end
+        t_busy      <= 1'b1;
+        t_kind      <= error ? KindRegister : kind;
+        t_reg       <= index;
+        t_write     <= pwrite;
+        t_addr      <= paddr;
+        t_error     <= error;
+        t_rdata     <= (error || pwrite || kind != KindRegister) ? '0 : model_read(index);
+        t_waits     <= 0;
+        t_abort     <= 1'b0;
+        t_abort_due <= 1'b0;
+        if (!error && kind == KindRegister && !penable) cover_zero_wait++;
+        if (!error && kind == KindCoefRead) cover_coef_read++;
+        if (!error && kind == KindCoefWrite) cover_coef_write++;
+      end
+    end
+  end
+
+  // core domain
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int shadow = 0; shadow < NumShadow; shadow++) m_active[shadow] <= reset_image(shadow);
+      m_cfg_hold      <= 1'b0;
+      m_active_loaded <= 1'b0;
+      m_rx_ok         <= 1'b0;
+      for (int kind = 0; kind < 8; kind++) begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          for (int tap = 0; tap < 256; tap++) m_coef[kind][pair][tap] <= coef_reset(kind, tap);
+        end
+      end
+    end else begin
+      m_active_loaded <= 1'b1;
+      if (model_commit) begin
+        m_active   <= m_shadow;
+        m_cfg_hold <= 1'b0;
+        cover_commit++;
+      end else if (!m_active_loaded && !apb_rst_warn) begin
+        if (m_uncommitted) begin
+          m_cfg_hold <= 1'b1;
+          cover_hold++;
+        end else begin
+          m_active <= m_shadow;
+        end
+      end
+      m_rx_ok <= m_active[0][4] && status.run;
+      if (model_coef_write) m_coef[t_addr[14:12]][t_addr[11:10]][t_addr[9:2]] <= pwdata;
+    end
+  end
+
+  // outputs compared in every clock
+  always @(posedge clk) begin
+    if (apb_rst_n || core_rst_n) begin
+      for (int shadow = 0; shadow < NumShadow; shadow++) begin
+        check(active_image(ctrl, shadow) == m_active[shadow], $sformatf(
+              "active %s is %h, expected %h",
+              regs[find_reg(
+                  16'(shadow_offset(shadow))
+              )].name,
+              active_image(
+                  ctrl, shadow
+              ),
+              m_active[shadow]
+              ));
+      end
+      check(cfg_hold == m_cfg_hold, $sformatf("cfg_hold %0d expected %0d", cfg_hold, m_cfg_hold));
+      check(irq == m_irq, $sformatf("irq %0d expected %0d", irq, m_irq));
+      check(rx_status == {7'b0, m_rx_ok}, $sformatf("rx_status %h", rx_status));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [31:0] rdata;
+    bit          error;
+    bit          aborted;
+    int          waits;
+    longint      done_cycle;
+  } result_t;
+
+  int idle_percent = 30;
+
+  // Bus signals change one time unit after the edge, so the design and the
+  // model sample them cleanly at the next edge.
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // a transfer started in the same time step overrides these, back to back
+  task automatic end_transfer();
+    penable = 1'b0;
+    psel    = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strobe, output result_t result);
+    result = '{rdata: '0, error: 0, aborted: 0, waits: 0, done_cycle: 0};
+    while (!presetn_in) tick();
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = strobe;
+    pprot   = 3'($urandom);
+    tick();
+    if (!presetn_in) begin
+      result.aborted = 1;
+      end_transfer();
+      return;
+    end
+    penable = 1'b1;
+    while (!pready) begin
+      result.waits++;
+      if (result.waits > 40) begin
+        check(0, $sformatf("transfer %h hangs", addr));
+        end_transfer();
+        return;
+      end
+      tick();
+      if (!presetn_in) begin
+        result.aborted = 1;
+        end_transfer();
+        cover_apb_abort++;
+        return;
+      end
+    end
+    result.rdata      = prdata;
+    result.error      = pslverr;
+    result.done_cycle = cycle;
+    tick();
+    end_transfer();
+    if ($urandom % 100 < idle_percent) repeat (1 + $urandom % 3) tick();
+  endtask
+
+  task automatic write_reg(input logic [15:0] addr, input logic [31:0] data,
+                           output result_t result);
+    apb(1, addr, data, 4'hF, result);
+  endtask
+
+  task automatic read_reg(input logic [15:0] addr, output result_t result);
+    apb(0, addr, '0, 4'h0, result);
+  endtask
+
+  function automatic logic [15:0] coef_addr(int kind, int pair, int tap);
+    return 16'h8000 | 16'(kind << 12) | 16'(pair << 10) | 16'(tap << 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset pulses
+  // ---------------------------------------------------------------------------
+
+  task automatic pulse_core(int clocks);
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    repeat (clocks) @(negedge clk);
+    rst_n_in = 1'b1;
+  endtask
+
+  task automatic pulse_apb(int clocks);
+    @(negedge clk);
+    presetn_in = 1'b0;
+    repeat (clocks) @(negedge clk);
+    presetn_in = 1'b1;
+  endtask
+
+  task automatic settle();
+    while (!(core_rst_n && apb_rst_n && !core_rst_warn && !apb_rst_warn && m_shadow_loaded)) tick();
+    repeat (2) tick();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases
+  // ---------------------------------------------------------------------------
+
+  task automatic expect_ok(input result_t result, input string what);
+    check(!result.aborted && !result.error, $sformatf("%s failed", what));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] value, input string what);
+    result_t result;
+    read_reg(addr, result);
+    check(!result.error && !result.aborted && result.rdata == value, $sformatf(
+          "%s: read %h gave %h (error %0d), expected %h",
+          what,
+          addr,
+          result.rdata,
+          result.error,
+          value
+          ));
+  endtask
+
+  task automatic expect_active(input int index, input logic [31:0] value, input string what);
+    check(active_image(ctrl, regs[index].shadow) == value, $sformatf(
+          "%s: active %s is %h, expected %h",
+          what,
+          regs[index].name,
+          active_image(
+              ctrl, regs[index].shadow
+          ),
+          value
+          ));
+  endtask
+
+  task automatic expect_active_reset(input string what);
+    for (int index = 0; index < NumRegs; index++) begin
+      if (regs[index].shadow >= 0) expect_active(index, regs[index].reset, what);
+    end
+  endtask
+
+  // register and coefficient reset values, read against the tables
+  task automatic test_reset_values();
+    result_t result;
+    for (int index = 0; index < NumRegs; index++) begin
+      if (regs[index].shadow >= 0 || index == 0 || index == RegCommit ||
+          index == RegIrqStatus || index == RegIrqMask || index == RegShadowState) begin
+        expect_read(regs[index].offset, regs[index].reset, "reset value");
+      end
+    end
+    expect_active_reset("reset");
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      for (int tap = 0; tap < FfeTaps; tap++) begin
+        expect_read(coef_addr(0, pair, tap), coef_reset(0, tap), "FFE reset");
+      end
+      expect_read(coef_addr(1, pair, 0), 32'd8192, "gain reset");
+      expect_read(coef_addr(2, pair, EchoTaps - 1), 32'd0, "echo reset");
+      expect_read(coef_addr(3, pair, 2 * 64 + 63), 32'd0, "NEXT reset");
+      expect_read(coef_addr(4, pair, DfeLast), 32'd0, "DFE reset");
+    end
+  endtask
+
+  // window limits and value ranges of every class
+  task automatic test_coef_limits();
+    result_t result;
+    int width;
+    int unsigned top;
+    for (int kind = 0; kind < 8; kind++) begin
+      for (int tap = 0; tap < 256; tap += (tap < 20 || tap > 180) ? 1 : 7) begin
+        read_reg(coef_addr(kind, 3, tap), result);
+        check(result.error == !coef_address_ok(coef_addr(kind, 3, tap)), $sformatf(
+              "class %0d tap %0d error %0d", kind, tap, result.error));
+      end
+    end
+    for (int kind = 0; kind < 5; kind++) begin
+      int tap;
+      tap   = (kind == 4) ? 1 : 0;
+      width = class_width(kind);
+      top   = (kind == 1) ? (32'd1 << width) - 1 : (32'd1 << (width - 1)) - 1;
+      apb(1, coef_addr(kind, 2, tap), top, 4'hF, result);
+      expect_ok(result, "largest value");
+      expect_read(coef_addr(kind, 2, tap), top, "largest value");
+      apb(1, coef_addr(kind, 2, tap), top + 1, 4'hF, result);
+      check(result.error, $sformatf("class %0d value above range accepted", kind));
+      expect_read(coef_addr(kind, 2, tap), top, "refused write left value");
+      if (kind != 1) begin
+        apb(1, coef_addr(kind, 2, tap), ~top, 4'hF, result);
+        expect_ok(result, "smallest value");
+        expect_read(coef_addr(kind, 2, tap), ~top, "smallest value");
+        apb(1, coef_addr(kind, 2, tap), ~top - 1, 4'hF, result);
+        check(result.error, $sformatf("class %0d value below range accepted", kind));
+      end else begin
+        apb(1, coef_addr(kind, 2, tap), 32'hFFFF_FFFF, 4'hF, result);
+        check(result.error, "negative gain accepted");
+      end
+      apb(1, coef_addr(kind, 2, tap), 32'd5, 4'h7, result);
+      check(result.error, $sformatf("class %0d write without every strobe accepted", kind));
+      apb(1, coef_addr(kind, 2, tap), 32'd5, 4'hF, result);
+      expect_ok(result, "small value");
+      expect_read(coef_addr(kind, 2, tap), 32'd5, "small value");
+    end
+  endtask
+
+  // an event and a write-one-to-clear of the same bit in one clock
+  task automatic test_w1c_collision();
+    result_t result;
+    event_percent = 0;
+    repeat (3) tick();
+    write_reg(16'h014, 32'h3, result);
+    write_reg(16'h010, 32'h3, result);
+    expect_read(16'h010, 32'h0, "cleared status");
+    check(irq == 1'b0, "irq without status");
+
+    tick();
+    force_overload = 1'b1;
+    tick();
+    force_overload = 1'b0;
+    repeat (2) tick();
+    check(irq == 1'b1, "irq after overload event");
+    expect_read(16'h010, 32'h1, "overload status");
+
+    // setup in the clock the event is forced, access clock carries the event
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h010;
+    pwdata  = 32'h3;
+    pstrb   = 4'hF;
+    force_overload = 1'b1;
+    tick();
+    penable = 1'b1;
+    force_overload = 1'b0;
+    check(pready && !pslverr && status.overload_event, "clear did not meet the event");
+    tick();
+    end_transfer();
+    tick();
+    expect_read(16'h010, 32'h1, "event wins over clear");
+
+    // clear of one bit while the other is raised
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h010;
+    pwdata  = 32'h1;
+    pstrb   = 4'hF;
+    force_path_break = 1'b1;
+    tick();
+    penable = 1'b1;
+    force_path_break = 1'b0;
+    check(pready && status.path_break, "clear did not meet the path break");
+    tick();
+    end_transfer();
+    tick();
+    expect_read(16'h010, 32'h2, "clear of one bit, event on the other");
+    write_reg(16'h010, 32'h2, result);
+    expect_read(16'h010, 32'h0, "both clear");
+    repeat (2) tick();
+    check(irq == 1'b0, "irq after clear");
+    write_reg(16'h014, 32'h0, result);
+    event_percent = 5;
+  endtask
+
+  // a shadow written without commit across a core reset
+  task automatic test_uncommitted();
+    result_t result;
+    settle();
+    write_reg(16'h004, 32'h0000_001E, result);
+    write_reg(16'h024, 32'h0000_0A1B, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit");
+    tick();
+    expect_active(1, 32'h1E, "committed");
+
+    write_reg(16'h038, 32'h0105_5123, result);
+    expect_read(16'h018, 32'h1, "uncommitted after write");
+    pulse_core(5);
+    settle();
+    check(cfg_hold == 1'b1, "cfg_hold not set after reset with uncommitted shadows");
+    read_reg(16'h00C, result);
+    check(!result.error && result.rdata[4], "STATUS.cfg_hold not set");
+    expect_read(16'h018, 32'h1, "still uncommitted");
+    expect_read(16'h038, 32'h0105_5123, "shadow kept");
+    expect_active_reset("held");
+    repeat (20) tick();
+    expect_active_reset("still held");
+    check(cfg_hold == 1'b1, "cfg_hold dropped without commit");
+
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit out of hold");
+    tick();
+    check(cfg_hold == 1'b0, "cfg_hold after commit");
+    expect_active(1, 32'h1E, "after commit");
+    expect_active(8, 32'hA1B, "after commit");
+    expect_active(13, 32'h0105_5123, "after commit");
+    expect_read(16'h018, 32'h0, "committed");
+  endtask
+
+  // core reset while a coefficient transfer waits
+  longint core_low_cycle;
+
+  always @(posedge clk) begin
+    if (!core_rst_n && core_low_cycle < 0) core_low_cycle <= cycle;
+  end
+
+  task automatic test_core_abort(input bit write, input int delay);
+    result_t result;
+    logic [15:0] addr;
+    logic [31:0] value;
+    settle();
+    addr  = coef_addr(2, 1, 17 + delay);
+    value = 32'(17 * delay + 3);
+    apb(1, addr, value, 4'hF, result);
+    expect_ok(result, "echo write");
+    core_low_cycle = -1;
+    fork
+      apb(write, addr, 32'h155, 4'hF, result);
+      begin
+        tick();
+        repeat (delay) tick();
+        pulse_core(4);
+      end
+    join
+    if (core_low_cycle >= 0 && result.done_cycle >= core_low_cycle) begin
+      check(result.error && result.done_cycle == core_low_cycle, $sformatf(
+            "transfer waiting at core reset ended at %0d with error %0d, reset at %0d",
+            result.done_cycle,
+            result.error,
+            core_low_cycle
+            ));
+    end else begin
+      expect_ok(result, "transfer ahead of the core reset");
+      if (!write) check(result.rdata == value, "read ahead of the core reset");
+    end
+    settle();
+    expect_read(addr, 32'd0, "coefficient after core reset");
+  endtask
+
+  // APB reset while a coefficient read waits, stale answer must not land
+  task automatic test_apb_abort(input int delay);
+    result_t result;
+    settle();
+    apb(1, coef_addr(0, 0, 5), 32'h1234, 4'hF, result);
+    apb(1, coef_addr(0, 0, 6), 32'h0777, 4'hF, result);
+    fork
+      apb(0, coef_addr(0, 0, 5), '0, 4'h0, result);
+      begin
+        tick();
+        repeat (delay) tick();
+        pulse_apb(3 + delay);
+      end
+    join
+    check(result.aborted, "read survived the APB reset");
+    tick();
+    apb(0, coef_addr(0, 0, 6), '0, 4'h0, result);
+    check(!result.error && result.rdata == 32'h0777, $sformatf(
+          "read after APB reset gave %h", result.rdata));
+    expect_read(coef_addr(0, 0, 5), 32'h1234, "coefficient kept over APB reset");
+  endtask
+
+  // accesses in the first clock after a core reset
+  task automatic test_first_after_core(input int access);
+    result_t result;
+    settle();
+    write_reg(16'h004, 32'h0000_000E, result);
+    write_reg(16'h020, 32'h5, result);
+    write_reg(16'h040, 32'h33, result);
+    write_reg(16'h008, 32'h1, result);
+    apb(1, coef_addr(4, 2, 9), 32'h1FFF, 4'hF, result);
+
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    repeat (4) tick();
+    read_reg(16'h00C, result);
+    check(result.error && result.rdata == 0, "STATUS during core reset");
+    read_reg(coef_addr(4, 2, 9), result);
+    check(result.error && result.rdata == 0, "coefficient during core reset");
+    expect_read(16'h004, 32'h0E, "shadow during core reset");
+    repeat (2) tick();
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    tick();
+    if (access == 0) begin
+      read_reg(16'h00C, result);
+      check(result.error, "STATUS in the first clock after rst_n rises");
+    end else begin
+      tick();
+      check(core_rst_n && !core_rst_warn, "core not released where expected");
+      case (access)
+        1: begin
+          read_reg(16'h00C, result);
+          check(!result.error && result.rdata[4] == 1'b0, "STATUS in the first released clock");
+        end
+        2: begin
+          read_reg(coef_addr(4, 2, 9), result);
+          check(!result.error && result.rdata == 0, "coefficient in the first released clock");
+        end
+        default: begin
+          write_reg(16'h008, 32'h1, result);
+          expect_ok(result, "commit in the first released clock");
+        end
+      endcase
+    end
+    tick();
+    expect_read(16'h004, 32'h0E, "readback");
+    expect_read(16'h020, 32'h5, "readback");
+    expect_read(16'h040, 32'h33, "readback");
+    expect_active(1, 32'h0E, "loaded at release");
+    expect_active(7, 32'h5, "loaded at release");
+    expect_active(15, 32'h33, "loaded at release");
+    write_reg(16'h040, 32'h44, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit after core reset");
+    tick();
+    expect_active(1, 32'h0E, "after commit");
+    expect_active(7, 32'h5, "after commit");
+    expect_active(15, 32'h44, "after commit");
+  endtask
+
+  // accesses in the first clock after an APB reset
+  task automatic test_first_after_apb(input int access);
+    result_t result;
+    settle();
+    write_reg(16'h004, 32'h0000_000A, result);
+    write_reg(16'h028, 32'h0000_1234, result);
+    write_reg(16'h014, 32'h3, result);
+    write_reg(16'h020, 32'h2, result);
+    write_reg(16'h008, 32'h1, result);
+    write_reg(16'h020, 32'h6, result);
+    apb(1, coef_addr(3, 1, 64 + 7), 32'hFFFE_0000, 4'hF, result);
+    expect_ok(result, "NEXT write");
+
+    @(negedge clk);
+    presetn_in = 1'b0;
+    repeat (4) @(negedge clk);
+    presetn_in = 1'b1;
+    tick();
+    case (access)
+      0: begin
+        read_reg(16'h004, result);
+        check(
+            !result.error && result.rdata == 32'h0A && result.waits > 0, $sformatf(
+            "CTRL presented at presetn release gave %h after %0d waits", result.rdata, result.waits
+            ));
+      end
+      default: begin
+        read_reg(coef_addr(3, 1, 64 + 7), result);
+        check(!result.error && result.rdata == 32'hFFFE_0000, $sformatf(
+              "NEXT presented at presetn release gave %h", result.rdata));
+      end
+    endcase
+    expect_read(16'h004, 32'h0A, "shadow reloaded");
+    expect_read(16'h028, 32'h1234, "shadow reloaded");
+    expect_read(16'h020, 32'h2, "uncommitted write lost");
+    expect_read(16'h018, 32'h0, "flag cleared");
+    expect_read(16'h014, 32'h0, "mask cleared");
+    write_reg(16'h040, 32'h21, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit after APB reset");
+    tick();
+    expect_active(1, 32'h0A, "kept by commit after APB reset");
+    expect_active(9, 32'h1234, "kept by commit after APB reset");
+    expect_active(7, 32'h2, "kept by commit after APB reset");
+    expect_active(15, 32'h21, "written");
+  endtask
+
+  // commit presented while the core reset is due
+  task automatic test_commit_at_warn();
+    result_t result;
+    settle();
+    write_reg(16'h034, 32'h15, result);
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    tick();
+    tick();
+    check(core_rst_warn && core_rst_n, "warning clock not where expected");
+    write_reg(16'h008, 32'h1, result);
+    check(result.error, "commit accepted while the core reset was due");
+    expect_active_reset("refused commit");
+    repeat (2) @(negedge clk);
+    rst_n_in = 1'b1;
+    settle();
+    check(cfg_hold == 1'b1, "refused commit left the shadows committed");
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit after refused commit");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic with resets of each domain alone
+  // ---------------------------------------------------------------------------
+
+  bit traffic_done;
+  int core_pulses = 0;
+  int apb_pulses = 0;
+
+  function automatic logic [31:0] in_range(int kind);
+    int width;
+    logic [31:0] value;
+    width = class_width(kind);
+    value = $urandom;
+    case ($urandom % 4)
+      0: value = (kind == 1) ? (32'd1 << width) - 1 : (32'd1 << (width - 1)) - 1;
+      1: value = (kind == 1) ? 32'd0 : ~((32'd1 << (width - 1)) - 1);
+      default: begin
+        value = value & ((32'd1 << width) - 1);
+        if (kind != 1 && value[width-1]) value = value | ~((32'd1 << width) - 1);
+      end
+    endcase
+    return value;
+  endfunction
+
+  task automatic random_transfer();
+    result_t result;
+    int op;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strobe;
+    bit write;
+    op     = $urandom % 100;
+    write  = 1'($urandom % 2);
+    data   = $urandom;
+    strobe = ($urandom % 10 == 0) ? 4'($urandom) : 4'hF;
+    if (op < 30) begin
+      case ($urandom % 6)
+        0: addr = 16'($urandom % 16'h8000);
+        1: addr = 16'h001C;
+        2: addr = 16'h0044 + 16'(4 * ($urandom % 15));
+        default: addr = regs[$urandom%NumRegs].offset;
+      endcase
+      if ($urandom % 4 == 0) data = data & 32'h0000_00FF;
+    end else if (op < 38) begin
+      addr  = 16'h0008;
+      write = ($urandom % 8 != 0);
+      data  = ($urandom % 8 == 0) ? 32'($urandom) : 32'h1;
+    end else if (op < 44) begin
+      addr  = 16'h0010;
+      write = 1;
+      data  = 32'($urandom % 4);
+    end else begin
+      int kind, pair, tap;
+      kind = ($urandom % 8 == 0) ? 5 + $urandom % 3 : $urandom % 5;
+      pair = $urandom % NumPairs;
+      case (kind)
+        0: tap = $urandom % FfeTaps;
+        1: tap = 0;
+        2: tap = $urandom % EchoTaps;
+        3: tap = 64 * ($urandom % NextPaths) + $urandom % NextTaps;
+        4: tap = 1 + $urandom % DfeLast;
+        default: tap = $urandom % 256;
+      endcase
+      if ($urandom % 8 == 0) tap = $urandom % 256;
+      addr = coef_addr(kind, pair, tap);
+      data = ($urandom % 8 == 0) ? 32'($urandom) : in_range(kind);
+    end
+    addr[1:0] = 2'($urandom);
+    apb(write, addr, data, strobe, result);
+  endtask
+
+  task automatic reset_pulser();
+    while (!traffic_done) begin
+      repeat (60 + $urandom % 240) tick();
+      if (traffic_done) break;
+      if ($urandom % 2 == 0) begin
+        core_pulses++;
+        pulse_core(3 + $urandom % 8);
+      end else begin
+        apb_pulses++;
+        pulse_apb(3 + $urandom % 8);
+      end
+      while (!(core_rst_n && apb_rst_n)) tick();
+    end
+  endtask
+
+  task automatic random_traffic(input int count);
+    traffic_done = 0;
+    rogue_enable = 1;
+    fork
+      begin
+        for (int index = 0; index < count; index++) random_transfer();
+        traffic_done = 1;
+      end
+      reset_pulser();
+    join
+    rogue_enable = 0;
+    settle();
+  endtask
+
+  // unit storage against the model after everything
+  task automatic compare_storage();
+    int mismatches;
+    mismatches = 0;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      for (int tap = 0; tap < 256; tap++) begin
+        if (tap < FfeTaps && u_ffe_model.peek(0, pair, tap) != m_coef[0][pair][tap]) mismatches++;
+        if (tap == 0 && u_ffe_model.peek(1, pair, tap) != m_coef[1][pair][tap]) mismatches++;
+        if (tap < EchoTaps && u_canceller_model.peek(2, pair, tap) != m_coef[2][pair][tap]) begin
+          mismatches++;
+        end
+        if (coef_address_ok(
+                coef_addr(3, pair, tap)
+            ) && u_canceller_model.peek(
+                3, pair, tap
+            ) != m_coef[3][pair][tap]) begin
+          mismatches++;
+        end
+        if (coef_address_ok(
+                coef_addr(4, pair, tap)
+            ) && u_dfe_model.peek(
+                4, pair, tap
+            ) != m_coef[4][pair][tap]) begin
+          mismatches++;
+        end
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d coefficients differ from the model", mismatches));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  int seed = 1;
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_jj_regs: variant %0d seed %0d", VARIANT, seed);
+    event_percent = 0;
+    repeat (4) tick();
+    @(negedge clk);
+    rst_n_in   = 1'b1;
+    presetn_in = 1'b1;
+    settle();
+
+    test_reset_values();
+    event_percent = 5;
+    test_coef_limits();
+    test_w1c_collision();
+    test_uncommitted();
+    for (int delay = 0; delay < 7; delay++) begin
+      test_core_abort(0, delay);
+      test_core_abort(1, delay);
+    end
+    for (int delay = 0; delay < 5; delay++) test_apb_abort(delay);
+    for (int access = 0; access < 4; access ++) test_first_after_core(access);
+    for (int access = 0; access < 2; access ++) test_first_after_apb(access);
+    test_commit_at_warn();
+    random_traffic(NumRandom);
+    compare_storage();
+
+    $display("coverage: zero-wait %0d, coefficient reads %0d, writes %0d, errors %0d",
+             cover_zero_wait, cover_coef_read, cover_coef_write, cover_error);
+    $display("coverage: commits %0d, holds %0d, core aborts %0d, APB aborts %0d", cover_commit,
+             cover_hold, cover_core_abort, cover_apb_abort);
+    $display("coverage: W1C collisions %0d, rogue answers %0d, core pulses %0d, APB pulses %0d",
+             cover_w1c_collision, u_ffe_model.rogues, core_pulses, apb_pulses);
+    check(
+        cover_w1c_collision > 0 && cover_core_abort > 0 && cover_apb_abort > 0 &&
+          cover_hold > 0 && u_ffe_model.rogues > 0 && core_pulses > 0 && apb_pulses > 0,
+        "a required case was never reached");
+    if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
+    $display("PASS: %0d checks, %0d clocks", checks, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+# =============================================================================
+# test_header.py
+# Register header checked against the register tables
+# =============================================================================
+
+import re
+import shutil
+import subprocess
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+SPEC = ROOT / "doc" / "interface.rst"
+HEADER = ROOT / "include" / "jj_dsp_regs.h"
+PREFIX = "JJ_DSP_"
+
+# Names given to fields that the register table leaves unnamed
+UNNAMED = {
+    ("ID", "0x4A4A"): "CODE",
+    ("IRQ_MASK", ""): "ENABLE",
+    ("GAIN_OVR", "codes of pairs 0..3"): "CODE",
+    ("OVL_FLAGS", "last-window flag per pair"): "PAIR",
+    ("OVL_EVENTS", "overload windows"): "COUNT",
+    ("GAIN_CODE", "live gain codes"): "CODE",
+    ("PHASE_CODE", "live phase code"): "VALUE",
+    ("PATH_BREAKS", "decoder path breaks"): "COUNT",
+}
+
+NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
+
+
+# -----------------------------------------------------------------------------
+# Specification parsing
+# -----------------------------------------------------------------------------
+
+
+def to_int(text):
+    return int(text.replace("_", ""), 0)
+
+
+def section(text, title):
+    lines = text.splitlines()
+    for index, line in enumerate(lines):
+        if line.strip() == title and set(lines[index + 1].strip()) == {"-"}:
+            body = []
+            for later in lines[index + 2:]:
+                if re.match(r"^\d+\.\d+ ", later) or re.match(r"^\d+ [A-Z]", later):
+                    break
+                body.append(later)
+            return body
+    raise AssertionError(f"section {title!r} not found in {SPEC}")
+
+
+def simple_table(lines):
+    """Rows of the first reStructuredText simple table, continuation lines joined."""
+    borders = [index for index, line in enumerate(lines) if re.fullmatch(r"=+( +=+)+", line.strip())]
+    assert len(borders) >= 3, "table borders not found"
+    border = lines[borders[0]]
+    spans = [match.span() for match in re.finditer(r"=+", border)]
+    spans[-1] = (spans[-1][0], None)
+    rows = []
+    for line in lines[borders[1] + 1:borders[2]]:
+        if not line.strip():
+            continue
+        cells = [line[start:end].strip() if end else line[start:].strip() for start, end in spans]
+        if cells[0]:
+            rows.append(cells)
+        else:
+            assert rows, f"continuation line without a row: {line!r}"
+            for column, cell in enumerate(cells):
+                if cell:
+                    rows[-1][column] = (rows[-1][column] + " " + cell).strip()
+    return rows
+
+
+def split_items(text):
+    items, depth, current = [], 0, ""
+    for char in text:
+        depth += char in "([" 
+        depth -= char in ")]"
+        if char == "," and depth == 0:
+            items.append(current.strip())
+            current = ""
+        else:
+            current += char
+    items.append(current.strip())
+    return [item for item in items if item]
+
+
+def bit_range(text):
+    match = re.fullmatch(r"\[(\d+)(?::(\d+))?\]", text)
+    assert match, f"unparsed bit range {text!r}"
+    high = int(match.group(1))
+    low = int(match.group(2)) if match.group(2) else high
+    return high, low
+
+
+def parse_fields(register, text):
+    """Fields (name, high, low, constant) and the register reset value."""
+    fields, pending, resets = [], [], []
+    for item in split_items(text):
+        ranges = re.findall(r"\[\d+(?::\d+)?\]", item)
+        if not ranges:
+            continue  # wording that continues the previous description
+        description = re.sub(r"^(\s*\[\d+(?::\d+)?\]\s*)+", "", item)
+        numbers = [to_int(value) for value in re.findall(rf"\(({NUMBER})\)", description)]
+        description = re.sub(r"\([^)]*\)", "", description).strip()
+        spans = [bit_range(one) for one in ranges]
+        if not description and register not in {key[0] for key in UNNAMED if key[1] == ""}:
+            pending.extend(spans)
+            continue
+        spans = pending + spans
+        pending = []
+
+        named = []
+        if len(spans) > 1:
+            assert (register, description) in UNNAMED, f"{register}: unnamed group {description!r}"
+            base = UNNAMED[(register, description)]
+            named = [(f"{base}_{index}", high, low, None) for index, (high, low) in enumerate(spans)]
+        else:
+            high, low = spans[0]
+            per_bit = re.fullmatch(r"([a-z][a-z0-9]*)_(\d+)\.\.(\d+)", description)
+            word = re.fullmatch(r"([A-Za-z][A-Za-z0-9_]*)", description)
+            numbered = re.fullmatch(r"([A-Za-z][A-Za-z0-9_]*) (\d+)", description)
+            constant = re.fullmatch(rf"([A-Za-z][A-Za-z0-9_]*) ({NUMBER})", description)
+            if per_bit:
+                first, last = int(per_bit.group(2)), int(per_bit.group(3))
+                assert last - first == high - low, f"{register}: {description!r} width"
+                named = [(f"{per_bit.group(1)}_{first + bit}", low + bit, low + bit, None)
+                         for bit in range(high - low + 1)]
+            elif constant and not numbered:
+                named = [(constant.group(1), high, low, to_int(constant.group(2)))]
+            elif numbered:
+                named = [(f"{numbered.group(1)}_{numbered.group(2)}", high, low, None)]
+            elif word:
+                named = [(word.group(1), high, low, None)]
+            elif re.fullmatch(NUMBER, description):
+                assert (register, description) in UNNAMED, f"{register}: constant {description!r}"
+                named = [(UNNAMED[(register, description)], high, low, to_int(description))]
+            else:
+                assert (register, description) in UNNAMED, f"{register}: unparsed field {item!r}"
+                named = [(UNNAMED[(register, description)], high, low, None)]
+        fields.extend(named)
+        for number in numbers:
+            resets.append((number, named[0][2]))
+    assert not pending, f"{register}: bit ranges without a description"
+
+    if not resets:
+        reset = None
+    elif len(resets) == 1:
+        reset = resets[0][0]
+    else:
+        reset = sum(value << low for value, low in resets)
+    return fields, reset
+
+
+def spec_registers():
+    rows = simple_table(section(SPEC.read_text(), "9.3 Register map"))
+    registers = []
+    for offset, name, access, domain, text in rows:
+        fields, reset = parse_fields(name, text)
+        assert fields, f"{name}: no fields parsed"
+        registers.append({"offset": to_int(offset), "name": name, "access": access,
+                          "domain": domain, "fields": fields, "reset": reset})
+    return registers
+
+
+def spec_window():
+    lines = section(SPEC.read_text(), "9.4 Coefficient window")
+    text = " ".join(lines)
+    window = re.search(rf"from ({NUMBER}) to ({NUMBER})", text)
+    index = re.search(r"w = paddr\[(\d+):(\d+)\] selects class w\[(\d+):(\d+)\], physical pair "
+                      r"w\[(\d+):(\d+)\] and tap w\[(\d+):(\d+)\]", text)
+    assert window and index, "window sentence not parsed"
+    word_low = int(index.group(2))
+    positions = {}
+    for name, high, low in (("CLASS", 3, 4), ("PAIR", 5, 6), ("TAP", 7, 8)):
+        positions[name] = (int(index.group(high)) + word_low, int(index.group(low)) + word_low)
+    classes = []
+    for number, filter_name, taps, width, signed, reset in simple_table(lines):
+        classes.append({"number": int(number), "name": filter_name.split()[-1].upper(),
+                        "taps": taps, "width": int(width), "signed": signed == "yes",
+                        "reset": reset})
+    return to_int(window.group(1)), to_int(window.group(2)), positions, classes
+
+
+def window_expectations():
+    base, last, positions, classes = spec_window()
+    expected = {"COEF_BASE": base, "COEF_LAST": last}
+    for name, (high, low) in positions.items():
+        expected[f"COEF_{name}_SHIFT"] = low
+        expected[f"COEF_{name}_MASK"] = ((1 << (high - low + 1)) - 1) << low
+    for entry in classes:
+        name, taps = entry["name"], entry["taps"]
+        key = f"COEF_{name}"
+        expected[key] = entry["number"]
+        expected[f"{key}_WIDTH"] = entry["width"]
+        expected[f"{key}_SIGNED"] = int(entry["signed"])
+
+        taps = re.sub(r"\((?!EDGE|REACH)[^)]*\)", "", taps).strip()
+        variants = re.fullmatch(r"(\d+) to (\d+) \(EDGE\), (\d+) \(REACH\)", taps)
+        span = re.fullmatch(r"(\d+) to (\d+)", taps)
+        single = re.fullmatch(r"(\d+)", taps)
+        nested = re.fullmatch(r"\[(\d+):(\d+)\] path (\d+) to (\d+), \[(\d+):(\d+)\] tap", taps)
+        if variants:
+            expected[f"{key}_FIRST"] = int(variants.group(1))
+            expected[f"{key}_LAST_EDGE"] = int(variants.group(2))
+            expected[f"{key}_LAST_REACH"] = int(variants.group(3))
+        elif span:
+            expected[f"{key}_FIRST"] = int(span.group(1))
+            expected[f"{key}_LAST"] = int(span.group(2))
+        elif single:
+            expected[f"{key}_FIRST"] = expected[f"{key}_LAST"] = int(single.group(1))
+        elif nested:
+            path_high, path_low, tap_high, tap_low = (int(nested.group(group)) for group in (1, 2, 5, 6))
+            expected[f"{key}_PATH_SHIFT"] = path_low
+            expected[f"{key}_PATH_MASK"] = ((1 << (path_high - path_low + 1)) - 1) << path_low
+            expected[f"{key}_PATH_FIRST"] = int(nested.group(3))
+            expected[f"{key}_PATH_LAST"] = int(nested.group(4))
+            expected[f"{key}_TAP_MASK"] = ((1 << (tap_high - tap_low + 1)) - 1) << tap_low
+        else:
+            raise AssertionError(f"unparsed tap field {entry['taps']!r}")
+
+        reset = entry["reset"]
+        at_tap = re.fullmatch(rf"tap (\d+): ({NUMBER})", reset)
+        if at_tap:
+            expected[f"{key}_RESET_TAP"] = int(at_tap.group(1))
+            expected[f"{key}_RESET"] = to_int(at_tap.group(2))
+        else:
+            assert re.fullmatch(NUMBER, reset), f"unparsed reset {reset!r}"
+            expected[f"{key}_RESET"] = to_int(reset)
+    return expected, base, positions
+
+
+def register_expectations():
+    expected = {}
+    for register in spec_registers():
+        name = register["name"]
+        expected[f"{name}_OFFSET"] = register["offset"]
+        if register["reset"] is not None:
+            expected[f"{name}_RESET"] = register["reset"]
+        for field, high, low, constant in register["fields"]:
+            key = f"{name}_{field.upper()}"
+            expected[f"{key}_SHIFT"] = low
+            expected[f"{key}_MASK"] = ((1 << (high - low + 1)) - 1) << low
+            if constant is not None:
+                expected[f"{key}_VALUE"] = constant
+    return expected
+
+
+# -----------------------------------------------------------------------------
+# Header evaluation
+# -----------------------------------------------------------------------------
+
+
+def evaluate(tmp_path, expressions):
+    """Values of C expressions, compiled against the header with cc."""
+    compiler = shutil.which("cc")
+    assert compiler, "cc not found"
+    lines = [f'#include "{HEADER.name}"', "#include <stdio.h>", "int main(void) {"]
+    for label, expression in expressions.items():
+        lines.append(f'  printf("%s %llu\\n", "{label}", (unsigned long long)({expression}));')
+    lines += ["  return 0;", "}"]
+    source = tmp_path / "print_macros.c"
+    source.write_text("\n".join(lines) + "\n")
+    binary = tmp_path / "print_macros"
+    build = subprocess.run([compiler, "-std=c99", "-Wall", "-Wextra", "-Werror", "-I",
+                            str(HEADER.parent), str(source), "-o", str(binary)],
+                           capture_output=True, text=True)
+    assert build.returncode == 0, build.stderr
+    run = subprocess.run([str(binary)], capture_output=True, text=True, check=True)
+    values = {}
+    for line in run.stdout.splitlines():
+        label, value = line.split()
+        values[label] = int(value)
+    assert set(values) == set(expressions)
+    return values
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+def test_register_table_parsed():
+    registers = spec_registers()
+    offsets = [register["offset"] for register in registers]
+    assert len(registers) >= 20
+    assert len(set(offsets)) == len(offsets)
+    assert all(offset % 4 == 0 for offset in offsets)
+
+
+def test_register_macros(tmp_path):
+    expected = register_expectations()
+    values = evaluate(tmp_path, {name: PREFIX + name for name in expected})
+    wrong = {name: (values[name], value) for name, value in expected.items() if values[name] != value}
+    assert not wrong, f"header differs from the register table: {wrong}"
+
+
+def test_no_extra_registers():
+    defined = set(re.findall(rf"#define {PREFIX}(\w+)_OFFSET\b", HEADER.read_text()))
+    specified = {register["name"] for register in spec_registers()}
+    assert defined == specified
+
+
+def test_window_macros(tmp_path):
+    expected, _, _ = window_expectations()
+    values = evaluate(tmp_path, {name: PREFIX + name for name in expected})
+    wrong = {name: (values[name], value) for name, value in expected.items() if values[name] != value}
+    assert not wrong, f"header differs from the coefficient window: {wrong}"
+
+
+@pytest.mark.parametrize("cls,pair,tap", [(0, 0, 0), (0, 3, 15), (1, 2, 0), (2, 1, 191),
+                                           (3, 3, 2 * 64 + 63), (4, 0, 16), (7, 3, 255)])
+def test_window_address(tmp_path, cls, pair, tap):
+    _, base, positions = window_expectations()
+    address = base
+    for name, value in (("CLASS", cls), ("PAIR", pair), ("TAP", tap)):
+        address |= value << positions[name][1]
+    values = evaluate(tmp_path, {"address": f"{PREFIX}COEF_ADDR({cls}, {pair}, {tap})",
+                                 "next": f"{PREFIX}COEF_NEXT_TAP({tap // 64}, {tap % 64})"})
+    assert values["address"] == address
+    assert values["next"] == tap

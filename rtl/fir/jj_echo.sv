@@ -1,0 +1,155 @@
+// =============================================================================
+// jj_echo.sv
+// Echo canceller of one pair
+// =============================================================================
+
+module jj_echo
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                run,
+    input  logic                                emit,
+    // coefficient port
+    input  logic                                write_en,
+    input  logic [      CoefTapW-1:0]           write_tap,
+    input  logic [CFG.can_coef_w-1:0]           write_data,
+    input  logic                                read_en,
+    input  logic [      CoefTapW-1:0]           read_tap,
+    output logic [CFG.can_coef_w-1:0]           read_data,
+    // symbols and replica
+    input  logic [ CFG.echo_taps-2:0][SymW-1:0] line,
+    output logic [     CFG.rep_w-1:0]           replica
+);
+
+  localparam int Taps = CFG.echo_taps;
+  localparam int CoefW = CFG.can_coef_w;
+  localparam int RepW = CFG.rep_w;
+  localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
+  localparam int SumW = CoefW + 2 + $clog2(Taps);
+  localparam int IndexW = $clog2(Taps);
+
+  localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
+  localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Coefficients
+  // ---------------------------------------------------------------------------
+
+  logic [Taps-1:0][CoefW-1:0] coef;
+
+  for (genvar j = 0; j < Taps; j++) begin : g_coef
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        coef[j] <= '0;
+      end else if (write_en && write_tap == CoefTapW'(j)) begin
+        coef[j] <= write_data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readback
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data <= '0;
+    end else if (read_en) begin
+      if (int'(read_tap) < Taps) begin
+        read_data <= coef[read_tap[IndexW-1:0]];
+      end else begin
+        read_data <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tap sum
+  // ---------------------------------------------------------------------------
+
+  logic [SumW-1:0] path_sum;
+
+  jj_sym_fir #(
+      .Taps (Taps),
+      .CoefW(CoefW),
+      .SumW (SumW)
+  ) u_fir (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .run     (run),
+      .coef    (coef),
+      .line    (line),
+      .path_sum(path_sum)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Rounding and saturation
+  // ---------------------------------------------------------------------------
+
+  logic signed [  SumW:0] rounded;
+  logic signed [RepW-1:0] saturated;
+
+  always_comb begin
+    rounded = ((SumW + 1)'($signed(path_sum)) + (SumW + 1)'(1 << (Shift - 1))) >>> Shift;
+    if (rounded > (SumW + 1)'(RepMax)) begin
+      saturated = RepMax;
+    end else if (rounded < (SumW + 1)'(RepMin)) begin
+      saturated = RepMin;
+    end else begin
+      saturated = RepW'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replica <= '0;
+    end else if (!emit) begin
+      replica <= '0;
+    end else begin
+      replica <= saturated;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic              written_q;
+  logic [IndexW-1:0] written_tap_q;
+  logic [ CoefW-1:0] written_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q      <= 1'b0;
+      written_tap_q  <= '0;
+      written_data_q <= '0;
+    end else begin
+      written_q      <= write_en && int'(write_tap) < Taps;
+      written_tap_q  <= write_tap[IndexW-1:0];
+      written_data_q <= write_data;
+    end
+  end
+
+  initial begin
+    assert (Shift >= 1)
+    else $fatal(1, "replica rounding shift %0d below 1", Shift);
+    assert (Taps <= (1 << CoefTapW))
+    else $fatal(1, "%0d echo taps exceed the tap field", Taps);
+  end
+
+  emit_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run);
+
+  replica_clear_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> replica == '0);
+
+  coefficient_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    written_q |-> coef[written_tap_q] == written_data_q);
+`endif
+
+endmodule

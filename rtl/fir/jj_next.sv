@@ -1,0 +1,152 @@
+// =============================================================================
+// jj_next.sv
+// NEXT canceller of one receive pair
+// =============================================================================
+
+module jj_next
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG      = JJ_CFG_EDGE,
+    parameter int      PathIdxW = 2
+) (
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   run,
+    input  logic                                                   emit,
+    // coefficient port, tap index within the path
+    input  logic                                                   write_en,
+    input  logic [      PathIdxW-1:0]                              write_path,
+    input  logic [      CoefTapW-1:0]                              write_tap,
+    input  logic [CFG.can_coef_w-1:0]                              write_data,
+    input  logic                                                   read_en,
+    input  logic [      PathIdxW-1:0]                              read_path,
+    input  logic [      CoefTapW-1:0]                              read_tap,
+    output logic [CFG.can_coef_w-1:0]                              read_data,
+    // symbols of the three disturbing pairs and replica
+    input  logic [CFG.next_paths-1:0][CFG.next_taps-2:0][SymW-1:0] line,
+    output logic [     CFG.rep_w-1:0]                              replica
+);
+
+  localparam int Paths = CFG.next_paths;
+  localparam int Taps = CFG.next_taps;
+  localparam int CoefW = CFG.can_coef_w;
+  localparam int RepW = CFG.rep_w;
+  localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
+  localparam int PathW = CoefW + 2 + $clog2(Taps);
+  localparam int SumW = PathW + $clog2(Paths);
+  localparam int IndexW = $clog2(Taps);
+
+  localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
+  localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Paths
+  // ---------------------------------------------------------------------------
+
+  logic [Paths-1:0][PathW-1:0] path_sum;
+  logic [Paths-1:0][CoefW-1:0] path_read;
+
+  for (genvar q = 0; q < Paths; q++) begin : g_path
+    logic [Taps-1:0][CoefW-1:0] coef;
+
+    for (genvar j = 0; j < Taps; j++) begin : g_coef
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          coef[j] <= '0;
+        end else if (write_en && write_path == PathIdxW'(q) && write_tap == CoefTapW'(j)) begin
+          coef[j] <= write_data;
+        end
+      end
+    end
+
+    always_comb begin
+      if (int'(read_tap) < Taps) begin
+        path_read[q] = coef[read_tap[IndexW-1:0]];
+      end else begin
+        path_read[q] = '0;
+      end
+    end
+
+    jj_sym_fir #(
+        .Taps (Taps),
+        .CoefW(CoefW),
+        .SumW (PathW)
+    ) u_fir (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .run     (run),
+        .coef    (coef),
+        .line    (line[q]),
+        .path_sum(path_sum[q])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Readback
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data <= '0;
+    end else if (read_en) begin
+      if (int'(read_path) < Paths) begin
+        read_data <= path_read[read_path];
+      end else begin
+        read_data <= '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Path sum, rounding and saturation
+  // ---------------------------------------------------------------------------
+
+  logic signed [SumW-1:0] total;
+  logic signed [  SumW:0] rounded;
+  logic signed [RepW-1:0] saturated;
+
+  always_comb begin
+    total = '0;
+    for (int q = 0; q < Paths; q++) begin
+      total = total + SumW'($signed(path_sum[q]));
+    end
+    rounded = ((SumW + 1)'(total) + (SumW + 1)'(1 << (Shift - 1))) >>> Shift;
+    if (rounded > (SumW + 1)'(RepMax)) begin
+      saturated = RepMax;
+    end else if (rounded < (SumW + 1)'(RepMin)) begin
+      saturated = RepMin;
+    end else begin
+      saturated = RepW'(rounded);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replica <= '0;
+    end else if (!emit) begin
+      replica <= '0;
+    end else begin
+      replica <= saturated;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (Shift >= 1)
+    else $fatal(1, "replica rounding shift %0d below 1", Shift);
+    assert (Paths <= (1 << PathIdxW))
+    else $fatal(1, "%0d NEXT paths exceed the path field", Paths);
+  end
+
+  emit_needs_run :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run);
+
+  replica_clear_when_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> replica == '0);
+`endif
+
+endmodule

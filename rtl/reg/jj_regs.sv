@@ -1,0 +1,418 @@
+// =============================================================================
+// jj_regs.sv
+// APB4 register block
+// =============================================================================
+
+module jj_regs
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG        = JJ_CFG_EDGE,
+    parameter type     coef_req_t = jj_pkg::coef_req_t,
+    parameter type     coef_rsp_t = jj_pkg::coef_rsp_t
+) (
+    input  logic                                       clk,
+    input  logic                                       core_rst_n,
+    input  logic                                       apb_rst_n,
+    input  logic                                       core_rst_warn,
+    input  logic                                       apb_rst_warn,
+    // APB4
+    input  logic                                       psel,
+    input  logic                                       penable,
+    input  logic                                       pwrite,
+    input  logic       [  ApbAddrW-1:0]                paddr,
+    input  logic       [  ApbDataW-1:0]                pwdata,
+    input  logic       [ApbDataW/8-1:0]                pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       [           2:0]                pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic       [  ApbDataW-1:0]                prdata,
+    output logic                                       pready,
+    output logic                                       pslverr,
+    // active configuration and live status
+    output jj_ctrl_t                                   ctrl,
+    output logic                                       cfg_hold,
+    input  jj_status_t                                 status,
+    input  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
+    input  logic       [    PhaseW-1:0]                phase_code,
+    output logic       [ RxStatusW-1:0]                rx_status,
+    // coefficient bus
+    output coef_req_t                                  coef_req,
+    input  coef_rsp_t                                  ffe_coef_rsp,
+    input  coef_rsp_t                                  canceller_coef_rsp,
+    input  coef_rsp_t                                  dfe_coef_rsp,
+    output logic                                       irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+
+  localparam logic [ApbAddrW-1:0] AddrId = 16'h0000;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 16'h0004;
+  localparam logic [ApbAddrW-1:0] AddrCommit = 16'h0008;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 16'h000C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 16'h0010;
+  localparam logic [ApbAddrW-1:0] AddrIrqMask = 16'h0014;
+  localparam logic [ApbAddrW-1:0] AddrShadowState = 16'h0018;
+  localparam logic [ApbAddrW-1:0] AddrAlign = 16'h0020;
+  localparam logic [ApbAddrW-1:0] AddrPairMap = 16'h0024;
+  localparam logic [ApbAddrW-1:0] AddrSkew = 16'h0028;
+  localparam logic [ApbAddrW-1:0] AddrPhaseOvr = 16'h002C;
+  localparam logic [ApbAddrW-1:0] AddrGainOvr = 16'h0030;
+  localparam logic [ApbAddrW-1:0] AddrFreeze = 16'h0034;
+  localparam logic [ApbAddrW-1:0] AddrAgcCfg = 16'h0038;
+  localparam logic [ApbAddrW-1:0] AddrOvlCfg = 16'h003C;
+  localparam logic [ApbAddrW-1:0] AddrDcCfg = 16'h0040;
+  localparam logic [ApbAddrW-1:0] AddrOvlFlags = 16'h0080;
+  localparam logic [ApbAddrW-1:0] AddrOvlEvents = 16'h0084;
+  localparam logic [ApbAddrW-1:0] AddrGainCode = 16'h0088;
+  localparam logic [ApbAddrW-1:0] AddrPhaseCode = 16'h008C;
+  localparam logic [ApbAddrW-1:0] AddrPathBreaks = 16'h0090;
+
+  localparam logic [15:0] IdCode = 16'h4A4A;
+  localparam logic [7:0] IdVersion = 8'h01;
+
+  localparam int NumEvents = 2;
+
+  typedef enum logic [4:0] {
+    SelNone,
+    SelId,
+    SelCtrl,
+    SelCommit,
+    SelStatus,
+    SelIrqStatus,
+    SelIrqMask,
+    SelShadowState,
+    SelAlign,
+    SelPairMap,
+    SelSkew,
+    SelPhaseOvr,
+    SelGainOvr,
+    SelFreeze,
+    SelAgcCfg,
+    SelOvlCfg,
+    SelDcCfg,
+    SelOvlFlags,
+    SelOvlEvents,
+    SelGainCode,
+    SelPhaseCode,
+    SelPathBreaks
+  } reg_sel_e;
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+
+  logic                    window;
+  logic     [ApbAddrW-1:0] word_addr;
+  reg_sel_e                select;
+  logic                    read_only;
+  logic                    core_backed;
+
+  assign window    = paddr[ApbAddrW-1];
+  assign word_addr = {paddr[ApbAddrW-1:2], 2'b00};
+
+  always_comb begin
+    select = SelNone;
+    case (word_addr)
+      AddrId:          select = SelId;
+      AddrCtrl:        select = SelCtrl;
+      AddrCommit:      select = SelCommit;
+      AddrStatus:      select = SelStatus;
+      AddrIrqStatus:   select = SelIrqStatus;
+      AddrIrqMask:     select = SelIrqMask;
+      AddrShadowState: select = SelShadowState;
+      AddrAlign:       select = SelAlign;
+      AddrPairMap:     select = SelPairMap;
+      AddrSkew:        select = SelSkew;
+      AddrPhaseOvr:    select = SelPhaseOvr;
+      AddrGainOvr:     select = SelGainOvr;
+      AddrFreeze:      select = SelFreeze;
+      AddrAgcCfg:      select = SelAgcCfg;
+      AddrOvlCfg:      select = SelOvlCfg;
+      AddrDcCfg:       select = SelDcCfg;
+      AddrOvlFlags:    select = SelOvlFlags;
+      AddrOvlEvents:   select = SelOvlEvents;
+      AddrGainCode:    select = SelGainCode;
+      AddrPhaseCode:   select = SelPhaseCode;
+      AddrPathBreaks:  select = SelPathBreaks;
+      default:         select = SelNone;
+    endcase
+  end
+
+  always_comb begin
+    read_only   = 1'b0;
+    core_backed = 1'b0;
+    case (select)
+      SelId, SelShadowState, SelPhaseCode: begin
+        read_only = 1'b1;
+      end
+      SelStatus, SelOvlFlags, SelOvlEvents, SelGainCode, SelPathBreaks: begin
+        read_only   = 1'b1;
+        core_backed = 1'b1;
+      end
+      SelCommit: begin
+        core_backed = 1'b1;
+      end
+      default: begin
+        read_only   = 1'b0;
+        core_backed = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB handshake
+  // ---------------------------------------------------------------------------
+
+  logic                accept;
+  logic                setup_wait;
+  logic                setup_error;
+  logic                register_error;
+  logic [ApbDataW-1:0] read_data;
+  logic                waiting;
+  logic                coef_done;
+  logic                coef_done_error;
+  logic [ApbDataW-1:0] coef_done_rdata;
+  logic                coef_setup_error;
+  logic                write_complete;
+  logic                shadow_loaded;
+
+  assign register_error = select == SelNone || (pwrite && read_only) ||
+      (core_backed && core_rst_warn);
+  assign setup_error = window ? coef_setup_error : register_error;
+  assign setup_wait = window && !coef_setup_error;
+
+  jj_apb_slave u_apb_slave (
+      .clk           (clk),
+      .rst_n         (apb_rst_n),
+      .open          (shadow_loaded),
+      .rst_warn      (apb_rst_warn),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .accept        (accept),
+      .setup_wait    (setup_wait),
+      .setup_error   (setup_error),
+      .setup_rdata   (read_data),
+      .waiting       (waiting),
+      .done          (coef_done),
+      .done_error    (coef_done_error),
+      .done_rdata    (coef_done_rdata),
+      .write_complete(write_complete)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register writes
+  // ---------------------------------------------------------------------------
+
+  reg_sel_e                write_select;
+  logic     [ApbDataW-1:0] write_mask;
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      write_select <= SelNone;
+    end else if (accept) begin
+      write_select <= window ? SelNone : select;
+    end
+  end
+
+  for (genvar lane = 0; lane < ApbDataW / 8; lane++) begin : g_write_mask
+    assign write_mask[8*lane+:8] = {8{pstrb[lane]}};
+  end
+
+  function automatic logic write_to(reg_sel_e target, reg_sel_e current, logic complete);
+    return complete && current == target;
+  endfunction
+
+  logic commit;
+
+  assign commit = write_to(SelCommit, write_select, write_complete) && write_mask[0] && pwdata[0];
+
+  // ---------------------------------------------------------------------------
+  // Shadow and active configuration
+  // ---------------------------------------------------------------------------
+
+  logic [ApbDataW-1:0] ctrl_word;
+  logic [ApbDataW-1:0] align_word;
+  logic [ApbDataW-1:0] pair_map_word;
+  logic [ApbDataW-1:0] skew_word;
+  logic [ApbDataW-1:0] phase_ovr_word;
+  logic [ApbDataW-1:0] gain_ovr_word;
+  logic [ApbDataW-1:0] freeze_word;
+  logic [ApbDataW-1:0] agc_cfg_word;
+  logic [ApbDataW-1:0] ovl_cfg_word;
+  logic [ApbDataW-1:0] dc_cfg_word;
+  logic                uncommitted;
+  logic                hold_status;
+
+  jj_shadow_regs u_shadow_regs (
+      .clk            (clk),
+      .apb_rst_n      (apb_rst_n),
+      .core_rst_n     (core_rst_n),
+      .apb_rst_warn   (apb_rst_warn),
+      .core_rst_warn  (core_rst_warn),
+      .write_data     (pwdata),
+      .write_mask     (write_mask),
+      .write_ctrl     (write_to(SelCtrl, write_select, write_complete)),
+      .write_align    (write_to(SelAlign, write_select, write_complete)),
+      .write_pair_map (write_to(SelPairMap, write_select, write_complete)),
+      .write_skew     (write_to(SelSkew, write_select, write_complete)),
+      .write_phase_ovr(write_to(SelPhaseOvr, write_select, write_complete)),
+      .write_gain_ovr (write_to(SelGainOvr, write_select, write_complete)),
+      .write_freeze   (write_to(SelFreeze, write_select, write_complete)),
+      .write_agc_cfg  (write_to(SelAgcCfg, write_select, write_complete)),
+      .write_ovl_cfg  (write_to(SelOvlCfg, write_select, write_complete)),
+      .write_dc_cfg   (write_to(SelDcCfg, write_select, write_complete)),
+      .commit         (commit),
+      .ctrl_word      (ctrl_word),
+      .align_word     (align_word),
+      .pair_map_word  (pair_map_word),
+      .skew_word      (skew_word),
+      .phase_ovr_word (phase_ovr_word),
+      .gain_ovr_word  (gain_ovr_word),
+      .freeze_word    (freeze_word),
+      .agc_cfg_word   (agc_cfg_word),
+      .ovl_cfg_word   (ovl_cfg_word),
+      .dc_cfg_word    (dc_cfg_word),
+      .uncommitted    (uncommitted),
+      .shadow_loaded  (shadow_loaded),
+      .hold_status    (hold_status),
+      .ctrl           (ctrl),
+      .cfg_hold       (cfg_hold)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+
+  logic [NumEvents-1:0] irq_status;
+  logic [NumEvents-1:0] irq_enable;
+
+  jj_irq #(
+      .NumEvents(NumEvents)
+  ) u_irq (
+      .clk          (clk),
+      .rst_n        (apb_rst_n),
+      .core_rst_warn(core_rst_warn),
+      .events       ({status.path_break, status.overload_event}),
+      .write_data   (pwdata[NumEvents-1:0]),
+      .write_mask   (write_mask[NumEvents-1:0]),
+      .write_status (write_to(SelIrqStatus, write_select, write_complete)),
+      .write_enable (write_to(SelIrqMask, write_select, write_complete)),
+      .status       (irq_status),
+      .enable       (irq_enable),
+      .irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Coefficient window
+  // ---------------------------------------------------------------------------
+
+  jj_coef_access #(
+      .CFG       (CFG),
+      .coef_req_t(coef_req_t),
+      .coef_rsp_t(coef_rsp_t)
+  ) u_coef_access (
+      .clk               (clk),
+      .rst_n             (apb_rst_n),
+      .apb_rst_warn      (apb_rst_warn),
+      .core_rst_warn     (core_rst_warn),
+      .start             (accept && window),
+      .index             (paddr[ApbAddrW-2:2]),
+      .write             (pwrite),
+      .wdata             (pwdata),
+      .strb              (pstrb),
+      .setup_error       (coef_setup_error),
+      .done              (coef_done),
+      .done_error        (coef_done_error),
+      .done_rdata        (coef_done_rdata),
+      .coef_req          (coef_req),
+      .ffe_coef_rsp      (ffe_coef_rsp),
+      .canceller_coef_rsp(canceller_coef_rsp),
+      .dfe_coef_rsp      (dfe_coef_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receiver status
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rx_status <= '0;
+    end else begin
+      rx_status    <= '0;
+      rx_status[0] <= ctrl.loc_ok && status.run;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    read_data = '0;
+    case (select)
+      SelId: begin
+        read_data[31:16] = IdCode;
+        read_data[15:8]  = IdVersion;
+        read_data[0]     = CFG.variant == VariantReach;
+      end
+      SelCtrl:        read_data = ctrl_word;
+      SelStatus: begin
+        read_data[0] = rx_status[0];
+        read_data[1] = status.rx_valid;
+        read_data[2] = status.master;
+        read_data[3] = status.link_enable;
+        read_data[4] = hold_status;
+      end
+      SelIrqStatus:   read_data[NumEvents-1:0] = irq_status;
+      SelIrqMask:     read_data[NumEvents-1:0] = irq_enable;
+      SelShadowState: read_data[0] = uncommitted;
+      SelAlign:       read_data = align_word;
+      SelPairMap:     read_data = pair_map_word;
+      SelSkew:        read_data = skew_word;
+      SelPhaseOvr:    read_data = phase_ovr_word;
+      SelGainOvr:     read_data = gain_ovr_word;
+      SelFreeze:      read_data = freeze_word;
+      SelAgcCfg:      read_data = agc_cfg_word;
+      SelOvlCfg:      read_data = ovl_cfg_word;
+      SelDcCfg:       read_data = dc_cfg_word;
+      SelOvlFlags:    read_data[NumPairs-1:0] = status.ovl_flags;
+      SelOvlEvents:   read_data[CounterW-1:0] = status.ovl_events;
+      SelGainCode: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          read_data[8*pair+:GainCodeW] = pga_gain[pair];
+        end
+      end
+      SelPhaseCode:   read_data[PhaseW-1:0] = phase_code;
+      SelPathBreaks:  read_data[CounterW-1:0] = status.path_breaks;
+      default:        read_data = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  register_without_wait :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      psel && !penable && accept && !(window && !coef_setup_error) |=> pready);
+
+  no_core_data_in_reset :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      accept && core_backed && core_rst_warn |=> pready && pslverr && prdata == '0);
+
+  commit_only_on_commit_word :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      commit |-> write_select == SelCommit && !waiting);
+
+  reserved_status_bits_zero :
+  assert property (@(posedge clk) disable iff (!core_rst_n) rx_status[RxStatusW-1:1] == '0);
+`endif
+
+endmodule

@@ -1,0 +1,310 @@
+// =============================================================================
+// jj_shadow_regs.sv
+// Shadow configuration, active set and commit
+// =============================================================================
+
+module jj_shadow_regs
+  import jj_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    apb_rst_n,
+    input  logic                    core_rst_n,
+    input  logic                    apb_rst_warn,
+    input  logic                    core_rst_warn,
+    // register writes, APB domain
+    input  logic     [ApbDataW-1:0] write_data,
+    input  logic     [ApbDataW-1:0] write_mask,
+    input  logic                    write_ctrl,
+    input  logic                    write_align,
+    input  logic                    write_pair_map,
+    input  logic                    write_skew,
+    input  logic                    write_phase_ovr,
+    input  logic                    write_gain_ovr,
+    input  logic                    write_freeze,
+    input  logic                    write_agc_cfg,
+    input  logic                    write_ovl_cfg,
+    input  logic                    write_dc_cfg,
+    input  logic                    commit,
+    // register images of the shadows
+    output logic     [ApbDataW-1:0] ctrl_word,
+    output logic     [ApbDataW-1:0] align_word,
+    output logic     [ApbDataW-1:0] pair_map_word,
+    output logic     [ApbDataW-1:0] skew_word,
+    output logic     [ApbDataW-1:0] phase_ovr_word,
+    output logic     [ApbDataW-1:0] gain_ovr_word,
+    output logic     [ApbDataW-1:0] freeze_word,
+    output logic     [ApbDataW-1:0] agc_cfg_word,
+    output logic     [ApbDataW-1:0] ovl_cfg_word,
+    output logic     [ApbDataW-1:0] dc_cfg_word,
+    output logic                    uncommitted,
+    output logic                    shadow_loaded,
+    output logic                    hold_status,
+    // active set, core domain
+    output jj_ctrl_t                ctrl,
+    output logic                    cfg_hold
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset values
+  // ---------------------------------------------------------------------------
+
+  localparam jj_ctrl_t CtrlReset = '{
+      run          : 1'b0,
+      loc_ok       : 1'b0,
+      trellis_en   : 1'b0,
+      agc_en       : 1'b0,
+      dc_en        : 1'b0,
+      align_delay  : '0,
+      map_phys     : '{2'd3, 2'd2, 2'd1, 2'd0},
+      map_invert   : '0,
+      skew         : '0,
+      phase_ovr_en : 1'b0,
+      phase_ovr    : '0,
+      gain_ovr_en  : 1'b0,
+      gain_ovr     : '{default: GainCodeReset},
+      freeze       : '0,
+      agc_target   : 10'd96,
+      agc_win_log2 : 4'd10,
+      agc_hyst     : 8'd8,
+      agc_attack   : 2'd2,
+      ovl_thresh   : 16'd4,
+      ovl_win_log2 : 4'd10,
+      dc_step      : 8'd16
+  };
+
+  // ---------------------------------------------------------------------------
+  // Register images
+  // ---------------------------------------------------------------------------
+
+  jj_ctrl_t shadow;
+
+  always_comb begin
+    ctrl_word              = '0;
+    align_word             = '0;
+    pair_map_word          = '0;
+    skew_word              = '0;
+    phase_ovr_word         = '0;
+    gain_ovr_word          = '0;
+    freeze_word            = '0;
+    agc_cfg_word           = '0;
+    ovl_cfg_word           = '0;
+    dc_cfg_word            = '0;
+
+    ctrl_word[0]           = shadow.run;
+    ctrl_word[1]           = shadow.trellis_en;
+    ctrl_word[2]           = shadow.agc_en;
+    ctrl_word[3]           = shadow.dc_en;
+    ctrl_word[4]           = shadow.loc_ok;
+
+    align_word[AlignW-1:0] = shadow.align_delay;
+
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      pair_map_word[2*pair+:PairIdxW]  = shadow.map_phys[pair];
+      pair_map_word[8+pair]            = shadow.map_invert[pair];
+      skew_word[4*pair+:SkewW]         = shadow.skew[pair];
+      gain_ovr_word[8*pair+:GainCodeW] = shadow.gain_ovr[pair];
+    end
+    gain_ovr_word[31]          = shadow.gain_ovr_en;
+
+    phase_ovr_word[PhaseW-1:0] = shadow.phase_ovr;
+    phase_ovr_word[8]          = shadow.phase_ovr_en;
+
+    freeze_word[FreezeW-1:0]   = shadow.freeze;
+
+    agc_cfg_word[9:0]          = shadow.agc_target;
+    agc_cfg_word[15:12]        = shadow.agc_win_log2;
+    agc_cfg_word[23:16]        = shadow.agc_hyst;
+    agc_cfg_word[25:24]        = shadow.agc_attack;
+
+    ovl_cfg_word[15:0]         = shadow.ovl_thresh;
+    ovl_cfg_word[19:16]        = shadow.ovl_win_log2;
+
+    dc_cfg_word[7:0]           = shadow.dc_step;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shadow writes
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [ApbDataW-1:0] merge(
+      logic [ApbDataW-1:0] old_word, logic [ApbDataW-1:0] new_word, logic [ApbDataW-1:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  // reserved bits of the merged words are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ApbDataW-1:0] ctrl_next;
+  logic [ApbDataW-1:0] align_next;
+  logic [ApbDataW-1:0] pair_map_next;
+  logic [ApbDataW-1:0] skew_next;
+  logic [ApbDataW-1:0] phase_ovr_next;
+  logic [ApbDataW-1:0] gain_ovr_next;
+  logic [ApbDataW-1:0] freeze_next;
+  logic [ApbDataW-1:0] agc_cfg_next;
+  logic [ApbDataW-1:0] ovl_cfg_next;
+  logic [ApbDataW-1:0] dc_cfg_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ctrl_next      = merge(ctrl_word, write_data, write_mask);
+  assign align_next     = merge(align_word, write_data, write_mask);
+  assign pair_map_next  = merge(pair_map_word, write_data, write_mask);
+  assign skew_next      = merge(skew_word, write_data, write_mask);
+  assign phase_ovr_next = merge(phase_ovr_word, write_data, write_mask);
+  assign gain_ovr_next  = merge(gain_ovr_word, write_data, write_mask);
+  assign freeze_next    = merge(freeze_word, write_data, write_mask);
+  assign agc_cfg_next   = merge(agc_cfg_word, write_data, write_mask);
+  assign ovl_cfg_next   = merge(ovl_cfg_word, write_data, write_mask);
+  assign dc_cfg_next    = merge(dc_cfg_word, write_data, write_mask);
+
+  logic shadow_write;
+  logic commit_go;
+
+  assign shadow_write = write_ctrl || write_align || write_pair_map || write_skew ||
+      write_phase_ovr || write_gain_ovr || write_freeze || write_agc_cfg || write_ovl_cfg ||
+      write_dc_cfg;
+
+  // Nothing crosses from the shadows while the APB reset is due, so the core
+  // never captures a flip-flop that is being reset at the same edge.
+  assign commit_go = commit && shadow_loaded && !apb_rst_warn;
+
+  // The shadows are loaded from the active set in the first clock after the
+  // APB reset ends, so a later commit of one field cannot return the others
+  // to their reset values. The copy is skipped while the core reset is due,
+  // because the active set is then about to take the same reset values.
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      shadow        <= CtrlReset;
+      shadow_loaded <= 1'b0;
+      uncommitted   <= 1'b0;
+    end else if (!shadow_loaded) begin
+      shadow_loaded <= 1'b1;
+      if (!core_rst_warn) begin
+        shadow <= ctrl;
+      end
+    end else begin
+      if (write_ctrl) begin
+        shadow.run        <= ctrl_next[0];
+        shadow.trellis_en <= ctrl_next[1];
+        shadow.agc_en     <= ctrl_next[2];
+        shadow.dc_en      <= ctrl_next[3];
+        shadow.loc_ok     <= ctrl_next[4];
+      end
+
+      if (write_align) begin
+        shadow.align_delay <= align_next[AlignW-1:0];
+      end
+
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        if (write_pair_map) begin
+          shadow.map_phys[pair]   <= pair_map_next[2*pair+:PairIdxW];
+          shadow.map_invert[pair] <= pair_map_next[8+pair];
+        end
+        if (write_skew) begin
+          shadow.skew[pair] <= skew_next[4*pair+:SkewW];
+        end
+        if (write_gain_ovr) begin
+          shadow.gain_ovr[pair] <= gain_ovr_next[8*pair+:GainCodeW];
+        end
+      end
+
+      if (write_gain_ovr) begin
+        shadow.gain_ovr_en <= gain_ovr_next[31];
+      end
+
+      if (write_phase_ovr) begin
+        shadow.phase_ovr    <= phase_ovr_next[PhaseW-1:0];
+        shadow.phase_ovr_en <= phase_ovr_next[8];
+      end
+
+      if (write_freeze) begin
+        shadow.freeze <= freeze_next[FreezeW-1:0];
+      end
+
+      if (write_agc_cfg) begin
+        shadow.agc_target   <= agc_cfg_next[9:0];
+        shadow.agc_win_log2 <= agc_cfg_next[15:12];
+        shadow.agc_hyst     <= agc_cfg_next[23:16];
+        shadow.agc_attack   <= agc_cfg_next[25:24];
+      end
+
+      if (write_ovl_cfg) begin
+        shadow.ovl_thresh   <= ovl_cfg_next[15:0];
+        shadow.ovl_win_log2 <= ovl_cfg_next[19:16];
+      end
+
+      if (write_dc_cfg) begin
+        shadow.dc_step <= dc_cfg_next[7:0];
+      end
+
+      if (shadow_write) begin
+        uncommitted <= 1'b1;
+      end else if (commit_go) begin
+        uncommitted <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Active set
+  // ---------------------------------------------------------------------------
+
+  logic active_loaded;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ctrl          <= CtrlReset;
+      cfg_hold      <= 1'b0;
+      active_loaded <= 1'b0;
+    end else begin
+      active_loaded <= 1'b1;
+      if (commit_go) begin
+        ctrl     <= shadow;
+        cfg_hold <= 1'b0;
+      end else if (!active_loaded && !apb_rst_warn) begin
+        if (uncommitted) begin
+          cfg_hold <= 1'b1;
+        end else begin
+          ctrl <= shadow;
+        end
+      end
+    end
+  end
+
+  // STATUS read in the load clock shows the hold that is about to be set
+  assign hold_status = cfg_hold || (!active_loaded && !apb_rst_warn && uncommitted);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  commit_copies_all :
+  assert property (@(posedge clk) disable iff (!core_rst_n) commit_go |=> ctrl == $past(shadow));
+
+  active_changes_by_commit :
+  assert property (@(posedge clk) disable iff (!core_rst_n) active_loaded && !commit_go |=> $stable(
+      ctrl
+  ));
+
+  hold_keeps_reset_values :
+  assert property (@(posedge clk) disable iff (!core_rst_n) cfg_hold |-> ctrl == CtrlReset);
+
+  write_marks_uncommitted :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      shadow_loaded && shadow_write |=> uncommitted);
+
+  commit_clears_uncommitted :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      commit_go && !shadow_write |=> !uncommitted);
+
+  committed_shadows_match :
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !core_rst_n)
+      shadow_loaded && active_loaded && !uncommitted && !apb_rst_warn && !core_rst_warn
+      |-> shadow == ctrl);
+
+  no_write_before_load :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      !shadow_loaded |-> !shadow_write && !commit);
+`endif
+
+endmodule
