@@ -14,7 +14,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test formal ser clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test formal mutants ser clean
 
 all: lint elab test
 
@@ -66,6 +66,9 @@ test:
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra dv/formal
+
+mutants:
+	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants
 
 ser:
 	@mkdir -p $(BUILD)/ser

@@ -41,6 +41,8 @@ OPERATORS = [
     ("if (", "if (!"),
 ]
 
+# reset branches are left out, because every flop has one and they would crowd the draw
+RESET = re.compile(r"if \(!\w*rst\w*\)")
 SKIP = re.compile(r"^\s*(//|$|input|output|inout|parameter|localparam|import|module|endmodule|"
                   r"typedef|logic\b|genvar|`|end\b|begin\b|else\s*$|\)|\(|assert|assume|cover)")
 CONTROL = re.compile(r"\bif\b|\bcase\b|&&|\|\||==|!=|valid|state|ready|enable|_en\b|\bhold|"
@@ -58,7 +60,7 @@ def candidates(files):
                 if "`endif" in text:
                     in_assertions = False
                 continue
-            if SKIP.match(text):
+            if SKIP.match(text) or RESET.search(text):
                 continue
             if any(old in text for old, _ in OPERATORS):
                 rows.append((name, number, text))
