@@ -30,6 +30,7 @@ module jj_canceller
   // NEXT tap field: path in the top two bits, tap index below
   localparam int NextPathW = 2;
   localparam int NextPathLsb = CoefTapW - NextPathW;
+  localparam int NextIndexW = $clog2(NextTaps);
 
   // replica of sample k is loaded in the clock c0 + k + RepCycle - 1
   localparam int EmitAge = RepCycle - 1;
@@ -235,7 +236,7 @@ module jj_canceller
         .write_data(write_data),
         .read_en   (next_read_en[p]),
         .read_path (read_path_q),
-        .read_tap  (read_tap_q),
+        .read_tap  (read_tap_q[NextIndexW-1:0]),
         .read_data (next_read_data[p]),
         .line      (next_line),
         .replica   (next_replica[p])

@@ -9,22 +9,22 @@ module jj_next
     parameter jj_cfg_t CFG      = JJ_CFG_EDGE,
     parameter int      PathIdxW = 2
 ) (
-    input  logic                                                   clk,
-    input  logic                                                   rst_n,
-    input  logic                                                   run,
-    input  logic                                                   emit,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          run,
+    input  logic                                                          emit,
     // coefficient port, tap index within the path
-    input  logic                                                   write_en,
-    input  logic [      PathIdxW-1:0]                              write_path,
-    input  logic [      CoefTapW-1:0]                              write_tap,
-    input  logic [CFG.can_coef_w-1:0]                              write_data,
-    input  logic                                                   read_en,
-    input  logic [      PathIdxW-1:0]                              read_path,
-    input  logic [      CoefTapW-1:0]                              read_tap,
-    output logic [CFG.can_coef_w-1:0]                              read_data,
+    input  logic                                                          write_en,
+    input  logic [             PathIdxW-1:0]                              write_path,
+    input  logic [             CoefTapW-1:0]                              write_tap,
+    input  logic [       CFG.can_coef_w-1:0]                              write_data,
+    input  logic                                                          read_en,
+    input  logic [             PathIdxW-1:0]                              read_path,
+    input  logic [$clog2(CFG.next_taps)-1:0]                              read_tap,
+    output logic [       CFG.can_coef_w-1:0]                              read_data,
     // symbols of the three disturbing pairs and replica
-    input  logic [CFG.next_paths-1:0][CFG.next_taps-2:0][SymW-1:0] line,
-    output logic [     CFG.rep_w-1:0]                              replica
+    input  logic [       CFG.next_paths-1:0][CFG.next_taps-2:0][SymW-1:0] line,
+    output logic [            CFG.rep_w-1:0]                              replica
 );
 
   localparam int Paths = CFG.next_paths;
@@ -34,7 +34,6 @@ module jj_next
   localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
   localparam int PathW = CoefW + 2 + $clog2(Taps);
   localparam int SumW = PathW + $clog2(Paths);
-  localparam int IndexW = $clog2(Taps);
 
   localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
   localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
@@ -60,11 +59,7 @@ module jj_next
     end
 
     always_comb begin
-      if (int'(read_tap) < Taps) begin
-        path_read[q] = coef[read_tap[IndexW-1:0]];
-      end else begin
-        path_read[q] = '0;
-      end
+      path_read[q] = coef[read_tap];
     end
 
     jj_sym_fir #(
