@@ -128,7 +128,8 @@ leave this state, because a mixture of committed and uncommitted shadows must ne
 Neither load (this one, or the shadow load of section 3.3) takes place while the other domain's reset is
 due.
 An access to a core-backed location in the first clock after ``rst_n`` rises still completes with
-PSLVERR, because the internal reset is released two clocks later.
+PSLVERR, because the internal reset is released two clocks later. Core-backed accesses complete normally
+from the third clock after ``rst_n`` rises.
 
 3.3 APB reset alone
 -------------------
@@ -189,8 +190,10 @@ is zero and every gain code is held at 16 (or at the override). Coefficients and
 are not cleared by a stop.
 
 The path runs from the second clock after the access clock of the commit that sets ``CTRL.run``,
-provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0. Let c0 be the first
-clock in which the path runs. The ADC samples presented in clock c0 + k are samples
+provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0, and it stops from
+the second clock after the access clock of the commit that clears ``CTRL.run``. ``rx_status[0]`` equals
+``CTRL.loc_ok`` from clock c0 + 1 through the clock after the path stops. Let c0 be the first clock in
+which the path runs. The ADC samples presented in clock c0 + k are samples
 a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. Every word of the
 path with a negative sample index (a, t, x, s, v, z, y, d, b, e, y_l and the replicas) is zero, even where
 a filter tap could reach a sample of index 0 or more. The figures below give the clock in which each word of sample k is first
@@ -380,14 +383,17 @@ widths follow the configuration struct at other sizes under the same rule.
 The phase code steps by at most one per clock, modulo 128, toward its target. The target is
 ``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, and the current code otherwise (the timing loop is
 not built). With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
-decreases by one when delta is 65 to 127, and holds when delta is 0. The stage is reset to 0 by the
+decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
+target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
 power-on reset only, so neither reset alone moves the sampling clock.
 
 7 Latency
 =========
 
-Latency is counted from the clock edge that registers ``adc_sample`` of the latest-arriving pair to the
-edge that presents the decoded quartet. Each unit publishes its share as a constant in ``jj_pkg``.
+Latency L is the number of clocks from the clock in which ``adc_sample`` of the latest-arriving pair is
+presented to the clock in which ``rx_symbol`` presents the decision for it. The registering edge of the
+sample is the first of these clocks' edges, so the count equals the number of register stages on the
+path. Each unit publishes its share as a constant in ``jj_pkg``.
 
 ==========================================  =========  =========  ===================
 Stage                                       EDGE       REACH      Constant

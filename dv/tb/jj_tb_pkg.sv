@@ -1,0 +1,414 @@
+// =============================================================================
+// jj_tb_pkg.sv
+// Testbench random source, encoder and register reference
+// =============================================================================
+
+package jj_tb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+
+  localparam logic [15:0] RegId          = 16'h000;
+  localparam logic [15:0] RegCtrl        = 16'h004;
+  localparam logic [15:0] RegCommit      = 16'h008;
+  localparam logic [15:0] RegStatus      = 16'h00C;
+  localparam logic [15:0] RegIrqStatus   = 16'h010;
+  localparam logic [15:0] RegIrqMask     = 16'h014;
+  localparam logic [15:0] RegShadowState = 16'h018;
+  localparam logic [15:0] RegAlign       = 16'h020;
+  localparam logic [15:0] RegPairMap     = 16'h024;
+  localparam logic [15:0] RegSkew        = 16'h028;
+  localparam logic [15:0] RegPhaseOvr    = 16'h02C;
+  localparam logic [15:0] RegGainOvr     = 16'h030;
+  localparam logic [15:0] RegFreeze      = 16'h034;
+  localparam logic [15:0] RegAgcCfg      = 16'h038;
+  localparam logic [15:0] RegOvlCfg      = 16'h03C;
+  localparam logic [15:0] RegDcCfg       = 16'h040;
+  localparam logic [15:0] RegOvlFlags    = 16'h080;
+  localparam logic [15:0] RegOvlEvents   = 16'h084;
+  localparam logic [15:0] RegGainCode    = 16'h088;
+  localparam logic [15:0] RegPhaseCode   = 16'h08C;
+  localparam logic [15:0] RegPathBreaks  = 16'h090;
+  localparam logic [15:0] CoefBase       = 16'h8000;
+
+  localparam int NumShadow = 10;
+
+  localparam logic [15:0] ShadowAddr[NumShadow] = '{
+      RegCtrl, RegAlign, RegPairMap, RegSkew, RegPhaseOvr,
+      RegGainOvr, RegFreeze, RegAgcCfg, RegOvlCfg, RegDcCfg
+  };
+
+  localparam logic [31:0] ShadowMask[NumShadow] = '{
+      32'h0000_001F, 32'h0000_0007, 32'h0000_0FFF, 32'h0000_7777, 32'h0000_017F,
+      32'h9F1F_1F1F, 32'h0000_001F, 32'h03FF_F3FF, 32'h000F_FFFF, 32'h0000_00FF
+  };
+
+  localparam logic [31:0] ShadowReset[NumShadow] = '{
+      32'h0000_0000, 32'h0000_0000, 32'h0000_00E4, 32'h0000_0000, 32'h0000_0000,
+      32'h1010_1010, 32'h0000_0000, 32'h0208_A060, 32'h000A_0004, 32'h0000_0010
+  };
+
+  localparam int CoefFfe  = 0;
+  localparam int CoefGain = 1;
+  localparam int CoefEcho = 2;
+  localparam int CoefNext = 3;
+  localparam int CoefDfe  = 4;
+
+  // ---------------------------------------------------------------------------
+  // Random source
+  // ---------------------------------------------------------------------------
+
+  // Stimulus draws come from this private generator, seeded once from a
+  // seeded $urandom, because runtime X randomization shares the simulator's
+  // own generator and would shift the stimulus between initial-state seeds.
+  class jj_tb_random;
+    local longint unsigned state;
+    local bit              have_spare;
+    local real             spare;
+
+    function new(int unsigned seed);
+      process self_process;
+      self_process = process::self();
+      self_process.srandom(seed);
+      state = {$urandom, $urandom} | 64'h1;
+      have_spare = 0;
+    endfunction
+
+    function int unsigned next32();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return 32'((state * 64'h2545_F491_4F6C_DD1D) >> 32);
+    endfunction
+
+    function int unsigned below(int unsigned count);
+      return next32() % count;
+    endfunction
+
+    // uniform on (0, 1]
+    function real uniform();
+      return (real'(next32()) + 1.0) / 4294967296.0;
+    endfunction
+
+    function real gauss();
+      real radius;
+      real angle;
+      if (have_spare) begin
+        have_spare = 0;
+        return spare;
+      end
+      radius = $sqrt(-2.0 * $ln(uniform()));
+      angle = 6.283185307179586 * uniform();
+      spare = radius * $sin(angle);
+      have_spare = 1;
+      return radius * $cos(angle);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Trellis tables
+  // ---------------------------------------------------------------------------
+
+  // A-type pattern of subsets S0..S7, bit j set where logical pair j is type B
+  localparam logic [3:0] SubsetPattern[8] = '{
+      4'b0000, 4'b0010, 4'b0110, 4'b0100, 4'b1010, 4'b1000, 4'b1100, 4'b1110
+  };
+
+  function automatic int next_state(int state, int branch);
+    return (state % 2 == 0) ? branch : 4 + branch;
+  endfunction
+
+  function automatic int branch_subset(int state, int branch);
+    int half;
+    half = state / 2;
+    return (state % 2 == 0) ? 2 * ((half + branch) % 4) : 2 * ((half + branch) % 4) + 1;
+  endfunction
+
+  function automatic logic [3:0] quartet_pattern(int symbol[4]);
+    logic [3:0] pattern;
+    for (int pair = 0; pair < 4; pair++) pattern[pair] = (symbol[pair] % 2 == 0);
+    return pattern;
+  endfunction
+
+  function automatic int pattern_subset(logic [3:0] pattern);
+    for (int subset = 0; subset < 8; subset++) begin
+      if (SubsetPattern[subset] == pattern || SubsetPattern[subset] == ~pattern) return subset;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Far-end trellis encoder
+  // ---------------------------------------------------------------------------
+
+  class jj_tb_encoder;
+    local jj_tb_random random;
+    int                state;
+
+    function new(jj_tb_random random_source);
+      random = random_source;
+      state = 0;
+    endfunction
+
+    // uniform branch, then uniform half, then uniform points of each type
+    function void next(output int symbol[4]);
+      int         branch;
+      int         subset;
+      logic [3:0] pattern;
+      branch = int'(random.below(4));
+      subset = branch_subset(state, branch);
+      pattern = (random.below(2) == 1) ? ~SubsetPattern[subset] : SubsetPattern[subset];
+      for (int pair = 0; pair < 4; pair++) begin
+        if (pattern[pair]) symbol[pair] = 2 * int'(random.below(3)) - 2;
+        else symbol[pair] = 2 * int'(random.below(2)) - 1;
+      end
+      state = next_state(state, branch);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Trellis path checker
+  // ---------------------------------------------------------------------------
+
+  // Keeps the set of states that a legal path through every quartet so far can
+  // be in; an empty set means the last quartet left the trellis.
+  class jj_tb_path_check;
+    logic [7:0] reachable;
+
+    function new();
+      restart();
+    endfunction
+
+    function void restart();
+      reachable = 8'hFF;
+    endfunction
+
+    function bit step(int symbol[4]);
+      logic [7:0] next_set;
+      int         subset;
+      subset = pattern_subset(quartet_pattern(symbol));
+      next_set = '0;
+      for (int state = 0; state < 8; state++) begin
+        if (reachable[state]) begin
+          for (int branch = 0; branch < 4; branch++) begin
+            if (branch_subset(state, branch) == subset) next_set[next_state(state, branch)] = 1'b1;
+          end
+        end
+      end
+      reachable = next_set;
+      if (next_set == '0) begin
+        restart();
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Register reference
+  // ---------------------------------------------------------------------------
+
+  class jj_tb_regmodel;
+    int           variant;
+    logic [31:0]  shadow      [NumShadow];
+    logic [31:0]  active      [NumShadow];
+    logic [31:0]  coef        [int];
+    bit           uncommitted;
+    bit           cfg_hold;
+    logic [1:0]   irq_mask;
+    logic [1:0]   irq_status;
+    bit           master;
+    bit           link_enable;
+
+    function new(int variant_index);
+      variant = variant_index;
+      for (int index = 0; index < NumShadow; index++) begin
+        shadow[index] = ShadowReset[index];
+        active[index] = ShadowReset[index];
+      end
+      uncommitted = 0;
+      cfg_hold = 0;
+      irq_mask = '0;
+      irq_status = '0;
+      master = 0;
+      link_enable = 0;
+    endfunction
+
+    function int shadow_index(logic [15:0] addr);
+      for (int index = 0; index < NumShadow; index++) begin
+        if (ShadowAddr[index] == {addr[15:2], 2'b00}) return index;
+      end
+      return -1;
+    endfunction
+
+    function logic [31:0] active_value(logic [15:0] addr);
+      return active[shadow_index(addr)];
+    endfunction
+
+    function bit active_bit(logic [15:0] addr, int index);
+      logic [31:0] value;
+      value = active[shadow_index(addr)];
+      return value[index];
+    endfunction
+
+    function logic [31:0] shadow_value(logic [15:0] addr);
+      return shadow[shadow_index(addr)];
+    endfunction
+
+    // core reset: active set to reset values while asserted
+    function void core_reset();
+      for (int index = 0; index < NumShadow; index++) active[index] = ShadowReset[index];
+      coef.delete();
+      cfg_hold = 0;
+    endfunction
+
+    function void core_release();
+      if (uncommitted) cfg_hold = 1;
+      else for (int index = 0; index < NumShadow; index++) active[index] = shadow[index];
+    endfunction
+
+    function void apb_reset();
+      irq_mask = '0;
+      irq_status = '0;
+      uncommitted = 0;
+    endfunction
+
+    function void apb_release();
+      for (int index = 0; index < NumShadow; index++) shadow[index] = active[index];
+    endfunction
+
+    function void power_on();
+      core_reset();
+      apb_reset();
+      for (int index = 0; index < NumShadow; index++) shadow[index] = ShadowReset[index];
+    endfunction
+
+    // coefficient word index, or -1 when the address is outside the table
+    function int coef_word(logic [15:0] addr);
+      int cls;
+      int tap;
+      logic [12:0] word;
+      word = addr[14:2];
+      cls = int'(word[12:10]);
+      tap = int'(word[7:0]);
+      case (cls)
+        CoefFfe:  if (tap > 15) return -1;
+        CoefGain: if (tap != 0) return -1;
+        CoefEcho: if (tap >= ((variant == 1) ? 192 : 128)) return -1;
+        CoefNext: if (tap[7:6] == 2'd3) return -1;
+        CoefDfe:  if (tap < 1 || tap > 16) return -1;
+        default:  return -1;
+      endcase
+      return int'(word);
+    endfunction
+
+    function logic [31:0] coef_reset(int word);
+      if (int'(word[12:10]) == CoefFfe && word[7:0] == 2) return 32'd8192;
+      if (int'(word[12:10]) == CoefGain) return 32'd8192;
+      return 32'd0;
+    endfunction
+
+    function logic [31:0] coef_value(int word);
+      return coef.exists(word) ? coef[word] : coef_reset(word);
+    endfunction
+
+    function bit coef_in_range(int word, logic [31:0] data);
+      longint value;
+      value = longint'(signed'(data));
+      case (int'(word[12:10]))
+        CoefFfe:  return value >= -32768 && value <= 32767;
+        CoefGain: return data <= 32'd65535;
+        CoefEcho: return value >= -131072 && value <= 131071;
+        CoefNext: return value >= -131072 && value <= 131071;
+        default:  return value >= -8192 && value <= 8191;
+      endcase
+    endfunction
+
+    // Expected outcome of one access; applies a successful write to the model.
+    // check_data is 0 where the read value depends on live state.
+    function void access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, input bit core_blocked,
+                         output logic [31:0] rdata, output bit error, output bit check_data);
+      int          index;
+      int          word;
+      logic [31:0] bytes;
+      rdata = '0;
+      error = 0;
+      check_data = 1;
+      bytes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+
+      if (addr[15]) begin
+        word = coef_word(addr);
+        if (word < 0 || core_blocked) error = 1;
+        else if (write) begin
+          if (strb != 4'hF || !coef_in_range(word, wdata)) error = 1;
+          else coef[word] = wdata;
+        end else rdata = coef_value(word);
+        return;
+      end
+
+      index = shadow_index(addr);
+      if (index >= 0) begin
+        if (write) begin
+          shadow[index] = ((shadow[index] & ~bytes) | (wdata & bytes)) & ShadowMask[index];
+          uncommitted = 1;
+        end else rdata = shadow[index];
+        return;
+      end
+
+      case ({addr[15:2], 2'b00})
+        RegId: begin
+          if (write) error = 1;
+          else rdata = {16'h4A4A, 8'h01, 7'd0, 1'(variant)};
+        end
+        RegCommit: begin
+          if (core_blocked) error = 1;
+          else if (write && strb[0] && wdata[0]) begin
+            for (int item = 0; item < NumShadow; item++) active[item] = shadow[item];
+            uncommitted = 0;
+            cfg_hold = 0;
+          end
+        end
+        RegStatus: begin
+          if (write || core_blocked) error = 1;
+          else begin
+            rdata = {27'd0, cfg_hold, link_enable, master, 1'b0, 1'b0};
+            check_data = (active[0][0] == 1'b0);
+          end
+        end
+        RegIrqStatus: begin
+          if (write) begin
+            if (strb[0]) irq_status &= ~wdata[1:0];
+          end else rdata = {30'd0, irq_status};
+        end
+        RegIrqMask: begin
+          if (write) begin
+            if (strb[0]) irq_mask = wdata[1:0];
+          end else rdata = {30'd0, irq_mask};
+        end
+        RegShadowState: begin
+          if (write) error = 1;
+          else rdata = {31'd0, uncommitted};
+        end
+        RegOvlFlags, RegOvlEvents, RegPathBreaks: begin
+          if (write || core_blocked) error = 1;
+          else check_data = (active[0][0] == 1'b0);
+        end
+        RegGainCode: begin
+          if (write || core_blocked) error = 1;
+          else begin
+            rdata = active[5][31] ? (active[5] & 32'h1F1F_1F1F) : 32'h1010_1010;
+            check_data = (active[0][0] == 1'b0);
+          end
+        end
+        RegPhaseCode: begin
+          if (write) error = 1;
+          else check_data = 0;
+        end
+        default: error = 1;
+      endcase
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,1433 @@
+// =============================================================================
+// tb_jj_dsp.sv
+// Top-level testbench of the receive DSP
+// =============================================================================
+
+module tb_jj_dsp
+  import jj_tb_pkg::*;
+#(
+    parameter int VARIANT = 0
+);
+
+  // ---------------------------------------------------------------------------
+  // Limits
+  // ---------------------------------------------------------------------------
+
+  localparam int MaxCycles    = 1 << 17;
+  localparam int Phases       = 128;
+  localparam int FarTapsMax   = 64;
+  localparam int EchoTapsMax  = 256;
+  localparam int SearchSpan   = 96;
+  localparam int SearchLength = 512;
+  localparam int MaxSegments  = 4;
+  localparam int MaxReports   = 20;
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+
+  logic                 clk = 1'b0;
+  logic                 rst_n;
+  logic                 presetn;
+  logic [3:0][9:0]      adc_sample;
+  logic [3:0][2:0]      tx_symbol;
+  logic                 master_select;
+  logic                 link_enable;
+  logic                 psel;
+  logic                 penable;
+  logic                 pwrite;
+  logic [15:0]          paddr;
+  logic [31:0]          pwdata;
+  logic [3:0]           pstrb;
+  logic [2:0]           pprot;
+  logic [31:0]          prdata;
+  logic                 pready;
+  logic                 pslverr;
+  logic [3:0][2:0]      rx_symbol;
+  logic                 rx_valid;
+  logic [3:0][4:0]      pga_gain;
+  logic [6:0]           phase_code;
+  logic [7:0]           rx_status;
+  logic                 irq;
+
+  jj_dsp #(
+      .VARIANT(VARIANT)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .presetn      (presetn),
+      .adc_sample   (adc_sample),
+      .tx_symbol    (tx_symbol),
+      .master_select(master_select),
+      .link_enable  (link_enable),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .rx_symbol    (rx_symbol),
+      .rx_valid     (rx_valid),
+      .pga_gain     (pga_gain),
+      .phase_code   (phase_code),
+      .rx_status    (rx_status),
+      .irq          (irq)
+  );
+
+  jj_tb_apb_check apb_check (
+      .clk    (clk),
+      .presetn(presetn),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  always #4 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  string test_name;
+  string case_dir;
+  string trace_name[MaxSegments];
+  string far_dump;
+  int    seed;
+  int    cycles;
+  int    max_cycles;
+  int    warmup;
+  int    lat_expect;
+  int    lat_limit;
+  int    cursor_delay;
+  int    max_errors;
+  int    channel_skew[4];
+  int    phys_of[4];
+  int    logical_of[4];
+  int    invert[4];
+  int    far_taps;
+  int    echo_on;
+  int    next_on;
+  int    echo_lag;
+  int    echo_taps;
+  int    next_taps;
+  int    master;
+  int    level_step_at;
+  int    apb_count;
+  int    agc_check;
+  real   noise_volts;
+  real   pga_db0;
+  real   pga_step_db;
+  real   adc_full_scale;
+  real   level_step_db;
+  real   adc_offset;
+
+  function automatic int arg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function automatic real arg_real(string name, real fallback);
+    real value;
+    if ($value$plusargs({name, "=%f"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function automatic string arg_string(string name, string fallback);
+    string value;
+    if ($value$plusargs({name, "=%s"}, value)) return value;
+    return fallback;
+  endfunction
+
+  task automatic read_settings();
+    test_name      = arg_string("test", "data");
+    case_dir       = arg_string("case", "");
+    seed           = arg_int("seed", 1);
+    far_dump       = arg_string("far_dump", "");
+    cycles         = arg_int("cycles", 4000);
+    max_cycles     = arg_int("max_cycles", 50000);
+    warmup         = arg_int("warmup", 64);
+    lat_expect     = arg_int("lat_expect", 0);
+    lat_limit      = arg_int("lat_limit", 0);
+    cursor_delay   = arg_int("cursor_delay", 0);
+    max_errors     = arg_int("max_errors", -1);
+    far_taps       = arg_int("far_taps", FarTapsMax);
+    echo_on        = arg_int("echo", 0);
+    next_on        = arg_int("next", 0);
+    echo_lag       = arg_int("echo_lag", 0);
+    echo_taps      = arg_int("echo_taps", EchoTapsMax);
+    next_taps      = arg_int("next_taps", EchoTapsMax);
+    master         = arg_int("master", 1);
+    level_step_at  = arg_int("level_step_at", -1);
+    apb_count      = arg_int("apb_count", 2000);
+    agc_check      = arg_int("agc_check", 0);
+    noise_volts    = arg_real("noise_volts", 0.0);
+    pga_db0        = arg_real("pga_db0", -3.0);
+    pga_step_db    = arg_real("pga_step_db", 0.25);
+    adc_full_scale = arg_real("adc_full_scale", 1.0);
+    level_step_db  = arg_real("level_step_db", 6.0);
+    adc_offset     = arg_real("adc_offset", 0.0);
+    for (int pair = 0; pair < 4; pair++) begin
+      channel_skew[pair] = arg_int($sformatf("skew%0d", pair), 0);
+      phys_of[pair]      = arg_int($sformatf("phys%0d", pair), pair);
+      invert[pair]       = arg_int($sformatf("inv%0d", pair), 0);
+    end
+    for (int pair = 0; pair < 4; pair++) logical_of[phys_of[pair]] = pair;
+    trace_name[0] = arg_string("trace", (case_dir == "") ? "" : {case_dir, "/trace.txt"});
+    for (int segment = 1; segment < MaxSegments; segment++) begin
+      trace_name[segment] = arg_string($sformatf("trace%0d", segment + 1), "");
+    end
+    if (far_taps > FarTapsMax || echo_taps > EchoTapsMax || next_taps > EchoTapsMax) begin
+      $fatal(1, "channel file wider than the testbench tables");
+    end
+    if (max_cycles >= MaxCycles) max_cycles = MaxCycles - 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock count
+  // ---------------------------------------------------------------------------
+
+  // clock n is the period that ends with the edge at which cycle reads n
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Failure log
+  // ---------------------------------------------------------------------------
+
+  int failures = 0;
+
+  function automatic void fail(string message);
+    failures++;
+    if (failures <= 4 * MaxReports) $display("TB FAIL [%0d]: %s", cycle, message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Channel tables
+  // ---------------------------------------------------------------------------
+
+  real         far_table  [4][Phases][FarTapsMax];
+  real         echo_table [4][Phases][EchoTapsMax];
+  real         next_table [4][3][Phases][EchoTapsMax];
+  logic [31:0] table_words[Phases * EchoTapsMax];
+
+  function automatic real word_volts(logic [31:0] word);
+    return real'(signed'(word)) / 1048576.0;
+  endfunction
+
+  task automatic load_words(string name, int taps);
+    int handle;
+    handle = $fopen(name, "r");
+    if (handle == 0) $fatal(1, "cannot open %s", name);
+    $fclose(handle);
+    for (int index = 0; index < Phases * taps; index++) table_words[index] = 'x;
+    $readmemh(name, table_words, 0, Phases * taps - 1);
+  endtask
+
+  task automatic load_channel();
+    for (int pair = 0; pair < 4; pair++) begin
+      load_words($sformatf("%s/far_p%0d.hex", case_dir, pair), far_taps);
+      for (int phase = 0; phase < Phases; phase++) begin
+        for (int tap = 0; tap < FarTapsMax; tap++) begin
+          far_table[pair][phase][tap] = (tap < far_taps) ? word_volts(table_words[phase * far_taps + tap]) : 0.0;
+        end
+      end
+    end
+    if (echo_on != 0) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        load_words($sformatf("%s/cable/echo_p%0d.hex", case_dir, pair), echo_taps);
+        for (int phase = 0; phase < Phases; phase++) begin
+          for (int tap = 0; tap < echo_taps; tap++) begin
+            echo_table[pair][phase][tap] = word_volts(table_words[phase * echo_taps + tap]);
+          end
+        end
+      end
+    end
+    if (next_on != 0) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        for (int path = 0; path < 3; path++) begin
+          load_words($sformatf("%s/cable/next_p%0d_q%0d.hex", case_dir, pair, path), next_taps);
+          for (int phase = 0; phase < Phases; phase++) begin
+            for (int tap = 0; tap < next_taps; tap++) begin
+              next_table[pair][path][phase][tap] = word_volts(table_words[phase * next_taps + tap]);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Far end, local transmitter and channel
+  // ---------------------------------------------------------------------------
+
+  jj_tb_random  random_source;
+  jj_tb_random  noise_source;
+  jj_tb_random  apb_random;
+  jj_tb_encoder encoder;
+
+  logic signed [2:0] far_symbol[MaxCycles][4];
+  logic signed [2:0] local_symbol[MaxCycles][4];
+  bit                channel_on = 0;
+  real               level = 1.0;
+  int                level_step_clock = -1;
+
+  function automatic int far_at(int clock, int logical);
+    return (clock < 0) ? 0 : int'(far_symbol[clock][logical]);
+  endfunction
+
+  function automatic int local_at(int clock, int pair);
+    return (clock < 0) ? 0 : int'(local_symbol[clock][pair]);
+  endfunction
+
+  function automatic logic [9:0] convert(real volts, int code);
+    real scaled;
+    int  value;
+    scaled = volts * (10.0 ** ((pga_db0 + pga_step_db * real'(code)) / 20.0))
+             / (2.0 * adc_full_scale / 1024.0) + adc_offset;
+    value = (scaled >= 0.0) ? int'($floor(scaled + 0.5)) : -int'($floor(-scaled + 0.5));
+    if (value > 511) value = 511;
+    if (value < -512) value = -512;
+    return 10'(value);
+  endfunction
+
+  // inputs of clock n are driven at the falling edge inside clock n
+  always @(negedge clk) begin
+    int  symbol[4];
+    int  phase;
+    real volts;
+    if (channel_on && cycle < MaxCycles) begin
+      encoder.next(symbol);
+      for (int pair = 0; pair < 4; pair++) begin
+        far_symbol[cycle][pair] = 3'(symbol[pair]);
+        local_symbol[cycle][pair] = 3'(int'(random_source.below(5)) - 2);
+        tx_symbol[pair] <= local_symbol[cycle][pair];
+      end
+      if (level_step_clock >= 0 && cycle == level_step_clock) level = 10.0 ** (level_step_db / 20.0);
+
+      phase = int'(phase_code);
+      for (int pair = 0; pair < 4; pair++) begin
+        volts = 0.0;
+        for (int tap = 0; tap < far_taps; tap++) begin
+          volts += far_table[pair][phase][tap] * real'(far_at(cycle - channel_skew[pair] - tap, logical_of[pair]));
+        end
+        volts *= level * ((invert[logical_of[pair]] != 0) ? -1.0 : 1.0);
+        if (echo_on != 0) begin
+          for (int tap = 0; tap < echo_taps; tap++) begin
+            volts += echo_table[pair][phase][tap] * real'(local_at(cycle - echo_lag - tap, pair));
+          end
+        end
+        if (next_on != 0) begin
+          for (int path = 0; path < 3; path++) begin
+            for (int tap = 0; tap < next_taps; tap++) begin
+              volts += next_table[pair][path][phase][tap]
+                       * real'(local_at(cycle - echo_lag - tap, (pair + 1 + path) % 4));
+            end
+          end
+        end
+        volts += noise_volts * noise_source.gauss();
+        adc_sample[pair] <= convert(volts, int'(pga_gain[pair]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+
+  jj_tb_regmodel regs;
+  int            commit_clock = -1;
+  // Core-backed accesses fail from the clock before the internal core reset
+  // asserts until the first clock after rst_n rises. The two clocks after that
+  // are left unchecked, and the outputs are not followed in the reset window.
+  int            core_block_start = -1;
+  int            core_block_end = -1;
+  int            core_quiet_end = -1;
+  bit            valid_unknown = 0;
+  int            apb_transfers = 0;
+  int            last_access_clock = -1;
+  int            apb_errors = 0;
+  int            apb_reads_checked = 0;
+  bit            apb_release_hold = 0;
+
+  task automatic apb_idle();
+    @(negedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= '0;
+    pwdata  <= '0;
+    pstrb   <= '0;
+  endtask
+
+  // One transfer: setup at the next falling edge, access in the clock after,
+  // completion at the first edge that sees pready.
+  function automatic bit core_blocked_at(int clock);
+    return core_block_start >= 0 && clock >= core_block_start && (core_block_end < 0 || clock <= core_block_end);
+  endfunction
+
+  function automatic bit core_quiet_at(int clock);
+    return core_block_start >= 0 && clock >= core_block_start - 1 && (core_quiet_end < 0 || clock <= core_quiet_end);
+  endfunction
+
+  bit transfer_aborted = 0;
+
+  task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata,
+                              output bit error, output int access_clock);
+    int waits;
+    int wait_limit;
+    @(negedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? data : 32'(apb_random.next32());
+    pstrb   <= write ? strb : 4'h0;
+    pprot   <= 3'(apb_random.below(8));
+    @(negedge clk);
+    penable <= 1'b1;
+    waits = 0;
+    wait_limit = !addr[15] ? 0 : (write ? 2 : 8);
+    transfer_aborted = 0;
+    forever begin
+      @(posedge clk);
+      if (!presetn) begin
+        transfer_aborted = 1;
+        break;
+      end
+      if (pready) break;
+      waits++;
+      if (waits > 64) begin
+        fail($sformatf("APB %s 0x%04x: no pready after 64 wait states", write ? "write" : "read", addr));
+        break;
+      end
+    end
+    rdata = prdata;
+    error = pslverr;
+    access_clock = cycle;
+    apb_transfers++;
+    if (waits > wait_limit && !core_quiet_at(access_clock + waits) && !apb_release_hold) begin
+      fail($sformatf("APB %s 0x%04x: %0d wait states, limit %0d", write ? "write" : "read", addr, waits,
+                     wait_limit));
+    end
+  endtask
+
+  // transfer checked against the register reference
+  task automatic apb_checked(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                             input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    logic [31:0] expect_data;
+    bit          expect_error;
+    bit          check_data;
+    bit          was_running;
+    int          access_clock;
+    apb_transfer(write, addr, data, strb, rdata, error, access_clock);
+    last_access_clock = access_clock;
+    if (transfer_aborted) return;
+    was_running = regs.active_bit(RegCtrl, 0);
+    if (core_block_end >= 0 && access_clock > core_block_end && access_clock <= core_quiet_end) begin
+      fail($sformatf("testbench placed an access at clock %0d, right after a core reset", access_clock));
+    end
+    regs.access(write, addr, data, strb, core_blocked_at(access_clock), expect_data, expect_error, check_data);
+    if (expect_error) apb_errors++;
+    if (!write && !expect_error && check_data) apb_reads_checked++;
+    if (error != expect_error) begin
+      fail($sformatf("APB %s 0x%04x data 0x%08x strb %b: pslverr %0d, expected %0d", write ? "write" : "read",
+                     addr, data, strb, error, expect_error));
+    end else if (!write && check_data && rdata !== expect_data) begin
+      fail($sformatf("APB read 0x%04x: 0x%08x, expected 0x%08x", addr, rdata, expect_data));
+    end
+    if (write && !error) note_write(addr, data, strb, access_clock, was_running);
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit          error;
+    apb_checked(1'b1, addr, data, 4'hF, rdata, error);
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] rdata);
+    bit error;
+    apb_checked(1'b0, addr, '0, 4'h0, rdata, error);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Run segments
+  // ---------------------------------------------------------------------------
+
+  int segments = 0;
+  int segment_c0   [MaxSegments];
+  int segment_stop [MaxSegments];
+  int segment_trace_end[MaxSegments];
+  bit segment_scored[MaxSegments];
+  int status_rise[MaxSegments];
+  int valid_fall[MaxSegments];
+  int status_fall[MaxSegments];
+  bit coefs_reset = 0;
+  bit running = 0;
+  int trace_handle = 0;
+  int phase_change_clock = -100;
+
+  // commit bookkeeping follows the register reference, which has applied the write
+  task automatic note_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                            input int access_clock, input bit was_running);
+    bit now_running;
+    if ({addr[15:2], 2'b00} == RegCommit && strb[0] && data[0]) begin
+      commit_clock = access_clock;
+      phase_change_clock = access_clock;
+      now_running = regs.active_bit(RegCtrl, 0);
+      if (now_running && !was_running) begin
+        if (segments < MaxSegments) begin
+          segment_c0[segments] = access_clock + 2;
+          segment_stop[segments] = -1;
+          segment_trace_end[segments] = -1;
+          segment_scored[segments] = !coefs_reset;
+          status_rise[segments] = -1;
+          valid_fall[segments] = -1;
+          status_fall[segments] = -1;
+          segments++;
+          running = 1;
+          valid_unknown = 0;
+        end else fail("too many run segments");
+      end else if (!now_running && was_running) begin
+        end_segment(access_clock);
+      end else if (now_running) begin
+        stop_trace(access_clock);
+      end
+    end else if (addr[15] && was_running) begin
+      stop_trace(access_clock);
+    end
+  endtask
+
+  function automatic void end_segment(int clock);
+    if (segments > 0 && running) begin
+      segment_stop[segments - 1] = clock;
+      stop_trace(clock);
+      running = 0;
+    end
+  endfunction
+
+  // Trace lines end with the clock of a change the trace format cannot carry,
+  // because the model replays regs.txt alone.
+  function automatic void stop_trace(int clock);
+    if (segments > 0 && segment_trace_end[segments - 1] < 0) segment_trace_end[segments - 1] = clock;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitor and trace
+  // ---------------------------------------------------------------------------
+
+  // outputs are undefined until the first power-on reset has been applied
+  bit                out_of_reset = 0;
+  logic signed [2:0] rx_store[MaxCycles][4];
+  bit                valid_store[MaxCycles];
+  int                valid_mismatches = 0;
+  int                status_mismatches = 0;
+
+  function automatic int signed_symbol(logic [2:0] value);
+    return int'(signed'(value));
+  endfunction
+
+  function automatic bit in_segment(int clock, output int index);
+    for (int segment = segments - 1; segment >= 0; segment--) begin
+      if (clock >= segment_c0[segment] && (segment_stop[segment] < 0 || clock <= segment_stop[segment])) begin
+        index = segment;
+        return 1;
+      end
+    end
+    index = -1;
+    return 0;
+  endfunction
+
+  always @(posedge clk) begin
+    int segment;
+    int expected;
+    bit active_run;
+    if (cycle < MaxCycles) begin
+      for (int pair = 0; pair < 4; pair++) rx_store[cycle][pair] = rx_symbol[pair];
+      valid_store[cycle] = rx_valid;
+    end
+
+    // rx_valid from L clocks after c0 until the stop commit, two clocks of grace at the stop
+    active_run = in_segment(cycle, segment);
+    expected = -1;
+    if (out_of_reset && lat_expect > 0 && regs.active_bit(RegCtrl, 1) && !core_quiet_at(cycle) && !valid_unknown) begin
+      if (active_run) expected = (cycle >= segment_c0[segment] + lat_expect) ? 1 : 0;
+      else if (segments == 0 || cycle > segment_stop[segments - 1] + 2) expected = 0;
+    end
+    if (expected >= 0 && int'(rx_valid) != expected) begin
+      valid_mismatches++;
+      if (valid_mismatches <= MaxReports) fail($sformatf("rx_valid %0d, expected %0d", rx_valid, expected));
+    end
+
+    // rx_status carries loc_ok while the path runs, two clocks of grace at each edge
+    if (out_of_reset && rx_status[7:1] != 0) begin
+      status_mismatches++;
+      if (status_mismatches <= MaxReports) fail($sformatf("rx_status 0x%02x has reserved bits set", rx_status));
+    end
+    if (cycle <= commit_clock + 3) expected = -1;
+    else if (active_run && cycle >= segment_c0[segment] + 2) expected = int'(regs.active_bit(RegCtrl, 4));
+    else if (!active_run && (segments == 0 || cycle > segment_stop[segments - 1] + 3)) expected = 0;
+    else expected = -1;
+    if (out_of_reset && !core_quiet_at(cycle) && !valid_unknown && expected >= 0
+        && int'(rx_status[0]) != expected) begin
+      status_mismatches++;
+      if (status_mismatches <= MaxReports) fail($sformatf("rx_status[0] %0d, expected %0d", rx_status[0], expected));
+    end
+
+    // edge clocks of rx_status and rx_valid, reported per segment
+    if (segments > 0) begin
+      if (active_run && segment == segments - 1 && status_rise[segment] < 0 && rx_status[0]) begin
+        status_rise[segment] = cycle;
+      end
+      if (!running && segment_stop[segments - 1] >= 0 && cycle > segment_stop[segments - 1]) begin
+        if (valid_fall[segments - 1] < 0 && !rx_valid) valid_fall[segments - 1] = cycle;
+        if (status_fall[segments - 1] < 0 && !rx_status[0]) status_fall[segments - 1] = cycle;
+      end
+    end
+
+    // trace lines of the current segment
+    if (active_run && segment == segments - 1 && trace_name[segment] != "") begin
+      if (cycle == segment_c0[segment]) begin
+        trace_handle = $fopen(trace_name[segment], "w");
+        if (trace_handle == 0) fail($sformatf("cannot write %s", trace_name[segment]));
+      end
+      if (trace_handle != 0 && (segment_trace_end[segment] < 0 || cycle <= segment_trace_end[segment])) begin
+        $fwrite(trace_handle, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                cycle - segment_c0[segment], int'(signed'(adc_sample[0])), int'(signed'(adc_sample[1])),
+                int'(signed'(adc_sample[2])), int'(signed'(adc_sample[3])), signed_symbol(tx_symbol[0]),
+                signed_symbol(tx_symbol[1]), signed_symbol(tx_symbol[2]), signed_symbol(tx_symbol[3]),
+                int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
+                signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]), int'(pga_gain[1]),
+                int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
+      end else if (trace_handle != 0) begin
+        $fclose(trace_handle);
+        trace_handle = 0;
+      end
+    end else if (trace_handle != 0) begin
+      $fclose(trace_handle);
+      trace_handle = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase code
+  // ---------------------------------------------------------------------------
+
+  logic power_on;
+  assign power_on = !rst_n && !presetn;
+
+  a_phase_one_step :
+  assert property (@(posedge clk) disable iff (power_on)
+      (7'(phase_code - $past(phase_code)) inside {7'd0, 7'd1, 7'd127}))
+  else fail($sformatf("phase_code moved from %0d to %0d in one clock", $past(phase_code), phase_code));
+
+  // Reference stage: one step toward the active target. Three clocks after a
+  // target change are left to the pipeline, whose depth the stage may choose.
+  logic [6:0] phase_previous;
+  int         phase_mismatches = 0;
+  int         phase_moves = 0;
+  bit         phase_seen = 0;
+
+  always @(posedge clk) begin
+    logic [31:0] override;
+    int          target;
+    int          delta;
+    int          expected;
+    if (power_on) phase_seen = 0;
+    else begin
+      override = regs.active_value(RegPhaseOvr);
+      if (phase_seen && cycle > phase_change_clock + 3) begin
+        target = override[8] ? int'(override[6:0]) : int'(phase_previous);
+        delta = (target - int'(phase_previous) + 128) % 128;
+        expected = int'(phase_previous);
+        if (delta >= 1 && delta <= 64) expected = (expected + 1) % 128;
+        else if (delta > 64) expected = (expected + 127) % 128;
+        if (int'(phase_code) != expected) begin
+          phase_mismatches++;
+          if (phase_mismatches <= MaxReports) begin
+            fail($sformatf("phase_code %0d after %0d, expected %0d (target %0d, override %0d)", phase_code,
+                           phase_previous, expected, target, override[8]));
+          end
+        end
+      end
+      if (phase_seen && phase_code != phase_previous) phase_moves++;
+      phase_previous = phase_code;
+      phase_seen = 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain code reference
+  // ---------------------------------------------------------------------------
+
+  // The front end sees x = a while CTRL.dc_en is 0, so the AGC can be followed
+  // from the ADC samples alone.
+  int gain_reference[MaxCycles][4];
+  int gain_code_state[4];
+  int gain_sum[4];
+  int gain_overloads[4];
+  int gain_mismatches = 0;
+  int gain_compared = 0;
+  int gain_skip_until = -1;
+
+  always @(posedge clk) begin
+    int          segment;
+    int          k;
+    int          agc_log2;
+    int          ovl_log2;
+    int          threshold;
+    int          sample;
+    int          mean;
+    bit          agc_end;
+    bit          ovl_end;
+    bit          over;
+    logic [31:0] ctrl;
+    logic [31:0] agc_cfg;
+    logic [31:0] ovl_cfg;
+    logic [31:0] gain_ovr;
+    if (agc_check != 0 && segments > 0 && in_segment(cycle, segment) && cycle < MaxCycles) begin
+      ctrl = regs.active_value(RegCtrl);
+      agc_cfg = regs.active_value(RegAgcCfg);
+      ovl_cfg = regs.active_value(RegOvlCfg);
+      gain_ovr = regs.active_value(RegGainOvr);
+      if (ctrl[3]) fail("gain reference needs CTRL.dc_en = 0");
+      k = cycle - segment_c0[segment];
+      agc_log2 = (agc_cfg[15:12] < 4) ? 4 : int'(agc_cfg[15:12]);
+      ovl_log2 = (ovl_cfg[19:16] < 4) ? 4 : int'(ovl_cfg[19:16]);
+      threshold = int'(ovl_cfg[15:0]);
+      agc_end = ((k + 1) % (1 << agc_log2)) == 0;
+      ovl_end = ((k + 1) % (1 << ovl_log2)) == 0;
+      for (int pair = 0; pair < 4; pair++) begin
+        if (k == 0) begin
+          gain_code_state[pair] = gain_ovr[31] ? int'(gain_ovr[8*pair+:5]) : 16;
+          gain_sum[pair] = 0;
+          gain_overloads[pair] = 0;
+        end
+        sample = int'(signed'(adc_sample[pair]));
+        gain_sum[pair] += (sample < 0) ? -sample : sample;
+        if (sample == 511 || sample == -512) gain_overloads[pair]++;
+        over = 0;
+        if (ovl_end) begin
+          over = threshold != 0 && gain_overloads[pair] >= threshold;
+          gain_overloads[pair] = 0;
+        end
+        if (ovl_end && over && ctrl[2]) begin
+          gain_code_state[pair] -= int'(agc_cfg[25:24]);
+          if (gain_code_state[pair] < 0) gain_code_state[pair] = 0;
+        end else if (agc_end && ctrl[2]) begin
+          mean = gain_sum[pair] >> agc_log2;
+          if (mean > int'(agc_cfg[9:0]) + int'(agc_cfg[23:16])) begin
+            if (gain_code_state[pair] > 0) gain_code_state[pair]--;
+          end else if (mean + int'(agc_cfg[23:16]) < int'(agc_cfg[9:0])) begin
+            if (gain_code_state[pair] < 31) gain_code_state[pair]++;
+          end
+        end
+        if (agc_end) gain_sum[pair] = 0;
+        if (gain_ovr[31]) gain_code_state[pair] = int'(gain_ovr[8*pair+:5]);
+        gain_reference[cycle][pair] = gain_code_state[pair];
+      end
+
+      // codes after sample k are presented in clock c0 + k + 3
+      if (k >= 3 && cycle > gain_skip_until) begin
+        gain_compared++;
+        for (int pair = 0; pair < 4; pair++) begin
+          if (int'(pga_gain[pair]) != gain_reference[cycle-3][pair]) begin
+            gain_mismatches++;
+            if (gain_mismatches <= MaxReports) begin
+              fail($sformatf("pga_gain[%0d] %0d, reference %0d (sample %0d)", pair, pga_gain[pair],
+                             gain_reference[cycle-3][pair], k - 3));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+
+  int total_symbol_errors = 0;
+  int total_compared = 0;
+
+  function automatic void score_segment(int segment, output int data_latency);
+    int c0;
+    int last;
+    int first_valid;
+    int start;
+    int best_lag;
+    int best_match;
+    int match;
+    int count;
+    int errors[4];
+    int quartet_errors;
+    int compared;
+    int illegal;
+    int symbol[4];
+    jj_tb_path_check path_check;
+
+    c0 = segment_c0[segment];
+    last = (segment_stop[segment] >= 0) ? segment_stop[segment] : cycle - 1;
+    $display("TB SEGMENT %0d c0=%0d status_rise=%0d stop_commit=%0d valid_fall=%0d status_fall=%0d", segment, c0,
+             status_rise[segment], segment_stop[segment], valid_fall[segment], status_fall[segment]);
+    if (last >= MaxCycles) last = MaxCycles - 1;
+    data_latency = -1;
+
+    first_valid = -1;
+    for (int clock = c0; clock <= last; clock++) begin
+      if (valid_store[clock]) begin
+        first_valid = clock;
+        break;
+      end
+    end
+    if (first_valid < 0) begin
+      $display("TB SEGMENT %0d c0=%0d last=%0d rx_valid never rose", segment, c0, last);
+      return;
+    end
+
+    // every decoded quartet continues a legal trellis path
+    path_check = new();
+    illegal = 0;
+    for (int clock = first_valid; clock <= last; clock++) begin
+      if (!valid_store[clock]) begin
+        path_check.restart();
+        continue;
+      end
+      for (int pair = 0; pair < 4; pair++) symbol[pair] = int'(rx_store[clock][pair]);
+      if (!path_check.step(symbol)) begin
+        illegal++;
+        if (illegal <= MaxReports) begin
+          fail($sformatf("segment %0d: quartet %0d %0d %0d %0d at clock %0d leaves the trellis", segment,
+                         symbol[0], symbol[1], symbol[2], symbol[3], clock));
+        end
+      end
+    end
+
+    // data latency: the lag that lines decisions up with the far-end symbols,
+    // while the coefficients are the loaded ones
+    if (!segment_scored[segment]) begin
+      $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d illegal=%0d (coefficients reset, not scored)",
+               segment, c0, first_valid, first_valid - c0, illegal);
+      data_latency = -2;
+      return;
+    end
+    start = first_valid + warmup;
+    best_lag = -1;
+    best_match = -1;
+    count = 0;
+    for (int lag = cursor_delay; lag <= cursor_delay + SearchSpan; lag++) begin
+      match = 0;
+      count = 0;
+      for (int clock = start; clock <= last && count < SearchLength; clock++) begin
+        if (!valid_store[clock]) continue;
+        count++;
+        if (quartet_equal(clock, lag)) match++;
+      end
+      if (match > best_match) begin
+        best_match = match;
+        best_lag = lag;
+      end
+    end
+    if (count == 0 || best_match * 10 < count * 9) begin
+      fail($sformatf("segment %0d: no lag lines up the decisions with the far end (best %0d of %0d)", segment,
+                     best_match, count));
+      $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=none illegal=%0d", segment,
+               c0, first_valid, first_valid - c0, illegal);
+      return;
+    end
+    data_latency = best_lag - cursor_delay;
+
+    errors = '{default: 0};
+    quartet_errors = 0;
+    compared = 0;
+    for (int clock = start; clock <= last; clock++) begin
+      bit wrong;
+      if (!valid_store[clock]) continue;
+      compared++;
+      wrong = 0;
+      for (int pair = 0; pair < 4; pair++) begin
+        if (int'(rx_store[clock][pair]) != far_at(clock - best_lag, pair)) begin
+          errors[pair]++;
+          wrong = 1;
+        end
+      end
+      if (wrong) quartet_errors++;
+    end
+    total_symbol_errors += errors[0] + errors[1] + errors[2] + errors[3];
+    total_compared += compared;
+    $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=%0d compared=%0d",
+             segment, c0, first_valid, first_valid - c0, data_latency, compared);
+    $display("TB SEGMENT %0d symbol_errors=%0d,%0d,%0d,%0d quartet_errors=%0d illegal=%0d", segment,
+             errors[0], errors[1], errors[2], errors[3], quartet_errors, illegal);
+  endfunction
+
+  function automatic bit quartet_equal(int clock, int lag);
+    for (int pair = 0; pair < 4; pair++) begin
+      if (int'(rx_store[clock][pair]) != far_at(clock - lag, pair)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // far-end quartets by clock from c0 of the first start, for offline checks
+  function automatic void dump_far_symbols();
+    int handle;
+    handle = $fopen(far_dump, "w");
+    if (handle == 0) begin
+      fail($sformatf("cannot write %s", far_dump));
+      return;
+    end
+    for (int clock = segment_c0[0] - 64; clock < cycle && clock < MaxCycles; clock++) begin
+      $fwrite(handle, "%0d %0d %0d %0d %0d\n", clock - segment_c0[0], far_at(clock, 0), far_at(clock, 1),
+              far_at(clock, 2), far_at(clock, 3));
+    end
+    $fclose(handle);
+  endfunction
+
+  task automatic final_report();
+    int latency[MaxSegments];
+    int segment_count;
+    if (trace_handle != 0) begin
+      $fclose(trace_handle);
+      trace_handle = 0;
+    end
+    segment_count = segments;
+    for (int segment = 0; segment < segment_count; segment++) begin
+      score_segment(segment, latency[segment]);
+      if (lat_expect > 0 && latency[segment] != -2) begin
+        if (latency[segment] < 0) fail($sformatf("segment %0d: latency not measured", segment));
+        else begin
+          if (latency[segment] != lat_expect) begin
+            fail($sformatf("segment %0d: data latency %0d, specified %0d", segment, latency[segment],
+                           lat_expect));
+          end
+          if (lat_limit > 0 && latency[segment] > lat_limit) begin
+            fail($sformatf("segment %0d: data latency %0d above the limit %0d", segment, latency[segment],
+                           lat_limit));
+          end
+          if (segment > 0 && latency[segment] != latency[0]) begin
+            fail($sformatf("segment %0d: latency %0d differs from the first start (%0d)", segment,
+                           latency[segment], latency[0]));
+          end
+        end
+      end
+    end
+    if (max_errors >= 0 && total_symbol_errors > max_errors) begin
+      fail($sformatf("%0d symbol errors, at most %0d allowed", total_symbol_errors, max_errors));
+    end
+    if (max_errors >= 0 && segment_count > 0 && total_compared == 0) fail("no decoded quartet was compared");
+    if (far_dump != "" && segment_count > 0) dump_far_symbols();
+    failures += apb_check.failures;
+    $display("TB STATS cycles=%0d segments=%0d apb_transfers=%0d apb_errors=%0d apb_reads_checked=%0d",
+             cycle, segment_count, apb_transfers, apb_errors, apb_reads_checked);
+    $display("TB STATS phase_moves=%0d gain_compared=%0d pga_gain=%0d,%0d,%0d,%0d", phase_moves, gain_compared,
+             pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]);
+    $display("TB CHECKS valid_mismatches=%0d status_mismatches=%0d phase_mismatches=%0d gain_mismatches=%0d apb_assertions=%0d",
+             valid_mismatches, status_mismatches, phase_mismatches, gain_mismatches, apb_check.failures);
+    if (failures == 0) begin
+      $display("TB RESULT PASS");
+      $finish;
+    end else begin
+      $display("TB RESULT FAIL %0d", failures);
+      $fatal(1, "testbench failures");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+
+  bit expect_valid = 0;
+
+  always @(posedge clk) begin
+    if (cycle >= max_cycles) begin
+      fail($sformatf("cycle budget of %0d clocks exceeded", max_cycles));
+      final_report();
+    end
+    if (expect_valid && running && segments > 0 && lat_expect > 0
+        && cycle == segment_c0[segments - 1] + lat_expect + 64 && !valid_store[cycle - 1]) begin
+      fail("rx_valid never rose");
+      final_report();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+
+  task automatic power_on_reset();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    presetn <= 1'b0;
+    regs.power_on();
+    repeat (2) @(negedge clk);
+    out_of_reset = 1;
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    presetn <= 1'b1;
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic wait_clocks(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_until(int clock);
+    while (cycle < clock) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // regs.txt replay
+  // ---------------------------------------------------------------------------
+
+  task automatic replay(string name);
+    int          handle;
+    int          line_number;
+    string       line;
+    string       kind;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] rdata;
+    bit          error;
+    int          fields;
+    handle = $fopen(name, "r");
+    if (handle == 0) $fatal(1, "cannot open %s", name);
+    line_number = 0;
+    while ($fgets(line, handle) > 0) begin
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      kind = line.substr(0, 0);
+      fields = $sscanf(line.substr(2, line.len() - 1), "0x%h 0x%h", addr, data);
+      if (kind == "W" && fields == 2) apb_checked(1'b1, addr[15:0], data, 4'hF, rdata, error);
+      else if ((kind == "R" && fields == 2) || (kind == "C" && fields >= 1)) begin
+        apb_checked(1'b0, addr[15:0], '0, 4'h0, rdata, error);
+        if (kind == "R" && (error || rdata !== data)) begin
+          fail($sformatf("%s:%0d read 0x%04x: 0x%08x (pslverr %0d), expected 0x%08x", name, line_number,
+                         addr[15:0], rdata, error, data));
+        end
+      end else fail($sformatf("%s:%0d cannot parse '%s'", name, line_number, line));
+      if (kind == "W" && error) fail($sformatf("%s:%0d write 0x%04x completed with pslverr", name, line_number,
+                                               addr[15:0]));
+    end
+    $fclose(handle);
+    apb_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic run_data();
+    replay({case_dir, "/regs.txt"});
+    if (segments == 0) begin
+      fail("regs.txt did not start the path");
+      return;
+    end
+    expect_valid = 1;
+    wait_until(segment_c0[0] + cycles);
+    check_path_breaks();
+  endtask
+
+  // a clean channel decodes without a single path break
+  task automatic check_path_breaks();
+    logic [31:0] count;
+    apb_read(RegPathBreaks, count);
+    apb_idle();
+    $display("TB PATH_BREAKS %0d", count);
+    if (max_errors == 0 && count != 0) fail($sformatf("PATH_BREAKS reads %0d on a clean channel", count));
+  endtask
+
+  task automatic stop_path();
+    apb_write(RegCtrl, regs.shadow_value(RegCtrl) & ~32'h1);
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+  endtask
+
+  task automatic start_path();
+    apb_write(RegCtrl, regs.shadow_value(RegCtrl) | 32'h1);
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+  endtask
+
+  task automatic run_restart();
+    run_data();
+    stop_path();
+    wait_clocks(100);
+    start_path();
+    wait_until(segment_c0[segments - 1] + cycles);
+  endtask
+
+  task automatic walk_phase(int target);
+    int limit;
+    int start_code;
+    int first_move;
+    apb_write(RegPhaseOvr, 32'h100 | 32'(target));
+    start_code = int'(phase_code);
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+    limit = cycle + 200;
+    first_move = -1;
+    while (int'(phase_code) != target && cycle < limit) begin
+      @(posedge clk);
+      if (first_move < 0 && int'(phase_code) != start_code) first_move = cycle;
+    end
+    $display("TB PHASE from=%0d target=%0d commit=%0d first_move=%0d reached=%0d", start_code, target, commit_clock,
+             first_move, cycle);
+    if (int'(phase_code) != target) fail($sformatf("phase_code %0d never reached target %0d", phase_code, target));
+    wait_clocks(8);
+  endtask
+
+  // rst_n falls inside clock m: the internal reset asserts at the edge that
+  // ends clock m + 2 and is released two clocks after rst_n rises
+  task automatic core_reset_fall();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    core_block_start = cycle + 2;
+    core_block_end = -1;
+    core_quiet_end = -1;
+    if (running) begin
+      end_segment(cycle);
+      valid_unknown = 1;
+    end
+  endtask
+
+  task automatic core_reset_assert_model();
+    wait_until(core_block_start + 1);
+    regs.core_reset();
+    coefs_reset = 1;
+    phase_change_clock = cycle;
+  endtask
+
+  task automatic core_reset_rise();
+    @(negedge clk);
+    rst_n <= 1'b1;
+    core_block_end = cycle + 1;
+    core_quiet_end = cycle + 3;
+    fork
+      begin
+        wait_until(core_block_end + 1);
+        regs.core_release();
+        phase_change_clock = cycle;
+      end
+    join_none
+  endtask
+
+  task automatic core_reset_alone();
+    core_reset_fall();
+    core_reset_assert_model();
+    repeat (6) @(negedge clk);
+    core_reset_rise();
+    wait_until(core_quiet_end + 1);
+  endtask
+
+  task automatic apb_reset_alone();
+    @(negedge clk);
+    presetn <= 1'b0;
+    wait_clocks(3);
+    regs.apb_reset();
+    repeat (6) @(negedge clk);
+    presetn <= 1'b1;
+    regs.apb_release();
+    wait_clocks(6);
+  endtask
+
+  function automatic logic [15:0] coef_address(int cls, int pair, int tap);
+    return 16'h8000 | 16'(cls << 12) | 16'(pair << 10) | 16'(tap << 2);
+  endfunction
+
+  task automatic expect_reset_outputs(int count);
+    repeat (count) begin
+      @(posedge clk);
+      if (rx_valid || rx_status != 0 || pga_gain != {4{5'd16}}) begin
+        fail($sformatf("in core reset: rx_valid %0d rx_status 0x%02x pga_gain %0d %0d %0d %0d", rx_valid,
+                       rx_status, pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]));
+      end
+    end
+  endtask
+
+  // each reset alone while the link runs, with accesses at the reset edges
+  task automatic run_resets();
+    logic [31:0] rdata;
+    logic [31:0] value;
+    bit          error;
+    int          fall_clock;
+    int          rise_clock;
+    run_data();
+
+    // APB reset while a coefficient read waits for its response
+    fork
+      apb_checked(1'b0, coef_address(CoefGain, 0, 0), '0, 4'h0, rdata, error);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        presetn <= 1'b0;
+      end
+    join
+    if (!transfer_aborted) fail("coefficient read completed across an APB reset");
+    apb_idle();
+    wait_clocks(2);
+    regs.apb_reset();
+    repeat (6) @(negedge clk);
+
+    // a transfer presented in the first clock after presetn rises is held, then completes
+    apb_release_hold = 1;
+    fork
+      begin
+        presetn <= 1'b1;
+        regs.apb_release();
+        rise_clock = cycle;
+      end
+      apb_checked(1'b0, RegCtrl, '0, 4'h0, rdata, error);
+    join
+    apb_release_hold = 0;
+    $display("TB APB_RELEASE rise=%0d first_access_done=%0d", rise_clock, last_access_clock);
+    for (int index = 0; index < NumShadow; index++) apb_read(ShadowAddr[index], rdata);
+    apb_read(RegShadowState, rdata);
+    apb_read(RegIrqMask, rdata);
+
+    // the stale response of the aborted read must not reach a later read
+    apb_read(coef_address(CoefDfe, 1, 1), rdata);
+    apb_read(coef_address(CoefFfe, 3, 2), rdata);
+    apb_idle();
+    wait_clocks(50);
+
+    // core reset while a coefficient read waits: the read is accepted in the
+    // clock before the blocking clock and ends with PSLVERR
+    fork
+      apb_checked(1'b0, coef_address(CoefFfe, 0, 2), '0, 4'h0, rdata, error);
+      core_reset_fall();
+    join
+    fall_clock = core_block_start - 2;
+    $display("TB CORE_RESET fall=%0d waiting_read_done=%0d pslverr=%0d", fall_clock, last_access_clock, error);
+    if (last_access_clock != fall_clock + 3) begin
+      fail($sformatf("waiting coefficient read ended in clock %0d, expected %0d (after the internal reset)",
+                     last_access_clock, fall_clock + 3));
+    end
+    core_reset_assert_model();
+    apb_read(RegStatus, rdata);
+    apb_read(RegCtrl, rdata);
+    apb_read(RegId, rdata);
+    apb_read(RegPhaseCode, rdata);
+    apb_read(RegGainCode, rdata);
+    apb_write(RegCommit, 32'h1);
+    apb_write(coef_address(CoefDfe, 2, 5), 32'd100);
+    apb_idle();
+    expect_reset_outputs(4);
+
+    // rst_n rises: a core-backed access in the next clock still fails
+    fork
+      apb_checked(1'b0, RegStatus, '0, 4'h0, rdata, error);
+      core_reset_rise();
+    join
+    $display("TB CORE_RELEASE rise=%0d status_read=%0d pslverr=%0d", core_block_end - 1, last_access_clock, error);
+    apb_idle();
+    wait_until(core_quiet_end + 1);
+    apb_read(RegStatus, rdata);
+    apb_read(coef_address(CoefFfe, 0, 2), rdata);
+    apb_read(coef_address(CoefFfe, 0, 0), rdata);
+    apb_read(coef_address(CoefGain, 1, 0), rdata);
+    apb_read(RegCtrl, rdata);
+    apb_idle();
+    wait_clocks(100);
+
+    // uncommitted shadows at release hold the reset configuration until a commit
+    value = regs.shadow_value(RegFreeze) ^ 32'h1F;
+    apb_write(RegFreeze, value);
+    apb_idle();
+    core_reset_alone();
+    apb_read(RegStatus, rdata);
+    if (!rdata[4]) fail("STATUS.cfg_hold clear after a core reset with uncommitted shadows");
+    apb_read(RegGainCode, rdata);
+    apb_read(RegShadowState, rdata);
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+    wait_clocks(4);
+    apb_read(RegStatus, rdata);
+    apb_idle();
+    wait_clocks(200);
+  endtask
+
+  task automatic run_phase();
+    logic [31:0] override;
+    int          home;
+    run_data();
+    home = int'(regs.active_value(RegPhaseOvr) & 32'h7F);
+
+    // wraps both ways, and deltas of exactly 64 (up) and 65 (down)
+    walk_phase(120);
+    walk_phase(8);
+    walk_phase(100);
+    walk_phase(36);
+    walk_phase(101);
+    walk_phase(home);
+    walk_phase(70);
+
+    // neither reset alone moves the sampling clock
+    stop_path();
+    wait_clocks(20);
+    core_reset_alone();
+    apb_reset_alone();
+    wait_clocks(20);
+    if (int'(phase_code) != 70) fail($sformatf("phase_code %0d after the resets, expected 70", phase_code));
+    override = regs.active_value(RegPhaseOvr);
+    apb_write(RegPhaseOvr, override & ~32'h100);
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+    wait_clocks(20);
+    if (int'(phase_code) != 70) fail($sformatf("phase_code %0d after the override release", phase_code));
+  endtask
+
+  task automatic run_gain();
+    int c0;
+    int window;
+    int release_clock;
+    logic [31:0] override;
+    replay({case_dir, "/regs.txt"});
+    if (segments == 0) begin
+      fail("regs.txt did not start the path");
+      return;
+    end
+    expect_valid = 1;
+    c0 = segment_c0[0];
+    override = regs.active_value(RegGainOvr);
+    if (!override[31] || !regs.active_bit(RegCtrl, 2)) fail("gain test needs the override and CTRL.agc_en");
+    window = 1 << ((regs.active_value(RegAgcCfg) >> 12) & 32'hF);
+
+    // level step under the override, then release in the middle of a window
+    level_step_clock = c0 + level_step_at;
+    wait_until(c0 + level_step_at + 4 * window);
+    apb_write(RegGainOvr, override & ~32'h8000_0000);
+    while (((cycle - c0) % window) != window / 4) @(posedge clk);
+    apb_write(RegCommit, 32'h1);
+    release_clock = commit_clock;
+    gain_skip_until = release_clock + 4;
+    apb_idle();
+    wait_until(release_clock + cycles);
+
+    for (int pair = 0; pair < 4; pair++) begin
+      if (int'(pga_gain[pair]) > int'(override[8*pair+:5]) - 4) begin
+        fail($sformatf("pga_gain[%0d] moved from %0d only to %0d after the level step", pair,
+                       override[8*pair+:5], pga_gain[pair]));
+      end
+    end
+  endtask
+
+  // random register traffic against the reference, path stopped
+  task automatic run_apb();
+    logic [31:0] rdata;
+    logic [31:0] data;
+    logic [15:0] addr;
+    logic [3:0]  strb;
+    bit          write;
+    bit          error;
+    int          choice;
+    int          cls;
+    for (int index = 0; index < apb_count; index++) begin
+      choice = int'(apb_random.below(100));
+      write = apb_random.below(2) == 1;
+      strb = 4'hF;
+      data = apb_random.next32();
+      if (choice < 35) begin
+        addr = ShadowAddr[apb_random.below(NumShadow)] | 16'(apb_random.below(4));
+        if (write && apb_random.below(4) == 0) strb = 4'(apb_random.below(15) + 1);
+        if (addr[15:2] == RegCtrl[15:2]) data[0] = 1'b0;
+      end else if (choice < 45) begin
+        addr = (apb_random.below(2) == 1) ? RegCommit : RegShadowState;
+        data = 32'h1;
+      end else if (choice < 60) begin
+        case (apb_random.below(9))
+          0: addr = RegId;
+          1: addr = RegStatus;
+          2: addr = RegIrqStatus;
+          3: addr = RegIrqMask;
+          4: addr = RegOvlFlags;
+          5: addr = RegOvlEvents;
+          6: addr = RegGainCode;
+          7: addr = RegPathBreaks;
+          default: addr = 16'(apb_random.below(16'h8000)) & 16'h7FFC;
+        endcase
+      end else begin
+        cls = (apb_random.below(8) == 0) ? int'(apb_random.below(8)) : int'(apb_random.below(5));
+        addr = 16'h8000 | 16'(cls << 12) | 16'(apb_random.below(4) << 10) | 16'(apb_random.below(256) << 2);
+        if (apb_random.below(8) != 0) data = 32'(int'(apb_random.below(1 << 15)) - (1 << 14));
+        if (write && apb_random.below(10) == 0) strb = 4'(apb_random.below(15));
+      end
+      if (!write) strb = 4'h0;
+      apb_checked(write, addr, data, strb, rdata, error);
+      if (apb_random.below(4) == 0) apb_idle();
+      if ({addr[15:2], 2'b00} == RegCommit) wait_clocks(4);
+    end
+    apb_idle();
+
+    // every coefficient class read back once
+    for (int pair = 0; pair < 4; pair++) begin
+      for (int tap = 0; tap < 17; tap++) begin
+        apb_read(16'h8000 | 16'(CoefFfe << 12) | 16'(pair << 10) | 16'(tap << 2), rdata);
+        apb_read(16'h8000 | 16'(CoefDfe << 12) | 16'(pair << 10) | 16'(tap << 2), rdata);
+      end
+      apb_read(16'h8000 | 16'(CoefGain << 12) | 16'(pair << 10), rdata);
+    end
+    apb_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    rst_n         = 1'b0;
+    presetn       = 1'b0;
+    link_enable   = 1'b0;
+    master_select = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = '0;
+    pprot         = '0;
+    adc_sample    = '0;
+    tx_symbol     = '0;
+
+    read_settings();
+    random_source = new(seed);
+    noise_source  = new(seed + 32'h1000_0000);
+    apb_random    = new(seed + 32'h2000_0000);
+    encoder       = new(random_source);
+    regs          = new(VARIANT);
+    if (case_dir != "") load_channel();
+    $display("TB START test=%s variant=%0d seed=%0d case=%s", test_name, VARIANT, seed, case_dir);
+
+    power_on_reset();
+    master_select = master[0];
+    regs.master = master[0];
+    channel_on = (case_dir != "");
+    @(negedge clk);
+    link_enable <= 1'b1;
+    regs.link_enable = 1;
+    wait_clocks(4);
+
+    case (test_name)
+      "data":    run_data();
+      "restart": run_restart();
+      "phase":   run_phase();
+      "gain":    run_gain();
+      "apb":     run_apb();
+      "resets":  run_resets();
+      default:   fail($sformatf("unknown test %s", test_name));
+    endcase
+    wait_clocks(4);
+    final_report();
+  end
+
+endmodule
