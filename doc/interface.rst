@@ -105,9 +105,12 @@ asserts the core and APB internal resets at once, and it is released two clocks 
 A reset of one domain alone is applied through a clocked path to avoid corrupting flip-flops of the other
 domain that are capturing signals from it. When ``rst_n`` falls while ``presetn`` is high, the internal
 core reset asserts at the third rising edge of ``clk`` after the fall (two synchronizer stages and one
-warning stage). In the clock before it asserts, every signal from the core into the APB domain (commit
-acceptance, interrupt events, coefficient responses) is blocked, and no new transfer to a core-backed
-location is accepted. The APB reset behaves the same way towards the core. The internal reset of a domain
+warning stage). In the clock before it asserts (the warning clock), every signal from the core into the
+APB domain (interrupt events, coefficient responses) is blocked. Every transfer is decided in its setup
+clock. A transfer to a core-backed location whose setup clock is the warning clock, or a clock in which
+the internal core reset is asserted, completes with PSLVERR. A coefficient transfer whose first access
+clock is the warning clock, or that is still waiting in it, also completes with PSLVERR, in the first
+clock in which the internal core reset is asserted. The APB reset behaves the same way towards the core. The internal reset of a domain
 is released at the second rising edge of ``clk`` after its input rises (the power-on reset after either
 input rises). An input reset pulse must be at least three clocks long.
 
@@ -119,7 +122,7 @@ to its reset value (16) and every coefficient to its reset value (FFE tap 2 is 8
 every other coefficient 0). The phase code is not moved. Shadow registers, the interrupt status and mask
 keep their contents. While the internal core reset is asserted, an APB access to a core-backed location
 completes with PSLVERR and read data zero, and a transfer that is waiting for a coefficient response
-completes with PSLVERR in the clock after the internal reset asserts.
+completes with PSLVERR in the first clock in which the internal reset is asserted.
 
 When the internal core reset is released, the active configuration is loaded from the shadow registers in
 the first clock after release. If the uncommitted flag is set at that moment, the load is skipped, the
@@ -129,14 +132,16 @@ Neither load (this one, or the shadow load of section 3.3) takes place while the
 due.
 An access to a core-backed location in the first clock after ``rst_n`` rises still completes with
 PSLVERR, because the internal reset is released two clocks later. Core-backed accesses complete normally
-from the third clock after ``rst_n`` rises.
+when their setup clock is the third clock after ``rst_n`` rises (the clock after the release) or later.
 
 3.3 APB reset alone
 -------------------
 
 An APB reset alone leaves the link running on its active configuration and coefficients. It clears the
 interrupt status, the interrupt mask, ``irq`` and the uncommitted flag, and aborts a transfer in
-progress without a response. When the internal APB reset is released, the shadow registers are loaded
+progress without a response when the internal APB reset asserts. Until then (two clocks after
+``presetn`` falls) a waiting transfer can still complete, with ``pready`` raised even if the master has
+already dropped ``psel``. When the internal APB reset is released, the shadow registers are loaded
 from the active configuration in the first clock after release, and ``pready`` stays low until that load
 is done. A transfer presented in the first clock after ``presetn`` rises is therefore held with ``pready``
 low and completes normally once the APB domain is out of reset. A coefficient response that arrives for
@@ -484,7 +489,8 @@ held in the clock in which the transfer is first selected. A coefficient write i
 that ends its first access clock and completes one clock later. A coefficient read completes within
 eight wait states (five in this release). A transfer first seen in its access phase, without a setup
 clock, takes one extra wait state. ``pprot`` is ignored. Write strobes apply per byte
-to configuration registers. A coefficient write needs all four strobes.
+to every register outside the coefficient window, and COMMIT and the write-one-to-clear bits act only
+when ``pstrb[0]`` is 1. A coefficient write needs all four strobes.
 
 9.2 Shadowed configuration
 --------------------------
@@ -571,7 +577,7 @@ An access completes with PSLVERR and read data zero, and changes nothing, in eac
 * an access to a core-backed location while the internal core reset is asserted or about to assert.
 
 A transfer waiting for a coefficient response when the core reset asserts completes with PSLVERR in the
-next clock. Each coefficient request carries a tag, and a response is accepted only when its tag matches
+first clock in which the internal core reset is asserted. Each coefficient request carries a tag, and a response is accepted only when its tag matches
 the waiting transfer, so a response to an aborted transfer is never returned to a later one.
 
 9.6 Interrupt
