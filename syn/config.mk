@@ -1,0 +1,74 @@
+# =============================================================================
+# config.mk
+# OpenROAD flow configuration for the DSP top and its units
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Target selection
+# -----------------------------------------------------------------------------
+
+JJ_SYN_DIR                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+JJ_ROOT                      ?= $(abspath $(JJ_SYN_DIR)/..)
+JJ_UNIT                      ?= dsp
+JJ_VARIANT                   ?= 0
+JJ_VARIANT_NAME              := $(if $(filter 1,$(JJ_VARIANT)),reach,edge)
+
+ifeq ($(JJ_UNIT),dsp)
+  JJ_TOP := jj_dsp
+else
+  JJ_TOP := jj_syn_$(JJ_UNIT)
+endif
+
+# file lists nest with -f, paths relative to the repository root
+JJ_RTL                       := $(shell cd $(JJ_ROOT) && \
+  list() { while read -r word file; do \
+    case "$$word" in (-f) list < "$$file" ;; (?*) echo "$(JJ_ROOT)/$$word" ;; esac; \
+  done; }; list < rtl/jj_dsp.f)
+
+ifeq ($(strip $(JJ_RTL)),)
+  $(error no RTL files found from $(JJ_ROOT)/rtl/jj_dsp.f)
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+export PLATFORM              = asap7
+export DESIGN_NAME           = $(JJ_TOP)
+export DESIGN_NICKNAME       = $(JJ_UNIT)_$(JJ_VARIANT_NAME)
+export VERILOG_FILES         = $(JJ_RTL) $(wildcard $(JJ_SYN_DIR)/wrappers/*.sv)
+export VERILOG_TOP_PARAMS    = VARIANT $(JJ_VARIANT)
+export SDC_FILE              = $(JJ_SYN_DIR)/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+export SYNTH_HDL_FRONTEND    = slang
+export SYNTH_ARGS            = -noabc
+
+# Full-adder extraction is turned off because it builds ripple chains that
+# are slower than the flow's Kogge-Stone carry map.
+export ADDER_MAP_FILE        =
+
+# Arrays stay in flip-flops. A larger one stops synthesis instead of becoming
+# a fakeram macro.
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER                = WC
+export CORNERS               = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION      = 50
+export CORE_ASPECT_RATIO     = 1
+export CORE_MARGIN           = 2
+export PLACE_DENSITY         = 0.60

@@ -1,0 +1,196 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_synth.sh
+# Synthesis, floorplan and WC timing of one target
+# =============================================================================
+
+set -euo pipefail
+
+usage() {
+  echo "usage: $0 UNIT VARIANT BUILD_DIR [synth|floorplan]" >&2
+  echo "  UNIT     decoder, tail_dfe, ffe_sum, regs, canceller or dsp" >&2
+  echo "  VARIANT  edge or reach" >&2
+  exit 2
+}
+
+[ $# -ge 3 ] && [ $# -le 4 ] || usage
+
+unit=$1
+variant_name=$2
+build=$3
+stage=${4:-floorplan}
+
+case $unit in
+  decoder | tail_dfe | ffe_sum | regs | canceller | dsp) ;;
+  *) usage ;;
+esac
+
+case $variant_name in
+  edge) variant=0 ;;
+  reach) variant=1 ;;
+  *) usage ;;
+esac
+
+case $stage in
+  synth) odb=1_synth.odb sdc=1_synth.sdc ;;
+  floorplan) odb=2_floorplan.odb sdc=2_floorplan.sdc ;;
+  *) usage ;;
+esac
+
+syn_dir=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd -P)
+repo=$(dirname "$syn_dir")
+root=$(realpath -m "${JJ_ROOT:-$repo}")
+
+: "${FLOW_HOME:?FLOW_HOME is not set}"
+
+# -----------------------------------------------------------------------------
+# Build folder
+# -----------------------------------------------------------------------------
+
+build=$(realpath -m "$build")
+
+case $build/ in
+  "$repo"/*)
+    echo "error: build folder $build is inside the repository" >&2
+    exit 2
+    ;;
+esac
+
+nickname=${unit}_${variant_name}
+log_dir=$build/logs/asap7/$nickname/base
+stat=$build/reports/asap7/$nickname/base/synth_stat.txt
+mkdir -p "$build" "$log_dir"
+
+# Yosys's abc can hang when TMPDIR is a long path.
+export TMPDIR=/tmp
+
+flow=(make -f "$FLOW_HOME/Makefile"
+  DESIGN_CONFIG="$syn_dir/config.mk"
+  WORK_HOME="$build"
+  JJ_ROOT="$root"
+  JJ_UNIT="$unit"
+  JJ_VARIANT="$variant"
+  NUM_CORES="${NUM_CORES:-2}")
+
+# -----------------------------------------------------------------------------
+# Flow
+# -----------------------------------------------------------------------------
+
+cd "$build"
+
+flow_log=$log_dir/jj_flow_$stage.log
+start=$(date +%s)
+if ! "${flow[@]}" "$stage" > "$flow_log" 2>&1; then
+  tail -n 30 "$flow_log" >&2
+  echo "error: flow failed at $stage, see $flow_log" >&2
+  exit 1
+fi
+elapsed=$(($(date +%s) - start))
+
+# -----------------------------------------------------------------------------
+# WC timing
+# -----------------------------------------------------------------------------
+
+timing_tcl=$log_dir/jj_timing.tcl
+timing_log=$log_dir/jj_timing.log
+
+# Recovery and removal checks are switched off because the reset nets have no
+# buffers before placement. Only data pins are timed.
+cat > "$timing_tcl" << 'EOF'
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(JJ_ODB) $::env(JJ_SDC)
+set sta_recovery_removal_checks_enabled 0
+
+proc worst_end { args } {
+  set ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1 {*}$args]
+  if { [llength $ends] == 0 } {
+    return ""
+  }
+  return [lindex $ends 0]
+}
+
+proc logic_depth { end } {
+  set start [get_property $end startpoint]
+  set launch ""
+  if { ![get_property $start is_port] } {
+    set launch [get_full_name [get_cells -of_objects $start]]
+  }
+  set depth 0
+  foreach point [get_property $end points] {
+    set pin [get_property $point pin]
+    if { [get_property $pin is_port] || [get_property $pin direction] != "output" } {
+      continue
+    }
+    if { [get_full_name [get_cells -of_objects $pin]] != $launch } {
+      incr depth
+    }
+  }
+  return $depth
+}
+
+proc print_end { label end } {
+  if { $end == "" } {
+    puts "jj_timing ${label}_slack none"
+    return
+  }
+  puts "jj_timing ${label}_slack [format %.1f [get_property $end slack]]"
+  puts "jj_timing ${label}_start [get_full_name [get_property $end startpoint]]"
+  puts "jj_timing ${label}_end [get_full_name [get_property $end endpoint]]"
+  puts "jj_timing ${label}_depth [logic_depth $end]"
+}
+
+print_end worst [worst_end]
+print_end internal [worst_end -from [all_registers] -to [all_registers]]
+
+report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1
+report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1 \
+  -from [all_registers] -to [all_registers]
+report_tns -max -digits 1
+EOF
+
+if ! JJ_ODB=$odb JJ_SDC=$sdc "${flow[@]}" run RUN_SCRIPT="$timing_tcl" \
+  RUN_LOG_NAME_STEM=jj_timing_run > "$timing_log" 2>&1; then
+  tail -n 30 "$timing_log" >&2
+  echo "error: timing report failed, see $timing_log" >&2
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+field() {
+  sed -n "s/^jj_timing $1 //p" "$timing_log" | head -n 1
+}
+
+slack=$(field worst_slack)
+startpoint=$(field worst_start)
+endpoint=$(field worst_end)
+depth=$(field worst_depth)
+internal=$(field internal_slack)
+cells=$(sed -nE 's/^ *([0-9]+)( +[0-9.eE+-]+)? +cells$/\1/p' "$stat" 2> /dev/null | tail -n 1)
+
+for value in slack startpoint endpoint depth internal cells; do
+  if [ -z "${!value}" ] || [ "${!value}" = none ]; then
+    echo "error: $value missing from the reports" >&2
+    exit 1
+  fi
+done
+
+if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+  verdict=violated
+else
+  verdict=met
+fi
+
+printf '%-15s %s\n' \
+  target "$nickname" \
+  stage "$stage" \
+  setup "$verdict" \
+  wns_wc_ps "$slack" \
+  reg2reg_wc_ps "$internal" \
+  startpoint "$startpoint" \
+  endpoint "$endpoint" \
+  logic_depth "$depth" \
+  cells "$cells" \
+  flow_s "$elapsed"

@@ -1,0 +1,25 @@
+// =============================================================================
+// jj_syn_canceller.sv
+// Synthesis top for the echo and NEXT cancellers
+// =============================================================================
+
+module jj_syn_canceller
+  import jj_pkg::*;
+#(
+    parameter  int      VARIANT = VariantEdge,
+    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    run,
+    input  logic      [  AlignW-1:0]                align_delay,
+    input  logic      [NumPairs-1:0][     SymW-1:0] tx_symbol,
+    input  coef_req_t                               coef_req,
+    output coef_rsp_t                               coef_rsp,
+    output logic      [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
+    output logic      [NumPairs-1:0][CFG.rep_w-1:0] next_replica
+);
+
+  jj_canceller #(.CFG(CFG)) u_canceller (.*);
+
+endmodule
