@@ -365,11 +365,16 @@ stage keeps the state kappa reached by the last emitted quartet.
 2. Among the survivors whose oldest entry leaves kappa, the one with the smallest path metric (lowest
    state on a tie) is emitted.
 3. When no survivor leaves kappa, the oldest entry of the best survivor is corrected to a legal branch
-   from kappa and a path break is counted. Its type pattern is compared with the eight patterns of the
-   four branches leaving kappa (both halves of each subset). The pattern at the smallest Hamming distance
-   wins, with ties to the lowest branch and then to the A-type half. Every pair whose type differs is
-   replaced: -1 and +1 become 0, -2 becomes -1, 0 and +2 become +1. A path break is counted whenever this
-rule applies, also when the correction leaves every symbol unchanged.
+   from kappa and a path break is counted. Let sigma be the state that entry leaves and sigma1 the state
+   it reaches. When kappa and sigma have the same parity, the only candidate is the branch from kappa to
+   sigma1. Otherwise the candidates are the two branches from kappa to states of the parity of sigma1.
+   The type pattern of the entry is compared with both halves of the subset of every candidate branch.
+   The half at the smallest Hamming distance wins, with ties to the lowest branch and then to the
+   A-type half. Every pair whose type differs is replaced: -1 and +1 become 0, -2 becomes -1, 0 and +2
+   become +1. A path break is counted whenever this rule applies, also when the correction leaves every
+   symbol unchanged. Because the trellis has a connectivity depth of 2, kappa rejoins the best
+   survivor's path within two emissions, so a burst of noise never leaves the output stage out of step
+   with the survivors.
 4. kappa moves to the next state of the emitted branch.
 
 Every emitted quartet is therefore a legal branch from the previous one. ``rx_symbol`` is undefined

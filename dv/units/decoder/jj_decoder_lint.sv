@@ -1,0 +1,40 @@
+// =============================================================================
+// jj_decoder_lint.sv
+// Variant wrapper for decoder lint and synthesis checks
+// =============================================================================
+
+module jj_decoder_lint
+  import jj_pkg::*;
+#(
+    parameter int VARIANT = VariantEdge
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic trellis_en,
+    input logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] y_logical,
+    input logic [NumPairs-1:0][variant_cfg(
+VARIANT
+).dec_post-1:0][variant_cfg(
+VARIANT
+).dfe_coef_w-1:0] post_logical,
+    output logic [NumPairs-1:0][SymW-1:0] rx_symbol,
+    output logic rx_valid,
+    output logic path_break
+);
+
+  jj_decoder #(
+      .CFG(variant_cfg(VARIANT))
+  ) u_decoder (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run),
+      .trellis_en  (trellis_en),
+      .y_logical   (y_logical),
+      .post_logical(post_logical),
+      .rx_symbol   (rx_symbol),
+      .rx_valid    (rx_valid),
+      .path_break  (path_break)
+  );
+
+endmodule
