@@ -24,7 +24,8 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
        another, leaving a residual term in every branch metric.
      - Serious
      - The pair map moves the decoder postcursors with y, permuted but not negated.
-     - PENDING
+     - ``tests/test_top.py::test_crossover_skew_inversion`` (pairs swapped, two inverted, skew up to 6, a
+       different f1 per pair), both variants.
    * - 2
      - The master trains its cancellers against the preset FFE, then only the FFE and DFE adapt, so
        residual echo grows with any FFE scale change and timing never acquires.
@@ -39,7 +40,7 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Gain targets with headroom for the local echo and five-level data, gain held after the gain
        phase, defined overload response.
-     - Not built yet (sequencer). ADC saturation on a 1 m cable is PENDING.
+     - Not built yet (sequencer). ADC saturation on a 1 m cable is not yet run.
    * - 4
      - A master retraining alone exits the echo phase at once on far-end energy with zero cancellers
        and repeats forever.
@@ -58,18 +59,21 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
        stale response land in the next transfer.
      - Serious
      - A waiting transfer completes with PSLVERR when the core reset asserts, and requests carry tags.
-     - PENDING
+     - ``tests/test_regs_top.py::test_regs_top[reset_read]`` and the register unit testbench
+       (``units/test_units.py::test_unit[regs-*]``).
    * - 7
      - A core reset returns phase_code from 64 to 0 in one clock, a 4 ns jump of the shared clock.
      - Serious
      - Phase-code output stage moves at most one step per clock and is reset only at power-on.
-     - PENDING
+     - ``tests/test_regs_top.py::test_regs_top[phase]`` and
+       ``tests/test_top.py::test_phase_override_walk``, with the one-step check on every clock.
    * - 8
      - Path metrics sized for the survivor spread let a candidate wrap, so the worse path wins.
      - Serious
      - Metric width set so that (connectivity depth + 1) times the largest branch metric stays below
        half the range, with candidate differences checked against an unbounded reference.
-     - PENDING
+     - SymbiYosys candidate-bound proof in ``formal/decoder`` and
+       ``units/decoder/test_decoder_unit.py::test_saturated_inputs``.
    * - 9
      - The planned test list needs far more than ten minutes of CI.
      - Serious
@@ -81,35 +85,40 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
-     - PENDING
+     - ``make ser`` (floating point) and ``dv/model/jj_ser_fixed.py`` (bit-exact). With the
+       tail-weighted FFE design the EDGE loss is 0.44 dB, within target. REACH loses 0.55 dB against
+       its 0.5 dB target and is listed as a known issue.
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious
      - Short catching tests on unit testbenches, compiler cache.
-     - PENDING
+     - ``make mutants`` on the unit testbenches with a compiler cache, run time in the README.
    * - 12
      - An APB reset alone drops the shadows to defaults, and the next commit loads them into the
        running link.
      - Minor
      - Shadows loaded from the active set when the APB reset ends.
-     - PENDING
+     - ``tests/test_regs_top.py::test_regs_top[apb_reset]`` and the register unit testbench.
    * - 13
      - The kept state of the output stage starts at 0, so the first outputs are path breaks in seven
        cases of eight.
      - Minor
      - Kept state loaded from the best survivor at the first emission.
-     - PENDING
+     - ``units/decoder/test_decoder_unit.py::test_clean_channel`` (no path break through trellis
+       enable) and ``test_trellis_enable_toggles``.
    * - 14
      - A five-level slicer on the three-level training signal decides +1 plus ISI as +2, and a DC
        restore driven by that error wanders.
      - Minor
      - Three-level slicer until the trellis phase, DC restore driven by the per-pair error.
-     - PENDING
+     - Both slicer modes in the tail DFE unit testbench, and
+       ``tests/test_top.py::test_dc_restore_enabled``. Slave timing acquisition is not built yet.
    * - 15
      - Summing after the FFE spreads the echo past the last canceller tap.
      - Minor
      - None to the structure. The uncovered echo energy is reported from the cable model.
-     - PENDING
+     - ``python3 dv/model/jj_float.py echo-span``: the echo beyond the span is 28.9 dB (100 m)
+       and 29.8 dB (150 m) below the far-end signal after the FFE.
    * - 16
      - A 0 dB burst leaves energy in the averaged MSE after the flag drops and kicks the timing
        integrator.
@@ -150,7 +159,8 @@ design as it stands.
        reset domain.
      - Serious
      - The output stage is reset only at power-on (both resets low).
-     - PENDING
+     - ``tests/test_regs_top.py::test_regs_top[phase]`` (code held at 64 through each reset
+       alone) and the phase-stage unit testbench.
    * - 3
      - An impulse burst that clips the ADC lowers the gain by one code, which the cancellers cannot
        follow within 512 symbols, and later bursts exhaust the gain steps.
@@ -164,7 +174,8 @@ design as it stands.
      - Serious
      - A lone reset asserts through a clocked path one clock after a warning that blocks crossings.
        Power-on keeps asynchronous assertion.
-     - PENDING
+     - Reset synchronizer unit testbench (lone resets assert at the third edge after a warning
+       clock), ``tests/test_regs_top.py::test_regs_top[core_reset]`` and ``[apb_reset]``.
    * - 5
      - A lasting disturbance keeps the impulse flag set, freezes the MSE and blocks retraining forever.
      - Serious
@@ -176,4 +187,4 @@ design as it stands.
        committed.
      - Serious
      - An uncommitted flag skips the load at core reset release and sets cfg_hold until a commit.
-     - PENDING
+     - ``tests/test_regs_top.py::test_regs_top[cfg_hold]`` and the register unit testbench.

@@ -165,14 +165,26 @@ def lookahead_tables(y, post, variant):
 # -----------------------------------------------------------------------------
 # Path-break correction
 # -----------------------------------------------------------------------------
-def correct_to_state(quartet, kappa):
-    """Quartet changed to the nearest branch pattern leaving kappa.
+def correct_to_path(quartet, kappa, sigma):
+    """Entry leaving sigma changed to the nearest branch from kappa back onto its path.
 
-    Returns (quartet, branch).
+    Returns (quartet, branch), branch taken from kappa.
     """
     pattern = trellis.pattern_of(quartet)
+    entry_branch = BRANCH_OF[sigma][trellis.PATTERN_SUBSET[pattern]]
+    if entry_branch < 0:
+        raise ValueError(f"quartet {list(quartet)} is not a branch of state {sigma}")
+    sigma1 = NEXT_STATE_LIST[sigma][entry_branch]
+
+    # candidate branches
+    if kappa % 2 == sigma % 2:
+        branches = [branch for branch in range(4) if NEXT_STATE_LIST[kappa][branch] == sigma1]
+    else:
+        branches = [branch for branch in range(4) if NEXT_STATE_LIST[kappa][branch] % 2 == sigma1 % 2]
+
+    # nearest half
     best = None
-    for branch in range(4):
+    for branch in branches:
         subset = BRANCH_SUBSET[kappa, branch]
         for half in (0, 1):
             candidate = int(SUBSET_PATTERN[subset]) ^ (0xF * half)
@@ -180,6 +192,7 @@ def correct_to_state(quartet, kappa):
             if best is None or distance < best[0]:
                 best = (distance, branch, candidate)
     _, branch, target = best
+
     corrected = [int(symbol) for symbol in quartet]
     for pair in range(NUM_PAIRS):
         if ((pattern ^ target) >> pair) & 1:
@@ -297,7 +310,8 @@ def decode(y, post, trellis_en, variant, run_start=0, check=False, stats=None):
             if out_branch < 0:
                 raise AssertionError(f"survivor entry is not a branch of its own state at index {index}")
         else:
-            emitted, out_branch = correct_to_state(survivor[best, depth - 1], kappa)
+            sigma = int(left_state[best, depth - 1])
+            emitted, out_branch = correct_to_path(survivor[best, depth - 1], kappa, sigma)
             path_break[index] = True
             breaks += 1
         rx[index] = emitted

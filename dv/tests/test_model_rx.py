@@ -190,8 +190,13 @@ def reference_decode(y, post, variant):
             quartet = survivor[best][-1][0]
             breaks.append(True)
             pattern = sum(1 << l for l in range(4) if quartet[l] % 2 == 0)
+            sigma, sigma1 = survivor[best][-1][1], survivor[best][-2][1]
+            if kappa % 2 == sigma % 2:
+                branches = [b for b in range(4) if trellis.NEXT_STATE[kappa][b] == sigma1]
+            else:
+                branches = [b for b in range(4) if trellis.NEXT_STATE[kappa][b] % 2 == sigma1 % 2]
             options = []
-            for b in range(4):
+            for b in branches:
                 subset = trellis.SUBSET[kappa][b]
                 for half in (0, 1):
                     candidate = trellis.SUBSET_PATTERN[subset] ^ (0xF * half)
@@ -517,7 +522,7 @@ def test_heavy_noise_gives_legal_sequence(variant):
     trellis_en = np.ones(n, dtype=bool)
     trellis_en[3000:3400] = False
     rx, valid, path_break = dm.decode(y, post, trellis_en, variant, check=True)
-    assert path_break.sum() > 100
+    assert path_break.sum() > 20
     assert dm.is_legal_sequence(rx, valid)
     assert not valid[3000:3400].any()
 
@@ -535,16 +540,127 @@ def test_run_start_ignores_earlier_samples():
 
 
 def test_path_break_correction_rule():
-    corrected, branch = dm.correct_to_state(np.array([1, 1, 1, 2]), 0)
-    assert corrected.tolist() == [1, 1, 1, 1] and branch == 0
-    corrected, branch = dm.correct_to_state(np.array([1, 1, 1, 2]), 2)
-    assert corrected.tolist() == [0, 1, 1, 2] and branch == 0
-    corrected, branch = dm.correct_to_state(np.array([-2, 0, 2, 0]), 1)
-    assert corrected.tolist() == [-2, 1, 2, 0] and branch == 0
-    corrected, branch = dm.correct_to_state(np.array([-2, 0, 2, 1]), 1)
-    assert corrected.tolist() == [-2, 0, 2, 1] and branch == 2
-    corrected, branch = dm.correct_to_state(np.array([-1, 1, 0, -2]), 4)
-    assert corrected.tolist() == [-1, 1, 0, -2] and branch == 1
+    # same parity, tie between halves goes to the A-type half
+    corrected, branch = dm.correct_to_path(np.array([1, 0, -1, 2]), 0, 2)
+    assert corrected.tolist() == [1, 0, 0, 1] and branch == 1
+    corrected, branch = dm.correct_to_path(np.array([-1, 1, 0, 2]), 4, 0)
+    assert corrected.tolist() == [-1, 0, 0, 1] and branch == 3
+
+    # different parity, tie between branches goes to the lower one
+    corrected, branch = dm.correct_to_path(np.array([1, 0, -1, 2]), 1, 2)
+    assert corrected.tolist() == [0, 0, -1, 2] and branch == 1
+    corrected, branch = dm.correct_to_path(np.array([-2, 2, 1, -1]), 3, 6)
+    assert corrected.tolist() == [-2, 2, 1, 0] and branch == 0
+
+    with pytest.raises(ValueError):
+        dm.correct_to_path(np.array([1, 1, 1, 1]), 0, 1)
+
+
+# -----------------------------------------------------------------------------
+# Path-break rule and relock
+# -----------------------------------------------------------------------------
+SPEC_PATTERNS = [0b0000, 0b0010, 0b0110, 0b0100, 0b1010, 0b1000, 0b1100, 0b1110]
+SPEC_REPLACE = {-1: 0, 1: 0, -2: -1, 0: 1, 2: 1}
+
+
+def spec_next(state, branch):
+    return branch if state % 2 == 0 else 4 + branch
+
+
+def spec_subset(state, branch):
+    return 2 * ((state // 2 + branch) % 4) + state % 2
+
+
+def spec_rule3(entry, kappa, sigma, sigma1):
+    """Correction of the best entry written from the rule text alone."""
+    pattern = sum(1 << pair for pair in range(4) if entry[pair] in (-2, 0, 2))
+    if kappa % 2 == sigma % 2:
+        branches = [b for b in range(4) if spec_next(kappa, b) == sigma1]
+    else:
+        branches = [b for b in range(4) if spec_next(kappa, b) % 2 == sigma1 % 2]
+    options = []
+    for b in branches:
+        a_type = SPEC_PATTERNS[spec_subset(kappa, b)]
+        for half, half_pattern in enumerate((a_type, a_type ^ 0xF)):
+            options.append((bin(pattern ^ half_pattern).count("1"), b, half, half_pattern))
+    _, branch, _, target = min(options)
+    corrected = [SPEC_REPLACE[entry[pair]] if ((pattern ^ target) >> pair) & 1 else entry[pair]
+                 for pair in range(4)]
+    return corrected, branch
+
+
+def test_rule3_matches_spec_enumeration():
+    rng = np.random.default_rng(57)
+    parities = {True: 0, False: 0}
+    for _ in range(4000):
+        sigma = int(rng.integers(0, 8))
+        kappa = int((sigma + rng.integers(1, 8)) % 8)
+        entry_branch = int(rng.integers(0, 4))
+        a_type = SPEC_PATTERNS[spec_subset(sigma, entry_branch)]
+        pattern = a_type ^ (0xF * int(rng.integers(0, 2)))
+        entry = [int(rng.choice([-2, 0, 2])) if (pattern >> pair) & 1 else int(rng.choice([-1, 1]))
+                 for pair in range(4)]
+        sigma1 = spec_next(sigma, entry_branch)
+
+        expected, expected_branch = spec_rule3(entry, kappa, sigma, sigma1)
+        corrected, branch = dm.correct_to_path(np.array(entry), kappa, sigma)
+        assert corrected.tolist() == expected and branch == expected_branch, (entry, kappa, sigma)
+
+        # emitted branch is legal and heads back to the entry's path
+        reached = spec_next(kappa, branch)
+        assert trellis.subset_of_quartet(corrected) == spec_subset(kappa, branch)
+        if kappa % 2 == sigma % 2:
+            assert reached == sigma1
+        else:
+            assert reached % 2 == sigma1 % 2
+        parities[kappa % 2 == sigma % 2] += 1
+    assert min(parities.values()) > 1000
+
+
+RELOCK_SAMPLES = 400
+RELOCK_BURST_START = 200
+RELOCK_BURST = {"edge": 17, "reach": 25}
+RELOCK_NOISE = 100.0
+RELOCK_MARGIN = 4
+RELOCK_SEEDS = {"edge": (1, 4), "reach": (55, 1)}
+
+
+def relock_stimulus(variant, seed):
+    """Ideal y = 128 * a with one Gaussian burst; returns (y, post, quartets, burst end)."""
+    rng = np.random.default_rng(seed)
+    quartets, _ = trellis.encode(rng, RELOCK_SAMPLES)
+    quartets = quartets.astype(np.int64)
+    y = 128 * quartets
+    end = RELOCK_BURST_START + RELOCK_BURST[variant]
+    noise = rng.normal(0.0, RELOCK_NOISE, (end - RELOCK_BURST_START, 4))
+    y[RELOCK_BURST_START:end] += np.round(noise).astype(np.int64)
+    y = np.clip(y, -2048, 2047)
+    post = np.zeros((4, dm.VARIANTS[variant]["post"]), dtype=np.int64)
+    return y, post, quartets, end
+
+
+@pytest.mark.parametrize("variant,seed", [(v, s) for v in VARIANTS for s in RELOCK_SEEDS[v]])
+def test_relock_after_noise_burst(variant, seed):
+    y, post, quartets, end = relock_stimulus(variant, seed)
+    depth = dm.VARIANTS[variant]["depth"]
+    stats = {}
+    rx, valid, path_break = dm.decode(y, post, True, variant, check=True, stats=stats)
+    assert np.array_equal(valid, np.arange(len(y)) < len(y) - depth + 1)
+    assert dm.is_legal_sequence(rx, valid)
+
+    # the burst must reach the path-break rule
+    assert path_break[RELOCK_BURST_START - depth:end].any()
+    assert stats["path_breaks"] == path_break.sum()
+
+    clean_head = np.arange(len(y)) < RELOCK_BURST_START - depth
+    assert not path_break[clean_head].any()
+    assert np.array_equal(rx[clean_head], quartets[clean_head])
+
+    tail = valid & (np.arange(len(y)) >= end + RELOCK_MARGIN)
+    assert tail.sum() > 100
+    assert not path_break[tail].any(), f"path breaks at {np.flatnonzero(path_break & tail)[:10]}"
+    wrong = np.flatnonzero(tail & (rx != quartets).any(axis=1))
+    assert wrong.size == 0, f"quartet errors after the burst at {wrong[:10]}"
 
 
 def test_illegal_sequence_is_detected():
