@@ -41,7 +41,8 @@ OPERATORS = [
     ("if (", "if (!"),
 ]
 
-# reset branches are left out, because every flop has one and they would crowd the draw
+# Reset branches are left out. Every flop has one, and the run clear of the path overwrites each
+# reset value before it can be seen, so their faults are equivalent by construction.
 RESET = re.compile(r"if \(!\w*rst\w*\)")
 SKIP = re.compile(r"^\s*(//|$|input|output|inout|parameter|localparam|import|module|endmodule|"
                   r"typedef|logic\b|genvar|`|end\b|begin\b|else\s*$|\)|\(|assert|assume|cover)")
@@ -53,14 +54,22 @@ def candidates(files):
     rows = []
     for name in files:
         in_assertions = False
+        in_reset = False
         for number, text in enumerate((REPO / name).read_text().splitlines(), start=1):
+            if RESET.search(text):
+                in_reset = True
+                continue
+            if in_reset:
+                if "end else" in text or re.match(r"^\s*end\s*$", text):
+                    in_reset = False
+                continue
             if "`ifndef SYNTHESIS" in text:
                 in_assertions = True
             if in_assertions:
                 if "`endif" in text:
                     in_assertions = False
                 continue
-            if SKIP.match(text) or RESET.search(text):
+            if SKIP.match(text):
                 continue
             if any(old in text for old, _ in OPERATORS):
                 rows.append((name, number, text))
