@@ -14,9 +14,11 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test formal mutants ser clean
+.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed synth-units clean
 
 all: lint elab test
+
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -62,7 +64,7 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra dv
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra dv --ignore=dv/formal
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra dv/formal
@@ -77,3 +79,14 @@ ser:
 
 clean:
 	rm -rf $(BUILD)
+
+ser-fixed:
+	@mkdir -p $(BUILD)/ser
+	$(PYTHON) dv/model/jj_ser_fixed.py --variant edge --out $(BUILD)/ser/fixed_edge.txt --cache $(BUILD)/ser/fixed
+	$(PYTHON) dv/model/jj_ser_fixed.py --variant reach --out $(BUILD)/ser/fixed_reach.txt --cache $(BUILD)/ser/fixed
+
+# unit synthesis and timing at the slow corner, outside the repository
+SYN_BUILD ?= $(abspath ..)/jj_dsp_syn
+synth-units:
+	@for u in decoder tail_dfe ffe_sum regs; do for v in edge reach; do \
+	  syn/run_synth.sh $$u $$v $(SYN_BUILD) || exit 1; done; done

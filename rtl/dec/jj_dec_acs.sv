@@ -148,14 +148,12 @@ module jj_dec_acs
   always_comb begin
     for (int next = 0; next < NumStates; next++) begin
       state_t from;
-      from                   = prev_state(state_t'(next), int'(winner[next]));
-      path_metric_next[next] = candidate[next][winner[next]];
-      symbol_next[next][0]   = branch_symbol[from][prev_branch(state_t'(next))];
-      state_next[next][0]    = from;
-      for (int depth = 1; depth < Depth; depth++) begin
-        symbol_next[next][depth] = survivor_symbol[from][depth-1];
-        state_next[next][depth]  = survivor_state[from][depth-1];
-      end
+      from                         = prev_state(state_t'(next), int'(winner[next]));
+      path_metric_next[next]       = candidate[next][winner[next]];
+      symbol_next[next][0]         = branch_symbol[from][prev_branch(state_t'(next))];
+      state_next[next][0]          = from;
+      symbol_next[next][Depth-1:1] = survivor_symbol[from][Depth-2:0];
+      state_next[next][Depth-1:1]  = survivor_state[from][Depth-2:0];
     end
   end
 

@@ -120,17 +120,17 @@ module jj_decoder
 
   // (connectivity depth + 1) times the largest branch metric must stay below half the range
   if (3 * BranchMax >= (1 << (CFG.pm_w - 1))) begin : g_pm_width_error
-    $error("pm_w %0d too narrow for branch metrics up to %0d", CFG.pm_w, BranchMax);
+    $fatal(1, "pm_w %0d too narrow for branch metrics up to %0d", CFG.pm_w, BranchMax);
   end
 
   if (CFG.la_hyp != (CFG.dec_post == 1 ? 5 : 25) || CFG.dec_post < 1 || CFG.dec_post > 2)
   begin : g_hypothesis_error
-    $error("la_hyp %0d does not match dec_post %0d", CFG.la_hyp, CFG.dec_post);
+    $fatal(1, "la_hyp %0d does not match dec_post %0d", CFG.la_hyp, CFG.dec_post);
   end
 
   if (CFG.surv_depth < CFG.dec_post || LatMetric != 2 || LatDecTail != 2 || InputLat < 0)
   begin : g_pipeline_error
-    $error("decoder pipeline does not fit the latency constants");
+    $fatal(1, "decoder pipeline does not fit the latency constants");
   end
 
   // ---------------------------------------------------------------------------
