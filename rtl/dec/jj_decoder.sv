@@ -119,17 +119,23 @@ module jj_decoder
   // ---------------------------------------------------------------------------
 
   // (connectivity depth + 1) times the largest branch metric must stay below half the range
-  if (3 * BranchMax >= (1 << (CFG.pm_w - 1))) begin : g_pm_width_error
+  localparam bit PmWidthOk = 3 * BranchMax < (1 << (CFG.pm_w - 1));
+  localparam bit HypothesisOk = CFG.la_hyp == (CFG.dec_post == 1 ? 5 : 25) &&
+      CFG.dec_post >= 1 && CFG.dec_post <= 2;
+  localparam bit PipelineOk = CFG.surv_depth >= CFG.dec_post && LatMetric == 2 &&
+      LatDecTail == 2 && InputLat >= 0;
+
+  // Elaboration stops here in slang and Yosys, and the initial assertion below
+  // repeats the checks for simulators that do not stop on them
+  if (!PmWidthOk) begin : g_pm_width_error
     $fatal(1, "pm_w %0d too narrow for branch metrics up to %0d", CFG.pm_w, BranchMax);
   end
 
-  if (CFG.la_hyp != (CFG.dec_post == 1 ? 5 : 25) || CFG.dec_post < 1 || CFG.dec_post > 2)
-  begin : g_hypothesis_error
+  if (!HypothesisOk) begin : g_hypothesis_error
     $fatal(1, "la_hyp %0d does not match dec_post %0d", CFG.la_hyp, CFG.dec_post);
   end
 
-  if (CFG.surv_depth < CFG.dec_post || LatMetric != 2 || LatDecTail != 2 || InputLat < 0)
-  begin : g_pipeline_error
+  if (!PipelineOk) begin : g_pipeline_error
     $fatal(1, "decoder pipeline does not fit the latency constants");
   end
 
@@ -138,6 +144,11 @@ module jj_decoder
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (PmWidthOk && HypothesisOk && PipelineOk)
+    else $fatal(1, "decoder configuration out of range");
+  end
+
   valid_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> run && trellis_en);
 
