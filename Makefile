@@ -9,6 +9,7 @@ VARIANT_edge  := 0
 VARIANT_reach := 1
 JOBS     ?= $(shell nproc)
 PYTHON   ?= python3
+FORMAL_JOBS ?= 4
 
 RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
@@ -67,7 +68,7 @@ test:
 	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra dv --ignore=dv/formal
 
 formal:
-	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) dv/formal
 
 mutants:
 	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants
