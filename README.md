@@ -1,0 +1,129 @@
+# Jiujiang-DSP
+
+Jiujiang-DSP is the receive signal processor of one port of a four-pair 1 Gb/s copper PHY. It takes one
+10-bit ADC sample per pair in every 8 ns symbol period and delivers decoded quartets of five-level
+symbols, with an eight-state 4D trellis decoder that folds the first postcursor (EDGE) or the first two
+(REACH) into its branch metrics. The RTL is hand-written SystemVerilog for one 125 MHz clock on ASAP7.
+The interface specification is `doc/interface.rst`, and the review of the plan is
+`doc/design_review.rst`.
+
+## 1 Block Diagram
+
+```
+ adc_sample --> front end --> FFE --(-)--> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
+  (4 x 10)      DC restore     16 taps ^                 | y, d,    (depth 8)    y, f1 (f2)   decoder      rx_valid
+                overload              |                 | b, e                              8 states
+ pga_gain <---- AGC                   |                 +--> DC restore error
+                                      |
+ tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
+ phase_code <-- phase-code output stage (override in this release)
+ APB4 <--> registers: shadowed configuration, commit, coefficient window, interrupt
+```
+
+## 2 Variants
+
+The top module `jj_dsp` takes one parameter, `VARIANT` (0 = EDGE, 1 = REACH).
+
+| Figure                                  | EDGE     | REACH    |
+|-----------------------------------------|----------|----------|
+| Echo taps per pair                      | 128      | 192      |
+| NEXT paths per pair, taps per path      | 3, 64    | 3, 64    |
+| Postcursors inside the decoder          | 1        | 2        |
+| Survivor depth                          | 16       | 24       |
+| Sample-to-decision latency (limit)      | 30 (32)  | 38 (40)  |
+
+## 3 Features That Work Now
+
+The features below are built and covered by the tests of `make test`.
+
+- Front end with input register, DC and baseline-wander restore per pair driven by the slicer error,
+  ADC overload detection with windowed full-scale counts, flags, an event counter and an interrupt, and
+  a digital AGC with level target, hysteresis, fast attack on overload and gain-code override.
+- FFE of 16 taps per pair with real multipliers and a pipelined tree, the sum stage subtracting the echo
+  and NEXT replicas, and the positive slicer gain with rounding and saturation.
+- Echo canceller with alignment delay 0 to 7 and 128 or 192 shift-add taps per pair, and NEXT canceller
+  with three 64-tap paths per pair.
+- Tail DFE for postcursors 2 (EDGE) or 3 (REACH) to 16, retimed so that the decision loop is one select,
+  one add and the slicer, with a three-level slicer until trellis enable and a five-level one after it.
+- Deskew FIFOs of depth 8 and the 4x4 pair map, which moves y with its sign and the decoder postcursors
+  without it. Map, polarity and skew come from registers in this release.
+- Eight-state lookahead trellis decoder with 1D metric precompute, survivor-selected muxes, modulo path
+  metrics, register-exchange survivor memory and an output stage that keeps every emitted quartet on a
+  legal trellis path.
+- Phase-code output stage that moves at most one step per clock and is reset only at power-on.
+- APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
+  coefficient access to every coefficient, interrupt status and mask, and the C header
+  `include/jj_dsp_regs.h`.
+- Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
+  synchronizers for `link_enable` and `master_select`.
+
+The timing loop, adaptation engine, startup sequencer, monitor and the correlation search of the deskew
+unit are not built yet. Until they exist, the outputs they would drive are set from registers:
+`rx_status[0]` (loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, the sequencer phase and failure
+fields of `rx_status` read 0, `phase_code` follows `PHASE_OVR` or holds, and the pair map, polarity and
+skew come from `PAIR_MAP` and `SKEW`. Coefficients are loaded over APB.
+
+## 4 Build and Test
+
+The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys, Python 3 with
+NumPy and pytest. The test command is:
+
+```
+make lint elab test
+```
+
+| Target         | What it runs                                                                  |
+|----------------|-------------------------------------------------------------------------------|
+| `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
+| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver |
+| `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, proofs, mutants |
+| `make formal`  | SymbiYosys proofs only                                                        |
+| `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
+| `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
+
+## 5 Measured Results
+
+The figures below were measured on this machine (8 cores) with the commands named in the first column.
+Each run is described in full in the section of the specification or the test it names.
+
+| Figure | Measured | Target | Make target or command |
+|---|---|---|---|
+| Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
+| Yosys elaboration, latches, loops, multiple drivers | none | none | `make elab` |
+| Unit, model and top-level tests | 157 passed | all pass | `make test` |
+| Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
+| Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
+| SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
+| SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
+| Loss of the bit-exact EDGE hybrid, tail-weighted FFE | 0.44 dB (21.06 dB) | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, tail-weighted FFE | REACH_LOSS | 0.5 dB | `make ser-fixed` |
+| Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
+| Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
+| Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
+| Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
+| Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
+| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | all pass | all pass | `make formal` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 19 killed, 2 waived of 21 | at most 2 waived | `make mutants` |
+| CI run time, `bash .ci/run` | CI_TIME | 30 min | `bash .ci/run` |
+
+The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
+high-pass, at one noise seed and at least 10^6 quartets per point, with coefficients computed from the
+known channel. The slack figures are before placement, so they carry no wire delay or clock tree.
+
+## 6 Known Issues
+
+Every item below is a known issue, a missed target or a feature not yet built. Work may land with them,
+but a release needs none.
+
+| Item | Reason |
+|---|---|
+| REACH SER target | REACH_KNOWN |
+| Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
+| Coverage target (`make coverage`) | Not built yet. |
+| Mutant share of later units | The table holds 21 of the 30 rows. The rest are drawn when the remaining units land. |
+| Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1` (about 40 minutes), so CI proves it at reduced width and full width for EDGE only. |
+| Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
+| Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
+| Whole-block synthesis and layout (`make synth`, `make pnr`) | Not run. Only the units above were synthesized. |
+| Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
