@@ -153,7 +153,7 @@ design as it stands.
      - Serious
      - FFE taps 0 and 1 held on the slave's timing pair while the loop runs (specification,
        section 12).
-     - Not built yet (timing loop). A long slave run with a phase offset is in the test plan.
+     - Not built yet (timing loop). A long slave run with a phase offset is planned (test plan, section 3).
    * - 2
      - An APB reset alone moves the phase code from 64 to 0 because the output stage was in the APB
        reset domain.
@@ -167,7 +167,7 @@ design as it stands.
      - Serious
      - Overload ignored while an impulse is flagged, persistence over several windows after the gain
        phase (specification, section 12).
-     - Not built yet (monitor and sequencer). A clipping burst in data mode is in the test plan.
+     - Not built yet (monitor and sequencer). A clipping burst in data mode is planned (test plan, section 3).
    * - 4
      - A reset of one domain asserting asynchronously corrupts flip-flops of the other domain that are
        capturing signals from it, which simulation and default timing do not show.
@@ -181,7 +181,7 @@ design as it stands.
      - Serious
      - The flagged interval is limited, then every freeze is released and no flag is raised until a
        full MSE window (specification, section 12).
-     - Not built yet (monitor). A lasting 0 dB disturbance is in the test plan.
+     - Not built yet (monitor). A lasting 0 dB disturbance is planned (test plan, section 3).
    * - 6
      - A core reset between two related shadow writes starts the link on a mixture that was never
        committed.

@@ -1,0 +1,71 @@
+=========================
+Jiujiang-DSP Test Plan
+=========================
+
+1 Approach
+==========
+
+Every expected value comes from the bit-exact NumPy model (``dv/model/jj_rx_model.py`` and
+``dv/model/jj_decoder_model.py``), from a reference written from the specification inside a unit
+testbench, or from the transmitted data. The model and the tests are written from the interface
+specification without reading the RTL. Where the two disagree, the specification decides which is fixed.
+Tests run on fixed seeds with assertions on, and the top-level tests start from random initial state.
+
+2 Tests in the Suite
+====================
+
+The table below lists the test files of ``make test`` and ``make formal`` and what each covers.
+
+==============================================  ==========================================================
+File                                            Coverage
+==============================================  ==========================================================
+``dv/units/test_units.py``                      Front end, FFE with sum and gain, cancellers, tail DFE,
+                                                pair map, alignment FIFO, reset synchronizer, phase stage
+                                                and register block, each against its own reference
+``dv/units/decoder/test_decoder_unit.py``       Decoder on clean, noisy, saturated and restarted input,
+                                                trellis enable in mid-stream, against the decoder model
+``dv/units/decoder/test_decoder_relock.py``     Output stage rejoining the survivors after a noise burst
+``dv/tests/test_top.py``                        Cable lengths, crossover with inversion and skew, latency
+                                                at two starts, random initial state, phase walk, gain
+                                                override and AGC, DC restore, echo and NEXT, resets alone,
+                                                random APB traffic, all against the model and the data
+``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
+                                                traffic, each reset alone, resets during a coefficient
+                                                read, held configuration, phase code through resets, irq
+``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
+                                                model's own arithmetic against direct implementations
+``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
+``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity
+``dv/formal/decoder/test_formal_decoder.py``    Lookahead metrics equal the direct form, candidate and
+                                                spread bounds, legal output path
+==============================================  ==========================================================
+
+3 Planned Tests
+===============
+
+The tests below wait for units that are not built yet. Each is written when its unit lands.
+
+=============================================  =============================================================
+Case                                           Test
+=============================================  =============================================================
+Link-up                                        Master and slave back to back at 1 m, 50 m, 100 m (EDGE) and
+                                               150 m (REACH), with 200 ppm offset and 6 symbols of skew,
+                                               data within 2^21 periods, latency equal at every link-up
+Slave phase hold                               Slave in data mode for a long run started 10 phase steps off
+                                               its converged phase, with FFE taps 0 and 1 held on the timing
+                                               pair. The phase must return and stay, with no rise in SER.
+Impulse burst                                  64-symbol burst at 0 dB SNR in data mode, error-free within
+                                               512 symbols, no retrain, MSE and timing frozen for the flag
+Clipping burst                                 The same burst large enough to clip the ADC. The gain code
+                                               must not change and no gain step may be counted.
+Lasting disturbance                            SNR falls to 0 dB and stays there. The impulse flag must end
+                                               after its limit and the link must retrain on high MSE.
+Impulse on trellis enable                      Burst timed to the trellis-enable clock
+Phase-code wrap at the offset limit            200 ppm offset long enough to wrap the code in both
+                                               directions, with the one-step check
+Open cable                                     No far-end signal, timeout and failure report, no hang
+Retrain of one end                             One end retrains while the other is in data mode
+ADC saturation on a 1 m cable                  Gain at its floor with overload, attempt failure reported
+Sequencer bound                                SymbiYosys proof that link-up or a timeout follows within the
+                                               stated bound
+=============================================  =============================================================
