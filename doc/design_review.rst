@@ -46,7 +46,7 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
        and repeats forever.
      - Serious
      - PHY control silences the transmitter on loss of loc_rcvr_ok, and the echo phase always dwells.
-     - Not built yet (sequencer). The PHY control assumption is in the specification, section 11.
+     - Not built yet (sequencer). The PHY control assumption is in the Interface Specification, section 11.
    * - 5
      - Overload at the minimum gain code sends the master back to the echo phase forever, and each
        phase entry restarts its timeout, so the sequencer bound is false.
@@ -151,9 +151,9 @@ design as it stands.
      - The adaptive FFE and DFE cancel both terms of the Mueller-Muller timing function, so a slave's
        phase has no restoring force and wanders.
      - Serious
-     - FFE taps 0 and 1 held on the slave's timing pair while the loop runs (specification,
+     - FFE taps 0 and 1 held on the slave's timing pair while the loop runs (Interface Specification,
        section 12).
-     - Not built yet (timing loop). A long slave run with a phase offset is planned (test plan, section 3).
+     - Not built yet (timing loop). A long slave run with a phase offset is planned (Test Plan, section 3).
    * - 2
      - An APB reset alone moves the phase code from 64 to 0 because the output stage was in the APB
        reset domain.
@@ -166,8 +166,8 @@ design as it stands.
        follow within 512 symbols, and later bursts exhaust the gain steps.
      - Serious
      - Overload ignored while an impulse is flagged, persistence over several windows after the gain
-       phase (specification, section 12).
-     - Not built yet (monitor and sequencer). A clipping burst in data mode is planned (test plan, section 3).
+       phase (Interface Specification, section 12).
+     - Not built yet (monitor and sequencer). A clipping burst in data mode is planned (Test Plan, section 3).
    * - 4
      - A reset of one domain asserting asynchronously corrupts flip-flops of the other domain that are
        capturing signals from it, which simulation and default timing do not show.
@@ -180,8 +180,8 @@ design as it stands.
      - A lasting disturbance keeps the impulse flag set, freezes the MSE and blocks retraining forever.
      - Serious
      - The flagged interval is limited, then every freeze is released and no flag is raised until a
-       full MSE window (specification, section 12).
-     - Not built yet (monitor). A lasting 0 dB disturbance is planned (test plan, section 3).
+       full MSE window (Interface Specification, section 12).
+     - Not built yet (monitor). A lasting 0 dB disturbance is planned (Test Plan, section 3).
    * - 6
      - A core reset between two related shadow writes starts the link on a mixture that was never
        committed.
