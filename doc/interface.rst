@@ -631,15 +631,15 @@ linearly with length. The phase is the minimum phase of that magnitude (real
 cepstrum over the full 0 to 8 GHz grid), and a pure propagation delay is added.
 The cable parameters are listed in the following table.
 
-=============================== ================== ====================================
-Parameter                       Value              Note
-=============================== ================== ====================================
-Insertion loss coefficients     1.967, 0.023, 0.050 per 100 m, f in MHz
-Loss below 1 MHz                IL(1 MHz)          formula held constant
+=============================== ======================= ====================================
+Parameter                       Value                   Note
+=============================== ======================= ====================================
+Insertion loss coefficients     1.967, 0.023, 0.050     per 100 m, f in MHz
+Loss below 1 MHz                IL(1 MHz)               formula held constant
 Propagation delay               5.0 ns/m
-Frequency grid                  2^19 points        16 GHz sampling, 4096 symbols
-Band limit of responses         2 GHz              spectrum set to zero above
-=============================== ================== ====================================
+Frequency grid                  2^19 points             16 GHz sampling, 4096 symbols
+Band limit of responses         2 GHz                   spectrum set to zero above
+=============================== ======================= ====================================
 
 10.2 Transmitter and Receive Filters
 ------------------------------------
@@ -699,14 +699,14 @@ Receive pair p has three NEXT paths q = 0, 1, 2, driven by transmit pair
 (p + 1 + q) mod 4, and every one of the twelve paths has its own realisation.
 The NEXT parameters are listed in the following table.
 
-=============================== ================== ====================================
-Parameter                       Value              Note
-=============================== ================== ====================================
-NEXT loss                       35 dB at 100 MHz   100 m cable, expected value
-Coupling point spacing          0.5 m              coefficient spread per meter fixed
-Connector NEXT                  50 dB at 100 MHz   20 dB per decade
-Random seed                     1000 + 64 L + 4 p + q
-=============================== ================== ====================================
+=============================== ======================= ====================================
+Parameter                       Value                   Note
+=============================== ======================= ====================================
+NEXT loss                       35 dB at 100 MHz        100 m cable, expected value
+Coupling point spacing          0.5 m                   coefficient spread per meter fixed
+Connector NEXT                  50 dB at 100 MHz        20 dB per decade
+Random seed                     1000 + 64 L + 4 p + q   L in m, receive pair p, path q
+=============================== ======================= ====================================
 
 10.5 Testbench Analog Front End
 -------------------------------
