@@ -343,7 +343,9 @@ of survivor s, and (REACH) h2 is that of the second newest entry.
 * ``m = q * q``.
 
 The decoder precomputes m for every hypothesis (5 values of h1, or 25 pairs h1, h2) and each state selects
-with its own survivor. The result equals this direct form for every survivor history.
+with its own survivor. The result equals this direct form for every survivor history. At other widths of
+the configuration struct, 16, 2048, 64, 32 and 63 are 2^(dfe_coef_frac - eq_frac), 2^dfe_coef_frac,
+2^(dfe_coef_frac - bm_err_frac), half of that, and 2^bm_err_w - 1.
 
 **4D metrics.** For subset S with A-type pattern P_S (section 8), mA is the sum over the four pairs of m
 for the type given by P_S, and mB the sum for the complementary pattern. The branch metric is
@@ -377,8 +379,9 @@ stage keeps the state kappa reached by the last emitted quartet.
    with the survivors.
 4. kappa moves to the next state of the emitted branch.
 
-Every emitted quartet is therefore a legal branch from the previous one. ``rx_symbol`` is undefined
-while ``rx_valid`` is 0. ``rx_valid`` is 1 in every clock
+Every emitted quartet is therefore a legal branch from the previous one. ``rx_symbol`` and the path break are
+undefined while ``rx_valid`` is 0, and ``CTRL.trellis_en`` and the run state that decide an emission are
+those of the clock that presents the quartet. ``rx_valid`` is 1 in every clock
 in which the path runs, ``CTRL.trellis_en`` is 1 and at least L clocks have passed since c0. Path breaks
 while ``rx_valid`` is 1 increment the 16-bit saturating counter ``PATH_BREAKS`` and set
 ``IRQ_STATUS.path_break``.
