@@ -11,13 +11,13 @@ module jj_tb_apb_check (
     input logic        pwrite,
     input logic [15:0] paddr,
     input logic [31:0] pwdata,
-    input logic [3:0]  pstrb,
+    input logic [ 3:0] pstrb,
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr
 );
 
-  int failures = 0;
+  int   failures = 0;
 
   logic access_phase;
   logic read_done;
@@ -44,8 +44,15 @@ module jj_tb_apb_check (
 
   a_stable_while_waiting :
   assert property (@(posedge clk) disable iff (!presetn)
-      (access_phase && !pready) |=> (access_phase && $stable(paddr) && $stable(pwrite)
-                                     && $stable(pwdata) && $stable(pstrb)))
+      (access_phase && !pready) |=> (access_phase && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  )))
   else begin
     failures++;
     $error("APB: transfer changed while waiting");

@@ -9,51 +9,75 @@ package jj_tb_pkg;
   // Register map
   // ---------------------------------------------------------------------------
 
-  localparam logic [15:0] RegId          = 16'h000;
-  localparam logic [15:0] RegCtrl        = 16'h004;
-  localparam logic [15:0] RegCommit      = 16'h008;
-  localparam logic [15:0] RegStatus      = 16'h00C;
-  localparam logic [15:0] RegIrqStatus   = 16'h010;
-  localparam logic [15:0] RegIrqMask     = 16'h014;
+  localparam logic [15:0] RegId = 16'h000;
+  localparam logic [15:0] RegCtrl = 16'h004;
+  localparam logic [15:0] RegCommit = 16'h008;
+  localparam logic [15:0] RegStatus = 16'h00C;
+  localparam logic [15:0] RegIrqStatus = 16'h010;
+  localparam logic [15:0] RegIrqMask = 16'h014;
   localparam logic [15:0] RegShadowState = 16'h018;
-  localparam logic [15:0] RegAlign       = 16'h020;
-  localparam logic [15:0] RegPairMap     = 16'h024;
-  localparam logic [15:0] RegSkew        = 16'h028;
-  localparam logic [15:0] RegPhaseOvr    = 16'h02C;
-  localparam logic [15:0] RegGainOvr     = 16'h030;
-  localparam logic [15:0] RegFreeze      = 16'h034;
-  localparam logic [15:0] RegAgcCfg      = 16'h038;
-  localparam logic [15:0] RegOvlCfg      = 16'h03C;
-  localparam logic [15:0] RegDcCfg       = 16'h040;
-  localparam logic [15:0] RegOvlFlags    = 16'h080;
-  localparam logic [15:0] RegOvlEvents   = 16'h084;
-  localparam logic [15:0] RegGainCode    = 16'h088;
-  localparam logic [15:0] RegPhaseCode   = 16'h08C;
-  localparam logic [15:0] RegPathBreaks  = 16'h090;
-  localparam logic [15:0] CoefBase       = 16'h8000;
+  localparam logic [15:0] RegAlign = 16'h020;
+  localparam logic [15:0] RegPairMap = 16'h024;
+  localparam logic [15:0] RegSkew = 16'h028;
+  localparam logic [15:0] RegPhaseOvr = 16'h02C;
+  localparam logic [15:0] RegGainOvr = 16'h030;
+  localparam logic [15:0] RegFreeze = 16'h034;
+  localparam logic [15:0] RegAgcCfg = 16'h038;
+  localparam logic [15:0] RegOvlCfg = 16'h03C;
+  localparam logic [15:0] RegDcCfg = 16'h040;
+  localparam logic [15:0] RegOvlFlags = 16'h080;
+  localparam logic [15:0] RegOvlEvents = 16'h084;
+  localparam logic [15:0] RegGainCode = 16'h088;
+  localparam logic [15:0] RegPhaseCode = 16'h08C;
+  localparam logic [15:0] RegPathBreaks = 16'h090;
+  localparam logic [15:0] CoefBase = 16'h8000;
 
   localparam int NumShadow = 10;
 
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
-      RegCtrl, RegAlign, RegPairMap, RegSkew, RegPhaseOvr,
-      RegGainOvr, RegFreeze, RegAgcCfg, RegOvlCfg, RegDcCfg
+      RegCtrl,
+      RegAlign,
+      RegPairMap,
+      RegSkew,
+      RegPhaseOvr,
+      RegGainOvr,
+      RegFreeze,
+      RegAgcCfg,
+      RegOvlCfg,
+      RegDcCfg
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
-      32'h0000_001F, 32'h0000_0007, 32'h0000_0FFF, 32'h0000_7777, 32'h0000_017F,
-      32'h9F1F_1F1F, 32'h0000_001F, 32'h03FF_F3FF, 32'h000F_FFFF, 32'h0000_00FF
+      32'h0000_001F,
+      32'h0000_0007,
+      32'h0000_0FFF,
+      32'h0000_7777,
+      32'h0000_017F,
+      32'h9F1F_1F1F,
+      32'h0000_001F,
+      32'h03FF_F3FF,
+      32'h000F_FFFF,
+      32'h0000_00FF
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
-      32'h0000_0000, 32'h0000_0000, 32'h0000_00E4, 32'h0000_0000, 32'h0000_0000,
-      32'h1010_1010, 32'h0000_0000, 32'h0208_A060, 32'h000A_0004, 32'h0000_0010
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_00E4,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h1010_1010,
+      32'h0000_0000,
+      32'h0208_A060,
+      32'h000A_0004,
+      32'h0000_0010
   };
 
-  localparam int CoefFfe  = 0;
+  localparam int CoefFfe = 0;
   localparam int CoefGain = 1;
   localparam int CoefEcho = 2;
   localparam int CoefNext = 3;
-  localparam int CoefDfe  = 4;
+  localparam int CoefDfe = 4;
 
   // ---------------------------------------------------------------------------
   // Random source
@@ -112,7 +136,14 @@ package jj_tb_pkg;
 
   // A-type pattern of subsets S0..S7, bit j set where logical pair j is type B
   localparam logic [3:0] SubsetPattern[8] = '{
-      4'b0000, 4'b0010, 4'b0110, 4'b0100, 4'b1010, 4'b1000, 4'b1100, 4'b1110
+      4'b0000,
+      4'b0010,
+      4'b0110,
+      4'b0100,
+      4'b1010,
+      4'b1000,
+      4'b1100,
+      4'b1110
   };
 
   function automatic int next_state(int state, int branch);
@@ -148,7 +179,7 @@ package jj_tb_pkg;
 
     function new(jj_tb_random random_source);
       random = random_source;
-      state = 0;
+      state  = 0;
     endfunction
 
     // uniform branch, then uniform half, then uniform points of each type
@@ -156,8 +187,8 @@ package jj_tb_pkg;
       int         branch;
       int         subset;
       logic [3:0] pattern;
-      branch = int'(random.below(4));
-      subset = branch_subset(state, branch);
+      branch  = int'(random.below(4));
+      subset  = branch_subset(state, branch);
       pattern = (random.below(2) == 1) ? ~SubsetPattern[subset] : SubsetPattern[subset];
       for (int pair = 0; pair < 4; pair++) begin
         if (pattern[pair]) symbol[pair] = 2 * int'(random.below(3)) - 2;
@@ -187,7 +218,7 @@ package jj_tb_pkg;
     function bit step(int symbol[4]);
       logic [7:0] next_set;
       int         subset;
-      subset = pattern_subset(quartet_pattern(symbol));
+      subset   = pattern_subset(quartet_pattern(symbol));
       next_set = '0;
       for (int state = 0; state < 8; state++) begin
         if (reachable[state]) begin
@@ -210,16 +241,16 @@ package jj_tb_pkg;
   // ---------------------------------------------------------------------------
 
   class jj_tb_regmodel;
-    int           variant;
-    logic [31:0]  shadow      [NumShadow];
-    logic [31:0]  active      [NumShadow];
-    logic [31:0]  coef        [int];
-    bit           uncommitted;
-    bit           cfg_hold;
-    logic [1:0]   irq_mask;
-    logic [1:0]   irq_status;
-    bit           master;
-    bit           link_enable;
+    int          variant;
+    logic [31:0] shadow      [NumShadow];
+    logic [31:0] active      [NumShadow];
+    logic [31:0] coef[int];
+    bit          uncommitted;
+    bit          cfg_hold;
+    logic [ 1:0] irq_mask;
+    logic [ 1:0] irq_status;
+    bit          master;
+    bit          link_enable;
 
     function new(int variant_index);
       variant = variant_index;
@@ -290,8 +321,8 @@ package jj_tb_pkg;
       int tap;
       logic [12:0] word;
       word = addr[14:2];
-      cls = int'(word[12:10]);
-      tap = int'(word[7:0]);
+      cls  = int'(word[12:10]);
+      tap  = int'(word[7:0]);
       case (cls)
         CoefFfe:  if (tap > 15) return -1;
         CoefGain: if (tap != 0) return -1;
@@ -327,9 +358,9 @@ package jj_tb_pkg;
 
     // Expected outcome of one access; applies a successful write to the model.
     // check_data is 0 where the read value depends on live state.
-    function void access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                         input logic [3:0] strb, input bit core_blocked,
-                         output logic [31:0] rdata, output bit error, output bit check_data);
+    function void access (input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, input bit core_blocked, output logic [31:0] rdata,
+                          output bit error, output bit check_data);
       int          index;
       int          word;
       logic [31:0] bytes;
@@ -352,12 +383,14 @@ package jj_tb_pkg;
       if (index >= 0) begin
         if (write) begin
           shadow[index] = ((shadow[index] & ~bytes) | (wdata & bytes)) & ShadowMask[index];
-          uncommitted = 1;
+          uncommitted   = 1;
         end else rdata = shadow[index];
         return;
       end
 
-      case ({addr[15:2], 2'b00})
+      case ({
+        addr[15:2], 2'b00
+      })
         RegId: begin
           if (write) error = 1;
           else rdata = {16'h4A4A, 8'h01, 7'd0, 1'(variant)};

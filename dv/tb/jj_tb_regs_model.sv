@@ -13,29 +13,29 @@ package jj_tb_regs_model;
   // Register map
   // ---------------------------------------------------------------------------
 
-  localparam logic [15:0] AddrId          = 16'h0000;
-  localparam logic [15:0] AddrCtrl        = 16'h0004;
-  localparam logic [15:0] AddrCommit      = 16'h0008;
-  localparam logic [15:0] AddrStatus      = 16'h000C;
-  localparam logic [15:0] AddrIrqStatus   = 16'h0010;
-  localparam logic [15:0] AddrIrqMask     = 16'h0014;
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrCtrl = 16'h0004;
+  localparam logic [15:0] AddrCommit = 16'h0008;
+  localparam logic [15:0] AddrStatus = 16'h000C;
+  localparam logic [15:0] AddrIrqStatus = 16'h0010;
+  localparam logic [15:0] AddrIrqMask = 16'h0014;
   localparam logic [15:0] AddrShadowState = 16'h0018;
-  localparam logic [15:0] AddrAlign       = 16'h0020;
-  localparam logic [15:0] AddrPairMap     = 16'h0024;
-  localparam logic [15:0] AddrSkew        = 16'h0028;
-  localparam logic [15:0] AddrPhaseOvr    = 16'h002C;
-  localparam logic [15:0] AddrGainOvr     = 16'h0030;
-  localparam logic [15:0] AddrFreeze      = 16'h0034;
-  localparam logic [15:0] AddrAgcCfg      = 16'h0038;
-  localparam logic [15:0] AddrOvlCfg      = 16'h003C;
-  localparam logic [15:0] AddrDcCfg       = 16'h0040;
-  localparam logic [15:0] AddrOvlFlags    = 16'h0080;
-  localparam logic [15:0] AddrOvlEvents   = 16'h0084;
-  localparam logic [15:0] AddrGainCode    = 16'h0088;
-  localparam logic [15:0] AddrPhaseCode   = 16'h008C;
-  localparam logic [15:0] AddrPathBreaks  = 16'h0090;
+  localparam logic [15:0] AddrAlign = 16'h0020;
+  localparam logic [15:0] AddrPairMap = 16'h0024;
+  localparam logic [15:0] AddrSkew = 16'h0028;
+  localparam logic [15:0] AddrPhaseOvr = 16'h002C;
+  localparam logic [15:0] AddrGainOvr = 16'h0030;
+  localparam logic [15:0] AddrFreeze = 16'h0034;
+  localparam logic [15:0] AddrAgcCfg = 16'h0038;
+  localparam logic [15:0] AddrOvlCfg = 16'h003C;
+  localparam logic [15:0] AddrDcCfg = 16'h0040;
+  localparam logic [15:0] AddrOvlFlags = 16'h0080;
+  localparam logic [15:0] AddrOvlEvents = 16'h0084;
+  localparam logic [15:0] AddrGainCode = 16'h0088;
+  localparam logic [15:0] AddrPhaseCode = 16'h008C;
+  localparam logic [15:0] AddrPathBreaks = 16'h0090;
 
-  localparam logic [15:0] CoefBase        = 16'h8000;
+  localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
   localparam int NumShadows = 10;
@@ -53,25 +53,33 @@ package jj_tb_regs_model;
     ShDcCfg    = 9
   } shadow_e;
 
-  localparam logic [15:0] ShadowAddr [NumShadows] = '{
-      AddrCtrl, AddrAlign, AddrPairMap, AddrSkew, AddrPhaseOvr,
-      AddrGainOvr, AddrFreeze, AddrAgcCfg, AddrOvlCfg, AddrDcCfg
+  localparam logic [15:0] ShadowAddr[NumShadows] = '{
+      AddrCtrl,
+      AddrAlign,
+      AddrPairMap,
+      AddrSkew,
+      AddrPhaseOvr,
+      AddrGainOvr,
+      AddrFreeze,
+      AddrAgcCfg,
+      AddrOvlCfg,
+      AddrDcCfg
   };
 
-  localparam logic [31:0] ShadowMask [NumShadows] = '{
-      32'h0000_001F,   // CTRL
-      32'h0000_0007,   // ALIGN
-      32'h0000_0FFF,   // PAIR_MAP
-      32'h0000_7777,   // SKEW
-      32'h0000_017F,   // PHASE_OVR
-      32'h9F1F_1F1F,   // GAIN_OVR
-      32'h0000_001F,   // FREEZE
-      32'h03FF_F3FF,   // AGC_CFG
-      32'h000F_FFFF,   // OVL_CFG
-      32'h0000_00FF    // DC_CFG
+  localparam logic [31:0] ShadowMask[NumShadows] = '{
+      32'h0000_001F,  // CTRL
+      32'h0000_0007,  // ALIGN
+      32'h0000_0FFF,  // PAIR_MAP
+      32'h0000_7777,  // SKEW
+      32'h0000_017F,  // PHASE_OVR
+      32'h9F1F_1F1F,  // GAIN_OVR
+      32'h0000_001F,  // FREEZE
+      32'h03FF_F3FF,  // AGC_CFG
+      32'h000F_FFFF,  // OVL_CFG
+      32'h0000_00FF  // DC_CFG
   };
 
-  localparam logic [31:0] ShadowReset [NumShadows] = '{
+  localparam logic [31:0] ShadowReset[NumShadows] = '{
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_00E4,
@@ -79,17 +87,17 @@ package jj_tb_regs_model;
       32'h0000_0000,
       32'h1010_1010,
       32'h0000_0000,
-      32'h0208_A060,   // target 96, window 10, hysteresis 8, attack 2
-      32'h000A_0004,   // threshold 4, window 10
+      32'h0208_A060,  // target 96, window 10, hysteresis 8, attack 2
+      32'h000A_0004,  // threshold 4, window 10
       32'h0000_0010
   };
 
   // CTRL fields
-  localparam int CtrlRun       = 0;
+  localparam int CtrlRun = 0;
   localparam int CtrlTrellisEn = 1;
-  localparam int CtrlAgcEn     = 2;
-  localparam int CtrlDcEn      = 3;
-  localparam int CtrlLocOk     = 4;
+  localparam int CtrlAgcEn = 2;
+  localparam int CtrlDcEn = 3;
+  localparam int CtrlLocOk = 4;
 
   // ---------------------------------------------------------------------------
   // Seeded generator
@@ -221,16 +229,16 @@ package jj_tb_regs_model;
 
   class jj_regs_model;
     int          variant;
-    logic [31:0] shadow [NumShadows];
-    logic [31:0] active [NumShadows];
+    logic [31:0] shadow        [NumShadows];
+    logic [31:0] active        [NumShadows];
     bit          uncommitted;
     bit          cfg_hold;
-    tri_e        irq_status [2];
-    logic [1:0]  irq_mask;
+    tri_e        irq_status    [         2];
+    logic [ 1:0] irq_mask;
 
-    int          coef [8192];
-    bit          coef_alt_valid [8192];
-    int          coef_alt [8192];
+    int          coef          [      8192];
+    bit          coef_alt_valid[      8192];
+    int          coef_alt      [      8192];
 
     function new(int variant_index);
       variant = variant_index;
@@ -266,7 +274,7 @@ package jj_tb_regs_model;
     endfunction
 
     // load at release uses the shadows of the release clock
-    function void core_release_load(bit uncommitted_then, logic [31:0] shadow_then [NumShadows]);
+    function void core_release_load(bit uncommitted_then, logic [31:0] shadow_then[NumShadows]);
       if (uncommitted_then) begin
         cfg_hold = 1'b1;
       end else begin
@@ -280,14 +288,13 @@ package jj_tb_regs_model;
       irq_mask    = '0;
     endfunction
 
-    function void apb_release_load(logic [31:0] active_then [NumShadows]);
+    function void apb_release_load(logic [31:0] active_then[NumShadows]);
       for (int i = 0; i < NumShadows; i++) shadow[i] = active_then[i];
     endfunction
 
     // decode
     function int shadow_index(logic [15:0] addr);
-      for (int i = 0; i < NumShadows; i++)
-        if ((addr & 16'hFFFC) == ShadowAddr[i]) return i;
+      for (int i = 0; i < NumShadows; i++) if ((addr & 16'hFFFC) == ShadowAddr[i]) return i;
       return -1;
     endfunction
 
@@ -297,13 +304,13 @@ package jj_tb_regs_model;
       if (word[15]) return KindCoef;
       if (shadow_index(word) >= 0) return KindShadow;
       case (word)
-        AddrCommit:    return KindCommit;
+        AddrCommit: return KindCommit;
         AddrIrqStatus: return KindIrqStatus;
-        AddrIrqMask:   return KindIrqMask;
+        AddrIrqMask: return KindIrqMask;
         AddrId, AddrStatus, AddrShadowState, AddrOvlFlags, AddrOvlEvents,
         AddrGainCode, AddrPhaseCode, AddrPathBreaks:
-          return KindReadOnly;
-        default:       return KindUnmapped;
+        return KindReadOnly;
+        default: return KindUnmapped;
       endcase
     endfunction
 
@@ -323,7 +330,7 @@ package jj_tb_regs_model;
     function logic [31:0] merge(logic [31:0] old_value, logic [31:0] data, logic [3:0] strb,
                                 logic [31:0] mask);
       logic [31:0] byte_mask;
-      for (int b = 0; b < 4; b++) byte_mask[8*b +: 8] = {8{strb[b]}};
+      for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{strb[b]}};
       return (old_value & ~(byte_mask & mask)) | (data & byte_mask & mask);
     endfunction
 
@@ -343,8 +350,7 @@ package jj_tb_regs_model;
     endfunction
 
     function void write_irq_status(logic [31:0] data, logic [3:0] strb);
-      for (int b = 0; b < 2; b++)
-        if (strb[0] && data[b]) irq_status[b] = Bit0;
+      for (int b = 0; b < 2; b++) if (strb[0] && data[b]) irq_status[b] = Bit0;
     endfunction
 
     function void write_irq_mask(logic [31:0] data, logic [3:0] strb);
@@ -385,7 +391,7 @@ package jj_tb_regs_model;
     endfunction
 
     function logic [4:0] gain_ovr_code(int pair);
-      return active[ShGainOvr][8*pair +: 5];
+      return active[ShGainOvr][8*pair+:5];
     endfunction
 
     function int ovl_thresh();

@@ -13,13 +13,13 @@ module jj_tb_regs_sva (
     input logic        pwrite,
     input logic [15:0] paddr,
     input logic [31:0] pwdata,
-    input logic [3:0]  pstrb,
+    input logic [ 3:0] pstrb,
     input logic [31:0] prdata,
     input logic        pready,
     input logic        pslverr,
     input logic        bound_exempt,
     input logic        por_active,
-    input logic [6:0]  phase_code
+    input logic [ 6:0] phase_code
 );
 
   int failures = 0;
@@ -90,8 +90,15 @@ module jj_tb_regs_sva (
 
   a_stable_while_waiting :
   assert property (@(posedge clk) disable iff (!presetn)
-      (access_phase && !pready) |=> (access_phase && $stable(paddr) && $stable(pwrite)
-                                     && $stable(pwdata) && $stable(pstrb)))
+      (access_phase && !pready) |=> (access_phase && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  )))
   else begin
     failures++;
     $error("APB: transfer changed while waiting");

@@ -13,42 +13,42 @@ module tb_jj_dsp
   // Limits
   // ---------------------------------------------------------------------------
 
-  localparam int MaxCycles    = 1 << 17;
-  localparam int Phases       = 128;
-  localparam int FarTapsMax   = 64;
-  localparam int EchoTapsMax  = 256;
-  localparam int SearchSpan   = 96;
+  localparam int MaxCycles = 1 << 17;
+  localparam int Phases = 128;
+  localparam int FarTapsMax = 64;
+  localparam int EchoTapsMax = 256;
+  localparam int SearchSpan = 96;
   localparam int SearchLength = 512;
-  localparam int MaxSegments  = 4;
-  localparam int MaxReports   = 20;
+  localparam int MaxSegments = 4;
+  localparam int MaxReports = 20;
 
   // ---------------------------------------------------------------------------
   // Ports
   // ---------------------------------------------------------------------------
 
-  logic                 clk = 1'b0;
-  logic                 rst_n;
-  logic                 presetn;
-  logic [3:0][9:0]      adc_sample;
-  logic [3:0][2:0]      tx_symbol;
-  logic                 master_select;
-  logic                 link_enable;
-  logic                 psel;
-  logic                 penable;
-  logic                 pwrite;
-  logic [15:0]          paddr;
-  logic [31:0]          pwdata;
-  logic [3:0]           pstrb;
-  logic [2:0]           pprot;
-  logic [31:0]          prdata;
-  logic                 pready;
-  logic                 pslverr;
-  logic [3:0][2:0]      rx_symbol;
-  logic                 rx_valid;
-  logic [3:0][4:0]      pga_gain;
-  logic [6:0]           phase_code;
-  logic [7:0]           rx_status;
-  logic                 irq;
+  logic             clk = 1'b0;
+  logic             rst_n;
+  logic             presetn;
+  logic [ 3:0][9:0] adc_sample;
+  logic [ 3:0][2:0] tx_symbol;
+  logic             master_select;
+  logic             link_enable;
+  logic             psel;
+  logic             penable;
+  logic             pwrite;
+  logic [15:0]      paddr;
+  logic [31:0]      pwdata;
+  logic [ 3:0]      pstrb;
+  logic [ 2:0]      pprot;
+  logic [31:0]      prdata;
+  logic             pready;
+  logic             pslverr;
+  logic [ 3:0][2:0] rx_symbol;
+  logic             rx_valid;
+  logic [ 3:0][4:0] pga_gain;
+  logic [ 6:0]      phase_code;
+  logic [ 7:0]      rx_status;
+  logic             irq;
 
   jj_dsp #(
       .VARIANT(VARIANT)
@@ -216,9 +216,9 @@ module tb_jj_dsp
   // Channel tables
   // ---------------------------------------------------------------------------
 
-  real         far_table  [4][Phases][FarTapsMax];
-  real         echo_table [4][Phases][EchoTapsMax];
-  real         next_table [4][3][Phases][EchoTapsMax];
+  real         far_table  [                   4] [Phases][ FarTapsMax];
+  real         echo_table [                   4] [Phases][EchoTapsMax];
+  real         next_table [                   4] [     3][     Phases] [EchoTapsMax];
   logic [31:0] table_words[Phases * EchoTapsMax];
 
   function automatic real word_volts(logic [31:0] word);
@@ -239,7 +239,8 @@ module tb_jj_dsp
       load_words($sformatf("%s/far_p%0d.hex", case_dir, pair), far_taps);
       for (int phase = 0; phase < Phases; phase++) begin
         for (int tap = 0; tap < FarTapsMax; tap++) begin
-          far_table[pair][phase][tap] = (tap < far_taps) ? word_volts(table_words[phase * far_taps + tap]) : 0.0;
+          far_table[pair][phase][tap] = (tap < far_taps) ?
+              word_volts(table_words[phase*far_taps+tap]) : 0.0;
         end
       end
     end
@@ -248,7 +249,7 @@ module tb_jj_dsp
         load_words($sformatf("%s/cable/echo_p%0d.hex", case_dir, pair), echo_taps);
         for (int phase = 0; phase < Phases; phase++) begin
           for (int tap = 0; tap < echo_taps; tap++) begin
-            echo_table[pair][phase][tap] = word_volts(table_words[phase * echo_taps + tap]);
+            echo_table[pair][phase][tap] = word_volts(table_words[phase*echo_taps+tap]);
           end
         end
       end
@@ -259,7 +260,7 @@ module tb_jj_dsp
           load_words($sformatf("%s/cable/next_p%0d_q%0d.hex", case_dir, pair, path), next_taps);
           for (int phase = 0; phase < Phases; phase++) begin
             for (int tap = 0; tap < next_taps; tap++) begin
-              next_table[pair][path][phase][tap] = word_volts(table_words[phase * next_taps + tap]);
+              next_table[pair][path][phase][tap] = word_volts(table_words[phase*next_taps+tap]);
             end
           end
         end
@@ -271,16 +272,16 @@ module tb_jj_dsp
   // Far end, local transmitter and channel
   // ---------------------------------------------------------------------------
 
-  jj_tb_random  random_source;
-  jj_tb_random  noise_source;
-  jj_tb_random  apb_random;
-  jj_tb_encoder encoder;
+  jj_tb_random        random_source;
+  jj_tb_random        noise_source;
+  jj_tb_random        apb_random;
+  jj_tb_encoder       encoder;
 
-  logic signed [2:0] far_symbol[MaxCycles][4];
-  logic signed [2:0] local_symbol[MaxCycles][4];
-  bit                channel_on = 0;
-  real               level = 1.0;
-  int                level_step_clock = -1;
+  logic signed  [2:0] far_symbol            [MaxCycles][4];
+  logic signed  [2:0] local_symbol          [MaxCycles][4];
+  bit                 channel_on = 0;
+  real                level = 1.0;
+  int                 level_step_clock = -1;
 
   function automatic int far_at(int clock, int logical);
     return (clock < 0) ? 0 : int'(far_symbol[clock][logical]);
@@ -309,17 +310,19 @@ module tb_jj_dsp
     if (channel_on && cycle < MaxCycles) begin
       encoder.next(symbol);
       for (int pair = 0; pair < 4; pair++) begin
-        far_symbol[cycle][pair] = 3'(symbol[pair]);
+        far_symbol[cycle][pair]   = 3'(symbol[pair]);
         local_symbol[cycle][pair] = 3'(int'(random_source.below(5)) - 2);
         tx_symbol[pair] <= local_symbol[cycle][pair];
       end
-      if (level_step_clock >= 0 && cycle == level_step_clock) level = 10.0 ** (level_step_db / 20.0);
+      if (level_step_clock >= 0 && cycle == level_step_clock)
+        level = 10.0 ** (level_step_db / 20.0);
 
       phase = int'(phase_code);
       for (int pair = 0; pair < 4; pair++) begin
         volts = 0.0;
         for (int tap = 0; tap < far_taps; tap++) begin
-          volts += far_table[pair][phase][tap] * real'(far_at(cycle - channel_skew[pair] - tap, logical_of[pair]));
+          volts += far_table[pair][phase][tap] *
+              real'(far_at(cycle - channel_skew[pair] - tap, logical_of[pair]));
         end
         volts *= level * ((invert[logical_of[pair]] != 0) ? -1.0 : 1.0);
         if (echo_on != 0) begin
@@ -330,8 +333,8 @@ module tb_jj_dsp
         if (next_on != 0) begin
           for (int path = 0; path < 3; path++) begin
             for (int tap = 0; tap < next_taps; tap++) begin
-              volts += next_table[pair][path][phase][tap]
-                       * real'(local_at(cycle - echo_lag - tap, (pair + 1 + path) % 4));
+              volts += next_table[pair][path][phase][tap] *
+                  real'(local_at(cycle - echo_lag - tap, (pair + 1 + path) % 4));
             end
           end
         end
@@ -383,8 +386,8 @@ module tb_jj_dsp
   bit transfer_aborted = 0;
 
   task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                              input logic [3:0] strb, output logic [31:0] rdata,
-                              output bit error, output int access_clock);
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit error,
+                              output int access_clock);
     int waits;
     int wait_limit;
     @(negedge clk);
@@ -409,7 +412,8 @@ module tb_jj_dsp
       if (pready) break;
       waits++;
       if (waits > 64) begin
-        fail($sformatf("APB %s 0x%04x: no pready after 64 wait states", write ? "write" : "read", addr));
+        fail($sformatf(
+             "APB %s 0x%04x: no pready after 64 wait states", write ? "write" : "read", addr));
         break;
       end
     end
@@ -418,8 +422,13 @@ module tb_jj_dsp
     access_clock = cycle;
     apb_transfers++;
     if (waits > wait_limit && !core_quiet_at(access_clock + waits) && !apb_release_hold) begin
-      fail($sformatf("APB %s 0x%04x: %0d wait states, limit %0d", write ? "write" : "read", addr, waits,
-                     wait_limit));
+      fail($sformatf(
+           "APB %s 0x%04x: %0d wait states, limit %0d",
+           write ? "write" : "read",
+           addr,
+           waits,
+           wait_limit
+           ));
     end
   endtask
 
@@ -436,14 +445,23 @@ module tb_jj_dsp
     if (transfer_aborted) return;
     was_running = regs.active_bit(RegCtrl, 0);
     if (core_block_end >= 0 && access_clock > core_block_end && access_clock <= core_quiet_end) begin
-      fail($sformatf("testbench placed an access at clock %0d, right after a core reset", access_clock));
+      fail($sformatf(
+           "testbench placed an access at clock %0d, right after a core reset", access_clock));
     end
-    regs.access(write, addr, data, strb, core_blocked_at(access_clock), expect_data, expect_error, check_data);
+    regs.access(write, addr, data, strb, core_blocked_at(access_clock), expect_data, expect_error,
+                check_data);
     if (expect_error) apb_errors++;
     if (!write && !expect_error && check_data) apb_reads_checked++;
     if (error != expect_error) begin
-      fail($sformatf("APB %s 0x%04x data 0x%08x strb %b: pslverr %0d, expected %0d", write ? "write" : "read",
-                     addr, data, strb, error, expect_error));
+      fail($sformatf(
+           "APB %s 0x%04x data 0x%08x strb %b: pslverr %0d, expected %0d",
+           write ? "write" : "read",
+           addr,
+           data,
+           strb,
+           error,
+           expect_error
+           ));
     end else if (!write && check_data && rdata !== expect_data) begin
       fail($sformatf("APB read 0x%04x: 0x%08x, expected 0x%08x", addr, rdata, expect_data));
     end
@@ -479,8 +497,8 @@ module tb_jj_dsp
   int phase_change_clock = -100;
 
   // commit bookkeeping follows the register reference, which has applied the write
-  task automatic note_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                            input int access_clock, input bit was_running);
+  task automatic note_write(input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, input int access_clock, input bit was_running);
     bit now_running;
     if ({addr[15:2], 2'b00} == RegCommit && strb[0] && data[0]) begin
       commit_clock = access_clock;
@@ -511,7 +529,7 @@ module tb_jj_dsp
 
   function automatic void end_segment(int clock);
     if (segments > 0 && running) begin
-      segment_stop[segments - 1] = clock;
+      segment_stop[segments-1] = clock;
       stop_trace(clock);
       running = 0;
     end
@@ -520,7 +538,7 @@ module tb_jj_dsp
   // Trace lines end with the clock of a change the trace format cannot carry,
   // because the model replays regs.txt alone.
   function automatic void stop_trace(int clock);
-    if (segments > 0 && segment_trace_end[segments - 1] < 0) segment_trace_end[segments - 1] = clock;
+    if (segments > 0 && segment_trace_end[segments-1] < 0) segment_trace_end[segments-1] = clock;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -529,8 +547,8 @@ module tb_jj_dsp
 
   // outputs are undefined until the first power-on reset has been applied
   bit                out_of_reset = 0;
-  logic signed [2:0] rx_store[MaxCycles][4];
-  bit                valid_store[MaxCycles];
+  logic signed [2:0] rx_store              [MaxCycles] [4];
+  bit                valid_store           [MaxCycles];
   int                valid_mismatches = 0;
   int                status_mismatches = 0;
 
@@ -560,29 +578,38 @@ module tb_jj_dsp
 
     // rx_valid from L clocks after c0 until the stop commit, two clocks of grace at the stop
     active_run = in_segment(cycle, segment);
-    expected = -1;
-    if (out_of_reset && lat_expect > 0 && regs.active_bit(RegCtrl, 1) && !core_quiet_at(cycle) && !valid_unknown) begin
+    expected   = -1;
+    if (out_of_reset && lat_expect > 0 && regs.active_bit(
+            RegCtrl, 1
+        ) && !core_quiet_at(
+            cycle
+        ) && !valid_unknown) begin
       if (active_run) expected = (cycle >= segment_c0[segment] + lat_expect) ? 1 : 0;
-      else if (segments == 0 || cycle > segment_stop[segments - 1] + 2) expected = 0;
+      else if (segments == 0 || cycle > segment_stop[segments-1] + 2) expected = 0;
     end
     if (expected >= 0 && int'(rx_valid) != expected) begin
       valid_mismatches++;
-      if (valid_mismatches <= MaxReports) fail($sformatf("rx_valid %0d, expected %0d", rx_valid, expected));
+      if (valid_mismatches <= MaxReports)
+        fail($sformatf("rx_valid %0d, expected %0d", rx_valid, expected));
     end
 
     // rx_status carries loc_ok while the path runs, two clocks of grace at each edge
     if (out_of_reset && rx_status[7:1] != 0) begin
       status_mismatches++;
-      if (status_mismatches <= MaxReports) fail($sformatf("rx_status 0x%02x has reserved bits set", rx_status));
+      if (status_mismatches <= MaxReports)
+        fail($sformatf("rx_status 0x%02x has reserved bits set", rx_status));
     end
     if (cycle <= commit_clock + 3) expected = -1;
-    else if (active_run && cycle >= segment_c0[segment] + 2) expected = int'(regs.active_bit(RegCtrl, 4));
-    else if (!active_run && (segments == 0 || cycle > segment_stop[segments - 1] + 3)) expected = 0;
+    else if (active_run && cycle >= segment_c0[segment] + 2)
+      expected = int'(regs.active_bit(RegCtrl, 4));
+    else if (!active_run && (segments == 0 || cycle > segment_stop[segments-1] + 3)) expected = 0;
     else expected = -1;
-    if (out_of_reset && !core_quiet_at(cycle) && !valid_unknown && expected >= 0
-        && int'(rx_status[0]) != expected) begin
+    if (out_of_reset && !core_quiet_at(
+            cycle
+        ) && !valid_unknown && expected >= 0 && int'(rx_status[0]) != expected) begin
       status_mismatches++;
-      if (status_mismatches <= MaxReports) fail($sformatf("rx_status[0] %0d, expected %0d", rx_status[0], expected));
+      if (status_mismatches <= MaxReports)
+        fail($sformatf("rx_status[0] %0d, expected %0d", rx_status[0], expected));
     end
 
     // edge clocks of rx_status and rx_valid, reported per segment
@@ -590,9 +617,9 @@ module tb_jj_dsp
       if (active_run && segment == segments - 1 && status_rise[segment] < 0 && rx_status[0]) begin
         status_rise[segment] = cycle;
       end
-      if (!running && segment_stop[segments - 1] >= 0 && cycle > segment_stop[segments - 1]) begin
-        if (valid_fall[segments - 1] < 0 && !rx_valid) valid_fall[segments - 1] = cycle;
-        if (status_fall[segments - 1] < 0 && !rx_status[0]) status_fall[segments - 1] = cycle;
+      if (!running && segment_stop[segments-1] >= 0 && cycle > segment_stop[segments-1]) begin
+        if (valid_fall[segments-1] < 0 && !rx_valid) valid_fall[segments-1] = cycle;
+        if (status_fall[segments-1] < 0 && !rx_status[0]) status_fall[segments-1] = cycle;
       end
     end
 
@@ -603,13 +630,15 @@ module tb_jj_dsp
         if (trace_handle == 0) fail($sformatf("cannot write %s", trace_name[segment]));
       end
       if (trace_handle != 0 && (segment_trace_end[segment] < 0 || cycle <= segment_trace_end[segment])) begin
-        $fwrite(trace_handle, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
-                cycle - segment_c0[segment], int'(signed'(adc_sample[0])), int'(signed'(adc_sample[1])),
-                int'(signed'(adc_sample[2])), int'(signed'(adc_sample[3])), signed_symbol(tx_symbol[0]),
-                signed_symbol(tx_symbol[1]), signed_symbol(tx_symbol[2]), signed_symbol(tx_symbol[3]),
+        $fwrite(trace_handle,
+                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                cycle - segment_c0[segment], int'(signed'(adc_sample[0])),
+                int'(signed'(adc_sample[1])), int'(signed'(adc_sample[2])),
+                int'(signed'(adc_sample[3])), signed_symbol(tx_symbol[0]), signed_symbol(
+                tx_symbol[1]), signed_symbol(tx_symbol[2]), signed_symbol(tx_symbol[3]),
                 int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
-                signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]), int'(pga_gain[1]),
-                int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
+                signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
+                int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
       end else if (trace_handle != 0) begin
         $fclose(trace_handle);
         trace_handle = 0;
@@ -628,9 +657,11 @@ module tb_jj_dsp
   assign power_on = !rst_n && !presetn;
 
   a_phase_one_step :
-  assert property (@(posedge clk) disable iff (power_on)
-      (7'(phase_code - $past(phase_code)) inside {7'd0, 7'd1, 7'd127}))
-  else fail($sformatf("phase_code moved from %0d to %0d in one clock", $past(phase_code), phase_code));
+  assert property (@(posedge clk) disable iff (power_on) (7'(phase_code - $past(
+      phase_code
+  )) inside {7'd0, 7'd1, 7'd127}))
+  else
+    fail($sformatf("phase_code moved from %0d to %0d in one clock", $past(phase_code), phase_code));
 
   // Reference stage: one step toward the active target. Three clocks after a
   // target change are left to the pipeline, whose depth the stage may choose.
@@ -656,8 +687,14 @@ module tb_jj_dsp
         if (int'(phase_code) != expected) begin
           phase_mismatches++;
           if (phase_mismatches <= MaxReports) begin
-            fail($sformatf("phase_code %0d after %0d, expected %0d (target %0d, override %0d)", phase_code,
-                           phase_previous, expected, target, override[8]));
+            fail($sformatf(
+                 "phase_code %0d after %0d, expected %0d (target %0d, override %0d)",
+                 phase_code,
+                 phase_previous,
+                 expected,
+                 target,
+                 override[8]
+                 ));
           end
         end
       end
@@ -745,8 +782,13 @@ module tb_jj_dsp
           if (int'(pga_gain[pair]) != gain_reference[cycle-3][pair]) begin
             gain_mismatches++;
             if (gain_mismatches <= MaxReports) begin
-              fail($sformatf("pga_gain[%0d] %0d, reference %0d (sample %0d)", pair, pga_gain[pair],
-                             gain_reference[cycle-3][pair], k - 3));
+              fail($sformatf(
+                   "pga_gain[%0d] %0d, reference %0d (sample %0d)",
+                   pair,
+                   pga_gain[pair],
+                   gain_reference[cycle-3][pair],
+                   k - 3
+                   ));
             end
           end
         end
@@ -777,14 +819,15 @@ module tb_jj_dsp
     int symbol[4];
     jj_tb_path_check path_check;
 
-    c0 = segment_c0[segment];
+    c0   = segment_c0[segment];
     last = (segment_stop[segment] >= 0) ? segment_stop[segment] : cycle - 1;
-    $display("TB SEGMENT %0d c0=%0d status_rise=%0d stop_commit=%0d valid_fall=%0d status_fall=%0d", segment, c0,
-             status_rise[segment], segment_stop[segment], valid_fall[segment], status_fall[segment]);
+    $display("TB SEGMENT %0d c0=%0d status_rise=%0d stop_commit=%0d valid_fall=%0d status_fall=%0d",
+             segment, c0, status_rise[segment], segment_stop[segment], valid_fall[segment],
+             status_fall[segment]);
     if (last >= MaxCycles) last = MaxCycles - 1;
     data_latency = -1;
 
-    first_valid = -1;
+    first_valid  = -1;
     for (int clock = c0; clock <= last; clock++) begin
       if (valid_store[clock]) begin
         first_valid = clock;
@@ -808,8 +851,15 @@ module tb_jj_dsp
       if (!path_check.step(symbol)) begin
         illegal++;
         if (illegal <= MaxReports) begin
-          fail($sformatf("segment %0d: quartet %0d %0d %0d %0d at clock %0d leaves the trellis", segment,
-                         symbol[0], symbol[1], symbol[2], symbol[3], clock));
+          fail($sformatf(
+               "segment %0d: quartet %0d %0d %0d %0d at clock %0d leaves the trellis",
+               segment,
+               symbol[0],
+               symbol[1],
+               symbol[2],
+               symbol[3],
+               clock
+               ));
         end
       end
     end
@@ -817,8 +867,9 @@ module tb_jj_dsp
     // data latency: the lag that lines decisions up with the far-end symbols,
     // while the coefficients are the loaded ones
     if (!segment_scored[segment]) begin
-      $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d illegal=%0d (coefficients reset, not scored)",
-               segment, c0, first_valid, first_valid - c0, illegal);
+      $display(
+          "TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d illegal=%0d (coefficients reset, not scored)",
+          segment, c0, first_valid, first_valid - c0, illegal);
       data_latency = -2;
       return;
     end
@@ -836,14 +887,19 @@ module tb_jj_dsp
       end
       if (match > best_match) begin
         best_match = match;
-        best_lag = lag;
+        best_lag   = lag;
       end
     end
     if (count == 0 || best_match * 10 < count * 9) begin
-      fail($sformatf("segment %0d: no lag lines up the decisions with the far end (best %0d of %0d)", segment,
-                     best_match, count));
-      $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=none illegal=%0d", segment,
-               c0, first_valid, first_valid - c0, illegal);
+      fail($sformatf(
+           "segment %0d: no lag lines up the decisions with the far end (best %0d of %0d)",
+           segment,
+           best_match,
+           count
+           ));
+      $display(
+          "TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=none illegal=%0d",
+          segment, c0, first_valid, first_valid - c0, illegal);
       return;
     end
     data_latency = best_lag - cursor_delay;
@@ -866,10 +922,11 @@ module tb_jj_dsp
     end
     total_symbol_errors += errors[0] + errors[1] + errors[2] + errors[3];
     total_compared += compared;
-    $display("TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=%0d compared=%0d",
-             segment, c0, first_valid, first_valid - c0, data_latency, compared);
-    $display("TB SEGMENT %0d symbol_errors=%0d,%0d,%0d,%0d quartet_errors=%0d illegal=%0d", segment,
-             errors[0], errors[1], errors[2], errors[3], quartet_errors, illegal);
+    $display(
+        "TB SEGMENT %0d c0=%0d first_valid=%0d valid_latency=%0d data_latency=%0d compared=%0d",
+        segment, c0, first_valid, first_valid - c0, data_latency, compared);
+    $display("TB SEGMENT %0d symbol_errors=%0d,%0d,%0d,%0d quartet_errors=%0d illegal=%0d",
+             segment, errors[0], errors[1], errors[2], errors[3], quartet_errors, illegal);
   endfunction
 
   function automatic bit quartet_equal(int clock, int lag);
@@ -888,8 +945,8 @@ module tb_jj_dsp
       return;
     end
     for (int clock = segment_c0[0] - 64; clock < cycle && clock < MaxCycles; clock++) begin
-      $fwrite(handle, "%0d %0d %0d %0d %0d\n", clock - segment_c0[0], far_at(clock, 0), far_at(clock, 1),
-              far_at(clock, 2), far_at(clock, 3));
+      $fwrite(handle, "%0d %0d %0d %0d %0d\n", clock - segment_c0[0], far_at(clock, 0), far_at(
+              clock, 1), far_at(clock, 2), far_at(clock, 3));
     end
     $fclose(handle);
   endfunction
@@ -908,16 +965,28 @@ module tb_jj_dsp
         if (latency[segment] < 0) fail($sformatf("segment %0d: latency not measured", segment));
         else begin
           if (latency[segment] != lat_expect) begin
-            fail($sformatf("segment %0d: data latency %0d, specified %0d", segment, latency[segment],
-                           lat_expect));
+            fail($sformatf(
+                 "segment %0d: data latency %0d, specified %0d",
+                 segment,
+                 latency[segment],
+                 lat_expect
+                 ));
           end
           if (lat_limit > 0 && latency[segment] > lat_limit) begin
-            fail($sformatf("segment %0d: data latency %0d above the limit %0d", segment, latency[segment],
-                           lat_limit));
+            fail($sformatf(
+                 "segment %0d: data latency %0d above the limit %0d",
+                 segment,
+                 latency[segment],
+                 lat_limit
+                 ));
           end
           if (segment > 0 && latency[segment] != latency[0]) begin
-            fail($sformatf("segment %0d: latency %0d differs from the first start (%0d)", segment,
-                           latency[segment], latency[0]));
+            fail($sformatf(
+                 "segment %0d: latency %0d differs from the first start (%0d)",
+                 segment,
+                 latency[segment],
+                 latency[0]
+                 ));
           end
         end
       end
@@ -925,15 +994,18 @@ module tb_jj_dsp
     if (max_errors >= 0 && total_symbol_errors > max_errors) begin
       fail($sformatf("%0d symbol errors, at most %0d allowed", total_symbol_errors, max_errors));
     end
-    if (max_errors >= 0 && segment_count > 0 && total_compared == 0) fail("no decoded quartet was compared");
+    if (max_errors >= 0 && segment_count > 0 && total_compared == 0)
+      fail("no decoded quartet was compared");
     if (far_dump != "" && segment_count > 0) dump_far_symbols();
     failures += apb_check.failures;
-    $display("TB STATS cycles=%0d segments=%0d apb_transfers=%0d apb_errors=%0d apb_reads_checked=%0d",
-             cycle, segment_count, apb_transfers, apb_errors, apb_reads_checked);
-    $display("TB STATS phase_moves=%0d gain_compared=%0d pga_gain=%0d,%0d,%0d,%0d", phase_moves, gain_compared,
-             pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]);
-    $display("TB CHECKS valid_mismatches=%0d status_mismatches=%0d phase_mismatches=%0d gain_mismatches=%0d apb_assertions=%0d",
-             valid_mismatches, status_mismatches, phase_mismatches, gain_mismatches, apb_check.failures);
+    $display(
+        "TB STATS cycles=%0d segments=%0d apb_transfers=%0d apb_errors=%0d apb_reads_checked=%0d",
+        cycle, segment_count, apb_transfers, apb_errors, apb_reads_checked);
+    $display("TB STATS phase_moves=%0d gain_compared=%0d pga_gain=%0d,%0d,%0d,%0d", phase_moves,
+             gain_compared, pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]);
+    $display(
+        "TB CHECKS valid_mismatches=%0d status_mismatches=%0d phase_mismatches=%0d gain_mismatches=%0d apb_assertions=%0d",
+        valid_mismatches, status_mismatches, phase_mismatches, gain_mismatches, apb_check.failures);
     if (failures == 0) begin
       $display("TB RESULT PASS");
       $finish;
@@ -967,13 +1039,13 @@ module tb_jj_dsp
 
   task automatic power_on_reset();
     @(negedge clk);
-    rst_n <= 1'b0;
+    rst_n   <= 1'b0;
     presetn <= 1'b0;
     regs.power_on();
     repeat (2) @(negedge clk);
     out_of_reset = 1;
     repeat (4) @(negedge clk);
-    rst_n <= 1'b1;
+    rst_n   <= 1'b1;
     presetn <= 1'b1;
     repeat (8) @(negedge clk);
   endtask
@@ -991,33 +1063,43 @@ module tb_jj_dsp
   // ---------------------------------------------------------------------------
 
   task automatic replay(string name);
-    int          handle;
-    int          line_number;
-    string       line;
-    string       kind;
-    logic [31:0] addr;
-    logic [31:0] data;
-    logic [31:0] rdata;
-    bit          error;
-    int          fields;
+    int           handle;
+    int           line_number;
+    string        line;
+    string        kind;
+    logic  [31:0] addr;
+    logic  [31:0] data;
+    logic  [31:0] rdata;
+    bit           error;
+    int           fields;
     handle = $fopen(name, "r");
     if (handle == 0) $fatal(1, "cannot open %s", name);
     line_number = 0;
-    while ($fgets(line, handle) > 0) begin
+    while ($fgets(
+        line, handle
+    ) > 0) begin
       line_number++;
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
-      kind = line.substr(0, 0);
+      kind   = line.substr(0, 0);
       fields = $sscanf(line.substr(2, line.len() - 1), "0x%h 0x%h", addr, data);
       if (kind == "W" && fields == 2) apb_checked(1'b1, addr[15:0], data, 4'hF, rdata, error);
       else if ((kind == "R" && fields == 2) || (kind == "C" && fields >= 1)) begin
         apb_checked(1'b0, addr[15:0], '0, 4'h0, rdata, error);
         if (kind == "R" && (error || rdata !== data)) begin
-          fail($sformatf("%s:%0d read 0x%04x: 0x%08x (pslverr %0d), expected 0x%08x", name, line_number,
-                         addr[15:0], rdata, error, data));
+          fail($sformatf(
+               "%s:%0d read 0x%04x: 0x%08x (pslverr %0d), expected 0x%08x",
+               name,
+               line_number,
+               addr[15:0],
+               rdata,
+               error,
+               data
+               ));
         end
       end else fail($sformatf("%s:%0d cannot parse '%s'", name, line_number, line));
-      if (kind == "W" && error) fail($sformatf("%s:%0d write 0x%04x completed with pslverr", name, line_number,
-                                               addr[15:0]));
+      if (kind == "W" && error)
+        fail($sformatf("%s:%0d write 0x%04x completed with pslverr", name, line_number, addr[15:0]
+             ));
     end
     $fclose(handle);
     apb_idle();
@@ -1044,7 +1126,8 @@ module tb_jj_dsp
     apb_read(RegPathBreaks, count);
     apb_idle();
     $display("TB PATH_BREAKS %0d", count);
-    if (max_errors == 0 && count != 0) fail($sformatf("PATH_BREAKS reads %0d on a clean channel", count));
+    if (max_errors == 0 && count != 0)
+      fail($sformatf("PATH_BREAKS reads %0d on a clean channel", count));
   endtask
 
   task automatic stop_path();
@@ -1064,7 +1147,7 @@ module tb_jj_dsp
     stop_path();
     wait_clocks(100);
     start_path();
-    wait_until(segment_c0[segments - 1] + cycles);
+    wait_until(segment_c0[segments-1] + cycles);
   endtask
 
   task automatic walk_phase(int target);
@@ -1081,9 +1164,10 @@ module tb_jj_dsp
       @(posedge clk);
       if (first_move < 0 && int'(phase_code) != start_code) first_move = cycle;
     end
-    $display("TB PHASE from=%0d target=%0d commit=%0d first_move=%0d reached=%0d", start_code, target, commit_clock,
-             first_move, cycle);
-    if (int'(phase_code) != target) fail($sformatf("phase_code %0d never reached target %0d", phase_code, target));
+    $display("TB PHASE from=%0d target=%0d commit=%0d first_move=%0d reached=%0d", start_code,
+             target, commit_clock, first_move, cycle);
+    if (int'(phase_code) != target)
+      fail($sformatf("phase_code %0d never reached target %0d", phase_code, target));
     wait_clocks(8);
   endtask
 
@@ -1093,8 +1177,8 @@ module tb_jj_dsp
     @(negedge clk);
     rst_n <= 1'b0;
     core_block_start = cycle + 2;
-    core_block_end = -1;
-    core_quiet_end = -1;
+    core_block_end   = -1;
+    core_quiet_end   = -1;
     if (running) begin
       end_segment(cycle);
       valid_unknown = 1;
@@ -1149,8 +1233,15 @@ module tb_jj_dsp
     repeat (count) begin
       @(posedge clk);
       if (rx_valid || rx_status != 0 || pga_gain != {4{5'd16}}) begin
-        fail($sformatf("in core reset: rx_valid %0d rx_status 0x%02x pga_gain %0d %0d %0d %0d", rx_valid,
-                       rx_status, pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]));
+        fail($sformatf(
+             "in core reset: rx_valid %0d rx_status 0x%02x pga_gain %0d %0d %0d %0d",
+             rx_valid,
+             rx_status,
+             pga_gain[0],
+             pga_gain[1],
+             pga_gain[2],
+             pga_gain[3]
+             ));
       end
     end
   endtask
@@ -1208,10 +1299,14 @@ module tb_jj_dsp
       core_reset_fall();
     join
     fall_clock = core_block_start - 2;
-    $display("TB CORE_RESET fall=%0d waiting_read_done=%0d pslverr=%0d", fall_clock, last_access_clock, error);
+    $display("TB CORE_RESET fall=%0d waiting_read_done=%0d pslverr=%0d", fall_clock,
+             last_access_clock, error);
     if (last_access_clock != fall_clock + 3) begin
-      fail($sformatf("waiting coefficient read ended in clock %0d, expected %0d (after the internal reset)",
-                     last_access_clock, fall_clock + 3));
+      fail($sformatf(
+           "waiting coefficient read ended in clock %0d, expected %0d (after the internal reset)",
+           last_access_clock,
+           fall_clock + 3
+           ));
     end
     core_reset_assert_model();
     apb_read(RegStatus, rdata);
@@ -1229,7 +1324,8 @@ module tb_jj_dsp
       apb_checked(1'b0, RegStatus, '0, 4'h0, rdata, error);
       core_reset_rise();
     join
-    $display("TB CORE_RELEASE rise=%0d status_read=%0d pslverr=%0d", core_block_end - 1, last_access_clock, error);
+    $display("TB CORE_RELEASE rise=%0d status_read=%0d pslverr=%0d", core_block_end - 1,
+             last_access_clock, error);
     apb_idle();
     wait_until(core_quiet_end + 1);
     apb_read(RegStatus, rdata);
@@ -1278,13 +1374,15 @@ module tb_jj_dsp
     core_reset_alone();
     apb_reset_alone();
     wait_clocks(20);
-    if (int'(phase_code) != 70) fail($sformatf("phase_code %0d after the resets, expected 70", phase_code));
+    if (int'(phase_code) != 70)
+      fail($sformatf("phase_code %0d after the resets, expected 70", phase_code));
     override = regs.active_value(RegPhaseOvr);
     apb_write(RegPhaseOvr, override & ~32'h100);
     apb_write(RegCommit, 32'h1);
     apb_idle();
     wait_clocks(20);
-    if (int'(phase_code) != 70) fail($sformatf("phase_code %0d after the override release", phase_code));
+    if (int'(phase_code) != 70)
+      fail($sformatf("phase_code %0d after the override release", phase_code));
   endtask
 
   task automatic run_gain();
@@ -1300,7 +1398,8 @@ module tb_jj_dsp
     expect_valid = 1;
     c0 = segment_c0[0];
     override = regs.active_value(RegGainOvr);
-    if (!override[31] || !regs.active_bit(RegCtrl, 2)) fail("gain test needs the override and CTRL.agc_en");
+    if (!override[31] || !regs.active_bit(RegCtrl, 2))
+      fail("gain test needs the override and CTRL.agc_en");
     window = 1 << ((regs.active_value(RegAgcCfg) >> 12) & 32'hF);
 
     // level step under the override, then release in the middle of a window
@@ -1309,15 +1408,19 @@ module tb_jj_dsp
     apb_write(RegGainOvr, override & ~32'h8000_0000);
     while (((cycle - c0) % window) != window / 4) @(posedge clk);
     apb_write(RegCommit, 32'h1);
-    release_clock = commit_clock;
+    release_clock   = commit_clock;
     gain_skip_until = release_clock + 4;
     apb_idle();
     wait_until(release_clock + cycles);
 
     for (int pair = 0; pair < 4; pair++) begin
       if (int'(pga_gain[pair]) > int'(override[8*pair+:5]) - 4) begin
-        fail($sformatf("pga_gain[%0d] moved from %0d only to %0d after the level step", pair,
-                       override[8*pair+:5], pga_gain[pair]));
+        fail($sformatf(
+             "pga_gain[%0d] moved from %0d only to %0d after the level step",
+             pair,
+             override[8*pair+:5],
+             pga_gain[pair]
+             ));
       end
     end
   endtask
@@ -1327,16 +1430,16 @@ module tb_jj_dsp
     logic [31:0] rdata;
     logic [31:0] data;
     logic [15:0] addr;
-    logic [3:0]  strb;
+    logic [ 3:0] strb;
     bit          write;
     bit          error;
     int          choice;
     int          cls;
     for (int index = 0; index < apb_count; index++) begin
       choice = int'(apb_random.below(100));
-      write = apb_random.below(2) == 1;
-      strb = 4'hF;
-      data = apb_random.next32();
+      write  = apb_random.below(2) == 1;
+      strb   = 4'hF;
+      data   = apb_random.next32();
       if (choice < 35) begin
         addr = ShadowAddr[apb_random.below(NumShadow)] | 16'(apb_random.below(4));
         if (write && apb_random.below(4) == 0) strb = 4'(apb_random.below(15) + 1);
@@ -1345,7 +1448,9 @@ module tb_jj_dsp
         addr = (apb_random.below(2) == 1) ? RegCommit : RegShadowState;
         data = 32'h1;
       end else if (choice < 60) begin
-        case (apb_random.below(9))
+        case (apb_random.below(
+            9
+        ))
           0: addr = RegId;
           1: addr = RegStatus;
           2: addr = RegIrqStatus;
@@ -1358,7 +1463,8 @@ module tb_jj_dsp
         endcase
       end else begin
         cls = (apb_random.below(8) == 0) ? int'(apb_random.below(8)) : int'(apb_random.below(5));
-        addr = 16'h8000 | 16'(cls << 12) | 16'(apb_random.below(4) << 10) | 16'(apb_random.below(256) << 2);
+        addr = 16'h8000 | 16'(cls << 12) | 16'(apb_random.below(4) << 10) |
+            16'(apb_random.below(256) << 2);
         if (apb_random.below(8) != 0) data = 32'(int'(apb_random.below(1 << 15)) - (1 << 14));
         if (write && apb_random.below(10) == 0) strb = 4'(apb_random.below(15));
       end

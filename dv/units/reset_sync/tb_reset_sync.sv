@@ -21,7 +21,7 @@ module tb_reset_sync;
   // even when the flops start from random values
   logic rst_n = 1'b1;
   logic presetn = 1'b1;
-  initial #0.1 {rst_n, presetn} = 2'b00;
+  initial #0.1{rst_n, presetn} = 2'b00;
   logic por_rst_n;
   logic core_rst_n;
   logic apb_rst_n;
