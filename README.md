@@ -96,7 +96,7 @@ Each run is described in full in the section of the specification or the test it
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
 | Loss of the bit-exact EDGE hybrid, tail-weighted FFE | 0.44 dB (21.06 dB) | 1.0 dB | `make ser-fixed` |
-| Loss of the bit-exact REACH hybrid, tail-weighted FFE | REACH_LOSS | 0.5 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, tail-weighted FFE | 0.55 dB (24.29 dB), missed | 0.5 dB | `make ser-fixed` |
 | Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
@@ -117,7 +117,7 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| REACH SER target | REACH_KNOWN |
+| REACH SER target | Missed. The bit-exact REACH hybrid with the tail-weighted FFE needs 24.29 dB at SER 1e-4, 0.55 dB above the floating-point full-trellis decoder, against a 0.5 dB target (one noise seed, `make ser-fixed`). The floating-point reference itself moves by up to 0.6 dB between seeds. Tail weights of 0.1, 0.3 and 1 were tried (best floating-point loss 0.42 dB). Adaptive tail leakage is not built yet. |
 | Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
 | Coverage target (`make coverage`) | Not built yet. |
