@@ -104,7 +104,7 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | all pass | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 19 killed, 2 waived of 21 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` | CI_TIME | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 17.8 min (1,069 s, with other jobs on the machine) | 30 min | `bash .ci/run` |
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
 high-pass, at one noise seed and at least 10^6 quartets per point, with coefficients computed from the
