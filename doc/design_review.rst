@@ -80,14 +80,16 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Cycle budget per test, converged starts loaded through APB, batched model, cached curves.
      - CI run time recorded in the README at each landing.
    * - 10
-     - The reference paper's own r = 1 hybrid loses about 1.3 dB to the full-trellis decoder, above the
-       1.0 dB EDGE limit.
+     - The r = 1 hybrid of "Design and FPGA Implementation of Decision Feedback Equalizer of Hybrid
+       Architecture" (section 2.1) loses about 1.3 dB to the full-trellis decoder, above the 1.0 dB EDGE
+       limit.
      - Serious
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
      - ``make ser`` (floating point) and ``dv/model/jj_ser_fixed.py`` (bit-exact). With the
        tail-weighted FFE design the EDGE loss is 0.44 dB, within target. REACH loses 0.55 dB against
-       its 0.5 dB target and is listed as a known issue.
+       its 0.5 dB target and is listed as a known issue. On our 100 m channel the plain hybrid loses
+       2.10 dB, more than the published figure.
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious
