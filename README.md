@@ -66,17 +66,18 @@ skew come from `PAIR_MAP` and `SKEW`. Coefficients are loaded over APB.
 ## 4 Build and Test
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys, Python 3 with
-NumPy and pytest. The test command is:
+NumPy, pytest and pytest-xdist. The test command, which CI runs through `bash .ci/run`, is:
 
 ```
-make lint elab test
+make ci
 ```
 
 | Target         | What it runs                                                                  |
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver |
-| `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, proofs, mutants |
+| `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
+| `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests    |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
