@@ -81,10 +81,12 @@ make ci
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
+| `make ser-fixed` | SER of the bit-exact hybrid as implemented (outside CI)                     |
+| `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 ## 5 Measured Results
 
-The figures below were measured on this machine (8 cores) with the commands named in the first column.
+The figures below were measured on this machine (8 cores) with the commands named in the last column.
 Each run is described in full in the section of the specification or the test it names.
 
 | Figure | Measured | Target | Make target or command |
