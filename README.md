@@ -105,7 +105,7 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
-| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | all pass | all pass | `make formal` |
+| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | 17 passed, 1 skipped (full-width REACH metric proof, see known issues) | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 19 killed, 2 waived of 21 | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 17.8 min (1,069 s, with other jobs on the machine) | 30 min | `bash .ci/run` |
 
