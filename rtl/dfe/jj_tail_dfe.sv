@@ -29,33 +29,33 @@ module jj_tail_dfe
   localparam int DecPost = CFG.dec_post;
 
   // ---------------------------------------------------------------------------
-  // Coefficient storage
+  // Coefficients
   // ---------------------------------------------------------------------------
 
   // indexed by postcursor number, as on the coefficient bus
   logic [NumPairs-1:0][Taps:1][CoefW-1:0] coef;
+  logic                                   read_valid;
+  logic [CoefTagW-1:0]                    read_tag;
+  logic [ApbDataW-1:0]                    read_data;
 
-  logic class_hit;
-  logic write_hit;
-  logic read_hit;
-
-  assign class_hit = coef_req.valid && coef_req.cls == CoefDfe;
-  assign write_hit = class_hit && coef_req.write;
-  assign read_hit  = class_hit && !coef_req.write;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      coef <= '0;
-    end else if (write_hit) begin
-      for (int p = 0; p < NumPairs; p++) begin
-        for (int t = 1; t <= Taps; t++) begin
-          if (coef_req.pair == PairIdxW'(p) && coef_req.tap == CoefTapW'(t)) begin
-            coef[p][t] <= coef_req.wdata[CoefW-1:0];
-          end
-        end
-      end
-    end
-  end
+  jj_coef_regs #(
+      .coef_req_t(coef_req_t),
+      .Class     (CoefDfe),
+      .NumTaps   (Taps),
+      .FirstTap  (1),
+      .CoefW     (CoefW),
+      .Signed    (1'b1),
+      .ResetTap  (0),
+      .ResetValue(0)
+  ) u_coef (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .coef_req  (coef_req),
+      .coef      (coef),
+      .read_valid(read_valid),
+      .read_tag  (read_tag),
+      .read_data (read_data)
+  );
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
@@ -65,83 +65,15 @@ module jj_tail_dfe
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Read pipeline
-  // ---------------------------------------------------------------------------
-
-  logic                read_valid_q;
-  logic [CoefTagW-1:0] read_tag_q;
-  logic [PairIdxW-1:0] read_pair_q;
-  logic [CoefTapW-1:0] read_tap_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      read_tag_q   <= '0;
-      read_pair_q  <= '0;
-      read_tap_q   <= '0;
-    end else begin
-      read_valid_q <= read_hit;
-      read_tag_q   <= read_hit ? coef_req.tag : '0;
-      read_pair_q  <= read_hit ? coef_req.pair : '0;
-      read_tap_q   <= read_hit ? coef_req.tap : '0;
-    end
-  end
-
-  // tap select per pair, then pair select
-  logic [NumPairs-1:0][CoefW-1:0] tap_selected;
-
-  always_comb begin
-    tap_selected = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      for (int t = 1; t <= Taps; t++) begin
-        if (read_tap_q == CoefTapW'(t)) begin
-          tap_selected[p] = coef[p][t];
-        end
-      end
-    end
-  end
-
-  logic                           select_valid_q;
-  logic [CoefTagW-1:0]            select_tag_q;
-  logic [PairIdxW-1:0]            select_pair_q;
-  logic [NumPairs-1:0][CoefW-1:0] select_value_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      select_valid_q <= 1'b0;
-      select_tag_q   <= '0;
-      select_pair_q  <= '0;
-      select_value_q <= '0;
-    end else begin
-      select_valid_q <= read_valid_q;
-      select_tag_q   <= read_tag_q;
-      select_pair_q  <= read_pair_q;
-      select_value_q <= read_valid_q ? tap_selected : '0;
-    end
-  end
-
-  logic [CoefW-1:0] pair_selected;
-
-  always_comb begin
-    pair_selected = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      if (select_pair_q == PairIdxW'(p)) begin
-        pair_selected = select_value_q[p];
-      end
-    end
-  end
-
+  // the bank answers in two clocks, the response register makes CoefRspLat
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coef_rsp <= '0;
     end else begin
-      coef_rsp <= '0;
-      if (select_valid_q) begin
-        coef_rsp.valid <= 1'b1;
-        coef_rsp.tag   <= select_tag_q;
-        coef_rsp.rdata <= {{(ApbDataW - CoefW) {pair_selected[CoefW-1]}}, pair_selected};
-      end
+      coef_rsp       <= '0;
+      coef_rsp.valid <= read_valid;
+      coef_rsp.tag   <= read_tag;
+      coef_rsp.rdata <= read_data;
     end
   end
 
@@ -184,8 +116,10 @@ module jj_tail_dfe
       request_seen <= '0;
       request_tag  <= '0;
     end else begin
-      request_seen <= {request_seen[CoefRspLat-2:0], read_hit};
-      request_tag  <= {request_tag[CoefRspLat-2:0], coef_req.tag};
+      request_seen <= {
+        request_seen[CoefRspLat-2:0], coef_req.valid && coef_req.cls == CoefDfe && !coef_req.write
+      };
+      request_tag <= {request_tag[CoefRspLat-2:0], coef_req.tag};
     end
   end
 

@@ -1,3 +1,4 @@
 rtl/wrap/jj_reset_sync.sv
 rtl/wrap/jj_bit_sync.sv
 rtl/wrap/jj_align_fifo.sv
+rtl/wrap/jj_coef_regs.sv
