@@ -107,11 +107,12 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | 17 passed, 1 skipped (full-width REACH metric proof, see known issues) | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 19 killed, 2 waived of 21 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 17.8 min (1,069 s, with other jobs on the machine) | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 18.8 min (1,128 s) | 30 min | `bash .ci/run` |
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
 high-pass, at one noise seed and at least 10^6 quartets per point, with coefficients computed from the
-known channel. The slack figures are before placement, so they carry no wire delay or clock tree.
+known channel. The slack figures are before placement, so they carry no wire delay or clock tree. The tail DFE was
+synthesized before its coefficients moved into the shared coefficient bank, and has not been run since.
 
 ## 6 Known Issues
 
