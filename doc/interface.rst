@@ -34,9 +34,11 @@ Sample-to-decision latency (L)                 30          38
 Latency limit                                  32          40
 =============================================  ==========  ==========
 
-The block does not yet contain the timing loop, the adaptation engine, the startup sequencer, the
-monitor or the correlation search of the deskew unit. Until they exist, the outputs they would drive are
-set from registers (section 9), and the rules they must follow are given in section 12.
+Every adaptive coefficient is refreshed by the adaptation engine (section 6.10), a time-shared
+sign-error LMS whose one error point is the tail DFE slicer input. The block does not yet contain the
+timing loop, the startup sequencer, the monitor or the correlation search of the deskew unit. Until they
+exist, the controls they would drive are set from registers (section 9), and the rules they must follow
+are given in section 12.
 
 2 Ports
 =======
@@ -235,8 +237,12 @@ pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resoluti
 
 * ``x_p[k] = sat_10(a_p[k] - rnd_14(dc_p))``, where dc_p is the value after the updates from the slicer
   errors e_p[m] with m <= k - 9.
-* When ``CTRL.dc_en`` is 1, the error e_p[m] of the tail DFE (section 6.5) updates
-  ``dc_p = sat_24(dc_p + sgn(e_p[m]) * DC_CFG.step)``. When ``CTRL.dc_en`` is 0, dc_p holds.
+* In the clock in which the error e_p[m] of the tail DFE (section 6.5) is first visible (c0 + m + 9),
+  it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class is
+  enabled in that clock. S is the DC step shift of the schedule stage of that clock (section 6.10). The
+  DC class is enabled while ``CTRL.dc_en`` is 1, ``FREEZE.dc`` is 0, and, in reference mode, the
+  reference is locked. Otherwise dc_p holds. DC restore has no leakage, because the estimate must hold a
+  real offset.
 
 Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
 sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` (values below 4 act as
@@ -297,13 +303,18 @@ The NEXT canceller of receive pair p has three paths. Path q (0 to 2) is driven 
 The tail DFE of physical pair p holds postcursor coefficients f_1 to f_16. F is 2 (EDGE) or 3 (REACH),
 so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y for the decoder.
 
-* ``y[k] = sat_12(z[k] - rnd_4(sum over i = F..16 of f_i * b[k - i]))``
-* ``d[k] = sat_12(rnd_4(16 * y[k] - sum over i = 1..F-1 of f_i * b[k - i]))``
+* ``y[k] = sat_12(z[k] - rnd_4(sum over i = F..16 of f_i * phi[k - i]))``
+* ``d[k] = sat_12(rnd_4(16 * y[k] - sum over i = 1..F-1 of f_i * phi[k - i]))``
 * ``b[k] = clamp(floor((d[k] + 64) / 128), -M, +M)`` is the tentative decision, with M = 2 when
   ``CTRL.trellis_en`` is 1 and M = 1 otherwise
-* ``e[k] = d[k] - 128 * b[k]``
+* ``phi[k]`` is the feedback symbol, r[k] (section 6.9) in reference mode while the reference is
+  locked, and b[k] otherwise
+* ``e[k] = d[k] - 128 * tau[k]`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
+  reference mode while the reference is locked, and b[k] otherwise
 
-M for b[k] follows ``CTRL.trellis_en`` in clock c0 + k + 8.
+M for b[k], the error mode (``ADAPT_CTRL.mode``) and the lock flag for sample k are those held in clock
+c0 + k + 8. The error e[k] is the one error point of the block. It drives the DC restore of the same
+pair and, through its sign, every update lane (section 6.10).
 
 6.6 Deskew and pair map
 -----------------------
@@ -399,6 +410,111 @@ not built). With delta = (target - code) mod 128, the code increases by one when
 decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
 target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
 power-on reset only, so neither reset alone moves the sampling clock.
+
+6.9 Reference generator
+-----------------------
+
+The reference generator rebuilds the far end's training sequence (section 8.3) from the tentative
+decisions and supplies the reference symbol r_p[k] of every physical pair. It runs the polynomial of
+the far end, so a master (synchronized ``master_select`` = 1) runs the slave polynomial and a slave the
+master polynomial. Pair map, inversion and skew are those of ``PAIR_MAP`` and ``SKEW``.
+
+Let m0 be ``PAIR_MAP.phys_0`` and u0 = -1 when ``PAIR_MAP.invert_0`` is 1, +1 otherwise. The
+observation of sample j is o[j] = u0 * b_m0[j], taken in clock c0 + j + 9, and it belongs to sequence
+index n = j + ``SKEW.m0``. A zero observation is an erasure. A nonzero one carries the bit
+s[n] = 1 when o[j] = -1 and 0 when o[j] = +1. The generator has three states, with the rules below
+applied once per observation, j = 0, 1, 2 and so on.
+
+=========  ================================================================================
+State      Rule for observation j
+=========  ================================================================================
+acquire    A nonzero observation shifts its bit into the 33-bit state (bit 0 newest) and
+           increments the run count. An erasure clears the run count. When the count
+           reaches 33, the state holds s[n] to s[n-32] and the generator moves to verify.
+verify     The generator predicts s[n] from its state by the far end's recursion and shifts
+           the prediction in. The observation mismatches when it is an erasure or its bit
+           differs from the prediction. After 64 observations the generator moves to locked
+           when at most 4 mismatched, and to acquire (run count 0) otherwise.
+locked     Prediction and mismatch as in verify. Observations are counted in windows of
+           256. When 64 mismatches are counted within one window, the generator moves to
+           acquire (run count 0) at once. The mismatch count restarts with every window.
+=========  ================================================================================
+
+The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
+stopped the generator is in acquire with a zero state and run count. The window and the verify
+count start at 0 on entry to their state.
+
+While locked, the generator knows s[n] for every index, and the reference of physical pair p for
+sample k is
+
+* ``r_p[k] = u_l * g_l[k + SKEW.p]``, where l is the lowest logical pair with ``PAIR_MAP.phys_l`` = p
+  and g_l[i] is the symbol of logical pair l after step i of the far end's generator (section 8.3).
+  When no logical pair maps to p, r_p[k] is 0.
+
+r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. Indices
+ahead of the newest observation are predicted by the recursion, so r_p[k] is defined for every skew
+from 0 to 7. While the flag is 0, r_p[k] reads 0.
+
+6.10 Adaptation
+---------------
+
+**Classes and lanes.** The adaptive coefficients fall into five lane classes (FFE, slicer gain, echo,
+NEXT, tail DFE) and the DC restore. Each filter holds one update lane for every four of its
+coefficients. A lane reads one coefficient, adds the update and writes it back in one clock. The
+coefficients of a filter with N taps (per pair, and per path for NEXT) are served by N/4 lanes. Lane
+i serves taps i, i + N/4, i + N/2 and i + 3N/4, and the slot s selects tap i + s N/4. The slicer gain
+of each pair has one lane that updates in slot 0 only. Tail DFE postcursor n is tap n - 1.
+
+**Command.** In every clock in which the path runs, the engine broadcasts one command to every lane.
+The command of clock c0 + k + 10 carries the error sign sgn(e_p[k]) of every pair (so the error age is
+10 clocks), the slot, and per class an enable, a step shift S and a leak shift Lk. Let the phase
+counter be (c - c0) mod 16 in clock c. The slot is the phase counter mod 4. A command is active when
+the phase counter is 0 to 3 in data mode (``ADAPT_CTRL.data_mode`` = 1) and in every clock otherwise,
+so every coefficient is refreshed once in each 4 clocks in training and once in each 16 in data mode.
+The class enable of a command is 1 when the command is active, the class enable bit of ``ADAPT_CTRL``
+is 1, its ``FREEZE`` bit is 0, and, in reference mode, the reference is locked. The enable bits, the
+freeze bits, the mode, the lock flag and the schedule stage that build the command of clock c are those
+held in clock c - 1. Commands of clocks before c0 + 10 carry the error of negative sample indices, which
+is zero, so they change nothing.
+
+**Update.** An enabled lane replaces coefficient c by
+
+* ``c' = sat(c + dir * sgn(e_p[k]) * rnd_S(reg * 2^P) - lk(c))``
+
+where reg is the regressor of the coefficient for sample k, P and dir are fixed per class, sat clamps
+to the coefficient's range (section 9.4), rnd_0(v) is v, and lk(c) = floor(c / 2^Lk) when Lk is 1 to 15
+and 0 when Lk is 0. The new value is held from the next clock on. A coefficient whose regressor is
+outside the table, or that is held, keeps its value.
+
+==============  ===========================================  ====  ===  ==========================
+Class           Regressor for sample k                       P     dir  Leak applies to
+==============  ===========================================  ====  ===  ==========================
+FFE tap i       x_p[k + 2 - i]                               0     -1   every tap
+Slicer gain     v_p[k], exact                                0     -1   the gain
+Echo tap j      t_p[k + 2 - A - j]                           14    +1   every tap
+NEXT path q,j   t_((p+1+q) mod 4)[k + 2 - A - j]             14    +1   every tap
+DFE f_n         phi_p[k - n]                                 10    +1   n = F to 16 only
+==============  ===========================================  ====  ===  ==========================
+
+The signs follow from the direction of each coefficient's gradient. The FFE and the gain scale the
+signal towards the slicer, while the replicas and the DFE feedback are subtracted from it.
+
+**Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
+are held while ``ADAPT_CTRL.timing_hold`` is 1, which stands in for the running timing loop on the
+slave's timing pair (section 12). The decoder postcursors (f_1 to f_(F-1)) adapt with the tail taps but
+never leak.
+
+**Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
+stages and the data-mode step. A dwell counter counts the clocks since c0 or since the last change of
+``ADAPT_CTRL.mode``, whichever is later, and saturates. The stage is 0 while the dwell count is below
+16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
+data-mode step applies whatever the dwell count. ``ADAPT_STATUS.stage`` shows the stage (3 in data mode).
+Each class also has a leak shift in ``LEAK``. The leak of the DFE class applies to the tail taps only.
+
+**Requests that meet.** An APB write to a coefficient and a lane update of the same coefficient in the
+same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
+the clock that stores the write, its first access clock (section 9.1). A freeze holds every
+coefficient of its class bit for bit. Stopping the path holds every coefficient.
 
 7 Latency
 =========
@@ -534,19 +650,35 @@ Offset   Name          Access  Domain  Fields (reset value)
 0x02C    PHASE_OVR     RW      shadow  [6:0] value, [8] enable (0)
 0x030    GAIN_OVR      RW      shadow  [4:0], [12:8], [20:16], [28:24] codes of pairs 0..3,
                                        [31] enable (0x1010_1010)
-0x034    FREEZE        RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE (0)
+0x034    FREEZE        RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE, [5] DC (0)
 0x038    AGC_CFG       RW      shadow  [9:0] target (96), [15:12] win_log2 (10), [23:16] hysteresis
                                        (8), [25:24] attack (2)
 0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
 0x040    DC_CFG        RW      shadow  [7:0] step (16)
+0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2, decision), [2] data_mode (0), [4] FFE, [5] gain,
+                                       [6] echo, [7] NEXT, [8] DFE class enables (0),
+                                       [12] timing_hold (0), [14:13] timing_pair (0)
+0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
+0x04C    STEP_FFE      RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
+                                       (0xA864)
+0x050    STEP_GAIN     RW      shadow  Fields as STEP_FFE (0xCA86)
+0x054    STEP_ECHO     RW      shadow  Fields as STEP_FFE (0xECA8)
+0x058    STEP_NEXT     RW      shadow  Fields as STEP_FFE (0xECA8)
+0x05C    STEP_DFE      RW      shadow  Fields as STEP_FFE (0xA975)
+0x060    STEP_DC       RW      shadow  Fields as STEP_FFE (0)
+0x064    LEAK          RW      shadow  [3:0] FFE, [7:4] gain, [11:8] echo, [15:12] NEXT, [19:16] DFE
+                                       tail (0x0000_0000), 0 for no leak
 0x080    OVL_FLAGS     RO      core    [3:0] last-window flag per pair
 0x084    OVL_EVENTS    RO      core    [15:0] overload windows, saturating
 0x088    GAIN_CODE     RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
 0x08C    PHASE_CODE    RO      POR     [6:0] live phase code
 0x090    PATH_BREAKS   RO      core    [15:0] decoder path breaks, saturating
+0x094    ADAPT_STATUS  RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
 =======  ============  ======  ======  ==============================================================
 
-The freeze bits are stored for the adaptation engine and have no effect in this release.
+The adaptation controls of ``ADAPT_CTRL`` are set by software in this release, because the startup
+sequencer is not built. The step tables and leak shifts are read by the engine as the active
+configuration, so they change only with a commit.
 
 9.4 Coefficient window
 ----------------------

@@ -134,7 +134,11 @@ package jj_pkg;
   localparam int CoefTagW = 4;
   localparam int CoefTapW = 8;
   localparam int CounterW = 16;
-  localparam int FreezeW = 5;
+  localparam int FreezeW = 6;
+  localparam int StepW = 4;
+  localparam int LeakW = 4;
+  localparam int StepTimeW = 16;
+  localparam int NumStages = 4;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
@@ -151,6 +155,9 @@ package jj_pkg;
   localparam int LatMap = 1;
   localparam int LatMetric = 2;
   localparam int LatDecTail = 2;
+
+  // adaptation command carrying the error of sample k is broadcast in clock c0 + k + AdaptAge
+  localparam int AdaptAge = LatFrontEnd + LatFfe + LatDfe + 1;
 
   // replica for ADC sample n enters the sum stage in clock n + RepCycle
   localparam int RepCycle = LatFrontEnd + 3;
@@ -205,8 +212,37 @@ package jj_pkg;
     FreezeEcho = 1,
     FreezeNext = 2,
     FreezeGain = 3,
-    FreezeDfe  = 4
+    FreezeDfe  = 4,
+    FreezeDc   = 5
   } freeze_bit_e;
+
+  // adaptation classes, in coefficient class order, DC restore last
+  typedef enum int {
+    AdaptFfe  = 0,
+    AdaptGain = 1,
+    AdaptEcho = 2,
+    AdaptNext = 3,
+    AdaptDfe  = 4,
+    AdaptDc   = 5
+  } adapt_class_e;
+
+  localparam int NumAdaptClasses = 6;
+  localparam int NumLaneClasses = 5;
+  localparam int NumSlots = 4;
+  localparam int SlotW = 2;
+  localparam int DataSlotCycle = 16;
+
+  typedef enum logic [1:0] {
+    ErrZero      = 2'd0,
+    ErrReference = 2'd1,
+    ErrDecision  = 2'd2
+  } err_mode_e;
+
+  // sign of the slicer error, +1, 0 or -1
+  typedef logic signed [1:0] err_sign_t;
+
+  // one step shift per schedule stage: three training stages, then data mode
+  typedef logic [NumStages-1:0][StepW-1:0] step_sched_t;
 
   typedef struct packed {
     logic                               run;
@@ -223,6 +259,15 @@ package jj_pkg;
     logic                               gain_ovr_en;
     logic [NumPairs-1:0][GainCodeW-1:0] gain_ovr;
     logic [FreezeW-1:0]                 freeze;
+    err_mode_e                          adapt_mode;
+    logic                               data_mode;
+    logic [NumLaneClasses-1:0]          adapt_en;
+    logic                               timing_hold;
+    logic [PairIdxW-1:0]                timing_pair;
+    logic [StepTimeW-1:0]               step_time1;
+    logic [StepTimeW-1:0]               step_time2;
+    step_sched_t [NumAdaptClasses-1:0]  step_sched;
+    logic [NumLaneClasses-1:0][LeakW-1:0] leak;
     logic [9:0]                         agc_target;
     logic [3:0]                         agc_win_log2;
     logic [7:0]                         agc_hyst;
@@ -246,7 +291,34 @@ package jj_pkg;
     logic                run;
     logic                master;
     logic                link_enable;
+    logic [1:0]          adapt_stage;
+    logic                ref_locked;
   } jj_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Adaptation command, engine to the update lanes, one per clock
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [SlotW-1:0]                       slot;
+    err_sign_t [NumPairs-1:0]               err_sign;
+    logic [NumLaneClasses-1:0]              enable;
+    logic [NumLaneClasses-1:0][StepW-1:0]   step;
+    logic [NumLaneClasses-1:0][LeakW-1:0]   leak;
+    logic [NumPairs-1:0]                    hold_timing;
+  } adapt_cmd_t;
+
+  // DC restore runs every clock on the error as it leaves the tail DFE
+  typedef struct packed {
+    logic             enable;
+    logic [StepW-1:0] shift;
+  } dc_cmd_t;
+
+  // error target and feedback selection for the tail DFE, per clock
+  typedef struct packed {
+    err_mode_e mode;
+    logic      ref_valid;
+  } dfe_mode_t;
 
   // ---------------------------------------------------------------------------
   // Fixed-point helpers

@@ -69,7 +69,16 @@ module jj_shadow_regs
       agc_attack   : 2'd2,
       ovl_thresh   : 16'd4,
       ovl_win_log2 : 4'd10,
-      dc_step      : 8'd16
+      dc_step      : 8'd16,
+      adapt_mode   : ErrDecision,
+      data_mode    : 1'b0,
+      adapt_en     : '0,
+      timing_hold  : 1'b0,
+      timing_pair  : '0,
+      step_time1   : 16'd1024,
+      step_time2   : 16'd4096,
+      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'hA864},
+      leak         : '0
   };
 
   // ---------------------------------------------------------------------------
