@@ -483,8 +483,7 @@ is zero, so they change nothing.
 
 where reg is the regressor of the coefficient for sample k, P and dir are fixed per class, sat clamps
 to the coefficient's range (section 9.4), rnd_0(v) is v, and lk(c) = floor(c / 2^Lk) when Lk is 1 to 15
-and 0 when Lk is 0. The new value is held from the next clock on. A coefficient whose regressor is
-outside the table, or that is held, keeps its value.
+and 0 when Lk is 0. The new value is held from the next clock on. A held coefficient keeps its value.
 
 ==============  ===========================================  ====  ===  ==========================
 Class           Regressor for sample k                       P     dir  Leak applies to
@@ -505,11 +504,14 @@ slave's timing pair (section 12). The decoder postcursors (f_1 to f_(F-1)) adapt
 never leak.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
-stages and the data-mode step. A dwell counter counts the clocks since c0 or since the last change of
-``ADAPT_CTRL.mode``, whichever is later, and saturates. The stage is 0 while the dwell count is below
+stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
+``ADAPT_CTRL.mode`` differs from that of the clock before, and it increments in every other clock in
+which the path runs, saturating at 2^21 - 1. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
-data-mode step applies whatever the dwell count. ``ADAPT_STATUS.stage`` shows the stage (3 in data mode).
-Each class also has a leak shift in ``LEAK``. The leak of the DFE class applies to the tail taps only.
+stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock.
+A command uses the stage of the clock before it, as it does every other control, and the DC restore
+uses the stage of the clock in which it updates. Each class also has a leak shift in ``LEAK``. The leak
+of the DFE class applies to the tail taps only.
 
 **Requests that meet.** An APB write to a coefficient and a lane update of the same coefficient in the
 same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
