@@ -69,3 +69,48 @@ ADC saturation on a 1 m cable                  Gain at its floor with overload, 
 Sequencer bound                                SymbiYosys proof that link-up or a timeout follows within the
                                                stated bound
 =============================================  =============================================================
+
+4 Observation Points
+====================
+
+The top-level testbench observes the coefficients at the hierarchical names below, which the RTL keeps.
+Every other check uses the ports and the registers.
+
+=====================================================  ========================================================
+Name under ``jj_dsp``                                  Contents
+=====================================================  ========================================================
+``u_ffe_sum.ffe_coef[p][i]``                           FFE tap i of physical pair p, 16 bits, signed
+``u_ffe_sum.gain_coef[p][0]``                          Slicer gain of pair p, 16 bits, unsigned
+``u_canceller.g_pair[p].u_echo.coef[j]``               Echo tap j of pair p, 18 bits, signed
+``u_canceller.g_pair[p].u_next.g_path[q].coef[j]``     NEXT path q, tap j, of pair p, 18 bits, signed
+``u_tail_dfe.coef[p][n]``                              Tail DFE postcursor n (1 to 16) of pair p, 14 bits
+=====================================================  ========================================================
+
+5 Trace Format
+==============
+
+A top-level trace has one line per clock from c0, with the columns below. The model replays columns 1
+to 8 and the configuration columns and compares every other column.
+
+=======  ==================================================================================
+Column   Contents
+=======  ==================================================================================
+0        Clock number from c0
+1-4      adc_sample of pairs 0 to 3
+5-8      tx_symbol of pairs 0 to 3
+9        rx_valid
+10-13    rx_symbol of pairs 0 to 3
+14-17    pga_gain of pairs 0 to 3
+18       phase_code
+19       Active CTRL word held in this clock
+20       Active ADAPT_CTRL word held in this clock
+21       Active FREEZE word held in this clock
+22       Coefficient word index (paddr[14:2]) stored by an APB write in this clock, or -1
+23       Data of that write, or 0
+24-28    Checksums of the FFE, gain, echo, NEXT and DFE coefficients held in this clock
+29       ADAPT_STATUS word as the block would return it in this clock
+=======  ==================================================================================
+
+A checksum is the sum over every coefficient of its class of (index + 1) times its value, with the
+value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
+p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE).
