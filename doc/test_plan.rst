@@ -108,7 +108,6 @@ Column   Contents
 22       Coefficient word index (paddr[14:2]) stored by an APB write in this clock, or -1
 23       Data of that write, or 0
 24-28    Checksums of the FFE, gain, echo, NEXT and DFE coefficients held in this clock
-29       ADAPT_STATUS word as the block would return it in this clock
 =======  ==================================================================================
 
 A checksum is the sum over every coefficient of its class of (index + 1) times its value, with the
