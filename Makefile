@@ -65,7 +65,7 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra dv --ignore=dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist worksteal dv --ignore=dv/formal
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) dv/formal

@@ -3,6 +3,8 @@
 # Verilator build and run helpers for the tests
 # =============================================================================
 
+import contextlib
+import fcntl
 import hashlib
 import os
 import shutil
@@ -19,7 +21,24 @@ def build_root():
 
 
 def jobs():
-    return max(1, min(8, os.cpu_count() or 1))
+    """Compile jobs of one build, the machine shared among the pytest-xdist workers."""
+    if "JJ_BUILD_JOBS" in os.environ:
+        return max(1, int(os.environ["JJ_BUILD_JOBS"]))
+    workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
+    return max(1, min(8, (os.cpu_count() or 1) // workers))
+
+
+@contextlib.contextmanager
+def locked(folder):
+    """Hold an exclusive lock on a build folder, so that one process builds it while others wait."""
+    folder = Path(folder)
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    with open(folder.parent / f"{folder.name}.lock", "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
 
 
 def read_filelist(path):
@@ -59,19 +78,20 @@ def build(name, top, sources, params=None, defines=None, extra=None):
     digest = _digest(list(sources) + args)
     out_dir = build_root() / f"{name}_{digest}"
     binary = out_dir / f"V{top}"
-    if binary.exists():
-        return binary
-    if out_dir.exists():
-        shutil.rmtree(out_dir)
-    command = ["verilator", *args, "-j", str(jobs()), "--build-jobs", str(jobs()),
-               "--Mdir", str(out_dir), *[str(REPO / s) for s in sources]]
-    env = dict(os.environ)
-    if shutil.which("ccache"):
-        env["OBJCACHE"] = "ccache"
-    result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
-    if result.returncode != 0 or not binary.exists():
-        raise RuntimeError(f"verilator build of {name} failed\n{result.stdout[-4000:]}\n"
-                           f"{result.stderr[-8000:]}")
+    with locked(out_dir):
+        if binary.exists():
+            return binary
+        if out_dir.exists():
+            shutil.rmtree(out_dir)
+        command = ["verilator", *args, "-j", str(jobs()), "--build-jobs", str(jobs()),
+                   "--Mdir", str(out_dir), *[str(REPO / s) for s in sources]]
+        env = dict(os.environ)
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
+        if result.returncode != 0 or not binary.exists():
+            raise RuntimeError(f"verilator build of {name} failed\n{result.stdout[-4000:]}\n"
+                               f"{result.stderr[-8000:]}")
     return binary
 
 

@@ -12,6 +12,8 @@ import sys
 
 import pytest
 
+import jj_sim
+
 REPO = pathlib.Path(__file__).resolve().parents[2]
 BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
 DUT_FILES = os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f"))
@@ -64,19 +66,20 @@ def build(variant):
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
     newest = max(path.stat().st_mtime for path in files + [pathlib.Path(__file__)])
-    if binary.exists() and binary.stat().st_mtime > newest:
-        return binary
-    command = ["verilator", "--binary", "--assert", "-j", "2", "--build-jobs", "2",
-               "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-               f"-GVARIANT={VARIANTS[variant]['index']}", "--top-module", "tb_jj_dsp",
-               "-MAKEFLAGS", "OPT_FAST=-O1", "-Mdir", str(folder), "-o", binary.name]
-    command += EXTRA_FLAGS + ["-f", DUT_FILES, "-f", str(TB_LIST)]
-    folder.mkdir(parents=True, exist_ok=True)
-    result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
-    (BUILD / f"build_{variant}.log").write_text(result.stdout + result.stderr)
-    if result.returncode != 0 or not binary.exists():
-        pytest.fail(f"verilator build of {variant} failed, see {BUILD}/build_{variant}.log:\n"
-                    + result.stderr[-4000:])
+    with jj_sim.locked(folder):
+        if binary.exists() and binary.stat().st_mtime > newest:
+            return binary
+        command = ["verilator", "--binary", "--assert", "-j", "2", "--build-jobs", "2",
+                   "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+                   f"-GVARIANT={VARIANTS[variant]['index']}", "--top-module", "tb_jj_dsp",
+                   "-MAKEFLAGS", "OPT_FAST=-O1", "-Mdir", str(folder), "-o", binary.name]
+        command += EXTRA_FLAGS + ["-f", DUT_FILES, "-f", str(TB_LIST)]
+        folder.mkdir(parents=True, exist_ok=True)
+        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+        (BUILD / f"build_{variant}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0 or not binary.exists():
+            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/build_{variant}.log:\n"
+                        + result.stderr[-4000:])
     return binary
 
 

@@ -17,6 +17,7 @@ REPO = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(REPO / "dv" / "model"))
 
 import jj_decoder_model as model  # noqa: E402
+import jj_sim  # noqa: E402
 import jj_trellis as trellis  # noqa: E402
 
 UNIT = Path(__file__).resolve().parent
@@ -72,13 +73,14 @@ def build(variant):
         hasher.update((REPO / item).read_bytes())
     out_dir = build_root() / f"{variant}_{hasher.hexdigest()[:16]}"
     binary = out_dir / "Vtb_jj_decoder"
-    if not binary.exists():
-        if out_dir.exists():
-            shutil.rmtree(out_dir)
-        command = ["verilator", *args, "--Mdir", str(out_dir), *[str(REPO / item) for item in sources()]]
-        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
-        if result.returncode != 0 or not binary.exists():
-            pytest.fail(f"verilator build failed\n{result.stdout[-3000:]}\n{result.stderr[-6000:]}")
+    with jj_sim.locked(out_dir):
+        if not binary.exists():
+            if out_dir.exists():
+                shutil.rmtree(out_dir)
+            command = ["verilator", *args, "--Mdir", str(out_dir), *[str(REPO / item) for item in sources()]]
+            result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+            if result.returncode != 0 or not binary.exists():
+                pytest.fail(f"verilator build failed\n{result.stdout[-3000:]}\n{result.stderr[-6000:]}")
     _BINARIES[variant] = binary
     return binary
 
