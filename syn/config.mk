@@ -51,6 +51,15 @@ export SYNTH_ARGS            = -noabc
 # are slower than the flow's Kogge-Stone carry map.
 export ADDER_MAP_FILE        =
 
+# The top keeps each of its units as a module, so that the cell area of every
+# unit can be read from the report. JJ_SYN_FLAT=1 flattens the whole block.
+JJ_SYN_FLAT                  ?= 0
+ifeq ($(JJ_UNIT)$(JJ_SYN_FLAT),dsp0)
+  export SYNTH_HIERARCHICAL      = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
+  export SYNTH_CANONICALIZE_TCL  = $(JJ_SYN_DIR)/keep_units.tcl
+endif
+
 # Arrays stay in flip-flops. A larger one stops synthesis instead of becoming
 # a fakeram macro.
 export SYNTH_MEMORY_MAX_BITS = 4096

@@ -78,9 +78,16 @@ flow=(make -f "$FLOW_HOME/Makefile"
 
 cd "$build"
 
+# JJ_TIMING_ONLY=1 times the stage's existing database without running the
+# flow, because make would rebuild it after any change to the configuration.
 flow_log=$log_dir/jj_flow_$stage.log
 start=$(date +%s)
-if ! "${flow[@]}" "$stage" > "$flow_log" 2>&1; then
+if [ "${JJ_TIMING_ONLY:-0}" = 1 ]; then
+  [ -f "$build/results/asap7/$nickname/base/$odb" ] || {
+    echo "error: no $odb in $build" >&2
+    exit 1
+  }
+elif ! "${flow[@]}" "$stage" > "$flow_log" 2>&1; then
   tail -n 30 "$flow_log" >&2
   echo "error: flow failed at $stage, see $flow_log" >&2
   exit 1
@@ -142,6 +149,22 @@ proc print_end { label end } {
 print_end worst [worst_end]
 print_end internal [worst_end -from [all_registers] -to [all_registers]]
 
+# worst path ending in each unit of the top
+set unit_pins [dict create]
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if { [string first / $name] > 0 } {
+    dict lappend unit_pins [lindex [split $name /] 0] $pin
+  }
+}
+foreach unit [lsort [dict keys $unit_pins]] {
+  set end [worst_end -to [dict get $unit_pins $unit]]
+  if { $end != "" } {
+    puts "jj_timing unit $unit [format %.1f [get_property $end slack]]\
+      [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]"
+  }
+}
+
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1 \
   -from [all_registers] -to [all_registers]
@@ -194,3 +217,6 @@ printf '%-15s %s\n' \
   logic_depth "$depth" \
   cells "$cells" \
   flow_s "$elapsed"
+
+# unit, worst slack of the paths ending in it, start, end
+sed -n 's/^jj_timing unit /unit           /p' "$timing_log"
