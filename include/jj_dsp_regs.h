@@ -26,11 +26,21 @@
 #define JJ_DSP_AGC_CFG_OFFSET             0x038u
 #define JJ_DSP_OVL_CFG_OFFSET             0x03Cu
 #define JJ_DSP_DC_CFG_OFFSET              0x040u
+#define JJ_DSP_ADAPT_CTRL_OFFSET          0x044u
+#define JJ_DSP_STEP_TIME_OFFSET           0x048u
+#define JJ_DSP_STEP_FFE_OFFSET            0x04Cu
+#define JJ_DSP_STEP_GAIN_OFFSET           0x050u
+#define JJ_DSP_STEP_ECHO_OFFSET           0x054u
+#define JJ_DSP_STEP_NEXT_OFFSET           0x058u
+#define JJ_DSP_STEP_DFE_OFFSET            0x05Cu
+#define JJ_DSP_STEP_DC_OFFSET             0x060u
+#define JJ_DSP_LEAK_OFFSET                0x064u
 #define JJ_DSP_OVL_FLAGS_OFFSET           0x080u
 #define JJ_DSP_OVL_EVENTS_OFFSET          0x084u
 #define JJ_DSP_GAIN_CODE_OFFSET           0x088u
 #define JJ_DSP_PHASE_CODE_OFFSET          0x08Cu
 #define JJ_DSP_PATH_BREAKS_OFFSET         0x090u
+#define JJ_DSP_ADAPT_STATUS_OFFSET        0x094u
 
 /* -----------------------------------------------------------------------------
  * ID
@@ -159,6 +169,8 @@
 #define JJ_DSP_FREEZE_GAIN_MASK           0x00000008u
 #define JJ_DSP_FREEZE_DFE_SHIFT           4u
 #define JJ_DSP_FREEZE_DFE_MASK            0x00000010u
+#define JJ_DSP_FREEZE_DC_SHIFT            5u
+#define JJ_DSP_FREEZE_DC_MASK             0x00000020u
 
 #define JJ_DSP_AGC_CFG_RESET              0x0208A060u
 #define JJ_DSP_AGC_CFG_TARGET_SHIFT       0u
@@ -179,6 +191,112 @@
 #define JJ_DSP_DC_CFG_RESET               0x00000010u
 #define JJ_DSP_DC_CFG_STEP_SHIFT          0u
 #define JJ_DSP_DC_CFG_STEP_MASK           0x000000FFu
+
+/* -----------------------------------------------------------------------------
+ * Adaptation
+ * ----------------------------------------------------------------------------- */
+
+#define JJ_DSP_ADAPT_CTRL_RESET           0x00000002u
+#define JJ_DSP_ADAPT_CTRL_MODE_SHIFT      0u
+#define JJ_DSP_ADAPT_CTRL_MODE_MASK       0x00000003u
+#define JJ_DSP_ADAPT_CTRL_MODE_ZERO       0u
+#define JJ_DSP_ADAPT_CTRL_MODE_REFERENCE  1u
+#define JJ_DSP_ADAPT_CTRL_MODE_DECISION   2u
+#define JJ_DSP_ADAPT_CTRL_DATA_MODE_SHIFT 2u
+#define JJ_DSP_ADAPT_CTRL_DATA_MODE_MASK  0x00000004u
+#define JJ_DSP_ADAPT_CTRL_FFE_SHIFT       4u
+#define JJ_DSP_ADAPT_CTRL_FFE_MASK        0x00000010u
+#define JJ_DSP_ADAPT_CTRL_GAIN_SHIFT      5u
+#define JJ_DSP_ADAPT_CTRL_GAIN_MASK       0x00000020u
+#define JJ_DSP_ADAPT_CTRL_ECHO_SHIFT      6u
+#define JJ_DSP_ADAPT_CTRL_ECHO_MASK       0x00000040u
+#define JJ_DSP_ADAPT_CTRL_NEXT_SHIFT      7u
+#define JJ_DSP_ADAPT_CTRL_NEXT_MASK       0x00000080u
+#define JJ_DSP_ADAPT_CTRL_DFE_SHIFT       8u
+#define JJ_DSP_ADAPT_CTRL_DFE_MASK        0x00000100u
+#define JJ_DSP_ADAPT_CTRL_TIMING_HOLD_SHIFT 12u
+#define JJ_DSP_ADAPT_CTRL_TIMING_HOLD_MASK 0x00001000u
+#define JJ_DSP_ADAPT_CTRL_TIMING_PAIR_SHIFT 13u
+#define JJ_DSP_ADAPT_CTRL_TIMING_PAIR_MASK 0x00006000u
+
+#define JJ_DSP_STEP_TIME_RESET            0x10000400u
+#define JJ_DSP_STEP_TIME_T1_SHIFT         0u
+#define JJ_DSP_STEP_TIME_T1_MASK          0x0000FFFFu
+#define JJ_DSP_STEP_TIME_T2_SHIFT         16u
+#define JJ_DSP_STEP_TIME_T2_MASK          0xFFFF0000u
+#define JJ_DSP_STEP_TIME_UNIT             16u
+
+#define JJ_DSP_STEP_FFE_RESET             0x0000A864u
+#define JJ_DSP_STEP_FFE_STAGE_0_SHIFT     0u
+#define JJ_DSP_STEP_FFE_STAGE_0_MASK      0x0000000Fu
+#define JJ_DSP_STEP_FFE_STAGE_1_SHIFT     4u
+#define JJ_DSP_STEP_FFE_STAGE_1_MASK      0x000000F0u
+#define JJ_DSP_STEP_FFE_STAGE_2_SHIFT     8u
+#define JJ_DSP_STEP_FFE_STAGE_2_MASK      0x00000F00u
+#define JJ_DSP_STEP_FFE_DATA_SHIFT        12u
+#define JJ_DSP_STEP_FFE_DATA_MASK         0x0000F000u
+
+#define JJ_DSP_STEP_GAIN_RESET            0x0000CA86u
+#define JJ_DSP_STEP_GAIN_STAGE_0_SHIFT    0u
+#define JJ_DSP_STEP_GAIN_STAGE_0_MASK     0x0000000Fu
+#define JJ_DSP_STEP_GAIN_STAGE_1_SHIFT    4u
+#define JJ_DSP_STEP_GAIN_STAGE_1_MASK     0x000000F0u
+#define JJ_DSP_STEP_GAIN_STAGE_2_SHIFT    8u
+#define JJ_DSP_STEP_GAIN_STAGE_2_MASK     0x00000F00u
+#define JJ_DSP_STEP_GAIN_DATA_SHIFT       12u
+#define JJ_DSP_STEP_GAIN_DATA_MASK        0x0000F000u
+
+#define JJ_DSP_STEP_ECHO_RESET            0x0000ECA8u
+#define JJ_DSP_STEP_ECHO_STAGE_0_SHIFT    0u
+#define JJ_DSP_STEP_ECHO_STAGE_0_MASK     0x0000000Fu
+#define JJ_DSP_STEP_ECHO_STAGE_1_SHIFT    4u
+#define JJ_DSP_STEP_ECHO_STAGE_1_MASK     0x000000F0u
+#define JJ_DSP_STEP_ECHO_STAGE_2_SHIFT    8u
+#define JJ_DSP_STEP_ECHO_STAGE_2_MASK     0x00000F00u
+#define JJ_DSP_STEP_ECHO_DATA_SHIFT       12u
+#define JJ_DSP_STEP_ECHO_DATA_MASK        0x0000F000u
+
+#define JJ_DSP_STEP_NEXT_RESET            0x0000ECA8u
+#define JJ_DSP_STEP_NEXT_STAGE_0_SHIFT    0u
+#define JJ_DSP_STEP_NEXT_STAGE_0_MASK     0x0000000Fu
+#define JJ_DSP_STEP_NEXT_STAGE_1_SHIFT    4u
+#define JJ_DSP_STEP_NEXT_STAGE_1_MASK     0x000000F0u
+#define JJ_DSP_STEP_NEXT_STAGE_2_SHIFT    8u
+#define JJ_DSP_STEP_NEXT_STAGE_2_MASK     0x00000F00u
+#define JJ_DSP_STEP_NEXT_DATA_SHIFT       12u
+#define JJ_DSP_STEP_NEXT_DATA_MASK        0x0000F000u
+
+#define JJ_DSP_STEP_DFE_RESET             0x0000A975u
+#define JJ_DSP_STEP_DFE_STAGE_0_SHIFT     0u
+#define JJ_DSP_STEP_DFE_STAGE_0_MASK      0x0000000Fu
+#define JJ_DSP_STEP_DFE_STAGE_1_SHIFT     4u
+#define JJ_DSP_STEP_DFE_STAGE_1_MASK      0x000000F0u
+#define JJ_DSP_STEP_DFE_STAGE_2_SHIFT     8u
+#define JJ_DSP_STEP_DFE_STAGE_2_MASK      0x00000F00u
+#define JJ_DSP_STEP_DFE_DATA_SHIFT        12u
+#define JJ_DSP_STEP_DFE_DATA_MASK         0x0000F000u
+
+#define JJ_DSP_STEP_DC_RESET              0x00000000u
+#define JJ_DSP_STEP_DC_STAGE_0_SHIFT      0u
+#define JJ_DSP_STEP_DC_STAGE_0_MASK       0x0000000Fu
+#define JJ_DSP_STEP_DC_STAGE_1_SHIFT      4u
+#define JJ_DSP_STEP_DC_STAGE_1_MASK       0x000000F0u
+#define JJ_DSP_STEP_DC_STAGE_2_SHIFT      8u
+#define JJ_DSP_STEP_DC_STAGE_2_MASK       0x00000F00u
+#define JJ_DSP_STEP_DC_DATA_SHIFT         12u
+#define JJ_DSP_STEP_DC_DATA_MASK          0x0000F000u
+
+#define JJ_DSP_LEAK_RESET                 0x00000000u
+#define JJ_DSP_LEAK_FFE_SHIFT             0u
+#define JJ_DSP_LEAK_FFE_MASK              0x0000000Fu
+#define JJ_DSP_LEAK_GAIN_SHIFT            4u
+#define JJ_DSP_LEAK_GAIN_MASK             0x000000F0u
+#define JJ_DSP_LEAK_ECHO_SHIFT            8u
+#define JJ_DSP_LEAK_ECHO_MASK             0x00000F00u
+#define JJ_DSP_LEAK_NEXT_SHIFT            12u
+#define JJ_DSP_LEAK_NEXT_MASK             0x0000F000u
+#define JJ_DSP_LEAK_DFE_SHIFT             16u
+#define JJ_DSP_LEAK_DFE_MASK              0x000F0000u
 
 /* -----------------------------------------------------------------------------
  * Live status
@@ -204,6 +322,12 @@
 
 #define JJ_DSP_PATH_BREAKS_COUNT_SHIFT    0u
 #define JJ_DSP_PATH_BREAKS_COUNT_MASK     0x0000FFFFu
+
+#define JJ_DSP_ADAPT_STATUS_STAGE_SHIFT   0u
+#define JJ_DSP_ADAPT_STATUS_STAGE_MASK    0x00000003u
+#define JJ_DSP_ADAPT_STATUS_STAGE_DATA    3u
+#define JJ_DSP_ADAPT_STATUS_REF_LOCKED_SHIFT 2u
+#define JJ_DSP_ADAPT_STATUS_REF_LOCKED_MASK 0x00000004u
 
 /* -----------------------------------------------------------------------------
  * Coefficient window

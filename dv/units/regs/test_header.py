@@ -25,6 +25,19 @@ UNNAMED = {
     ("GAIN_CODE", "live gain codes"): "CODE",
     ("PHASE_CODE", "live phase code"): "VALUE",
     ("PATH_BREAKS", "decoder path breaks"): "COUNT",
+    ("ADAPT_CTRL", "DFE class enables"): "DFE",
+    ("LEAK", "DFE tail"): "DFE",
+    ("ADAPT_STATUS", "schedule stage"): "STAGE",
+}
+
+# Wording between the fields of a row, with the constant each one defines, if any
+WORDING = {
+    ("COMMIT", r"reads 0"): None,
+    ("OVL_EVENTS", r"saturating"): None,
+    ("PATH_BREAKS", r"saturating"): None,
+    ("STEP_TIME", r"units of (\d+) clocks"): "UNIT",
+    ("LEAK", r"0 for no leak"): None,
+    ("ADAPT_STATUS", r"(\d+) in data mode"): "STAGE_DATA",
 }
 
 NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
@@ -96,15 +109,47 @@ def bit_range(text):
     return high, low
 
 
+def wording(register, item):
+    """Constant defined by wording without a bit range; unknown wording fails."""
+    for (name, pattern), constant in WORDING.items():
+        match = re.fullmatch(pattern, item)
+        if name == register and match:
+            return (constant, to_int(match.group(1))) if constant else None
+    raise AssertionError(f"{register}: unparsed wording {item!r}")
+
+
+def parenthesis(register, text):
+    """Reset value and named value given in one parenthesis."""
+    reset = re.fullmatch(rf"({NUMBER})", text)
+    named_reset = re.fullmatch(rf"({NUMBER}), ([a-z]+)", text)
+    named = re.fullmatch(rf"({NUMBER}) = ([A-Za-z]+)", text)
+    if reset:
+        return to_int(reset.group(1)), None
+    if named_reset:
+        return to_int(named_reset.group(1)), (named_reset.group(2), to_int(named_reset.group(1)))
+    if named:
+        return None, (named.group(2), to_int(named.group(1)))
+    raise AssertionError(f"{register}: unparsed parenthesis {text!r}")
+
+
 def parse_fields(register, text):
-    """Fields (name, high, low, constant) and the register reset value."""
-    fields, pending, resets = [], [], []
+    """Fields (name, high, low, constant), the register reset value and named values."""
+    fields, pending, resets, values = [], [], [], {}
     for item in split_items(text):
         ranges = re.findall(r"\[\d+(?::\d+)?\]", item)
         if not ranges:
-            continue  # wording that continues the previous description
+            constant = wording(register, item)
+            if constant:
+                values[constant[0]] = constant[1]
+            continue
         description = re.sub(r"^(\s*\[\d+(?::\d+)?\]\s*)+", "", item)
-        numbers = [to_int(value) for value in re.findall(rf"\(({NUMBER})\)", description)]
+        numbers, names = [], []
+        for inside in re.findall(r"\(([^)]*)\)", description):
+            number, name = parenthesis(register, inside)
+            if number is not None:
+                numbers.append(number)
+            if name:
+                names.append(name)
         description = re.sub(r"\([^)]*\)", "", description).strip()
         spans = [bit_range(one) for one in ranges]
         if not description and register not in {key[0] for key in UNNAMED if key[1] == ""}:
@@ -144,6 +189,9 @@ def parse_fields(register, text):
         fields.extend(named)
         for number in numbers:
             resets.append((number, named[0][2]))
+        for name, value in names:
+            assert len(named) == 1, f"{register}: named value {name!r} of a field group"
+            values[f"{named[0][0].upper()}_{name.upper()}"] = value
     assert not pending, f"{register}: bit ranges without a description"
 
     if not resets:
@@ -152,17 +200,23 @@ def parse_fields(register, text):
         reset = resets[0][0]
     else:
         reset = sum(value << low for value, low in resets)
-    return fields, reset
+    return fields, reset, values
 
 
 def spec_registers():
     rows = simple_table(section(SPEC.read_text(), "9.3 Register map"))
     registers = []
     for offset, name, access, domain, text in rows:
-        fields, reset = parse_fields(name, text)
+        same = re.fullmatch(rf"Fields as ([A-Z_]+) \(({NUMBER})\)", text)
+        if same:
+            earlier = [register for register in registers if register["name"] == same.group(1)]
+            assert earlier, f"{name}: fields of {same.group(1)} not parsed before"
+            fields, reset, values = earlier[0]["fields"], to_int(same.group(2)), {}
+        else:
+            fields, reset, values = parse_fields(name, text)
         assert fields, f"{name}: no fields parsed"
         registers.append({"offset": to_int(offset), "name": name, "access": access,
-                          "domain": domain, "fields": fields, "reset": reset})
+                          "domain": domain, "fields": fields, "reset": reset, "values": values})
     return registers
 
 
@@ -246,6 +300,8 @@ def register_expectations():
             expected[f"{key}_MASK"] = ((1 << (high - low + 1)) - 1) << low
             if constant is not None:
                 expected[f"{key}_VALUE"] = constant
+        for value_name, value in register["values"].items():
+            expected[f"{name}_{value_name}"] = value
     return expected
 
 
@@ -289,6 +345,29 @@ def test_register_table_parsed():
     assert len(registers) >= 20
     assert len(set(offsets)) == len(offsets)
     assert all(offset % 4 == 0 for offset in offsets)
+
+
+def test_new_rows_parsed():
+    registers = {register["name"]: register for register in spec_registers()}
+    expected = register_expectations()
+    for name in ("ADAPT_CTRL", "STEP_TIME", "STEP_FFE", "STEP_GAIN", "STEP_ECHO", "STEP_NEXT",
+                 "STEP_DFE", "STEP_DC", "LEAK", "ADAPT_STATUS"):
+        assert name in registers, f"{name} missing from the register table"
+    for name in ("ADAPT_CTRL", "STEP_TIME", "STEP_FFE", "STEP_GAIN", "STEP_DC", "LEAK"):
+        assert f"{name}_RESET" in expected, f"{name}: no reset value parsed"
+    assert "FREEZE_DC_MASK" in expected
+    assert "ADAPT_CTRL_MODE_DECISION" in expected
+    assert "ADAPT_STATUS_STAGE_DATA" in expected
+
+
+def test_error_modes_match_package(tmp_path):
+    package = (ROOT / "rtl" / "pkg" / "jj_pkg.sv").read_text()
+    modes = dict(re.findall(r"Err([A-Z][a-z]+)\s*=\s*2'd(\d)", package))
+    assert set(modes) == {"Zero", "Reference", "Decision"}, f"err_mode_e not parsed: {modes}"
+    names = {f"mode_{mode.upper()}": f"{PREFIX}ADAPT_CTRL_MODE_{mode.upper()}" for mode in modes}
+    values = evaluate(tmp_path, names)
+    for mode, number in modes.items():
+        assert values[f"mode_{mode.upper()}"] == int(number), f"mode {mode}"
 
 
 def test_register_macros(tmp_path):
