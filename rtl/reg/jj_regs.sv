@@ -30,6 +30,7 @@ module jj_regs
     output logic                                       pslverr,
     // active configuration and live status
     output jj_ctrl_t                                   ctrl,
+    output logic                                       trellis_en_next,
     output logic                                       cfg_hold,
     input  jj_status_t                                 status,
     input  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
@@ -63,18 +64,28 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrAgcCfg = 16'h0038;
   localparam logic [ApbAddrW-1:0] AddrOvlCfg = 16'h003C;
   localparam logic [ApbAddrW-1:0] AddrDcCfg = 16'h0040;
+  localparam logic [ApbAddrW-1:0] AddrAdaptCtrl = 16'h0044;
+  localparam logic [ApbAddrW-1:0] AddrStepTime = 16'h0048;
+  localparam logic [ApbAddrW-1:0] AddrStepFfe = 16'h004C;
+  localparam logic [ApbAddrW-1:0] AddrStepGain = 16'h0050;
+  localparam logic [ApbAddrW-1:0] AddrStepEcho = 16'h0054;
+  localparam logic [ApbAddrW-1:0] AddrStepNext = 16'h0058;
+  localparam logic [ApbAddrW-1:0] AddrStepDfe = 16'h005C;
+  localparam logic [ApbAddrW-1:0] AddrStepDc = 16'h0060;
+  localparam logic [ApbAddrW-1:0] AddrLeak = 16'h0064;
   localparam logic [ApbAddrW-1:0] AddrOvlFlags = 16'h0080;
   localparam logic [ApbAddrW-1:0] AddrOvlEvents = 16'h0084;
   localparam logic [ApbAddrW-1:0] AddrGainCode = 16'h0088;
   localparam logic [ApbAddrW-1:0] AddrPhaseCode = 16'h008C;
   localparam logic [ApbAddrW-1:0] AddrPathBreaks = 16'h0090;
+  localparam logic [ApbAddrW-1:0] AddrAdaptStatus = 16'h0094;
 
   localparam logic [15:0] IdCode = 16'h4A4A;
   localparam logic [7:0] IdVersion = 8'h01;
 
   localparam int NumEvents = 2;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SelNone,
     SelId,
     SelCtrl,
@@ -92,11 +103,21 @@ module jj_regs
     SelAgcCfg,
     SelOvlCfg,
     SelDcCfg,
+    SelAdaptCtrl,
+    SelStepTime,
+    SelStepFfe,
+    SelStepGain,
+    SelStepEcho,
+    SelStepNext,
+    SelStepDfe,
+    SelStepDc,
+    SelLeak,
     SelOvlFlags,
     SelOvlEvents,
     SelGainCode,
     SelPhaseCode,
-    SelPathBreaks
+    SelPathBreaks,
+    SelAdaptStatus
   } reg_sel_e;
 
   // ---------------------------------------------------------------------------
@@ -131,11 +152,21 @@ module jj_regs
       AddrAgcCfg:      select = SelAgcCfg;
       AddrOvlCfg:      select = SelOvlCfg;
       AddrDcCfg:       select = SelDcCfg;
+      AddrAdaptCtrl:   select = SelAdaptCtrl;
+      AddrStepTime:    select = SelStepTime;
+      AddrStepFfe:     select = SelStepFfe;
+      AddrStepGain:    select = SelStepGain;
+      AddrStepEcho:    select = SelStepEcho;
+      AddrStepNext:    select = SelStepNext;
+      AddrStepDfe:     select = SelStepDfe;
+      AddrStepDc:      select = SelStepDc;
+      AddrLeak:        select = SelLeak;
       AddrOvlFlags:    select = SelOvlFlags;
       AddrOvlEvents:   select = SelOvlEvents;
       AddrGainCode:    select = SelGainCode;
       AddrPhaseCode:   select = SelPhaseCode;
       AddrPathBreaks:  select = SelPathBreaks;
+      AddrAdaptStatus: select = SelAdaptStatus;
       default:         select = SelNone;
     endcase
   end
@@ -147,7 +178,7 @@ module jj_regs
       SelId, SelShadowState, SelPhaseCode: begin
         read_only = 1'b1;
       end
-      SelStatus, SelOvlFlags, SelOvlEvents, SelGainCode, SelPathBreaks: begin
+      SelStatus, SelOvlFlags, SelOvlEvents, SelGainCode, SelPathBreaks, SelAdaptStatus: begin
         read_only   = 1'b1;
         core_backed = 1'b1;
       end
@@ -236,53 +267,74 @@ module jj_regs
   // Shadow and active configuration
   // ---------------------------------------------------------------------------
 
-  logic [ApbDataW-1:0] ctrl_word;
-  logic [ApbDataW-1:0] align_word;
-  logic [ApbDataW-1:0] pair_map_word;
-  logic [ApbDataW-1:0] skew_word;
-  logic [ApbDataW-1:0] phase_ovr_word;
-  logic [ApbDataW-1:0] gain_ovr_word;
-  logic [ApbDataW-1:0] freeze_word;
-  logic [ApbDataW-1:0] agc_cfg_word;
-  logic [ApbDataW-1:0] ovl_cfg_word;
-  logic [ApbDataW-1:0] dc_cfg_word;
-  logic                uncommitted;
-  logic                hold_status;
+  logic [       ApbDataW-1:0]               ctrl_word;
+  logic [       ApbDataW-1:0]               align_word;
+  logic [       ApbDataW-1:0]               pair_map_word;
+  logic [       ApbDataW-1:0]               skew_word;
+  logic [       ApbDataW-1:0]               phase_ovr_word;
+  logic [       ApbDataW-1:0]               gain_ovr_word;
+  logic [       ApbDataW-1:0]               freeze_word;
+  logic [       ApbDataW-1:0]               agc_cfg_word;
+  logic [       ApbDataW-1:0]               ovl_cfg_word;
+  logic [       ApbDataW-1:0]               dc_cfg_word;
+  logic [       ApbDataW-1:0]               adapt_ctrl_word;
+  logic [       ApbDataW-1:0]               step_time_word;
+  logic [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
+  logic [       ApbDataW-1:0]               leak_word;
+  logic [NumAdaptClasses-1:0]               write_step;
+  logic                                     uncommitted;
+  logic                                     hold_status;
+
+  assign write_step[AdaptFfe]  = write_to(SelStepFfe, write_select, write_complete);
+  assign write_step[AdaptGain] = write_to(SelStepGain, write_select, write_complete);
+  assign write_step[AdaptEcho] = write_to(SelStepEcho, write_select, write_complete);
+  assign write_step[AdaptNext] = write_to(SelStepNext, write_select, write_complete);
+  assign write_step[AdaptDfe]  = write_to(SelStepDfe, write_select, write_complete);
+  assign write_step[AdaptDc]   = write_to(SelStepDc, write_select, write_complete);
 
   jj_shadow_regs u_shadow_regs (
-      .clk            (clk),
-      .apb_rst_n      (apb_rst_n),
-      .core_rst_n     (core_rst_n),
-      .apb_rst_warn   (apb_rst_warn),
-      .core_rst_warn  (core_rst_warn),
-      .write_data     (pwdata),
-      .write_mask     (write_mask),
-      .write_ctrl     (write_to(SelCtrl, write_select, write_complete)),
-      .write_align    (write_to(SelAlign, write_select, write_complete)),
-      .write_pair_map (write_to(SelPairMap, write_select, write_complete)),
-      .write_skew     (write_to(SelSkew, write_select, write_complete)),
-      .write_phase_ovr(write_to(SelPhaseOvr, write_select, write_complete)),
-      .write_gain_ovr (write_to(SelGainOvr, write_select, write_complete)),
-      .write_freeze   (write_to(SelFreeze, write_select, write_complete)),
-      .write_agc_cfg  (write_to(SelAgcCfg, write_select, write_complete)),
-      .write_ovl_cfg  (write_to(SelOvlCfg, write_select, write_complete)),
-      .write_dc_cfg   (write_to(SelDcCfg, write_select, write_complete)),
-      .commit         (commit),
-      .ctrl_word      (ctrl_word),
-      .align_word     (align_word),
-      .pair_map_word  (pair_map_word),
-      .skew_word      (skew_word),
-      .phase_ovr_word (phase_ovr_word),
-      .gain_ovr_word  (gain_ovr_word),
-      .freeze_word    (freeze_word),
-      .agc_cfg_word   (agc_cfg_word),
-      .ovl_cfg_word   (ovl_cfg_word),
-      .dc_cfg_word    (dc_cfg_word),
-      .uncommitted    (uncommitted),
-      .shadow_loaded  (shadow_loaded),
-      .hold_status    (hold_status),
-      .ctrl           (ctrl),
-      .cfg_hold       (cfg_hold)
+      .clk             (clk),
+      .apb_rst_n       (apb_rst_n),
+      .core_rst_n      (core_rst_n),
+      .apb_rst_warn    (apb_rst_warn),
+      .core_rst_warn   (core_rst_warn),
+      .write_data      (pwdata),
+      .write_mask      (write_mask),
+      .write_ctrl      (write_to(SelCtrl, write_select, write_complete)),
+      .write_align     (write_to(SelAlign, write_select, write_complete)),
+      .write_pair_map  (write_to(SelPairMap, write_select, write_complete)),
+      .write_skew      (write_to(SelSkew, write_select, write_complete)),
+      .write_phase_ovr (write_to(SelPhaseOvr, write_select, write_complete)),
+      .write_gain_ovr  (write_to(SelGainOvr, write_select, write_complete)),
+      .write_freeze    (write_to(SelFreeze, write_select, write_complete)),
+      .write_agc_cfg   (write_to(SelAgcCfg, write_select, write_complete)),
+      .write_ovl_cfg   (write_to(SelOvlCfg, write_select, write_complete)),
+      .write_dc_cfg    (write_to(SelDcCfg, write_select, write_complete)),
+      .write_adapt_ctrl(write_to(SelAdaptCtrl, write_select, write_complete)),
+      .write_step_time (write_to(SelStepTime, write_select, write_complete)),
+      .write_step      (write_step),
+      .write_leak      (write_to(SelLeak, write_select, write_complete)),
+      .commit          (commit),
+      .ctrl_word       (ctrl_word),
+      .align_word      (align_word),
+      .pair_map_word   (pair_map_word),
+      .skew_word       (skew_word),
+      .phase_ovr_word  (phase_ovr_word),
+      .gain_ovr_word   (gain_ovr_word),
+      .freeze_word     (freeze_word),
+      .agc_cfg_word    (agc_cfg_word),
+      .ovl_cfg_word    (ovl_cfg_word),
+      .dc_cfg_word     (dc_cfg_word),
+      .adapt_ctrl_word (adapt_ctrl_word),
+      .step_time_word  (step_time_word),
+      .step_word       (step_word),
+      .leak_word       (leak_word),
+      .uncommitted     (uncommitted),
+      .shadow_loaded   (shadow_loaded),
+      .hold_status     (hold_status),
+      .ctrl            (ctrl),
+      .trellis_en_next (trellis_en_next),
+      .cfg_hold        (cfg_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -381,6 +433,15 @@ module jj_regs
       SelAgcCfg:      read_data = agc_cfg_word;
       SelOvlCfg:      read_data = ovl_cfg_word;
       SelDcCfg:       read_data = dc_cfg_word;
+      SelAdaptCtrl:   read_data = adapt_ctrl_word;
+      SelStepTime:    read_data = step_time_word;
+      SelStepFfe:     read_data = step_word[AdaptFfe];
+      SelStepGain:    read_data = step_word[AdaptGain];
+      SelStepEcho:    read_data = step_word[AdaptEcho];
+      SelStepNext:    read_data = step_word[AdaptNext];
+      SelStepDfe:     read_data = step_word[AdaptDfe];
+      SelStepDc:      read_data = step_word[AdaptDc];
+      SelLeak:        read_data = leak_word;
       SelOvlFlags:    read_data[NumPairs-1:0] = status.ovl_flags;
       SelOvlEvents:   read_data[CounterW-1:0] = status.ovl_events;
       SelGainCode: begin
@@ -390,6 +451,10 @@ module jj_regs
       end
       SelPhaseCode:   read_data[PhaseW-1:0] = phase_code;
       SelPathBreaks:  read_data[CounterW-1:0] = status.path_breaks;
+      SelAdaptStatus: begin
+        read_data[1:0] = status.adapt_stage;
+        read_data[2]   = status.ref_locked;
+      end
       default:        read_data = '0;
     endcase
   end

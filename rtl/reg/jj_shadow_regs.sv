@@ -6,42 +6,51 @@
 module jj_shadow_regs
   import jj_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    apb_rst_n,
-    input  logic                    core_rst_n,
-    input  logic                    apb_rst_warn,
-    input  logic                    core_rst_warn,
+    input  logic                                         clk,
+    input  logic                                         apb_rst_n,
+    input  logic                                         core_rst_n,
+    input  logic                                         apb_rst_warn,
+    input  logic                                         core_rst_warn,
     // register writes, APB domain
-    input  logic     [ApbDataW-1:0] write_data,
-    input  logic     [ApbDataW-1:0] write_mask,
-    input  logic                    write_ctrl,
-    input  logic                    write_align,
-    input  logic                    write_pair_map,
-    input  logic                    write_skew,
-    input  logic                    write_phase_ovr,
-    input  logic                    write_gain_ovr,
-    input  logic                    write_freeze,
-    input  logic                    write_agc_cfg,
-    input  logic                    write_ovl_cfg,
-    input  logic                    write_dc_cfg,
-    input  logic                    commit,
+    input  logic     [       ApbDataW-1:0]               write_data,
+    input  logic     [       ApbDataW-1:0]               write_mask,
+    input  logic                                         write_ctrl,
+    input  logic                                         write_align,
+    input  logic                                         write_pair_map,
+    input  logic                                         write_skew,
+    input  logic                                         write_phase_ovr,
+    input  logic                                         write_gain_ovr,
+    input  logic                                         write_freeze,
+    input  logic                                         write_agc_cfg,
+    input  logic                                         write_ovl_cfg,
+    input  logic                                         write_dc_cfg,
+    input  logic                                         write_adapt_ctrl,
+    input  logic                                         write_step_time,
+    input  logic     [NumAdaptClasses-1:0]               write_step,
+    input  logic                                         write_leak,
+    input  logic                                         commit,
     // register images of the shadows
-    output logic     [ApbDataW-1:0] ctrl_word,
-    output logic     [ApbDataW-1:0] align_word,
-    output logic     [ApbDataW-1:0] pair_map_word,
-    output logic     [ApbDataW-1:0] skew_word,
-    output logic     [ApbDataW-1:0] phase_ovr_word,
-    output logic     [ApbDataW-1:0] gain_ovr_word,
-    output logic     [ApbDataW-1:0] freeze_word,
-    output logic     [ApbDataW-1:0] agc_cfg_word,
-    output logic     [ApbDataW-1:0] ovl_cfg_word,
-    output logic     [ApbDataW-1:0] dc_cfg_word,
-    output logic                    uncommitted,
-    output logic                    shadow_loaded,
-    output logic                    hold_status,
+    output logic     [       ApbDataW-1:0]               ctrl_word,
+    output logic     [       ApbDataW-1:0]               align_word,
+    output logic     [       ApbDataW-1:0]               pair_map_word,
+    output logic     [       ApbDataW-1:0]               skew_word,
+    output logic     [       ApbDataW-1:0]               phase_ovr_word,
+    output logic     [       ApbDataW-1:0]               gain_ovr_word,
+    output logic     [       ApbDataW-1:0]               freeze_word,
+    output logic     [       ApbDataW-1:0]               agc_cfg_word,
+    output logic     [       ApbDataW-1:0]               ovl_cfg_word,
+    output logic     [       ApbDataW-1:0]               dc_cfg_word,
+    output logic     [       ApbDataW-1:0]               adapt_ctrl_word,
+    output logic     [       ApbDataW-1:0]               step_time_word,
+    output logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word,
+    output logic     [       ApbDataW-1:0]               leak_word,
+    output logic                                         uncommitted,
+    output logic                                         shadow_loaded,
+    output logic                                         hold_status,
     // active set, core domain
-    output jj_ctrl_t                ctrl,
-    output logic                    cfg_hold
+    output jj_ctrl_t                                     ctrl,
+    output logic                                         trellis_en_next,
+    output logic                                         cfg_hold
 );
 
   // ---------------------------------------------------------------------------
@@ -98,6 +107,10 @@ module jj_shadow_regs
     agc_cfg_word           = '0;
     ovl_cfg_word           = '0;
     dc_cfg_word            = '0;
+    adapt_ctrl_word        = '0;
+    step_time_word         = '0;
+    step_word              = '0;
+    leak_word              = '0;
 
     ctrl_word[0]           = shadow.run;
     ctrl_word[1]           = shadow.trellis_en;
@@ -129,6 +142,23 @@ module jj_shadow_regs
     ovl_cfg_word[19:16]        = shadow.ovl_win_log2;
 
     dc_cfg_word[7:0]           = shadow.dc_step;
+
+    adapt_ctrl_word[1:0]       = shadow.adapt_mode;
+    adapt_ctrl_word[2]         = shadow.data_mode;
+    adapt_ctrl_word[8:4]       = shadow.adapt_en;
+    adapt_ctrl_word[12]        = shadow.timing_hold;
+    adapt_ctrl_word[14:13]     = shadow.timing_pair;
+
+    step_time_word[15:0]       = shadow.step_time1;
+    step_time_word[31:16]      = shadow.step_time2;
+
+    for (int adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin
+      step_word[adapt_class][NumStages*StepW-1:0] = shadow.step_sched[adapt_class];
+    end
+
+    for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
+      leak_word[LeakW*lane_class+:LeakW] = shadow.leak[lane_class];
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -152,25 +182,36 @@ module jj_shadow_regs
   logic [ApbDataW-1:0] agc_cfg_next;
   logic [ApbDataW-1:0] ovl_cfg_next;
   logic [ApbDataW-1:0] dc_cfg_next;
+  logic [ApbDataW-1:0] adapt_ctrl_next;
+  logic [ApbDataW-1:0] step_time_next;
+  logic [NumAdaptClasses-1:0][ApbDataW-1:0] step_next;
+  logic [ApbDataW-1:0] leak_next;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ctrl_next      = merge(ctrl_word, write_data, write_mask);
-  assign align_next     = merge(align_word, write_data, write_mask);
-  assign pair_map_next  = merge(pair_map_word, write_data, write_mask);
-  assign skew_next      = merge(skew_word, write_data, write_mask);
-  assign phase_ovr_next = merge(phase_ovr_word, write_data, write_mask);
-  assign gain_ovr_next  = merge(gain_ovr_word, write_data, write_mask);
-  assign freeze_next    = merge(freeze_word, write_data, write_mask);
-  assign agc_cfg_next   = merge(agc_cfg_word, write_data, write_mask);
-  assign ovl_cfg_next   = merge(ovl_cfg_word, write_data, write_mask);
-  assign dc_cfg_next    = merge(dc_cfg_word, write_data, write_mask);
+  assign ctrl_next       = merge(ctrl_word, write_data, write_mask);
+  assign align_next      = merge(align_word, write_data, write_mask);
+  assign pair_map_next   = merge(pair_map_word, write_data, write_mask);
+  assign skew_next       = merge(skew_word, write_data, write_mask);
+  assign phase_ovr_next  = merge(phase_ovr_word, write_data, write_mask);
+  assign gain_ovr_next   = merge(gain_ovr_word, write_data, write_mask);
+  assign freeze_next     = merge(freeze_word, write_data, write_mask);
+  assign agc_cfg_next    = merge(agc_cfg_word, write_data, write_mask);
+  assign ovl_cfg_next    = merge(ovl_cfg_word, write_data, write_mask);
+  assign dc_cfg_next     = merge(dc_cfg_word, write_data, write_mask);
+  assign adapt_ctrl_next = merge(adapt_ctrl_word, write_data, write_mask);
+  assign step_time_next  = merge(step_time_word, write_data, write_mask);
+  assign leak_next       = merge(leak_word, write_data, write_mask);
+
+  for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step_next
+    assign step_next[adapt_class] = merge(step_word[adapt_class], write_data, write_mask);
+  end
 
   logic shadow_write;
   logic commit_go;
 
   assign shadow_write = write_ctrl || write_align || write_pair_map || write_skew ||
       write_phase_ovr || write_gain_ovr || write_freeze || write_agc_cfg || write_ovl_cfg ||
-      write_dc_cfg;
+      write_dc_cfg || write_adapt_ctrl || write_step_time || (|write_step) || write_leak;
 
   // Nothing crosses from the shadows while the APB reset is due, so the core
   // never captures a flip-flop that is being reset at the same edge.
@@ -245,6 +286,31 @@ module jj_shadow_regs
         shadow.dc_step <= dc_cfg_next[7:0];
       end
 
+      if (write_adapt_ctrl) begin
+        shadow.adapt_mode  <= err_mode_e'(adapt_ctrl_next[1:0]);
+        shadow.data_mode   <= adapt_ctrl_next[2];
+        shadow.adapt_en    <= adapt_ctrl_next[8:4];
+        shadow.timing_hold <= adapt_ctrl_next[12];
+        shadow.timing_pair <= adapt_ctrl_next[14:13];
+      end
+
+      if (write_step_time) begin
+        shadow.step_time1 <= step_time_next[15:0];
+        shadow.step_time2 <= step_time_next[31:16];
+      end
+
+      for (int adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin
+        if (write_step[adapt_class]) begin
+          shadow.step_sched[adapt_class] <= step_next[adapt_class][NumStages*StepW-1:0];
+        end
+      end
+
+      if (write_leak) begin
+        for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
+          shadow.leak[lane_class] <= leak_next[LeakW*lane_class+:LeakW];
+        end
+      end
+
       if (shadow_write) begin
         uncommitted <= 1'b1;
       end else if (commit_go) begin
@@ -282,6 +348,13 @@ module jj_shadow_regs
   // STATUS read in the load clock shows the hold that is about to be set
   assign hold_status = cfg_hold || (!active_loaded && !apb_rst_warn && uncommitted);
 
+  // The decoder registers rx_valid from the trellis enable of the next clock,
+  // so the active value is formed here one clock ahead of the flop.
+  logic active_load;
+
+  assign active_load     = commit_go || (!active_loaded && !apb_rst_warn && !uncommitted);
+  assign trellis_en_next = active_load ? shadow.trellis_en : ctrl.trellis_en;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -310,6 +383,11 @@ module jj_shadow_regs
   assert property (@(posedge clk) disable iff (!apb_rst_n || !core_rst_n)
       shadow_loaded && active_loaded && !uncommitted && !apb_rst_warn && !core_rst_warn
       |-> shadow == ctrl);
+
+  trellis_en_next_leads :
+  assert property (@(posedge clk) disable iff (!core_rst_n) 1'b1 |=> ctrl.trellis_en == $past(
+      trellis_en_next
+  ));
 
   no_write_before_load :
   assert property (@(posedge clk) disable iff (!apb_rst_n)

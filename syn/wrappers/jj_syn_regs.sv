@@ -25,6 +25,7 @@ module jj_syn_regs
     output logic                                       pready,
     output logic                                       pslverr,
     output jj_ctrl_t                                   ctrl,
+    output logic                                       trellis_en_next,
     output logic                                       cfg_hold,
     input  jj_status_t                                 status,
     input  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
