@@ -13,6 +13,8 @@ module jj_decoder
     input  logic                                                      rst_n,
     input  logic                                                      run,
     input  logic                                                      trellis_en,
+    input  logic                                                      run_next,
+    input  logic                                                      trellis_en_next,
     input  logic [NumPairs-1:0][    CFG.eq_w-1:0]                     y_logical,
     input  logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_logical,
     output logic [NumPairs-1:0][        SymW-1:0]                     rx_symbol,
@@ -48,7 +50,15 @@ module jj_decoder
   // path metrics and survivors stay at zero until the metrics of sample 0 arrive
   assign step_run = run && age >= AgeW'(StepStart);
 
-  assign rx_valid = run && trellis_en && age == AgeW'(Latency);
+  // rx_valid leaves a flop, so it is formed from the run and trellis enable that the
+  // inputs take at the next edge and from the age the counter reaches there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid <= 1'b0;
+    end else begin
+      rx_valid <= run_next && trellis_en_next && run && age >= AgeW'(Latency - 1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // 1D metric precompute
@@ -151,6 +161,17 @@ module jj_decoder
 
   valid_needs_run :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> run && trellis_en);
+
+  next_inputs_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> run == $past(
+      run_next
+  ) && trellis_en == $past(
+      trellis_en_next
+  ));
+
+  valid_after_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_valid == (run && trellis_en && age == AgeW'(Latency)));
 
   int clocks_running;
 

@@ -94,6 +94,7 @@ module jj_dsp
   coef_rsp_t  canceller_coef_rsp;
   coef_rsp_t  dfe_coef_rsp;
   logic       cfg_hold;
+  logic       trellis_en_next;
 
   jj_regs #(
       .CFG       (CFG),
@@ -116,6 +117,7 @@ module jj_dsp
       .pready            (pready),
       .pslverr           (pslverr),
       .ctrl              (ctrl),
+      .trellis_en_next   (trellis_en_next),
       .cfg_hold          (cfg_hold),
       .status            (status),
       .pga_gain          (pga_gain),
@@ -130,12 +132,15 @@ module jj_dsp
 
   // path runs from the clock after the enabling commit
   logic run;
+  logic run_next;
+
+  assign run_next = ctrl.run && link_enable_sync && !cfg_hold;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       run <= 1'b0;
     end else begin
-      run <= ctrl.run && link_enable_sync && !cfg_hold;
+      run <= run_next;
     end
   end
 
@@ -264,15 +269,17 @@ module jj_dsp
   jj_decoder #(
       .CFG(CFG)
   ) u_decoder (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .run         (run),
-      .trellis_en  (ctrl.trellis_en),
-      .y_logical   (y_logical),
-      .post_logical(post_logical),
-      .rx_symbol   (rx_symbol),
-      .rx_valid    (rx_valid),
-      .path_break  (path_break)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .run            (run),
+      .trellis_en     (ctrl.trellis_en),
+      .run_next       (run_next),
+      .trellis_en_next(trellis_en_next),
+      .y_logical      (y_logical),
+      .post_logical   (post_logical),
+      .rx_symbol      (rx_symbol),
+      .rx_valid       (rx_valid),
+      .path_break     (path_break)
   );
 
   // ---------------------------------------------------------------------------

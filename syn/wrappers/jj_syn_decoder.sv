@@ -13,6 +13,8 @@ module jj_syn_decoder
     input  logic                                                      rst_n,
     input  logic                                                      run,
     input  logic                                                      trellis_en,
+    input  logic                                                      run_next,
+    input  logic                                                      trellis_en_next,
     input  logic [NumPairs-1:0][    CFG.eq_w-1:0]                     y_logical,
     input  logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_logical,
     output logic [NumPairs-1:0][        SymW-1:0]                     rx_symbol,

@@ -12,6 +12,8 @@ module jj_decoder_lint
     input logic rst_n,
     input logic run,
     input logic trellis_en,
+    input logic run_next,
+    input logic trellis_en_next,
     input logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] y_logical,
     input logic [NumPairs-1:0][variant_cfg(
 VARIANT
@@ -26,15 +28,17 @@ VARIANT
   jj_decoder #(
       .CFG(variant_cfg(VARIANT))
   ) u_decoder (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .run         (run),
-      .trellis_en  (trellis_en),
-      .y_logical   (y_logical),
-      .post_logical(post_logical),
-      .rx_symbol   (rx_symbol),
-      .rx_valid    (rx_valid),
-      .path_break  (path_break)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .trellis_en     (trellis_en),
+      .run_next       (run_next),
+      .trellis_en_next(trellis_en_next),
+      .y_logical      (y_logical),
+      .post_logical   (post_logical),
+      .rx_symbol      (rx_symbol),
+      .rx_valid       (rx_valid),
+      .path_break     (path_break)
   );
 
 endmodule
