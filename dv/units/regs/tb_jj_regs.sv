@@ -40,8 +40,8 @@ module tb_jj_regs;
     logic [31:0]     reset;
   } reg_info_t;
 
-  localparam int NumRegs = 21;
-  localparam int NumShadow = 10;
+  localparam int NumRegs = 31;
+  localparam int NumShadow = 19;
 
   reg_info_t regs[NumRegs];
 
@@ -66,7 +66,7 @@ module tb_jj_regs;
     regs[9] = '{16'h028, "SKEW", AccessRw, 0, 3, 32'h0000_7777, 32'h0};
     regs[10] = '{16'h02C, "PHASE_OVR", AccessRw, 0, 4, 32'h0000_017F, 32'h0};
     regs[11] = '{16'h030, "GAIN_OVR", AccessRw, 0, 5, 32'h9F1F_1F1F, 32'h1010_1010};
-    regs[12] = '{16'h034, "FREEZE", AccessRw, 0, 6, 32'h0000_001F, 32'h0};
+    regs[12] = '{16'h034, "FREEZE", AccessRw, 0, 6, 32'h0000_003F, 32'h0};
     regs[13] = '{16'h038, "AGC_CFG", AccessRw, 0, 7, 32'h03FF_F3FF, 32'h0208_A060};
     regs[14] = '{16'h03C, "OVL_CFG", AccessRw, 0, 8, 32'h000F_FFFF, 32'h000A_0004};
     regs[15] = '{16'h040, "DC_CFG", AccessRw, 0, 9, 32'h0000_00FF, 32'h0000_0010};
@@ -75,7 +75,23 @@ module tb_jj_regs;
     regs[18] = '{16'h088, "GAIN_CODE", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[19] = '{16'h08C, "PHASE_CODE", AccessRo, 0, -1, 32'h0, 32'h0};
     regs[20] = '{16'h090, "PATH_BREAKS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[21] = '{16'h044, "ADAPT_CTRL", AccessRw, 0, 10, 32'h0000_71F7, 32'h0000_0002};
+    regs[22] = '{16'h048, "STEP_TIME", AccessRw, 0, 11, 32'hFFFF_FFFF, 32'h1000_0400};
+    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_A864};
+    regs[24] = '{16'h050, "STEP_GAIN", AccessRw, 0, 13, 32'h0000_FFFF, 32'h0000_CA86};
+    regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_ECA8};
+    regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_ECA8};
+    regs[27] = '{16'h05C, "STEP_DFE", AccessRw, 0, 16, 32'h0000_FFFF, 32'h0000_A975};
+    regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
+    regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h000F_FFFF, 32'h0};
+    regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
   end
+
+  localparam int RegAdaptCtrl = 21;
+  localparam int RegStepTime = 22;
+  localparam int RegStepFfe = 23;
+  localparam int RegLeak = 29;
+  localparam int RegAdaptStatus = 30;
 
   localparam int RegCommit = 2;
   localparam int RegStatus = 3;
@@ -188,6 +204,7 @@ module tb_jj_regs;
   logic                                       pready;
   logic                                       pslverr;
   jj_ctrl_t                                   ctrl;
+  logic                                       trellis_en_next;
   logic                                       cfg_hold;
   jj_status_t                                 status = '0;
   logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain = '0;
@@ -221,6 +238,7 @@ module tb_jj_regs;
       .pready            (pready),
       .pslverr           (pslverr),
       .ctrl              (ctrl),
+      .trellis_en_next   (trellis_en_next),
       .cfg_hold          (cfg_hold),
       .status            (status),
       .pga_gain          (pga_gain),
@@ -318,6 +336,8 @@ module tb_jj_regs;
       status.run         <= 1'($urandom);
       status.master      <= 1'($urandom);
       status.link_enable <= 1'($urandom);
+      status.adapt_stage <= 2'($urandom);
+      status.ref_locked  <= 1'($urandom);
       pga_gain           <= (NumPairs * GainCodeW)'({$urandom, $urandom});
       phase_code         <= PhaseW'($urandom);
     end
@@ -398,11 +418,21 @@ module tb_jj_regs;
         for (int pair = 0; pair < NumPairs; pair++) word[8*pair+:5] = value.gain_ovr[pair];
         word[31] = value.gain_ovr_en;
       end
-      6: word[4:0] = value.freeze;
+      6: word[5:0] = value.freeze;
       7:
       word = {6'b0, value.agc_attack, value.agc_hyst, value.agc_win_log2, 2'b0, value.agc_target};
       8: word = {12'b0, value.ovl_win_log2, value.ovl_thresh};
       9: word[7:0] = value.dc_step;
+      10: begin
+        word[1:0]   = value.adapt_mode;
+        word[2]     = value.data_mode;
+        word[8:4]   = value.adapt_en;
+        word[12]    = value.timing_hold;
+        word[14:13] = value.timing_pair;
+      end
+      11: word = {value.step_time2, value.step_time1};
+      12, 13, 14, 15, 16, 17: word[15:0] = value.step_sched[shadow-12];
+      18: for (int lane = 0; lane < 5; lane++) word[4*lane+:4] = value.leak[lane];
       default: word = '0;
     endcase
     return word;
@@ -429,6 +459,7 @@ module tb_jj_regs;
       18: for (int pair = 0; pair < NumPairs; pair++) word[8*pair+:5] = pga_gain[pair];
       19: word[6:0] = phase_code;
       20: word[15:0] = status.path_breaks;
+      RegAdaptStatus: word[2:0] = {status.ref_locked, status.adapt_stage};
       default: word = '0;
     endcase
     return word;
@@ -599,6 +630,23 @@ module tb_jj_regs;
       m_rx_ok <= m_active[0][4] && status.run;
       if (model_coef_write) m_coef[t_addr[14:12]][t_addr[11:10]][t_addr[9:2]] <= pwdata;
     end
+  end
+
+  // the trellis enable given out for the next clock, against the active set one clock later
+  logic trellis_next_last = 1'b0;
+  logic core_run_last = 1'b0;
+  int   cover_trellis_change = 0;
+
+  always @(posedge clk) begin
+    if (core_run_last && core_rst_n) begin
+      check(ctrl.trellis_en == trellis_next_last, $sformatf(
+            "trellis_en %0d, the clock before gave %0d", ctrl.trellis_en, trellis_next_last));
+      if (trellis_next_last != ctrl.trellis_en || trellis_en_next != ctrl.trellis_en) begin
+        cover_trellis_change++;
+      end
+    end
+    trellis_next_last <= trellis_en_next;
+    core_run_last     <= core_rst_n;
   end
 
   // outputs compared in every clock
@@ -886,6 +934,49 @@ module tb_jj_regs;
     event_percent = 5;
   endtask
 
+  // adaptation registers and FREEZE under every strobe pattern, then a commit
+  task automatic test_adapt_registers();
+    result_t result;
+    int      targets[$];
+    settle();
+    targets = '{12, RegAdaptCtrl, RegStepTime, RegStepFfe, 24, 25, 26, 27, 28, RegLeak};
+    foreach (targets[target]) begin
+      int index;
+      index = targets[target];
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        logic [31:0] previous;
+        logic [31:0] data;
+        logic [31:0] mask;
+        previous = m_shadow[regs[index].shadow];
+        data = $urandom;
+        mask = byte_mask(4'(strobe)) & regs[index].writable;
+        apb(1, regs[index].offset, data, 4'(strobe), result);
+        expect_ok(result, $sformatf("%s write with strobes %h", regs[index].name, strobe));
+        expect_read(regs[index].offset, (previous & ~mask) | (data & mask), "strobed write");
+        expect_read(16'h018, 32'h1, "uncommitted after a strobed write");
+      end
+    end
+
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the adaptation registers");
+    tick();
+    foreach (targets[target]) begin
+      expect_active(targets[target], m_shadow[regs[targets[target]].shadow], "committed");
+    end
+    expect_read(16'h018, 32'h0, "committed");
+
+    // ADAPT_STATUS is read-only and follows the live status
+    write_reg(regs[RegAdaptStatus].offset, 32'h7, result);
+    check(result.error, "write to ADAPT_STATUS accepted");
+    for (int read = 0; read < 40; read++) read_reg(regs[RegAdaptStatus].offset, result);
+    for (int index = 21; index < 30; index++) begin
+      write_reg(regs[index].offset, regs[index].reset, result);
+    end
+    write_reg(16'h034, 32'h0, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the reset values");
+  endtask
+
   // a shadow written without commit across a core reset
   task automatic test_uncommitted();
     result_t result;
@@ -990,6 +1081,9 @@ module tb_jj_regs;
     write_reg(16'h004, 32'h0000_000E, result);
     write_reg(16'h020, 32'h5, result);
     write_reg(16'h040, 32'h33, result);
+    write_reg(16'h044, 32'h0000_51B5, result);
+    write_reg(16'h05C, 32'h0000_1234, result);
+    write_reg(16'h064, 32'h000A_BCDE, result);
     write_reg(16'h008, 32'h1, result);
     apb(1, coef_addr(4, 2, 9), 32'h1FFF, 4'hF, result);
 
@@ -998,6 +1092,9 @@ module tb_jj_regs;
     repeat (4) tick();
     read_reg(16'h00C, result);
     check(result.error && result.rdata == 0, "STATUS during core reset");
+    read_reg(16'h094, result);
+    check(result.error && result.rdata == 0, "ADAPT_STATUS during core reset");
+    expect_read(16'h044, 32'h51B5, "shadow during core reset");
     read_reg(coef_addr(4, 2, 9), result);
     check(result.error && result.rdata == 0, "coefficient during core reset");
     expect_read(16'h004, 32'h0E, "shadow during core reset");
@@ -1005,9 +1102,10 @@ module tb_jj_regs;
     @(negedge clk);
     rst_n_in = 1'b1;
     tick();
-    if (access == 0) begin
-      read_reg(16'h00C, result);
-      check(result.error, "STATUS in the first clock after rst_n rises");
+    if (access == 0 || access == 4) begin
+      read_reg(access == 0 ? 16'h00C : 16'h094, result);
+      check(result.error && result.rdata == 0, $sformatf(
+            "%s in the first clock after rst_n rises", access == 0 ? "STATUS" : "ADAPT_STATUS"));
     end else begin
       tick();
       check(core_rst_n && !core_rst_warn, "core not released where expected");
@@ -1019,6 +1117,10 @@ module tb_jj_regs;
         2: begin
           read_reg(coef_addr(4, 2, 9), result);
           check(!result.error && result.rdata == 0, "coefficient in the first released clock");
+        end
+        5: begin
+          read_reg(16'h094, result);
+          check(!result.error, "ADAPT_STATUS in the first released clock");
         end
         default: begin
           write_reg(16'h008, 32'h1, result);
@@ -1033,6 +1135,12 @@ module tb_jj_regs;
     expect_active(1, 32'h0E, "loaded at release");
     expect_active(7, 32'h5, "loaded at release");
     expect_active(15, 32'h33, "loaded at release");
+    expect_read(16'h044, 32'h51B5, "readback");
+    expect_read(16'h05C, 32'h1234, "readback");
+    expect_read(16'h064, 32'hA_BCDE, "readback");
+    expect_active(RegAdaptCtrl, 32'h51B5, "loaded at release");
+    expect_active(27, 32'h1234, "loaded at release");
+    expect_active(RegLeak, 32'hA_BCDE, "loaded at release");
     write_reg(16'h040, 32'h44, result);
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after core reset");
@@ -1040,6 +1148,13 @@ module tb_jj_regs;
     expect_active(1, 32'h0E, "after commit");
     expect_active(7, 32'h5, "after commit");
     expect_active(15, 32'h44, "after commit");
+    expect_active(RegAdaptCtrl, 32'h51B5, "after commit");
+    write_reg(16'h044, 32'h2, result);
+    write_reg(16'h05C, 32'hA975, result);
+    write_reg(16'h064, 32'h0, result);
+    write_reg(16'h008, 32'h1, result);
+    tick();
+    expect_active(RegAdaptCtrl, 32'h2, "returned to reset value");
   endtask
 
   // accesses in the first clock after an APB reset
@@ -1050,8 +1165,11 @@ module tb_jj_regs;
     write_reg(16'h028, 32'h0000_1234, result);
     write_reg(16'h014, 32'h3, result);
     write_reg(16'h020, 32'h2, result);
+    write_reg(16'h048, 32'h0123_0045, result);
+    write_reg(16'h044, 32'h0000_2096, result);
     write_reg(16'h008, 32'h1, result);
     write_reg(16'h020, 32'h6, result);
+    write_reg(16'h050, 32'h0000_1111, result);
     apb(1, coef_addr(3, 1, 64 + 7), 32'hFFFE_0000, 4'hF, result);
     expect_ok(result, "NEXT write");
 
@@ -1068,6 +1186,21 @@ module tb_jj_regs;
             "CTRL presented at presetn release gave %h after %0d waits", result.rdata, result.waits
             ));
       end
+      2: begin
+        read_reg(16'h044, result);
+        check(!result.error && result.rdata == 32'h2096 && result.waits > 0, $sformatf(
+              "ADAPT_CTRL presented at presetn release gave %h after %0d waits",
+              result.rdata,
+              result.waits
+              ));
+      end
+      3: begin
+        write_reg(16'h064, 32'h0001_2345, result);
+        check(
+            !result.error && result.waits > 0, $sformatf(
+            "LEAK written at presetn release, error %0d after %0d waits", result.error, result.waits
+            ));
+      end
       default: begin
         read_reg(coef_addr(3, 1, 64 + 7), result);
         check(!result.error && result.rdata == 32'hFFFE_0000, $sformatf(
@@ -1077,7 +1210,11 @@ module tb_jj_regs;
     expect_read(16'h004, 32'h0A, "shadow reloaded");
     expect_read(16'h028, 32'h1234, "shadow reloaded");
     expect_read(16'h020, 32'h2, "uncommitted write lost");
-    expect_read(16'h018, 32'h0, "flag cleared");
+    expect_read(16'h048, 32'h0123_0045, "shadow reloaded");
+    expect_read(16'h044, 32'h2096, "shadow reloaded");
+    expect_read(16'h050, 32'hCA86, "uncommitted write lost");
+    expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0, "LEAK after the release");
+    expect_read(16'h018, access == 3 ? 32'h1 : 32'h0, "flag after the release");
     expect_read(16'h014, 32'h0, "mask cleared");
     write_reg(16'h040, 32'h21, result);
     write_reg(16'h008, 32'h1, result);
@@ -1087,6 +1224,9 @@ module tb_jj_regs;
     expect_active(9, 32'h1234, "kept by commit after APB reset");
     expect_active(7, 32'h2, "kept by commit after APB reset");
     expect_active(15, 32'h21, "written");
+    expect_active(RegStepTime, 32'h0123_0045, "kept by commit after APB reset");
+    expect_active(RegAdaptCtrl, 32'h2096, "kept by commit after APB reset");
+    expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0, "committed after APB reset");
   endtask
 
   // commit presented while the core reset is due
@@ -1262,13 +1402,14 @@ module tb_jj_regs;
     test_coef_limits();
     test_w1c_collision();
     test_uncommitted();
+    test_adapt_registers();
     for (int delay = 0; delay < 7; delay++) begin
       test_core_abort(0, delay);
       test_core_abort(1, delay);
     end
     for (int delay = 0; delay < 5; delay++) test_apb_abort(delay);
-    for (int access = 0; access < 4; access ++) test_first_after_core(access);
-    for (int access = 0; access < 2; access ++) test_first_after_apb(access);
+    for (int access = 0; access < 6; access ++) test_first_after_core(access);
+    for (int access = 0; access < 4; access ++) test_first_after_apb(access);
     test_commit_at_warn();
     random_traffic(NumRandom);
     compare_storage();
@@ -1279,9 +1420,11 @@ module tb_jj_regs;
              cover_hold, cover_core_abort, cover_apb_abort);
     $display("coverage: W1C collisions %0d, rogue answers %0d, core pulses %0d, APB pulses %0d",
              cover_w1c_collision, u_ffe_model.rogues, core_pulses, apb_pulses);
+    $display("coverage: trellis enable changes %0d", cover_trellis_change);
     check(
         cover_w1c_collision > 0 && cover_core_abort > 0 && cover_apb_abort > 0 &&
-          cover_hold > 0 && u_ffe_model.rogues > 0 && core_pulses > 0 && apb_pulses > 0,
+          cover_hold > 0 && u_ffe_model.rogues > 0 && core_pulses > 0 && apb_pulses > 0 &&
+          cover_trellis_change > 0,
         "a required case was never reached");
     if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     $display("PASS: %0d checks, %0d clocks", checks, cycle);
