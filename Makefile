@@ -49,6 +49,11 @@ lint-format:
 # Elaboration checks
 # -----------------------------------------------------------------------------
 
+# The last select fails when a cell other than a flip-flop drives an output port.
+# It follows only the output pins of cells, so the search stops at the first
+# cell. An output tied straight to an input or to a constant has no driving
+# cell, so the step does not see it.
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for v in $(VARIANTS); do \
@@ -57,7 +62,10 @@ elab:
 	    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ); \
 	    hierarchy -check -top jj_dsp; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	    check -assert" || exit 1; \
+	    check -assert; \
+	    flatten; opt_clean; \
+	    select -assert-none o:* %ci*:+[Q,Y,RD_DATA] w:* %d \
+	      t:\$$dff t:\$$adff t:\$$aldff %u %u %d" || exit 1; \
 	done
 
 # -----------------------------------------------------------------------------

@@ -75,7 +75,7 @@ make ci
 | Target         | What it runs                                                                  |
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
-| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver |
+| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
 | `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests    |
 | `make formal`  | SymbiYosys proofs only                                                        |
@@ -92,7 +92,7 @@ Each run is described in full in the section of the specification or the test it
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
-| Yosys elaboration, latches, loops, multiple drivers | none | none | `make elab` |
+| Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
 | Unit, model and top-level tests | 157 passed | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
