@@ -29,28 +29,47 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrAgcCfg = 16'h0038;
   localparam logic [15:0] AddrOvlCfg = 16'h003C;
   localparam logic [15:0] AddrDcCfg = 16'h0040;
+  localparam logic [15:0] AddrAdaptCtrl = 16'h0044;
+  localparam logic [15:0] AddrStepTime = 16'h0048;
+  localparam logic [15:0] AddrStepFfe = 16'h004C;
+  localparam logic [15:0] AddrStepGain = 16'h0050;
+  localparam logic [15:0] AddrStepEcho = 16'h0054;
+  localparam logic [15:0] AddrStepNext = 16'h0058;
+  localparam logic [15:0] AddrStepDfe = 16'h005C;
+  localparam logic [15:0] AddrStepDc = 16'h0060;
+  localparam logic [15:0] AddrLeak = 16'h0064;
   localparam logic [15:0] AddrOvlFlags = 16'h0080;
   localparam logic [15:0] AddrOvlEvents = 16'h0084;
   localparam logic [15:0] AddrGainCode = 16'h0088;
   localparam logic [15:0] AddrPhaseCode = 16'h008C;
   localparam logic [15:0] AddrPathBreaks = 16'h0090;
+  localparam logic [15:0] AddrAdaptStatus = 16'h0094;
 
   localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
-  localparam int NumShadows = 10;
+  localparam int NumShadows = 19;
 
   typedef enum int {
-    ShCtrl     = 0,
-    ShAlign    = 1,
-    ShPairMap  = 2,
-    ShSkew     = 3,
-    ShPhaseOvr = 4,
-    ShGainOvr  = 5,
-    ShFreeze   = 6,
-    ShAgcCfg   = 7,
-    ShOvlCfg   = 8,
-    ShDcCfg    = 9
+    ShCtrl      = 0,
+    ShAlign     = 1,
+    ShPairMap   = 2,
+    ShSkew      = 3,
+    ShPhaseOvr  = 4,
+    ShGainOvr   = 5,
+    ShFreeze    = 6,
+    ShAgcCfg    = 7,
+    ShOvlCfg    = 8,
+    ShDcCfg     = 9,
+    ShAdaptCtrl = 10,
+    ShStepTime  = 11,
+    ShStepFfe   = 12,
+    ShStepGain  = 13,
+    ShStepEcho  = 14,
+    ShStepNext  = 15,
+    ShStepDfe   = 16,
+    ShStepDc    = 17,
+    ShLeak      = 18
   } shadow_e;
 
   localparam logic [15:0] ShadowAddr[NumShadows] = '{
@@ -63,7 +82,16 @@ package jj_tb_regs_model;
       AddrFreeze,
       AddrAgcCfg,
       AddrOvlCfg,
-      AddrDcCfg
+      AddrDcCfg,
+      AddrAdaptCtrl,
+      AddrStepTime,
+      AddrStepFfe,
+      AddrStepGain,
+      AddrStepEcho,
+      AddrStepNext,
+      AddrStepDfe,
+      AddrStepDc,
+      AddrLeak
   };
 
   localparam logic [31:0] ShadowMask[NumShadows] = '{
@@ -73,10 +101,19 @@ package jj_tb_regs_model;
       32'h0000_7777,  // SKEW
       32'h0000_017F,  // PHASE_OVR
       32'h9F1F_1F1F,  // GAIN_OVR
-      32'h0000_001F,  // FREEZE
+      32'h0000_003F,  // FREEZE
       32'h03FF_F3FF,  // AGC_CFG
       32'h000F_FFFF,  // OVL_CFG
-      32'h0000_00FF  // DC_CFG
+      32'h0000_00FF,  // DC_CFG
+      32'h0000_71F7,  // ADAPT_CTRL
+      32'hFFFF_FFFF,  // STEP_TIME
+      32'h0000_FFFF,  // STEP_FFE
+      32'h0000_FFFF,  // STEP_GAIN
+      32'h0000_FFFF,  // STEP_ECHO
+      32'h0000_FFFF,  // STEP_NEXT
+      32'h0000_FFFF,  // STEP_DFE
+      32'h0000_FFFF,  // STEP_DC
+      32'h000F_FFFF  // LEAK
   };
 
   localparam logic [31:0] ShadowReset[NumShadows] = '{
@@ -89,7 +126,16 @@ package jj_tb_regs_model;
       32'h0000_0000,
       32'h0208_A060,  // target 96, window 10, hysteresis 8, attack 2
       32'h000A_0004,  // threshold 4, window 10
-      32'h0000_0010
+      32'h0000_0010,
+      32'h0000_0002,  // decision mode, classes disabled
+      32'h1000_0400,  // t1 1024, t2 4096
+      32'h0000_A864,
+      32'h0000_CA86,
+      32'h0000_ECA8,
+      32'h0000_ECA8,
+      32'h0000_A975,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   // CTRL fields
@@ -308,7 +354,7 @@ package jj_tb_regs_model;
         AddrIrqStatus: return KindIrqStatus;
         AddrIrqMask: return KindIrqMask;
         AddrId, AddrStatus, AddrShadowState, AddrOvlFlags, AddrOvlEvents,
-        AddrGainCode, AddrPhaseCode, AddrPathBreaks:
+        AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus:
         return KindReadOnly;
         default: return KindUnmapped;
       endcase
@@ -319,7 +365,7 @@ package jj_tb_regs_model;
       word = addr & 16'hFFFC;
       if (word[15]) return 1'b1;
       return word inside {AddrCommit, AddrStatus, AddrOvlFlags, AddrOvlEvents, AddrGainCode,
-                          AddrPathBreaks};
+                          AddrPathBreaks, AddrAdaptStatus};
     endfunction
 
     function logic [31:0] id_value();

@@ -178,6 +178,7 @@ module tb_jj_regs_top
   logic         [         6:0]                hist_phase               [  HistSize];
   bit                                         hist_rx_valid            [  HistSize];
   bit                                         hist_loc_ok              [  HistSize];
+  bit                                         hist_running             [  HistSize];
   int                                         hist_ovl_events          [  HistSize];
   int                                         hist_ovl_flags           [  HistSize];
 
@@ -316,6 +317,7 @@ module tb_jj_regs_top
     hist_phase[i]      = phase_code;
     hist_rx_valid[i]   = rx_valid;
     hist_loc_ok[i]     = rx_status[0];
+    hist_running[i]    = running;
     hist_ovl_events[i] = ovl_unknown ? -1 : ovl_events_model;
     hist_ovl_flags[i]  = ovl_unknown ? -1 : ovl_flags_model;
 
@@ -690,6 +692,15 @@ module tb_jj_regs_top
         if (!live_match(t.rdata, 32'hFFFF_FFFF, cand))
           fail($sformatf("%s, PHASE_CODE differs from phase_code %0d", describe(t), cand[0]));
       end
+      AddrAdaptStatus: begin
+        bit stopped;
+        if (t.rdata[31:3] !== '0)
+          fail($sformatf("%s, ADAPT_STATUS reserved bits set", describe(t)));
+        stopped = 1'b1;
+        for (int d = 0; d < 4; d++) if (hist_running[hist_index(t.done-d)]) stopped = 1'b0;
+        if (stopped && t.rdata[2] !== 1'b0)
+          fail($sformatf("%s, ADAPT_STATUS.ref_locked set while the path is stopped", describe(t)));
+      end
       AddrPathBreaks: begin
         if (t.rdata[31:16] !== '0) fail($sformatf("%s, PATH_BREAKS above 16 bits", describe(t)));
         if (path_breaks_known && t.rdata !== 32'(path_breaks_low))
@@ -932,7 +943,9 @@ module tb_jj_regs_top
   // Random traffic
   // ---------------------------------------------------------------------------
 
-  localparam logic [15:0] ReadOnlyAddr[8] = '{
+  localparam int NumReadOnly = 9;
+
+  localparam logic [15:0] ReadOnlyAddr[NumReadOnly] = '{
       AddrId,
       AddrStatus,
       AddrShadowState,
@@ -940,7 +953,8 @@ module tb_jj_regs_top
       AddrOvlEvents,
       AddrGainCode,
       AddrPhaseCode,
-      AddrPathBreaks
+      AddrPathBreaks,
+      AddrAdaptStatus
   };
 
   function automatic logic [15:0] random_coef_addr(bit mapped_only);
@@ -982,9 +996,9 @@ module tb_jj_regs_top
         0, 3
     ))
       0: return 16'h001C;
-      1: return 16'(rng.range(16'h044, 16'h07F));
-      2: return 16'(rng.range(16'h094, 16'h7FFF));
-      default: return 16'h0094;
+      1: return 16'(rng.range(16'h068, 16'h07F));
+      2: return 16'(rng.range(16'h098, 16'h7FFF));
+      default: return 16'h0098;
     endcase
   endfunction
 
@@ -1018,7 +1032,7 @@ module tb_jj_regs_top
           0, 3
       ))
         0: access (1'b0, ShadowAddr[rng.range(0, NumShadows-1)], '0, 4'h0, t);
-        1: access (1'b0, ReadOnlyAddr[rng.range(0, 7)], '0, 4'h0, t);
+        1: access (1'b0, ReadOnlyAddr[rng.range(0, NumReadOnly-1)], '0, 4'h0, t);
         2: access (1'b0, rng.chance(50) ? AddrIrqStatus : AddrIrqMask, '0, 4'h0, t);
         default: access (1'b0, AddrCommit, '0, 4'h0, t);
       endcase
@@ -1027,7 +1041,7 @@ module tb_jj_regs_top
     end else if (choice < 55) begin
       access (1'b1, AddrIrqStatus, rng.next(), strb, t);
     end else if (choice < 58) begin
-      access (1'b1, ReadOnlyAddr[rng.range(0, 7)], rng.next(), strb, t);
+      access (1'b1, ReadOnlyAddr[rng.range(0, NumReadOnly-1)], rng.next(), strb, t);
     end else if (choice < 62) begin
       access (rng.chance(50), random_unmapped_addr(), rng.next(), strb, t);
     end else if (choice < 80) begin
@@ -1206,18 +1220,19 @@ module tb_jj_regs_top
   // random traffic through a core reset, with directed accesses in the clock
   // before the internal reset asserts, in the first clock after rst_n rises
   // and in the first clock after the internal reset is released
-  task automatic core_reset_in_traffic(int length, bit shadow_writes, bit probe_coef);
+  task automatic core_reset_in_traffic(int length, bit shadow_writes, bit probe_coef,
+                                       logic [15:0] status_addr);
     int refused_before;
     refused_before = n_core_refused;
     schedule_core_reset(cyc + 8, cyc + 8 + length);
-    core_probe(core_fall + 2, !probe_coef, probe_coef ? AddrStatus : AddrCommit, 32'h1,
+    core_probe(core_fall + 2, !probe_coef, probe_coef ? status_addr : AddrCommit, 32'h1,
                "in the clock before the core reset asserts");
     while (cyc + 1 + 16 < core_rise) random_op(shadow_writes);
-    core_probe(core_rise, 1'b0, probe_coef ? coef_addr(0, 1, 2) : AddrStatus, '0,
+    core_probe(core_rise, 1'b0, probe_coef ? coef_addr(0, 1, 2) : status_addr, '0,
                "in the first clock after rst_n rises");
-    core_probe(core_rise + 2, 1'b0, probe_coef ? AddrStatus : coef_addr(0, 1, 2), '0,
+    core_probe(core_rise + 2, 1'b0, probe_coef ? status_addr : coef_addr(0, 1, 2), '0,
                "in the first clock after the internal core reset is released");
-    core_probe(core_rise + 4, 1'b0, probe_coef ? coef_addr(0, 1, 2) : AddrStatus, '0,
+    core_probe(core_rise + 4, 1'b0, probe_coef ? coef_addr(0, 1, 2) : status_addr, '0,
                "with its setup clock after the release");
     random_traffic(20, shadow_writes);
     if (n_core_refused - refused_before < (length >= 30 ? 3 : 1))
@@ -1233,7 +1248,7 @@ module tb_jj_regs_top
     // clean shadows, reload visible at release
     start_link(32'h13, 32'h8113_0B07, 32'h0000_0128);
     write_coef_pattern(23);
-    core_reset_in_traffic(40, 1'b0, 1'b0);
+    core_reset_in_traffic(40, 1'b0, 1'b0, AddrAdaptStatus);
     wait_core_release();
     read_all_shadows();
     read_coef_pattern();
@@ -1260,7 +1275,11 @@ module tb_jj_regs_top
 
     // fully random traffic through the reset
     write_coef_pattern(31);
-    core_reset_in_traffic(12, 1'b1, 1'b1);
+    core_reset_in_traffic(12, 1'b1, 1'b1, AddrAdaptStatus);
+    wait_core_release();
+    read_all_shadows();
+    random_traffic(100);
+    core_reset_in_traffic(12, 1'b1, 1'b1, AddrStatus);
     wait_core_release();
     read_all_shadows();
     read_coef_pattern();
@@ -1300,6 +1319,9 @@ module tb_jj_regs_top
     write_reg(AddrGainOvr, 32'h1010_1010);
     write_reg(AddrPhaseOvr, 32'h0000_0105);
     write_reg(AddrAgcCfg, 32'h0);
+    write_reg(AddrAdaptCtrl, 32'h0000_71F5);
+    write_reg(AddrStepDfe, 32'h0000_3333);
+    write_reg(AddrLeak, 32'h000F_FFFF);
     apb_reset_with_probe(4, AddrCtrl);
     read_all_shadows();
     read_coef_pattern();
@@ -1316,6 +1338,11 @@ module tb_jj_regs_top
     read_all_shadows();
     random_traffic(200);
     apb_reset_with_probe(5, AddrStatus);
+    random_traffic(100);
+    apb_reset_with_probe(3, AddrStepTime);
+    read_all_shadows();
+    random_traffic(100);
+    apb_reset_with_probe(4, AddrAdaptStatus);
     random_traffic(100);
     commit();
     read_all_shadows();
@@ -1636,6 +1663,8 @@ module tb_jj_regs_top
 
     $display("test %s, variant %0d, seed %0d, latency %0d", test_name, VARIANT, seed, Latency);
     power_on();
+    read_all_shadows();
+    read_check(AddrAdaptStatus);
     case (test_name)
       "coef":       test_coefficients();
       "random":     test_random();
