@@ -11,11 +11,11 @@ module jj_commit_formal
     input logic                apb_request,
     input logic [ApbDataW-1:0] write_data,
     input logic [ApbDataW-1:0] write_mask,
-    input logic [         9:0] write_select,
+    input logic [        18:0] write_select,
     input logic                commit
 );
 
-  localparam int NumShadow = 10;
+  localparam int NumShadow = 19;
 
   // ---------------------------------------------------------------------------
   // Reset inputs and synchronizer model
@@ -66,51 +66,66 @@ module jj_commit_formal
   // Design
   // ---------------------------------------------------------------------------
 
-  logic     [ApbDataW-1:0] shadow_word   [NumShadow];
-  logic                    uncommitted;
-  logic                    shadow_loaded;
-  logic                    hold_status;
-  jj_ctrl_t                ctrl;
-  logic                    cfg_hold;
-  logic     [         9:0] write_enable;
+  logic     [       ApbDataW-1:0]               shadow_word     [NumShadow];
+  logic                                         uncommitted;
+  logic                                         shadow_loaded;
+  logic                                         hold_status;
+  jj_ctrl_t                                     ctrl;
+  logic                                         trellis_en_next;
+  logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
+  logic                                         cfg_hold;
+  logic     [               18:0]               write_enable;
 
   assign write_enable = shadow_loaded ? write_select : '0;
 
   jj_shadow_regs u_shadow_regs (
-      .clk            (clk),
-      .apb_rst_n      (apb_rst_n),
-      .core_rst_n     (core_rst_n),
-      .apb_rst_warn   (apb_rst_warn),
-      .core_rst_warn  (core_rst_warn),
-      .write_data     (write_data),
-      .write_mask     (write_mask),
-      .write_ctrl     (write_enable[0]),
-      .write_align    (write_enable[1]),
-      .write_pair_map (write_enable[2]),
-      .write_skew     (write_enable[3]),
-      .write_phase_ovr(write_enable[4]),
-      .write_gain_ovr (write_enable[5]),
-      .write_freeze   (write_enable[6]),
-      .write_agc_cfg  (write_enable[7]),
-      .write_ovl_cfg  (write_enable[8]),
-      .write_dc_cfg   (write_enable[9]),
-      .commit         (commit && shadow_loaded),
-      .ctrl_word      (shadow_word[0]),
-      .align_word     (shadow_word[1]),
-      .pair_map_word  (shadow_word[2]),
-      .skew_word      (shadow_word[3]),
-      .phase_ovr_word (shadow_word[4]),
-      .gain_ovr_word  (shadow_word[5]),
-      .freeze_word    (shadow_word[6]),
-      .agc_cfg_word   (shadow_word[7]),
-      .ovl_cfg_word   (shadow_word[8]),
-      .dc_cfg_word    (shadow_word[9]),
-      .uncommitted    (uncommitted),
-      .shadow_loaded  (shadow_loaded),
-      .hold_status    (hold_status),
-      .ctrl           (ctrl),
-      .cfg_hold       (cfg_hold)
+      .clk             (clk),
+      .apb_rst_n       (apb_rst_n),
+      .core_rst_n      (core_rst_n),
+      .apb_rst_warn    (apb_rst_warn),
+      .core_rst_warn   (core_rst_warn),
+      .write_data      (write_data),
+      .write_mask      (write_mask),
+      .write_ctrl      (write_enable[0]),
+      .write_align     (write_enable[1]),
+      .write_pair_map  (write_enable[2]),
+      .write_skew      (write_enable[3]),
+      .write_phase_ovr (write_enable[4]),
+      .write_gain_ovr  (write_enable[5]),
+      .write_freeze    (write_enable[6]),
+      .write_agc_cfg   (write_enable[7]),
+      .write_ovl_cfg   (write_enable[8]),
+      .write_dc_cfg    (write_enable[9]),
+      .write_adapt_ctrl(write_enable[10]),
+      .write_step_time (write_enable[11]),
+      .write_step      (write_enable[17:12]),
+      .write_leak      (write_enable[18]),
+      .commit          (commit && shadow_loaded),
+      .ctrl_word       (shadow_word[0]),
+      .align_word      (shadow_word[1]),
+      .pair_map_word   (shadow_word[2]),
+      .skew_word       (shadow_word[3]),
+      .phase_ovr_word  (shadow_word[4]),
+      .gain_ovr_word   (shadow_word[5]),
+      .freeze_word     (shadow_word[6]),
+      .agc_cfg_word    (shadow_word[7]),
+      .ovl_cfg_word    (shadow_word[8]),
+      .dc_cfg_word     (shadow_word[9]),
+      .adapt_ctrl_word (shadow_word[10]),
+      .step_time_word  (shadow_word[11]),
+      .step_word       (step_word),
+      .leak_word       (shadow_word[18]),
+      .uncommitted     (uncommitted),
+      .shadow_loaded   (shadow_loaded),
+      .hold_status     (hold_status),
+      .ctrl            (ctrl),
+      .trellis_en_next (trellis_en_next),
+      .cfg_hold        (cfg_hold)
   );
+
+  for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step
+    assign shadow_word[12+adapt_class] = step_word[adapt_class];
+  end
 
   // ---------------------------------------------------------------------------
   // Active set in register layout
@@ -130,12 +145,20 @@ module jj_commit_formal
     end
     active_word[4][8:0] = {ctrl.phase_ovr_en, 1'b0, ctrl.phase_ovr};
     active_word[5][31] = ctrl.gain_ovr_en;
-    active_word[6][4:0] = ctrl.freeze;
+    active_word[6][5:0] = ctrl.freeze;
     active_word[7][25:0] = {
       ctrl.agc_attack, ctrl.agc_hyst, ctrl.agc_win_log2, 2'b0, ctrl.agc_target
     };
     active_word[8][19:0] = {ctrl.ovl_win_log2, ctrl.ovl_thresh};
     active_word[9][7:0] = ctrl.dc_step;
+    active_word[10][14:0] = {
+      ctrl.timing_pair, ctrl.timing_hold, 3'b0, ctrl.adapt_en, 1'b0, ctrl.data_mode, ctrl.adapt_mode
+    };
+    active_word[11] = {ctrl.step_time2, ctrl.step_time1};
+    for (int adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin
+      active_word[12+adapt_class][15:0] = ctrl.step_sched[adapt_class];
+    end
+    active_word[18][19:0] = ctrl.leak;
   end
 
   function automatic logic [ApbDataW-1:0] reset_word(int index);
@@ -145,6 +168,13 @@ module jj_commit_formal
       7:       return 32'h0208_A060;
       8:       return 32'h000A_0004;
       9:       return 32'h0000_0010;
+      10:      return 32'h0000_0002;
+      11:      return 32'h1000_0400;
+      12:      return 32'h0000_A864;
+      13:      return 32'h0000_CA86;
+      14:      return 32'h0000_ECA8;
+      15:      return 32'h0000_ECA8;
+      16:      return 32'h0000_A975;
       default: return 32'h0;
     endcase
   endfunction
@@ -161,8 +191,9 @@ module jj_commit_formal
   logic                past_write = 1'b0;
   logic                past_core_up = 1'b0;
   logic                past2_core_up = 1'b0;
-  logic [ApbDataW-1:0] past_shadow           [NumShadow];
-  logic [ApbDataW-1:0] past_active           [NumShadow];
+  logic                past_trellis_next = 1'b0;
+  logic [ApbDataW-1:0] past_shadow              [NumShadow];
+  logic [ApbDataW-1:0] past_active              [NumShadow];
 
   assign commit_go = commit && shadow_loaded && !apb_rst_warn;
 
@@ -174,6 +205,7 @@ module jj_commit_formal
     past_write    <= write_enable != '0;
     past_core_up  <= core_rst_n;
     past2_core_up <= past_core_up;
+    past_trellis_next <= trellis_en_next;
     past_shadow   <= shadow_word;
     past_active   <= active_word;
   end
@@ -204,6 +236,13 @@ module jj_commit_formal
           !uncommitted && !core_rst_warn && !apb_rst_warn) begin
         committed_match : assert (active_word[index] == shadow_word[index]);
       end
+    end
+  end
+
+  // the trellis enable given out one clock ahead of the active set
+  always_comb begin
+    if (past_valid && past_core_up && core_rst_n) begin
+      trellis_next_leads : assert (ctrl.trellis_en == past_trellis_next);
     end
   end
 
