@@ -245,36 +245,36 @@ package jj_pkg;
   typedef logic [NumStages-1:0][StepW-1:0] step_sched_t;
 
   typedef struct packed {
-    logic                               run;
-    logic                               loc_ok;
-    logic                               trellis_en;
-    logic                               agc_en;
-    logic                               dc_en;
-    logic [AlignW-1:0]                  align_delay;
-    logic [NumPairs-1:0][PairIdxW-1:0]  map_phys;
-    logic [NumPairs-1:0]                map_invert;
-    logic [NumPairs-1:0][SkewW-1:0]     skew;
-    logic                               phase_ovr_en;
-    logic [PhaseW-1:0]                  phase_ovr;
-    logic                               gain_ovr_en;
-    logic [NumPairs-1:0][GainCodeW-1:0] gain_ovr;
-    logic [FreezeW-1:0]                 freeze;
-    err_mode_e                          adapt_mode;
-    logic                               data_mode;
-    logic [NumLaneClasses-1:0]          adapt_en;
-    logic                               timing_hold;
-    logic [PairIdxW-1:0]                timing_pair;
-    logic [StepTimeW-1:0]               step_time1;
-    logic [StepTimeW-1:0]               step_time2;
-    step_sched_t [NumAdaptClasses-1:0]  step_sched;
+    logic                                 run;
+    logic                                 loc_ok;
+    logic                                 trellis_en;
+    logic                                 agc_en;
+    logic                                 dc_en;
+    logic [AlignW-1:0]                    align_delay;
+    logic [NumPairs-1:0][PairIdxW-1:0]    map_phys;
+    logic [NumPairs-1:0]                  map_invert;
+    logic [NumPairs-1:0][SkewW-1:0]       skew;
+    logic                                 phase_ovr_en;
+    logic [PhaseW-1:0]                    phase_ovr;
+    logic                                 gain_ovr_en;
+    logic [NumPairs-1:0][GainCodeW-1:0]   gain_ovr;
+    logic [FreezeW-1:0]                   freeze;
+    err_mode_e                            adapt_mode;
+    logic                                 data_mode;
+    logic [NumLaneClasses-1:0]            adapt_en;
+    logic                                 timing_hold;
+    logic [PairIdxW-1:0]                  timing_pair;
+    logic [StepTimeW-1:0]                 step_time1;
+    logic [StepTimeW-1:0]                 step_time2;
+    step_sched_t [NumAdaptClasses-1:0]    step_sched;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;
-    logic [9:0]                         agc_target;
-    logic [3:0]                         agc_win_log2;
-    logic [7:0]                         agc_hyst;
-    logic [1:0]                         agc_attack;
-    logic [15:0]                        ovl_thresh;
-    logic [3:0]                         ovl_win_log2;
-    logic [7:0]                         dc_step;
+    logic [9:0]                           agc_target;
+    logic [3:0]                           agc_win_log2;
+    logic [7:0]                           agc_hyst;
+    logic [1:0]                           agc_attack;
+    logic [15:0]                          ovl_thresh;
+    logic [3:0]                           ovl_win_log2;
+    logic [7:0]                           dc_step;
   } jj_ctrl_t;
 
   // ---------------------------------------------------------------------------
@@ -300,12 +300,12 @@ package jj_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [SlotW-1:0]                       slot;
-    err_sign_t [NumPairs-1:0]               err_sign;
-    logic [NumLaneClasses-1:0]              enable;
-    logic [NumLaneClasses-1:0][StepW-1:0]   step;
-    logic [NumLaneClasses-1:0][LeakW-1:0]   leak;
-    logic [NumPairs-1:0]                    hold_timing;
+    logic [SlotW-1:0]                     slot;
+    err_sign_t [NumPairs-1:0]             err_sign;
+    logic [NumLaneClasses-1:0]            enable;
+    logic [NumLaneClasses-1:0][StepW-1:0] step;
+    logic [NumLaneClasses-1:0][LeakW-1:0] leak;
+    logic [NumPairs-1:0]                  hold_timing;
   } adapt_cmd_t;
 
   // DC restore runs every clock on the error as it leaves the tail DFE
