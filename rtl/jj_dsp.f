@@ -5,6 +5,7 @@ rtl/pkg/jj_trellis_pkg.sv
 -f rtl/fir/fir.f
 -f rtl/dfe/dfe.f
 -f rtl/map/map.f
+-f rtl/adapt/adapt.f
 -f rtl/dec/dec.f
 -f rtl/tim/tim.f
 -f rtl/reg/reg.f

@@ -1,1 +1,2 @@
 rtl/map/jj_pair_map.sv
+rtl/map/jj_ref_gen.sv

@@ -1,0 +1,1 @@
+rtl/adapt/jj_adapt.sv

@@ -1,0 +1,207 @@
+// =============================================================================
+// jj_adapt.sv
+// Adaptation command, schedule stage and DC restore control
+// =============================================================================
+
+module jj_adapt
+  import jj_pkg::*;
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE,
+    parameter type adapt_cmd_t = jj_pkg::adapt_cmd_t
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             run,
+    // verilator lint_off UNUSEDSIGNAL
+    input  jj_ctrl_t                                         ctrl,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                             ref_locked,
+    input  logic       [         NumPairs-1:0][CFG.eq_w-1:0] error,
+    output adapt_cmd_t                                       adapt_cmd,
+    output dc_cmd_t                                          dc_cmd,
+    output logic       [$clog2(NumStages)-1:0]               stage
+);
+
+  localparam int EqW = CFG.eq_w;
+  localparam int StageW = $clog2(NumStages);
+  localparam int DwellW = 21;
+  localparam int PhaseCountW = $clog2(DataSlotCycle);
+  localparam int StepTimeScale = $clog2(DataSlotCycle);
+
+  localparam logic [StageW-1:0] StageFirst = 2'd0;
+  localparam logic [StageW-1:0] StageSecond = 2'd1;
+  localparam logic [StageW-1:0] StageThird = 2'd2;
+  localparam logic [StageW-1:0] StageData = 2'd3;
+
+  localparam logic [DwellW-1:0] DwellMax = '1;
+  localparam logic [PhaseCountW-1:0] DataWindow = PhaseCountW'(NumSlots);
+
+  // freeze bit of each lane class, in class order
+  localparam int FreezeOfClass[NumLaneClasses] = '{
+      FreezeFfe,
+      FreezeGain,
+      FreezeEcho,
+      FreezeNext,
+      FreezeDfe
+  };
+
+  function automatic err_sign_t error_sign(logic [EqW-1:0] value);
+    if (value[EqW-1]) return -2'sd1;
+    if (value != '0) return 2'sd1;
+    return 2'sd0;
+  endfunction
+
+  logic reference_ready;
+
+  assign reference_ready = ctrl.adapt_mode != ErrReference || ref_locked;
+
+  // ---------------------------------------------------------------------------
+  // Dwell count and stage
+  // ---------------------------------------------------------------------------
+
+  err_mode_e              mode_q;
+  logic      [DwellW-1:0] dwell_next_q;
+  logic      [DwellW-1:0] dwell;
+  logic      [DwellW-1:0] stage_limit1;
+  logic      [DwellW-1:0] stage_limit2;
+
+  // dwell_next_q holds the count this clock takes unless the mode changed
+  assign dwell = (run && ctrl.adapt_mode == mode_q) ? dwell_next_q : '0;
+  assign stage_limit1 = DwellW'({ctrl.step_time1, StepTimeScale'(0)});
+  assign stage_limit2 = DwellW'({ctrl.step_time2, StepTimeScale'(0)});
+
+  always_comb begin
+    if (ctrl.data_mode) begin
+      stage = StageData;
+    end else if (dwell < stage_limit1) begin
+      stage = StageFirst;
+    end else if (dwell < stage_limit2) begin
+      stage = StageSecond;
+    end else begin
+      stage = StageThird;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q       <= ErrDecision;
+      dwell_next_q <= '0;
+    end else begin
+      mode_q <= ctrl.adapt_mode;
+      if (!run) begin
+        dwell_next_q <= '0;
+      end else if (dwell != DwellMax) begin
+        dwell_next_q <= dwell + 1'b1;
+      end else begin
+        dwell_next_q <= DwellMax;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase counter
+  // ---------------------------------------------------------------------------
+
+  logic [PhaseCountW-1:0] phase_q;
+  logic [PhaseCountW-1:0] phase_next;
+
+  assign phase_next = run ? phase_q + 1'b1 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command of the next clock
+  // ---------------------------------------------------------------------------
+
+  adapt_cmd_t command_next;
+  adapt_cmd_t command_q;
+  logic       active_next;
+
+  assign active_next = !ctrl.data_mode || phase_next < DataWindow;
+
+  always_comb begin
+    command_next      = '0;
+    command_next.slot = phase_next[SlotW-1:0];
+
+    for (int p = 0; p < NumPairs; p++) begin
+      command_next.err_sign[p]    = run ? error_sign(error[p]) : 2'sd0;
+      command_next.hold_timing[p] = ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p);
+    end
+
+    for (int c = 0; c < NumLaneClasses; c++) begin
+      command_next.enable[c] = active_next && ctrl.adapt_en[c] && !ctrl.freeze[FreezeOfClass[c]]
+                               && reference_ready;
+      command_next.step[c] = ctrl.step_sched[c][stage];
+      command_next.leak[c] = ctrl.leak[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_q <= '0;
+    end else begin
+      command_q <= command_next;
+    end
+  end
+
+  // The register is built from the controls of the clock before, so the run
+  // state of the clock that uses it gates it here. Without the gate the first
+  // stopped clock would update and the first running clock would not.
+  assign adapt_cmd = run ? command_q : '0;
+
+  // ---------------------------------------------------------------------------
+  // DC restore, controls of this clock
+  // ---------------------------------------------------------------------------
+
+  assign dc_cmd.enable = run && ctrl.dc_en && !ctrl.freeze[FreezeDc] && reference_ready;
+  assign dc_cmd.shift = ctrl.step_sched[AdaptDc][stage];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_pairs == NumPairs && NumSlots == 2 ** SlotW)
+    else $fatal(1, "jj_adapt sizes out of range");
+  end
+
+  slot_steps_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) run && $past(
+      run
+  ) |-> adapt_cmd.slot == $past(
+      adapt_cmd.slot
+  ) + 1'b1);
+
+  first_slot_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) run && !$past(run) |-> adapt_cmd.slot == '0);
+
+  data_mode_window :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      ctrl.data_mode
+  ) && phase_q >= DataWindow |-> adapt_cmd.enable == '0);
+
+  stopped_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !run |-> adapt_cmd == '0 && !dc_cmd.enable && dwell == '0);
+
+  dwell_never_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) run && $past(
+      run
+  ) && ctrl.adapt_mode == $past(
+      ctrl.adapt_mode
+  ) |-> dwell > $past(
+      dwell
+  ) || dwell == DwellMax);
+
+  data_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.data_mode |-> stage == StageData);
+`endif
+
+endmodule
