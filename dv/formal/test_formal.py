@@ -18,6 +18,8 @@ FORMAL = Path(__file__).resolve().parent
 JOBS = [
     ("align_fifo", "align_fifo.sby", ["prove_d3", "prove_d4", "prove_d8", "cover_d4"]),
     ("commit", "commit.sby", ["prove", "cover"]),
+    ("lane", "lane.sby", ["signed_leak", "signed_noleak", "shifted_leak", "shifted_noleak",
+                          "unsigned_leak", "unsigned_noleak", "cover_signed", "cover_unsigned"]),
 ]
 
 CASES = [(folder, sby, task) for folder, sby, tasks in JOBS for task in tasks]
