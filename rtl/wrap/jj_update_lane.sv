@@ -23,7 +23,10 @@ module jj_update_lane
     output logic [CoefW-1:0] coef_next
 );
 
-  localparam int ScaledW = RegW + PreShift + 1;
+  // The rounding constant 2^(S-1) and the rounding sum must fit for every
+  // step, also when S exceeds the regressor width and the rounded step is 0.
+  localparam int ScaleRange = (RegW + PreShift > 2 ** StepW) ? RegW + PreShift : 2 ** StepW;
+  localparam int ScaledW = ScaleRange + 1;
   localparam int WorkW = ((ScaledW > CoefW) ? ScaledW : CoefW) + 3;
   localparam int MaxShift = (1 << StepW) - 1;
 

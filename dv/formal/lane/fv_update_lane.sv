@@ -66,10 +66,17 @@ module fv_update_lane
   logic signed [ExactW-1:0] result;
 
   always_comb begin
-    current   = Unsigned ? ExactW'(coef) : ExactW'($signed(coef));
-    scaled    = ExactW'($signed(regressor)) * ExactW'(2 ** PreShift);
-    rounded   = (step == '0) ? scaled : (scaled + (ExactW'(1) << (step - 1'b1))) >>> step;
-    leaked    = (leak == '0) ? '0 : current >>> leak;
+    current = Unsigned ? ExactW'(coef) : ExactW'($signed(coef));
+    scaled  = ExactW'($signed(regressor)) * ExactW'(2 ** PreShift);
+    // if-else keeps the shifts signed, a '0 operand of ?: would not
+    rounded = scaled;
+    if (step != '0) begin
+      rounded = (scaled + (ExactW'(1) << (step - 1'b1))) >>> step;
+    end
+    leaked = '0;
+    if (leak != '0) begin
+      leaked = current >>> leak;
+    end
     direction = ExactW'(err_sign) * (Negate ? -ExactW'(1) : ExactW'(1));
     exact     = current + direction * rounded - leaked;
     result    = Unsigned ? ExactW'(coef_next) : ExactW'($signed(coef_next));
