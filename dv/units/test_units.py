@@ -49,6 +49,11 @@ UNITS = {
     "phase_out": ("tb_phase_out",
                   lambda: unit_list("rtl/tim/tim.f") + ["dv/units/reset_sync/tb_phase_out.sv"],
                   "PASS tb_phase_out", [{}]),
+    "adapt": ("tb_jj_adapt", lambda: unit_list("rtl/adapt/adapt.f") + ["dv/units/adapt/tb_jj_adapt.sv"],
+              "PASS tb_jj_adapt", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "ref_gen": ("tb_jj_ref_gen",
+                lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
+                "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
