@@ -26,7 +26,7 @@ module jj_adapt
   localparam int StageW = $clog2(NumStages);
   localparam int DwellW = 21;
   localparam int PhaseCountW = $clog2(DataSlotCycle);
-  localparam int StepTimeScale = $clog2(DataSlotCycle);
+  localparam int StepTimeScale = 4;  // STEP_TIME counts 16 clocks
 
   localparam logic [StageW-1:0] StageFirst = 2'd0;
   localparam logic [StageW-1:0] StageSecond = 2'd1;
@@ -150,9 +150,9 @@ module jj_adapt
     end
   end
 
-  // The register is built from the controls of the clock before, so the run
-  // state of the clock that uses it gates it here. Without the gate the first
-  // stopped clock would update and the first running clock would not.
+  // The register is built in the clock before, so the run state of the clock
+  // that uses it gates it here. Without the gate the first stopped clock
+  // would still carry an enabled command.
   assign adapt_cmd = run ? command_q : '0;
 
   // ---------------------------------------------------------------------------
