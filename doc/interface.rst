@@ -421,8 +421,9 @@ master polynomial. Pair map, inversion and skew are those of ``PAIR_MAP`` and ``
 
 Let m0 be ``PAIR_MAP.phys_0`` and u0 = -1 when ``PAIR_MAP.invert_0`` is 1, +1 otherwise. The
 observation of sample j is o[j] = u0 * b_m0[j], taken in clock c0 + j + 9, and it belongs to sequence
-index n = j + ``SKEW.m0``. A zero observation is an erasure. A nonzero one carries the bit
-s[n] = 1 when o[j] = -1 and 0 when o[j] = +1. The generator has three states, with the rules below
+index n = j + ``SKEW.m0``. The indices are those of the generator's own frame, which differs from the
+far end's step count by a constant. A zero observation is an erasure. A nonzero one carries the bit
+s[n] = 1 when o[j] is negative and 0 when it is positive. The generator has three states, with the rules below
 applied once per observation, j = 0, 1, 2 and so on.
 
 =========  ================================================================================
@@ -441,7 +442,8 @@ locked     Prediction and mismatch as in verify. Observations are counted in win
 =========  ================================================================================
 
 The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
-stopped the generator is in acquire with a zero state and run count. The window and the verify
+stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
+the first stopped clock. The window and the verify
 count start at 0 on entry to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
@@ -451,7 +453,8 @@ sample k is
   and g_l[i] is the symbol of logical pair l after step i of the far end's generator (section 8.3).
   When no logical pair maps to p, r_p[k] is 0.
 
-r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. Indices
+r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. It uses the
+map, inversion and skew held in the clock before. Indices
 ahead of the newest observation are predicted by the recursion, so r_p[k] is defined for every skew
 from 0 to 7. While the flag is 0, r_p[k] reads 0.
 
@@ -474,8 +477,9 @@ so every coefficient is refreshed once in each 4 clocks in training and once in 
 The class enable of a command is 1 when the command is active, the class enable bit of ``ADAPT_CTRL``
 is 1, its ``FREEZE`` bit is 0, and, in reference mode, the reference is locked. The enable bits, the
 freeze bits, the mode, the lock flag and the schedule stage that build the command of clock c are those
-held in clock c - 1. Commands of clocks before c0 + 10 carry the error of negative sample indices, which
-is zero, so they change nothing.
+held in clock c - 1. Commands are active from clock c0. Commands of clocks c0 to c0 + 9 carry the error of negative sample
+indices, which is zero, so only the leak acts in them. While the path is stopped no command is active,
+whatever was held in the clock before.
 
 **Update.** An enabled lane replaces coefficient c by
 
@@ -508,7 +512,8 @@ stages and the data-mode step. The dwell count is 0 in clock c0 and in every clo
 ``ADAPT_CTRL.mode`` differs from that of the clock before, and it increments in every other clock in
 which the path runs, saturating at 2^21 - 1. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
-stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock.
+stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
+and while the path is stopped the stage of a dwell count of 0.
 A command uses the stage of the clock before it, as it does every other control, and the DC restore
 uses the stage of the clock in which it updates. Each class also has a leak shift in ``LEAK``. The leak
 of the DFE class applies to the tail taps only.
@@ -657,7 +662,8 @@ Offset   Name          Access  Domain  Fields (reset value)
                                        (8), [25:24] attack (2)
 0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
 0x040    DC_CFG        RW      shadow  [7:0] step (16)
-0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2, decision), [2] data_mode (0), [4] FFE, [5] gain,
+0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2): 0 zero, 1 reference, 2 and 3 decision,
+                                       [2] data_mode (0), [4] FFE, [5] gain,
                                        [6] echo, [7] NEXT, [8] DFE class enables (0),
                                        [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
