@@ -468,6 +468,9 @@ coefficients of a filter with N taps (per pair, and per path for NEXT) are serve
 i serves taps i, i + N/4, i + N/2 and i + 3N/4, and the slot s selects tap i + s N/4. The slicer gain
 of each pair has one lane that updates in slot 0 only. Tail DFE postcursor n is tap n - 1.
 
+**Modes.** ``ADAPT_CTRL.mode`` selects zero mode (0), reference mode (1) or decision mode (2). The
+value 3 acts as 2.
+
 **Command.** In every clock in which the path runs, the engine broadcasts one command to every lane.
 The command of clock c0 + k + 10 carries the error sign sgn(e_p[k]) of every pair (so the error age is
 10 clocks), the slot, and per class an enable, a step shift S and a leak shift Lk. Let the phase
@@ -662,8 +665,7 @@ Offset   Name          Access  Domain  Fields (reset value)
                                        (8), [25:24] attack (2)
 0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
 0x040    DC_CFG        RW      shadow  [7:0] step (16)
-0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2): 0 zero, 1 reference, 2 and 3 decision,
-                                       [2] data_mode (0), [4] FFE, [5] gain,
+0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2), [2] data_mode (0), [4] FFE, [5] gain,
                                        [6] echo, [7] NEXT, [8] DFE class enables (0),
                                        [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
