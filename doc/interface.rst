@@ -665,7 +665,7 @@ Offset   Name          Access  Domain  Fields (reset value)
                                        (8), [25:24] attack (2)
 0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
 0x040    DC_CFG        RW      shadow  [7:0] step (16)
-0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2), [2] data_mode (0), [4] FFE, [5] gain,
+0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2, decision), [2] data_mode (0), [4] FFE, [5] gain,
                                        [6] echo, [7] NEXT, [8] DFE class enables (0),
                                        [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
