@@ -140,14 +140,27 @@ def branch_metrics(target):
     return np.minimum(sum_a, sum_b), quartet
 
 
+def step_postcursors(post, n, variant):
+    """Decoder postcursors per step as ([n, 4], [n, 4]) from [4, P] or [n, 4, P]."""
+    figures = variant_figures(variant)
+    post = np.asarray(post, dtype=np.int64)
+    if post.ndim != 3:
+        post = np.broadcast_to(post.reshape(NUM_PAIRS, -1)[None], (n, NUM_PAIRS, post.size // NUM_PAIRS))
+    if post.shape[0] != n or post.shape[2] < figures["post"]:
+        raise ValueError(f"{variant} needs {figures['post']} postcursors per pair and step")
+    post1 = post[:, :, 0]
+    post2 = post[:, :, 1] if figures["post"] > 1 else np.zeros((n, NUM_PAIRS), dtype=np.int64)
+    return post1, post2
+
+
 def lookahead_tables(y, post, variant):
     """1D metrics of every hypothesis, [n, pair, type, hypothesis].
 
     Hypothesis index is h1 + 2 (EDGE) or 5 * (h1 + 2) + (h2 + 2) (REACH).
+    post is [4, P], or [n, 4, P] when the postcursors change from step to step.
     """
     figures = variant_figures(variant)
     y = np.asarray(y, dtype=np.int64)
-    post = np.asarray(post, dtype=np.int64)
     symbols = np.arange(-2, 3)
     if figures["post"] == 1:
         h1 = symbols
@@ -155,9 +168,9 @@ def lookahead_tables(y, post, variant):
     else:
         h1 = np.repeat(symbols, 5)
         h2 = np.tile(symbols, 5)
-    post2 = post[:, 1] if figures["post"] > 1 else np.zeros(NUM_PAIRS, dtype=np.int64)
-    target = (16 * y[:, :, None] - post[None, :, 0, None] * h1[None, None, :]
-              - post2[None, :, None] * h2[None, None, :])
+    post1, post2 = step_postcursors(post, y.shape[0], variant)
+    target = (16 * y[:, :, None] - post1[:, :, None] * h1[None, None, :]
+              - post2[:, :, None] * h2[None, None, :])
     point_a, point_b = nearest_points(target)
     return np.stack([metric_1d(target, point_a), metric_1d(target, point_b)], axis=2)
 
@@ -204,7 +217,7 @@ def correct_to_path(quartet, kappa, sigma):
 # Decoder
 # -----------------------------------------------------------------------------
 def decode(y, post, trellis_en, variant, run_start=0, check=False, stats=None):
-    """Decode logical quartets y [n, 4] with postcursors post [4][P].
+    """Decode logical quartets y [n, 4] with postcursors post [4][P] or [n, 4, P].
 
     trellis_en [n] is CTRL.trellis_en in force when index k is emitted.
     Indices before run_start belong to the stopped path and are ignored, so
@@ -220,18 +233,13 @@ def decode(y, post, trellis_en, variant, run_start=0, check=False, stats=None):
     depth = figures["depth"]
     y = np.asarray(y, dtype=np.int64)
     n = y.shape[0]
-    post = np.asarray(post, dtype=np.int64).reshape(NUM_PAIRS, -1)
-    if post.shape[1] < figures["post"]:
-        raise ValueError(f"{variant} needs {figures['post']} postcursors per pair")
-    post = post[:, :figures["post"]]
+    post1, post2 = step_postcursors(post, n, variant)
     trellis_en = np.broadcast_to(np.asarray(trellis_en, dtype=bool), (n,))
 
     rx = np.zeros((n, NUM_PAIRS), dtype=np.int64)
     valid = np.zeros(n, dtype=bool)
     path_break = np.zeros(n, dtype=bool)
 
-    post1 = post[:, 0]
-    post2 = post[:, 1] if figures["post"] > 1 else np.zeros(NUM_PAIRS, dtype=np.int64)
     tables = lookahead_tables(y, post, variant) if check else None
     pair_index = np.arange(NUM_PAIRS)
 
@@ -248,7 +256,7 @@ def decode(y, post, trellis_en, variant, run_start=0, check=False, stats=None):
         # per-state 1D targets
         newest = survivor[:, 0, :]
         second = survivor[:, 1, :]
-        target = 16 * y[step][None, :] - post1[None, :] * newest - post2[None, :] * second
+        target = 16 * y[step][None, :] - post1[step][None, :] * newest - post2[step][None, :] * second
 
         if check:
             if figures["post"] == 1:

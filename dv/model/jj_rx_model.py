@@ -3,6 +3,33 @@
 # jj_rx_model.py
 # Bit-exact receive path and trace comparison
 # =============================================================================
+"""Bit-exact model of the receive path, its adaptation and the trace check.
+
+Adaptation study::
+
+    result = adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None)
+
+adc [n, 4] and tx [n, 4] are the ADC samples and local transmit symbols of
+clocks c0 .. c0 + n - 1 (tx all zero for a far-end-only channel). registers
+maps register offsets to words and defaults to the reset values. The CTRL,
+ADAPT_CTRL and FREEZE words may be arrays of n words, one per clock, every
+other register is fixed. The path is taken to run in every clock.
+coefficients holds the initial values, either as the window array
+[class, pair, tap field] of shape [5, 4, 256] (class w[12:10], pair w[9:8]
+and tap field w[7:0] of the word index, unmapped entries zero) or as a dict by
+class name as from reset_coefficients(). It defaults to the reset values.
+master is the synchronized master_select. writes maps a clock to APB
+coefficient writes stored in it, [(class name, pair, index, value)].
+
+The result holds "window" (final coefficients, [5, 4, 256]), "coefficients"
+(the same by class name), "e" and "d" (slicer error e_p[k] and slicer input
+d_p[k] per sample, [n, 4], 2^-7 symbol), "lock" and "stage" per clock,
+"checksums" per clock [n, 5] and "words" (every word of the path).
+The last ten samples see the coefficients held from clock c0 + n on.
+slicer_mse(e, start, stop) gives the MSE per pair in symbol units. The
+decoder is not run, so simulate() with the final coefficients gives the
+decisions.
+"""
 import argparse
 import json
 import pathlib
@@ -101,11 +128,21 @@ REG_FREEZE       = 0x034
 REG_AGC_CFG      = 0x038
 REG_OVL_CFG      = 0x03C
 REG_DC_CFG       = 0x040
+REG_ADAPT_CTRL   = 0x044
+REG_STEP_TIME    = 0x048
+REG_STEP_FFE     = 0x04C
+REG_STEP_GAIN    = 0x050
+REG_STEP_ECHO    = 0x054
+REG_STEP_NEXT    = 0x058
+REG_STEP_DFE     = 0x05C
+REG_STEP_DC      = 0x060
+REG_LEAK         = 0x064
 REG_OVL_FLAGS    = 0x080
 REG_OVL_EVENTS   = 0x084
 REG_GAIN_CODE    = 0x088
 REG_PHASE_CODE   = 0x08C
 REG_PATH_BREAKS  = 0x090
+REG_ADAPT_STATUS = 0x094
 
 COEF_BASE        = 0x8000
 
@@ -117,14 +154,37 @@ SHADOW = {
     REG_SKEW:      (0x0000_7777, 0x0000_0000),
     REG_PHASE_OVR: (0x0000_017F, 0x0000_0000),
     REG_GAIN_OVR:  (0x9F1F_1F1F, 0x1010_1010),
-    REG_FREEZE:    (0x0000_001F, 0x0000_0000),
-    REG_AGC_CFG:   (0x03FF_F3FF, 0x0208_A060),
-    REG_OVL_CFG:   (0x000F_FFFF, 0x000A_0004),
-    REG_DC_CFG:    (0x0000_00FF, 0x0000_0010),
+    REG_FREEZE:     (0x0000_003F, 0x0000_0000),
+    REG_AGC_CFG:    (0x03FF_F3FF, 0x0208_A060),
+    REG_OVL_CFG:    (0x000F_FFFF, 0x000A_0004),
+    REG_DC_CFG:     (0x0000_00FF, 0x0000_0010),
+    REG_ADAPT_CTRL: (0x0000_71F7, 0x0000_0002),
+    REG_STEP_TIME:  (0xFFFF_FFFF, 0x1000_0400),
+    REG_STEP_FFE:   (0x0000_FFFF, 0x0000_A864),
+    REG_STEP_GAIN:  (0x0000_FFFF, 0x0000_CA86),
+    REG_STEP_ECHO:  (0x0000_FFFF, 0x0000_ECA8),
+    REG_STEP_NEXT:  (0x0000_FFFF, 0x0000_ECA8),
+    REG_STEP_DFE:   (0x0000_FFFF, 0x0000_A975),
+    REG_STEP_DC:    (0x0000_FFFF, 0x0000_0000),
+    REG_LEAK:       (0x000F_FFFF, 0x0000_0000),
 }
 
+# registers that the trace gives per clock
+PER_CLOCK_WORDS = (REG_CTRL, REG_ADAPT_CTRL, REG_FREEZE)
+
 READ_ONLY = {REG_ID, REG_STATUS, REG_SHADOW_STATE, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE,
-             REG_PHASE_CODE, REG_PATH_BREAKS}
+             REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS}
+
+CLASSES = ("ffe", "gain", "echo", "next", "dfe")
+
+STEP_REGISTERS = {
+    "ffe":  REG_STEP_FFE,
+    "gain": REG_STEP_GAIN,
+    "echo": REG_STEP_ECHO,
+    "next": REG_STEP_NEXT,
+    "dfe":  REG_STEP_DFE,
+    "dc":   REG_STEP_DC,
+}
 
 # class: (name, width, signed)
 COEF_CLASS = {
@@ -149,21 +209,46 @@ def reset_coefficients(variant):
     }
 
 
+def decode_words(ctrl, adapt, freeze):
+    """Fields of CTRL, ADAPT_CTRL and FREEZE, each a word or an array of words over clocks."""
+    ctrl = np.asarray(ctrl, dtype=np.int64)
+    adapt = np.asarray(adapt, dtype=np.int64)
+    freeze = np.asarray(freeze, dtype=np.int64)
+
+    def field(word, shift, mask):
+        value = (word >> shift) & mask
+        return int(value) if value.ndim == 0 else value
+
+    return {
+        "run":          field(ctrl, 0, 1),
+        "trellis_en":   field(ctrl, 1, 1),
+        "agc_en":       field(ctrl, 2, 1),
+        "dc_en":        field(ctrl, 3, 1),
+        "loc_ok":       field(ctrl, 4, 1),
+        "freeze":       field(freeze, 0, 0x3F),
+        "mode":         field(adapt, 0, 0x3),
+        "data_mode":    field(adapt, 2, 1),
+        "adapt_en":     field(adapt, 4, 0x1F),
+        "timing_hold":  field(adapt, 12, 1),
+        "timing_pair":  field(adapt, 13, 0x3),
+    }
+
+
 def decode_config(registers):
-    """Active configuration fields from register words {offset: value}."""
-    ctrl = registers[REG_CTRL]
+    """Active configuration fields from register words {offset: value}.
+
+    CTRL, ADAPT_CTRL and FREEZE may be arrays of words over clocks.
+    """
     pair_map = registers[REG_PAIR_MAP]
     skew = registers[REG_SKEW]
     phase = registers[REG_PHASE_OVR]
     gain = registers[REG_GAIN_OVR]
     agc = registers[REG_AGC_CFG]
     ovl = registers[REG_OVL_CFG]
-    return {
-        "run":          ctrl & 1,
-        "trellis_en":   (ctrl >> 1) & 1,
-        "agc_en":       (ctrl >> 2) & 1,
-        "dc_en":        (ctrl >> 3) & 1,
-        "loc_ok":       (ctrl >> 4) & 1,
+    step_time = registers[REG_STEP_TIME]
+    leak = registers[REG_LEAK]
+    config = decode_words(registers[REG_CTRL], registers[REG_ADAPT_CTRL], registers[REG_FREEZE])
+    config.update({
         "align_delay":  registers[REG_ALIGN] & 0x7,
         "map_phys":     [(pair_map >> (2 * pair)) & 0x3 for pair in range(NUM_PAIRS)],
         "map_invert":   [(pair_map >> (8 + pair)) & 0x1 for pair in range(NUM_PAIRS)],
@@ -172,7 +257,6 @@ def decode_config(registers):
         "phase_ovr_en": (phase >> 8) & 1,
         "gain_ovr":     [(gain >> (8 * pair)) & 0x1F for pair in range(NUM_PAIRS)],
         "gain_ovr_en":  (gain >> 31) & 1,
-        "freeze":       registers[REG_FREEZE] & 0x1F,
         "agc_target":   agc & 0x3FF,
         "agc_win_log2": (agc >> 12) & 0xF,
         "agc_hyst":     (agc >> 16) & 0xFF,
@@ -180,7 +264,13 @@ def decode_config(registers):
         "ovl_thresh":   ovl & 0xFFFF,
         "ovl_win_log2": (ovl >> 16) & 0xF,
         "dc_step":      registers[REG_DC_CFG] & 0xFF,
-    }
+        "step_t1":      step_time & 0xFFFF,
+        "step_t2":      (step_time >> 16) & 0xFFFF,
+        "steps":        {name: [(registers[offset] >> (4 * stage)) & 0xF for stage in range(4)]
+                         for name, offset in STEP_REGISTERS.items()},
+        "leak":         {name: (leak >> (4 * index)) & 0xF for index, name in enumerate(CLASSES)},
+    })
+    return config
 
 
 def reset_config():
@@ -276,6 +366,8 @@ class RegisterFile:
             location = coefficient_address(address, self.variant)
             if location is None:
                 return True, True, 0
+            if self.running:
+                return False, False, 0
             name, pair, index = location
             store = self.coefficients[name]
             if name == "gain":
@@ -295,7 +387,7 @@ class RegisterFile:
             return True, False, self.uncommitted
         if address == REG_IRQ_MASK:
             return True, False, self.irq_mask
-        if address in (REG_STATUS, REG_PHASE_CODE):
+        if address in (REG_STATUS, REG_PHASE_CODE, REG_ADAPT_STATUS):
             return False, False, 0
         if address in (REG_IRQ_STATUS, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE, REG_PATH_BREAKS):
             # live words hold their stopped values until the path runs
@@ -310,10 +402,19 @@ class RegisterFile:
 
 
 def parse_regs(path, variant):
-    """Replay regs.txt. Returns (config, coefficients, read_report)."""
+    """Replay regs.txt. Returns (config, coefficients, read_report).
+
+    config and coefficients are those active when the path starts. Writes
+    after the start may change CTRL, ADAPT_CTRL, FREEZE and the coefficients,
+    which the trace gives clock by clock, so they are not applied here. A
+    later commit that changes any other active register is refused, because
+    the model cannot place it in time.
+    """
     registers = RegisterFile(variant)
     report = {"checked": 0, "unchecked": 0, "mismatches": []}
     started = False
+    start_coefficients = None
+    start_active = None
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), start=1):
         line = raw.split("#", 1)[0].strip()
         if not line:
@@ -333,13 +434,22 @@ def parse_regs(path, variant):
             raise ValueError(f"{path}:{number}: cannot parse {raw!r}") from None
 
         if kind == "W":
-            if started:
-                raise ValueError(f"{path}:{number}: a write after the commit that starts the path "
-                                 "cannot be placed in time by the model")
+            if started and (address & 0xFFFC) >= COEF_BASE:
+                continue
             registers.write(address, data)
-            if (address & 0xFFFC) == REG_COMMIT and data & 1 and registers.active[REG_CTRL] & 1:
+            if (address & 0xFFFC) != REG_COMMIT or not data & 1:
+                continue
+            if not started and registers.active[REG_CTRL] & 1:
                 started = True
                 registers.running = True
+                start_active = dict(registers.active)
+                start_coefficients = {name: value.copy() for name, value in registers.coefficients.items()}
+            elif started:
+                changed = [f"0x{offset:03X}" for offset in SHADOW
+                           if offset not in PER_CLOCK_WORDS and registers.active[offset] != start_active[offset]]
+                if changed:
+                    raise ValueError(f"{path}:{number}: a commit while the path runs changes {', '.join(changed)}, "
+                                     "which the model holds fixed")
         elif kind == "R":
             modelled, _, expected = registers.read(address)
             if not modelled:
@@ -352,7 +462,7 @@ def parse_regs(path, variant):
                     f"model 0x{expected:08X}")
     if not started:
         raise ValueError(f"{path}: no commit sets CTRL.run, so the path never runs")
-    return decode_config(registers.active), registers.coefficients, report
+    return decode_config(start_active), start_coefficients, report
 
 
 # -----------------------------------------------------------------------------
@@ -403,18 +513,33 @@ def sum_stage(s, r_echo, r_next, gain):
 # -----------------------------------------------------------------------------
 # Front end loop and tail DFE
 # -----------------------------------------------------------------------------
+def dc_amounts(config, controls):
+    """DC step applied in each clock from c0 (0 when the DC class is off), without reference mode."""
+    stages = schedule_stages(dwell_counts(controls["mode"][1:]), controls["data_mode"][1:], config["step_t1"],
+                             config["step_t2"])
+    shifts = np.asarray(config["steps"]["dc"], dtype=np.int64)[stages]
+    enabled = (controls["dc_en"][1:] == 1) & (((controls["freeze"][1:] >> FREEZE_BIT["dc"]) & 1) == 0)
+    return np.where(enabled, int(config["dc_step"]) >> shifts, 0)
+
+
 def equalize(adc, r_echo, r_next, config, coefficients, variant):
-    """DC restore, FFE, sum and tail DFE, sample by sample.
+    """DC restore, FFE, sum and tail DFE, sample by sample, with fixed coefficients.
 
     The DC estimate closes a loop from the slicer error back to x nine samples
     later, so with dc_en set the FFE is evaluated inside the loop as well.
+    Reference mode is not handled here (see engine()).
     """
     n = adc.shape[0]
     first = figures(variant)["dfe_first"]
-    trellis_en = per_clock(config["trellis_en"], n)
+    controls = clock_controls(config, n)
+    if np.any(controls["mode"] == MODE_REFERENCE):
+        raise ValueError("reference mode needs the clock-by-clock engine")
+    trellis_en = controls["trellis_en"][1:]
     level = np.where(np.append(trellis_en, [trellis_en[-1]] * DFE_LEVEL_LAG)[DFE_LEVEL_LAG:], 2, 1)
-    dc_en = bool(config["dc_en"])
-    dc_step = int(config["dc_step"])
+    modes = controls["mode"][1:]
+    zero_mode = np.append(modes, [modes[-1]] * DFE_LEVEL_LAG)[DFE_LEVEL_LAG:] == MODE_ZERO
+    dc_amount = dc_amounts(config, controls)
+    dc_en = bool(np.any(controls["dc_en"][1:]))
     ffe_coef = np.asarray(coefficients["ffe"], dtype=np.int64)
     gain = np.asarray(coefficients["gain"], dtype=np.int64)
     dfe = np.asarray(coefficients["dfe"], dtype=np.int64)
@@ -446,8 +571,8 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
         if dc_en:
             while next_x <= min(index + FFE_CURSOR, n - 1):
                 source = next_x - DC_DELAY
-                if source >= 0:
-                    dc = np.clip(dc + np.sign(words["e"][source]) * dc_step, dc_low, dc_high)
+                if source >= 0 and dc_amount[next_x]:
+                    dc = np.clip(dc + np.sign(words["e"][source]) * dc_amount[next_x], dc_low, dc_high)
                 words["dc"][next_x] = dc
                 restored = adc[next_x] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT)
                 x[FFE_TAPS + next_x] = np.clip(restored, -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1)
@@ -469,7 +594,7 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
         b_word = np.clip((d_word + 64) >> 7, -level[index], level[index])
         words["y"][index] = y_word
         words["d"][index] = d_word
-        words["e"][index] = d_word - EQ_ONE * b_word
+        words["e"][index] = d_word if zero_mode[index] else d_word - EQ_ONE * b_word
         b[base] = b_word
 
     words["x"] = x[FFE_TAPS:FFE_TAPS + n].copy()
@@ -499,7 +624,9 @@ def gain_control(adc, x, config):
     target = int(config["agc_target"])
     hysteresis = int(config["agc_hyst"])
     attack = int(config["agc_attack"])
-    agc_en = bool(config["agc_en"])
+    # AGC enable of the clock that decides on sample k, c0 + k + 2
+    agc_clock = per_clock(config["agc_en"], n).astype(bool)
+    agc_en = np.append(agc_clock, [agc_clock[-1]] * (PGA_DELAY - 1))[PGA_DELAY - 1:]
     override = bool(config["gain_ovr_en"])
     override_codes = [int(code) for code in config["gain_ovr"]]
 
@@ -535,7 +662,7 @@ def gain_control(adc, x, config):
         for pair in range(NUM_PAIRS):
             if override:
                 code[pair] = override_codes[pair]
-            elif not agc_en:
+            elif not agc_en[sample]:
                 continue
             elif over[pair]:
                 code[pair] = max(0, code[pair] - attack)
@@ -596,50 +723,600 @@ def phase_codes(n, initial, config):
 
 
 # -----------------------------------------------------------------------------
+# Adaptation constants
+# -----------------------------------------------------------------------------
+# ADAPT_CTRL.mode values, in the order the error modes are listed; 3 acts as decision
+MODE_ZERO      = 0
+MODE_REFERENCE = 1
+MODE_DECISION  = 2
+
+ERROR_AGE      = 10
+PHASE_COUNT    = 16
+DATA_ACTIVE    = 4
+SLOTS          = 4
+DWELL_MAX      = (1 << 21) - 1
+DWELL_UNIT     = 16
+STAGE_DATA     = 3
+DFE_FEEDBACK   = 9
+DECODER_FD_LAG = 10
+
+FREEZE_BIT = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4, "dc": 5}
+ENABLE_BIT = {name: index for index, name in enumerate(CLASSES)}
+
+# regressor shift P and direction of each class
+REGRESSOR_SHIFT = {"ffe": 0, "gain": 0, "echo": 14, "next": 14, "dfe": 10}
+DIRECTION       = {"ffe": -1, "gain": -1, "echo": 1, "next": 1, "dfe": 1}
+COEF_RANGE = {
+    "ffe":  (-(1 << (FFE_COEF_W - 1)), (1 << (FFE_COEF_W - 1)) - 1),
+    "gain": (0, (1 << GAIN_W) - 1),
+    "echo": (-(1 << (CAN_COEF_W - 1)), (1 << (CAN_COEF_W - 1)) - 1),
+    "next": (-(1 << (CAN_COEF_W - 1)), (1 << (CAN_COEF_W - 1)) - 1),
+    "dfe":  (-(1 << (DFE_COEF_W - 1)), (1 << (DFE_COEF_W - 1)) - 1),
+}
+
+# reference generator
+REF_BITS       = 33
+REF_VERIFY     = 64
+REF_VERIFY_MAX = 4
+REF_WINDOW     = 256
+REF_LOSS       = 64
+FAR_END_TAP    = {1: 20, 0: 13}          # by master_select: the far end's recursion tap
+REF_PAIR_TAPS  = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
+
+CONTROL_FIELDS = ("run", "trellis_en", "agc_en", "dc_en", "loc_ok", "freeze", "mode", "data_mode", "adapt_en",
+                  "timing_hold", "timing_pair")
+
+
+# -----------------------------------------------------------------------------
+# Lane arithmetic
+# -----------------------------------------------------------------------------
+def rnd_step(value, shift):
+    """rnd_S with rnd_0(v) = v."""
+    value = np.asarray(value, dtype=np.int64)
+    if shift == 0:
+        return value
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def lane_update(name, coef, sign, regressor, step, leak, leak_mask=None):
+    """c' = sat(c + dir * sgn(e) * rnd_S(reg * 2^P) - lk(c)) over arrays that broadcast."""
+    coef = np.asarray(coef, dtype=np.int64)
+    change = DIRECTION[name] * np.asarray(sign, dtype=np.int64) * rnd_step(
+        np.asarray(regressor, dtype=np.int64) * (1 << REGRESSOR_SHIFT[name]), step)
+    drain = (coef >> leak) if leak else np.zeros_like(coef)
+    if leak_mask is not None:
+        drain = drain * leak_mask
+    low, high = COEF_RANGE[name]
+    return np.clip(coef + change - drain, low, high)
+
+
+# -----------------------------------------------------------------------------
+# Controls over clocks and the schedule
+# -----------------------------------------------------------------------------
+def clock_controls(config, n):
+    """Per-clock control fields as int arrays [n + 1], entry 0 being the clock before c0.
+
+    A field may be a value or an array over clocks c0 .. c0 + n - 1. The clock
+    before c0 takes config["before"][field] when given, else the value of c0.
+    """
+    before = config.get("before", {}) or {}
+    controls = {}
+    for field in CONTROL_FIELDS:
+        values = per_clock(config[field], n).astype(np.int64)
+        first = int(before[field]) if field in before else int(values[0])
+        controls[field] = np.concatenate([[first], values])
+    return controls
+
+
+def dwell_counts(mode):
+    """Dwell count of every clock from c0 for the mode of each clock."""
+    mode = np.asarray(mode, dtype=np.int64)
+    clocks = np.arange(mode.size)
+    change = np.ones(mode.size, dtype=bool)
+    change[1:] = mode[1:] != mode[:-1]
+    start = np.maximum.accumulate(np.where(change, clocks, 0))
+    return np.minimum(clocks - start, DWELL_MAX)
+
+
+def schedule_stages(dwell, data_mode, t1, t2):
+    dwell = np.asarray(dwell, dtype=np.int64)
+    stage = np.where(dwell < DWELL_UNIT * int(t1), 0, np.where(dwell < DWELL_UNIT * int(t2), 1, 2))
+    return np.where(np.asarray(data_mode, dtype=bool), STAGE_DATA, stage)
+
+
+# -----------------------------------------------------------------------------
+# Reference generator
+# -----------------------------------------------------------------------------
+class ReferenceGenerator:
+    """Acquire, verify and locked states and the rebuilt far-end bit sequence."""
+
+    ACQUIRE, VERIFY, LOCKED = 0, 1, 2
+
+    def __init__(self, master):
+        self.tap = FAR_END_TAP[1 if master else 0]
+        self.state = self.ACQUIRE
+        self.run = 0
+        self.recent = []
+        self.base = 0
+        self.bits = []
+        self.count = 0
+        self.misses = 0
+
+    @property
+    def locked(self):
+        return self.state == self.LOCKED
+
+    def bit(self, index):
+        """s[index] of the rebuilt sequence, running the recursion forward as needed."""
+        offset = index - self.base
+        if offset < 0:
+            raise ValueError(f"sequence index {index} lies before the acquired state")
+        bits = self.bits
+        tap = self.tap
+        while offset >= len(bits):
+            bits.append(bits[-tap] ^ bits[-REF_BITS])
+        return bits[offset]
+
+    def observe(self, index, value):
+        if self.state == self.ACQUIRE:
+            if value == 0:
+                self.run = 0
+                return
+            self.recent.append(1 if value < 0 else 0)
+            del self.recent[:-REF_BITS]
+            self.run += 1
+            if self.run >= REF_BITS:
+                self.base = index - (REF_BITS - 1)
+                self.bits = list(self.recent)
+                self.state = self.VERIFY
+                self.count = 0
+                self.misses = 0
+            return
+
+        predicted = self.bit(index)
+        self.count += 1
+        if value == 0 or (1 if value < 0 else 0) != predicted:
+            self.misses += 1
+        if self.state == self.VERIFY:
+            if self.count == REF_VERIFY:
+                if self.misses <= REF_VERIFY_MAX:
+                    self.state = self.LOCKED
+                else:
+                    self.state = self.ACQUIRE
+                    self.run = 0
+                self.count = 0
+                self.misses = 0
+        elif self.misses >= REF_LOSS:
+            self.state = self.ACQUIRE
+            self.run = 0
+            self.count = 0
+            self.misses = 0
+        elif self.count == REF_WINDOW:
+            self.count = 0
+            self.misses = 0
+
+    def symbol(self, logical, index):
+        """Far-end symbol g_l[index] of a logical pair."""
+        if logical == 0:
+            return -1 if self.bit(index) else 1
+        zero, first, second = REF_PAIR_TAPS[logical - 1]
+        if self.bit(index - zero):
+            return 0
+        return -1 if self.bit(index - first) ^ self.bit(index - second) else 1
+
+
+def reference_sources(config):
+    """(logical pair, sign) that supplies r_p of every physical pair, or None."""
+    sources = []
+    for physical in range(NUM_PAIRS):
+        logical = next((pair for pair in range(NUM_PAIRS) if int(config["map_phys"][pair]) == physical), None)
+        if logical is None:
+            sources.append(None)
+        else:
+            sources.append((logical, -1 if config["map_invert"][logical] else 1))
+    return sources
+
+
+# -----------------------------------------------------------------------------
+# Clock-by-clock path with adaptation
+# -----------------------------------------------------------------------------
+CHECKSUM_ORDER = CLASSES
+CLASS_ORDER = {name: index for index, name in enumerate(CLASSES)}
+
+
+def _clip(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
+def checksum_weights(variant):
+    """(index + 1) of every coefficient in the layout of reset_coefficients()."""
+    taps = figures(variant)["echo_taps"]
+    pairs = np.arange(NUM_PAIRS)
+    dfe = np.zeros((NUM_PAIRS, DFE_TAPS + 1), dtype=np.int64)
+    dfe[:, 1:] = pairs[:, None] * DFE_TAPS + np.arange(1, DFE_TAPS + 1)[None, :]
+    return {
+        "ffe":  pairs[:, None] * FFE_TAPS + np.arange(FFE_TAPS)[None, :] + 1,
+        "gain": pairs + 1,
+        "echo": pairs[:, None] * taps + np.arange(taps)[None, :] + 1,
+        "next": (pairs[:, None, None] * NEXT_PATHS * NEXT_TAPS + NEXT_TAPS * np.arange(NEXT_PATHS)[None, :, None]
+                 + np.arange(NEXT_TAPS)[None, None, :] + 1),
+        "dfe":  dfe,
+    }
+
+
+def checksums(coefficients, variant):
+    weights = checksum_weights(variant)
+    return np.array([int((weights[name] * np.asarray(coefficients[name], dtype=np.int64)).sum())
+                     for name in CHECKSUM_ORDER], dtype=np.int64)
+
+
+def coefficient_bank(coefficients, variant):
+    """One flat array holding every class, and views of it in the usual layout."""
+    taps = figures(variant)["echo_taps"]
+    shapes = {"ffe": (NUM_PAIRS, FFE_TAPS), "gain": (NUM_PAIRS,), "echo": (NUM_PAIRS, taps),
+              "next": (NUM_PAIRS, NEXT_PATHS, NEXT_TAPS), "dfe": (NUM_PAIRS, DFE_TAPS + 1)}
+    starts = {}
+    size = 0
+    for name in CLASSES:
+        starts[name] = size
+        size += int(np.prod(shapes[name]))
+    bank = np.zeros(size, dtype=np.int64)
+    views = {}
+    for name in CLASSES:
+        views[name] = bank[starts[name]:starts[name] + int(np.prod(shapes[name]))].reshape(shapes[name])
+        views[name][...] = np.asarray(coefficients[name], dtype=np.int64)
+    return bank, views, starts
+
+
+# regressor source columns per sample row: x, v, t and phi of the four pairs
+SOURCE_X, SOURCE_V, SOURCE_T, SOURCE_PHI = 0, 4, 8, 12
+SOURCE_COLUMNS = 16
+
+
+def lane_table(variant, align, starts):
+    """Per coefficient: class, pair, slot, regressor offset (row * 16 + column) and its tap number."""
+    taps = figures(variant)["echo_taps"]
+    entries = []
+
+    def add(name, flat, pair, lanes, tap, row, column):
+        entries.append((CLASS_ORDER[name], starts[name] + flat, pair, tap // lanes, row * SOURCE_COLUMNS + column,
+                        tap))
+
+    for pair in range(NUM_PAIRS):
+        for tap in range(FFE_TAPS):
+            add("ffe", pair * FFE_TAPS + tap, pair, FFE_TAPS // SLOTS, tap, FFE_CURSOR - tap, SOURCE_X + pair)
+        entries.append((CLASS_ORDER["gain"], starts["gain"] + pair, pair, 0, SOURCE_V + pair, 0))
+        for tap in range(taps):
+            add("echo", pair * taps + tap, pair, taps // SLOTS, tap, ECHO_LEAD - align - tap, SOURCE_T + pair)
+        for path in range(NEXT_PATHS):
+            source = (pair + 1 + path) % NUM_PAIRS
+            for tap in range(NEXT_TAPS):
+                add("next", (pair * NEXT_PATHS + path) * NEXT_TAPS + tap, pair, NEXT_TAPS // SLOTS, tap,
+                    ECHO_LEAD - align - tap, SOURCE_T + source)
+        for post in range(1, DFE_TAPS + 1):
+            add("dfe", pair * (DFE_TAPS + 1) + post, pair, DFE_TAPS // SLOTS, post - 1, -post, SOURCE_PHI + pair)
+    table = np.array(entries, dtype=np.int64)
+    return {"klass": table[:, 0], "flat": table[:, 1], "pair": table[:, 2], "slot": table[:, 3],
+            "offset": table[:, 4], "tap": table[:, 5]}
+
+
+def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
+    """Index and per-coefficient constants of one command."""
+    klass = table["klass"]
+    chosen = (table["slot"] == slot) & np.isin(klass, [CLASS_ORDER[name] for name in enabled])
+    ffe = klass == CLASS_ORDER["ffe"]
+    chosen &= ~(ffe & (table["tap"] == FFE_CURSOR))
+    if hold is not None:
+        chosen &= ~(ffe & (table["pair"] == hold) & (table["tap"] < FFE_CURSOR))
+    names = [CLASSES[value] for value in klass[chosen]]
+    shift = np.array([steps[name][stage] for name in names], dtype=np.int64)
+    leak = np.array([leaks[name] for name in names], dtype=np.int64)
+    tail = np.array([name != "dfe" or tap + 1 >= first for name, tap in zip(names, table["tap"][chosen])])
+    leak = np.where(tail, leak, 0)
+    return {
+        "flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen],
+        "scale": np.array([DIRECTION[name] << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
+        "half": np.where(shift > 0, np.left_shift(1, np.maximum(shift - 1, 0)), 0), "shift": shift,
+        "leak": leak, "drain": (leak > 0).astype(np.int64), "leaky": bool(np.any(leak > 0)),
+        "low": np.array([COEF_RANGE[name][0] for name in names], dtype=np.int64),
+        "high": np.array([COEF_RANGE[name][1] for name in names], dtype=np.int64),
+    }
+
+
+def engine(adc, tx, config, controls, coefficients, variant, writes, master):
+    """Front end, cancellers, FFE, tail DFE, reference and adaptation, one clock at a time.
+
+    Clock c (from c0) presents sample c at the input, forms the replicas of
+    sample c - 2, the FFE sum of c - 4, the gain product of c - 6, the DFE
+    products of c - 9 and the slicer of c - 8, observes b[c - 9] for the
+    reference and issues the command with the error of c - 10. The run is
+    extended past the trace so that every sample reaches the slicer, with the
+    coefficients held from clock c0 + n on.
+    """
+    n = adc.shape[0]
+    fig = figures(variant)
+    taps = fig["echo_taps"]
+    first = fig["dfe_first"]
+    post = decoder.variant_figures(variant)["post"]
+    total = n + DFE_LEVEL_LAG
+    align = int(config["align_delay"])
+    pad = 256
+    rows = pad + total + DFE_TAPS + 4
+
+    bank, coef, starts = coefficient_bank(coefficients, variant)
+    weights = checksum_weights(variant)
+    weight_bank, _, _ = coefficient_bank(weights, variant)
+    class_starts = [starts[name] for name in CHECKSUM_ORDER]
+    table = lane_table(variant, align, starts)
+
+    # sample buffers, sample k at row pad + k; x, v, t and phi share one array for the lane gather
+    source = np.zeros((rows, SOURCE_COLUMNS), dtype=np.int64)
+    source_flat = source.reshape(-1)
+    x = source[:, SOURCE_X:SOURCE_X + NUM_PAIRS]
+    txp = source[:, SOURCE_T:SOURCE_T + NUM_PAIRS]
+    txp[pad:pad + n] = tx
+    pairs_of = np.array([[(pair + 1 + path) % NUM_PAIRS for path in range(NEXT_PATHS)] for pair in range(NUM_PAIRS)])
+    txn = txp[:, pairs_of]
+    words = {name: np.zeros((rows, NUM_PAIRS), dtype=np.int64)
+             for name in ("s", "r_echo", "r_next", "z", "y", "d", "b", "e", "r", "dc")}
+    words["v"] = source[:, SOURCE_V:SOURCE_V + NUM_PAIRS]
+    words["phi"] = source[:, SOURCE_PHI:SOURCE_PHI + NUM_PAIRS]
+    tail_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
+    head_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
+    sums = np.zeros((n, len(CHECKSUM_ORDER)), dtype=np.int64)
+    fd_clock = np.zeros((total, NUM_PAIRS, post), dtype=np.int64)
+    locks = np.zeros(total + 1, dtype=np.int64)
+
+    # per-clock controls, index c + 1 for clock c, extended past the trace
+    def extend(values):
+        values = np.asarray(values, dtype=np.int64)
+        return np.concatenate([values, np.full(total + 1 - values.size, values[-1])]).tolist()
+
+    ctl = {field: extend(controls[field]) for field in CONTROL_FIELDS}
+    dwell = dwell_counts(np.asarray(ctl["mode"][1:]))
+    stage_list = [int(v) for v in np.concatenate([
+        schedule_stages([0], [ctl["data_mode"][0]], config["step_t1"], config["step_t2"]),
+        schedule_stages(dwell, ctl["data_mode"][1:], config["step_t1"], config["step_t2"])])]
+    steps = {name: [int(v) for v in config["steps"][name]] for name in config["steps"]}
+    leaks = {name: int(config["leak"][name]) for name in CLASSES}
+    dc_step = int(config["dc_step"])
+    plans = {}
+
+    # reference generator
+    generator = ReferenceGenerator(master)
+    ref_sources = reference_sources(config)
+    skew = [int(value) for value in config["skew"]]
+    lead_phys = int(config["map_phys"][0])
+    lead_sign = -1 if config["map_invert"][0] else 1
+    lead_skew = skew[lead_phys]
+
+    # write targets in the bank
+    write_plan = {}
+    for clock, items in writes.items():
+        for name, pair, index, value in items:
+            place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
+            flat = starts[name] + int(np.ravel_multi_index(place, coef[name].shape))
+            write_plan.setdefault(int(clock), []).append((flat, int(value)))
+
+    dc_low, dc_high = -(1 << (DC_W - 1)), (1 << (DC_W - 1)) - 1
+    eq_low, eq_high = -(1 << (EQ_W - 1)), (1 << (EQ_W - 1)) - 1
+    sum_low, sum_high = -(1 << (SUM_W - 1)), (1 << (SUM_W - 1)) - 1
+    rep_low, rep_high = -(1 << (REP_W - 1)), (1 << (REP_W - 1)) - 1
+    adc_low, adc_high = -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1
+
+    running = np.add.reduceat(weight_bank * bank, class_starts)
+    dc = np.zeros(NUM_PAIRS, dtype=np.int64)
+    zero_sign = np.zeros(NUM_PAIRS, dtype=np.int64)
+    ws, wv, wre, wrn, wz = words["s"], words["v"], words["r_echo"], words["r_next"], words["z"]
+    wy, wd, wb, we, wphi, wr, wdc = (words[name] for name in ("y", "d", "b", "e", "phi", "r", "dc"))
+    ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in CLASSES)
+
+    for clock in range(total):
+        now = clock + 1
+        locked = generator.locked
+        locks[now] = locked
+        mode = ctl["mode"][now]
+
+        if clock < n:
+            sums[clock] = running
+        fd_clock[clock] = dfe_coef[:, 1:post + 1]
+
+        # DC restore and input register
+        lag = clock - DC_DELAY
+        if (lag >= 0 and ctl["dc_en"][now] and not (ctl["freeze"][now] >> FREEZE_BIT["dc"]) & 1
+                and (mode != MODE_REFERENCE or locked)):
+            dc = _clip(dc + np.sign(we[pad + lag]) * (dc_step >> steps["dc"][stage_list[now]]), dc_low, dc_high)
+        wdc[pad + clock] = dc
+        if clock < n:
+            x[pad + clock] = _clip(adc[clock] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT), adc_low, adc_high)
+
+        # replicas of sample clock - 2
+        sample = clock - ECHO_LEAD
+        if sample >= 0:
+            top = pad + sample + ECHO_LEAD - align
+            raw = np.einsum("pj,jp->p", echo_coef, txp[top:top - taps:-1])
+            wre[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
+            raw = np.einsum("pqj,jpq->p", next_coef, txn[top:top - NEXT_TAPS:-1])
+            wrn[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
+
+        # FFE and sum of sample clock - 4
+        sample = clock - 4
+        if sample >= 0:
+            top = pad + sample + FFE_CURSOR
+            raw = np.einsum("pi,ip->p", ffe_coef, x[top:top - FFE_TAPS:-1])
+            s_word = _clip((raw + (1 << (FFE_SHIFT - 1))) >> FFE_SHIFT, sum_low, sum_high)
+            ws[pad + sample] = s_word
+            wv[pad + sample] = s_word - wre[pad + sample] - wrn[pad + sample]
+
+        # slicer gain of sample clock - 6
+        sample = clock - 6
+        if sample >= 0:
+            wz[pad + sample] = _clip((wv[pad + sample] * gain_coef + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT,
+                                     eq_low, eq_high)
+
+        # DFE products of the feedback symbol first visible in this clock
+        sample = clock - DFE_FEEDBACK
+        if sample >= 0:
+            row = pad + sample
+            products = dfe_coef[:, 1:] * wphi[row][:, None]
+            tail_acc[row + first:row + DFE_TAPS + 1] += products[:, first - 1:].T
+            head_acc[row + 1:row + first] += products[:, :first - 1].T
+
+        # slicer of sample clock - 8
+        sample = clock - DFE_LEVEL_LAG
+        if sample >= 0:
+            row = pad + sample
+            level = 2 if ctl["trellis_en"][now] else 1
+            y_word = _clip(wz[row] - ((tail_acc[row] + 8) >> DFE_SHIFT), eq_low, eq_high)
+            d_word = _clip((16 * y_word - head_acc[row] + 8) >> DFE_SHIFT, eq_low, eq_high)
+            b_word = _clip((d_word + 64) >> 7, -level, level)
+            if locked:
+                wr[row] = [0 if item is None else item[1] * generator.symbol(item[0], sample + skew[pair])
+                           for pair, item in enumerate(ref_sources)]
+            use_reference = locked and mode == MODE_REFERENCE
+            target = wr[row] if use_reference else b_word
+            wphi[row] = target
+            we[row] = d_word if mode == MODE_ZERO else d_word - EQ_ONE * target
+            wy[row] = y_word
+            wd[row] = d_word
+            wb[row] = b_word
+
+        # reference observation of b[clock - 9]
+        sample = clock - DFE_FEEDBACK
+        if sample >= 0:
+            generator.observe(sample + lead_skew, lead_sign * int(wb[pad + sample, lead_phys]))
+
+        # Commands and writes stop with the trace, so the final coefficients are
+        # those held in clock c0 + n. The extra clocks only flush the slicer.
+        if clock >= n:
+            continue
+
+        # command of this clock, built from the controls of the clock before
+        before = now - 1
+        enables = ctl["adapt_en"][before]
+        changed = False
+        if (enables and (not ctl["data_mode"][before] or clock % PHASE_COUNT < DATA_ACTIVE)
+                and (ctl["mode"][before] != MODE_REFERENCE or locks[before])):
+            frozen = ctl["freeze"][before]
+            enabled = tuple(name for name in CLASSES
+                            if (enables >> ENABLE_BIT[name]) & 1 and not (frozen >> FREEZE_BIT[name]) & 1)
+            slot = clock % SLOTS
+            hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
+            key = (slot, enabled, stage_list[before], hold)
+            plan = plans.get(key)
+            if plan is None:
+                plan = lane_plan(table, slot, enabled, stage_list[before], hold, steps, leaks, first)
+                plans[key] = plan
+            if plan["flat"].size:
+                sample = clock - ERROR_AGE
+                sign = np.sign(we[pad + sample]) if sample >= 0 else zero_sign
+                flat = plan["flat"]
+                old = bank[flat]
+                change = (source_flat[(pad + sample) * SOURCE_COLUMNS + plan["offset"]] * plan["scale"]
+                          + plan["half"]) >> plan["shift"]
+                new = old + sign[plan["pair"]] * change
+                if plan["leaky"]:
+                    new -= (old >> plan["leak"]) * plan["drain"]
+                bank[flat] = _clip(new, plan["low"], plan["high"])
+                changed = True
+
+        # APB writes stored in this clock replace the lane result
+        for flat, value in write_plan.get(clock, ()):
+            bank[flat] = value
+            changed = True
+        if changed:
+            running = np.add.reduceat(weight_bank * bank, class_starts)
+
+    result = {name: value[pad:pad + n].copy() for name, value in words.items()}
+    result["x"] = x[pad:pad + n].copy()
+    result["checksums"] = sums
+    result["fd_clock"] = fd_clock
+    result["lock"] = locks[1:n + 1].astype(bool)
+    result["stage"] = np.array(stage_list[1:n + 1], dtype=np.int64)
+    result["coefficients"] = {name: coef[name].copy() for name in CLASSES}
+    return result
+
+
+# -----------------------------------------------------------------------------
 # Receive path
 # -----------------------------------------------------------------------------
-def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=False):
-    """Run the path from c0 on adc [n, 4] and tx [n, 4].
+def adaptation_possible(controls):
+    """True when some class could update in some clock (ignoring the lock flag)."""
+    for name in CLASSES:
+        enabled = ((controls["adapt_en"] >> ENABLE_BIT[name]) & 1) & (1 - ((controls["freeze"] >> FREEZE_BIT[name]) & 1))
+        if np.any(enabled):
+            return True
+    return False
 
-    config["trellis_en"] may be an array over clocks from c0, the other fields
-    must stay constant.
-    Words x to y_log and the decoder results rx_index, valid_index and
-    path_break_index are indexed by sample k. rx, valid, pga, phase,
-    path_break and path_breaks are indexed by clock c0 + k, as in trace.txt.
-    """
+
+def merge_inputs(config, coefficients, variant):
     merged = reset_config()
     merged.update(config)
-    config = merged
     merged_coefficients = reset_coefficients(variant)
     merged_coefficients.update({name: np.asarray(value, dtype=np.int64) for name, value in coefficients.items()})
-    coefficients = merged_coefficients
+    if merged_coefficients["echo"].shape[1] != figures(variant)["echo_taps"]:
+        raise ValueError(f"{variant} has {figures(variant)['echo_taps']} echo taps")
+    return merged, merged_coefficients
 
+
+def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=False, writes=None, master=1,
+             use_engine=None):
+    """Run the path from c0 on adc [n, 4] and tx [n, 4].
+
+    The CTRL, ADAPT_CTRL and FREEZE fields of config may be arrays over clocks
+    from c0, and config["before"] may give their values in the clock before c0.
+    The other fields must stay constant. writes maps a clock to the APB
+    coefficient writes stored in it, as (class name, pair, index, value).
+    master is the synchronized master_select, which picks the far end's
+    polynomial for the reference generator.
+
+    The clock-by-clock engine runs whenever a coefficient can change or
+    reference mode is used, otherwise the faster fixed-coefficient path runs
+    (use_engine forces the choice).
+    Words x to y_log and the decoder results rx_index, valid_index and
+    path_break_index are indexed by sample k. rx, valid, pga, phase,
+    path_break, path_breaks, checksums, lock and stage are indexed by clock
+    c0 + k, as in trace.txt.
+    """
+    config, coefficients = merge_inputs(config, coefficients, variant)
     adc = np.asarray(adc, dtype=np.int64)
     tx = np.asarray(tx, dtype=np.int64)
     n = adc.shape[0]
     if adc.shape != (n, NUM_PAIRS) or tx.shape != (n, NUM_PAIRS):
         raise ValueError("adc and tx must both be [n, 4]")
-    if coefficients["echo"].shape[1] != figures(variant)["echo_taps"]:
-        raise ValueError(f"{variant} has {figures(variant)['echo_taps']} echo taps")
+    writes = writes or {}
+    controls = clock_controls(config, n)
+    if use_engine is None:
+        use_engine = bool(writes) or adaptation_possible(controls) or bool(np.any(controls["mode"] == MODE_REFERENCE))
 
-    # cancellers
-    align = int(config["align_delay"])
-    r_echo = echo_replica(tx, coefficients["echo"], align)
-    r_next = next_replica(tx, coefficients["next"], align)
-
-    # front end, FFE, sum and tail DFE
-    words = equalize(adc, r_echo, r_next, config, coefficients, variant)
-    words["r_echo"] = r_echo
-    words["r_next"] = r_next
+    latency = decoder.lat_total(variant)
+    post_count = decoder.variant_figures(variant)["post"]
+    if use_engine:
+        words = engine(adc, tx, config, controls, coefficients, variant, writes, master)
+        final = words.pop("coefficients")
+        fd_clock = words.pop("fd_clock")
+        clocks = np.minimum(np.arange(n) + DECODER_FD_LAG, fd_clock.shape[0] - 1)
+        phys = [int(value) for value in config["map_phys"]]
+        post = fd_clock[clocks][:, phys, :]
+        y_log, _ = pair_map(words["y"], reset_coefficients(variant)["dfe"], config, variant)
+    else:
+        align = int(config["align_delay"])
+        r_echo = echo_replica(tx, coefficients["echo"], align)
+        r_next = next_replica(tx, coefficients["next"], align)
+        words = equalize(adc, r_echo, r_next, config, coefficients, variant)
+        words["r_echo"] = r_echo
+        words["r_next"] = r_next
+        words["phi"] = words["b"]
+        final = {name: value.copy() for name, value in coefficients.items()}
+        words["checksums"] = np.tile(checksums(coefficients, variant), (n, 1))
+        y_log, post = pair_map(words["y"], coefficients["dfe"], config, variant)
     gains = gain_control(adc, words["x"], config)
 
-    # deskew, map and decoder
-    y_log, fd = pair_map(words["y"], coefficients["dfe"], config, variant)
-    latency = decoder.lat_total(variant)
+    # decoder
     trellis_en = per_clock(config["trellis_en"], n).astype(bool)
     emission_en = np.zeros(n, dtype=bool)
     emission_en[:max(0, n - latency)] = trellis_en[latency:]
-    rx_index, valid_index, break_index = decoder.decode(y_log, fd, emission_en, variant, check=check)
+    rx_index, valid_index, break_index = decoder.decode(y_log, post, emission_en, variant, check=check)
 
     # per-clock outputs
     rx = np.zeros((n, NUM_PAIRS), dtype=np.int64)
@@ -658,20 +1335,131 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
 
     result = dict(words)
     result.update({
-        "y_log": y_log, "post": fd,
+        "y_log": y_log, "post": post[:, :post_count] if post.ndim == 2 else post[:, :, :post_count],
         "rx_index": rx_index, "valid_index": valid_index, "path_break_index": break_index,
         "gain_code": gains["codes"], "overload_event": gains["overload_event"],
         "ovl_flags": gains["ovl_flags"], "ovl_events": gains["ovl_events"],
         "rx": rx, "valid": valid, "path_break": path_break, "path_breaks": path_breaks,
         "pga": pga, "phase": phase_codes(n, phase_initial, config), "latency": latency,
+        "coefficients": final, "engine": use_engine,
     })
     return result
 
 
 # -----------------------------------------------------------------------------
+# Adaptation study interface
+# -----------------------------------------------------------------------------
+WINDOW_CLASSES = len(CLASSES)
+WINDOW_TAPS    = 256
+
+
+def window_from_coefficients(coefficients, variant):
+    """Coefficients by class name as the window array [class, pair, tap field]."""
+    taps = figures(variant)["echo_taps"]
+    window = np.zeros((WINDOW_CLASSES, NUM_PAIRS, WINDOW_TAPS), dtype=np.int64)
+    window[0, :, :FFE_TAPS] = coefficients["ffe"]
+    window[1, :, 0] = coefficients["gain"]
+    window[2, :, :taps] = coefficients["echo"]
+    for path in range(NEXT_PATHS):
+        window[3, :, path * NEXT_TAPS:(path + 1) * NEXT_TAPS] = np.asarray(coefficients["next"])[:, path]
+    window[4, :, 1:DFE_TAPS + 1] = np.asarray(coefficients["dfe"])[:, 1:]
+    return window
+
+
+def coefficients_from_window(window, variant):
+    """The window array [class, pair, tap field] as coefficients by class name."""
+    window = np.asarray(window, dtype=np.int64)
+    if window.shape != (WINDOW_CLASSES, NUM_PAIRS, WINDOW_TAPS):
+        raise ValueError(f"window must be [{WINDOW_CLASSES}, {NUM_PAIRS}, {WINDOW_TAPS}]")
+    taps = figures(variant)["echo_taps"]
+    coefficients = reset_coefficients(variant)
+    coefficients["ffe"][:] = window[0, :, :FFE_TAPS]
+    coefficients["gain"][:] = window[1, :, 0]
+    coefficients["echo"][:] = window[2, :, :taps]
+    for path in range(NEXT_PATHS):
+        coefficients["next"][:, path] = window[3, :, path * NEXT_TAPS:(path + 1) * NEXT_TAPS]
+    coefficients["dfe"][:, 1:] = window[4, :, 1:DFE_TAPS + 1]
+    for name in CLASSES:
+        low, high = COEF_RANGE[name]
+        if np.any((coefficients[name] < low) | (coefficients[name] > high)):
+            raise ValueError(f"{name} coefficient outside its range")
+    return coefficients
+
+
+def study_config(registers, n):
+    """Active configuration from {offset: word}, reset values for the rest.
+
+    CTRL, ADAPT_CTRL and FREEZE may be arrays of n words over clocks.
+    """
+    words = {offset: reset for offset, (_, reset) in SHADOW.items()}
+    for offset, value in (registers or {}).items():
+        if offset not in SHADOW:
+            raise ValueError(f"0x{offset:03X} is not a configuration register")
+        mask = SHADOW[offset][0]
+        if offset in PER_CLOCK_WORDS:
+            words[offset] = per_clock(value, n).astype(np.int64) & mask
+        elif np.ndim(value):
+            raise ValueError(f"0x{offset:03X} must stay fixed during a run")
+        else:
+            words[offset] = int(value) & mask
+    return decode_config(words)
+
+
+def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None):
+    """Adapt the coefficients with the bit-exact path (see the module docstring)."""
+    adc = np.asarray(adc, dtype=np.int64)
+    tx = np.asarray(tx, dtype=np.int64)
+    n = adc.shape[0]
+    if adc.shape != (n, NUM_PAIRS) or tx.shape != (n, NUM_PAIRS) or n == 0:
+        raise ValueError("adc and tx must both be [n, 4] with n > 0")
+    config = study_config(registers, n)
+    if coefficients is None:
+        initial = reset_coefficients(variant)
+    elif isinstance(coefficients, dict):
+        initial = coefficients
+    else:
+        initial = coefficients_from_window(coefficients, variant)
+    config, initial = merge_inputs(config, initial, variant)
+    controls = clock_controls(config, n)
+    words = engine(adc, tx, config, controls, initial, variant, writes or {}, master)
+    final = words["coefficients"]
+    return {
+        "window": window_from_coefficients(final, variant),
+        "coefficients": final,
+        "e": words["e"],
+        "d": words["d"],
+        "lock": words["lock"],
+        "stage": words["stage"],
+        "checksums": words["checksums"],
+        "words": words,
+    }
+
+
+def slicer_mse(e, start=0, stop=None):
+    """Mean of e^2 per pair in symbol units over samples start .. stop - 1 (e in 2^-7 symbol)."""
+    e = np.asarray(e, dtype=np.float64)[start:stop]
+    if e.shape[0] == 0:
+        raise ValueError("the MSE range holds no samples")
+    return ((e / EQ_ONE) ** 2).mean(axis=0)
+
+
+# -----------------------------------------------------------------------------
 # Trace comparison
 # -----------------------------------------------------------------------------
-TRACE_COLUMNS = 19
+TRACE_COLUMNS  = 29
+COL_ADC        = slice(1, 5)
+COL_TX         = slice(5, 9)
+COL_VALID      = 9
+COL_RX         = slice(10, 14)
+COL_PGA        = slice(14, 18)
+COL_PHASE      = 18
+COL_CTRL       = 19
+COL_ADAPT_CTRL = 20
+COL_FREEZE     = 21
+COL_WRITE_WORD = 22
+COL_WRITE_DATA = 23
+COL_CHECKSUMS  = slice(24, 29)
+NO_WRITE       = -1
 
 
 def read_trace(path):
@@ -692,25 +1480,69 @@ def read_trace(path):
     trace = np.array(rows, dtype=np.int64)
     if not np.array_equal(trace[:, 0], np.arange(trace.shape[0])):
         raise ValueError(f"{path}: clock numbers must run 0, 1, 2, ... without gaps")
-    if np.any(np.abs(trace[:, 5:9]) > 2) or np.any((trace[:, 1:5] < -512) | (trace[:, 1:5] > 511)):
+    if np.any(np.abs(trace[:, COL_TX]) > 2) or np.any((trace[:, COL_ADC] < -512) | (trace[:, COL_ADC] > 511)):
         raise ValueError(f"{path}: adc or tx value out of range")
+    words = trace[:, COL_CTRL:COL_FREEZE + 1]
+    if np.any((words < 0) | (words > 0xFFFF_FFFF)):
+        raise ValueError(f"{path}: CTRL, ADAPT_CTRL or FREEZE word out of range")
+    index = trace[:, COL_WRITE_WORD]
+    if np.any((index != NO_WRITE) & ((index < 0) | (index > 0x1FFF))):
+        raise ValueError(f"{path}: coefficient word index out of range")
     return trace
 
 
+def trace_writes(trace, variant):
+    """APB coefficient writes of the trace as {clock: [(class name, pair, index, value)]}."""
+    writes = {}
+    for clock in np.flatnonzero(trace[:, COL_WRITE_WORD] != NO_WRITE):
+        word = int(trace[clock, COL_WRITE_WORD])
+        data = int(trace[clock, COL_WRITE_DATA])
+        location = coefficient_address(COEF_BASE | (word << 2), variant)
+        if location is None:
+            raise ValueError(f"trace clock {clock}: word index 0x{word:04X} is not a coefficient")
+        name, pair, index = location
+        low, high = COEF_RANGE[name]
+        value = data
+        if name != "gain" and data >= (1 << 31):
+            value = data - (1 << 32)
+        if not low <= value <= high:
+            raise ValueError(f"trace clock {clock}: data {data} is outside the range of {name}")
+        writes.setdefault(int(clock), []).append((name, pair, index, value))
+    return writes
+
+
+def trace_config(trace, config):
+    """config with the per-clock CTRL, ADAPT_CTRL and FREEZE fields of the trace.
+
+    The active words of regs.txt stand for the clock before c0.
+    """
+    n = trace.shape[0]
+    stopped = np.flatnonzero((trace[:, COL_CTRL] & 1) == 0)
+    if stopped.size and stopped[0] < n - 1:
+        raise ValueError(f"CTRL.run is 0 in clock {int(stopped[0])}, so the path stops inside the trace, "
+                         "which the model does not replay")
+    merged = dict(config)
+    merged["before"] = {field: config[field] for field in CONTROL_FIELDS}
+    merged.update(decode_words(trace[:, COL_CTRL], trace[:, COL_ADAPT_CTRL], trace[:, COL_FREEZE]))
+    return merged
+
+
 def compare_trace(trace, result, config, limit=10):
-    """Compare a trace [n, 19] with simulate() results."""
+    """Compare a trace [n, 29] with simulate() results."""
     n = trace.shape[0]
     clocks = np.arange(n)
-    trace_valid = trace[:, 9].astype(bool)
-    trace_rx = trace[:, 10:14]
-    trace_pga = trace[:, 14:18]
-    trace_phase = trace[:, 18]
+    trace_valid = trace[:, COL_VALID].astype(bool)
+    trace_rx = trace[:, COL_RX]
+    trace_pga = trace[:, COL_PGA]
+    trace_phase = trace[:, COL_PHASE]
+    trace_sums = trace[:, COL_CHECKSUMS]
 
     checks = {
         "rx_valid": (np.ones(n, dtype=bool), trace_valid != result["valid"]),
         "rx":       (result["valid"], np.any(trace_rx != result["rx"], axis=1)),
         "pga":      (np.ones(n, dtype=bool), np.any(trace_pga != result["pga"], axis=1)),
         "phase":    (clocks >= 1, trace_phase != result["phase"]),
+        "coef":     (np.ones(n, dtype=bool), np.any(trace_sums != result["checksums"], axis=1)),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": []}
     for signal, (mask, differs) in checks.items():
@@ -724,6 +1556,11 @@ def compare_trace(trace, result, config, limit=10):
                 detail = f"trace {trace_rx[clock].tolist()} model {result['rx'][clock].tolist()}"
             elif signal == "pga":
                 detail = f"trace {trace_pga[clock].tolist()} model {result['pga'][clock].tolist()}"
+            elif signal == "coef":
+                detail = ", ".join(f"{name} trace {int(trace_sums[clock, column])} "
+                                   f"model {int(result['checksums'][clock, column])}"
+                                   for column, name in enumerate(CHECKSUM_ORDER)
+                                   if trace_sums[clock, column] != result["checksums"][clock, column])
             else:
                 detail = f"trace {int(trace_phase[clock])} model {int(result['phase'][clock])}"
             report["first"].append((int(clock), signal, detail))
@@ -738,7 +1575,23 @@ def compare_trace(trace, result, config, limit=10):
     return report
 
 
-def run_case(case_dir, variant, limit=10, check=False):
+def case_master(case_dir, master=None):
+    """master_select of a case: the argument, else meta.json ("master" or the +master plusarg), else None."""
+    if master is not None:
+        return int(master)
+    meta_path = pathlib.Path(case_dir) / "meta.json"
+    if not meta_path.exists():
+        return None
+    meta = json.loads(meta_path.read_text())
+    if "master" in meta:
+        return int(meta["master"])
+    for item in meta.get("plusargs", []):
+        if str(item).startswith("+master="):
+            return int(str(item).split("=", 1)[1])
+    return None
+
+
+def run_case(case_dir, variant, limit=10, check=False, master=None):
     case_dir = pathlib.Path(case_dir)
     meta_path = case_dir / "meta.json"
     if meta_path.exists():
@@ -748,10 +1601,19 @@ def run_case(case_dir, variant, limit=10, check=False):
 
     config, coefficients, regs = parse_regs(case_dir / "regs.txt", variant)
     trace = read_trace(case_dir / "trace.txt")
-    result = simulate(trace[:, 1:5], trace[:, 5:9], config, coefficients, variant,
-                      phase_initial=int(trace[0, 18]), check=check)
+    config = trace_config(trace, config)
+    writes = trace_writes(trace, variant)
+    role = case_master(case_dir, master)
+    if role is None:
+        modes = np.append(config["mode"], config["before"]["mode"])
+        if np.any(modes == MODE_REFERENCE):
+            raise ValueError("reference mode needs master_select, found neither in meta.json nor on the command line")
+        role = 1
+    result = simulate(trace[:, COL_ADC], trace[:, COL_TX], config, coefficients, variant,
+                      phase_initial=int(trace[0, COL_PHASE]), check=check, writes=writes, master=role)
     report = compare_trace(trace, result, config, limit)
     report["variant"] = variant
+    report["engine"] = result["engine"]
     report["compared"]["regs"] = regs["checked"]
     report["mismatches"]["regs"] = len(regs["mismatches"])
     report["unchecked_reads"] = regs["unchecked"]
@@ -761,7 +1623,8 @@ def run_case(case_dir, variant, limit=10, check=False):
 
 
 def print_report(report, stream=sys.stdout):
-    print(f"variant {report['variant']}, {report['clocks']} clocks", file=stream)
+    path = "clock-by-clock engine" if report.get("engine") else "fixed-coefficient path"
+    print(f"variant {report['variant']}, {report['clocks']} clocks, {path}", file=stream)
     print(f"{'signal':10s} {'compared':>10s} {'mismatches':>11s}", file=stream)
     for signal, count in report["compared"].items():
         print(f"{signal:10s} {count:10d} {report['mismatches'][signal]:11d}", file=stream)
@@ -784,9 +1647,10 @@ def main(argv=None):
     parser.add_argument("--case", required=True, help="folder holding regs.txt and trace.txt")
     parser.add_argument("--limit", type=int, default=10, help="mismatches listed")
     parser.add_argument("--check", action="store_true", help="check the decoder lookahead form as well")
+    parser.add_argument("--master", type=int, choices=(0, 1), help="master_select, if meta.json lacks it")
     args = parser.parse_args(argv)
     try:
-        report = run_case(args.case, args.variant, args.limit, args.check)
+        report = run_case(args.case, args.variant, args.limit, args.check, args.master)
     except (OSError, ValueError, AssertionError) as error:
         print(f"FAIL: {error}", file=sys.stderr)
         return 2

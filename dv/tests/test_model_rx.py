@@ -699,6 +699,17 @@ def test_register_fields(tmp_path):
         "W 0x003C 0xFFF9ABCD",
         "W 0x0040 0xFFFFFF3C",
         "W 0x0020 0xFFFFFFFD",
+        "W 0x0044 0xFFFF5F55",
+        "W 0x0048 0x12345678",
+        "W 0x004C 0xFFFF4321",
+        "W 0x0050 0x0000CDEF",
+        "W 0x0054 0xFFFF0000",
+        "W 0x0058 0x00007009",
+        "W 0x005C 0x00008765",
+        "W 0x0060 0x00000123",
+        "W 0x0064 0xFFF54321",
+        "R 0x0044 0x00005155",
+        "R 0x0064 0x00054321",
         "R 0x0024 0x000006C9",
         "R 0x0030 0x8B150C1F",
         "R 0x0018 0x00000001",
@@ -711,19 +722,29 @@ def test_register_fields(tmp_path):
         "R 0x0018 0x00000000",
     ]
     config, _, report = rm.parse_regs(write_regs(tmp_path, lines), "reach")
-    assert report["mismatches"] == [] and report["checked"] == 6
+    assert report["mismatches"] == [] and report["checked"] == 8
     expected = {
         "run": 1, "trellis_en": 0, "agc_en": 1, "dc_en": 0, "loc_ok": 1, "align_delay": 5,
         "map_phys": [1, 2, 0, 3], "map_invert": [0, 1, 1, 0], "skew": [5, 1, 7, 3],
         "phase_ovr": 0x5A, "phase_ovr_en": 0, "gain_ovr": [31, 12, 21, 11], "gain_ovr_en": 1,
-        "freeze": 0x15, "agc_target": 0x2B7, "agc_win_log2": 7, "agc_hyst": 0x5A, "agc_attack": 1,
+        "freeze": 0x35, "agc_target": 0x2B7, "agc_win_log2": 7, "agc_hyst": 0x5A, "agc_attack": 1,
         "ovl_thresh": 0xABCD, "ovl_win_log2": 9, "dc_step": 0x3C,
+        "mode": 1, "data_mode": 1, "adapt_en": 0x15, "timing_hold": 1, "timing_pair": 2,
+        "step_t1": 0x5678, "step_t2": 0x1234,
+        "steps": {"ffe": [1, 2, 3, 4], "gain": [0xF, 0xE, 0xD, 0xC], "echo": [0, 0, 0, 0], "next": [9, 0, 0, 7],
+                  "dfe": [5, 6, 7, 8], "dc": [3, 2, 1, 0]},
+        "leak": {"ffe": 1, "gain": 2, "echo": 3, "next": 4, "dfe": 5},
     }
     assert config == expected
 
 
 def test_reset_values():
     config = rm.reset_config()
+    assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
+    assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
+    assert config["steps"] == {"ffe": [4, 6, 8, 10], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
+                               "next": [8, 10, 12, 14], "dfe": [5, 7, 9, 10], "dc": [0, 0, 0, 0]}
+    assert set(config["leak"].values()) == {0}
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4
     assert config["gain_ovr"] == [16] * 4 and config["gain_ovr_en"] == 0
     assert (config["agc_target"], config["agc_win_log2"], config["agc_hyst"], config["agc_attack"]) == (96, 10, 8, 2)
@@ -776,8 +797,16 @@ def test_coefficient_window(tmp_path):
 def test_regs_errors(tmp_path):
     with pytest.raises(ValueError):
         rm.parse_regs(write_regs(tmp_path, ["W 0x0004 0x1"]), "edge")
-    with pytest.raises(ValueError):
-        rm.parse_regs(write_regs(tmp_path, ["W 0x0004 0x1", "W 0x0008 0x1", "W 0x002C 0x140"]), "edge")
+    with pytest.raises(ValueError, match="0x02C"):
+        rm.parse_regs(write_regs(tmp_path, ["W 0x0004 0x1", "W 0x0008 0x1", "W 0x002C 0x140", "W 0x0008 0x1"]),
+                      "edge")
+
+    # the trace gives CTRL, ADAPT_CTRL, FREEZE and the coefficients while the path runs
+    config, coefficients, _ = rm.parse_regs(write_regs(tmp_path, [
+        "W 0x0004 0x1", "W 0x0008 0x1", "W 0x0044 0x1F2", "W 0x0034 0x3", "W 0x0004 0x3", "W 0x0008 0x1",
+        "W 0x8000 0x5", "R 0x8000 0x5"]), "edge")
+    assert (config["adapt_en"], config["freeze"], config["trellis_en"]) == (0, 0, 0)
+    assert coefficients["ffe"][0, 0] == 0
     with pytest.raises(ValueError):
         rm.parse_regs(write_regs(tmp_path, ["X 0x0004", "W 0x0004 0x1", "W 0x0008 0x1"]), "edge")
     _, _, report = rm.parse_regs(write_regs(tmp_path, ["R 0x0024 0x000000E5", "W 0x0004 0x1",
@@ -799,7 +828,8 @@ def make_case(folder, variant, n, rng):
     config, coefficients, _ = rm.parse_regs(pathlib.Path(folder) / "regs.txt", variant)
     result = rm.simulate(adc, tx, config, coefficients, variant, phase_initial=3)
     table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
-                             result["phase"]])
+                             result["phase"], np.full(n, 7), np.full(n, 2), np.zeros(n, dtype=np.int64),
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"]])
     return table, result
 
 
@@ -818,8 +848,9 @@ def test_case_comparison(tmp_path, variant):
     assert report["passed"], report
     assert report["compared"]["rx"] == 1500 - dm.lat_total(variant)
     assert report["compared"]["pga"] == 1500 and report["compared"]["phase"] == 1499
+    assert report["compared"]["coef"] == 1500 and not report["engine"]
 
-    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40)):
+    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40), (24, 5), (26, 1300), (28, 0)):
         corrupted = table.copy()
         corrupted[clock, column] = corrupted[clock, column] + 1 if column != 9 else 1
         write_trace(tmp_path, corrupted)
@@ -830,6 +861,9 @@ def test_case_comparison(tmp_path, variant):
 
     write_trace(tmp_path, table[:0])
     with pytest.raises(ValueError):
+        rm.run_case(tmp_path, variant)
+    write_trace(tmp_path, table[:, :19])
+    with pytest.raises(ValueError, match="19 columns, 29 expected"):
         rm.run_case(tmp_path, variant)
     assert rm.main(["--variant", variant, "--case", str(tmp_path)]) != 0
 
