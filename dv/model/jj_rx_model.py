@@ -1015,7 +1015,8 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
     leak = np.where(tail, leak, 0)
     return {
         "flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen],
-        "scale": np.array([DIRECTION[name] << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
+        "scale": np.array([1 << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
+        "direction": np.array([DIRECTION[name] for name in names], dtype=np.int64),
         "half": np.where(shift > 0, np.left_shift(1, np.maximum(shift - 1, 0)), 0), "shift": shift,
         "leak": leak, "drain": (leak > 0).astype(np.int64), "leaky": bool(np.any(leak > 0)),
         "low": np.array([COEF_RANGE[name][0] for name in names], dtype=np.int64),
@@ -1214,7 +1215,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
                 old = bank[flat]
                 change = (source_flat[(pad + sample) * SOURCE_COLUMNS + plan["offset"]] * plan["scale"]
                           + plan["half"]) >> plan["shift"]
-                new = old + sign[plan["pair"]] * change
+                new = old + (sign[plan["pair"]] * plan["direction"]) * change
                 if plan["leaky"]:
                     new -= (old >> plan["leak"]) * plan["drain"]
                 bank[flat] = _clip(new, plan["low"], plan["high"])
@@ -1243,8 +1244,9 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
 def adaptation_possible(controls):
     """True when some class could update in some clock (ignoring the lock flag)."""
     for name in CLASSES:
-        enabled = ((controls["adapt_en"] >> ENABLE_BIT[name]) & 1) & (1 - ((controls["freeze"] >> FREEZE_BIT[name]) & 1))
-        if np.any(enabled):
+        enabled = (controls["adapt_en"] >> ENABLE_BIT[name]) & 1
+        frozen = (controls["freeze"] >> FREEZE_BIT[name]) & 1
+        if np.any(enabled & (1 - frozen)):
             return True
     return False
 

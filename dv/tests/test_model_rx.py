@@ -2,6 +2,7 @@
 # test_model_rx.py
 # Self-checks of the bit-exact receive model
 # =============================================================================
+import copy
 import pathlib
 import sys
 
@@ -907,3 +908,711 @@ def test_trellis_enable_timing():
     assert np.array_equal(np.abs(result["b"][:92]).max(axis=1) <= 1, np.ones(92, dtype=bool))
     assert np.array_equal(result["valid"], trellis_en)
     assert np.array_equal(result["rx"][140:], quartets[110:n - 30])
+
+
+# -----------------------------------------------------------------------------
+# Adaptation references
+# -----------------------------------------------------------------------------
+class DirectGenerator:
+    """Reference generator walked bit by bit with a 33-bit state register."""
+
+    def __init__(self, master):
+        self.tap = 20 if master else 13
+        self.mode = "acquire"
+        self.state = 0
+        self.newest = None
+        self.run = 0
+        self.count = 0
+        self.misses = 0
+        self.known = {}
+
+    def predict(self, state):
+        return ((state >> (self.tap - 1)) ^ (state >> 32)) & 1
+
+    def shift(self, bit, index):
+        self.state = ((self.state << 1) | bit) & ((1 << 33) - 1)
+        self.newest = index
+        self.known[index] = bit
+
+    def observe(self, index, value):
+        if self.mode == "acquire":
+            if value == 0:
+                self.run = 0
+                return
+            self.shift(int(value < 0), index)
+            self.run += 1
+            if self.run == 33:
+                self.mode = "verify"
+                self.count = self.misses = 0
+                self.known = {index - k: (self.state >> k) & 1 for k in range(33)}
+            return
+        bit = self.predict(self.state)
+        self.shift(bit, index)
+        self.count += 1
+        self.misses += int(value == 0 or int(value < 0) != bit)
+        if self.mode == "verify":
+            if self.count == 64:
+                self.mode = "locked" if self.misses <= 4 else "acquire"
+                self.run = self.count = self.misses = 0
+        elif self.misses == 64:
+            self.mode = "acquire"
+            self.run = self.count = self.misses = 0
+        elif self.count == 256:
+            self.count = self.misses = 0
+
+    def bit(self, index):
+        if index not in self.known:
+            state, position = self.state, self.newest
+            while position < index:
+                bit = self.predict(state)
+                state = ((state << 1) | bit) & ((1 << 33) - 1)
+                position += 1
+                self.known.setdefault(position, bit)
+        return self.known[index]
+
+    def symbol(self, logical, index):
+        if logical == 0:
+            return -1 if self.bit(index) else 1
+        zero, first, second = [(3, 8, 17), (11, 5, 26), (19, 2, 30)][logical - 1]
+        if self.bit(index - zero):
+            return 0
+        return -1 if self.bit(index - first) ^ self.bit(index - second) else 1
+
+
+def field(word, shift, bits):
+    return (int(word) >> shift) & ((1 << bits) - 1)
+
+
+def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master):
+    """Whole path with adaptation, one clock and one coefficient at a time.
+
+    words holds the CTRL, ADAPT_CTRL and FREEZE words of clocks -1 .. n-1
+    (index c + 1), regs the fixed register words. Coefficients are kept as a
+    full copy per clock, and every product reads the copy of the clock named
+    for it.
+    """
+    n = len(adc)
+    taps = 128 if variant == "edge" else 192
+    first = 2 if variant == "edge" else 3
+    align = field(regs[0x020], 0, 3)
+    phys = [field(regs[0x024], 2 * l, 2) for l in range(4)]
+    invert = [field(regs[0x024], 8 + l, 1) for l in range(4)]
+    skew = [field(regs[0x028], 4 * p, 3) for p in range(4)]
+    dc_step = field(regs[0x040], 0, 8)
+    t1, t2 = field(regs[0x048], 0, 16), field(regs[0x048], 16, 16)
+    steps = {name: [field(regs[offset], 4 * stage, 4) for stage in range(4)]
+             for name, offset in (("ffe", 0x4C), ("gain", 0x50), ("echo", 0x54), ("next", 0x58), ("dfe", 0x5C),
+                                  ("dc", 0x60))}
+    leak = {name: field(regs[0x064], 4 * index, 4) for index, name in enumerate(("ffe", "gain", "echo", "next",
+                                                                                  "dfe"))}
+    ranges = {"ffe": (-2 ** 15, 2 ** 15 - 1), "gain": (0, 2 ** 16 - 1), "echo": (-2 ** 17, 2 ** 17 - 1),
+              "next": (-2 ** 17, 2 ** 17 - 1), "dfe": (-2 ** 13, 2 ** 13 - 1)}
+    ctrl, adapt, freeze = words
+
+    # dwell count and stage of every clock, index c + 1
+    stage = []
+    dwell = 0
+    for c in range(-1, n):
+        mode = field(adapt[c + 1], 0, 2)
+        if c <= 0 or mode != field(adapt[c], 0, 2):
+            dwell = 0
+        else:
+            dwell = min(dwell + 1, 2 ** 21 - 1)
+        if field(adapt[c + 1], 2, 1):
+            stage.append(3)
+        else:
+            stage.append(0 if dwell < 16 * t1 else (1 if dwell < 16 * t2 else 2))
+
+    def tsym(k, p):
+        return int(tx[k][p]) if 0 <= k < n else 0
+
+    state = {name: np.array(value, dtype=np.int64).tolist() for name, value in coefficients.items()}
+    history = []
+    out = {name: [[0] * 4 for _ in range(n)] for name in ("x", "s", "v", "z", "y", "d", "b", "e", "r", "phi",
+                                                          "r_echo", "r_next")}
+    sums, locks = [], []
+    clamped = [0]
+    dc = [0] * 4
+    x_done = 0
+    gen = DirectGenerator(master)
+
+    def held(clock):
+        return history[max(clock, 0)]
+
+    def x_of(j, p):
+        return out["x"][j][p] if 0 <= j < x_done else 0
+
+    for c in range(n):
+        history.append(copy.deepcopy(state))
+        locked = gen.mode == "locked"
+        locks.append(locked)
+
+        # checksums by the test plan's index rule
+        total = [0] * 5
+        for p in range(4):
+            total[0] += sum((p * 16 + i + 1) * state["ffe"][p][i] for i in range(16))
+            total[1] += (p + 1) * state["gain"][p]
+            total[2] += sum((p * taps + j + 1) * state["echo"][p][j] for j in range(taps))
+            total[3] += sum((p * 192 + 64 * q + j + 1) * state["next"][p][q][j] for q in range(3) for j in range(64))
+            total[4] += sum((p * 16 + post) * state["dfe"][p][post] for post in range(1, 17))
+        sums.append(total)
+
+        # sample c - 8, with x produced as far as it needs
+        k = c - 8
+        if k >= 0:
+            while x_done <= min(k + 2, n - 1):
+                u = x_done
+                mode_u = field(adapt[u + 1], 0, 2)
+                if (u >= 9 and field(ctrl[u + 1], 3, 1) and not field(freeze[u + 1], 5, 1)
+                        and (mode_u != 1 or locks[u])):
+                    for p in range(4):
+                        dc[p] = max(-2 ** 23, min(2 ** 23 - 1, dc[p] + sign(out["e"][u - 9][p])
+                                                  * (dc_step // 2 ** steps["dc"][stage[u + 1]])))
+                for p in range(4):
+                    out["x"][u][p] = sat(int(adc[u][p]) - rnd(dc[p], 14), 10)
+                x_done += 1
+
+            level = 2 if field(ctrl[c + 1], 1, 1) else 1
+            mode = field(adapt[c + 1], 0, 2)
+            for p in range(4):
+                ffe = held(k + 4)["ffe"][p]
+                s_word = sat(rnd(sum(ffe[i] * x_of(k + 2 - i, p) for i in range(16)), 9), 16)
+                echo = held(k + 2)["echo"][p]
+                near = held(k + 2)["next"][p]
+                r_echo = sat(rnd(sum(echo[j] * tsym(k + 2 - align - j, p) for j in range(taps)), 4), 20)
+                r_next = sat(rnd(sum(near[q][j] * tsym(k + 2 - align - j, (p + 1 + q) % 4)
+                                     for q in range(3) for j in range(64)), 4), 20)
+                v = s_word - r_echo - r_next
+                z = sat(rnd(v * held(k + 6)["gain"][p], 16), 12)
+                tail = sum(held(k - i + 9)["dfe"][p][i] * out["phi"][k - i][p] for i in range(first, 17) if k >= i)
+                head = sum(held(k - i + 9)["dfe"][p][i] * out["phi"][k - i][p] for i in range(1, first) if k >= i)
+                y = sat(z - rnd(tail, 4), 12)
+                d = sat(rnd(16 * y - head, 4), 12)
+                b = max(-level, min(level, (d + 64) // 128))
+                r = 0
+                if locked:
+                    logical = [l for l in range(4) if phys[l] == p]
+                    if logical:
+                        r = (-1 if invert[logical[0]] else 1) * gen.symbol(logical[0], k + skew[p])
+                reference_on = mode == 1 and locked
+                phi = r if reference_on else b
+                tau = 0 if mode == 0 else (r if reference_on else b)
+                for name, value in (("s", s_word), ("v", v), ("z", z), ("y", y), ("d", d), ("b", b), ("r", r),
+                                    ("phi", phi), ("e", d - 128 * tau), ("r_echo", r_echo), ("r_next", r_next)):
+                    out[name][k][p] = value
+
+        # reference observation
+        j = c - 9
+        if j >= 0:
+            gen.observe(j + skew[phys[0]], (-1 if invert[0] else 1) * out["b"][j][phys[0]])
+
+        # command, from the controls of clock c - 1
+        before = c
+        enables = field(adapt[before], 4, 5)
+        active = not field(adapt[before], 2, 1) or c % 16 < 4
+        reference_ok = field(adapt[before], 0, 2) != 1 or (c >= 1 and locks[c - 1])
+        slot = c % 4
+        k = c - 10
+        new = copy.deepcopy(state)
+        if active and reference_ok:
+            for index, name in enumerate(("ffe", "gain", "echo", "next", "dfe")):
+                freeze_bit = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4}[name]
+                if not (enables >> index) & 1 or field(freeze[before], freeze_bit, 1):
+                    continue
+                step = steps[name][stage[before]]
+                low, high = ranges[name]
+                for p in range(4):
+                    error = sign(out["e"][k][p]) if k >= 0 else 0
+
+                    def lane(value, regressor, shift, direction, leaky=True):
+                        moved = regressor * 2 ** shift
+                        if step:
+                            moved = (moved + 2 ** (step - 1)) // 2 ** step
+                        drain = value // 2 ** leak[name] if leak[name] and leaky else 0
+                        unclamped = value + direction * error * moved - drain
+                        clamped[0] += not low <= unclamped <= high
+                        return max(low, min(high, unclamped))
+
+                    if name == "ffe":
+                        for i in range(4 * slot, 4 * slot + 4):
+                            held_tap = i == 2 or (field(adapt[before], 12, 1) and p == field(adapt[before], 13, 2)
+                                                  and i < 2)
+                            if not held_tap:
+                                new["ffe"][p][i] = lane(state["ffe"][p][i], x_of(k + 2 - i, p), 0, -1)
+                    elif name == "gain" and slot == 0:
+                        new["gain"][p] = lane(state["gain"][p], out["v"][k][p] if k >= 0 else 0, 0, -1)
+                    elif name == "echo":
+                        for t in range(slot * taps // 4, (slot + 1) * taps // 4):
+                            new["echo"][p][t] = lane(state["echo"][p][t], tsym(k + 2 - align - t, p), 14, 1)
+                    elif name == "next":
+                        for q in range(3):
+                            for t in range(16 * slot, 16 * slot + 16):
+                                new["next"][p][q][t] = lane(state["next"][p][q][t],
+                                                            tsym(k + 2 - align - t, (p + 1 + q) % 4), 14, 1)
+                    elif name == "dfe":
+                        for post in range(4 * slot + 1, 4 * slot + 5):
+                            phi = out["phi"][k - post][p] if k - post >= 0 else 0
+                            new["dfe"][p][post] = lane(state["dfe"][p][post], phi, 10, 1, leaky=post >= first)
+
+        for name, p, index, value in writes.get(c, ()):
+            if name == "gain":
+                new["gain"][p] = value
+            elif name == "next":
+                new["next"][p][index[0]][index[1]] = value
+            else:
+                new[name][p][index] = value
+        state = new
+
+    result = {name: np.array(value) for name, value in out.items()}
+    result["checksums"] = np.array(sums)
+    result["lock"] = np.array(locks)
+    result["final"] = state
+    result["clamped"] = clamped[0]
+    return result
+
+
+# -----------------------------------------------------------------------------
+# Adaptation stimulus
+# -----------------------------------------------------------------------------
+ADAPT_PHYS   = [2, 0, 3, 1]
+ADAPT_INVERT = [1, 0, 0, 1]
+ADAPT_SKEW   = [3, 0, 6, 1]
+
+
+def training_adc(rng, n, master, noise=3, offset=5, level=64):
+    """Far-end training symbols on the physical pairs, skewed and inverted as the map expects."""
+    symbols = trellis.tsg_symbols("slave" if master else "master", n + 8).astype(np.int64)
+    adc = np.zeros((n, 4), dtype=np.int64)
+    for logical, physical in enumerate(ADAPT_PHYS):
+        lead = ADAPT_SKEW[physical]
+        sign_value = -1 if ADAPT_INVERT[logical] else 1
+        adc[:, physical] = sign_value * level * symbols[lead:lead + n, logical]
+    adc += rng.integers(-noise, noise + 1, adc.shape) + offset
+    return np.clip(adc, -512, 511), symbols
+
+
+def adapt_registers(pair_map=True):
+    regs = {offset: reset for offset, (_, reset) in rm.SHADOW.items()}
+    if pair_map:
+        regs[0x024] = sum(p << (2 * l) for l, p in enumerate(ADAPT_PHYS)) | sum(
+            i << (8 + l) for l, i in enumerate(ADAPT_INVERT))
+        regs[0x028] = sum(s << (4 * p) for p, s in enumerate(ADAPT_SKEW))
+    regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0x890A, 0x050: 0xA8FC, 0x054: 0xFDEF,
+                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x2F0C0})
+    return regs
+
+
+def adapt_words(n):
+    """CTRL, ADAPT_CTRL and FREEZE of clocks -1 .. n-1 with mode, data-mode, freeze and hold changes."""
+    clocks = np.arange(-1, n)
+    ctrl = np.where(clocks < 180, 0x19, 0x1B)
+    mode = np.select([clocks < 150, clocks < 300, clocks < 340], [2, 1, 0], 2)
+    data_mode = (clocks >= 260) & (clocks < 320)
+    enables = np.where((clocks >= 60) & (clocks < 75), 0x0A, 0x1F)
+    hold = (clocks >= 100) & (clocks < 200)
+    adapt = mode | (data_mode << 2) | (enables << 4) | (hold << 12) | (2 << 13)
+    freeze = np.select([(clocks >= 120) & (clocks < 140), (clocks >= 200) & (clocks < 231),
+                        (clocks >= 350) & (clocks < 360)], [0x3F, 0x05, 0x2A], 0)
+    return ctrl.astype(np.int64), adapt.astype(np.int64), freeze.astype(np.int64)
+
+
+def adapt_coefficients(rng, variant):
+    coefficients = rm.reset_coefficients(variant)
+    coefficients["ffe"] += rng.integers(-60, 61, (4, 16))
+    coefficients["ffe"][:, 2] = 8192
+    coefficients["echo"] = rng.integers(-40, 41, coefficients["echo"].shape)
+    coefficients["next"] = rng.integers(-40, 41, (4, 3, 64))
+    coefficients["dfe"][:, 1:] = rng.integers(-20, 21, (4, 16))
+    return coefficients
+
+
+def adapt_writes(rng, variant, n):
+    """Random coefficient writes, some on a coefficient whose lane updates in the same clock."""
+    taps = 128 if variant == "edge" else 192
+    writes = {}
+    for clock in sorted(rng.choice(np.arange(12, n), 24, replace=False).tolist()):
+        slot = clock % 4
+        kind = rng.integers(0, 5)
+        pair = int(rng.integers(0, 4))
+        if kind == 0:
+            tap = 4 * slot + int(rng.integers(0, 4))
+            item = ("ffe", pair, tap, 8192 if tap == 2 else int(rng.integers(-200, 200)))
+        elif kind == 1:
+            item = ("gain", pair, 0, int(rng.integers(7800, 8600)))
+        elif kind == 2:
+            item = ("echo", pair, slot * taps // 4 + int(rng.integers(0, taps // 4)), int(rng.integers(-900, 900)))
+        elif kind == 3:
+            item = ("next", pair, (int(rng.integers(0, 3)), 16 * slot + int(rng.integers(0, 16))),
+                    int(rng.integers(-900, 900)))
+        else:
+            item = ("dfe", pair, 4 * slot + 1 + int(rng.integers(0, 4)), int(rng.integers(-100, 100)))
+        writes[clock] = [item]
+
+    # Writes to a limit on pairs the reference does not observe. The next two updates of each still
+    # see errors formed before the write, so some of them push past the limit.
+    limits = [(33, ("ffe", 1, 5, -2 ** 15)), (47, ("ffe", 3, 13, 2 ** 15 - 1)),
+              (50, ("echo", 0, 2 * taps // 4 + 3, 2 ** 17 - 1)), (54, ("echo", 3, 2 * taps // 4 + 8, -2 ** 17)),
+              (243, ("next", 3, (2, 16 * 3 + 7), 2 ** 17 - 1)), (244, ("dfe", 1, 1, 2 ** 13 - 1)),
+              (248, ("dfe", 3, 1, -2 ** 13)), (251, ("next", 0, (1, 16 * 3 + 9), 2 ** 17 - 1))]
+    for clock, item in limits:
+        writes[clock] = [item]
+    return writes
+
+
+def run_engine(adc, tx, words, regs, coefficients, variant, writes, master):
+    config = rm.decode_config({**regs, 0x004: words[0][1:], 0x044: words[1][1:], 0x034: words[2][1:]})
+    config["before"] = {name: value for name, value in rm.decode_words(words[0][0], words[1][0],
+                                                                        words[2][0]).items()}
+    return rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master)
+
+
+# -----------------------------------------------------------------------------
+# Adaptation tests
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("variant,master", [("edge", 1), ("reach", 0)])
+def test_adaptive_path_matches_slow_reference(variant, master):
+    rng = np.random.default_rng(70 + master)
+    n = 420
+    adc, _ = training_adc(rng, n, master)
+    tx = rng.integers(-2, 3, (n, 4))
+    regs = adapt_registers()
+    words = adapt_words(n)
+    coefficients = adapt_coefficients(rng, variant)
+    writes = adapt_writes(rng, variant, n)
+
+    result = run_engine(adc, tx, words, regs, coefficients, variant, writes, master)
+    expected = reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master)
+    assert result["engine"]
+    settled = n - 9
+    for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "r", "phi", "e"):
+        differs = np.flatnonzero((result[name][:settled] != expected[name][:settled]).any(axis=1))
+        assert differs.size == 0, f"{name} differs from sample {differs[:5]}"
+    assert np.array_equal(result["lock"], expected["lock"])
+    differs = np.flatnonzero((result["checksums"] != expected["checksums"]).any(axis=1))
+    assert differs.size == 0, f"checksums differ from clock {differs[:5]}"
+    for name in rm.CLASSES:
+        assert np.array_equal(result["coefficients"][name], np.array(expected["final"][name])), name
+
+    # the run must reach what it claims to cover
+    assert 100 < np.argmax(expected["lock"]) < 150 and expected["lock"][150:].all()
+    assert np.any(expected["phi"][160:290] != expected["b"][160:290])
+    changed = np.diff(expected["checksums"], axis=0) != 0
+    assert changed.any(axis=0).all()
+    frozen = [clock for clock in range(121, 141) if clock not in writes]
+    assert not changed[frozen].any(), "a full freeze must hold every class"
+    assert (np.array(expected["final"]["ffe"])[:, 2] == 8192).all()
+    assert expected["clamped"] > 0
+
+
+def test_reference_generator_matches_direct_walk():
+    rng = np.random.default_rng(72)
+    for master in (0, 1):
+        symbols = trellis.tsg_symbols("slave" if master else "master", 30000)[:, 0].astype(np.int64)
+        stream = symbols * np.where(rng.random(symbols.size) < 0.5, 1, 1)
+        # erasures, single errors, a garbage stretch that loses lock, and a polarity flip
+        stream[rng.random(stream.size) < 0.01] = 0
+        flips = rng.random(stream.size) < 0.01
+        stream[flips] = -stream[flips]
+        stream[9000:10500] = rng.integers(-1, 2, 1500)
+        stream[20000:] = -stream[20000:]
+        offset = 5
+        model = rm.ReferenceGenerator(master)
+        direct = DirectGenerator(master)
+        locks, transitions = [], 0
+        for j, value in enumerate(stream.tolist()):
+            model.observe(j + offset, value)
+            direct.observe(j + offset, value)
+            assert model.locked == (direct.mode == "locked"), j
+            if locks and locks[-1] != model.locked:
+                transitions += 1
+            locks.append(model.locked)
+            if model.locked and j % 7 == 0:
+                for logical in range(4):
+                    for ahead in (-5, 0, 3, 7):
+                        assert model.symbol(logical, j + offset + ahead) == direct.symbol(logical, j + offset + ahead)
+        # lock, loss in the garbage, relock, and loss at the polarity flip, after which verify fails
+        assert transitions == 4, transitions
+        assert not any(locks[20100:])
+
+
+def test_reference_rebuilds_far_end_symbols():
+    # map, inversion and skew on a clean training signal
+    for master, variant in ((1, "edge"), (0, "reach")):
+        rng = np.random.default_rng(73)
+        n = 600
+        adc, symbols = training_adc(rng, n, master, noise=0, offset=0)
+        regs = adapt_registers()
+        regs[0x044] = 0x1
+        config = rm.decode_config(regs)
+        result = rm.simulate(adc, np.zeros_like(adc), config, {}, variant, master=master)
+        assert result["engine"]
+        locked = np.flatnonzero(result["lock"])
+        assert locked.size and locked[0] < 120 and result["lock"][locked[0]:].all()
+        samples = np.arange(locked[0] - 8, n - 8)
+        for physical in range(4):
+            logical = ADAPT_PHYS.index(physical)
+            sign_value = -1 if ADAPT_INVERT[logical] else 1
+            expected = sign_value * symbols[samples + ADAPT_SKEW[physical], logical]
+            assert np.array_equal(result["r"][samples, physical], expected), physical
+        assert np.array_equal(result["phi"][samples], result["r"][samples])
+        assert np.array_equal(result["e"][samples], result["d"][samples] - 128 * result["r"][samples])
+        assert not result["r"][:locked[0] - 8].any()
+
+
+def test_reference_of_unmapped_pair_is_zero():
+    rng = np.random.default_rng(74)
+    n = 400
+    adc, _ = training_adc(rng, n, 1, noise=0, offset=0)
+    regs = adapt_registers()
+    regs[0x024] = (regs[0x024] & ~0x3) | ADAPT_PHYS[1]
+    regs[0x044] = 0x1
+    result = rm.simulate(adc, np.zeros_like(adc), rm.decode_config(regs), {}, "edge", master=1)
+    assert not result["r"][:, ADAPT_PHYS[0]].any()
+    assert not result["lock"].any() or result["r"][:, ADAPT_PHYS[1]].any()
+
+
+@pytest.mark.parametrize("name", rm.CLASSES)
+def test_lane_update_matches_scalar_formula(name):
+    rng = np.random.default_rng(75)
+    low, high = rm.COEF_RANGE[name]
+    size = 3000
+    coef = rng.integers(low, high + 1, size)
+    coef[:50] = low
+    coef[50:100] = high
+    sign_value = rng.integers(-1, 2, size)
+    regressor = rng.integers(-2 ** 21, 2 ** 21, size) if name in ("gain", "ffe") else rng.integers(-512, 512, size)
+    for step in (0, 1, 7, 15):
+        for leak in (0, 1, 9, 15):
+            got = rm.lane_update(name, coef, sign_value, regressor, step, leak)
+            direction = -1 if name in ("ffe", "gain") else 1
+            shift = {"ffe": 0, "gain": 0, "echo": 14, "next": 14, "dfe": 10}[name]
+            for index in range(0, size, 7):
+                moved = int(regressor[index]) * 2 ** shift
+                if step:
+                    moved = (moved + 2 ** (step - 1)) // 2 ** step
+                drain = int(coef[index]) // 2 ** leak if leak else 0
+                value = int(coef[index]) + direction * int(sign_value[index]) * moved - drain
+                assert got[index] == max(low, min(high, value)), (index, step, leak)
+
+
+# -----------------------------------------------------------------------------
+# Hand-worked cases
+# -----------------------------------------------------------------------------
+def hand_run(n, adc_value, regs, coefficients=None, tx=None, variant="edge"):
+    adc = np.full((n, 4), adc_value, dtype=np.int64)
+    tx = np.zeros((n, 4), dtype=np.int64) if tx is None else np.asarray(tx, dtype=np.int64)
+    return rm.adapt(adc, tx, regs, coefficients, variant)
+
+
+def test_lane_saturates_at_its_limit():
+    # Taps 0 and 1 cancel, so x = 100 still gives z = 200. With five levels b = 2 and e = -56,
+    # and FFE taps rise by x. Taps 0, 1 and 3 are in slot 0, updated in clock 12 only.
+    coefficients = rm.reset_coefficients("edge")
+    coefficients["ffe"][0, :2] = [32700, -32700]
+    coefficients["ffe"][1, :2] = [-32700, 32700]
+    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0xA860}
+    out = hand_run(13, 100, regs, coefficients)
+    assert out["e"][:3].tolist() == [[-56] * 4] * 3
+    assert out["coefficients"]["ffe"][0, :4].tolist() == [32767, -32600, 8192, 100]
+    assert out["coefficients"]["ffe"][1, :4].tolist() == [-32600, 32767, 8192, 100]
+    assert out["window"][0, 1, 1] == 32767 and out["window"][0, 2, 0] == 100
+
+    # with three levels b = 1 and e = +72, so the taps fall to the lower limit
+    regs[0x004] = 0x1
+    out = hand_run(13, 100, regs, coefficients)
+    assert out["e"][:3].tolist() == [[72] * 4] * 3
+    assert out["coefficients"]["ffe"][0, :2].tolist() == [32600, -32768]
+    assert out["coefficients"]["ffe"][1, :2].tolist() == [-32768, 32600]
+
+
+def test_leak_floor_on_negative_values():
+    # zero input gives e = 0, so enabled DFE lanes only leak, and f_1 never leaks
+    coefficients = rm.reset_coefficients("edge")
+    coefficients["dfe"][0, 16] = -5
+    coefficients["dfe"][1, 16] = 5
+    coefficients["dfe"][2, 1] = -5
+    coefficients["dfe"][3, 13] = -1
+    regs = {0x004: 0x1, 0x044: 0x102, 0x064: 0x10000}
+    dfe = []
+    for clocks in (4, 8, 12, 16, 40):
+        dfe.append(hand_run(clocks, 0, regs, coefficients)["coefficients"]["dfe"])
+    # slot 3 (postcursors 13 to 16) updates in clocks 3, 7, 11, ...
+    assert [int(value[0, 16]) for value in dfe] == [-2, -1, 0, 0, 0]
+    assert [int(value[1, 16]) for value in dfe] == [3, 2, 1, 1, 1]
+    assert [int(value[3, 13]) for value in dfe] == [0, 0, 0, 0, 0]
+    assert all(int(value[2, 1]) == -5 for value in dfe)
+
+
+def test_step_rounds_half_up():
+    # rnd_15(t * 2^14): t = -1 gives 0, +1 gives 1, -2 gives -1, +2 gives 1
+    assert rm.rnd_step(np.array([-1, 1, -2, 2]) * 2 ** 14, 15).tolist() == [0, 1, -1, 1]
+    assert rm.rnd_step(np.array([-3, -2, -1, 1, 2, 3]), 1).tolist() == [-1, -1, 0, 1, 1, 2]
+    assert rm.rnd_step(np.array([-7, 7]), 0).tolist() == [-7, 7]
+
+    # x = 100 with three levels gives b = 1 and e = +72, so echo taps move by rnd_15(t * 2^14)
+    n = 14
+    tx = np.tile([-1, 1, -2, 2], (n, 1))
+    regs = {0x004: 0x1, 0x044: 0x42, 0x054: 0xEC8F}
+    out = hand_run(n, 100, regs, tx=tx)
+    assert (out["e"][:4] == 72).all()
+    # echo tap 0 (slot 0) updates in clock 12 with t[4], tap 32 (slot 1) in clock 13 with t[-27] = 0
+    assert out["coefficients"]["echo"][:, 0].tolist() == [0, 1, -1, 1]
+    assert out["coefficients"]["echo"][:, 1].tolist() == [0, 1, -1, 1]
+    assert out["coefficients"]["echo"][:, 32].tolist() == [0, 0, 0, 0]
+
+
+def test_data_mode_activity_four_of_sixteen():
+    # the gain lane updates in slot 0 only, so once per 4 clocks in training and once per 16 in data mode
+    n = 200
+    for data_mode, period in ((0, 4), (1, 16)):
+        regs = {0x004: 0x1, 0x044: 0x22 | (data_mode << 2), 0x050: 0x0000}
+        out = hand_run(n, 100, regs)
+        moved = np.flatnonzero(np.diff(out["checksums"][:, 1]) != 0)
+        assert moved.tolist() == [c for c in range(10, n - 1) if c % period == 0]
+
+    # every FFE slot is active in phases 0 to 3 of each 16 clocks
+    regs = {0x004: 0x1, 0x044: 0x16, 0x04C: 0x0000}
+    out = hand_run(n, 100, regs)
+    moved = np.flatnonzero(np.diff(out["checksums"][:, 0]) != 0)
+    # the lowest tap of slot s is 4 s, whose regressor x[k + 2 - 4 s] must have a sample index of 0 or more
+    assert moved.tolist() == [c for c in range(10, n - 1) if c % 16 < 4 and c - 10 + 2 - 4 * (c % 4) >= 0]
+
+
+def test_dwell_restarts_on_mode_change():
+    mode = np.array([2] * 5 + [0] * 3 + [0] * 2 + [1] + [2] * 4)
+    assert rm.dwell_counts(mode).tolist() == [0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 0, 0, 1, 2, 3]
+    # the data-mode bit alone does not restart it
+    adapt = np.array([2, 2, 6, 6, 2, 2])
+    config = rm.decode_words(0, adapt, 0)
+    assert rm.dwell_counts(config["mode"]).tolist() == [0, 1, 2, 3, 4, 5]
+    assert rm.schedule_stages([0, 1, 2, 3, 4, 5], config["data_mode"], 0, 0).tolist() == [2, 2, 3, 3, 2, 2]
+    long = rm.dwell_counts(np.full(2 ** 21 + 5, 2))
+    assert long[2 ** 21 - 1] == 2 ** 21 - 1 and long[-1] == 2 ** 21 - 1
+
+
+def test_stage_boundaries():
+    dwell = np.array([0, 15, 16, 31, 32, 47, 48, 1000])
+    assert rm.schedule_stages(dwell, np.zeros(8), 1, 3).tolist() == [0, 0, 1, 1, 1, 1, 2, 2]
+    assert rm.schedule_stages(dwell, np.ones(8), 1, 3).tolist() == [3] * 8
+    assert rm.schedule_stages(dwell, np.zeros(8), 0, 2).tolist() == [1, 1, 1, 1, 2, 2, 2, 2]
+
+    # gain steps S = 6, 8, 10 over stages 0 to 2 with t1 = 1 and t2 = 2 (clocks 16 and 32).
+    # A command uses the stage of the clock before it, so clock 16 still takes stage 0.
+    # x = 100, z = 200, b = 1, e = +72, v = 1600: the gain falls by 25, 6 (6.25), then 2 (1.5625)
+    regs = {0x004: 0x1, 0x044: 0x22, 0x048: (2 << 16) | 1, 0x050: 0x0A86}
+    out = hand_run(45, 100, regs)
+    gain = out["checksums"][:, 1] // 10
+    moved = {clock: int(gain[clock] - gain[clock + 1]) for clock in range(44) if gain[clock] != gain[clock + 1]}
+    assert out["stage"][[15, 16, 31, 32]].tolist() == [0, 1, 1, 2]
+    assert moved == {12: 25, 16: 25, 20: 6, 24: 6, 28: 6, 32: 6, 36: 2, 40: 2}
+
+
+def test_dc_restore_uses_stage_of_its_clock():
+    # DC steps of 200 >> S with S = 0, 2, 4 over the stages, sign of e = +72 throughout
+    regs = {0x004: 0x9, 0x040: 200, 0x044: 0x2, 0x048: (2 << 16) | 1, 0x060: 0x0420}
+    out = hand_run(40, 100, regs)
+    dc = out["words"]["dc"][:, 0]
+    assert dc[8] == 0 and dc[9] == 200 and dc[15] == 1400
+    assert dc[16] - dc[15] == 50 and dc[32] - dc[31] == 12
+
+
+def test_freeze_and_timing_hold():
+    n = 60
+    regs = {0x004: 0x3, 0x044: 0x12 | (1 << 12) | (3 << 13), 0x04C: 0x0000}
+    out = hand_run(n, 100, regs)
+    ffe = out["coefficients"]["ffe"]
+    assert (ffe[3, :2] == 0).all() and (ffe[:3, :2] != 0).all()
+    assert (ffe[:, 2] == 8192).all() and (ffe[:, 3] != 0).all()
+    regs[0x034] = 0x1
+    out = hand_run(n, 100, regs)
+    assert np.array_equal(out["coefficients"]["ffe"], rm.reset_coefficients("edge")["ffe"])
+
+
+def test_apb_write_discards_lane_result():
+    # e = -56 throughout, so every FFE lane adds rnd_4(100) = 6 in its slot (taps 0, 1, 3 in clocks 12, 16, ...)
+    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0004}
+    writes = {16: [("ffe", 1, 0, -50)], 17: [("ffe", 1, 1, 40)]}
+    adc = np.full((30, 4), 100)
+    tx = np.zeros_like(adc)
+    held = rm.adapt(adc[:17], tx[:17], regs, None, "edge", writes=writes)["coefficients"]["ffe"]
+    assert held[1, :4].tolist() == [-50, 12, 8192, 12]
+    assert held[0, :4].tolist() == [12, 12, 8192, 12]
+    out = rm.adapt(adc, tx, regs, None, "edge", writes=writes)
+    assert out["e"][:20].max() < 0
+    assert out["coefficients"]["ffe"][1, :2].tolist() == [-50 + 3 * 6, 40 + 3 * 6]
+    assert out["checksums"][17, 0] - out["checksums"][16, 0] == sum(
+        (p * 16 + i + 1) * 6 for p in range(4) for i in (0, 1, 3)) + 17 * (-50 - 12)
+
+
+def test_engine_without_adaptation_equals_fixed_path():
+    for variant in VARIANTS:
+        rng = np.random.default_rng(76)
+        n = 900
+        coefficients = random_coefficients(rng, variant, scale=0.3)
+        coefficients["echo"] //= 64
+        coefficients["next"] //= 64
+        coefficients["dfe"] //= 4
+        adc = np.clip(rng.integers(-200, 200, (n, 4)) + 50, -512, 511)
+        tx = rng.integers(-2, 3, (n, 4))
+        trellis_en = (np.arange(n) >= 300).astype(int)
+        mode = np.where((np.arange(n) >= 400) & (np.arange(n) < 500), 0, 2)
+        config = dict(rm.reset_config(), dc_en=1, trellis_en=trellis_en, dc_step=200, align_delay=3, mode=mode,
+                      skew=[1, 0, 3, 2], map_phys=[1, 0, 3, 2], adapt_en=0x1F, freeze=0x1F, step_t1=3)
+        config["steps"] = dict(config["steps"], dc=[0, 3, 1, 2])
+        fixed = rm.simulate(adc, tx, config, coefficients, variant, use_engine=False)
+        assert not rm.adaptation_possible(rm.clock_controls(config, n))
+        clocked = rm.simulate(adc, tx, config, coefficients, variant, use_engine=True)
+        assert clocked["engine"] and not fixed["engine"]
+        for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "e", "dc", "rx", "valid", "pga",
+                     "checksums"):
+            assert np.array_equal(fixed[name], clocked[name]), (variant, name)
+
+
+# -----------------------------------------------------------------------------
+# Study interface
+# -----------------------------------------------------------------------------
+def test_window_layout_round_trip():
+    rng = np.random.default_rng(77)
+    for variant in VARIANTS:
+        coefficients = random_coefficients(rng, variant)
+        window = rm.window_from_coefficients(coefficients, variant)
+        assert window.shape == (5, 4, 256)
+        assert window[3, 2, (1 << 6) | 5] == coefficients["next"][2, 1, 5]
+        assert window[4, 1, 16] == coefficients["dfe"][1, 16] and window[4, 1, 0] == 0
+        assert window[1, 3, 0] == coefficients["gain"][3]
+        back = rm.coefficients_from_window(window, variant)
+        for name in rm.CLASSES:
+            assert np.array_equal(back[name][:, 1:] if name == "dfe" else back[name],
+                                  coefficients[name][:, 1:] if name == "dfe" else coefficients[name]), name
+        window[2, 0, 3] = 2 ** 17
+        with pytest.raises(ValueError):
+            rm.coefficients_from_window(window, variant)
+
+
+def test_slicer_mse():
+    e = np.array([[128, 0, -64, 12], [0, 0, 64, -12], [256, 0, 0, 0]])
+    assert rm.slicer_mse(e, 0, 2).tolist() == [0.5, 0.0, 0.25, (12 / 128) ** 2]
+    assert rm.slicer_mse(e)[0] == pytest.approx(5 / 3)
+    with pytest.raises(ValueError):
+        rm.slicer_mse(e, 3, 3)
+
+
+def test_reference_training_converges():
+    # precursor and postcursors that close the eye for decisions, trained in reference mode
+    rng = np.random.default_rng(78)
+    n = 12000
+    symbols = trellis.tsg_symbols("master", n).astype(np.float64)
+    channel_taps = np.array([0.1, 1.0, 0.3, -0.1])
+    volts = np.stack([np.convolve(symbols[:, p], channel_taps)[:n] for p in range(4)], axis=1)
+    adc = np.clip(np.round(volts * 90 + rng.normal(0, 2, (n, 4)) + 6), -512, 511).astype(np.int64)
+    regs = {0x004: 0x9, 0x044: 0x1 | (0x13 << 4), 0x048: (200 << 16) | 50}
+    coefficients = rm.reset_coefficients("edge")
+    coefficients["gain"][:] = 5200
+    out = rm.adapt(adc, np.zeros_like(adc), regs, rm.window_from_coefficients(coefficients, "edge"), "edge",
+                   master=0)
+    first = int(np.argmax(out["lock"]))
+    assert 0 < first < 300 and out["lock"][first:].all()
+    start = rm.slicer_mse(out["e"], first, first + 500)
+    end = rm.slicer_mse(out["e"], n - 2000, n - 10)
+    assert (end < 0.004).all() and (end < start / 4).all(), (start, end)
+    assert (np.abs(out["coefficients"]["dfe"][:, 1] - 0.3 * 2048 * 0.92) < 120).all()
