@@ -1616,3 +1616,98 @@ def test_reference_training_converges():
     end = rm.slicer_mse(out["e"], n - 2000, n - 10)
     assert (end < 0.004).all() and (end < start / 4).all(), (start, end)
     assert (np.abs(out["coefficients"]["dfe"][:, 1] - 0.3 * 2048 * 0.92) < 120).all()
+
+
+# -----------------------------------------------------------------------------
+# Trace with adaptation
+# -----------------------------------------------------------------------------
+def adaptive_case(folder, variant, n, rng, master=1):
+    adc, _ = training_adc(rng, n, master)
+    tx = rng.integers(-2, 3, (n, 4))
+    regs = adapt_registers()
+    lines = [f"W 0x{offset:04X} 0x{value:08X}" for offset, value in regs.items() if offset != 0x004]
+    lines += ["W 0x0044 0x000001F2", "W 0x8404 0x00000123", "W 0x0004 0x00000019", "W 0x0008 0x00000001",
+              "R 0x8404 0x00000123"]
+    write_regs(folder, lines)
+    config, coefficients, _ = rm.parse_regs(pathlib.Path(folder) / "regs.txt", variant)
+    assert coefficients["ffe"][1, 1] == 0x123
+
+    clocks = np.arange(n)
+    ctrl = np.where(clocks < 300, 0x19, 0x1B)
+    adapt = np.select([clocks < 150, clocks < 500], [0x1F2, 0x1F1], 0x1F6)
+    freeze = np.where((clocks >= 400) & (clocks < 420), 0x10, 0)
+    write_index = np.full(n, -1)
+    write_data = np.zeros(n, dtype=np.int64)
+    write_index[200] = (4 << 10) | (2 << 8) | 5
+    write_data[200] = (-77) & 0xFFFF_FFFF
+    write_index[333] = (3 << 10) | (1 << 8) | (2 << 6) | 17
+    write_data[333] = 1000
+    config.update(rm.decode_words(ctrl, adapt, freeze))
+    config["before"] = {name: value for name, value in rm.decode_words(0x19, 0x1F2, 0).items()}
+    writes = {200: [("dfe", 2, 5, -77)], 333: [("next", 1, (2, 17), 1000)]}
+    result = rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master)
+    table = np.column_stack([clocks, adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
+                             result["phase"], ctrl, adapt, freeze, write_index, write_data, result["checksums"]])
+    (pathlib.Path(folder) / "meta.json").write_text(f'{{"variant": "{variant}", "master": {master}}}\n')
+    return table, result
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_case_with_adaptation(tmp_path, variant):
+    rng = np.random.default_rng(80)
+    n = 900
+    table, result = adaptive_case(tmp_path, variant, n, rng)
+    assert result["engine"] and result["lock"][200:].all() and result["valid"].sum() > 0
+    assert len({tuple(row) for row in result["checksums"].tolist()}) > 100
+    write_trace(tmp_path, table)
+    report = rm.run_case(tmp_path, variant)
+    assert report["passed"], report
+    assert report["engine"] and report["compared"]["coef"] == n
+
+    # a checksum, a stored write and a per-clock word each show up from their clock on
+    for column, clock, value in ((27, 600, 1), (23, 200, 1), (20, 500, 0x1F2 - 0x1F6), (21, 410, -0x10)):
+        corrupted = table.copy()
+        corrupted[clock, column] += value
+        write_trace(tmp_path, corrupted)
+        report = rm.run_case(tmp_path, variant)
+        assert not report["passed"]
+        assert report["first"][0][0] >= clock and report["mismatches"]["coef"] > 0
+
+    # the run must not stop inside the trace, and reference mode needs master_select
+    stopped = table.copy()
+    stopped[500, 19] = 0x18
+    write_trace(tmp_path, stopped)
+    with pytest.raises(ValueError, match="stops inside the trace"):
+        rm.run_case(tmp_path, variant)
+    write_trace(tmp_path, table)
+    (tmp_path / "meta.json").write_text(f'{{"variant": "{variant}"}}\n')
+    with pytest.raises(ValueError, match="master_select"):
+        rm.run_case(tmp_path, variant)
+    assert rm.run_case(tmp_path, variant, master=1)["passed"]
+    assert not rm.run_case(tmp_path, variant, master=0)["passed"]
+
+    bad = table.copy()
+    bad[100, 22] = (4 << 10) | 17
+    write_trace(tmp_path, bad)
+    with pytest.raises(ValueError, match="not a coefficient"):
+        rm.run_case(tmp_path, variant, master=1)
+
+
+def test_echo_converges_in_zero_mode():
+    # far end silent, echo of 0.3, -0.2, 0.1 of the local symbols at 90 ADC LSB per unit
+    rng = np.random.default_rng(81)
+    n = 6000
+    tx = rng.integers(-2, 3, (n, 4))
+    echo_taps = np.array([0.3, -0.2, 0.1])
+    volts = np.stack([np.convolve(tx[:, p], echo_taps)[:n] for p in range(4)], axis=1)
+    adc = np.clip(np.round(volts * 90 + rng.normal(0, 2, (n, 4))), -512, 511).astype(np.int64)
+    regs = {0x004: 0x1, 0x044: 0x0 | (0x04 << 4), 0x048: (300 << 16) | 100}
+    out = rm.adapt(adc, tx, regs, None, "edge")
+
+    # with A = 0, echo tap j meets t[k + 2 - j], and one symbol unit at 90 ADC LSB is 90 * 16 * 16 words
+    expected = 90 * 256 * echo_taps
+    assert (np.abs(out["coefficients"]["echo"][:, 2:5] - expected) < 0.06 * 90 * 256).all()
+    assert (np.abs(out["coefficients"]["echo"][:, 5:]) < 0.03 * 90 * 256).all()
+    start = rm.slicer_mse(out["e"], 0, 500)
+    end = rm.slicer_mse(out["e"], n - 500, n - 10)
+    assert (end < 0.02).all() and (end < start / 5).all(), (start, end)
