@@ -109,6 +109,10 @@ def sat(value, width):
     return np.clip(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
 
 
+def _clip(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
 # -----------------------------------------------------------------------------
 # Register map
 # -----------------------------------------------------------------------------
@@ -770,24 +774,39 @@ CONTROL_FIELDS = ("run", "trellis_en", "agc_en", "dc_en", "loc_ok", "freeze", "m
 # -----------------------------------------------------------------------------
 # Lane arithmetic
 # -----------------------------------------------------------------------------
-def rnd_step(value, shift):
-    """rnd_S with rnd_0(v) = v."""
-    value = np.asarray(value, dtype=np.int64)
-    if shift == 0:
-        return value
-    return (value + (1 << (shift - 1))) >> shift
+def lane_constants(names, steps, leaks):
+    """Per-lane constants of the update for arrays of class names, step shifts S and leak shifts Lk."""
+    steps = np.asarray(steps, dtype=np.int64)
+    leaks = np.asarray(leaks, dtype=np.int64)
+    return {
+        "scale":     np.array([1 << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
+        "direction": np.array([DIRECTION[name] for name in names], dtype=np.int64),
+        "half":      np.where(steps > 0, np.left_shift(1, np.maximum(steps - 1, 0)), 0),
+        "shift":     steps,
+        "leak":      leaks,
+        "drain":     (leaks > 0).astype(np.int64),
+        "leaky":     bool(np.any(leaks > 0)),
+        "low":       np.array([COEF_RANGE[name][0] for name in names], dtype=np.int64),
+        "high":      np.array([COEF_RANGE[name][1] for name in names], dtype=np.int64),
+    }
 
 
-def lane_update(name, coef, sign, regressor, step, leak, leak_mask=None):
-    """c' = sat(c + dir * sgn(e) * rnd_S(reg * 2^P) - lk(c)) over arrays that broadcast."""
+def apply_lanes(coef, sign, regressor, lanes):
+    """c' = sat(c + dir * sgn(e) * rnd_S(reg * 2^P) - lk(c)), with rnd_0(v) = v and no leak for Lk = 0."""
+    change = (regressor * lanes["scale"] + lanes["half"]) >> lanes["shift"]
+    new = coef + (sign * lanes["direction"]) * change
+    if lanes["leaky"]:
+        new = new - (coef >> lanes["leak"]) * lanes["drain"]
+    return _clip(new, lanes["low"], lanes["high"])
+
+
+def lane_update(name, coef, sign, regressor, step, leak):
+    """apply_lanes() for one class over arrays of equal shape."""
     coef = np.asarray(coef, dtype=np.int64)
-    change = DIRECTION[name] * np.asarray(sign, dtype=np.int64) * rnd_step(
-        np.asarray(regressor, dtype=np.int64) * (1 << REGRESSOR_SHIFT[name]), step)
-    drain = (coef >> leak) if leak else np.zeros_like(coef)
-    if leak_mask is not None:
-        drain = drain * leak_mask
-    low, high = COEF_RANGE[name]
-    return np.clip(coef + change - drain, low, high)
+    size = coef.size
+    lanes = lane_constants([name] * size, np.full(size, step), np.full(size, leak))
+    flat = {key: value.reshape(coef.shape) if isinstance(value, np.ndarray) else value for key, value in lanes.items()}
+    return apply_lanes(coef, np.asarray(sign, dtype=np.int64), np.asarray(regressor, dtype=np.int64), flat)
 
 
 # -----------------------------------------------------------------------------
@@ -924,10 +943,6 @@ CHECKSUM_ORDER = CLASSES
 CLASS_ORDER = {name: index for index, name in enumerate(CLASSES)}
 
 
-def _clip(value, low, high):
-    return np.minimum(np.maximum(value, low), high)
-
-
 def checksum_weights(variant):
     """(index + 1) of every coefficient in the layout of reset_coefficients()."""
     taps = figures(variant)["echo_taps"]
@@ -1009,19 +1024,11 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
     if hold is not None:
         chosen &= ~(ffe & (table["pair"] == hold) & (table["tap"] < FFE_CURSOR))
     names = [CLASSES[value] for value in klass[chosen]]
-    shift = np.array([steps[name][stage] for name in names], dtype=np.int64)
-    leak = np.array([leaks[name] for name in names], dtype=np.int64)
     tail = np.array([name != "dfe" or tap + 1 >= first for name, tap in zip(names, table["tap"][chosen])])
-    leak = np.where(tail, leak, 0)
-    return {
-        "flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen],
-        "scale": np.array([1 << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
-        "direction": np.array([DIRECTION[name] for name in names], dtype=np.int64),
-        "half": np.where(shift > 0, np.left_shift(1, np.maximum(shift - 1, 0)), 0), "shift": shift,
-        "leak": leak, "drain": (leak > 0).astype(np.int64), "leaky": bool(np.any(leak > 0)),
-        "low": np.array([COEF_RANGE[name][0] for name in names], dtype=np.int64),
-        "high": np.array([COEF_RANGE[name][1] for name in names], dtype=np.int64),
-    }
+    plan = lane_constants(names, [steps[name][stage] for name in names],
+                          np.where(tail, [leaks[name] for name in names], 0))
+    plan.update({"flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen]})
+    return plan
 
 
 def engine(adc, tx, config, controls, coefficients, variant, writes, master):
@@ -1212,13 +1219,8 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
                 sample = clock - ERROR_AGE
                 sign = np.sign(we[pad + sample]) if sample >= 0 else zero_sign
                 flat = plan["flat"]
-                old = bank[flat]
-                change = (source_flat[(pad + sample) * SOURCE_COLUMNS + plan["offset"]] * plan["scale"]
-                          + plan["half"]) >> plan["shift"]
-                new = old + (sign[plan["pair"]] * plan["direction"]) * change
-                if plan["leaky"]:
-                    new -= (old >> plan["leak"]) * plan["drain"]
-                bank[flat] = _clip(new, plan["low"], plan["high"])
+                regressor = source_flat[(pad + sample) * SOURCE_COLUMNS + plan["offset"]]
+                bank[flat] = apply_lanes(bank[flat], sign[plan["pair"]], regressor, plan)
                 changed = True
 
         # APB writes stored in this clock replace the lane result

@@ -1445,9 +1445,10 @@ def test_leak_floor_on_negative_values():
 
 def test_step_rounds_half_up():
     # rnd_15(t * 2^14): t = -1 gives 0, +1 gives 1, -2 gives -1, +2 gives 1
-    assert rm.rnd_step(np.array([-1, 1, -2, 2]) * 2 ** 14, 15).tolist() == [0, 1, -1, 1]
-    assert rm.rnd_step(np.array([-3, -2, -1, 1, 2, 3]), 1).tolist() == [-1, -1, 0, 1, 1, 2]
-    assert rm.rnd_step(np.array([-7, 7]), 0).tolist() == [-7, 7]
+    zero = np.zeros(6, dtype=np.int64)
+    assert rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 15, 0).tolist() == [0, 1, -1, 1]
+    assert rm.lane_update("ffe", zero, -1, [-3, -2, -1, 1, 2, 3], 1, 0).tolist() == [-1, -1, 0, 1, 1, 2]
+    assert rm.lane_update("ffe", zero[:2], -1, [-7, 7], 0, 0).tolist() == [-7, 7]
 
     # x = 100 with three levels gives b = 1 and e = +72, so echo taps move by rnd_15(t * 2^14)
     n = 14
