@@ -729,7 +729,8 @@ def phase_codes(n, initial, config):
 # -----------------------------------------------------------------------------
 # Adaptation constants
 # -----------------------------------------------------------------------------
-# ADAPT_CTRL.mode values, in the order the error modes are listed; 3 acts as decision
+# ADAPT_CTRL.mode codes. Only decision has a stated code, so zero and reference take 0 and 1
+# in the order the error modes are listed, and 3 acts as decision.
 MODE_ZERO      = 0
 MODE_REFERENCE = 1
 MODE_DECISION  = 2
@@ -764,7 +765,7 @@ REF_VERIFY     = 64
 REF_VERIFY_MAX = 4
 REF_WINDOW     = 256
 REF_LOSS       = 64
-FAR_END_TAP    = {1: 20, 0: 13}          # by master_select: the far end's recursion tap
+FAR_END_TAP    = {1: 20, 0: 13}          # far end's recursion tap by master_select
 REF_PAIR_TAPS  = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
 
 CONTROL_FIELDS = ("run", "trellis_en", "agc_en", "dc_en", "loc_ok", "freeze", "mode", "data_mode", "adapt_en",
@@ -805,8 +806,9 @@ def lane_update(name, coef, sign, regressor, step, leak):
     coef = np.asarray(coef, dtype=np.int64)
     size = coef.size
     lanes = lane_constants([name] * size, np.full(size, step), np.full(size, leak))
-    flat = {key: value.reshape(coef.shape) if isinstance(value, np.ndarray) else value for key, value in lanes.items()}
-    return apply_lanes(coef, np.asarray(sign, dtype=np.int64), np.asarray(regressor, dtype=np.int64), flat)
+    shaped = {key: value.reshape(coef.shape) if isinstance(value, np.ndarray) else value
+              for key, value in lanes.items()}
+    return apply_lanes(coef, np.asarray(sign, dtype=np.int64), np.asarray(regressor, dtype=np.int64), shaped)
 
 
 # -----------------------------------------------------------------------------

@@ -105,7 +105,10 @@ def reference_gain(adc, x, config):
     count = [0] * 4
     total = [0] * 4
     codes, events, event_count = [], [], 0
+    per_clock = np.ndim(config["agc_en"]) > 0
     for k in range(len(adc)):
+        # the clock c0 + k + 2 decides on sample k
+        agc_en = int(config["agc_en"][min(k + 2, len(adc) - 1)]) if per_clock else config["agc_en"]
         for p in range(4):
             count[p] += int(adc[k][p]) in (-512, 511)
             total[p] += abs(int(x[k][p]))
@@ -115,10 +118,10 @@ def reference_gain(adc, x, config):
         if any(over):
             event_count += 1
         for p in range(4):
-            attack = over[p] and config["agc_en"]
+            attack = over[p] and agc_en
             if attack:
                 code[p] = max(0, code[p] - config["agc_attack"])
-            elif agc_end and config["agc_en"]:
+            elif agc_end and agc_en:
                 mean = total[p] // agc_size
                 if mean > config["agc_target"] + config["agc_hyst"]:
                     code[p] = max(0, code[p] - 1)
@@ -397,6 +400,29 @@ def test_gain_control_matches_counter_reference(settings):
     assert np.array_equal(gains["ovl_events"], events)
     if settings.get("agc_en") and not settings.get("gain_ovr_en"):
         assert len(np.unique(codes)) > 2
+
+
+def test_agc_enable_per_clock():
+    rng = np.random.default_rng(41)
+    n = 4000
+    adc = rng.integers(-512, 512, (n, 4))
+    level = np.repeat(rng.integers(10, 500, n // 256 + 1), 256)[:n]
+    x = (rng.integers(-1, 2, (n, 4)) * level[:, None]).clip(-512, 511)
+    burst = rng.random((n, 4)) < 0.02
+    adc[burst] = np.where(rng.random(burst.sum()) < 0.5, -512, 511)
+    agc_en = np.ones(n, dtype=np.int64)
+    agc_en[1000:2500] = 0
+    agc_en[17] = 0
+    config = dict(rm.reset_config(), agc_en=agc_en, agc_win_log2=4, ovl_win_log2=5, ovl_thresh=3, agc_attack=1,
+                  agc_target=150, agc_hyst=10)
+    gains = rm.gain_control(adc, x, config)
+    codes, _ = reference_gain(adc, x, config)
+    assert np.array_equal(gains["codes"], codes)
+    assert np.array_equal(gains["codes"][998:2498], np.repeat(gains["codes"][997:998], 1500, axis=0))
+    always = rm.gain_control(adc, x, dict(config, agc_en=1))["codes"]
+    assert len(np.unique(always[998:2498, 0])) > 3 and len(np.unique(codes[2498:, 0])) > 3
+    # sample 15 ends a window and is decided in clock 17, where the AGC is off
+    assert np.array_equal(gains["codes"][15], gains["initial"])
 
 
 def test_attack_wins_over_level_step():
@@ -1206,7 +1232,8 @@ def adapt_words(n):
     """CTRL, ADAPT_CTRL and FREEZE of clocks -1 .. n-1 with mode, data-mode, freeze and hold changes."""
     clocks = np.arange(-1, n)
     ctrl = np.where(clocks < 180, 0x19, 0x1B)
-    mode = np.select([clocks < 150, clocks < 300, clocks < 340], [2, 1, 0], 2)
+    ctrl[(clocks >= 240) & (clocks < 252)] &= ~0x8
+    mode = np.select([clocks < 20, clocks < 60, clocks < 150, clocks < 300, clocks < 340], [2, 1, 2, 1, 0], 2)
     data_mode = (clocks >= 260) & (clocks < 320)
     enables = np.where((clocks >= 60) & (clocks < 75), 0x0A, 0x1F)
     hold = (clocks >= 100) & (clocks < 200)
@@ -1253,7 +1280,10 @@ def adapt_writes(rng, variant, n):
     limits = [(33, ("ffe", 1, 5, -2 ** 15)), (47, ("ffe", 3, 13, 2 ** 15 - 1)),
               (50, ("echo", 0, 2 * taps // 4 + 3, 2 ** 17 - 1)), (54, ("echo", 3, 2 * taps // 4 + 8, -2 ** 17)),
               (243, ("next", 3, (2, 16 * 3 + 7), 2 ** 17 - 1)), (244, ("dfe", 1, 1, 2 ** 13 - 1)),
-              (248, ("dfe", 3, 1, -2 ** 13)), (251, ("next", 0, (1, 16 * 3 + 9), 2 ** 17 - 1))]
+              (248, ("dfe", 3, 1, -2 ** 13)), (251, ("next", 0, (1, 16 * 3 + 9), 2 ** 17 - 1)),
+              (97, ("ffe", 0, 6, 2 ** 15 - 1)), (101, ("ffe", 3, 4, -2 ** 15)), (186, ("ffe", 1, 9, 2 ** 15 - 1)),
+              (189, ("echo", 1, taps // 4 + 1, -2 ** 17)), (378, ("ffe", 0, 10, -2 ** 15)),
+              (383, ("echo", 3, 3 * taps // 4 + 2, 2 ** 17 - 1))]
     for clock, item in limits:
         writes[clock] = [item]
     return writes
@@ -1283,6 +1313,8 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     result = run_engine(adc, tx, words, regs, coefficients, variant, writes, master)
     expected = reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master)
     assert result["engine"]
+    changed = np.diff(expected["checksums"], axis=0) != 0
+    changed[[clock for clock in writes if clock < n - 1]] = False
     settled = n - 9
     for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "r", "phi", "e"):
         differs = np.flatnonzero((result[name][:settled] != expected[name][:settled]).any(axis=1))
@@ -1295,11 +1327,10 @@ def test_adaptive_path_matches_slow_reference(variant, master):
 
     # the run must reach what it claims to cover
     assert 100 < np.argmax(expected["lock"]) < 150 and expected["lock"][150:].all()
+    assert not changed[21:61].any(), "reference mode must hold every class until the lock"
     assert np.any(expected["phi"][160:290] != expected["b"][160:290])
-    changed = np.diff(expected["checksums"], axis=0) != 0
     assert changed.any(axis=0).all()
-    frozen = [clock for clock in range(121, 141) if clock not in writes]
-    assert not changed[frozen].any(), "a full freeze must hold every class"
+    assert not changed[121:141].any(), "a full freeze must hold every class"
     assert (np.array(expected["final"]["ffe"])[:, 2] == 8192).all()
     assert expected["clamped"] > 0
 
@@ -1308,7 +1339,7 @@ def test_reference_generator_matches_direct_walk():
     rng = np.random.default_rng(72)
     for master in (0, 1):
         symbols = trellis.tsg_symbols("slave" if master else "master", 30000)[:, 0].astype(np.int64)
-        stream = symbols * np.where(rng.random(symbols.size) < 0.5, 1, 1)
+        stream = symbols.copy()
         # erasures, single errors, a garbage stretch that loses lock, and a polarity flip
         stream[rng.random(stream.size) < 0.01] = 0
         flips = rng.random(stream.size) < 0.01
