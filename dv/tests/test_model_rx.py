@@ -554,6 +554,27 @@ def test_heavy_noise_gives_legal_sequence(variant):
     assert not valid[3000:3400].any()
 
 
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_decoder_postcursors_per_step(variant):
+    rng = np.random.default_rng(56)
+    post = rng.integers(-900, 900, (4, dm.VARIANTS[variant]["post"]))
+    y, _ = channel(rng, 800, variant, 16 * (post // 16), 60.0)
+    fixed = dm.decode(y, post, True, variant, check=True)
+    stepped = dm.decode(y, np.repeat(post[None], len(y), axis=0), True, variant, check=True)
+    for first, second in zip(fixed, stepped):
+        assert np.array_equal(first, second)
+
+    # a change from step 400 on only moves decisions that depend on steps 400 or later
+    changed = np.repeat(post[None], len(y), axis=0)
+    changed[400:] += 300
+    rx, valid, _ = dm.decode(y, changed, True, variant, check=True)
+    depth = dm.VARIANTS[variant]["depth"]
+    assert np.array_equal(rx[:400 - depth], fixed[0][:400 - depth])
+    assert not np.array_equal(rx[400:], fixed[0][400:])
+    with pytest.raises(ValueError):
+        dm.decode(y, changed[:-1], True, variant)
+
+
 def test_run_start_ignores_earlier_samples():
     rng = np.random.default_rng(53)
     post = np.zeros((4, 1), dtype=np.int64)
@@ -951,6 +972,10 @@ class DirectGenerator:
         self.count = 0
         self.misses = 0
         self.known = {}
+
+    @property
+    def locked(self):
+        return self.mode == "locked"
 
     def predict(self, state):
         return ((state >> (self.tap - 1)) ^ (state >> 32)) & 1
@@ -1364,6 +1389,46 @@ def test_reference_generator_matches_direct_walk():
         # lock, loss in the garbage, relock, and loss at the polarity flip, after which verify fails
         assert transitions == 4, transitions
         assert not any(locks[20100:])
+
+
+def generator_walk(generator, stream):
+    states = []
+    for index, value in enumerate(stream):
+        generator.observe(index, value)
+        states.append(generator.locked)
+    return states
+
+
+@pytest.mark.parametrize("make", [rm.ReferenceGenerator, DirectGenerator])
+def test_reference_generator_thresholds(make):
+    symbols = trellis.tsg_symbols("master", 2000)[:, 0].astype(np.int64)
+
+    # 33 signs, then 64 verify observations with 4 (locks) or 5 (back to acquire) mismatches
+    for misses, locked in ((4, True), (5, False)):
+        stream = symbols[:33 + 64 + 10].copy()
+        stream[40:40 + misses] = -stream[40:40 + misses]
+        states = generator_walk(make(0), stream.tolist())
+        assert not any(states[:33 + 63]) and states[33 + 63] == locked
+
+    # an erasure in acquire restarts the run count, and an erasure in verify is a mismatch
+    stream = symbols[:200].copy()
+    stream[20] = 0
+    assert generator_walk(make(0), stream.tolist())[21 + 33 + 63]
+    stream[60:65] = 0
+    assert not any(generator_walk(make(0), stream.tolist()))
+
+    # locked from observation 96: 63 mismatches in one window of 256 hold the lock, 64 lose it at once
+    for misses, lost in ((63, False), (64, True)):
+        stream = symbols[:2000].copy()
+        stream[100:100 + misses] = -stream[100:100 + misses]
+        states = generator_walk(make(0), stream.tolist())
+        assert states[96] and states[100 + misses - 2]
+        assert states[100 + misses - 1] != lost
+
+    # the count restarts with each window: 40 mismatches at the end of one and 40 at the start of the next
+    stream = symbols[:2000].copy()
+    stream[97 + 256 - 40:97 + 256 + 40] = -stream[97 + 256 - 40:97 + 256 + 40]
+    assert all(generator_walk(make(0), stream.tolist())[96:])
 
 
 def test_reference_rebuilds_far_end_symbols():
