@@ -324,7 +324,7 @@ map gives, for every logical pair l, a physical pair m_l (``PAIR_MAP.phys_l``) a
 (``PAIR_MAP.invert_l``).
 
 * ``y_l[k] = sat_12(u_l * y_(m_l)[k - SKEW.(m_l)])``, with u_l = -1 when inverted and +1 otherwise
-* ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change
+* ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change, as held in clock c0 + k + 9 for index k
 
 A change of a pair's skew while the path runs clears that pair's FIFO in the first clock in which the new
 value is seen, so y_l[k] reads zero while clock c0 + k + 9 - SKEW lies before that clock. The postcursors move with y but keep their sign, because an inverted pair inverts both y and the symbols

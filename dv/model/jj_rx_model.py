@@ -743,7 +743,7 @@ DWELL_MAX      = (1 << 21) - 1
 DWELL_UNIT     = 16
 STAGE_DATA     = 3
 DFE_FEEDBACK   = 9
-DECODER_FD_LAG = 10
+DECODER_FD_LAG = 9
 
 FREEZE_BIT = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4, "dc": 5}
 ENABLE_BIT = {name: index for index, name in enumerate(CLASSES)}
