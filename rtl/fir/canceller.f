@@ -1,5 +1,6 @@
 rtl/fir/jj_sym_fir.sv
 rtl/fir/jj_tx_line.sv
+rtl/fir/jj_can_lanes.sv
 rtl/fir/jj_echo.sv
 rtl/fir/jj_next.sv
 rtl/fir/jj_canceller.sv

@@ -6,26 +6,31 @@
 module jj_canceller
   import jj_pkg::*;
 #(
-    parameter jj_cfg_t CFG        = JJ_CFG_EDGE,
-    parameter type     coef_req_t = jj_pkg::coef_req_t,
-    parameter type     coef_rsp_t = jj_pkg::coef_rsp_t
+    parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
+    parameter type     coef_req_t  = jj_pkg::coef_req_t,
+    parameter type     coef_rsp_t  = jj_pkg::coef_rsp_t,
+    parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    run,
-    input  logic      [  AlignW-1:0]                align_delay,
-    input  logic      [NumPairs-1:0][     SymW-1:0] tx_symbol,
-    input  coef_req_t                               coef_req,
-    output coef_rsp_t                               coef_rsp,
-    output logic      [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
-    output logic      [NumPairs-1:0][CFG.rep_w-1:0] next_replica
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic       [  AlignW-1:0]                align_delay,
+    input  logic       [NumPairs-1:0][     SymW-1:0] tx_symbol,
+    input  coef_req_t                                coef_req,
+    output coef_rsp_t                                coef_rsp,
+    input  adapt_cmd_t                               adapt_cmd,
+    output logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
+    output logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica
 );
 
   localparam int CoefW = CFG.can_coef_w;
   localparam int EchoTaps = CFG.echo_taps;
   localparam int NextTaps = CFG.next_taps;
   localparam int NextPaths = CFG.next_paths;
-  localparam int LineDepth = ((EchoTaps > NextTaps) ? EchoTaps : NextTaps) - 1;
+  // The command of clock c0 + k + AdaptAge finds t[k + AdaptAge - 1 - A - i] in line entry i, so
+  // the regressor of tap j sits LaneLead entries further down than the tap index.
+  localparam int LaneLead = AdaptAge - 1 - EchoLead;
+  localparam int LineDepth = ((EchoTaps > NextTaps) ? EchoTaps : NextTaps) + LaneLead;
 
   // NEXT tap field: path in the top two bits, tap index below
   localparam int NextPathW = 2;
@@ -195,51 +200,76 @@ module jj_canceller
   end
 
   // ---------------------------------------------------------------------------
+  // Adaptation command
+  // ---------------------------------------------------------------------------
+
+  // lanes hold while the path is stopped, whatever the engine sends
+  logic echo_lane_enable;
+  logic next_lane_enable;
+
+  assign echo_lane_enable = run && adapt_cmd.enable[AdaptEcho];
+  assign next_lane_enable = run && adapt_cmd.enable[AdaptNext];
+
+  // ---------------------------------------------------------------------------
   // Cancellers
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
     logic [NextPaths-1:0][NextTaps-2:0][SymW-1:0] next_line;
+    logic [NextPaths-1:0][NextTaps-1:0][SymW-1:0] next_regressor;
 
     for (genvar q = 0; q < NextPaths; q++) begin : g_source
-      assign next_line[q] = line[(p+1+q)%NumPairs][NextTaps-2:0];
+      assign next_line[q]      = line[(p+1+q)%NumPairs][NextTaps-2:0];
+      assign next_regressor[q] = line[(p+1+q)%NumPairs][NextTaps+LaneLead-1:LaneLead];
     end
 
     jj_echo #(
         .CFG(CFG)
     ) u_echo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .run       (run),
-        .emit      (emit),
-        .write_en  (echo_write[p]),
-        .write_tap (coef_req.tap),
-        .write_data(write_data),
-        .read_en   (echo_read_en[p]),
-        .read_tap  (read_tap_q),
-        .read_data (echo_read_data[p]),
-        .line      (line[p][EchoTaps-2:0]),
-        .replica   (echo_replica[p])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .run        (run),
+        .emit       (emit),
+        .write_en   (echo_write[p]),
+        .write_tap  (coef_req.tap),
+        .write_data (write_data),
+        .read_en    (echo_read_en[p]),
+        .read_tap   (read_tap_q),
+        .read_data  (echo_read_data[p]),
+        .lane_enable(echo_lane_enable),
+        .slot       (adapt_cmd.slot),
+        .err_sign   (adapt_cmd.err_sign[p]),
+        .step       (adapt_cmd.step[AdaptEcho]),
+        .leak       (adapt_cmd.leak[AdaptEcho]),
+        .regressor  (line[p][EchoTaps+LaneLead-1:LaneLead]),
+        .line       (line[p][EchoTaps-2:0]),
+        .replica    (echo_replica[p])
     );
 
     jj_next #(
         .CFG     (CFG),
         .PathIdxW(NextPathW)
     ) u_next (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .run       (run),
-        .emit      (emit),
-        .write_en  (next_write[p]),
-        .write_path(request_path),
-        .write_tap (request_next_tap),
-        .write_data(write_data),
-        .read_en   (next_read_en[p]),
-        .read_path (read_path_q),
-        .read_tap  (read_tap_q[NextIndexW-1:0]),
-        .read_data (next_read_data[p]),
-        .line      (next_line),
-        .replica   (next_replica[p])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .run        (run),
+        .emit       (emit),
+        .write_en   (next_write[p]),
+        .write_path (request_path),
+        .write_tap  (request_next_tap),
+        .write_data (write_data),
+        .read_en    (next_read_en[p]),
+        .read_path  (read_path_q),
+        .read_tap   (read_tap_q[NextIndexW-1:0]),
+        .read_data  (next_read_data[p]),
+        .lane_enable(next_lane_enable),
+        .slot       (adapt_cmd.slot),
+        .err_sign   (adapt_cmd.err_sign[p]),
+        .step       (adapt_cmd.step[AdaptNext]),
+        .leak       (adapt_cmd.leak[AdaptNext]),
+        .regressor  (next_regressor),
+        .line       (next_line),
+        .replica    (next_replica[p])
     );
   end
 
@@ -269,6 +299,8 @@ module jj_canceller
     else $fatal(1, "replica pipeline assumes RepCycle = EchoLead + 3");
     assert (NextPaths <= NumPairs - 1)
     else $fatal(1, "%0d NEXT paths need more transmit pairs", NextPaths);
+    assert (LaneLead >= 1)
+    else $fatal(1, "lane regressor lead %0d below 1", LaneLead);
   end
 
   response_latency :

@@ -8,20 +8,27 @@ module jj_echo
 #(
     parameter jj_cfg_t CFG = JJ_CFG_EDGE
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                run,
-    input  logic                                emit,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic                                     emit,
     // coefficient port
-    input  logic                                write_en,
-    input  logic [      CoefTapW-1:0]           write_tap,
-    input  logic [CFG.can_coef_w-1:0]           write_data,
-    input  logic                                read_en,
-    input  logic [      CoefTapW-1:0]           read_tap,
-    output logic [CFG.can_coef_w-1:0]           read_data,
+    input  logic                                     write_en,
+    input  logic      [      CoefTapW-1:0]           write_tap,
+    input  logic      [CFG.can_coef_w-1:0]           write_data,
+    input  logic                                     read_en,
+    input  logic      [      CoefTapW-1:0]           read_tap,
+    output logic      [CFG.can_coef_w-1:0]           read_data,
+    // adaptation command
+    input  logic                                     lane_enable,
+    input  logic      [         SlotW-1:0]           slot,
+    input  err_sign_t                                err_sign,
+    input  logic      [         StepW-1:0]           step,
+    input  logic      [         LeakW-1:0]           leak,
+    input  logic      [ CFG.echo_taps-1:0][SymW-1:0] regressor,
     // symbols and replica
-    input  logic [ CFG.echo_taps-2:0][SymW-1:0] line,
-    output logic [     CFG.rep_w-1:0]           replica
+    input  logic      [ CFG.echo_taps-2:0][SymW-1:0] line,
+    output logic      [     CFG.rep_w-1:0]           replica
 );
 
   localparam int Taps = CFG.echo_taps;
@@ -38,14 +45,36 @@ module jj_echo
   // Coefficients
   // ---------------------------------------------------------------------------
 
-  logic [Taps-1:0][CoefW-1:0] coef;
+  logic [         Taps-1:0][CoefW-1:0] coef;
+  logic [         Taps-1:0]            lane_load;
+  logic [Taps/NumSlots-1:0][CoefW-1:0] lane_coef;
 
+  jj_can_lanes #(
+      .Taps (Taps),
+      .CoefW(CoefW)
+  ) u_lanes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (lane_enable),
+      .slot     (slot),
+      .err_sign (err_sign),
+      .step     (step),
+      .leak     (leak),
+      .coef     (coef),
+      .regressor(regressor),
+      .load     (lane_load),
+      .lane_coef(lane_coef)
+  );
+
+  // an APB write wins over a lane update of the same tap
   for (genvar j = 0; j < Taps; j++) begin : g_coef
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         coef[j] <= '0;
       end else if (write_en && write_tap == CoefTapW'(j)) begin
         coef[j] <= write_data;
+      end else if (lane_load[j]) begin
+        coef[j] <= lane_coef[j%(Taps/NumSlots)];
       end
     end
   end

@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*tentative*"
 
 // power-on reset releases the domain synchronizers, which sample it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/wrap/jj_reset_sync.sv"
+
+// the adaptation command carries the fields of every class, and the cancellers use their own
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fir/jj_canceller.sv" -match "*adapt_cmd*"

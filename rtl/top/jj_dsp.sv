@@ -185,6 +185,7 @@ module jj_dsp
       .tx_symbol   (tx_symbol),
       .coef_req    (coef_req),
       .coef_rsp    (canceller_coef_rsp),
+      .adapt_cmd   ('0),
       .echo_replica(echo_replica),
       .next_replica(next_replica)
   );
