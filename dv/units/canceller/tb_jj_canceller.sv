@@ -23,19 +23,26 @@ module tb_jj_canceller;
   localparam longint RepMin = -(longint'(1) << (RepW - 1));
   localparam int NextPathLsb = 6;
 
+  // adaptation of both canceller classes: error age, regressor weight 2^14, dir +1
+  localparam int ErrorAge = 10;
+  localparam int RegShift = 14;
+  localparam int EchoLanes = EchoTaps / 4;
+  localparam int NextLanes = NextTaps / 4;
+
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                               clk;
-  logic                               rst_n;
-  logic                               run;
-  logic      [  AlignW-1:0]           align_delay;
-  logic      [NumPairs-1:0][SymW-1:0] tx_symbol;
-  coef_req_t                          coef_req;
-  coef_rsp_t                          coef_rsp;
-  logic      [NumPairs-1:0][RepW-1:0] echo_replica;
-  logic      [NumPairs-1:0][RepW-1:0] next_replica;
+  logic                                clk;
+  logic                                rst_n;
+  logic                                run;
+  logic       [  AlignW-1:0]           align_delay;
+  logic       [NumPairs-1:0][SymW-1:0] tx_symbol;
+  coef_req_t                           coef_req;
+  coef_rsp_t                           coef_rsp;
+  adapt_cmd_t                          adapt_cmd;
+  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][RepW-1:0] next_replica;
 
   jj_canceller #(
       .CFG       (CFG),
@@ -49,12 +56,27 @@ module tb_jj_canceller;
       .tx_symbol   (tx_symbol),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .echo_replica(echo_replica),
       .next_replica(next_replica)
   );
 
   initial clk = 1'b0;
   always #4 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Observation points
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0][EchoTaps-1:0][CoefW-1:0] echo_seen;
+  logic [NumPairs-1:0][NextPaths-1:0][NextTaps-1:0][CoefW-1:0] next_seen;
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_seen
+    assign echo_seen[p] = u_dut.g_pair[p].u_echo.coef;
+    for (genvar q = 0; q < NextPaths; q++) begin : g_path
+      assign next_seen[p][q] = u_dut.g_pair[p].u_next.g_path[q].coef;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Reference state
@@ -94,6 +116,21 @@ module tb_jj_canceller;
   int        sat_low             [       2];
   int        tie_positive;
   int        tie_negative;
+
+  // lane counters, class 0 echo, 1 to 3 NEXT paths, alignment group 0 (A = 0) and 1 (A = 5)
+  int        coef_checks;
+  int        lane_updates;
+  int        slot_used           [       4] [        2] [       4];
+  int        step_used           [      16];
+  int        step_rounded;
+  int        leak_used;
+  int        limit_held          [       2];
+  int        limit_reached       [       2];
+  int        frozen_checks       [       2];
+  int        stopped_commands;
+  int        write_meets;
+  int        index_checks        [       2];
+  int        sign_split;
 
   // ---------------------------------------------------------------------------
   // Spec operators
@@ -155,6 +192,36 @@ module tb_jj_canceller;
     return sat(rnd(sum, Shift), 1);
   endfunction
 
+  // c' = sat(c + sgn(e) * rnd_S(reg * 2^14) - lk(c)), rnd_0(v) = v, lk(c) = floor(c / 2^Lk)
+  function automatic longint lane_formula(longint value, int sign, int symbol, int step,
+                                          int leak_shift);
+    longint scaled;
+    longint delta;
+    longint leaked;
+    longint total;
+    scaled = longint'(symbol) * (longint'(1) << RegShift);
+    delta  = scaled;
+    if (step > 0) delta = floor_div(scaled + (longint'(1) << (step - 1)), longint'(1) << step);
+    leaked = 0;
+    if (leak_shift > 0) leaked = floor_div(value, longint'(1) << leak_shift);
+    total = value + longint'(sign) * delta - leaked;
+    lane_updates++;
+    step_used[step]++;
+    if (step > RegShift && symbol % 2 != 0 && sign != 0) step_rounded++;
+    if (leaked != 0) leak_used++;
+    if (total > CoefMax) begin
+      limit_reached[0]++;
+      if (value == CoefMax) limit_held[0]++;
+      return CoefMax;
+    end
+    if (total < CoefMin) begin
+      limit_reached[1]++;
+      if (value == CoefMin) limit_held[1]++;
+      return CoefMin;
+    end
+    return total;
+  endfunction
+
   function automatic logic [SymW-1:0] to_code(int value);
     return SymW'(value);
   endfunction
@@ -163,10 +230,11 @@ module tb_jj_canceller;
   // Clock step
   // ---------------------------------------------------------------------------
 
-  logic                               drive_run;
-  logic      [  AlignW-1:0]           drive_align;
-  logic      [NumPairs-1:0][SymW-1:0] drive_symbol;
-  coef_req_t                          drive_req;
+  logic                                drive_run;
+  logic       [  AlignW-1:0]           drive_align;
+  logic       [NumPairs-1:0][SymW-1:0] drive_symbol;
+  coef_req_t                           drive_req;
+  adapt_cmd_t                          drive_cmd;
 
   task automatic check_outputs();
     bit     running;
@@ -227,9 +295,162 @@ module tb_jj_canceller;
       errors++;
       if (errors < 20) $display("ERROR cycle %0d unexpected response %p", cycle, coef_rsp);
     end
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int j = 0; j < EchoTaps; j++) begin
+        if (longint'($signed(echo_seen[p][j])) != echo_coef[p][j]) begin
+          errors++;
+          if (errors < 20)
+            $display(
+                "ERROR cycle %0d echo pair %0d tap %0d: held %0d, expected %0d",
+                cycle,
+                p,
+                j,
+                $signed(
+                    echo_seen[p][j]
+                ),
+                echo_coef[p][j]
+            );
+        end
+      end
+      for (int q = 0; q < NextPaths; q++) begin
+        for (int j = 0; j < NextTaps; j++) begin
+          if (longint'($signed(next_seen[p][q][j])) != next_coef[p][q][j]) begin
+            errors++;
+            if (errors < 20)
+              $display(
+                  "ERROR cycle %0d NEXT pair %0d path %0d tap %0d: held %0d, expected %0d",
+                  cycle,
+                  p,
+                  q,
+                  j,
+                  $signed(
+                      next_seen[p][q][j]
+                  ),
+                  next_coef[p][q][j]
+              );
+          end
+        end
+      end
+    end
+    coef_checks++;
     if (echo_expect.exists(cycle - 8)) echo_expect.delete(cycle - 8);
     if (next_expect.exists(cycle - 8)) next_expect.delete(cycle - 8);
     if (run_at.exists(cycle - 8)) run_at.delete(cycle - 8);
+  endtask
+
+  bit echo_loaded[NumPairs][ EchoTaps];
+  bit next_loaded[NumPairs][NextPaths] [NextTaps];
+
+  function automatic int align_group();
+    if (run_align == 0) return 0;
+    if (run_align == 5) return 1;
+    return -1;
+  endfunction
+
+  // regressor differs from its neighbours in time and, for NEXT, from the own pair's symbol
+  function automatic bit telling(int source, int pair, int index, bit check_pair);
+    longint symbol;
+    symbol = symbol_at(source, index);
+    if (symbol == 0) return 1'b0;
+    if (symbol == symbol_at(source, index - 1) || symbol == symbol_at(source, index + 1))
+      return 1'b0;
+    if (check_pair && symbol == symbol_at(pair, index)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic apply_lanes();
+    int n;
+    int k;
+    int slot;
+    int sign;
+    int index;
+    int source;
+    int group;
+    bit running;
+    bit echo_on;
+    bit next_on;
+    bit split;
+
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int j = 0; j < EchoTaps; j++) echo_loaded[p][j] = 1'b0;
+      for (int q = 0; q < NextPaths; q++)
+      for (int j = 0; j < NextTaps; j++) next_loaded[p][q][j] = 1'b0;
+    end
+
+    running = rst_n && drive_run;
+    echo_on = drive_cmd.enable[AdaptEcho];
+    next_on = drive_cmd.enable[AdaptNext];
+    if (!running) begin
+      if (rst_n && (echo_on || next_on)) stopped_commands++;
+      return;
+    end
+
+    n     = cycle - start_cycle;
+    k     = n - ErrorAge;
+    slot  = int'(drive_cmd.slot);
+    group = align_group();
+    split = 1'b0;
+    for (int p = 1; p < NumPairs; p++) begin
+      if (drive_cmd.err_sign[p] != drive_cmd.err_sign[0]) split = 1'b1;
+    end
+    if (split && (echo_on || next_on)) sign_split++;
+
+    for (int p = 0; p < NumPairs; p++) begin
+      sign = int'(drive_cmd.err_sign[p]);
+      if (!echo_on && sign != 0) frozen_checks[0]++;
+      if (!next_on && sign != 0) frozen_checks[1]++;
+
+      // echo tap j uses t_p[k + 2 - A - j]
+      if (echo_on) begin
+        for (int i = 0; i < EchoLanes; i++) begin
+          int j;
+          j = i + slot * EchoLanes;
+          index = k + 2 - run_align - j;
+          if (sign != 0 && int'(drive_cmd.step[AdaptEcho]) <= RegShift && telling(
+                  p, p, index, 1'b0
+              ))
+            index_checks[0]++;
+          echo_coef[p][j] = lane_formula(
+              echo_coef[p][j],
+              sign,
+              int'(symbol_at(
+                  p, index
+              )),
+              int'(drive_cmd.step[AdaptEcho]),
+              int'(drive_cmd.leak[AdaptEcho])
+          );
+          echo_loaded[p][j] = 1'b1;
+        end
+        if (group >= 0) slot_used[0][group][slot]++;
+      end
+
+      // NEXT path q, tap j uses t_((p+1+q) mod 4)[k + 2 - A - j]
+      if (next_on) begin
+        for (int q = 0; q < NextPaths; q++) begin
+          source = (p + 1 + q) % NumPairs;
+          for (int i = 0; i < NextLanes; i++) begin
+            int j;
+            j = i + slot * NextLanes;
+            index = k + 2 - run_align - j;
+            if (sign != 0 && int'(drive_cmd.step[AdaptNext]) <= RegShift && telling(
+                    source, p, index, 1'b1
+                ))
+              index_checks[1]++;
+            next_coef[p][q][j] = lane_formula(
+                next_coef[p][q][j],
+                sign,
+                int'(symbol_at(
+                    source, index
+                )),
+                int'(drive_cmd.step[AdaptNext]),
+                int'(drive_cmd.leak[AdaptNext])
+            );
+            next_loaded[p][q][j] = 1'b1;
+          end
+          if (group >= 0) slot_used[1+q][group][slot]++;
+        end
+      end
+    end
   endtask
 
   task automatic update_model();
@@ -254,10 +475,18 @@ module tb_jj_canceller;
       end
     end
 
+    // lanes act on the coefficients held in this clock, before the request below overrides
+    apply_lanes();
+
     // a request updates the reference after this clock's replicas are formed
     if (rst_n && drive_req.valid) begin
       if (drive_req.cls == CoefEcho || drive_req.cls == CoefNext) begin
         if (drive_req.write) begin
+          if (drive_req.cls == CoefEcho && echo_loaded[drive_req.pair][int'(drive_req.tap)])
+            write_meets++;
+          if (drive_req.cls == CoefNext &&
+              next_loaded[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]])
+            write_meets++;
           if (drive_req.cls == CoefEcho)
             echo_coef[drive_req.pair][int'(drive_req.tap)] = longint'($signed(drive_req.wdata));
           else
@@ -286,16 +515,36 @@ module tb_jj_canceller;
     end
   endtask
 
-  task automatic tick();
-    @(negedge clk);
-    check_outputs();
-    run         = drive_run;
+  // The clock step runs in one process that the stimulus waits on, because Verilator copies a
+  // task into every call and the model inlined at each tick would not fit in memory.
+  logic drive_rst_n;
+  event stepped;
+
+  always @(negedge clk) begin
+    // the first clock has not seen a reset edge yet
+    if (cycle > 0) check_outputs();
+    if (!drive_rst_n) begin
+      for (int p = 0; p < NumPairs; p++) begin
+        for (int j = 0; j < EchoTaps; j++) echo_coef[p][j] = 0;
+        for (int q = 0; q < NextPaths; q++)
+        for (int j = 0; j < NextTaps; j++) next_coef[p][q][j] = 0;
+      end
+      rsp_expect.delete();
+    end
+    rst_n       = drive_rst_n;
+    run         = drive_rst_n && drive_run;
     align_delay = drive_align;
     tx_symbol   = drive_symbol;
-    coef_req    = drive_req;
+    coef_req    = drive_rst_n ? drive_req : '0;
+    adapt_cmd   = drive_rst_n ? drive_cmd : '0;
     update_model();
     drive_req = '0;
     cycle++;
+    ->stepped;
+  end
+
+  task automatic tick();
+    @(stepped);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -376,10 +625,128 @@ module tb_jj_canceller;
     return make_request(write, CoefDfe, pair, $urandom_range(1, 16), value & 64'h1fff);
   endfunction
 
+  // mode 5 never repeats a pair's previous symbol and never sends zero
+  int last_symbol[NumPairs];
+
   task automatic drive_symbols(bit running);
+    int value;
     for (int p = 0; p < NumPairs; p++) begin
-      drive_symbol[p] = running ? to_code(random_symbol(symbol_mode)) : SymW'($urandom);
+      if (running && symbol_mode == 5) begin
+        value = int'($urandom_range(0, 3));
+        value = (value < 2) ? value - 2 : value - 1;
+        if (value == last_symbol[p]) value = -value;
+        last_symbol[p]  = value;
+        drive_symbol[p] = to_code(value);
+      end else begin
+        drive_symbol[p] = running ? to_code(random_symbol(symbol_mode)) : SymW'($urandom);
+      end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Adaptation stimulus
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    CmdRandom,
+    CmdFullStep,
+    CmdEchoOnly,
+    CmdNextOnly,
+    CmdFrozen,
+    CmdExact,
+    CmdMeet
+  } cmd_kind_e;
+
+  function automatic err_sign_t random_sign();
+    case ($urandom_range(
+        0, 2
+    ))
+      0: return -2'sd1;
+      1: return 2'sd0;
+      default: return 2'sd1;
+    endcase
+  endfunction
+
+  function automatic adapt_cmd_t random_command(cmd_kind_e kind, int phase);
+    adapt_cmd_t cmd;
+    cmd = '0;
+    cmd.slot = ($urandom_range(0, 3) == 0 && kind == CmdRandom) ? SlotW'($urandom) : SlotW'(phase);
+    for (int p = 0; p < NumPairs; p++) cmd.err_sign[p] = random_sign();
+    for (int c = 0; c < NumLaneClasses; c++) begin
+      cmd.enable[c] = $urandom_range(0, 4) != 0;
+      cmd.step[c]   = ($urandom_range(0, 3) == 0) ? StepW'(15) : StepW'($urandom);
+      cmd.leak[c]   = ($urandom_range(0, 1) == 0) ? '0 : LeakW'($urandom_range(1, 15));
+    end
+    cmd.hold_timing = NumPairs'($urandom);
+    case (kind)
+      CmdFullStep, CmdExact: begin
+        for (int c = AdaptEcho; c <= AdaptNext; c++) begin
+          cmd.enable[c] = 1'b1;
+          cmd.leak[c] = '0;
+          cmd.step[c] = (kind == CmdFullStep || $urandom_range(0, 1) == 0) ? '0 : StepW'(RegShift);
+        end
+      end
+      CmdEchoOnly: begin
+        cmd.enable[AdaptEcho] = 1'b1;
+        cmd.enable[AdaptNext] = 1'b0;
+      end
+      CmdNextOnly: begin
+        cmd.enable[AdaptEcho] = 1'b0;
+        cmd.enable[AdaptNext] = 1'b1;
+      end
+      CmdFrozen: begin
+        cmd.enable[AdaptEcho] = 1'b0;
+        cmd.enable[AdaptNext] = 1'b0;
+      end
+      CmdMeet: begin
+        cmd.enable[AdaptEcho] = 1'b1;
+        cmd.enable[AdaptNext] = 1'b1;
+      end
+      default: ;
+    endcase
+    return cmd;
+  endfunction
+
+  // a write to one of the taps the lanes update in this slot
+  function automatic coef_req_t meeting_write(int slot);
+    int pair;
+    int lane;
+    pair = $urandom_range(0, NumPairs - 1);
+    if ($urandom_range(0, 1) == 0) begin
+      lane = $urandom_range(0, EchoLanes - 1);
+      return make_request(1'b1, CoefEcho, pair, lane + slot * EchoLanes, profile_value(0));
+    end
+    lane = $urandom_range(0, NextLanes - 1);
+    return make_request(
+        1'b1,
+        CoefNext,
+        pair,
+        next_field(
+            $urandom_range(0, NextPaths - 1), lane + slot * NextLanes
+        ),
+        profile_value(
+            0)
+    );
+  endfunction
+
+  // stopped gap with commands the canceller must ignore, then a run with commands
+  task automatic lane_run(cmd_kind_e kind, int align, int mode, int clocks);
+    drive_align = AlignW'(align);
+    for (int i = 0; i < $urandom_range(2, 6); i++) begin
+      drive_cmd = random_command(CmdMeet, i % 4);
+      idle_clock();
+    end
+    symbol_mode = mode;
+    drive_run   = 1'b1;
+    for (int i = 0; i < clocks; i++) begin
+      drive_cmd = random_command(kind, i % 4);
+      if (kind == CmdMeet && $urandom_range(0, 1) == 0) drive_req = meeting_write(i % 4);
+      drive_symbols(1'b1);
+      tick();
+    end
+    drive_cmd = '0;
+    drive_run = 1'b0;
+    idle_clock();
   endtask
 
   task automatic idle_clock();
@@ -426,27 +793,14 @@ module tb_jj_canceller;
   endtask
 
   task automatic apply_reset(int clocks);
-    @(negedge clk);
-    check_outputs();
-    rst_n     = 1'b0;
-    run       = 1'b0;
-    coef_req  = '0;
-    drive_run = 1'b0;
-    drive_req = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      for (int j = 0; j < EchoTaps; j++) echo_coef[p][j] = 0;
-      for (int q = 0; q < NextPaths; q++) for (int j = 0; j < NextTaps; j++) next_coef[p][q][j] = 0;
-    end
-    rsp_expect.delete();
-    update_model();
-    cycle++;
+    drive_rst_n = 1'b0;
+    drive_run   = 1'b0;
+    drive_req   = '0;
+    drive_cmd   = '0;
     resets++;
-    for (int i = 1; i < clocks; i++) tick();
-    @(negedge clk);
-    check_outputs();
-    rst_n = 1'b1;
-    update_model();
-    cycle++;
+    for (int i = 0; i < clocks; i++) tick();
+    drive_rst_n = 1'b1;
+    tick();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -468,6 +822,7 @@ module tb_jj_canceller;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(seed);
     rst_n        = 1'b0;
+    drive_rst_n  = 1'b0;
     run          = 1'b0;
     align_delay  = '0;
     tx_symbol    = '0;
@@ -476,6 +831,8 @@ module tb_jj_canceller;
     drive_align  = '0;
     drive_symbol = '0;
     drive_req    = '0;
+    drive_cmd    = '0;
+    adapt_cmd    = '0;
     symbol_mode  = 0;
     cycle        = 0;
 
@@ -531,7 +888,27 @@ module tb_jj_canceller;
       end
     end
 
+    // update lanes, every slot at alignments 0 and 5
     drive_run = 1'b0;
+    for (int i = 0; i < 10; i++) idle_clock();
+    for (int align = 0; align <= 5; align += 5) begin
+      load_profile(1);
+      lane_run(CmdRandom, align, 0, 600);
+      load_profile(0);
+      lane_run(CmdExact, align, 5, 300);
+    end
+
+    // both limits, then freezes and writes meeting lane updates
+    load_profile(2);
+    lane_run(CmdFullStep, 3, 0, 200);
+    load_profile(3);
+    lane_run(CmdFullStep, 6, 0, 200);
+    load_profile(1);
+    lane_run(CmdEchoOnly, 1, 0, 150);
+    lane_run(CmdNextOnly, 2, 0, 150);
+    lane_run(CmdFrozen, 7, 0, 150);
+    lane_run(CmdMeet, 0, 0, 400);
+
     for (int i = 0; i < 10; i++) idle_clock();
     read_all(1'b0);
     for (int i = 0; i < 10; i++) idle_clock();
@@ -571,6 +948,42 @@ module tb_jj_canceller;
     if (zero_checks_stopped == 0 || restarts < Periods || resets < 2 || run_writes == 0) begin
       errors++;
       $display("ERROR stop, restart, reset or running-write case not reached");
+    end
+    $display("  coefficient clocks checked %0d, lane updates %0d, stopped commands %0d",
+             coef_checks, lane_updates, stopped_commands);
+    $display(
+        "  limits held +%0d -%0d of reached +%0d -%0d, rounded steps %0d, leaking updates %0d",
+        limit_held[0], limit_held[1], limit_reached[0], limit_reached[1], step_rounded, leak_used);
+    $display("  frozen checks echo %0d NEXT %0d, writes meeting lanes %0d, split signs %0d",
+             frozen_checks[0], frozen_checks[1], write_meets, sign_split);
+    $display("  regressor index checks echo %0d NEXT %0d", index_checks[0], index_checks[1]);
+    for (int c = 0; c < 4; c++) begin
+      for (int g = 0; g < 2; g++) begin
+        for (int t = 0; t < 4; t++) begin
+          if (slot_used[c][g][t] == 0) begin
+            errors++;
+            $display("ERROR set %0d alignment %0d slot %0d never updated", c, g * 5, t);
+          end
+        end
+      end
+    end
+    for (int t = 0; t < 16; t++) begin
+      if (step_used[t] == 0) begin
+        errors++;
+        $display("ERROR step shift %0d never used", t);
+      end
+    end
+    if (limit_held[0] == 0 || limit_held[1] == 0 || step_rounded == 0 || leak_used == 0) begin
+      errors++;
+      $display("ERROR limit hold, rounded step or leak never reached");
+    end
+    if (frozen_checks[0] == 0 || frozen_checks[1] == 0 || stopped_commands == 0) begin
+      errors++;
+      $display("ERROR freeze or stopped command never checked");
+    end
+    if (write_meets < 50 || sign_split == 0 || index_checks[0] == 0 || index_checks[1] == 0) begin
+      errors++;
+      $display("ERROR write meeting, split sign or regressor index case not reached");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");
