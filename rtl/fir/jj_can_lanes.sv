@@ -56,9 +56,8 @@ module jj_can_lanes
       endcase
     end
 
-    jj_update_lane #(
+    jj_sym_lane #(
         .CoefW   (CoefW),
-        .RegW    (SymW),
         .PreShift(PreShift)
     ) u_lane (
         .clk      (clk),
@@ -67,7 +66,7 @@ module jj_can_lanes
         .err_sign (err_sign),
         .step     (step),
         .leak     (leak),
-        .regressor(symbol),
+        .symbol   (symbol),
         .coef     (current),
         .coef_next(lane_coef[i])
     );

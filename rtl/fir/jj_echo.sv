@@ -33,13 +33,9 @@ module jj_echo
 
   localparam int Taps = CFG.echo_taps;
   localparam int CoefW = CFG.can_coef_w;
-  localparam int RepW = CFG.rep_w;
   localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
   localparam int SumW = CoefW + 2 + $clog2(Taps);
   localparam int IndexW = $clog2(Taps);
-
-  localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
-  localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Coefficients
@@ -118,29 +114,18 @@ module jj_echo
   // Rounding and saturation
   // ---------------------------------------------------------------------------
 
-  logic signed [  SumW:0] rounded;
-  logic signed [RepW-1:0] saturated;
-
-  always_comb begin
-    rounded = ((SumW + 1)'($signed(path_sum)) + (SumW + 1)'(1 << (Shift - 1))) >>> Shift;
-    if (rounded > (SumW + 1)'(RepMax)) begin
-      saturated = RepMax;
-    end else if (rounded < (SumW + 1)'(RepMin)) begin
-      saturated = RepMin;
-    end else begin
-      saturated = RepW'(rounded);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replica <= '0;
-    end else if (!emit) begin
-      replica <= '0;
-    end else begin
-      replica <= saturated;
-    end
-  end
+  jj_rep_out #(
+      .SumW (SumW),
+      .RepW (CFG.rep_w),
+      .Shift(Shift)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (run),
+      .emit   (emit),
+      .sum    (path_sum),
+      .replica(replica)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -164,17 +149,9 @@ module jj_echo
   end
 
   initial begin
-    assert (Shift >= 1)
-    else $fatal(1, "replica rounding shift %0d below 1", Shift);
     assert (Taps <= (1 << CoefTapW))
     else $fatal(1, "%0d echo taps exceed the tap field", Taps);
   end
-
-  emit_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run);
-
-  replica_clear_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |=> replica == '0);
 
   coefficient_written :
   assert property (@(posedge clk) disable iff (!rst_n)

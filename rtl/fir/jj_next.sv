@@ -37,13 +37,9 @@ module jj_next
   localparam int Paths = CFG.next_paths;
   localparam int Taps = CFG.next_taps;
   localparam int CoefW = CFG.can_coef_w;
-  localparam int RepW = CFG.rep_w;
   localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
   localparam int PathW = CoefW + 2 + $clog2(Taps);
   localparam int SumW = PathW + $clog2(Paths);
-
-  localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
-  localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Paths
@@ -126,33 +122,26 @@ module jj_next
   // ---------------------------------------------------------------------------
 
   logic signed [SumW-1:0] total;
-  logic signed [  SumW:0] rounded;
-  logic signed [RepW-1:0] saturated;
 
   always_comb begin
     total = '0;
     for (int q = 0; q < Paths; q++) begin
       total = total + SumW'($signed(path_sum[q]));
     end
-    rounded = ((SumW + 1)'(total) + (SumW + 1)'(1 << (Shift - 1))) >>> Shift;
-    if (rounded > (SumW + 1)'(RepMax)) begin
-      saturated = RepMax;
-    end else if (rounded < (SumW + 1)'(RepMin)) begin
-      saturated = RepMin;
-    end else begin
-      saturated = RepW'(rounded);
-    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replica <= '0;
-    end else if (!emit) begin
-      replica <= '0;
-    end else begin
-      replica <= saturated;
-    end
-  end
+  jj_rep_out #(
+      .SumW (SumW),
+      .RepW (CFG.rep_w),
+      .Shift(Shift)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (run),
+      .emit   (emit),
+      .sum    (total),
+      .replica(replica)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -160,17 +149,9 @@ module jj_next
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Shift >= 1)
-    else $fatal(1, "replica rounding shift %0d below 1", Shift);
     assert (Paths <= (1 << PathIdxW))
     else $fatal(1, "%0d NEXT paths exceed the path field", Paths);
   end
-
-  emit_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run);
-
-  replica_clear_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |=> replica == '0);
 `endif
 
 endmodule

@@ -239,6 +239,7 @@ module tb_jj_canceller;
   task automatic check_outputs();
     bit     running;
     longint want;
+    longint held;
     running = 1'b1;
     for (int back = 1; back <= RepCycle; back++) begin
       if (!run_at.exists(cycle - back) || !run_at[cycle-back]) running = 1'b0;
@@ -297,7 +298,8 @@ module tb_jj_canceller;
     end
     for (int p = 0; p < NumPairs; p++) begin
       for (int j = 0; j < EchoTaps; j++) begin
-        if (longint'($signed(echo_seen[p][j])) != echo_coef[p][j]) begin
+        held = longint'($signed(echo_seen[p][j]));
+        if (held != echo_coef[p][j]) begin
           errors++;
           if (errors < 20)
             $display(
@@ -305,16 +307,15 @@ module tb_jj_canceller;
                 cycle,
                 p,
                 j,
-                $signed(
-                    echo_seen[p][j]
-                ),
+                held,
                 echo_coef[p][j]
             );
         end
       end
       for (int q = 0; q < NextPaths; q++) begin
         for (int j = 0; j < NextTaps; j++) begin
-          if (longint'($signed(next_seen[p][q][j])) != next_coef[p][q][j]) begin
+          held = longint'($signed(next_seen[p][q][j]));
+          if (held != next_coef[p][q][j]) begin
             errors++;
             if (errors < 20)
               $display(
@@ -323,9 +324,7 @@ module tb_jj_canceller;
                   p,
                   q,
                   j,
-                  $signed(
-                      next_seen[p][q][j]
-                  ),
+                  held,
                   next_coef[p][q][j]
               );
           end
