@@ -521,8 +521,9 @@ A command uses the stage of the clock before it, as it does every other control,
 uses the stage of the clock in which it updates. Each class also has a leak shift in ``LEAK``. The leak
 of the DFE class applies to the tail taps only.
 
-**Requests that meet.** An APB write to a coefficient and a lane update of the same coefficient in the
-same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
+**Requests that meet.** A coefficient read returns the value held in the clock after its first access
+clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update of the
+same coefficient in the same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
 the clock that stores the write, its first access clock (section 9.1). A freeze holds every
 coefficient of its class bit for bit. Stopping the path holds every coefficient.
 
