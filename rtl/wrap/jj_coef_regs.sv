@@ -18,6 +18,8 @@ module jj_coef_regs
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  coef_req_t                                        coef_req,
+    input  logic      [NumPairs-1:0][NumTaps-1:0]            update_en,
+    input  logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] update_value,
     output logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] coef,
     output logic                                             read_valid,
     output logic      [CoefTagW-1:0]                         read_tag,
@@ -44,6 +46,22 @@ module jj_coef_regs
   // Coefficient storage
   // ---------------------------------------------------------------------------
 
+  logic [NumPairs-1:0][NumTaps-1:0] write_select;
+
+  always_comb begin
+    write_select = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int t = 0; t < NumTaps; t++) begin
+        if (write_hit) begin
+          if (coef_req.pair == PairIdxW'(p) && tap_offset == CoefTapW'(t)) begin
+            write_select[p][t] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // An APB write wins over a lane update of the same coefficient.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NumPairs; p++) begin
@@ -51,11 +69,13 @@ module jj_coef_regs
           coef[p][t] <= (t == ResetTap) ? ResetCoef : '0;
         end
       end
-    end else if (write_hit) begin
+    end else begin
       for (int p = 0; p < NumPairs; p++) begin
         for (int t = 0; t < NumTaps; t++) begin
-          if (coef_req.pair == PairIdxW'(p) && tap_offset == CoefTapW'(t)) begin
+          if (write_select[p][t]) begin
             coef[p][t] <= coef_req.wdata[CoefW-1:0];
+          end else if (update_en[p][t]) begin
+            coef[p][t] <= update_value[p][t];
           end
         end
       end
@@ -144,6 +164,22 @@ module jj_coef_regs
 
   response_tag :
   assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_tag == request_tag[ReadLat-1]);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_check_pair
+    for (genvar t = 0; t < NumTaps; t++) begin : g_check_tap
+      write_beats_lane :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        write_select[p][t] |=> coef[p][t] == $past(
+          coef_req.wdata[CoefW-1:0]
+      ));
+
+      lane_value_stored :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        update_en[p][t] && !write_select[p][t] |=> coef[p][t] == $past(
+          update_value[p][t]
+      ));
+    end
+  end
 
   read_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
