@@ -14,7 +14,8 @@ module jj_ffe
     input  logic                                        run,
     input  logic [   CFG.adc_w-1:0]                     x,
     input  logic [CFG.ffe_taps-1:0][CFG.ffe_coef_w-1:0] coef,
-    output logic [   CFG.sum_w-1:0]                     sum_point
+    output logic [   CFG.sum_w-1:0]                     sum_point,
+    output logic [CFG.ffe_taps-1:0][     CFG.adc_w-1:0] regressor
 );
 
   localparam int Taps = CFG.ffe_taps;
@@ -27,6 +28,10 @@ module jj_ffe
   localparam int Groups = (Taps + GroupSize - 1) / GroupSize;
   localparam int AccW = GroupW + $clog2(Groups) + 1;
 
+  // x[k + 2 - i] for the command that carries e[k]
+  localparam int RegressorLead = AdaptAge - LatFrontEnd - CFG.ffe_cursor;
+  localparam int LineLast = RegressorLead + Taps - 1;
+
   localparam logic signed [GroupW-1:0] RoundOffset = GroupW'(1 << (RoundShift - 1));
   localparam logic signed [AccW-1:0] SumMax = {{(AccW - SumW + 1) {1'b0}}, {(SumW - 1) {1'b1}}};
   localparam logic signed [AccW-1:0] SumMin = {{(AccW - SumW + 1) {1'b1}}, {(SumW - 1) {1'b0}}};
@@ -35,8 +40,9 @@ module jj_ffe
   // Delay line
   // ---------------------------------------------------------------------------
 
-  // Tap 0 takes x straight from the port, so the line holds taps 1 and up.
-  logic [Taps-1:1][AdcW-1:0] line;
+  // Tap 0 takes x straight from the port, so the line holds taps 1 and up. It
+  // runs past the last tap to hold the regressors of the update lanes.
+  logic [LineLast:1][AdcW-1:0] line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,9 +51,15 @@ module jj_ffe
       line <= '0;
     end else begin
       line[1] <= x;
-      for (int i = 2; i < Taps; i++) begin
+      for (int i = 2; i <= LineLast; i++) begin
         line[i] <= line[i-1];
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Taps; i++) begin
+      regressor[i] = line[RegressorLead+i];
     end
   end
 
@@ -122,7 +134,7 @@ module jj_ffe
 
 `ifndef SYNTHESIS
   initial begin
-    assert (RoundShift >= 1 && Taps >= 2 && LatFfe == CFG.ffe_cursor + 3)
+    assert (RoundShift >= 1 && Taps >= 2 && LatFfe == CFG.ffe_cursor + 3 && RegressorLead >= 1)
     else $fatal(1, "FFE formats or cursor do not match the pipeline");
   end
 

@@ -6,19 +6,21 @@
 module jj_ffe_sum
   import jj_pkg::*;
 #(
-    parameter jj_cfg_t CFG        = JJ_CFG_EDGE,
-    parameter type     coef_req_t = jj_pkg::coef_req_t,
-    parameter type     coef_rsp_t = jj_pkg::coef_rsp_t
+    parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
+    parameter type     coef_req_t  = jj_pkg::coef_req_t,
+    parameter type     coef_rsp_t  = jj_pkg::coef_rsp_t,
+    parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    run,
-    input  logic      [NumPairs-1:0][CFG.adc_w-1:0] x,
-    input  logic      [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
-    input  logic      [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
-    input  coef_req_t                               coef_req,
-    output coef_rsp_t                               coef_rsp,
-    output logic      [NumPairs-1:0][ CFG.eq_w-1:0] z
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic       [NumPairs-1:0][CFG.adc_w-1:0] x,
+    input  logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
+    input  logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
+    input  coef_req_t                                coef_req,
+    output coef_rsp_t                                coef_rsp,
+    input  adapt_cmd_t                               adapt_cmd,
+    output logic       [NumPairs-1:0][ CFG.eq_w-1:0] z
 );
 
   localparam int FfeTaps = CFG.ffe_taps;
@@ -27,6 +29,8 @@ module jj_ffe_sum
   localparam int SumW = CFG.sum_w;
   localparam int UnityFfe = 1 << CFG.ffe_coef_frac;
   localparam int GainReset = 8192;
+  localparam int VW = ((CFG.sum_w > CFG.rep_w) ? CFG.sum_w : CFG.rep_w) + 2;
+  localparam int TimingTaps = 2;
 
   // ---------------------------------------------------------------------------
   // Coefficients
@@ -34,6 +38,10 @@ module jj_ffe_sum
 
   logic [NumPairs-1:0][FfeTaps-1:0][FfeCoefW-1:0] ffe_coef;
   logic [NumPairs-1:0][        0:0][   GainW-1:0] gain_coef;
+  logic [NumPairs-1:0][FfeTaps-1:0]               ffe_update_en;
+  logic [NumPairs-1:0][FfeTaps-1:0][FfeCoefW-1:0] ffe_update_value;
+  logic [NumPairs-1:0][        0:0]               gain_update_en;
+  logic [NumPairs-1:0][        0:0][   GainW-1:0] gain_update_value;
 
   logic                                           ffe_read_valid;
   logic [CoefTagW-1:0]                            ffe_read_tag;
@@ -52,13 +60,15 @@ module jj_ffe_sum
       .ResetTap  (CFG.ffe_cursor),
       .ResetValue(UnityFfe)
   ) u_ffe_coef (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .coef_req  (coef_req),
-      .coef      (ffe_coef),
-      .read_valid(ffe_read_valid),
-      .read_tag  (ffe_read_tag),
-      .read_data (ffe_read_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coef_req    (coef_req),
+      .update_en   (ffe_update_en),
+      .update_value(ffe_update_value),
+      .coef        (ffe_coef),
+      .read_valid  (ffe_read_valid),
+      .read_tag    (ffe_read_tag),
+      .read_data   (ffe_read_data)
   );
 
   jj_coef_regs #(
@@ -71,13 +81,15 @@ module jj_ffe_sum
       .ResetTap  (0),
       .ResetValue(GainReset)
   ) u_gain_coef (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .coef_req  (coef_req),
-      .coef      (gain_coef),
-      .read_valid(gain_read_valid),
-      .read_tag  (gain_read_tag),
-      .read_data (gain_read_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coef_req    (coef_req),
+      .update_en   (gain_update_en),
+      .update_value(gain_update_value),
+      .coef        (gain_coef),
+      .read_valid  (gain_read_valid),
+      .read_tag    (gain_read_tag),
+      .read_data   (gain_read_data)
   );
 
   // both banks hold zero when idle, so the merge is an OR
@@ -121,7 +133,10 @@ module jj_ffe_sum
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [SumW-1:0] sum_point;
+    logic [   SumW-1:0]                sum_point;
+    logic [FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
+    logic [     VW-1:0]                v_regressor;
+    logic [FfeTaps-1:0]                ffe_hold;
 
     jj_ffe #(
         .CFG(CFG)
@@ -131,7 +146,8 @@ module jj_ffe_sum
         .run      (run),
         .x        (x[p]),
         .coef     (ffe_coef[p]),
-        .sum_point(sum_point)
+        .sum_point(sum_point),
+        .regressor(x_regressor)
     );
 
     jj_sum_gain #(
@@ -145,7 +161,68 @@ module jj_ffe_sum
         .echo_replica(echo_replica[p]),
         .next_replica(next_replica[p]),
         .gain        (gain_coef[p][0]),
-        .z           (z[p])
+        .z           (z[p]),
+        .v_late      (v_regressor)
+    );
+
+    // FFE lanes
+    always_comb begin
+      ffe_hold                 = '0;
+      ffe_hold[CFG.ffe_cursor] = 1'b1;
+      for (int i = 0; i < TimingTaps; i++) begin
+        if (adapt_cmd.hold_timing[p]) begin
+          ffe_hold[i] = 1'b1;
+        end
+      end
+    end
+
+    jj_update_bank #(
+        .NumTaps (FfeTaps),
+        .NumLanes(FfeTaps / NumSlots),
+        .CoefW   (FfeCoefW),
+        .RegW    (CFG.adc_w),
+        .PreShift(0),
+        .Unsigned(1'b0),
+        .Negate  (1'b1)
+    ) u_ffe_lanes (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (run && adapt_cmd.enable[AdaptFfe]),
+        .err_sign    (adapt_cmd.err_sign[p]),
+        .slot        (adapt_cmd.slot),
+        .step        (adapt_cmd.step[AdaptFfe]),
+        .leak        (adapt_cmd.leak[AdaptFfe]),
+        .tap_hold    (ffe_hold),
+        .tap_leak    ('1),
+        .regressor   (x_regressor),
+        .coef        (ffe_coef[p]),
+        .update_en   (ffe_update_en[p]),
+        .update_value(ffe_update_value[p])
+    );
+
+    // gain lane, slot 0 only
+    jj_update_bank #(
+        .NumTaps (1),
+        .NumLanes(1),
+        .CoefW   (GainW),
+        .RegW    (VW),
+        .PreShift(0),
+        .Unsigned(1'b1),
+        .Negate  (1'b1)
+    ) u_gain_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (run && adapt_cmd.enable[AdaptGain]),
+        .err_sign    (adapt_cmd.err_sign[p]),
+        .slot        (adapt_cmd.slot),
+        .step        (adapt_cmd.step[AdaptGain]),
+        .leak        (adapt_cmd.leak[AdaptGain]),
+        .tap_hold    (1'b0),
+        .tap_leak    (1'b1),
+        .regressor   (v_regressor),
+        .coef        (gain_coef[p]),
+        .update_en   (gain_update_en[p]),
+        .update_value(gain_update_value[p])
     );
   end
 
@@ -185,6 +262,19 @@ module jj_ffe_sum
 
   response_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !coef_rsp.valid |-> coef_rsp == '0);
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_check_pair
+    cursor_never_adapts :
+    assert property (@(posedge clk) disable iff (!rst_n) !ffe_update_en[p][CFG.ffe_cursor]);
+
+    timing_taps_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_cmd.hold_timing[p] |-> ffe_update_en[p][TimingTaps-1:0] == '0);
+
+    stopped_coefficients_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !run |-> ffe_update_en[p] == '0 && gain_update_en[p] == '0);
+  end
 
   banks_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(ffe_read_valid && gain_read_valid));

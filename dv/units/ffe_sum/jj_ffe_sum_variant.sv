@@ -8,15 +8,16 @@ module jj_ffe_sum_variant
 #(
     parameter int VARIANT = VariantEdge
 ) (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     run,
-    input  logic      [NumPairs-1:0][variant_cfg(VARIANT).adc_w-1:0] x,
-    input  logic      [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] echo_replica,
-    input  logic      [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] next_replica,
-    input  coef_req_t                                                coef_req,
-    output coef_rsp_t                                                coef_rsp,
-    output logic      [NumPairs-1:0][ variant_cfg(VARIANT).eq_w-1:0] z
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      run,
+    input  logic       [NumPairs-1:0][variant_cfg(VARIANT).adc_w-1:0] x,
+    input  logic       [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] echo_replica,
+    input  logic       [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] next_replica,
+    input  coef_req_t                                                 coef_req,
+    output coef_rsp_t                                                 coef_rsp,
+    input  adapt_cmd_t                                                adapt_cmd,
+    output logic       [NumPairs-1:0][ variant_cfg(VARIANT).eq_w-1:0] z
 );
 
   jj_ffe_sum #(
@@ -32,6 +33,7 @@ module jj_ffe_sum_variant
       .next_replica(next_replica),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .z           (z)
   );
 
