@@ -8,16 +8,20 @@ module jj_dfe_pair
 #(
     parameter jj_cfg_t CFG = JJ_CFG_EDGE
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      run,
-    input  logic                                      five_level,
-    input  logic [  CFG.eq_w-1:0]                     z,
-    input  logic [CFG.dfe_taps:1][CFG.dfe_coef_w-1:0] coef,
-    output logic [  CFG.eq_w-1:0]                     y,
-    output logic [  CFG.eq_w-1:0]                     slicer_input,
-    output logic [      SymW-1:0]                     tentative,
-    output logic [  CFG.eq_w-1:0]                     error
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           run,
+    input  logic                                           five_level,
+    input  err_mode_e                                      err_mode,
+    input  logic                                           ref_valid,
+    input  logic      [      SymW-1:0]                     ref_symbol,
+    input  logic      [  CFG.eq_w-1:0]                     z,
+    input  logic      [CFG.dfe_taps:1][CFG.dfe_coef_w-1:0] coef,
+    output logic      [  CFG.eq_w-1:0]                     y,
+    output logic      [  CFG.eq_w-1:0]                     slicer_input,
+    output logic      [      SymW-1:0]                     tentative,
+    output logic      [  CFG.eq_w-1:0]                     error,
+    output logic      [CFG.dfe_taps:1][          SymW-1:0] regressor
 );
 
   localparam int Taps = CFG.dfe_taps;
@@ -67,10 +71,37 @@ module jj_dfe_pair
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Feedback symbol
+  // ---------------------------------------------------------------------------
+
+  // The reference choice is registered with the symbols, so the decision loop
+  // sees one 2:1 mux with a flop select.
+  logic            use_reference;
+  logic            use_reference_q;
+  logic [SymW-1:0] reference_q;
+  logic [SymW-1:0] feedback;
+
+  assign use_reference = err_mode == ErrReference && ref_valid;
+  assign feedback      = use_reference_q ? reference_q : tentative;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      use_reference_q <= 1'b0;
+      reference_q     <= '0;
+    end else if (!run) begin
+      use_reference_q <= 1'b0;
+      reference_q     <= '0;
+    end else begin
+      use_reference_q <= use_reference;
+      reference_q     <= ref_symbol;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Transposed partial-sum line
   // ---------------------------------------------------------------------------
 
-  // line[i] in the clock of y[k] holds the sum of f_j * b[k - j] for j = i .. Taps.
+  // line[i] in the clock of y[k] holds the sum of f_j * phi[k - j] for j = i .. Taps.
   logic [Taps:LineFirst][TailW-1:0] line;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,9 +110,9 @@ module jj_dfe_pair
     end else if (!run) begin
       line <= '0;
     end else begin
-      line[Taps] <= TailW'(tap_product(coef[Taps], tentative));
+      line[Taps] <= TailW'(tap_product(coef[Taps], feedback));
       for (int i = LineFirst; i < Taps; i++) begin
-        line[i] <= TailW'(tap_product(coef[i], tentative)) + line[i+1];
+        line[i] <= TailW'(tap_product(coef[i], feedback)) + line[i+1];
       end
     end
   end
@@ -90,7 +121,7 @@ module jj_dfe_pair
   // y stage
   // ---------------------------------------------------------------------------
 
-  // tentative holds b[k - 2] in this clock
+  // feedback holds phi[k - 2] in this clock
   logic signed [WorkW-1:0] tail;
   logic signed [WorkW-1:0] head;
   logic signed [WorkW-1:0] y_full;
@@ -101,9 +132,9 @@ module jj_dfe_pair
     tail = WorkW'($signed(line[LineFirst]));
     head = '0;
     if (TailFirst == 2) begin
-      tail = tail + WorkW'(tap_product(coef[2], tentative));
+      tail = tail + WorkW'(tap_product(coef[2], feedback));
     end else begin
-      head = WorkW'(tap_product(coef[2], tentative));
+      head = WorkW'(tap_product(coef[2], feedback));
     end
 
     y_full = WorkW'($signed(z)) - ((tail + RoundOffset) >>> RoundShift);
@@ -133,16 +164,18 @@ module jj_dfe_pair
   // Decision loop
   // ---------------------------------------------------------------------------
 
-  // tentative holds b[k - 1] in this clock
+  // feedback holds phi[k - 1] in this clock
   logic signed [WorkW-1:0] d_full;
   logic        [  EqW-1:0] d_next;
   logic signed [    EqW:0] level;
   logic signed [    EqW:0] max_level;
   logic        [ SymW-1:0] b_next;
+  logic        [ SymW-1:0] target;
   logic signed [    EqW:0] e_full;
+  logic        [  EqW-1:0] e_next;
 
   always_comb begin
-    d_full    = ($signed(partial_q) - WorkW'(tap_product(coef[1], tentative))) >>> RoundShift;
+    d_full    = ($signed(partial_q) - WorkW'(tap_product(coef[1], feedback))) >>> RoundShift;
     d_next    = saturate(d_full);
 
     max_level = five_level ? (EqW + 1)'(2) : (EqW + 1)'(1);
@@ -155,7 +188,15 @@ module jj_dfe_pair
       b_next = level[SymW-1:0];
     end
 
-    e_full = (EqW + 1)'($signed(d_next)) - ((EqW + 1)'($signed(b_next)) <<< EqFrac);
+    target = b_next;
+    if (err_mode == ErrZero) begin
+      target = '0;
+    end else if (use_reference) begin
+      target = ref_symbol;
+    end
+
+    e_full = (EqW + 1)'($signed(d_next)) - ((EqW + 1)'($signed(target)) <<< EqFrac);
+    e_next = saturate(WorkW'(e_full));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,7 +214,35 @@ module jj_dfe_pair
       y            <= y_q;
       slicer_input <= d_next;
       tentative    <= b_next;
-      error        <= e_full[EqW-1:0];
+      error        <= e_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Regressors of the update lanes
+  // ---------------------------------------------------------------------------
+
+  // history[j] holds phi[k + 1 - j] in the clock of the command for e[k]
+  localparam int HistoryLast = Taps + 1;
+
+  logic [HistoryLast:1][SymW-1:0] history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '0;
+    end else if (!run) begin
+      history <= '0;
+    end else begin
+      history[1] <= feedback;
+      for (int j = 2; j <= HistoryLast; j++) begin
+        history[j] <= history[j-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 1; n <= Taps; n++) begin
+      regressor[n] = history[n+1];
     end
   end
 
@@ -187,6 +256,8 @@ module jj_dfe_pair
     else $fatal(1, "tail DFE supports dec_post of 1 or 2 only");
     assert (RoundShift >= 1 && EqFrac >= 1 && Taps > LineFirst)
     else $fatal(1, "tail DFE formats out of range");
+    assert (AdaptAge == LatFrontEnd + LatFfe + LatDfe + 1)
+    else $fatal(1, "lane regressor history does not match the command age");
   end
 
   logic signed [SymW-1:0] decision;
@@ -214,12 +285,35 @@ module jj_dfe_pair
   assert property (@(posedge clk) disable iff (!rst_n)
     !five_level_q |-> decision >= -1 && decision <= 1);
 
-  error_consistent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    decided_error == decided_input - (EqW'(decision) <<< EqFrac));
+  logic signed [SymW-1:0] target_q;
+  logic signed [   EqW:0] decided_full;
 
-  error_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) e_full[EqW] == e_full[EqW-1]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+    end else begin
+      target_q <= run ? target : '0;
+    end
+  end
+
+  assign decided_full = (EqW + 1)'(decided_input) - ((EqW + 1)'(target_q) <<< EqFrac);
+
+  error_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) decided_error == saturate(
+      WorkW'(decided_full)
+  ));
+
+  // only a reference target can lie far enough from d to clip the error
+  decision_error_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    target_q == decision |-> decided_full[EqW] == decided_full[EqW-1]);
+
+  feedback_is_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      feedback
+  ) >= -2 && $signed(
+      feedback
+  ) <= 2);
 
   stopped_outputs_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

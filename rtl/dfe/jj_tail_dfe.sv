@@ -6,27 +6,36 @@
 module jj_tail_dfe
   import jj_pkg::*;
 #(
-    parameter jj_cfg_t CFG        = JJ_CFG_EDGE,
-    parameter type     coef_req_t = jj_pkg::coef_req_t,
-    parameter type     coef_rsp_t = jj_pkg::coef_rsp_t
+    parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
+    parameter type     coef_req_t  = jj_pkg::coef_req_t,
+    parameter type     coef_rsp_t  = jj_pkg::coef_rsp_t,
+    parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t,
+    parameter type     dfe_mode_t  = jj_pkg::dfe_mode_t
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           run,
-    input  logic                                                           five_level,
-    input  logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     z,
-    input  coef_req_t                                                      coef_req,
-    output coef_rsp_t                                                      coef_rsp,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     slicer_input,
-    output logic      [NumPairs-1:0][        SymW-1:0]                     tentative,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
-    output logic      [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            run,
+    input  logic                                                            five_level,
+    // the timing hold and the other classes of the command are not used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  adapt_cmd_t                                                      adapt_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input  dfe_mode_t                                                       dfe_mode,
+    input  logic       [NumPairs-1:0][        SymW-1:0]                     ref_symbol,
+    input  logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     z,
+    input  coef_req_t                                                       coef_req,
+    output coef_rsp_t                                                       coef_rsp,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     slicer_input,
+    output logic       [NumPairs-1:0][        SymW-1:0]                     tentative,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
+    output logic       [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
 );
 
   localparam int Taps = CFG.dfe_taps;
   localparam int CoefW = CFG.dfe_coef_w;
   localparam int DecPost = CFG.dec_post;
+  localparam int LanePreShift = 10;
 
   // ---------------------------------------------------------------------------
   // Coefficients
@@ -34,6 +43,8 @@ module jj_tail_dfe
 
   // indexed by postcursor number, as on the coefficient bus
   logic [NumPairs-1:0][Taps:1][CoefW-1:0] coef;
+  logic [NumPairs-1:0][Taps:1]            update_en;
+  logic [NumPairs-1:0][Taps:1][CoefW-1:0] update_value;
   logic                                   read_valid;
   logic [CoefTagW-1:0]                    read_tag;
   logic [ApbDataW-1:0]                    read_data;
@@ -48,13 +59,15 @@ module jj_tail_dfe
       .ResetTap  (0),
       .ResetValue(0)
   ) u_coef (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .coef_req  (coef_req),
-      .coef      (coef),
-      .read_valid(read_valid),
-      .read_tag  (read_tag),
-      .read_data (read_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coef_req    (coef_req),
+      .update_en   (update_en),
+      .update_value(update_value),
+      .coef        (coef),
+      .read_valid  (read_valid),
+      .read_tag    (read_tag),
+      .read_data   (read_data)
   );
 
   always_comb begin
@@ -81,7 +94,12 @@ module jj_tail_dfe
   // Pairs
   // ---------------------------------------------------------------------------
 
+  // decoder postcursors adapt but never leak
+  localparam logic [Taps:1] TapLeak = {{(Taps - DecPost) {1'b1}}, {DecPost{1'b0}}};
+
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
+    logic [Taps:1][SymW-1:0] regressor;
+
     jj_dfe_pair #(
         .CFG(CFG)
     ) u_pair (
@@ -89,12 +107,40 @@ module jj_tail_dfe
         .rst_n       (rst_n),
         .run         (run),
         .five_level  (five_level),
+        .err_mode    (dfe_mode.mode),
+        .ref_valid   (dfe_mode.ref_valid),
+        .ref_symbol  (ref_symbol[p]),
         .z           (z[p]),
         .coef        (coef[p]),
         .y           (y[p]),
         .slicer_input(slicer_input[p]),
         .tentative   (tentative[p]),
-        .error       (error[p])
+        .error       (error[p]),
+        .regressor   (regressor)
+    );
+
+    jj_update_bank #(
+        .NumTaps (Taps),
+        .NumLanes(Taps / NumSlots),
+        .CoefW   (CoefW),
+        .RegW    (SymW),
+        .PreShift(LanePreShift),
+        .Unsigned(1'b0),
+        .Negate  (1'b0)
+    ) u_lanes (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (run && adapt_cmd.enable[AdaptDfe]),
+        .err_sign    (adapt_cmd.err_sign[p]),
+        .slot        (adapt_cmd.slot),
+        .step        (adapt_cmd.step[AdaptDfe]),
+        .leak        (adapt_cmd.leak[AdaptDfe]),
+        .tap_hold    ('0),
+        .tap_leak    (TapLeak),
+        .regressor   (regressor),
+        .coef        (coef[p]),
+        .update_en   (update_en[p]),
+        .update_value(update_value[p])
     );
   end
 
@@ -131,6 +177,9 @@ module jj_tail_dfe
 
   response_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !coef_rsp.valid |-> coef_rsp == '0);
+
+  stopped_coefficients_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> update_en == '0);
 `endif
 
 endmodule

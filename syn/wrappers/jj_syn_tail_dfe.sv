@@ -9,18 +9,21 @@ module jj_syn_tail_dfe
     parameter  int      VARIANT = VariantEdge,
     localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
 ) (
-    input  logic                                                           clk,
-    input  logic                                                           rst_n,
-    input  logic                                                           run,
-    input  logic                                                           five_level,
-    input  logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     z,
-    input  coef_req_t                                                      coef_req,
-    output coef_rsp_t                                                      coef_rsp,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     slicer_input,
-    output logic      [NumPairs-1:0][        SymW-1:0]                     tentative,
-    output logic      [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
-    output logic      [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            run,
+    input  logic                                                            five_level,
+    input  adapt_cmd_t                                                      adapt_cmd,
+    input  dfe_mode_t                                                       dfe_mode,
+    input  logic       [NumPairs-1:0][        SymW-1:0]                     ref_symbol,
+    input  logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     z,
+    input  coef_req_t                                                       coef_req,
+    output coef_rsp_t                                                       coef_rsp,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     slicer_input,
+    output logic       [NumPairs-1:0][        SymW-1:0]                     tentative,
+    output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
+    output logic       [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
 );
 
   jj_tail_dfe #(.CFG(CFG)) u_tail_dfe (.*);
