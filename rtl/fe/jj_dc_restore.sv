@@ -14,6 +14,7 @@ module jj_dc_restore
     input  logic                 run,
     input  logic                 dc_en,
     input  logic [  DcStepW-1:0] dc_step,
+    input  logic [    StepW-1:0] dc_shift,
     input  logic [ AdcPortW-1:0] sample,
     input  logic [ CFG.eq_w-1:0] error,
     output logic [CFG.adc_w-1:0] x
@@ -40,7 +41,7 @@ module jj_dc_restore
   logic                  error_positive;
   logic                  error_negative;
 
-  assign step           = $signed((DcW + 1)'(dc_step));
+  assign step           = $signed((DcW + 1)'(dc_step >> dc_shift));
   assign error_negative = error[CFG.eq_w-1];
   assign error_positive = !error_negative && error != '0;
 

@@ -14,6 +14,7 @@ module jj_frontend
     // verilator lint_off UNUSEDSIGNAL
     input  jj_ctrl_t                               ctrl,
     // verilator lint_on UNUSEDSIGNAL
+    input  dc_cmd_t                                dc_cmd,
     input  logic     [NumPairs-1:0][ AdcPortW-1:0] adc_sample,
     input  logic     [NumPairs-1:0][ CFG.eq_w-1:0] dc_error,
     output logic     [NumPairs-1:0][CFG.adc_w-1:0] x,
@@ -101,14 +102,15 @@ module jj_frontend
         .CFG    (CFG),
         .DcStepW($bits(ctrl.dc_step))
     ) u_dc_restore (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .run    (run),
-        .dc_en  (ctrl.dc_en),
-        .dc_step(ctrl.dc_step),
-        .sample (sample_q[pair]),
-        .error  (dc_error[pair]),
-        .x      (x[pair])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .run     (run),
+        .dc_en   (dc_cmd.enable),
+        .dc_step (ctrl.dc_step),
+        .dc_shift(dc_cmd.shift),
+        .sample  (sample_q[pair]),
+        .error   (dc_error[pair]),
+        .x       (x[pair])
     );
 
     jj_overload #(
