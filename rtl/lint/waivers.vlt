@@ -17,3 +17,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*tentative*"
 
 // power-on reset releases the domain synchronizers, which sample it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/wrap/jj_reset_sync.sv"
+
+// adaptation stage and lock flag are read back once the engine and reference generator drive them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/reg/jj_regs.sv" -match "*'status'*"
+
+// the data-mode slot cycle belongs to the adaptation engine, which is not built yet
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/jj_pkg.sv" -match "*DataSlotCycle*"

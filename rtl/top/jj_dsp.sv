@@ -143,11 +143,17 @@ module jj_dsp
   // Front end
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][AdcW-1:0] x;
-  logic [NumPairs-1:0][ EqW-1:0] slicer_error;
-  logic [NumPairs-1:0]           ovl_flags;
-  logic [CounterW-1:0]           ovl_events;
-  logic                          overload_event;
+  logic    [NumPairs-1:0][AdcW-1:0] x;
+  logic    [NumPairs-1:0][ EqW-1:0] slicer_error;
+  logic    [NumPairs-1:0]           ovl_flags;
+  logic    [CounterW-1:0]           ovl_events;
+  logic                             overload_event;
+
+  // DC restore at the full step under CTRL.dc_en until the adaptation engine drives it
+  dc_cmd_t                          dc_cmd;
+
+  assign dc_cmd.enable = ctrl.dc_en;
+  assign dc_cmd.shift  = '0;
 
   jj_frontend #(
       .CFG(CFG)
@@ -156,6 +162,7 @@ module jj_dsp
       .rst_n         (core_rst_n),
       .run           (run),
       .ctrl          (ctrl),
+      .dc_cmd        (dc_cmd),
       .adc_sample    (adc_sample),
       .dc_error      (slicer_error),
       .x             (x),
@@ -169,9 +176,20 @@ module jj_dsp
   // Cancellers, FFE, sum and gain
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][RepW-1:0] echo_replica;
-  logic [NumPairs-1:0][RepW-1:0] next_replica;
-  logic [NumPairs-1:0][ EqW-1:0] z;
+  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][RepW-1:0] next_replica;
+  logic       [NumPairs-1:0][ EqW-1:0] z;
+
+  // lanes stay idle and the reference never locks until the engine and the
+  // reference generator are connected
+  adapt_cmd_t                          adapt_cmd;
+  dfe_mode_t                           dfe_mode;
+  logic       [NumPairs-1:0][SymW-1:0] ref_symbol;
+
+  assign adapt_cmd          = '0;
+  assign dfe_mode.mode      = ctrl.adapt_mode;
+  assign dfe_mode.ref_valid = 1'b0;
+  assign ref_symbol         = '0;
 
   jj_canceller #(
       .CFG       (CFG),
@@ -202,6 +220,7 @@ module jj_dsp
       .next_replica(next_replica),
       .coef_req    (coef_req),
       .coef_rsp    (ffe_coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .z           (z)
   );
 
@@ -223,6 +242,9 @@ module jj_dsp
       .rst_n       (core_rst_n),
       .run         (run),
       .five_level  (ctrl.trellis_en),
+      .adapt_cmd   (adapt_cmd),
+      .dfe_mode    (dfe_mode),
+      .ref_symbol  (ref_symbol),
       .z           (z),
       .coef_req    (coef_req),
       .coef_rsp    (dfe_coef_rsp),
