@@ -23,9 +23,10 @@ module jj_update_lane
     output logic [CoefW-1:0] coef_next
 );
 
-  localparam int ScaledW = RegW + PreShift + 1;
-  localparam int WorkW = ((ScaledW > CoefW) ? ScaledW : CoefW) + 3;
   localparam int MaxShift = (1 << StepW) - 1;
+  // The scaled word must also hold the rounding offset of the largest step.
+  localparam int ScaledW = ((RegW + PreShift > MaxShift) ? RegW + PreShift : MaxShift) + 1;
+  localparam int WorkW = ((ScaledW > CoefW) ? ScaledW : CoefW) + 3;
 
   localparam logic signed [WorkW-1:0] CoefMax =
       Unsigned ? WorkW'((1 << CoefW) - 1) : WorkW'((1 << (CoefW - 1)) - 1);
