@@ -8,7 +8,7 @@ import pytest
 import jj_sim
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
-COEF_BANK = "rtl/wrap/jj_coef_regs.sv"
+COEF_BANK = ["rtl/wrap/jj_coef_regs.sv", "rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
 
 
 def unit_list(name):
@@ -18,10 +18,10 @@ def unit_list(name):
 # name: testbench top, its files, pass marker, parameter sets
 UNITS = {
     "ffe_sum": ("tb_ffe_sum",
-                lambda: [COEF_BANK] + unit_list("rtl/fir/ffe.f") + ["dv/units/ffe_sum/tb_ffe_sum.sv"],
+                lambda: COEF_BANK + unit_list("rtl/fir/ffe.f") + ["dv/units/ffe_sum/tb_ffe_sum.sv"],
                 "tb_ffe_sum PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "tail_dfe": ("tb_tail_dfe",
-                 lambda: [COEF_BANK] + unit_list("rtl/dfe/dfe.f")
+                 lambda: COEF_BANK + unit_list("rtl/dfe/dfe.f")
                  + ["dv/units/tail_dfe/tb_tail_dfe.sv"],
                  "tb_tail_dfe PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "canceller": ("tb_jj_canceller",

@@ -19,20 +19,27 @@ module tb_ffe_sum;
   localparam int GainW = CFG.gain_w;
   localparam int SumShift = CFG.ffe_coef_frac - CFG.sum_frac;
   localparam int MaxErrors = 20;
+  localparam int Cursor = CFG.ffe_cursor;
+  localparam int Lanes = Taps / NumSlots;
+  localparam int CommandAge = 10;
+  localparam longint FfeMax = (64'sd1 <<< (FfeCoefW - 1)) - 1;
+  localparam longint FfeMin = -(64'sd1 <<< (FfeCoefW - 1));
+  localparam longint GainMax = (64'sd1 <<< GainW) - 1;
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                               clk;
-  logic                               rst_n;
-  logic                               run;
-  logic      [NumPairs-1:0][AdcW-1:0] x;
-  logic      [NumPairs-1:0][RepW-1:0] echo_replica;
-  logic      [NumPairs-1:0][RepW-1:0] next_replica;
-  coef_req_t                          coef_req;
-  coef_rsp_t                          coef_rsp;
-  logic      [NumPairs-1:0][ EqW-1:0] z;
+  logic                                clk;
+  logic                                rst_n;
+  logic                                run;
+  logic       [NumPairs-1:0][AdcW-1:0] x;
+  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][RepW-1:0] next_replica;
+  coef_req_t                           coef_req;
+  coef_rsp_t                           coef_rsp;
+  adapt_cmd_t                          adapt_cmd;
+  logic       [NumPairs-1:0][ EqW-1:0] z;
 
   jj_ffe_sum #(
       .CFG       (CFG),
@@ -47,6 +54,7 @@ module tb_ffe_sum;
       .next_replica(next_replica),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .z           (z)
   );
 
@@ -85,37 +93,38 @@ module tb_ffe_sum;
   // ---------------------------------------------------------------------------
 
   // inputs and coefficients as seen in each clock
-  int     x_in           [  Cycles] [NumPairs];
-  int     echo_in        [  Cycles] [NumPairs];
-  int     next_in        [  Cycles] [NumPairs];
-  bit     active         [  Cycles];
-  int     run_start      [  Cycles];
-  int     ffe_at         [  Cycles] [NumPairs] [Taps];
-  int     gain_at        [  Cycles] [NumPairs];
+  int x_in           [  Cycles] [NumPairs];
+  int echo_in        [  Cycles] [NumPairs];
+  int next_in        [  Cycles] [NumPairs];
+  bit active         [  Cycles];
+  int run_start      [  Cycles];
+  int ffe_at         [  Cycles] [NumPairs] [Taps];
+  int gain_at        [  Cycles] [NumPairs];
 
-  int     ffe_model      [NumPairs] [    Taps];
-  int     gain_model     [NumPairs];
+  int ffe_model      [NumPairs] [    Taps];
+  int gain_model     [NumPairs];
 
   // pending read responses
-  int     due_clock      [       $];
-  int     due_tag        [       $];
-  longint due_data       [       $];
+  int due_clock      [       $];
+  int due_tag        [       $];
+  int due_pair       [       $];
+  int due_tap        [       $];
 
-  int     errors;
-  int     z_checks;
-  int     rsp_checks;
-  int     reads;
-  int     writes;
-  int     foreign;
-  int     s_high;
-  int     s_low;
-  int     z_high;
-  int     z_low;
-  int     z_inside;
-  int     s_ties;
-  int     z_ties;
-  int     stopped_checks;
-  int     mode;
+  int errors;
+  int z_checks;
+  int rsp_checks;
+  int reads;
+  int writes;
+  int foreign;
+  int s_high;
+  int s_low;
+  int z_high;
+  int z_low;
+  int z_inside;
+  int s_ties;
+  int z_ties;
+  int stopped_checks;
+  int mode;
 
   task automatic reset_coefficients();
     for (int p = 0; p < NumPairs; p++) begin
@@ -139,15 +148,40 @@ module tb_ffe_sum;
     return (clock >= start && clock >= 0) ? x_in[clock][pair] : 0;
   endfunction
 
+  // v[k] of one pair in the run that started in clock start, zero for k < 0
+  function automatic longint expected_v(int start, int k, int pair, bit tally);
+    int     product_clock;
+    int     replica_clock;
+    longint acc;
+    longint s;
+    longint v;
+
+    if (k < 0) return 0;
+    product_clock = start + k + 4;
+    replica_clock = start + k + 5;
+
+    // s[k] = sat_16(rnd_9(sum c_i x[k + 2 - i]))
+    acc           = 0;
+    for (int i = 0; i < Taps; i++) begin
+      acc += longint'(ffe_at[product_clock][pair][i]) * x_at(start + (k + 2 - i) + 2, start, pair);
+    end
+    s = sat(rnd(acc, SumShift), CFG.sum_w);
+    if (tally) begin
+      if (is_tie(acc, SumShift) && s == rnd(acc, SumShift)) s_ties++;
+      if (s == (1 << (CFG.sum_w - 1)) - 1) s_high++;
+      if (s == -(1 << (CFG.sum_w - 1))) s_low++;
+    end
+
+    // v[k] = s[k] - r_echo[k] - r_next[k]
+    v = s - longint'(echo_in[replica_clock][pair]) - longint'(next_in[replica_clock][pair]);
+    return v;
+  endfunction
+
   // z[k] of one pair, with x[n] presented in clock c0 + n + 2 and nothing before c0
   function automatic longint expected_z(int clock, int pair);
     int     start;
     int     k;
-    int     product_clock;
-    int     replica_clock;
     int     gain_clock;
-    longint acc;
-    longint s;
     longint v;
     longint scaled;
     longint result;
@@ -157,41 +191,126 @@ module tb_ffe_sum;
     k     = clock - start - 7;
     // every word of negative sample index is zero
     if (k < 0) return 0;
-    product_clock = start + k + 4;
-    replica_clock = start + k + 5;
-    gain_clock    = start + k + 6;
-
-    // s[k] = sat_16(rnd_9(sum c_i x[k + 2 - i]))
-    acc           = 0;
-    if (product_clock >= start) begin
-      for (int i = 0; i < Taps; i++) begin
-        acc += longint'(ffe_at[product_clock][pair][i]) *
-            x_at(start + (k + 2 - i) + 2, start, pair);
-      end
-    end
-    s = sat(rnd(acc, SumShift), CFG.sum_w);
-    if (is_tie(acc, SumShift) && s == rnd(acc, SumShift)) s_ties++;
-    if (s == (1 << (CFG.sum_w - 1)) - 1) s_high++;
-    if (s == -(1 << (CFG.sum_w - 1))) s_low++;
-
-    // v[k] = s[k] - r_echo[k] - r_next[k]
-    v = s;
-    if (replica_clock >= start) begin
-      v = v - longint'(echo_in[replica_clock][pair]) - longint'(next_in[replica_clock][pair]);
-    end
+    gain_clock = start + k + 6;
+    v          = expected_v(start, k, pair, 1'b1);
 
     // z[k] = sat_12(rnd_16(v[k] * g))
-    result = 0;
-    if (gain_clock >= start) begin
-      scaled = v * longint'(gain_at[gain_clock][pair]);
-      result = sat(rnd(scaled, CFG.gain_shift), EqW);
-      if (is_tie(scaled, CFG.gain_shift) && result == rnd(scaled, CFG.gain_shift)) z_ties++;
-    end
+    scaled     = v * longint'(gain_at[gain_clock][pair]);
+    result     = sat(rnd(scaled, CFG.gain_shift), EqW);
+    if (is_tie(scaled, CFG.gain_shift) && result == rnd(scaled, CFG.gain_shift)) z_ties++;
     if (result == (1 << (EqW - 1)) - 1) z_high++;
     else if (result == -(1 << (EqW - 1))) z_low++;
     else if (result != 0) z_inside++;
     return result;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Update lanes
+  // ---------------------------------------------------------------------------
+
+  // c' = clamp(c + dir * sgn * rnd_S(reg * 2^P) - lk(c))
+  function automatic longint lane_total(longint coef, longint regressor, int sign, int dir,
+                                        int step, int leak);
+    longint rounded = (step == 0) ? regressor : rnd(regressor, step);
+    longint leaked = (leak == 0) ? 0 : floor_div(coef, 64'sd1 <<< leak);
+    return coef + longint'(dir * sign) * rounded - leaked;
+  endfunction
+
+  function automatic longint clamp(longint value, longint lo, longint hi);
+    if (value > hi) return hi;
+    if (value < lo) return lo;
+    return value;
+  endfunction
+
+  int lane_slot_sign[NumSlots][2];
+  int lane_ties;
+  int lane_leaks;
+  int ffe_at_max;
+  int ffe_at_min;
+  int gain_at_max;
+  int gain_at_zero;
+  int gain_updates;
+  int gain_leaks;
+  int frozen_clocks;
+  int cursor_checks;
+  int timing_checks;
+  int meets;
+  bit lane_touched[NumPairs][Taps+1];
+
+  // lane updates of clock t, on the coefficients held in clock t
+  task automatic update_lanes(int clock);
+    int     start;
+    int     k;
+    int     sign;
+    int     slot;
+    int     step;
+    int     leak;
+    longint regressor;
+    longint total;
+    longint next;
+
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i <= Taps; i++) lane_touched[p][i] = 1'b0;
+    end
+    if (!active[clock]) return;
+    start = run_start[clock];
+    k     = clock - start - CommandAge;
+    slot  = int'(adapt_cmd.slot);
+
+    if (!adapt_cmd.enable[AdaptFfe] && !adapt_cmd.enable[AdaptGain] && adapt_cmd.err_sign != '0) begin
+      frozen_clocks++;
+    end
+
+    // FFE, slot s serves taps 4s to 4s + 3
+    step = int'(adapt_cmd.step[AdaptFfe]);
+    leak = int'(adapt_cmd.leak[AdaptFfe]);
+    for (int p = 0; p < NumPairs; p++) begin
+      sign = int'(adapt_cmd.err_sign[p]);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        int tap = lane + slot * Lanes;
+        if (!adapt_cmd.enable[AdaptFfe]) continue;
+        if (tap == Cursor) begin
+          if (sign != 0) cursor_checks++;
+          continue;
+        end
+        if (tap < 2 && adapt_cmd.hold_timing[p]) begin
+          if (sign != 0) timing_checks++;
+          continue;
+        end
+        regressor = x_at(start + (k + 2 - tap) + 2, start, p);
+        total = lane_total(ffe_at[clock][p][tap], regressor, sign, -1, step, leak);
+        next = clamp(total, FfeMin, FfeMax);
+        ffe_model[p][tap] = int'(next);
+        lane_touched[p][tap] = 1'b1;
+        if (sign != 0 && regressor != 0) lane_slot_sign[slot][sign>0]++;
+        if (sign != 0 && step > 0 && is_tie(regressor, step)) lane_ties++;
+        if (leak > 0 && floor_div(ffe_at[clock][p][tap], 64'sd1 <<< leak) != 0) lane_leaks++;
+        if (ffe_at[clock][p][tap] == FfeMax && total > FfeMax) ffe_at_max++;
+        if (ffe_at[clock][p][tap] == FfeMin && total < FfeMin) ffe_at_min++;
+      end
+
+      // gain, slot 0 only, v[k] exact
+      if (adapt_cmd.enable[AdaptGain] && slot == 0) begin
+        regressor = expected_v(start, k, p, 1'b0);
+        total = lane_total(
+            gain_at[clock][p],
+            regressor,
+            sign,
+            -1,
+            int'(adapt_cmd.step[AdaptGain]),
+            int'(adapt_cmd.leak[AdaptGain])
+        );
+        next = clamp(total, 0, GainMax);
+        gain_model[p] = int'(next);
+        lane_touched[p][Taps] = 1'b1;
+        if (sign != 0 && regressor != 0) gain_updates++;
+        if (adapt_cmd.leak[AdaptGain] != 0 && (gain_at[clock][p] >> adapt_cmd.leak[AdaptGain]) != 0)
+          gain_leaks++;
+        if (gain_at[clock][p] == GainMax && total > GainMax) gain_at_max++;
+        if (gain_at[clock][p] == 0 && total < 0) gain_at_zero++;
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -248,6 +367,44 @@ module tb_ffe_sum;
     endcase
   endfunction
 
+  int adapt_off;
+  int freeze_left;
+
+  function automatic err_sign_t pick_sign();
+    case ($urandom_range(
+        2
+    ))
+      0: return -2'sd1;
+      1: return 2'sd1;
+      default: return 2'sd0;
+    endcase
+  endfunction
+
+  // one command per clock, in slot order with random jumps
+  task automatic drive_command(int clock);
+    adapt_cmd = '0;
+    if (adapt_off > 0) return;
+
+    adapt_cmd.slot = ($urandom_range(9) == 0) ? SlotW'($urandom) : SlotW'(clock);
+    for (int p = 0; p < NumPairs; p++) adapt_cmd.err_sign[p] = pick_sign();
+    for (int c = 0; c < NumLaneClasses; c++) begin
+      adapt_cmd.enable[c] = 1'($urandom_range(3) != 0);
+      adapt_cmd.step[c]   = StepW'($urandom);
+      adapt_cmd.leak[c]   = ($urandom_range(3) == 0) ? LeakW'($urandom) : '0;
+    end
+    adapt_cmd.hold_timing = NumPairs'($urandom);
+
+    // larger gain steps keep the gain off its limits most of the time
+    if ($urandom_range(7) != 0) adapt_cmd.step[AdaptGain] = StepW'(pick_range(9, 15));
+
+    if (freeze_left == 0 && $urandom_range(299) == 0) freeze_left = pick_range(5, 60);
+    if (freeze_left > 0) begin
+      adapt_cmd.enable[AdaptFfe]  = 1'b0;
+      adapt_cmd.enable[AdaptGain] = 1'b0;
+      freeze_left--;
+    end
+  endtask
+
   // one request on the coefficient bus, or none
   task automatic drive_request(int clock);
     int choice;
@@ -296,24 +453,69 @@ module tb_ffe_sum;
       foreign++;
     end
 
+    // the APB value overrides a lane update of the same clock
     if (coef_req.write && coef_req.cls == CoefFfe) begin
+      if (lane_touched[coef_req.pair][int'(coef_req.tap)]) meets++;
       ffe_model[coef_req.pair][int'(coef_req.tap)] = int'($signed(coef_req.wdata));
     end else if (coef_req.write && coef_req.cls == CoefGain) begin
+      if (lane_touched[coef_req.pair][Taps]) meets++;
       gain_model[coef_req.pair] = int'(coef_req.wdata);
     end else if (!coef_req.write && coef_req.cls == CoefFfe) begin
       due_clock.push_back(clock + CoefRspLat);
       due_tag.push_back(int'(coef_req.tag));
-      due_data.push_back(longint'(ffe_at[clock][coef_req.pair][int'(coef_req.tap)]));
+      due_pair.push_back(int'(coef_req.pair));
+      due_tap.push_back(int'(coef_req.tap));
     end else if (!coef_req.write && coef_req.cls == CoefGain) begin
       due_clock.push_back(clock + CoefRspLat);
       due_tag.push_back(int'(coef_req.tag));
-      due_data.push_back(longint'(gain_at[clock][coef_req.pair]));
+      due_pair.push_back(int'(coef_req.pair));
+      due_tap.push_back(Taps);
     end
   endtask
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+
+  // observation points against the lane model
+  logic [NumPairs-1:0][Taps-1:0][FfeCoefW-1:0] ffe_seen;
+  logic [NumPairs-1:0][     0:0][   GainW-1:0] gain_seen;
+
+  assign ffe_seen  = u_dut.ffe_coef;
+  assign gain_seen = u_dut.gain_coef;
+
+  task automatic check_coefficients(int clock);
+    logic signed [FfeCoefW-1:0] ffe_value;
+    logic        [   GainW-1:0] gain_value;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i < Taps; i++) begin
+        ffe_value = ffe_seen[p][i];
+        if (int'(ffe_value) != ffe_at[clock][p][i]) begin
+          report_error($sformatf(
+                       "clock %0d pair %0d FFE tap %0d %0d expected %0d",
+                       clock,
+                       p,
+                       i,
+                       ffe_value,
+                       ffe_at[clock][p][i]
+                       ));
+        end
+      end
+      gain_value = gain_seen[p][0];
+      if (int'(gain_value) != gain_at[clock][p]) begin
+        report_error(
+            $sformatf(
+            "clock %0d pair %0d gain %0d expected %0d", clock, p, gain_value, gain_at[clock][p]));
+      end
+    end
+  endtask
+
+  // The bank reads the clock after the request, so a lane update of the
+  // request clock is already in the response.
+  function automatic longint read_value(int clock, int pair, int tap);
+    if (tap == Taps) return longint'(gain_at[clock][pair]);
+    return longint'(ffe_at[clock][pair][tap]);
+  endfunction
 
   task automatic check_outputs(int clock);
     longint expected;
@@ -333,10 +535,11 @@ module tb_ffe_sum;
     if (due_clock.size() > 0 && due_clock[0] == clock) begin
       expected_rsp.valid = 1'b1;
       expected_rsp.tag   = CoefTagW'(due_tag[0]);
-      expected_rsp.rdata = ApbDataW'(due_data[0]);
+      expected_rsp.rdata = ApbDataW'(read_value(clock - CoefRspLat + 1, due_pair[0], due_tap[0]));
       void'(due_clock.pop_front());
       void'(due_tag.pop_front());
-      void'(due_data.pop_front());
+      void'(due_pair.pop_front());
+      void'(due_tap.pop_front());
     end
     rsp_checks++;
     if (coef_rsp !== expected_rsp) begin
@@ -362,9 +565,16 @@ module tb_ffe_sum;
     echo_replica = '0;
     next_replica = '0;
     coef_req     = '0;
-    stop_left    = 4;
-    reset_left   = 0;
-    start        = 0;
+    adapt_cmd    = '0;
+    adapt_off    = 0;
+    freeze_left  = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      lane_slot_sign[s][0] = 0;
+      lane_slot_sign[s][1] = 0;
+    end
+    stop_left  = 4;
+    reset_left = 0;
+    start      = 0;
     reset_coefficients();
 
     repeat (3) @(negedge clk);
@@ -373,6 +583,8 @@ module tb_ffe_sum;
     for (int t = 0; t < Cycles; t++) begin
       @(negedge clk);
       if (t % 5000 == 0) mode = (t / 5000) % 3;
+      // the first part of every block runs without adaptation
+      adapt_off = (t % 5000 < 1500) ? 1 : 0;
 
       for (int p = 0; p < NumPairs; p++) begin
         for (int i = 0; i < Taps; i++) ffe_at[t][p][i] = ffe_model[p][i];
@@ -380,6 +592,7 @@ module tb_ffe_sum;
       end
 
       check_outputs(t);
+      check_coefficients(t);
 
       // one core reset part way through, so written coefficients return to reset values
       if (t == Cycles / 2) reset_left = 4;
@@ -388,7 +601,8 @@ module tb_ffe_sum;
         reset_left--;
         due_clock.delete();
         due_tag.delete();
-        due_data.delete();
+        due_pair.delete();
+        due_tap.delete();
         reset_coefficients();
       end else begin
         rst_n = 1'b1;
@@ -412,12 +626,15 @@ module tb_ffe_sum;
         next_replica[p] = RepW'(next_in[t][p]);
       end
 
-      if (rst_n) drive_request(t);
-      else coef_req = '0;
-
       active[t] = run && rst_n;
       if (active[t] && (t == 0 || !active[t-1])) start = t;
       run_start[t] = start;
+
+      drive_command(t);
+      if (rst_n) update_lanes(t);
+
+      if (rst_n) drive_request(t);
+      else coef_req = '0;
     end
 
     $display(
@@ -427,6 +644,27 @@ module tb_ffe_sum;
     $display("  corners: s at +max %0d, s at -max %0d, z at +max %0d, z at -max %0d, z inside %0d",
              s_high, s_low, z_high, z_low, z_inside);
     $display("  rounding ties: s %0d, z %0d", s_ties, z_ties);
+    $display("  FFE lane updates by slot (-1/+1): %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+             lane_slot_sign[0][0], lane_slot_sign[0][1], lane_slot_sign[1][0],
+             lane_slot_sign[1][1], lane_slot_sign[2][0], lane_slot_sign[2][1],
+             lane_slot_sign[3][0], lane_slot_sign[3][1]);
+    $display("  lanes: ties %0d, leaks %0d, FFE held at +max %0d -max %0d, gain updates %0d",
+             lane_ties, lane_leaks, ffe_at_max, ffe_at_min, gain_updates);
+    $display("  gain held at max %0d at zero %0d, gain leaks %0d", gain_at_max, gain_at_zero,
+             gain_leaks);
+    $display("  frozen clocks %0d, cursor %0d, timing hold %0d, APB meets lane %0d", frozen_clocks,
+             cursor_checks, timing_checks, meets);
+
+    for (int s = 0; s < NumSlots; s++) begin
+      if (lane_slot_sign[s][0] == 0 || lane_slot_sign[s][1] == 0) begin
+        report_error($sformatf("slot %0d never updated with both error signs", s));
+      end
+    end
+    if (lane_ties == 0 || lane_leaks == 0 || ffe_at_max == 0 || ffe_at_min == 0 ||
+        gain_updates == 0 || gain_at_max == 0 || gain_at_zero == 0 || gain_leaks == 0 ||
+        frozen_clocks == 0 || cursor_checks == 0 || timing_checks == 0 || meets == 0) begin
+      report_error("a lane case was never exercised");
+    end
 
     if (s_high == 0 || s_low == 0 || s_ties == 0 || z_ties == 0 || z_high == 0 || z_low == 0 || z_inside == 0 || reads == 0 ||
         stopped_checks == 0) begin
