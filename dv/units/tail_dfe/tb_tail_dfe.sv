@@ -17,23 +17,31 @@ module tb_tail_dfe;
   localparam int DecPost = CFG.dec_post;
   localparam int TailFirst = CFG.dec_post + 1;
   localparam int MaxErrors = 20;
+  localparam int Lanes = Taps / NumSlots;
+  localparam int CommandAge = 10;
+  localparam int LanePreShift = 10;
+  localparam longint CoefMax = (64'sd1 <<< (CoefW - 1)) - 1;
+  localparam longint CoefMin = -(64'sd1 <<< (CoefW - 1));
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                                             clk;
-  logic                                             rst_n;
-  logic                                             run;
-  logic                                             five_level;
-  logic      [NumPairs-1:0][    EqW-1:0]            z;
-  coef_req_t                                        coef_req;
-  coef_rsp_t                                        coef_rsp;
-  logic      [NumPairs-1:0][    EqW-1:0]            y;
-  logic      [NumPairs-1:0][    EqW-1:0]            slicer_input;
-  logic      [NumPairs-1:0][   SymW-1:0]            tentative;
-  logic      [NumPairs-1:0][    EqW-1:0]            error;
-  logic      [NumPairs-1:0][DecPost-1:0][CoefW-1:0] dec_post;
+  logic                                              clk;
+  logic                                              rst_n;
+  logic                                              run;
+  logic                                              five_level;
+  adapt_cmd_t                                        adapt_cmd;
+  dfe_mode_t                                         dfe_mode;
+  logic       [NumPairs-1:0][   SymW-1:0]            ref_symbol;
+  logic       [NumPairs-1:0][    EqW-1:0]            z;
+  coef_req_t                                         coef_req;
+  coef_rsp_t                                         coef_rsp;
+  logic       [NumPairs-1:0][    EqW-1:0]            y;
+  logic       [NumPairs-1:0][    EqW-1:0]            slicer_input;
+  logic       [NumPairs-1:0][   SymW-1:0]            tentative;
+  logic       [NumPairs-1:0][    EqW-1:0]            error;
+  logic       [NumPairs-1:0][DecPost-1:0][CoefW-1:0] dec_post;
 
   jj_tail_dfe #(
       .CFG       (CFG),
@@ -44,6 +52,9 @@ module tb_tail_dfe;
       .rst_n       (rst_n),
       .run         (run),
       .five_level  (five_level),
+      .adapt_cmd   (adapt_cmd),
+      .dfe_mode    (dfe_mode),
+      .ref_symbol  (ref_symbol),
       .z           (z),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
@@ -85,6 +96,9 @@ module tb_tail_dfe;
 
   int     z_in           [  Cycles] [NumPairs];
   bit     five_in        [  Cycles];
+  bit     reference_in   [  Cycles];
+  bit     zero_in        [  Cycles];
+  int     ref_in         [  Cycles] [NumPairs];
   bit     active         [  Cycles];
   int     run_start      [  Cycles];
   int     dfe_at         [  Cycles] [NumPairs] [Taps+1];
@@ -93,13 +107,15 @@ module tb_tail_dfe;
   longint y_model        [  Cycles] [NumPairs];
   longint d_model        [  Cycles] [NumPairs];
   longint b_model        [  Cycles] [NumPairs];
+  longint phi_model      [  Cycles] [NumPairs];
   longint e_model        [  Cycles] [NumPairs];
 
   int     dfe_coef       [NumPairs] [  Taps+1];
 
   int     due_clock      [       $];
   int     due_tag        [       $];
-  longint due_data       [       $];
+  int     due_pair       [       $];
+  int     due_tap        [       $];
 
   int     errors;
   int     out_checks;
@@ -132,17 +148,17 @@ module tb_tail_dfe;
   // Reference y, d, b, e
   // ---------------------------------------------------------------------------
 
-  // b[m] is visible in clock c0 + m + 9 and is zero before the path starts
-  function automatic longint decision_at(int clock, int start, int pair);
-    return (clock >= start + 1) ? b_model[clock][pair] : 0;
+  // phi[m] is visible in clock c0 + m + 9 and is zero before the path starts
+  function automatic longint feedback_at(int clock, int start, int pair);
+    return (clock >= start + 1) ? phi_model[clock][pair] : 0;
   endfunction
 
-  // f_i * b[m] takes f_i as held in clock c0 + m + 9
+  // f_i * phi[m] takes f_i as held in clock c0 + m + 9
   function automatic longint feedback(int clock, int start, int pair, int first, int last);
     longint acc = 0;
     for (int i = first; i <= last; i++) begin
       if (clock - i >= start + 1) begin
-        acc += longint'(dfe_at[clock-i][pair][i]) * decision_at(clock - i, start, pair);
+        acc += longint'(dfe_at[clock-i][pair][i]) * feedback_at(clock - i, start, pair);
       end
     end
     return acc;
@@ -156,12 +172,15 @@ module tb_tail_dfe;
     longint d_k;
     longint b_k;
     longint max_level;
+    longint phi_k;
+    longint target;
 
     for (int p = 0; p < NumPairs; p++) begin
-      y_model[clock][p] = 0;
-      d_model[clock][p] = 0;
-      b_model[clock][p] = 0;
-      e_model[clock][p] = 0;
+      y_model[clock][p]   = 0;
+      d_model[clock][p]   = 0;
+      b_model[clock][p]   = 0;
+      phi_model[clock][p] = 0;
+      e_model[clock][p]   = 0;
     end
     if (clock < 1 || !active[clock-1]) return;
 
@@ -184,13 +203,167 @@ module tb_tail_dfe;
       y_model[clock][p] = y_k;
       d_model[clock][p] = d_k;
       b_model[clock][p] = b_k;
-      e_model[clock][p] = d_k - 128 * b_k;
+      // phi and the error target follow the mode and lock flag of clock c0 + k + 8
+      if (reference_in[clock-1]) begin
+        phi_k  = ref_in[clock-1][p];
+        target = ref_in[clock-1][p];
+        if (phi_k != b_k) reference_differs++;
+      end else begin
+        phi_k  = b_k;
+        target = zero_in[clock-1] ? 0 : b_k;
+        if (zero_in[clock-1] && b_k != 0) zero_differs++;
+      end
+      phi_model[clock][p] = phi_k;
+      // e is clipped to the port width, which keeps its sign
+      e_model[clock][p]   = sat(d_k - 128 * target, EqW);
+      if (e_model[clock][p] != d_k - 128 * target) error_clipped++;
 
       if (y_k == 2047) y_high++;
       if (y_k == -2048) y_low++;
       if (d_k == 2047) d_high++;
       if (d_k == -2048) d_low++;
       level_count[int'(b_k)]++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Update lanes
+  // ---------------------------------------------------------------------------
+
+  int reference_differs;
+  int zero_differs;
+  int error_clipped;
+  int lane_slot_sign[NumSlots][2];
+  int lane_ties;
+  int tail_leaks;
+  int head_unleaked;
+  int at_max;
+  int at_min;
+  int frozen_clocks;
+  int meets;
+  bit lane_touched[NumPairs][Taps+1];
+
+  // f_n' = sat_14(f_n + sgn * rnd_S(phi[k - n] * 2^10) - lk(f_n)), leak for n >= F only
+  task automatic update_lanes(int clock);
+    int     start;
+    int     k;
+    int     sign;
+    int     slot;
+    int     step;
+    int     leak;
+    int     source;
+    longint coef;
+    longint scaled;
+    longint rounded;
+    longint leaked;
+    longint total;
+
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int n = 0; n <= Taps; n++) lane_touched[p][n] = 1'b0;
+    end
+    if (!active[clock]) return;
+    start = run_start[clock];
+    k     = clock - start - CommandAge;
+    slot  = int'(adapt_cmd.slot);
+    step  = int'(adapt_cmd.step[AdaptDfe]);
+    leak  = int'(adapt_cmd.leak[AdaptDfe]);
+    if (!adapt_cmd.enable[AdaptDfe]) begin
+      if (adapt_cmd.err_sign != '0) frozen_clocks++;
+      return;
+    end
+
+    for (int p = 0; p < NumPairs; p++) begin
+      sign = int'(adapt_cmd.err_sign[p]);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        int n = lane + slot * Lanes + 1;
+        // phi[k - n] is visible in clock c0 + k - n + 9
+        source = start + k - n + 9;
+        scaled = (source >= start) ? feedback_at(source, start, p) * (64'sd1 <<< LanePreShift) : 0;
+        rounded = (step == 0) ? scaled : rnd(scaled, step);
+        coef = longint'(dfe_at[clock][p][n]);
+        leaked = (leak == 0 || n < TailFirst) ? 0 : floor_div(coef, 64'sd1 <<< leak);
+        total = coef + longint'(sign) * rounded - leaked;
+        dfe_coef[p][n] = int'(sat(total, CoefW));
+        lane_touched[p][n] = 1'b1;
+
+        if (sign != 0 && scaled != 0) lane_slot_sign[slot][sign>0]++;
+        if (sign != 0 && step > 0 && scaled != 0 && is_tie(scaled, step)) lane_ties++;
+        if (leaked != 0) tail_leaks++;
+        if (n < TailFirst && leak != 0 && floor_div(coef, 64'sd1 <<< leak) != 0) head_unleaked++;
+        if (coef == CoefMax && total > CoefMax) at_max++;
+        if (coef == CoefMin && total < CoefMin) at_min++;
+      end
+    end
+  endtask
+
+  function automatic bit is_tie(longint value, int shift);
+    return (value & ((64'sd1 <<< shift) - 1)) == (64'sd1 <<< (shift - 1));
+  endfunction
+
+  function automatic err_sign_t pick_sign();
+    case ($urandom_range(
+        2
+    ))
+      0: return -2'sd1;
+      1: return 2'sd1;
+      default: return 2'sd0;
+    endcase
+  endfunction
+
+  int adapt_off;
+  int freeze_left;
+
+  task automatic drive_command(int clock);
+    adapt_cmd = '0;
+    if (adapt_off > 0) return;
+    adapt_cmd.slot = ($urandom_range(9) == 0) ? SlotW'($urandom) : SlotW'(clock);
+    for (int p = 0; p < NumPairs; p++) adapt_cmd.err_sign[p] = pick_sign();
+    for (int c = 0; c < NumLaneClasses; c++) begin
+      adapt_cmd.enable[c] = 1'($urandom_range(3) != 0);
+      adapt_cmd.step[c]   = StepW'($urandom);
+      adapt_cmd.leak[c]   = ($urandom_range(2) == 0) ? LeakW'($urandom) : '0;
+    end
+    adapt_cmd.hold_timing = NumPairs'($urandom);
+    if (freeze_left == 0 && $urandom_range(299) == 0) freeze_left = pick_range(5, 60);
+    if (freeze_left > 0) begin
+      adapt_cmd.enable[AdaptDfe] = 1'b0;
+      freeze_left--;
+    end
+  endtask
+
+  // error mode and lock change at random, also while the path runs
+  task automatic drive_mode();
+    if ($urandom_range(49) == 0) begin
+      case ($urandom_range(
+          3
+      ))
+        0: dfe_mode.mode = ErrZero;
+        1: dfe_mode.mode = ErrReference;
+        2: dfe_mode.mode = ErrDecision;
+        default: dfe_mode.mode = err_mode_e'(2'd3);
+      endcase
+    end
+    if ($urandom_range(29) == 0) dfe_mode.ref_valid = !dfe_mode.ref_valid;
+    for (int p = 0; p < NumPairs; p++) ref_symbol[p] = SymW'(pick_range(-2, 2));
+  endtask
+
+  // observation points against the lane model
+  logic [NumPairs-1:0][Taps:1][CoefW-1:0] coef_seen;
+
+  assign coef_seen = u_dut.coef;
+
+  task automatic check_coefficients(int clock);
+    logic signed [CoefW-1:0] value;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int n = 1; n <= Taps; n++) begin
+        value = coef_seen[p][n];
+        if (int'(value) != dfe_at[clock][p][n]) begin
+          report_error(
+              $sformatf(
+              "clock %0d pair %0d f_%0d %0d expected %0d", clock, p, n, value, dfe_at[clock][p][n]
+              ));
+        end
+      end
     end
   endtask
 
@@ -238,9 +411,10 @@ module tb_tail_dfe;
 
     if (choice < 12) begin
       coef_req.write = 1'b1;
-      coef_req.cls = CoefDfe;
-      coef_req.tap = CoefTapW'(pick_range(1, Taps));
+      coef_req.cls   = CoefDfe;
+      coef_req.tap   = CoefTapW'(pick_range(1, Taps));
       coef_req.wdata = ApbDataW'(pick_coef());
+      if (lane_touched[coef_req.pair][int'(coef_req.tap)]) meets++;
       dfe_coef[coef_req.pair][int'(coef_req.tap)] = int'($signed(coef_req.wdata));
       writes++;
     end else if (choice < 22) begin
@@ -249,7 +423,8 @@ module tb_tail_dfe;
       coef_req.tap   = CoefTapW'(pick_range(1, Taps));
       due_clock.push_back(clock + CoefRspLat);
       due_tag.push_back(int'(coef_req.tag));
-      due_data.push_back(longint'(dfe_at[clock][coef_req.pair][int'(coef_req.tap)]));
+      due_pair.push_back(int'(coef_req.pair));
+      due_tap.push_back(int'(coef_req.tap));
       reads++;
     end else begin
       coef_req.write = 1'($urandom_range(1));
@@ -330,10 +505,12 @@ module tb_tail_dfe;
     if (due_clock.size() > 0 && due_clock[0] == clock) begin
       expected_rsp.valid = 1'b1;
       expected_rsp.tag   = CoefTagW'(due_tag[0]);
-      expected_rsp.rdata = ApbDataW'(due_data[0]);
+      // the bank reads the clock after the request
+      expected_rsp.rdata = ApbDataW'(dfe_at[clock-CoefRspLat+1][due_pair[0]][due_tap[0]]);
       void'(due_clock.pop_front());
       void'(due_tag.pop_front());
-      void'(due_data.pop_front());
+      void'(due_pair.pop_front());
+      void'(due_tap.pop_front());
     end
     rsp_checks++;
     if (coef_rsp !== expected_rsp) begin
@@ -351,13 +528,22 @@ module tb_tail_dfe;
 
   initial begin
     void'($urandom(Seed));
-    errors     = 0;
-    mode       = 0;
-    rst_n      = 1'b0;
-    run        = 1'b0;
-    five_level = 1'b0;
-    z          = '0;
-    coef_req   = '0;
+    errors      = 0;
+    mode        = 0;
+    rst_n       = 1'b0;
+    run         = 1'b0;
+    five_level  = 1'b0;
+    z           = '0;
+    coef_req    = '0;
+    adapt_cmd   = '0;
+    dfe_mode    = '{mode: ErrDecision, ref_valid: 1'b0};
+    ref_symbol  = '0;
+    adapt_off   = 0;
+    freeze_left = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      lane_slot_sign[s][0] = 0;
+      lane_slot_sign[s][1] = 0;
+    end
     stop_left  = 4;
     reset_left = 0;
     start      = 0;
@@ -370,6 +556,8 @@ module tb_tail_dfe;
     for (int t = 0; t < Cycles; t++) begin
       @(negedge clk);
       if (t % 4000 == 0) mode = (t / 4000) % 3;
+      // the first part of every block runs in decision mode without adaptation
+      adapt_off = (t % 4000 < 1000) ? 1 : 0;
 
       for (int p = 0; p < NumPairs; p++) begin
         for (int i = 0; i <= Taps; i++) dfe_at[t][p][i] = dfe_coef[p][i];
@@ -377,6 +565,7 @@ module tb_tail_dfe;
 
       compute_model(t);
       check_outputs(t);
+      check_coefficients(t);
 
       if (t == Cycles / 2) reset_left = 4;
       if (reset_left > 0) begin
@@ -384,7 +573,8 @@ module tb_tail_dfe;
         reset_left--;
         due_clock.delete();
         due_tag.delete();
-        due_data.delete();
+        due_pair.delete();
+        due_tap.delete();
         reset_coefficients();
       end else begin
         rst_n = 1'b1;
@@ -401,17 +591,26 @@ module tb_tail_dfe;
       end
       five_in[t] = five_level;
 
-      for (int p = 0; p < NumPairs; p++) begin
-        z_in[t][p] = pick_z();
-        z[p]       = EqW'(z_in[t][p]);
-      end
+      if (adapt_off > 0) dfe_mode = '{mode: ErrDecision, ref_valid: 1'b0};
+      else drive_mode();
+      reference_in[t] = dfe_mode.mode == ErrReference && dfe_mode.ref_valid;
+      zero_in[t] = dfe_mode.mode == ErrZero;
 
-      if (rst_n) drive_request(t);
-      else coef_req = '0;
+      for (int p = 0; p < NumPairs; p++) begin
+        z_in[t][p]   = pick_z();
+        z[p]         = EqW'(z_in[t][p]);
+        ref_in[t][p] = int'($signed(ref_symbol[p]));
+      end
 
       active[t] = run && rst_n;
       if (active[t] && (t == 0 || !active[t-1])) start = t;
       run_start[t] = start;
+
+      drive_command(t);
+      if (rst_n) update_lanes(t);
+
+      if (rst_n) drive_request(t);
+      else coef_req = '0;
     end
 
     $display("tb_tail_dfe variant %0d: %0d clocks, %0d output checks (%0d while stopped)", VARIANT,
@@ -422,6 +621,25 @@ module tb_tail_dfe;
              y_high, y_low, d_high, d_low, three_clamped);
     $display("  decisions: -2 %0d, -1 %0d, 0 %0d, +1 %0d, +2 %0d", level_count[-2],
              level_count[-1], level_count[0], level_count[1], level_count[2]);
+
+    $display("  feedback: reference differs %0d, zero-mode target %0d, errors clipped %0d",
+             reference_differs, zero_differs, error_clipped);
+    $display("  lane updates by slot (-1/+1): %0d/%0d %0d/%0d %0d/%0d %0d/%0d",
+             lane_slot_sign[0][0], lane_slot_sign[0][1], lane_slot_sign[1][0],
+             lane_slot_sign[1][1], lane_slot_sign[2][0], lane_slot_sign[2][1],
+             lane_slot_sign[3][0], lane_slot_sign[3][1]);
+    $display("  lanes: ties %0d, tail leaks %0d, head without leak %0d, at +max %0d, at -max %0d",
+             lane_ties, tail_leaks, head_unleaked, at_max, at_min);
+    $display("  frozen clocks %0d, APB meets lane %0d", frozen_clocks, meets);
+    for (int s = 0; s < NumSlots; s++) begin
+      if (lane_slot_sign[s][0] == 0 || lane_slot_sign[s][1] == 0) begin
+        report_error($sformatf("slot %0d never updated with both error signs", s));
+      end
+    end
+    if (reference_differs == 0 || zero_differs == 0 || lane_ties == 0 || tail_leaks == 0 ||
+        head_unleaked == 0 || at_max == 0 || at_min == 0 || frozen_clocks == 0 || meets == 0) begin
+      report_error("a lane or feedback case was never exercised");
+    end
 
     if (y_high == 0 || y_low == 0 || d_high == 0 || d_low == 0 || three_clamped == 0 ||
         level_count[-2] == 0 || level_count[2] == 0 || reads == 0 || stopped_checks == 0) begin
