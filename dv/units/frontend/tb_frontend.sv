@@ -24,6 +24,7 @@ module tb_frontend;
   logic                                   rst_n = 1'b0;
   logic                                   run = 1'b0;
   jj_ctrl_t                               ctrl = '0;
+  dc_cmd_t                                dc_cmd = '0;
   logic     [NumPairs-1:0][ AdcPortW-1:0] adc_sample = '0;
   logic     [NumPairs-1:0][      EqW-1:0] dc_error = '0;
   logic     [NumPairs-1:0][     AdcW-1:0] x;
@@ -39,6 +40,7 @@ module tb_frontend;
       .rst_n         (rst_n),
       .run           (run),
       .ctrl          (ctrl),
+      .dc_cmd        (dc_cmd),
       .adc_sample    (adc_sample),
       .dc_error      (dc_error),
       .x             (x),
@@ -92,6 +94,7 @@ module tb_frontend;
     bit                                run;
     longint                            start;
     jj_ctrl_t                          ctrl;
+    dc_cmd_t                           dc_cmd;
     logic [NumPairs-1:0][AdcPortW-1:0] adc;
     logic [NumPairs-1:0][EqW-1:0]      error;
   } clock_record_t;
@@ -123,6 +126,8 @@ module tb_frontend;
   int            seen_event = 0;
   int            seen_x_clip = 0;
   int            seen_dc_clip = 0;
+  int            seen_dc_shift = 0;
+  int            seen_dc_hold = 0;
   int            seen_override = 0;
   int            seen_release = 0;
   int            seen_nonzero_x = 0;
@@ -169,11 +174,15 @@ module tb_frontend;
           longint a = adc_value(prev2.adc[p]);
           longint error = longint'($signed(prev2.error[p]));
           longint raw;
-          // error e[k-9] arrives with sample k
-          if (prev2.ctrl.dc_en) begin
-            raw = model_dc[p] + longint'(sgn(error)) * longint'(prev2.ctrl.dc_step);
+          // error e[k-9] arrives with sample k, the step is floor(DC_CFG.step / 2^S)
+          if (prev2.dc_cmd.enable) begin
+            longint step = longint'(prev2.ctrl.dc_step) / (longint'(1) << prev2.dc_cmd.shift);
+            raw = model_dc[p] + longint'(sgn(error)) * step;
             model_dc[p] = sat(raw, 24);
             if (raw != model_dc[p]) seen_dc_clip++;
+            if (error != 0 && step != 0 && step != longint'(prev2.ctrl.dc_step)) seen_dc_shift++;
+          end else if (error != 0 && prev2.ctrl.dc_en) begin
+            seen_dc_hold++;
           end
           raw = a - rnd(model_dc[p], 14);
           x_now[p] = sat(raw, AdcW);
@@ -284,6 +293,8 @@ module tb_frontend;
   int offset = 0;
   int clip_rate = 0;
   int error_bias = 0;
+  int dc_enable_rate = 75;
+  int dc_shift_max = 0;
 
   function automatic jj_ctrl_t random_config();
     jj_ctrl_t config_word;
@@ -329,8 +340,11 @@ module tb_frontend;
     #1;
     cycle++;
     if (run_next && !run) segment_start = cycle;
-    run  = run_next;
+    run = run_next;
     ctrl = ctrl_next;
+    // the command may change in any clock
+    dc_cmd.enable = $urandom_range(0, 99) < dc_enable_rate;
+    dc_cmd.shift = StepW'($urandom_range(0, dc_shift_max));
     for (int p = 0; p < NumPairs; p++) begin
       adc_sample[p] = random_sample();
       if (run && cycle - segment_start < 9 && !random_inputs) dc_error[p] = '0;
@@ -339,6 +353,7 @@ module tb_frontend;
     now.run = run;
     now.start = segment_start;
     now.ctrl = ctrl;
+    now.dc_cmd = dc_cmd;
     now.adc = adc_sample;
     now.error = dc_error;
     history[slot(cycle)] = now;
@@ -365,7 +380,7 @@ module tb_frontend;
     rst_n = 1'b0;
     run   = 1'b0;
     ctrl  = '0;
-    idle  = '{run: 1'b0, start: -1, ctrl: '0, adc: '0, error: '0};
+    idle  = '{run: 1'b0, start: -1, ctrl: '0, dc_cmd: '0, adc: '0, error: '0};
     for (int i = 0; i < HistoryDepth; i++) history[i] = idle;
     model_reset_all();
     repeat (3) @(posedge clk);
@@ -387,10 +402,12 @@ module tb_frontend;
     // random segments
     for (int segment = 0; segment < 120; segment++) begin
       config_word = random_config();
-      amplitude   = $urandom_range(0, 3) == 0 ? $urandom_range(400, 700) : $urandom_range(5, 300);
-      offset      = int'($urandom_range(0, 200)) - 100;
-      clip_rate   = $urandom_range(0, 2) == 0 ? $urandom_range(0, 30) : 0;
-      error_bias  = $urandom_range(0, 60);
+      amplitude = $urandom_range(0, 3) == 0 ? $urandom_range(400, 700) : $urandom_range(5, 300);
+      offset = int'($urandom_range(0, 200)) - 100;
+      clip_rate = $urandom_range(0, 2) == 0 ? $urandom_range(0, 30) : 0;
+      error_bias = $urandom_range(0, 60);
+      dc_enable_rate = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(50, 100);
+      dc_shift_max = ($urandom_range(0, 2) == 0) ? 0 : 15;
       run_segment($urandom_range(1, 2500), config_word, $urandom_range(1, 12));
       if (segment == 60) core_reset();
     end
@@ -404,6 +421,8 @@ module tb_frontend;
     offset                  = -400;
     clip_rate               = 0;
     error_bias              = 80;
+    dc_enable_rate          = 100;
+    dc_shift_max            = 0;
     run_segment(60000, config_word, 5);
 
     // overload counter saturates
@@ -419,8 +438,10 @@ module tb_frontend;
              seen_step_down, seen_step_up, seen_event, seen_x_clip, seen_dc_clip);
     $display("coverage: override %0d release %0d nonzero_x %0d events_final %0d", seen_override,
              seen_release, seen_nonzero_x, ovl_events);
+    $display("coverage: dc shifted steps %0d, dc held with CTRL.dc_en set %0d", seen_dc_shift,
+             seen_dc_hold);
     if (seen_attack == 0 || seen_step_down == 0 || seen_step_up == 0 || seen_event == 0
-        || seen_x_clip == 0 || seen_dc_clip == 0 || seen_override == 0 || seen_release == 0
+        || seen_x_clip == 0 || seen_dc_clip == 0 || seen_dc_shift == 0 || seen_dc_hold == 0 || seen_override == 0 || seen_release == 0
         || ovl_events != 16'hFFFF) begin
       $display("FAIL: stimulus missed a case");
       errors++;
