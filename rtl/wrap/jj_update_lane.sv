@@ -12,15 +12,15 @@ module jj_update_lane
     parameter bit Unsigned = 1'b0,
     parameter bit Negate   = 1'b0
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             enable,
-    input  err_sign_t        err_sign,
-    input  logic [StepW-1:0] step,
-    input  logic [LeakW-1:0] leak,
-    input  logic [ RegW-1:0] regressor,
-    input  logic [CoefW-1:0] coef,
-    output logic [CoefW-1:0] coef_next
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  enable,
+    input  err_sign_t             err_sign,
+    input  logic      [StepW-1:0] step,
+    input  logic      [LeakW-1:0] leak,
+    input  logic      [ RegW-1:0] regressor,
+    input  logic      [CoefW-1:0] coef,
+    output logic      [CoefW-1:0] coef_next
 );
 
   localparam int MaxShift = (1 << StepW) - 1;
