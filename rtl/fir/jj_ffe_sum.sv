@@ -29,7 +29,7 @@ module jj_ffe_sum
   localparam int SumW = CFG.sum_w;
   localparam int UnityFfe = 1 << CFG.ffe_coef_frac;
   localparam int GainReset = 8192;
-  localparam int VW = ((CFG.sum_w > CFG.rep_w) ? CFG.sum_w : CFG.rep_w) + 2;
+  localparam int DifferenceW = ((CFG.sum_w > CFG.rep_w) ? CFG.sum_w : CFG.rep_w) + 2;
   localparam int TimingTaps = 2;
 
   // ---------------------------------------------------------------------------
@@ -133,10 +133,10 @@ module jj_ffe_sum
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [   SumW-1:0]                sum_point;
-    logic [FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
-    logic [     VW-1:0]                v_regressor;
-    logic [FfeTaps-1:0]                ffe_hold;
+    logic [       SumW-1:0]                sum_point;
+    logic [    FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
+    logic [DifferenceW-1:0]                v_regressor;
+    logic [    FfeTaps-1:0]                ffe_hold;
 
     jj_ffe #(
         .CFG(CFG)
@@ -205,7 +205,7 @@ module jj_ffe_sum
         .NumTaps (1),
         .NumLanes(1),
         .CoefW   (GainW),
-        .RegW    (VW),
+        .RegW    (DifferenceW),
         .PreShift(0),
         .Unsigned(1'b1),
         .Negate  (1'b1)
