@@ -153,12 +153,7 @@ module jj_dsp
   logic    [NumPairs-1:0]           ovl_flags;
   logic    [CounterW-1:0]           ovl_events;
   logic                             overload_event;
-
-  // DC restore at the full step under CTRL.dc_en until the adaptation engine drives it
   dc_cmd_t                          dc_cmd;
-
-  assign dc_cmd.enable = ctrl.dc_en;
-  assign dc_cmd.shift  = '0;
 
   jj_frontend #(
       .CFG(CFG)
@@ -185,21 +180,13 @@ module jj_dsp
   logic       [NumPairs-1:0][RepW-1:0] next_replica;
   logic       [NumPairs-1:0][ EqW-1:0] z;
 
-  // lanes stay idle and the reference never locks until the engine and the
-  // reference generator are connected
   adapt_cmd_t                          adapt_cmd;
-  dfe_mode_t                           dfe_mode;
-  logic       [NumPairs-1:0][SymW-1:0] ref_symbol;
-
-  assign adapt_cmd          = '0;
-  assign dfe_mode.mode      = ctrl.adapt_mode;
-  assign dfe_mode.ref_valid = 1'b0;
-  assign ref_symbol         = '0;
 
   jj_canceller #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_canceller (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -208,15 +195,16 @@ module jj_dsp
       .tx_symbol   (tx_symbol),
       .coef_req    (coef_req),
       .coef_rsp    (canceller_coef_rsp),
-      .adapt_cmd   ('0),
+      .adapt_cmd   (adapt_cmd),
       .echo_replica(echo_replica),
       .next_replica(next_replica)
   );
 
   jj_ffe_sum #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_ffe_sum (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -234,15 +222,22 @@ module jj_dsp
   // Tail DFE
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][    EqW-1:0]               y;
-  logic [NumPairs-1:0][    EqW-1:0]               slicer_input;
-  logic [NumPairs-1:0][   SymW-1:0]               tentative;
-  logic [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
+  logic      [NumPairs-1:0][    EqW-1:0]               y;
+  logic      [NumPairs-1:0][    EqW-1:0]               slicer_input;
+  logic      [NumPairs-1:0][   SymW-1:0]               tentative;
+  logic      [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
+  logic      [NumPairs-1:0][   SymW-1:0]               ref_symbol;
+  logic                                                ref_locked;
+  dfe_mode_t                                           dfe_mode;
+
+  assign dfe_mode.mode      = ctrl.adapt_mode;
+  assign dfe_mode.ref_valid = ref_locked;
 
   jj_tail_dfe #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_tail_dfe (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -259,6 +254,42 @@ module jj_dsp
       .tentative   (tentative),
       .error       (slicer_error),
       .dec_post    (dec_post)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference generator and adaptation engine
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] adapt_stage;
+
+  jj_ref_gen #(
+      .CFG(CFG)
+  ) u_ref_gen (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .run       (run),
+      .master    (master_sync),
+      .map_phys  (ctrl.map_phys),
+      .map_invert(ctrl.map_invert),
+      .skew      (ctrl.skew),
+      .tentative (tentative),
+      .ref_symbol(ref_symbol),
+      .locked    (ref_locked)
+  );
+
+  jj_adapt #(
+      .CFG        (CFG),
+      .adapt_cmd_t(adapt_cmd_t)
+  ) u_adapt (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .run       (run),
+      .ctrl      (ctrl),
+      .ref_locked(ref_locked),
+      .error     (slicer_error),
+      .adapt_cmd (adapt_cmd),
+      .dc_cmd    (dc_cmd),
+      .stage     (adapt_stage)
   );
 
   // ---------------------------------------------------------------------------
@@ -342,6 +373,8 @@ module jj_dsp
     status.run            = run;
     status.master         = master_sync;
     status.link_enable    = link_enable_sync;
+    status.adapt_stage    = adapt_stage;
+    status.ref_locked     = ref_locked;
   end
 
   // ---------------------------------------------------------------------------
