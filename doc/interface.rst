@@ -309,7 +309,7 @@ so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y
   ``CTRL.trellis_en`` is 1 and M = 1 otherwise
 * ``phi[k]`` is the feedback symbol, r[k] (section 6.9) in reference mode while the reference is
   locked, and b[k] otherwise
-* ``e[k] = d[k] - 128 * tau[k]`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
+* ``e[k] = sat_12(d[k] - 128 * tau[k])`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
   reference mode while the reference is locked, and b[k] otherwise
 
 M for b[k], the error mode (``ADAPT_CTRL.mode``) and the lock flag for sample k are those held in clock

@@ -1186,7 +1186,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
             use_reference = locked and mode == MODE_REFERENCE
             target = wr[row] if use_reference else b_word
             wphi[row] = target
-            we[row] = d_word if mode == MODE_ZERO else d_word - EQ_ONE * target
+            we[row] = d_word if mode == MODE_ZERO else sat(d_word - EQ_ONE * target, EQ_W)
             wy[row] = y_word
             wd[row] = d_word
             wb[row] = b_word
