@@ -309,7 +309,7 @@ so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y
   ``CTRL.trellis_en`` is 1 and M = 1 otherwise
 * ``phi[k]`` is the feedback symbol, r[k] (section 6.9) in reference mode while the reference is
   locked, and b[k] otherwise
-* ``e[k] = d[k] - 128 * tau[k]`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
+* ``e[k] = sat_12(d[k] - 128 * tau[k])`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
   reference mode while the reference is locked, and b[k] otherwise
 
 M for b[k], the error mode (``ADAPT_CTRL.mode``) and the lock flag for sample k are those held in clock
@@ -324,7 +324,7 @@ map gives, for every logical pair l, a physical pair m_l (``PAIR_MAP.phys_l``) a
 (``PAIR_MAP.invert_l``).
 
 * ``y_l[k] = sat_12(u_l * y_(m_l)[k - SKEW.(m_l)])``, with u_l = -1 when inverted and +1 otherwise
-* ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change
+* ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change, as held in clock c0 + k + 9 for index k
 
 A change of a pair's skew while the path runs clears that pair's FIFO in the first clock in which the new
 value is seen, so y_l[k] reads zero while clock c0 + k + 9 - SKEW lies before that clock. The postcursors move with y but keep their sign, because an inverted pair inverts both y and the symbols
@@ -421,8 +421,9 @@ master polynomial. Pair map, inversion and skew are those of ``PAIR_MAP`` and ``
 
 Let m0 be ``PAIR_MAP.phys_0`` and u0 = -1 when ``PAIR_MAP.invert_0`` is 1, +1 otherwise. The
 observation of sample j is o[j] = u0 * b_m0[j], taken in clock c0 + j + 9, and it belongs to sequence
-index n = j + ``SKEW.m0``. A zero observation is an erasure. A nonzero one carries the bit
-s[n] = 1 when o[j] = -1 and 0 when o[j] = +1. The generator has three states, with the rules below
+index n = j + ``SKEW.m0``. The indices are those of the generator's own frame, which differs from the
+far end's step count by a constant. A zero observation is an erasure. A nonzero one carries the bit
+s[n] = 1 when o[j] is negative and 0 when it is positive. The generator has three states, with the rules below
 applied once per observation, j = 0, 1, 2 and so on.
 
 =========  ================================================================================
@@ -441,7 +442,8 @@ locked     Prediction and mismatch as in verify. Observations are counted in win
 =========  ================================================================================
 
 The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
-stopped the generator is in acquire with a zero state and run count. The window and the verify
+stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
+the first stopped clock. The window and the verify
 count start at 0 on entry to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
@@ -451,7 +453,8 @@ sample k is
   and g_l[i] is the symbol of logical pair l after step i of the far end's generator (section 8.3).
   When no logical pair maps to p, r_p[k] is 0.
 
-r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. Indices
+r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. It uses the
+map, inversion and skew held in the clock before. Indices
 ahead of the newest observation are predicted by the recursion, so r_p[k] is defined for every skew
 from 0 to 7. While the flag is 0, r_p[k] reads 0.
 
@@ -465,6 +468,9 @@ coefficients of a filter with N taps (per pair, and per path for NEXT) are serve
 i serves taps i, i + N/4, i + N/2 and i + 3N/4, and the slot s selects tap i + s N/4. The slicer gain
 of each pair has one lane that updates in slot 0 only. Tail DFE postcursor n is tap n - 1.
 
+**Modes.** ``ADAPT_CTRL.mode`` selects zero mode (0), reference mode (1) or decision mode (2). The
+value 3 acts as 2.
+
 **Command.** In every clock in which the path runs, the engine broadcasts one command to every lane.
 The command of clock c0 + k + 10 carries the error sign sgn(e_p[k]) of every pair (so the error age is
 10 clocks), the slot, and per class an enable, a step shift S and a leak shift Lk. Let the phase
@@ -474,8 +480,9 @@ so every coefficient is refreshed once in each 4 clocks in training and once in 
 The class enable of a command is 1 when the command is active, the class enable bit of ``ADAPT_CTRL``
 is 1, its ``FREEZE`` bit is 0, and, in reference mode, the reference is locked. The enable bits, the
 freeze bits, the mode, the lock flag and the schedule stage that build the command of clock c are those
-held in clock c - 1. Commands of clocks before c0 + 10 carry the error of negative sample indices, which
-is zero, so they change nothing.
+held in clock c - 1. Commands are active from clock c0. Commands of clocks c0 to c0 + 9 carry the error of negative sample
+indices, which is zero, so only the leak acts in them. While the path is stopped no command is active,
+whatever was held in the clock before.
 
 **Update.** An enabled lane replaces coefficient c by
 
@@ -508,13 +515,15 @@ stages and the data-mode step. The dwell count is 0 in clock c0 and in every clo
 ``ADAPT_CTRL.mode`` differs from that of the clock before, and it increments in every other clock in
 which the path runs, saturating at 2^21 - 1. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
-stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock.
+stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
+and while the path is stopped the stage of a dwell count of 0.
 A command uses the stage of the clock before it, as it does every other control, and the DC restore
 uses the stage of the clock in which it updates. Each class also has a leak shift in ``LEAK``. The leak
 of the DFE class applies to the tail taps only.
 
-**Requests that meet.** An APB write to a coefficient and a lane update of the same coefficient in the
-same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
+**Requests that meet.** A coefficient read returns the value held in the clock after its first access
+clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update of the
+same coefficient in the same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
 the clock that stores the write, its first access clock (section 9.1). A freeze holds every
 coefficient of its class bit for bit. Stopping the path holds every coefficient.
 

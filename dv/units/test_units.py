@@ -8,7 +8,7 @@ import pytest
 import jj_sim
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
-COEF_BANK = "rtl/wrap/jj_coef_regs.sv"
+COEF_BANK = ["rtl/wrap/jj_coef_regs.sv", "rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
 
 
 def unit_list(name):
@@ -18,10 +18,10 @@ def unit_list(name):
 # name: testbench top, its files, pass marker, parameter sets
 UNITS = {
     "ffe_sum": ("tb_ffe_sum",
-                lambda: [COEF_BANK] + unit_list("rtl/fir/ffe.f") + ["dv/units/ffe_sum/tb_ffe_sum.sv"],
+                lambda: COEF_BANK + unit_list("rtl/fir/ffe.f") + ["dv/units/ffe_sum/tb_ffe_sum.sv"],
                 "tb_ffe_sum PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "tail_dfe": ("tb_tail_dfe",
-                 lambda: [COEF_BANK] + unit_list("rtl/dfe/dfe.f")
+                 lambda: COEF_BANK + unit_list("rtl/dfe/dfe.f")
                  + ["dv/units/tail_dfe/tb_tail_dfe.sv"],
                  "tb_tail_dfe PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "canceller": ("tb_jj_canceller",
@@ -49,6 +49,11 @@ UNITS = {
     "phase_out": ("tb_phase_out",
                   lambda: unit_list("rtl/tim/tim.f") + ["dv/units/reset_sync/tb_phase_out.sv"],
                   "PASS tb_phase_out", [{}]),
+    "adapt": ("tb_jj_adapt", lambda: unit_list("rtl/adapt/adapt.f") + ["dv/units/adapt/tb_jj_adapt.sv"],
+              "PASS tb_jj_adapt", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "ref_gen": ("tb_jj_ref_gen",
+                lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
+                "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]

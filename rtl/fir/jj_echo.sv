@@ -8,44 +8,69 @@ module jj_echo
 #(
     parameter jj_cfg_t CFG = JJ_CFG_EDGE
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                run,
-    input  logic                                emit,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic                                     emit,
     // coefficient port
-    input  logic                                write_en,
-    input  logic [      CoefTapW-1:0]           write_tap,
-    input  logic [CFG.can_coef_w-1:0]           write_data,
-    input  logic                                read_en,
-    input  logic [      CoefTapW-1:0]           read_tap,
-    output logic [CFG.can_coef_w-1:0]           read_data,
+    input  logic                                     write_en,
+    input  logic      [      CoefTapW-1:0]           write_tap,
+    input  logic      [CFG.can_coef_w-1:0]           write_data,
+    input  logic                                     read_en,
+    input  logic      [      CoefTapW-1:0]           read_tap,
+    output logic      [CFG.can_coef_w-1:0]           read_data,
+    // adaptation command
+    input  logic                                     lane_enable,
+    input  logic      [         SlotW-1:0]           slot,
+    input  err_sign_t                                err_sign,
+    input  logic      [         StepW-1:0]           step,
+    input  logic      [         LeakW-1:0]           leak,
+    input  logic      [ CFG.echo_taps-1:0][SymW-1:0] regressor,
     // symbols and replica
-    input  logic [ CFG.echo_taps-2:0][SymW-1:0] line,
-    output logic [     CFG.rep_w-1:0]           replica
+    input  logic      [ CFG.echo_taps-2:0][SymW-1:0] line,
+    output logic      [     CFG.rep_w-1:0]           replica
 );
 
   localparam int Taps = CFG.echo_taps;
   localparam int CoefW = CFG.can_coef_w;
-  localparam int RepW = CFG.rep_w;
   localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
   localparam int SumW = CoefW + 2 + $clog2(Taps);
   localparam int IndexW = $clog2(Taps);
-
-  localparam logic signed [RepW-1:0] RepMax = {1'b0, {(RepW - 1) {1'b1}}};
-  localparam logic signed [RepW-1:0] RepMin = {1'b1, {(RepW - 1) {1'b0}}};
 
   // ---------------------------------------------------------------------------
   // Coefficients
   // ---------------------------------------------------------------------------
 
-  logic [Taps-1:0][CoefW-1:0] coef;
+  logic [         Taps-1:0][CoefW-1:0] coef;
+  logic [         Taps-1:0]            lane_load;
+  logic [Taps/NumSlots-1:0][CoefW-1:0] lane_coef;
 
+  jj_can_lanes #(
+      .Taps (Taps),
+      .CoefW(CoefW)
+  ) u_lanes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (lane_enable),
+      .slot     (slot),
+      .err_sign (err_sign),
+      .step     (step),
+      .leak     (leak),
+      .coef     (coef),
+      .regressor(regressor),
+      .load     (lane_load),
+      .lane_coef(lane_coef)
+  );
+
+  // an APB write wins over a lane update of the same tap
   for (genvar j = 0; j < Taps; j++) begin : g_coef
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         coef[j] <= '0;
       end else if (write_en && write_tap == CoefTapW'(j)) begin
         coef[j] <= write_data;
+      end else if (lane_load[j]) begin
+        coef[j] <= lane_coef[j%(Taps/NumSlots)];
       end
     end
   end
@@ -89,29 +114,18 @@ module jj_echo
   // Rounding and saturation
   // ---------------------------------------------------------------------------
 
-  logic signed [  SumW:0] rounded;
-  logic signed [RepW-1:0] saturated;
-
-  always_comb begin
-    rounded = ((SumW + 1)'($signed(path_sum)) + (SumW + 1)'(1 << (Shift - 1))) >>> Shift;
-    if (rounded > (SumW + 1)'(RepMax)) begin
-      saturated = RepMax;
-    end else if (rounded < (SumW + 1)'(RepMin)) begin
-      saturated = RepMin;
-    end else begin
-      saturated = RepW'(rounded);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replica <= '0;
-    end else if (!emit) begin
-      replica <= '0;
-    end else begin
-      replica <= saturated;
-    end
-  end
+  jj_rep_out #(
+      .SumW (SumW),
+      .RepW (CFG.rep_w),
+      .Shift(Shift)
+  ) u_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .run    (run),
+      .emit   (emit),
+      .sum    (path_sum),
+      .replica(replica)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -135,17 +149,9 @@ module jj_echo
   end
 
   initial begin
-    assert (Shift >= 1)
-    else $fatal(1, "replica rounding shift %0d below 1", Shift);
     assert (Taps <= (1 << CoefTapW))
     else $fatal(1, "%0d echo taps exceed the tap field", Taps);
   end
-
-  emit_needs_run :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run);
-
-  replica_clear_when_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |=> replica == '0);
 
   coefficient_written :
   assert property (@(posedge clk) disable iff (!rst_n)

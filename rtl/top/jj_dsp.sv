@@ -94,6 +94,7 @@ module jj_dsp
   coef_rsp_t  canceller_coef_rsp;
   coef_rsp_t  dfe_coef_rsp;
   logic       cfg_hold;
+  logic       trellis_en_next;
 
   jj_regs #(
       .CFG       (CFG),
@@ -116,6 +117,7 @@ module jj_dsp
       .pready            (pready),
       .pslverr           (pslverr),
       .ctrl              (ctrl),
+      .trellis_en_next   (trellis_en_next),
       .cfg_hold          (cfg_hold),
       .status            (status),
       .pga_gain          (pga_gain),
@@ -130,12 +132,15 @@ module jj_dsp
 
   // path runs from the clock after the enabling commit
   logic run;
+  logic run_next;
+
+  assign run_next = ctrl.run && link_enable_sync && !cfg_hold;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       run <= 1'b0;
     end else begin
-      run <= ctrl.run && link_enable_sync && !cfg_hold;
+      run <= run_next;
     end
   end
 
@@ -143,11 +148,12 @@ module jj_dsp
   // Front end
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][AdcW-1:0] x;
-  logic [NumPairs-1:0][ EqW-1:0] slicer_error;
-  logic [NumPairs-1:0]           ovl_flags;
-  logic [CounterW-1:0]           ovl_events;
-  logic                          overload_event;
+  logic    [NumPairs-1:0][AdcW-1:0] x;
+  logic    [NumPairs-1:0][ EqW-1:0] slicer_error;
+  logic    [NumPairs-1:0]           ovl_flags;
+  logic    [CounterW-1:0]           ovl_events;
+  logic                             overload_event;
+  dc_cmd_t                          dc_cmd;
 
   jj_frontend #(
       .CFG(CFG)
@@ -156,6 +162,7 @@ module jj_dsp
       .rst_n         (core_rst_n),
       .run           (run),
       .ctrl          (ctrl),
+      .dc_cmd        (dc_cmd),
       .adc_sample    (adc_sample),
       .dc_error      (slicer_error),
       .x             (x),
@@ -169,14 +176,17 @@ module jj_dsp
   // Cancellers, FFE, sum and gain
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][RepW-1:0] echo_replica;
-  logic [NumPairs-1:0][RepW-1:0] next_replica;
-  logic [NumPairs-1:0][ EqW-1:0] z;
+  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][RepW-1:0] next_replica;
+  logic       [NumPairs-1:0][ EqW-1:0] z;
+
+  adapt_cmd_t                          adapt_cmd;
 
   jj_canceller #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_canceller (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -185,14 +195,16 @@ module jj_dsp
       .tx_symbol   (tx_symbol),
       .coef_req    (coef_req),
       .coef_rsp    (canceller_coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .echo_replica(echo_replica),
       .next_replica(next_replica)
   );
 
   jj_ffe_sum #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_ffe_sum (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -202,6 +214,7 @@ module jj_dsp
       .next_replica(next_replica),
       .coef_req    (coef_req),
       .coef_rsp    (ffe_coef_rsp),
+      .adapt_cmd   (adapt_cmd),
       .z           (z)
   );
 
@@ -209,20 +222,30 @@ module jj_dsp
   // Tail DFE
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][    EqW-1:0]               y;
-  logic [NumPairs-1:0][    EqW-1:0]               slicer_input;
-  logic [NumPairs-1:0][   SymW-1:0]               tentative;
-  logic [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
+  logic      [NumPairs-1:0][    EqW-1:0]               y;
+  logic      [NumPairs-1:0][    EqW-1:0]               slicer_input;
+  logic      [NumPairs-1:0][   SymW-1:0]               tentative;
+  logic      [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
+  logic      [NumPairs-1:0][   SymW-1:0]               ref_symbol;
+  logic                                                ref_locked;
+  dfe_mode_t                                           dfe_mode;
+
+  assign dfe_mode.mode      = ctrl.adapt_mode;
+  assign dfe_mode.ref_valid = ref_locked;
 
   jj_tail_dfe #(
-      .CFG       (CFG),
-      .coef_req_t(coef_req_t),
-      .coef_rsp_t(coef_rsp_t)
+      .CFG        (CFG),
+      .coef_req_t (coef_req_t),
+      .coef_rsp_t (coef_rsp_t),
+      .adapt_cmd_t(adapt_cmd_t)
   ) u_tail_dfe (
       .clk         (clk),
       .rst_n       (core_rst_n),
       .run         (run),
       .five_level  (ctrl.trellis_en),
+      .adapt_cmd   (adapt_cmd),
+      .dfe_mode    (dfe_mode),
+      .ref_symbol  (ref_symbol),
       .z           (z),
       .coef_req    (coef_req),
       .coef_rsp    (dfe_coef_rsp),
@@ -231,6 +254,42 @@ module jj_dsp
       .tentative   (tentative),
       .error       (slicer_error),
       .dec_post    (dec_post)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference generator and adaptation engine
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] adapt_stage;
+
+  jj_ref_gen #(
+      .CFG(CFG)
+  ) u_ref_gen (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .run       (run),
+      .master    (master_sync),
+      .map_phys  (ctrl.map_phys),
+      .map_invert(ctrl.map_invert),
+      .skew      (ctrl.skew),
+      .tentative (tentative),
+      .ref_symbol(ref_symbol),
+      .locked    (ref_locked)
+  );
+
+  jj_adapt #(
+      .CFG        (CFG),
+      .adapt_cmd_t(adapt_cmd_t)
+  ) u_adapt (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .run       (run),
+      .ctrl      (ctrl),
+      .ref_locked(ref_locked),
+      .error     (slicer_error),
+      .adapt_cmd (adapt_cmd),
+      .dc_cmd    (dc_cmd),
+      .stage     (adapt_stage)
   );
 
   // ---------------------------------------------------------------------------
@@ -264,15 +323,17 @@ module jj_dsp
   jj_decoder #(
       .CFG(CFG)
   ) u_decoder (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .run         (run),
-      .trellis_en  (ctrl.trellis_en),
-      .y_logical   (y_logical),
-      .post_logical(post_logical),
-      .rx_symbol   (rx_symbol),
-      .rx_valid    (rx_valid),
-      .path_break  (path_break)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .run            (run),
+      .trellis_en     (ctrl.trellis_en),
+      .run_next       (run_next),
+      .trellis_en_next(trellis_en_next),
+      .y_logical      (y_logical),
+      .post_logical   (post_logical),
+      .rx_symbol      (rx_symbol),
+      .rx_valid       (rx_valid),
+      .path_break     (path_break)
   );
 
   // ---------------------------------------------------------------------------
@@ -312,6 +373,8 @@ module jj_dsp
     status.run            = run;
     status.master         = master_sync;
     status.link_enable    = link_enable_sync;
+    status.adapt_stage    = adapt_stage;
+    status.ref_locked     = ref_locked;
   end
 
   // ---------------------------------------------------------------------------

@@ -12,18 +12,21 @@ module jj_update_lane
     parameter bit Unsigned = 1'b0,
     parameter bit Negate   = 1'b0
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             enable,
-    input  err_sign_t        err_sign,
-    input  logic [StepW-1:0] step,
-    input  logic [LeakW-1:0] leak,
-    input  logic [ RegW-1:0] regressor,
-    input  logic [CoefW-1:0] coef,
-    output logic [CoefW-1:0] coef_next
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  enable,
+    input  err_sign_t             err_sign,
+    input  logic      [StepW-1:0] step,
+    input  logic      [LeakW-1:0] leak,
+    input  logic      [ RegW-1:0] regressor,
+    input  logic      [CoefW-1:0] coef,
+    output logic      [CoefW-1:0] coef_next
 );
 
-  localparam int ScaledW = RegW + PreShift + 1;
+  // The rounding constant 2^(S-1) and the rounding sum must fit for every
+  // step, also when S exceeds the regressor width and the rounded step is 0.
+  localparam int ScaleRange = (RegW + PreShift > 2 ** StepW) ? RegW + PreShift : 2 ** StepW;
+  localparam int ScaledW = ScaleRange + 1;
   localparam int WorkW = ((ScaledW > CoefW) ? ScaledW : CoefW) + 3;
   localparam int MaxShift = (1 << StepW) - 1;
 
