@@ -7,8 +7,9 @@
 
 Each mutant is applied to its own copy of the repository under the build folder. A mutant is killed
 when its test fails in simulation, including the testbench cycle watchdog. A build error is no kill and
-is reported as such. The run fails when any mutant is not killed, unless the row is waived in
-dv/mutants/waivers.csv with a reason.
+is reported as such. A mutant that survives and has an equivalence proof in equivalence.py is
+reported as equivalent (proved) when the proof passes. The run fails when any other mutant is not
+killed, unless the row is waived in dv/mutants/waivers.csv with a reason.
 """
 
 import argparse
@@ -19,6 +20,8 @@ import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+import equivalence
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.csv"
@@ -53,6 +56,12 @@ def run_one(row, root):
         verdict = "build error"
     else:
         verdict = "killed"
+
+    # a survivor with a proof set up must be proved equivalent
+    if verdict == "survived" and row["id"] in equivalence.PROOFS:
+        proved, report = equivalence.prove(row["id"], copy, root / f"m{int(row['id']):03d}_equivalence")
+        verdict = "equivalent (proved)" if proved else "survived, equivalence not proved"
+        output += f"\n{report}\n{verdict}\n"
     (root / f"m{int(row['id']):03d}.log").write_text(output)
     shutil.rmtree(copy, ignore_errors=True)
     return row, verdict
@@ -84,14 +93,18 @@ def main():
     print(f"{'id':>3}  {'unit':<10} {'kind':<8} verdict")
     for row, verdict in results:
         note = ""
-        if verdict != "killed":
+        if verdict not in ("killed", "equivalent (proved)"):
             if row["id"] in waived:
                 note = f"  waived: {waived[row['id']]}"
             else:
                 failures += 1
         print(f"{row['id']:>3}  {row['unit']:<10} {row['kind']:<8} {verdict}{note}")
     killed = sum(1 for _, verdict in results if verdict == "killed")
-    print(f"mutants: {killed} killed, {len(results) - killed} not killed")
+    proved = sum(1 for _, verdict in results if verdict == "equivalent (proved)")
+    waived_count = sum(1 for row, verdict in results
+                       if verdict not in ("killed", "equivalent (proved)") and row["id"] in waived)
+    print(f"mutants: {killed} killed, {proved} equivalent (proved), {waived_count} waived, "
+          f"{len(results) - killed - proved - waived_count} failed of {len(results)}")
     return 1 if failures else 0
 
 

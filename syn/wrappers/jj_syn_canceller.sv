@@ -9,15 +9,16 @@ module jj_syn_canceller
     parameter  int      VARIANT = VariantEdge,
     localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    run,
-    input  logic      [  AlignW-1:0]                align_delay,
-    input  logic      [NumPairs-1:0][     SymW-1:0] tx_symbol,
-    input  coef_req_t                               coef_req,
-    output coef_rsp_t                               coef_rsp,
-    output logic      [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
-    output logic      [NumPairs-1:0][CFG.rep_w-1:0] next_replica
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic       [  AlignW-1:0]                align_delay,
+    input  logic       [NumPairs-1:0][     SymW-1:0] tx_symbol,
+    input  coef_req_t                                coef_req,
+    output coef_rsp_t                                coef_rsp,
+    input  adapt_cmd_t                               adapt_cmd,
+    output logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
+    output logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica
 );
 
   jj_canceller #(.CFG(CFG)) u_canceller (.*);
