@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed synth-units clean
+.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed synth-units synth clean
 
 all: lint elab test
 
@@ -76,7 +76,7 @@ test:
 	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist worksteal dv --ignore=dv/formal
 
 formal:
-	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist worksteal dv/formal
 
 mutants:
 	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants
@@ -99,3 +99,8 @@ SYN_BUILD ?= $(abspath ..)/jj_dsp_syn
 synth-units:
 	@for u in decoder tail_dfe ffe_sum regs; do for v in edge reach; do \
 	  syn/run_synth.sh $$u $$v $(SYN_BUILD) || exit 1; done; done
+
+# whole-block synthesis and timing at the slow corner, one variant after the other
+synth:
+	@for v in edge reach; do \
+	  syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done

@@ -6,7 +6,7 @@ reach_full
 
 [options]
 mode prove
-depth 4
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -13,19 +13,20 @@ import pytest
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 
-# (sby file, task, time limit in seconds); every task is a k-induction proof (mode prove)
+# (sby file, task, time limit in seconds); every task is a k-induction proof (mode prove). The
+# longest proofs come first, so that pytest-xdist starts them on the first workers.
 PROOFS = [
-    ("metric_direct.sby", "edge_small", 600),
-    ("metric_direct.sby", "reach_small", 900),
-    ("metric_direct.sby", "edge_full", 600),
     ("acs_bound.sby", "edge_bounds", 3600),
     ("acs_bound.sby", "reach_bounds", 3600),
-    ("acs_bound.sby", "edge_bounds_tiny", 900),
     ("acs_bound.sby", "reach_bounds_tiny", 900),
-    ("acs_bound.sby", "edge_survivors", 1800),
+    ("acs_bound.sby", "edge_bounds_tiny", 900),
+    ("metric_direct.sby", "reach_small", 900),
     ("acs_bound.sby", "reach_survivors", 1800),
     ("output_legal.sby", "small", 600),
     ("output_legal.sby", "full", 600),
+    ("acs_bound.sby", "edge_survivors", 1800),
+    ("metric_direct.sby", "edge_full", 600),
+    ("metric_direct.sby", "edge_small", 600),
 ]
 
 # The full-width REACH metric proof needs about 40 minutes of one core.
