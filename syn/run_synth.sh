@@ -149,13 +149,15 @@ proc print_end { label end } {
 print_end worst [worst_end]
 print_end internal [worst_end -from [all_registers] -to [all_registers]]
 
-# worst path ending in each unit of the top
+# worst path ending in each unit of the top, the top's own flip-flops as "top"
 set unit_pins [dict create]
 foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  if { [string first / $name] > 0 } {
-    dict lappend unit_pins [lindex [split $name /] 0] $pin
+  set instance [get_full_name [get_cells -of_objects $pin]]
+  set unit top
+  if { [string first / $instance] > 0 } {
+    set unit [lindex [split $instance /] 0]
   }
+  dict lappend unit_pins $unit $pin
 }
 foreach unit [lsort [dict keys $unit_pins]] {
   set end [worst_end -to [dict get $unit_pins $unit]]
