@@ -29,7 +29,7 @@ PROOFS = [
     ("metric_direct.sby", "edge_small", 600),
 ]
 
-# The full-width REACH metric proof needs about 40 minutes of one core.
+# The full-width REACH metric proof runs for more than 30 minutes of one core.
 LONG_PROOFS = [
     ("metric_direct.sby", "reach_full", 4800),
 ]
@@ -64,5 +64,5 @@ def test_proof(sby, task, limit):
 @pytest.mark.parametrize("sby, task, limit", LONG_PROOFS, ids=[f"{s[:-4]}-{t}" for s, t, _ in LONG_PROOFS])
 def test_long_proof(sby, task, limit):
     if os.environ.get("JJ_FORMAL_LONG") != "1":
-        pytest.skip("full-width REACH metric proof runs only with JJ_FORMAL_LONG=1 (about 40 minutes)")
+        pytest.skip("full-width REACH metric proof runs only with JJ_FORMAL_LONG=1 (more than 30 minutes)")
     prove(sby, task, limit)
