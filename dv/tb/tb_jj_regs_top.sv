@@ -1009,6 +1009,9 @@ module tb_jj_regs_top
       data[CtrlRun]   = rng.chance(85);
       data[CtrlAgcEn] = rng.chance(40);
     end
+    // Class enables stay off, so the coefficient reference holds while the link runs.
+    // The lanes are checked by the adaptation tests against the bit-exact model.
+    if (index == ShAdaptCtrl) data[8:4] = '0;
     return data;
   endfunction
 
