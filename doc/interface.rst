@@ -923,8 +923,8 @@ rules.
 12 Rules for Units Not Yet Built
 ================================
 
-The timing loop, the adaptation engine, the startup sequencer, the monitor and the correlation search
-of the deskew unit are not built in this release. Their designs must follow the rules below, which
+The timing loop, the startup sequencer, the monitor and the correlation search of the deskew unit
+are not built in this release. Their designs must follow the rules below, which
 settle cases found when the plan was reviewed.
 
 * **Timing reference on the slave.** The Mueller-Muller detector measures the residual first postcursor
