@@ -671,7 +671,7 @@ Offset   Name          Access  Domain  Fields (reset value)
                                        [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE      RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                       (0xA864)
+                                       (0x8764)
 0x050    STEP_GAIN     RW      shadow  Fields as STEP_FFE (0xCA86)
 0x054    STEP_ECHO     RW      shadow  Fields as STEP_FFE (0xECA8)
 0x058    STEP_NEXT     RW      shadow  Fields as STEP_FFE (0xECA8)

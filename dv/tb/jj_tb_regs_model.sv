@@ -129,7 +129,7 @@ package jj_tb_regs_model;
       32'h0000_0010,
       32'h0000_0002,  // decision mode, classes disabled
       32'h1000_0400,  // t1 1024, t2 4096
-      32'h0000_A864,
+      32'h0000_8764,
       32'h0000_CA86,
       32'h0000_ECA8,
       32'h0000_ECA8,

@@ -86,7 +86,7 @@ module jj_shadow_regs
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
-      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'hA864},
+      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h8764},
       leak         : '0
   };
 

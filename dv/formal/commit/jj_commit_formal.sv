@@ -170,7 +170,7 @@ module jj_commit_formal
       9:       return 32'h0000_0010;
       10:      return 32'h0000_0002;
       11:      return 32'h1000_0400;
-      12:      return 32'h0000_A864;
+      12:      return 32'h0000_8764;
       13:      return 32'h0000_CA86;
       14:      return 32'h0000_ECA8;
       15:      return 32'h0000_ECA8;
