@@ -25,14 +25,24 @@ package jj_tb_pkg;
   localparam logic [15:0] RegAgcCfg = 16'h038;
   localparam logic [15:0] RegOvlCfg = 16'h03C;
   localparam logic [15:0] RegDcCfg = 16'h040;
+  localparam logic [15:0] RegAdaptCtrl = 16'h044;
+  localparam logic [15:0] RegStepTime = 16'h048;
+  localparam logic [15:0] RegStepFfe = 16'h04C;
+  localparam logic [15:0] RegStepGain = 16'h050;
+  localparam logic [15:0] RegStepEcho = 16'h054;
+  localparam logic [15:0] RegStepNext = 16'h058;
+  localparam logic [15:0] RegStepDfe = 16'h05C;
+  localparam logic [15:0] RegStepDc = 16'h060;
+  localparam logic [15:0] RegLeak = 16'h064;
   localparam logic [15:0] RegOvlFlags = 16'h080;
   localparam logic [15:0] RegOvlEvents = 16'h084;
   localparam logic [15:0] RegGainCode = 16'h088;
   localparam logic [15:0] RegPhaseCode = 16'h08C;
   localparam logic [15:0] RegPathBreaks = 16'h090;
+  localparam logic [15:0] RegAdaptStatus = 16'h094;
   localparam logic [15:0] CoefBase = 16'h8000;
 
-  localparam int NumShadow = 10;
+  localparam int NumShadow = 19;
 
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
       RegCtrl,
@@ -44,7 +54,16 @@ package jj_tb_pkg;
       RegFreeze,
       RegAgcCfg,
       RegOvlCfg,
-      RegDcCfg
+      RegDcCfg,
+      RegAdaptCtrl,
+      RegStepTime,
+      RegStepFfe,
+      RegStepGain,
+      RegStepEcho,
+      RegStepNext,
+      RegStepDfe,
+      RegStepDc,
+      RegLeak
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
@@ -54,10 +73,19 @@ package jj_tb_pkg;
       32'h0000_7777,
       32'h0000_017F,
       32'h9F1F_1F1F,
-      32'h0000_001F,
+      32'h0000_003F,
       32'h03FF_F3FF,
       32'h000F_FFFF,
-      32'h0000_00FF
+      32'h0000_00FF,
+      32'h0000_71F7,
+      32'hFFFF_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'h000F_FFFF
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
@@ -70,7 +98,16 @@ package jj_tb_pkg;
       32'h0000_0000,
       32'h0208_A060,
       32'h000A_0004,
-      32'h0000_0010
+      32'h0000_0010,
+      32'h0000_0002,
+      32'h1000_0400,
+      32'h0000_A864,
+      32'h0000_CA86,
+      32'h0000_ECA8,
+      32'h0000_ECA8,
+      32'h0000_A975,
+      32'h0000_0000,
+      32'h0000_0000
   };
 
   localparam int CoefFfe = 0;
@@ -195,6 +232,36 @@ package jj_tb_pkg;
         else symbol[pair] = 2 * int'(random.below(2)) - 1;
       end
       state = next_state(state, branch);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Training-sequence generator
+  // ---------------------------------------------------------------------------
+
+  localparam int TrainZero[4] = '{0, 3, 11, 19};
+  localparam int TrainFirst[4] = '{0, 8, 5, 2};
+  localparam int TrainSecond[4] = '{0, 17, 26, 30};
+
+  // bit k of the state holds s[n - k] after step n
+  class jj_tb_training;
+    logic [32:0] state;
+    bit          master;
+
+    function new(bit master_role);
+      master = master_role;
+      state  = master_role ? 33'h1_2345_6789 : 33'h0_9876_5432;
+    endfunction
+
+    function void next(output int symbol[4]);
+      logic bit_now;
+      bit_now = master ? (state[12] ^ state[32]) : (state[19] ^ state[32]);
+      state = {state[31:0], bit_now};
+      symbol[0] = bit_now ? -1 : 1;
+      for (int pair = 1; pair < 4; pair++) begin
+        if (state[TrainZero[pair]]) symbol[pair] = 0;
+        else symbol[pair] = (state[TrainFirst[pair]] ^ state[TrainSecond[pair]]) ? -1 : 1;
+      end
     endfunction
   endclass
 
@@ -423,6 +490,10 @@ package jj_tb_pkg;
         RegShadowState: begin
           if (write) error = 1;
           else rdata = {31'd0, uncommitted};
+        end
+        RegAdaptStatus: begin
+          if (write || core_blocked) error = 1;
+          else check_data = 0;
         end
         RegOvlFlags, RegOvlEvents, RegPathBreaks: begin
           if (write || core_blocked) error = 1;
