@@ -13,7 +13,7 @@ module tb_jj_dsp
   // Limits
   // ---------------------------------------------------------------------------
 
-  localparam int MaxCycles = 1 << 17;
+  localparam int MaxCycles = 3 << 20;
   localparam int Phases = 128;
   localparam int FarTapsMax = 64;
   localparam int EchoTapsMax = 256;
@@ -21,6 +21,28 @@ module tb_jj_dsp
   localparam int SearchLength = 512;
   localparam int MaxSegments = 4;
   localparam int MaxReports = 20;
+  localparam int MaxSchedule = 4096;
+
+  // ---------------------------------------------------------------------------
+  // Coefficient banks
+  // ---------------------------------------------------------------------------
+
+  localparam int FfeTaps = 16;
+  localparam int FfeCursor = 2;
+  localparam int EchoTaps = (VARIANT == 1) ? 192 : 128;
+  localparam int NextTaps = 64;
+  localparam int NextPaths = 3;
+  localparam int DfeTaps = 16;
+  localparam int GainBase = 4 * FfeTaps;
+  localparam int EchoBase = GainBase + 4;
+  localparam int NextBase = EchoBase + 4 * EchoTaps;
+  localparam int DfeBase = NextBase + 4 * NextPaths * NextTaps;
+  localparam int NumCoefs = DfeBase + 4 * DfeTaps;
+
+  // transmitter modes
+  localparam int TxSilent = 0;
+  localparam int TxTraining = 1;
+  localparam int TxData = 2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -124,6 +146,13 @@ module tb_jj_dsp
   int    level_step_at;
   int    apb_count;
   int    agc_check;
+  int    score_from;
+  int    require_latency;
+  int    far_mode;
+  int    local_mode;
+  int    watch_id;
+  string schedule_name;
+  string miss_name;
   real   noise_volts;
   real   pga_db0;
   real   pga_step_db;
@@ -150,33 +179,40 @@ module tb_jj_dsp
   endfunction
 
   task automatic read_settings();
-    test_name      = arg_string("test", "data");
-    case_dir       = arg_string("case", "");
-    seed           = arg_int("seed", 1);
-    far_dump       = arg_string("far_dump", "");
-    cycles         = arg_int("cycles", 4000);
-    max_cycles     = arg_int("max_cycles", 50000);
-    warmup         = arg_int("warmup", 64);
-    lat_expect     = arg_int("lat_expect", 0);
-    lat_limit      = arg_int("lat_limit", 0);
-    cursor_delay   = arg_int("cursor_delay", 0);
-    max_errors     = arg_int("max_errors", -1);
-    far_taps       = arg_int("far_taps", FarTapsMax);
-    echo_on        = arg_int("echo", 0);
-    next_on        = arg_int("next", 0);
-    echo_lag       = arg_int("echo_lag", 0);
-    echo_taps      = arg_int("echo_taps", EchoTapsMax);
-    next_taps      = arg_int("next_taps", EchoTapsMax);
-    master         = arg_int("master", 1);
-    level_step_at  = arg_int("level_step_at", -1);
-    apb_count      = arg_int("apb_count", 2000);
-    agc_check      = arg_int("agc_check", 0);
-    noise_volts    = arg_real("noise_volts", 0.0);
-    pga_db0        = arg_real("pga_db0", -3.0);
-    pga_step_db    = arg_real("pga_step_db", 0.25);
-    adc_full_scale = arg_real("adc_full_scale", 1.0);
-    level_step_db  = arg_real("level_step_db", 6.0);
-    adc_offset     = arg_real("adc_offset", 0.0);
+    test_name       = arg_string("test", "data");
+    case_dir        = arg_string("case", "");
+    seed            = arg_int("seed", 1);
+    far_dump        = arg_string("far_dump", "");
+    cycles          = arg_int("cycles", 4000);
+    max_cycles      = arg_int("max_cycles", 50000);
+    warmup          = arg_int("warmup", 64);
+    lat_expect      = arg_int("lat_expect", 0);
+    lat_limit       = arg_int("lat_limit", 0);
+    cursor_delay    = arg_int("cursor_delay", 0);
+    max_errors      = arg_int("max_errors", -1);
+    far_taps        = arg_int("far_taps", FarTapsMax);
+    echo_on         = arg_int("echo", 0);
+    next_on         = arg_int("next", 0);
+    echo_lag        = arg_int("echo_lag", 0);
+    echo_taps       = arg_int("echo_taps", EchoTapsMax);
+    next_taps       = arg_int("next_taps", EchoTapsMax);
+    master          = arg_int("master", 1);
+    level_step_at   = arg_int("level_step_at", -1);
+    apb_count       = arg_int("apb_count", 2000);
+    agc_check       = arg_int("agc_check", 0);
+    score_from      = arg_int("score_from", 0);
+    require_latency = arg_int("require_latency", 1);
+    far_mode        = arg_int("far_mode", TxData);
+    local_mode      = arg_int("local_mode", TxData);
+    watch_id        = arg_int("watch", -1);
+    miss_name       = arg_string("misses", "");
+    schedule_name   = arg_string("schedule", (case_dir == "") ? "" : {case_dir, "/schedule.txt"});
+    noise_volts     = arg_real("noise_volts", 0.0);
+    pga_db0         = arg_real("pga_db0", -3.0);
+    pga_step_db     = arg_real("pga_step_db", 0.25);
+    adc_full_scale  = arg_real("adc_full_scale", 1.0);
+    level_step_db   = arg_real("level_step_db", 6.0);
+    adc_offset      = arg_real("adc_offset", 0.0);
     for (int pair = 0; pair < 4; pair++) begin
       channel_skew[pair] = arg_int($sformatf("skew%0d", pair), 0);
       phys_of[pair]      = arg_int($sformatf("phys%0d", pair), pair);
@@ -272,16 +308,21 @@ module tb_jj_dsp
   // Far end, local transmitter and channel
   // ---------------------------------------------------------------------------
 
-  jj_tb_random        random_source;
-  jj_tb_random        noise_source;
-  jj_tb_random        apb_random;
-  jj_tb_encoder       encoder;
+  jj_tb_random         random_source;
+  jj_tb_random         noise_source;
+  jj_tb_random         apb_random;
+  jj_tb_random         local_source;
+  jj_tb_encoder        encoder;
+  jj_tb_encoder        local_encoder;
+  jj_tb_training       far_training;
+  jj_tb_training       local_training;
+  int                  training_origin = -1;
 
-  logic signed  [2:0] far_symbol            [MaxCycles][4];
-  logic signed  [2:0] local_symbol          [MaxCycles][4];
-  bit                 channel_on = 0;
-  real                level = 1.0;
-  int                 level_step_clock = -1;
+  logic signed   [2:0] far_symbol            [MaxCycles][4];
+  logic signed   [2:0] local_symbol          [MaxCycles][4];
+  bit                  channel_on = 0;
+  real                 level = 1.0;
+  int                  level_step_clock = -1;
 
   function automatic int far_at(int clock, int logical);
     return (clock < 0) ? 0 : int'(far_symbol[clock][logical]);
@@ -302,18 +343,175 @@ module tb_jj_dsp
     return 10'(value);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Schedule
+  // ---------------------------------------------------------------------------
+
+  // Lines of schedule.txt, clocks counted from c0 of the first start:
+  //   F clock mode, L clock mode    far-end or local transmitter mode
+  //   C clock addr data             shadow write, commit access clock at c0 + clock
+  //   A clock addr data             coefficient write stored at c0 + clock
+  //   R clock addr                  read with setup clock at c0 + clock or later
+  string        sched_kind        [MaxSchedule];
+  int           sched_clock       [MaxSchedule];
+  logic  [15:0] sched_addr        [MaxSchedule];
+  logic  [31:0] sched_data        [MaxSchedule];
+  int           sched_count = 0;
+  int           mode_next = 0;
+  int           schedule_late = 0;
+
+  task automatic read_schedule();
+    int           handle;
+    int           line_number;
+    int           fields;
+    int           clock;
+    string        line;
+    string        kind;
+    logic  [31:0] addr;
+    logic  [31:0] data;
+    if (schedule_name == "") return;
+    handle = $fopen(schedule_name, "r");
+    if (handle == 0) return;
+    line_number = 0;
+    while ($fgets(
+        line, handle
+    ) > 0) begin
+      line_number++;
+      if (line.len() < 2 || line[0] == "#") continue;
+      kind = line.substr(0, 0);
+      data = '0;
+      if (kind == "F" || kind == "L")
+        fields = $sscanf(line.substr(2, line.len() - 1), "%d %d", clock, data);
+      else if (kind == "R")
+        fields = 1 + $sscanf(line.substr(2, line.len() - 1), "%d 0x%h", clock, addr);
+      else fields = $sscanf(line.substr(2, line.len() - 1), "%d 0x%h 0x%h", clock, addr, data);
+      if (fields != (kind == "F" || kind == "L" ? 2 : 3) || sched_count >= MaxSchedule
+          || (sched_count > 0 && clock < sched_clock[sched_count-1])) begin
+        fail($sformatf("%s:%0d cannot use '%s'", schedule_name, line_number, line));
+        continue;
+      end
+      sched_kind[sched_count]  = kind;
+      sched_clock[sched_count] = clock;
+      sched_addr[sched_count]  = addr[15:0];
+      sched_data[sched_count]  = data;
+      sched_count++;
+    end
+    $fclose(handle);
+    $display("TB SCHEDULE %0d entries from %s", sched_count, schedule_name);
+  endtask
+
+  function automatic void apply_mode_changes();
+    while (mode_next < sched_count) begin
+      if (sched_kind[mode_next] != "F" && sched_kind[mode_next] != "L") begin
+        mode_next++;
+        continue;
+      end
+      if (segments == 0 || cycle < segment_c0[0] + sched_clock[mode_next]) break;
+      if (sched_kind[mode_next] == "F") far_mode = int'(sched_data[mode_next]);
+      else local_mode = int'(sched_data[mode_next]);
+      $display("TB MODE %s=%0d clock=%0d", (sched_kind[mode_next] == "F") ? "far" : "local",
+               sched_data[mode_next], cycle - segment_c0[0]);
+      mode_next++;
+    end
+  endfunction
+
+  // a transfer started in clock n has its setup clock in n + 1
+  task automatic wait_setup(int clock, string what, bit exact);
+    if (cycle >= clock) begin
+      if (exact) begin
+        schedule_late++;
+        fail($sformatf(
+             "schedule: %s due in clock %0d, reached only in %0d",
+             what,
+             clock - segment_c0[0],
+             cycle + 1 - segment_c0[0]
+             ));
+      end
+      return;
+    end
+    wait_until(clock - 1);
+  endtask
+
+  task automatic run_schedule();
+    logic [31:0] rdata;
+    bit          error;
+    int          index;
+    int          last;
+    int          c0;
+    c0 = segment_c0[0];
+    index = 0;
+    while (index < sched_count) begin
+      if (sched_kind[index] == "F" || sched_kind[index] == "L") begin
+        index++;
+        continue;
+      end
+
+      // shadow writes of one clock, then the commit
+      if (sched_kind[index] == "C") begin
+        last = index;
+        while (last + 1 < sched_count && sched_kind[last+1] == "C" && sched_clock[last+1] == sched_clock[index])
+        last++;
+        wait_setup(c0 + sched_clock[index] - 1 - 2 * (last - index + 1), $sformatf(
+                   "commit %0d", sched_clock[index]), 1);
+        for (int item = index; item <= last; item++) apb_write(sched_addr[item], sched_data[item]);
+        apb_write(RegCommit, 32'h1);
+        if (commit_clock != c0 + sched_clock[index]) begin
+          schedule_late++;
+          fail($sformatf(
+               "schedule: commit due in clock %0d took place in %0d",
+               sched_clock[index],
+               commit_clock - c0
+               ));
+        end
+        index = last + 1;
+      end else if (sched_kind[index] == "A") begin
+        wait_setup(c0 + sched_clock[index] - 1, $sformatf(
+                   "coefficient write %0d", sched_clock[index]), 1);
+        apb_checked(1'b1, sched_addr[index], sched_data[index], 4'hF, rdata, error);
+        $display("TB COEF_WRITE stored=%0d word=%0d data=%0d pslverr=%0d", store_clock_last - c0,
+                 sched_addr[index][14:2], int'(signed'(sched_data[index])), error);
+        index++;
+      end else begin
+        wait_setup(c0 + sched_clock[index], "read", 0);
+        apb_checked(1'b0, sched_addr[index], '0, 4'h0, rdata, error);
+        $display("TB READ setup=%0d addr=0x%04x data=%0d pslverr=%0d", last_setup_clock - c0,
+                 sched_addr[index], int'(signed'(rdata)), error);
+        index++;
+      end
+      apb_idle();
+    end
+  endtask
+
   // inputs of clock n are driven at the falling edge inside clock n
   always @(negedge clk) begin
     int  symbol[4];
     int  phase;
     real volts;
     if (channel_on && cycle < MaxCycles) begin
-      encoder.next(symbol);
-      for (int pair = 0; pair < 4; pair++) begin
-        far_symbol[cycle][pair]   = 3'(symbol[pair]);
-        local_symbol[cycle][pair] = 3'(int'(random_source.below(5)) - 2);
-        tx_symbol[pair] <= local_symbol[cycle][pair];
+      apply_mode_changes();
+      if (training_origin < 0) training_origin = cycle;
+
+      // both generators step in every clock, whatever the mode
+      far_training.next(symbol);
+      if (far_mode == TxTraining)
+        for (int pair = 0; pair < 4; pair++) far_symbol[cycle][pair] = 3'(symbol[pair]);
+      local_training.next(symbol);
+      if (local_mode == TxTraining)
+        for (int pair = 0; pair < 4; pair++) local_symbol[cycle][pair] = 3'(symbol[pair]);
+
+      if (far_mode == TxData) begin
+        encoder.next(symbol);
+        for (int pair = 0; pair < 4; pair++) far_symbol[cycle][pair] = 3'(symbol[pair]);
+      end else if (far_mode == TxSilent) begin
+        for (int pair = 0; pair < 4; pair++) far_symbol[cycle][pair] = '0;
       end
+      if (local_mode == TxData) begin
+        local_encoder.next(symbol);
+        for (int pair = 0; pair < 4; pair++) local_symbol[cycle][pair] = 3'(symbol[pair]);
+      end else if (local_mode == TxSilent) begin
+        for (int pair = 0; pair < 4; pair++) local_symbol[cycle][pair] = '0;
+      end
+      for (int pair = 0; pair < 4; pair++) tx_symbol[pair] <= local_symbol[cycle][pair];
       if (level_step_clock >= 0 && cycle == level_step_clock)
         level = 10.0 ** (level_step_db / 20.0);
 
@@ -384,6 +582,32 @@ module tb_jj_dsp
   endfunction
 
   bit transfer_aborted = 0;
+  int last_setup_clock = -1;
+  bit store_expected = 0;
+  int store_clock = -1;
+  int store_clock_last = -1;
+  int store_word = 0;
+  int store_id = -1;
+  int store_data = 0;
+  int read_seen[$];
+  bit adapt_seen = 0;
+
+  // Until a class has adapted, the reference value is the written one. After
+  // that the read must return a value the coefficient held during the transfer.
+  function automatic void check_coef_read(logic [15:0] addr, logic [31:0] rdata,
+                                          logic [31:0] expect_data);
+    bit found;
+    found = 0;
+    foreach (read_seen[index])
+    if (coef_read_word(int'(addr[14:2]), read_seen[index]) == rdata) found = 1;
+    if (!found) begin
+      fail($sformatf(
+           "APB read 0x%04x: 0x%08x, not held by the coefficient during the transfer", addr, rdata
+           ));
+    end else if (!adapt_seen && rdata !== expect_data) begin
+      fail($sformatf("APB read 0x%04x: 0x%08x, expected 0x%08x", addr, rdata, expect_data));
+    end
+  endfunction
 
   task automatic apb_transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
                               input logic [3:0] strb, output logic [31:0] rdata, output bit error,
@@ -391,6 +615,16 @@ module tb_jj_dsp
     int waits;
     int wait_limit;
     @(negedge clk);
+    last_setup_clock = cycle;
+    read_seen.delete();
+    if (write && store_expected) begin
+      store_clock      = cycle + 1;
+      store_clock_last = cycle + 1;
+      store_word       = int'(addr[14:2]);
+      store_id         = coef_id(store_word);
+      store_data       = int'(signed'(data));
+    end
+    if (!write && addr[15]) read_seen.push_back(observed_word(int'(addr[14:2])));
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;
@@ -400,11 +634,13 @@ module tb_jj_dsp
     pprot   <= 3'(apb_random.below(8));
     @(negedge clk);
     penable <= 1'b1;
+    if (!write && addr[15]) read_seen.push_back(observed_word(int'(addr[14:2])));
     waits = 0;
     wait_limit = !addr[15] ? 0 : (write ? 2 : 8);
     transfer_aborted = 0;
     forever begin
       @(posedge clk);
+      if (!write && addr[15]) read_seen.push_back(observed_word(int'(addr[14:2])));
       if (!presetn) begin
         transfer_aborted = 1;
         break;
@@ -440,10 +676,17 @@ module tb_jj_dsp
     bit          check_data;
     bit          was_running;
     int          access_clock;
+    int          word;
+    logic [31:0] active_before[NumShadow];
+    word = regs.coef_word(addr);
+    store_expected = write && addr[15] && strb == 4'hF && word >= 0 && regs.coef_in_range(
+        word, data) && !core_blocked_at(cycle + 1) && !core_blocked_at(cycle + 2);
     apb_transfer(write, addr, data, strb, rdata, error, access_clock);
+    store_expected = 0;
     last_access_clock = access_clock;
     if (transfer_aborted) return;
-    was_running = regs.active_bit(RegCtrl, 0);
+    was_running   = regs.active_bit(RegCtrl, 0);
+    active_before = regs.active;
     if (core_block_end >= 0 && access_clock > core_block_end && access_clock <= core_quiet_end) begin
       fail($sformatf(
            "testbench placed an access at clock %0d, right after a core reset", access_clock));
@@ -462,10 +705,12 @@ module tb_jj_dsp
            error,
            expect_error
            ));
+    end else if (!write && addr[15] && !error) begin
+      check_coef_read(addr, rdata, expect_data);
     end else if (!write && check_data && rdata !== expect_data) begin
       fail($sformatf("APB read 0x%04x: 0x%08x, expected 0x%08x", addr, rdata, expect_data));
     end
-    if (write && !error) note_write(addr, data, strb, access_clock, was_running);
+    if (write && !error) note_write(addr, data, strb, access_clock, was_running, active_before);
   endtask
 
   task automatic apb_write(input logic [15:0] addr, input logic [31:0] data);
@@ -498,12 +743,21 @@ module tb_jj_dsp
 
   // commit bookkeeping follows the register reference, which has applied the write
   task automatic note_write(input logic [15:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, input int access_clock, input bit was_running);
+                            input logic [3:0] strb, input int access_clock, input bit was_running,
+                            input logic [31:0] active_before[NumShadow]);
     bit now_running;
+    bit traced_only;
     if ({addr[15:2], 2'b00} == RegCommit && strb[0] && data[0]) begin
       commit_clock = access_clock;
       phase_change_clock = access_clock;
+      log_active(access_clock + 1);
       now_running = regs.active_bit(RegCtrl, 0);
+      traced_only = 1;
+      for (int index = 0; index < NumShadow; index++) begin
+        if (ShadowAddr[index] != RegCtrl && ShadowAddr[index] != RegAdaptCtrl
+            && ShadowAddr[index] != RegFreeze && regs.active[index] != active_before[index])
+          traced_only = 0;
+      end
       if (now_running && !was_running) begin
         if (segments < MaxSegments) begin
           segment_c0[segments] = access_clock + 2;
@@ -519,11 +773,9 @@ module tb_jj_dsp
         end else fail("too many run segments");
       end else if (!now_running && was_running) begin
         end_segment(access_clock);
-      end else if (now_running) begin
+      end else if (now_running && !traced_only) begin
         stop_trace(access_clock);
       end
-    end else if (addr[15] && was_running) begin
-      stop_trace(access_clock);
     end
   endtask
 
@@ -535,10 +787,443 @@ module tb_jj_dsp
     end
   endfunction
 
-  // Trace lines end with the clock of a change the trace format cannot carry,
-  // because the model replays regs.txt alone.
+  // Trace lines end with the clock of a commit the trace format cannot carry,
+  // because the model replays regs.txt and the traced control words alone.
   function automatic void stop_trace(int clock);
     if (segments > 0 && segment_trace_end[segments-1] < 0) segment_trace_end[segments-1] = clock;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Active control words
+  // ---------------------------------------------------------------------------
+
+  // CTRL, ADAPT_CTRL and FREEZE as held from a clock on, one entry per change
+  int          log_from      [ $];
+  logic [31:0] log_ctrl      [ $];
+  logic [31:0] log_adapt     [ $];
+  logic [31:0] log_freeze    [ $];
+  int          log_index = 0;
+  logic [31:0] held_ctrl     [16];
+  logic [31:0] held_adapt    [16];
+  logic [31:0] held_freeze   [16];
+
+  function automatic void log_active(int from_clock);
+    log_from.push_back(from_clock);
+    log_ctrl.push_back(regs.active_value(RegCtrl));
+    log_adapt.push_back(regs.active_value(RegAdaptCtrl));
+    log_freeze.push_back(regs.active_value(RegFreeze));
+  endfunction
+
+  // words held in clock n, called once per clock in order
+  function automatic void hold_words(int clock);
+    while (log_index + 1 < log_from.size() && log_from[log_index+1] <= clock) log_index++;
+    held_ctrl[clock%16]   = log_ctrl[log_index];
+    held_adapt[clock%16]  = log_adapt[log_index];
+    held_freeze[clock%16] = log_freeze[log_index];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Coefficient observation
+  // ---------------------------------------------------------------------------
+
+  function automatic int echo_observed(int pair, int tap);
+    logic [17:0] value;
+    case (pair)
+      0: value = dut.u_canceller.g_pair[0].u_echo.coef[tap];
+      1: value = dut.u_canceller.g_pair[1].u_echo.coef[tap];
+      2: value = dut.u_canceller.g_pair[2].u_echo.coef[tap];
+      3: value = dut.u_canceller.g_pair[3].u_echo.coef[tap];
+      default: value = '0;
+    endcase
+    return int'(signed'(value));
+  endfunction
+
+  function automatic int next_observed(int pair, int path, int tap);
+    logic [17:0] value;
+    case (pair * 4 + path)
+      0: value = dut.u_canceller.g_pair[0].u_next.g_path[0].coef[tap];
+      1: value = dut.u_canceller.g_pair[0].u_next.g_path[1].coef[tap];
+      2: value = dut.u_canceller.g_pair[0].u_next.g_path[2].coef[tap];
+      4: value = dut.u_canceller.g_pair[1].u_next.g_path[0].coef[tap];
+      5: value = dut.u_canceller.g_pair[1].u_next.g_path[1].coef[tap];
+      6: value = dut.u_canceller.g_pair[1].u_next.g_path[2].coef[tap];
+      8: value = dut.u_canceller.g_pair[2].u_next.g_path[0].coef[tap];
+      9: value = dut.u_canceller.g_pair[2].u_next.g_path[1].coef[tap];
+      10: value = dut.u_canceller.g_pair[2].u_next.g_path[2].coef[tap];
+      12: value = dut.u_canceller.g_pair[3].u_next.g_path[0].coef[tap];
+      13: value = dut.u_canceller.g_pair[3].u_next.g_path[1].coef[tap];
+      14: value = dut.u_canceller.g_pair[3].u_next.g_path[2].coef[tap];
+      default: value = '0;
+    endcase
+    return int'(signed'(value));
+  endfunction
+
+  function automatic int observed(int id);
+    logic [15:0] wide;
+    logic [13:0] narrow;
+    int          local_id;
+    if (id < GainBase) begin
+      wide = dut.u_ffe_sum.ffe_coef[id/FfeTaps][id%FfeTaps];
+      return int'(signed'(wide));
+    end
+    if (id < EchoBase) begin
+      wide = dut.u_ffe_sum.gain_coef[id-GainBase][0];
+      return int'(wide);
+    end
+    if (id < NextBase) return echo_observed((id - EchoBase) / EchoTaps, (id - EchoBase) % EchoTaps);
+    if (id < DfeBase) begin
+      local_id = id - NextBase;
+      return next_observed(
+          local_id / (NextPaths * NextTaps), (local_id / NextTaps) % NextPaths, local_id % NextTaps
+      );
+    end
+    narrow = dut.u_tail_dfe.coef[(id-DfeBase)/DfeTaps][(id-DfeBase)%DfeTaps+1];
+    return int'(signed'(narrow));
+  endfunction
+
+  // bank position of a window word, or -1
+  function automatic int coef_id(int word);
+    int cls;
+    int pair;
+    int tap;
+    cls  = (word >> 10) & 7;
+    pair = (word >> 8) & 3;
+    tap  = word & 255;
+    case (cls)
+      CoefFfe: return (tap < FfeTaps) ? pair * FfeTaps + tap : -1;
+      CoefGain: return (tap == 0) ? GainBase + pair : -1;
+      CoefEcho: return (tap < EchoTaps) ? EchoBase + pair * EchoTaps + tap : -1;
+      CoefNext:
+      return (tap / NextTaps < NextPaths) ? NextBase + pair * NextPaths * NextTaps + tap : -1;
+      CoefDfe: return (tap >= 1 && tap <= DfeTaps) ? DfeBase + pair * DfeTaps + tap - 1 : -1;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int observed_word(int word);
+    return (coef_id(word) < 0) ? 0 : observed(coef_id(word));
+  endfunction
+
+  function automatic logic [31:0] coef_read_word(int word, int value);
+    return (((word >> 10) & 7) == CoefGain) ? 32'(value & 32'hFFFF) : 32'(value);
+  endfunction
+
+  // class (window numbering), lane slot and pair of a bank position
+  function automatic int id_class(int id);
+    if (id < GainBase) return CoefFfe;
+    if (id < EchoBase) return CoefGain;
+    if (id < NextBase) return CoefEcho;
+    if (id < DfeBase) return CoefNext;
+    return CoefDfe;
+  endfunction
+
+  function automatic int id_slot(int id);
+    case (id_class(
+        id
+    ))
+      CoefFfe:  return (id % FfeTaps) / (FfeTaps / 4);
+      CoefGain: return 0;
+      CoefEcho: return ((id - EchoBase) % EchoTaps) / (EchoTaps / 4);
+      CoefNext: return ((id - NextBase) % NextTaps) / (NextTaps / 4);
+      default:  return ((id - DfeBase) % DfeTaps) / (DfeTaps / 4);
+    endcase
+  endfunction
+
+  function automatic int id_pair(int id);
+    case (id_class(
+        id
+    ))
+      CoefFfe:  return id / FfeTaps;
+      CoefGain: return id - GainBase;
+      CoefEcho: return (id - EchoBase) / EchoTaps;
+      CoefNext: return (id - NextBase) / (NextPaths * NextTaps);
+      default:  return (id - DfeBase) / DfeTaps;
+    endcase
+  endfunction
+
+  // ADAPT_CTRL enable bit and FREEZE bit of each class
+  function automatic int enable_bit(int cls);
+    case (cls)
+      CoefFfe:  return 4;
+      CoefGain: return 5;
+      CoefEcho: return 6;
+      CoefNext: return 7;
+      default:  return 8;
+    endcase
+  endfunction
+
+  function automatic int freeze_bit(int cls);
+    case (cls)
+      CoefFfe:  return 0;
+      CoefGain: return 3;
+      CoefEcho: return 1;
+      CoefNext: return 2;
+      default:  return 4;
+    endcase
+  endfunction
+
+  // checksum weight of a bank position, (index + 1) of the trace format
+  function automatic longint checksum_weight(int id);
+    int position;
+    case (id_class(
+        id
+    ))
+      CoefFfe:  position = id;
+      CoefGain: position = id - GainBase;
+      CoefEcho: position = id - EchoBase;
+      CoefNext: position = id - NextBase;
+      default:  position = id - DfeBase;
+    endcase
+    return longint'(position) + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Coefficient checks
+  // ---------------------------------------------------------------------------
+
+  int            coef_now          [NumCoefs];
+  int            coef_before       [NumCoefs];
+  bit            coef_changed      [NumCoefs];
+  bit            coef_seen = 0;
+  longint        checksum          [       5];
+  int            class_moves       [       5];
+  int            frozen_clocks     [       5];
+  int            coef_faults = 0;
+  int            window_total = 0;
+  int            window_misses     [       5];
+  int            window_checked    [       5];
+  int            miss_handle = 0;
+  int            watch_changes = 0;
+  bit            window_dirty = 1;
+  logic   [31:0] window_adapt;
+  logic   [31:0] window_freeze;
+
+  // the path runs from c0 through the clock after the stop commit
+  function automatic bit path_runs(int clock, output int index);
+    for (int segment = segments - 1; segment >= 0; segment--) begin
+      if (clock >= segment_c0[segment] && (segment_stop[segment] < 0 || clock <= segment_stop[segment] + 1)) begin
+        index = segment;
+        return 1;
+      end
+    end
+    index = -1;
+    return 0;
+  endfunction
+
+  function automatic void coef_fault(string message);
+    coef_faults++;
+    if (coef_faults <= MaxReports) fail(message);
+  endfunction
+
+  int     class_table [NumCoefs];
+  int     slot_table  [NumCoefs];
+  longint weight_table[NumCoefs];
+
+  function automatic void build_tables();
+    for (int id = 0; id < NumCoefs; id++) begin
+      class_table[id]  = id_class(id);
+      slot_table[id]   = id_slot(id);
+      weight_table[id] = checksum_weight(id);
+    end
+  endfunction
+
+  // every coefficient as held in the current clock
+  function automatic void read_bank();
+    logic [17:0] wide;
+    for (int pair = 0; pair < 4; pair++) begin
+      for (int tap = 0; tap < FfeTaps; tap++) begin
+        wide = 18'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
+        coef_now[pair*FfeTaps+tap] = int'(signed'(wide));
+      end
+      coef_now[GainBase+pair] = int'(16'(dut.u_ffe_sum.gain_coef[pair][0]));
+      for (int tap = 1; tap <= DfeTaps; tap++) begin
+        wide = 18'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
+        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(wide));
+      end
+    end
+    for (int tap = 0; tap < EchoTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[0].u_echo.coef[tap]);
+      coef_now[EchoBase+0*EchoTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < EchoTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[1].u_echo.coef[tap]);
+      coef_now[EchoBase+1*EchoTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < EchoTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[2].u_echo.coef[tap]);
+      coef_now[EchoBase+2*EchoTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < EchoTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[3].u_echo.coef[tap]);
+      coef_now[EchoBase+3*EchoTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[0].u_next.g_path[0].coef[tap]);
+      coef_now[NextBase+0*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[0].u_next.g_path[1].coef[tap]);
+      coef_now[NextBase+1*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[0].u_next.g_path[2].coef[tap]);
+      coef_now[NextBase+2*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[1].u_next.g_path[0].coef[tap]);
+      coef_now[NextBase+3*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[1].u_next.g_path[1].coef[tap]);
+      coef_now[NextBase+4*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[1].u_next.g_path[2].coef[tap]);
+      coef_now[NextBase+5*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[2].u_next.g_path[0].coef[tap]);
+      coef_now[NextBase+6*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[2].u_next.g_path[1].coef[tap]);
+      coef_now[NextBase+7*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[2].u_next.g_path[2].coef[tap]);
+      coef_now[NextBase+8*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[3].u_next.g_path[0].coef[tap]);
+      coef_now[NextBase+9*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[3].u_next.g_path[1].coef[tap]);
+      coef_now[NextBase+10*NextTaps+tap] = int'(signed'(wide));
+    end
+    for (int tap = 0; tap < NextTaps; tap++) begin
+      wide = 18'(dut.u_canceller.g_pair[3].u_next.g_path[2].coef[tap]);
+      coef_now[NextBase+11*NextTaps+tap] = int'(signed'(wide));
+    end
+  endfunction
+
+  function automatic void check_move(int id, int update, int segment, bit running_update, int phase,
+                                     logic [31:0] adapt, logic [31:0] freeze);
+    int cls;
+    cls = class_table[id];
+    class_moves[cls]++;
+    coef_changed[id] = 1;
+    if (id == watch_id) begin
+      watch_changes++;
+      $display("TB WATCH clock=%0d value=%0d", update + 1 - segment_c0[segments-1], coef_now[id]);
+    end
+    if (!running_update) begin
+      coef_fault($sformatf(
+                 "coefficient %0d moved from %0d to %0d while the path was stopped",
+                 id,
+                 coef_before[id],
+                 coef_now[id]
+                 ));
+    end else if (update < segment_c0[segment] + 10) begin
+      coef_fault($sformatf("coefficient %0d moved before the first command with an error", id));
+    end else if (!adapt[enable_bit(cls)] || freeze[freeze_bit(cls)]) begin
+      coef_fault($sformatf(
+                 "coefficient %0d moved in clock %0d with ADAPT_CTRL 0x%0h FREEZE 0x%0h",
+                 id,
+                 update - segment_c0[segment],
+                 adapt,
+                 freeze
+                 ));
+    end else if (cls == CoefFfe && id % FfeTaps == FfeCursor) begin
+      coef_fault($sformatf("FFE cursor of pair %0d moved", id / FfeTaps));
+    end else if (cls == CoefFfe && adapt[12] && id / FfeTaps == int'(adapt[14:13]) && id % FfeTaps < 2) begin
+      coef_fault($sformatf("FFE tap %0d of the timing pair moved under timing_hold", id % FfeTaps));
+    end else if (phase % 4 != slot_table[id] || (adapt[2] && phase >= 4)) begin
+      coef_fault($sformatf(
+                 "coefficient %0d (slot %0d) moved in phase %0d, data_mode %0d",
+                 id,
+                 slot_table[id],
+                 phase,
+                 adapt[2]
+                 ));
+    end
+  endfunction
+
+  // Runs at the edge that ends clock n. A change from clock n - 1 to n comes
+  // from the update of clock n - 1, whose command uses the words held in n - 2.
+  function automatic void observe_coefficients(int clock);
+    int          segment;
+    int          update;
+    int          phase;
+    int          cls;
+    bit          running_update;
+    logic [31:0] adapt;
+    logic [31:0] freeze;
+    read_bank();
+    for (int index = 0; index < 5; index++) checksum[index] = 0;
+    for (int id = 0; id < NumCoefs; id++) begin
+      checksum[class_table[id]] += weight_table[id] * longint'(coef_now[id]);
+    end
+    update = clock - 1;
+    running_update = path_runs(update, segment);
+    adapt = held_adapt[(update+15)%16];
+    freeze = held_freeze[(update+15)%16];
+    if (coef_seen && !core_quiet_at(update)) begin
+      phase = running_update ? (update - segment_c0[segment]) % 16 : 0;
+      if (running_update && phase == 0) begin
+        for (int id = 0; id < NumCoefs; id++) coef_changed[id] = 0;
+        window_adapt  = adapt;
+        window_freeze = freeze;
+        window_dirty  = 0;
+      end
+      if (!running_update || adapt != window_adapt || freeze != window_freeze || store_clock == update)
+        window_dirty = 1;
+
+      for (int id = 0; id < NumCoefs; id++) begin
+        if (store_clock == update && store_id == id) begin
+          if (coef_now[id] != store_data) begin
+            coef_fault(
+                $sformatf(
+                "coefficient %0d holds %0d after an APB write of %0d", id, coef_now[id], store_data
+                ));
+          end
+        end else if (coef_now[id] != coef_before[id]) begin
+          check_move(id, update, segment, running_update, phase, adapt, freeze);
+        end
+      end
+      if (running_update) begin
+        for (cls = 0; cls < 5; cls++) if (freeze[freeze_bit(cls)]) frozen_clocks[cls]++;
+      end
+
+      // with data_mode held for a whole 16-clock cycle, list every coefficient that did not move
+      if (running_update && adapt[2] && phase == 15 && !window_dirty) begin
+        window_total++;
+        for (int id = 0; id < NumCoefs; id++) begin
+          cls = class_table[id];
+          if (adapt[enable_bit(
+                  cls
+              )] && !freeze[freeze_bit(
+                  cls
+              )] && !(cls == CoefFfe && id % FfeTaps == FfeCursor)) begin
+            window_checked[cls]++;
+            if (!coef_changed[id]) begin
+              window_misses[cls]++;
+              if (miss_handle != 0)
+                $fwrite(
+                    miss_handle,
+                    "%0d %0d %0d\n",
+                    update - 15 - segment_c0[segment],
+                    id,
+                    coef_now[id]
+                );
+            end
+          end
+        end
+      end
+      if (running_update && adapt[8:4] != 0) adapt_seen = 1;
+    end
+    coef_before = coef_now;
+    coef_seen   = 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -575,17 +1260,19 @@ module tb_jj_dsp
       for (int pair = 0; pair < 4; pair++) rx_store[cycle][pair] = rx_symbol[pair];
       valid_store[cycle] = rx_valid;
     end
+    if (log_from.size() > 0) begin
+      hold_words(cycle);
+      if (out_of_reset) observe_coefficients(cycle);
+    end
 
     // rx_valid from L clocks after c0 until the stop commit, two clocks of grace at the stop
     active_run = in_segment(cycle, segment);
     expected   = -1;
-    if (out_of_reset && lat_expect > 0 && regs.active_bit(
-            RegCtrl, 1
-        ) && !core_quiet_at(
-            cycle
-        ) && !valid_unknown) begin
-      if (active_run) expected = (cycle >= segment_c0[segment] + lat_expect) ? 1 : 0;
-      else if (segments == 0 || cycle > segment_stop[segments-1] + 2) expected = 0;
+    if (out_of_reset && lat_expect > 0 && !core_quiet_at(cycle) && !valid_unknown) begin
+      if (active_run)
+        expected = (held_ctrl[cycle%16][1] && cycle >= segment_c0[segment] + lat_expect) ? 1 : 0;
+      else if (held_ctrl[cycle%16][1] && (segments == 0 || cycle > segment_stop[segments-1] + 2))
+        expected = 0;
     end
     if (expected >= 0 && int'(rx_valid) != expected) begin
       valid_mismatches++;
@@ -631,7 +1318,7 @@ module tb_jj_dsp
       end
       if (trace_handle != 0 && (segment_trace_end[segment] < 0 || cycle <= segment_trace_end[segment])) begin
         $fwrite(trace_handle,
-                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                 cycle - segment_c0[segment], int'(signed'(adc_sample[0])),
                 int'(signed'(adc_sample[1])), int'(signed'(adc_sample[2])),
                 int'(signed'(adc_sample[3])), signed_symbol(tx_symbol[0]), signed_symbol(
@@ -639,6 +1326,11 @@ module tb_jj_dsp
                 int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
                 signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
                 int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
+        $fwrite(trace_handle, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", held_ctrl[cycle%16],
+                held_adapt[cycle%16], held_freeze[cycle%16],
+                (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
+                checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
+                checksum[CoefDfe]);
       end else if (trace_handle != 0) begin
         $fclose(trace_handle);
         trace_handle = 0;
@@ -874,6 +1566,7 @@ module tb_jj_dsp
       return;
     end
     start = first_valid + warmup;
+    if (start < c0 + score_from) start = c0 + score_from;
     best_lag = -1;
     best_match = -1;
     count = 0;
@@ -962,8 +1655,9 @@ module tb_jj_dsp
     for (int segment = 0; segment < segment_count; segment++) begin
       score_segment(segment, latency[segment]);
       if (lat_expect > 0 && latency[segment] != -2) begin
-        if (latency[segment] < 0) fail($sformatf("segment %0d: latency not measured", segment));
-        else begin
+        if (latency[segment] < 0) begin
+          if (require_latency != 0) fail($sformatf("segment %0d: latency not measured", segment));
+        end else begin
           if (latency[segment] != lat_expect) begin
             fail($sformatf(
                  "segment %0d: data latency %0d, specified %0d",
@@ -1001,6 +1695,19 @@ module tb_jj_dsp
     $display(
         "TB STATS cycles=%0d segments=%0d apb_transfers=%0d apb_errors=%0d apb_reads_checked=%0d",
         cycle, segment_count, apb_transfers, apb_errors, apb_reads_checked);
+    $display(
+        "TB COEFS moves=%0d,%0d,%0d,%0d,%0d frozen_clocks=%0d,%0d,%0d,%0d,%0d faults=%0d watch_changes=%0d",
+        class_moves[0], class_moves[1], class_moves[2], class_moves[3], class_moves[4],
+        frozen_clocks[0], frozen_clocks[1], frozen_clocks[2], frozen_clocks[3], frozen_clocks[4],
+        coef_faults, watch_changes);
+    $display("TB WINDOWS total=%0d checked=%0d,%0d,%0d,%0d,%0d misses=%0d,%0d,%0d,%0d,%0d",
+             window_total, window_checked[0], window_checked[1], window_checked[2],
+             window_checked[3], window_checked[4], window_misses[0], window_misses[1],
+             window_misses[2], window_misses[3], window_misses[4]);
+    $display("TB TRAINING origin=%0d far_mode=%0d local_mode=%0d",
+             (segments > 0) ? training_origin - segment_c0[0] : training_origin, far_mode,
+             local_mode);
+    if (miss_handle != 0) $fclose(miss_handle);
     $display("TB STATS phase_moves=%0d gain_compared=%0d pga_gain=%0d,%0d,%0d,%0d", phase_moves,
              gain_compared, pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]);
     $display(
@@ -1130,6 +1837,22 @@ module tb_jj_dsp
       fail($sformatf("PATH_BREAKS reads %0d on a clean channel", count));
   endtask
 
+  // a scheduled run: the path starts from regs.txt, the schedule moves it on
+  task automatic run_adapt();
+    logic [31:0] count;
+    replay({case_dir, "/regs.txt"});
+    if (segments == 0) begin
+      fail("regs.txt did not start the path");
+      return;
+    end
+    run_schedule();
+    if (cycle > segment_c0[0] + cycles) fail("the schedule ran past the end of the run");
+    wait_until(segment_c0[0] + cycles);
+    apb_read(RegPathBreaks, count);
+    apb_idle();
+    $display("TB PATH_BREAKS %0d", count);
+  endtask
+
   task automatic stop_path();
     apb_write(RegCtrl, regs.shadow_value(RegCtrl) & ~32'h1);
     apb_write(RegCommit, 32'h1);
@@ -1188,6 +1911,7 @@ module tb_jj_dsp
   task automatic core_reset_assert_model();
     wait_until(core_block_start + 1);
     regs.core_reset();
+    log_active(cycle);
     coefs_reset = 1;
     phase_change_clock = cycle;
   endtask
@@ -1201,6 +1925,7 @@ module tb_jj_dsp
       begin
         wait_until(core_block_end + 1);
         regs.core_release();
+        log_active(cycle);
         phase_change_clock = cycle;
       end
     join_none
@@ -1506,11 +2231,22 @@ module tb_jj_dsp
     tx_symbol     = '0;
 
     read_settings();
-    random_source = new(seed);
-    noise_source  = new(seed + 32'h1000_0000);
-    apb_random    = new(seed + 32'h2000_0000);
-    encoder       = new(random_source);
-    regs          = new(VARIANT);
+    random_source  = new(seed);
+    noise_source   = new(seed + 32'h1000_0000);
+    apb_random     = new(seed + 32'h2000_0000);
+    local_source   = new(seed + 32'h3000_0000);
+    encoder        = new(random_source);
+    local_encoder  = new(local_source);
+    far_training   = new(!master[0]);
+    local_training = new(master[0]);
+    regs           = new(VARIANT);
+    log_active(0);
+    build_tables();
+    read_schedule();
+    if (miss_name != "") begin
+      miss_handle = $fopen(miss_name, "w");
+      if (miss_handle == 0) fail($sformatf("cannot write %s", miss_name));
+    end
     if (case_dir != "") load_channel();
     $display("TB START test=%s variant=%0d seed=%0d case=%s", test_name, VARIANT, seed, case_dir);
 
@@ -1530,6 +2266,7 @@ module tb_jj_dsp
       "gain":    run_gain();
       "apb":     run_apb();
       "resets":  run_resets();
+      "adapt":   run_adapt();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
     wait_clocks(4);
