@@ -234,7 +234,7 @@ def build_case(options):
         noise_var = (noise_sigma * pga_gain(codes[pair]) / adc_lsb()) ** 2 + 1.0 / 12.0
         weights, cursor, snr_out, source = design_equalizer(h, noise_var)
         ffe, gain, dfe, residual = quantize(weights, h, cursor)
-        if residual > MAX_RESIDUAL:
+        if residual > MAX_RESIDUAL and not options.preset:
             raise ValueError(f"pair {pair}: residual ISI peak {residual:.3f} symbol after quantization")
         pairs.append({"mean_abs_adc": mean_abs_adc(h, noise_sigma * pga_gain(codes[pair]) / adc_lsb(),
                                                    options.seed),
@@ -266,6 +266,7 @@ def build_case(options):
 
     meta = {
         "variant": variant,
+        "master": options.master,
         "seed": options.seed,
         "length_m": options.length,
         "pair_lengths_m": lengths,
@@ -304,8 +305,11 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
     read(REG_SHADOW_STATE, 0)
 
     # sampling phase and gains first, so the phase walk ends before the path starts
-    write(REG_PHASE_OVR, (1 << 8) | phase, "phase and gain overrides")
-    write(REG_GAIN_OVR, (1 << 31) | sum(code << (8 * pair) for pair, code in enumerate(codes)))
+    if options.preset:
+        write(REG_PHASE_OVR, (1 << 8) | phase, "phase override, gain from the AGC")
+    else:
+        write(REG_PHASE_OVR, (1 << 8) | phase, "phase and gain overrides")
+        write(REG_GAIN_OVR, (1 << 31) | sum(code << (8 * pair) for pair, code in enumerate(codes)))
     read(REG_SHADOW_STATE, 1)
     write(REG_COMMIT, 1)
     read(REG_SHADOW_STATE, 0)
@@ -320,8 +324,21 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
         write(REG_AGC_CFG, min(target, 1023) | (options.agc_win << 12) | (options.agc_hyst << 16)
               | (options.agc_attack << 24), "AGC")
 
+    if options.agc_target is not None:
+        write(REG_AGC_CFG, options.agc_target | (options.agc_win << 12) | (options.agc_hyst << 16)
+              | (options.agc_attack << 24), "AGC")
+
     if options.dc_step is not None:
         write(REG_DC_CFG, options.dc_step, "DC restore")
+
+    for text in options.reg:
+        address, value = (int(item, 0) for item in text.split("="))
+        write(address, value)
+
+    if options.preset:
+        write_start(lines, write, options)
+        path.write_text("\n".join(lines) + "\n")
+        return
 
     for pair, design in enumerate(pairs):
         lines.append(f"# coefficients of physical pair {pair}")
@@ -342,13 +359,20 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
         for tap, value in enumerate(design["dfe"], start=1):
             read(coef_addr(CLASS_DFE, pair, tap), value)
 
-    control = CTRL_TRELLIS | CTRL_LOC_OK | (CTRL_AGC if options.agc_target_db is not None else 0)
-    control |= CTRL_DC if options.dc_en else 0
+    write_start(lines, write, options)
+    path.write_text("\n".join(lines) + "\n")
+
+
+def write_start(lines, write, options):
+    if options.ctrl is not None:
+        control = options.ctrl
+    else:
+        control = CTRL_TRELLIS | CTRL_LOC_OK | (CTRL_AGC if options.agc_target_db is not None else 0)
+        control |= CTRL_DC if options.dc_en else 0
     write(REG_CTRL, control, "start")
     write(REG_COMMIT, 1)
     write(REG_CTRL, control | 1)
     write(REG_COMMIT, 1)
-    path.write_text("\n".join(lines) + "\n")
 
 
 def load_cable_row(folder, name, phase):
@@ -409,6 +433,11 @@ def main(argv=None):
     parser.add_argument("--agc-win", type=int, default=6, help="AGC window, log2 samples")
     parser.add_argument("--agc-hyst", type=int, default=4)
     parser.add_argument("--agc-attack", type=int, default=2)
+    parser.add_argument("--agc-target", type=int, help="AGC_CFG target in ADC LSB, enables the AGC fields")
+    parser.add_argument("--preset", type=int, default=0,
+                        help="1 leaves every coefficient at its reset value and the gain to the AGC")
+    parser.add_argument("--ctrl", type=lambda text: int(text, 0), help="CTRL word of the start, run bit added")
+    parser.add_argument("--reg", action="append", default=[], help="ADDR=VALUE written before the start")
     parser.add_argument("--out", required=True)
     options = parser.parse_args(argv)
     meta = build_case(options)
