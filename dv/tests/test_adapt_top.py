@@ -57,7 +57,7 @@ CLASS_INDEX    = {"ffe": 0, "gain": 1, "echo": 2, "next": 3, "dfe": 4}
 SILENT, TRAINING, DATA = 0, 1, 2
 
 # far-end preset tables and AGC of the adaptation cases
-AGC_TARGET     = 96
+AGC_TARGET     = 48
 AGC_WINDOW     = 8
 STEP_TIME      = (256 << 16) | 64   # stage 1 after 1024 clocks, stage 2 after 4096
 
@@ -200,6 +200,20 @@ DATA_SETTLE    = 32768
 CONVERGE_CASES = [("edge", 1), ("edge", 50), ("edge", 100), ("reach", 150)]
 
 
+def converged_period(e, reference, stop, window=1024):
+    """First period after which every window of the slicer MSE stays within the margin, or None."""
+    limit = reference * 10.0 ** (MSE_MARGIN_DB / 10.0)
+    starts = list(range(0, stop - window + 1, window))
+    settled = None
+    for start in starts:
+        if np.all(model.slicer_mse(e, start, start + window) <= limit):
+            if settled is None:
+                settled = start
+        else:
+            settled = None
+    return settled
+
+
 def converge_plan():
     plan = {"agc_end": AGC_CLOCKS}
     plan["echo_end"] = plan["agc_end"] + ECHO_CLOCKS
@@ -215,15 +229,14 @@ def converge_plan():
 def converge_schedule(plan):
     steps = Schedule()
     base = DC
-    steps.local(0, TRAINING)
-    steps.far(0, SILENT)
 
-    # gain set, then echo and NEXT against a zero target with the far end silent
+    # gain set on both training signals, then echo and NEXT against a zero target with the far end silent
+    steps.far(plan["agc_end"] - 16, SILENT)
     steps.commit(plan["agc_end"], (REG_CTRL, base | RUN), (REG_ADAPT_CTRL, MODE_ZERO | EN_ECHO | EN_NEXT))
 
     # far end trains: decision-directed acquisition, then reference-directed training
     steps.far(plan["echo_end"], TRAINING)
-    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | EN_ALL))
+    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | EN_DFE | EN_ECHO | EN_NEXT))
     steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
     for clock in range(plan["acquire_end"] + 2048, plan["reference_end"], 4096):
         steps.read(clock, REG_ADAPT_STAT)
@@ -247,13 +260,12 @@ def test_converge_from_reset(testbench, variant, length):
     folder, meta = make_case(f"adapt_{variant}_converge_{length}m", variant, "--length", str(length),
                              "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
                              "--preset", "1", "--agc-target", str(AGC_TARGET), "--agc-win", str(AGC_WINDOW),
-                             "--ctrl", str(AGC | DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_ZERO}",
-                             "--reg", f"0x{REG_STEP_TIME:X}={STEP_TIME}")
+                             "--ctrl", str(AGC | DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_ZERO}")
     converge_schedule(plan).write(folder)
     budget = plan["end"] + CYCLE_MARGIN + 8192
     ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
         "+test=adapt", f"+cycles={plan['end']}", "+max_errors=0", f"+score_from={plan['score_from']}",
-        f"+far_mode={SILENT}", f"+local_mode={TRAINING}"], budget)
+        f"+far_mode={TRAINING}", f"+local_mode={TRAINING}"], budget)
 
     # the reference generator must lock during reference-directed training
     locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT)
@@ -275,12 +287,16 @@ def test_converge_from_reset(testbench, variant, length):
     if np.any(excess_db > MSE_MARGIN_DB):
         problems.append(f"slicer MSE {measured} is {excess_db} dB above the float MMSE {reference}, "
                         f"margin {MSE_MARGIN_DB} dB")
+    converged = converged_period(result["e"], reference, plan["end"] - 16)
+    if converged is None or converged > LINK_BUDGET:
+        problems.append(f"the slicer MSE never settled within {MSE_MARGIN_DB} dB of the float MMSE")
     segment = tb_values(output, "TB SEGMENT 0 c0=")
     compared = int(segment.get("compared", 0)) if segment else 0
     if compared < DATA_COUNT:
         problems.append(f"{compared} quartets compared, {DATA_COUNT} required")
     report_line(f"converge {variant} {length} m", plan["end"], seconds + model_seconds, not problems,
-                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, converged data from period "
+                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, MSE settled at period {converged}, "
+                f"scored from period "
                 f"{plan['score_from']}, gain codes {codes.tolist()}, MSE excess dB {np.round(excess_db, 2).tolist()})")
     assert not problems, "\n".join(problems)
 
