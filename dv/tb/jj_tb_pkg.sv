@@ -510,6 +510,10 @@ package jj_tb_pkg;
           if (write) error = 1;
           else check_data = 0;
         end
+        RegAdaptStatus: begin
+          if (write || core_blocked) error = 1;
+          else check_data = 0;
+        end
         default: error = 1;
       endcase
     endfunction
