@@ -491,10 +491,6 @@ package jj_tb_pkg;
           if (write) error = 1;
           else rdata = {31'd0, uncommitted};
         end
-        RegAdaptStatus: begin
-          if (write || core_blocked) error = 1;
-          else check_data = 0;
-        end
         RegOvlFlags, RegOvlEvents, RegPathBreaks: begin
           if (write || core_blocked) error = 1;
           else check_data = (active[0][0] == 1'b0);

@@ -590,17 +590,29 @@ module tb_jj_dsp
   int store_id = -1;
   int store_data = 0;
   int read_seen[$];
+  int read_exact = 0;
+  bit read_exact_known = 0;
   bit adapt_seen = 0;
 
   // Until a class has adapted, the reference value is the written one. After
-  // that the read must return a value the coefficient held during the transfer.
+  // that the read must return the value held in the clock after the first
+  // access clock.
   function automatic void check_coef_read(logic [15:0] addr, logic [31:0] rdata,
                                           logic [31:0] expect_data);
     bit found;
     found = 0;
     foreach (read_seen[index])
     if (coef_read_word(int'(addr[14:2]), read_seen[index]) == rdata) found = 1;
-    if (!found) begin
+    if (read_exact_known && coef_read_word(int'(addr[14:2]), read_exact) != rdata) begin
+      fail($sformatf(
+           "APB read 0x%04x: 0x%08x, held in the clock after the first access clock 0x%08x",
+           addr,
+           rdata,
+           coef_read_word(
+               int'(addr[14:2]), read_exact
+           )
+           ));
+    end else if (!found) begin
       fail($sformatf(
            "APB read 0x%04x: 0x%08x, not held by the coefficient during the transfer", addr, rdata
            ));
@@ -638,9 +650,14 @@ module tb_jj_dsp
     waits = 0;
     wait_limit = !addr[15] ? 0 : (write ? 2 : 8);
     transfer_aborted = 0;
+    read_exact_known = 0;
     forever begin
       @(posedge clk);
       if (!write && addr[15]) read_seen.push_back(observed_word(int'(addr[14:2])));
+      if (!write && addr[15] && waits == 1) begin
+        read_exact = observed_word(int'(addr[14:2]));
+        read_exact_known = 1;
+      end
       if (!presetn) begin
         transfer_aborted = 1;
         break;
@@ -941,6 +958,19 @@ module tb_jj_dsp
     endcase
   endfunction
 
+  // LEAK field of each class
+  function automatic int leak_shift(int cls);
+    logic [31:0] leak;
+    leak = regs.active_value(RegLeak);
+    case (cls)
+      CoefFfe:  return int'(leak[3:0]);
+      CoefGain: return int'(leak[7:4]);
+      CoefEcho: return int'(leak[11:8]);
+      CoefNext: return int'(leak[15:12]);
+      default:  return int'(leak[19:16]);
+    endcase
+  endfunction
+
   // ADAPT_CTRL enable bit and FREEZE bit of each class
   function automatic int enable_bit(int cls);
     case (cls)
@@ -1124,7 +1154,7 @@ module tb_jj_dsp
                  coef_before[id],
                  coef_now[id]
                  ));
-    end else if (update < segment_c0[segment] + 10) begin
+    end else if (update < segment_c0[segment] + 10 && leak_shift(cls) == 0) begin
       coef_fault($sformatf("coefficient %0d moved before the first command with an error", id));
     end else if (!adapt[enable_bit(cls)] || freeze[freeze_bit(cls)]) begin
       coef_fault($sformatf(

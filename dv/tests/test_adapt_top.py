@@ -187,12 +187,13 @@ def float_mse(meta, codes):
 # -----------------------------------------------------------------------------
 # Convergence from reset coefficients
 # -----------------------------------------------------------------------------
-# Phases in clocks from c0. The reference phase follows a decision-directed
-# acquisition on the training signal, see ACQUIRE.
+# Phases in clocks from c0. A decision-directed acquisition ahead of the
+# reference phase was tried on 100 m and left out: with the DFE alone it did
+# not bring the reference to lock, and with every class it drove the slicer
+# gain to 0, where the three-level slicer decides 0 and the error vanishes.
 AGC_CLOCKS     = 6144
 ECHO_CLOCKS    = 24576
-ACQUIRE        = 16384
-REFERENCE      = 32768
+REFERENCE      = 49152
 DECISION       = 16384
 TRELLIS_CLOCKS = 8192
 DATA_SETTLE    = 32768
@@ -217,8 +218,7 @@ def converged_period(e, reference, stop, window=1024):
 def converge_plan():
     plan = {"agc_end": AGC_CLOCKS}
     plan["echo_end"] = plan["agc_end"] + ECHO_CLOCKS
-    plan["acquire_end"] = plan["echo_end"] + ACQUIRE
-    plan["reference_end"] = plan["acquire_end"] + REFERENCE
+    plan["reference_end"] = plan["echo_end"] + REFERENCE
     plan["decision_end"] = plan["reference_end"] + DECISION
     plan["data_mode"] = plan["decision_end"] + TRELLIS_CLOCKS
     plan["score_from"] = plan["data_mode"] + DATA_SETTLE
@@ -234,11 +234,10 @@ def converge_schedule(plan):
     steps.far(plan["agc_end"] - 16, SILENT)
     steps.commit(plan["agc_end"], (REG_CTRL, base | RUN), (REG_ADAPT_CTRL, MODE_ZERO | EN_ECHO | EN_NEXT))
 
-    # far end trains: decision-directed acquisition, then reference-directed training
+    # far end trains, every class adapts once the reference is locked
     steps.far(plan["echo_end"], TRAINING)
-    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | EN_DFE | EN_ECHO | EN_NEXT))
-    steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
-    for clock in range(plan["acquire_end"] + 2048, plan["reference_end"], 4096):
+    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
+    for clock in range(plan["echo_end"] + 2048, plan["reference_end"], 4096):
         steps.read(clock, REG_ADAPT_STAT)
 
     # decision-directed, then trellis, coded data and data-mode steps
@@ -269,7 +268,7 @@ def test_converge_from_reset(testbench, variant, length):
 
     # the reference generator must lock during reference-directed training
     locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT)
-             if plan["acquire_end"] < clock < plan["reference_end"]]
+             if plan["echo_end"] < clock < plan["reference_end"]]
     problems = [] if ok else ["testbench:\n" + text]
     if not locks or not any(value & 4 for value in locks):
         problems.append(f"ADAPT_STATUS.ref_locked never read 1 in reference mode: {locks}")
