@@ -2267,8 +2267,8 @@ module tb_jj_dsp
     local_source   = new(seed + 32'h3000_0000);
     encoder        = new(random_source);
     local_encoder  = new(local_source);
-    far_training   = new(!master[0]);
-    local_training = new(master[0]);
+    far_training   = new(master == 0);
+    local_training = new(master != 0);
     regs           = new(VARIANT);
     log_active(0);
     build_tables();

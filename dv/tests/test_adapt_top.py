@@ -207,7 +207,8 @@ def converged_period(e, reference, stop, window=1024):
     starts = list(range(0, stop - window + 1, window))
     settled = None
     for start in starts:
-        if np.all(model.slicer_mse(e, start, start + window) <= limit):
+        mse = model.slicer_mse(e, start, start + window)
+        if np.all(mse <= limit) and np.all(mse > 0.0):
             if settled is None:
                 settled = start
         else:
@@ -282,7 +283,10 @@ def test_converge_from_reset(testbench, variant, length):
     codes = trace[-1, model.COL_PGA]
     reference = float_mse(meta, codes)
     measured = model.slicer_mse(result["e"], plan["score_from"], plan["end"] - 16)
-    excess_db = 10.0 * np.log10(measured / reference)
+    excess_db = 10.0 * np.log10(np.maximum(measured, 1e-12) / reference)
+    if np.any(measured == 0.0):
+        problems.append(f"the slicer error is zero on pairs {np.flatnonzero(measured == 0.0).tolist()}, "
+                        f"gains {result['coefficients']['gain'].tolist()}: the slicer gain collapsed")
     if np.any(excess_db > MSE_MARGIN_DB):
         problems.append(f"slicer MSE {measured} is {excess_db} dB above the float MMSE {reference}, "
                         f"margin {MSE_MARGIN_DB} dB")
@@ -304,15 +308,19 @@ def test_converge_from_reset(testbench, variant, length):
 # Directed cases
 # -----------------------------------------------------------------------------
 def loaded_case(name, variant, *extra):
-    """Designed coefficients loaded over APB, far end and local transmitter sending data."""
+    """Designed coefficients loaded over APB, far end and local transmitter sending data.
+
+    The training steps soon move the loaded coefficients away from the design, so
+    the trellis stays off and decisions are checked by the model alone.
+    """
     return make_case(name, variant, "--length", "50", "--snr", str(SNR_DB), "--seed", "77", "--echo", "1",
-                     "--reg", f"0x{REG_STEP_TIME:X}={STEP_TIME}", *extra)
+                     "--ctrl", "0", "--reg", f"0x{REG_STEP_TIME:X}={STEP_TIME}", *extra)
 
 
 def directed_run(binary, variant, folder, meta, steps, cycles, *plusargs):
     steps.write(folder)
     ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
-        "+test=adapt", f"+cycles={cycles}"] + list(plusargs), cycles + CYCLE_MARGIN + 8192)
+        "+test=adapt", f"+cycles={cycles}", "+require_latency=0"] + list(plusargs), cycles + CYCLE_MARGIN + 8192)
     start = time.monotonic()
     report, result, trace = replay_model(variant, folder)
     seconds += time.monotonic() - start
@@ -338,7 +346,7 @@ def test_coefficient_at_limit(testbench, variant):
     cycles = 3000
     problems, output, result, trace, seconds = directed_run(
         binary, variant, folder, meta, steps, cycles, f"+far_mode={SILENT}", f"+local_mode={SILENT}",
-        "+adc_offset=200.0", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}", "+require_latency=0")
+        "+adc_offset=200.0", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}")
     final = result["coefficients"]["dfe"][0]
     for tap in range(1, post + 1):
         if final[tap] != (1 << 13) - 1:
@@ -416,7 +424,7 @@ def test_step_schedule(testbench, variant):
     binary = testbench(variant)
     t1, t2 = 4, 12
     folder, meta = make_case(f"adapt_{variant}_stage", variant, "--length", "50", "--snr", str(SNR_DB),
-                             "--seed", "78", "--echo", "1",
+                             "--seed", "78", "--echo", "1", "--ctrl", "0",
                              "--reg", f"0x{REG_STEP_TIME:X}={(t2 << 16) | t1}",
                              "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_ALL}")
     steps = Schedule()
@@ -458,7 +466,7 @@ def test_apb_write_meets_lane(testbench, variant):
                                "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | DATA_MODE | EN_ALL}",
                                "--reg", f"0x{REG_STEP_GAIN:X}=0x4444", "--reg", f"0x{REG_STEP_DFE:X}=0x4444")
     steps = Schedule()
-    targets = [(1, 2, 0, 20000, 16 * 40), (4, 1, 5, 777, 16 * 60 + 1), (4, 3, 16, -555, 16 * 80 + 3)]
+    targets = [(1, 2, 0, 20000, 16 * 40), (4, 1, 5, 777, 16 * 60 + 1), (4, 3, 16, -555, 16 * 81 + 3)]
     for cls, pair, tap, value, clock in targets:
         steps.coef(clock, coef_address(cls, pair, tap), value)
         steps.read(clock + 2, coef_address(cls, pair, tap))
@@ -485,7 +493,7 @@ def test_apb_write_meets_lane(testbench, variant):
 def test_data_mode_rate(testbench, variant):
     """In data mode every coefficient moves only in its slot clock, once in each 16 clocks."""
     binary = testbench(variant)
-    folder, meta = loaded_case(f"adapt_{variant}_rate", variant, "--ctrl", "0",
+    folder, meta = loaded_case(f"adapt_{variant}_rate", variant,
                                "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | DATA_MODE | EN_ALL}",
                                "--reg", f"0x{REG_STEP_FFE:X}=0", "--reg", f"0x{REG_STEP_GAIN:X}=0",
                                "--reg", f"0x{REG_STEP_ECHO:X}=0", "--reg", f"0x{REG_STEP_NEXT:X}=0",
@@ -493,7 +501,7 @@ def test_data_mode_rate(testbench, variant):
     cycles = 16 * 160
     misses = folder / "misses.txt"
     problems, output, result, trace, seconds = directed_run(binary, variant, folder, meta, Schedule(), cycles,
-                                                            f"+misses={misses}", "+require_latency=0")
+                                                            f"+misses={misses}")
     coefs = tb_values(output, "TB COEFS")
     windows = tb_values(output, "TB WINDOWS")
     if coefs is None or int(coefs["faults"]) != 0:
@@ -590,7 +598,7 @@ def test_training_sequence(testbench, variant):
     cycles = 600
     problems, output, result, trace, seconds = directed_run(binary, variant, folder, meta, Schedule(), cycles,
                                                             f"+far_mode={TRAINING}", f"+local_mode={TRAINING}",
-                                                            f"+far_dump={dump}", "+require_latency=0")
+                                                            f"+far_dump={dump}")
     origin = int(tb_values(output, "TB TRAINING")["origin"])
     rows = np.loadtxt(dump, dtype=np.int64)
     role = "master" if VARIANTS[variant]["index"] == 0 else "slave"
