@@ -29,6 +29,11 @@ File                                            Coverage
                                                 at two starts, random initial state, phase walk, gain
                                                 override and AGC, DC restore, echo and NEXT, resets alone,
                                                 random APB traffic, all against the model and the data
+``dv/tests/test_adapt_top.py``                  Convergence from reset coefficients at 1, 50 and 100 m
+                                                (EDGE) and 150 m (REACH), a lane held at its limit, freeze
+                                                of each class, step schedule in ADAPT_STATUS, APB write
+                                                meeting a lane update, data-mode slots and rate, both
+                                                training sequences, every clock against the model
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq
