@@ -187,10 +187,10 @@ def float_mse(meta, codes):
 # -----------------------------------------------------------------------------
 # Convergence from reset coefficients
 # -----------------------------------------------------------------------------
-# Phases in clocks from c0. A decision-directed acquisition ahead of the
-# reference phase was tried on 100 m and left out: with the DFE alone it did
-# not bring the reference to lock, and with every class it drove the slicer
-# gain to 0, where the three-level slicer decides 0 and the error vanishes.
+# Phases in clocks from c0. Reference mode follows the echo phase directly. A
+# decision-directed phase with every class enabled drove the slicer gain to 0,
+# where the three-level slicer decides 0 and the error vanishes, so it is not
+# used for acquisition.
 AGC_CLOCKS     = 6144
 ECHO_CLOCKS    = 24576
 REFERENCE      = 49152
@@ -251,7 +251,6 @@ def converge_schedule(plan):
     return steps
 
 
-@pytest.mark.long
 @pytest.mark.parametrize("variant,length", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length):
     binary = testbench(variant)
