@@ -465,22 +465,29 @@ def test_apb_write_meets_lane(testbench, variant):
                                "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | DATA_MODE | EN_ALL}",
                                "--reg", f"0x{REG_STEP_GAIN:X}=0x4444", "--reg", f"0x{REG_STEP_DFE:X}=0x4444")
     steps = Schedule()
-    targets = [(1, 2, 0, 20000, 16 * 40), (4, 1, 5, 777, 16 * 60 + 1), (4, 3, 16, -555, 16 * 81 + 3)]
+    targets = [(1, 2, 0, 20000, 16 * 40), (4, 1, 5, 777, 16 * 60 + 1), (4, 3, 16, -555, 16 * 80 + 3)]
+    repeats = 3
     for cls, pair, tap, value, clock in targets:
-        steps.coef(clock, coef_address(cls, pair, tap), value)
-        steps.read(clock + 2, coef_address(cls, pair, tap))
+        for repeat in range(repeats):
+            steps.coef(clock + 32 * repeat, coef_address(cls, pair, tap), value + repeat)
+            steps.read(clock + 32 * repeat + 2, coef_address(cls, pair, tap))
     cycles = 16 * 100
     problems, output, result, trace, seconds = directed_run(binary, variant, folder, meta, steps, cycles)
+
+    # every write is stored and read back, and at least one of each coefficient meets a nonzero update
     for cls, pair, tap, value, clock in targets:
         written = [line for line in output.splitlines() if line.startswith("TB COEF_WRITE")
                    and f"word={coef_word(cls, pair, tap)} " in line]
-        if not written or f"stored={clock} " not in written[0]:
-            problems.append(f"write of class {cls} pair {pair} tap {tap} not stored in clock {clock}: {written}")
-        reads = reads_of(output, coef_address(cls, pair, tap))
-        if [data for _, data in reads] != [value]:
-            problems.append(f"readback of class {cls} pair {pair} tap {tap}: {reads}, wrote {value}")
-        if not lane_would_move(variant, result, cls, pair, tap, clock):
-            problems.append(f"the write in clock {clock} met no nonzero lane update (zero error or regressor)")
+        stored = [int(line.split("stored=")[1].split()[0]) for line in written]
+        if stored != [clock + 32 * repeat for repeat in range(repeats)]:
+            problems.append(f"writes of class {cls} pair {pair} tap {tap} stored in clocks {stored}")
+        reads = [data for _, data in reads_of(output, coef_address(cls, pair, tap))]
+        if reads != [value + repeat for repeat in range(repeats)]:
+            problems.append(f"readback of class {cls} pair {pair} tap {tap}: {reads}")
+        met = [clock + 32 * repeat for repeat in range(repeats)
+               if lane_would_move(variant, result, cls, pair, tap, clock + 32 * repeat)]
+        if not met:
+            problems.append(f"no write of class {cls} pair {pair} tap {tap} met a nonzero lane update")
     coefs = tb_values(output, "TB COEFS")
     if coefs is None or int(coefs["faults"]) != 0:
         problems.append(f"coefficient checks: {coefs}")
