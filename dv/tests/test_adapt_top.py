@@ -3,7 +3,6 @@
 # Top-level adaptation tests of the receive DSP
 # =============================================================================
 
-import os
 import pathlib
 import re
 import subprocess
@@ -16,7 +15,7 @@ import pytest
 import test_top
 from test_top import REPO, VARIANTS, make_case, tb_passed, testbench  # noqa: F401
 
-sys.path.insert(0, os.environ.get("JJ_MODEL_DIR", str(REPO / "dv" / "model")))
+sys.path.insert(0, str(REPO / "dv" / "model"))
 import jj_cable  # noqa: E402
 import jj_float  # noqa: E402
 import jj_rx_model as model  # noqa: E402

@@ -3,7 +3,6 @@
 # Top-level tests of the receive DSP
 # =============================================================================
 
-import fcntl
 import json
 import os
 import pathlib
@@ -18,7 +17,7 @@ import jj_sim
 REPO = pathlib.Path(__file__).resolve().parents[2]
 BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
 DUT_FILES = os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f"))
-MODEL = pathlib.Path(os.environ.get("JJ_MODEL_DIR", REPO / "dv" / "model")) / "jj_rx_model.py"
+MODEL = REPO / "dv" / "model" / "jj_rx_model.py"
 GEN_CASE = REPO / "dv" / "tests" / "gen_case.py"
 TB_LIST = REPO / "dv" / "tb" / "tb.f"
 EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
@@ -59,17 +58,7 @@ def sources():
 
 
 def build(variant):
-    """Verilate the testbench once per variant; an up-to-date binary is reused.
-
-    Parallel workers share the binary, so the check and the build hold a lock.
-    """
-    BUILD.mkdir(parents=True, exist_ok=True)
-    with open(BUILD / f"obj_{variant}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(variant)
-
-
-def build_locked(variant):
+    """Verilate the testbench once per variant; an up-to-date binary is reused."""
     folder = BUILD / f"obj_{variant}"
     binary = folder / f"tb_{variant}"
     files = sources()
