@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed synth-units clean
+.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed ser-leak synth-units clean
 
 all: lint elab test
 
@@ -81,10 +81,18 @@ ser:
 clean:
 	rm -rf $(BUILD)
 
+# both variants run even when the first misses its target
 ser-fixed:
 	@mkdir -p $(BUILD)/ser
-	$(PYTHON) dv/model/jj_ser_fixed.py --variant edge --out $(BUILD)/ser/fixed_edge.txt --cache $(BUILD)/ser/fixed
-	$(PYTHON) dv/model/jj_ser_fixed.py --variant reach --out $(BUILD)/ser/fixed_reach.txt --cache $(BUILD)/ser/fixed
+	@status=0; for v in $(VARIANTS); do \
+	  $(PYTHON) dv/model/jj_ser_fixed.py --variant $$v --out $(BUILD)/ser/fixed_$$v.txt \
+	    --cache $(BUILD)/ser/fixed || status=1; \
+	done; exit $$status
+
+ser-leak:
+	@mkdir -p $(BUILD)/ser
+	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --out $(BUILD)/ser/leak_edge.txt
+	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --out $(BUILD)/ser/leak_reach.txt
 
 # unit synthesis and timing at the slow corner, outside the repository
 SYN_BUILD ?= $(abspath ..)/jj_dsp_syn

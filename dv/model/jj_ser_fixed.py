@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
 # jj_ser_fixed.py
-# Bit-exact hybrid decoder SER on the cable channels
+# Bit-exact hybrid SER with adapted coefficients
 # =============================================================================
 import argparse
+import functools
 import hashlib
 import json
 import multiprocessing
@@ -24,148 +25,248 @@ import jj_trellis as trellis  # noqa: E402
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
-TAIL_WEIGHT      = 0.3           # postcursor tail weight of the remedy FFE
-QUARTETS         = 1_000_000     # counted quartets per point
+QUARTETS         = 1_000_000     # counted quartets per point and seed
 CHUNKS           = 6             # independent runs of the model per point
 WARMUP           = 1024          # quartets dropped at the start of each run
 WORKERS          = 3
-SEED             = 1
-SNR_STEP         = 0.5           # dB
+SEEDS            = (1, 2, 3)     # noise seeds of the measurement
+ADAPT_SEED       = 101           # noise seed of the adaptation run
 SNR_GRID         = 0.25          # dB
 TARGET_SER       = floating.TARGET_SER
 
 PGA_HEADROOM     = 7.0 / 8.0     # worst-case far-end peak over ADC full scale
-FFE_PEAK_CODE    = 30000         # largest FFE coefficient magnitude
-SUM_PEAK_LSB     = 1900          # worst-case noise-free |s| in ADC LSB
-FFE_ONE          = 8192
-SUM_ONE          = 16            # sum point words per ADC LSB
-DFE_ONE          = 2048
+PEAK_SIGMAS      = 4.5           # echo and NEXT peak over their RMS
+RATIO_LIMIT      = 3.0           # largest FFE tap over the cursor tap
+TIMING_PAIR      = 0
 
-RECORD           = 2             # layout of a cached run
+# adaptation run, in clocks
+ACQUIRE_CLOCKS   = 32768         # decision mode on the training symbols
+TRAIN_CLOCKS     = 16 * 4096 + 16384
+CANCEL_CLOCKS    = 16 * 4096 + 16384
+DATA_CLOCKS      = 65536
+SWITCH_LEAD      = 512           # decision mode starts this long before coded data
+
+ALIGN_DELAY      = 2             # echo file tap 0 lines up with canceller tap 0
 FULL_STREAMS     = 64
 FULL_SYMBOLS     = 16384
+RECORD           = 3             # layout of a cached result
+
+ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
 VARIANTS = {
-    "edge":  {"length": 100, "inside": 1, "depth": 16, "target_db": 1.0, "float_start": 20.0},
-    "reach": {"length": 150, "inside": 2, "depth": 24, "target_db": 0.5, "float_start": 23.0},
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 8, "loss_start": 0.5,
+              "gain_preset": 8192},
+    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 8, "loss_start": 0.5,
+              "gain_preset": 16384},
 }
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 DEFAULT_CACHE = ROOT / "build" / "ser" / "fixed"
-MODEL_FILES = ("jj_cable.py", "jj_trellis.py", "jj_float.py", "jj_rx_model.py", "jj_decoder_model.py")
+MODEL_FILES = ("jj_cable.py", "jj_trellis.py", "jj_float.py", "jj_rx_model.py", "jj_decoder_model.py",
+               "jj_ser_fixed.py")
 
 
 # -----------------------------------------------------------------------------
-# Front end and coefficients
+# Channel, sampling phase and front end
 # -----------------------------------------------------------------------------
-def pga_code(length):
-    """Largest gain code at which the worst symbol pattern of every phase fits the headroom."""
+def pga_code(length, echo=False):
+    """Largest gain code at which the received signal fits the headroom."""
     taps, _ = floating.channel_phases(length)
     peak = 2.0 * np.abs(taps).sum(axis=1).max()
+    if echo:
+        power = floating.SYMBOL_POWER * ((cable.echo_response(length) ** 2).sum(axis=-1).max()
+                                         + (cable.next_response(length) ** 2).sum(axis=(1, 2)).max())
+        peak += PEAK_SIGMAS * np.sqrt(power / cable.OVERSAMPLE)
     fitting = [code for code in range(32)
                if peak * 10.0 ** (cable.pga_gain_db(code) / 20.0) <= PGA_HEADROOM * cable.ADC_FULL_SCALE]
     if not fitting:
-        raise ValueError(f"{length} m: the far-end peak does not fit the ADC at code 0")
+        raise ValueError(f"{length} m: the received peak does not fit the ADC at code 0")
     return fitting[-1]
 
 
-def adc_lsb_per_volt(code):
-    lsb = 2.0 * cable.ADC_FULL_SCALE / (1 << cable.ADC_BITS)
-    return 10.0 ** (cable.pga_gain_db(code) / 20.0) / lsb
+def held_design(channel, noise_variance, lag):
+    """Unbiased MMSE-DFE SNR with FFE taps 0 and 1 held at zero and the cursor on tap 2.
+
+    Returns (snr in dB, largest tap over the cursor tap).
+    """
+    size = channel.size
+    conv = np.zeros((model.FFE_TAPS, size + model.FFE_TAPS - 1))
+    for tap in range(model.FFE_TAPS):
+        conv[tap, tap:tap + size] = channel
+    free = conv[model.FFE_CURSOR:]
+    delay = lag + model.FFE_CURSOR
+    weight = np.ones(conv.shape[1])
+    weight[delay + 1:delay + 1 + model.DFE_TAPS] = 0.0
+    target = np.zeros(conv.shape[1])
+    target[delay] = 1.0
+    gram = floating.SYMBOL_POWER * (free * weight) @ free.T + noise_variance * np.eye(free.shape[0])
+    taps = np.linalg.solve(gram, floating.SYMBOL_POWER * (free * weight) @ target)
+    combined = taps @ free
+    taps, combined = taps / combined[delay], combined / combined[delay]
+    residual = combined.copy()
+    residual[delay:delay + 1 + model.DFE_TAPS] = 0.0
+    error = floating.SYMBOL_POWER * (residual ** 2).sum() + noise_variance * (taps ** 2).sum()
+    return 10.0 * np.log10(floating.SYMBOL_POWER / error), np.abs(taps).max() / abs(taps[0])
 
 
-def design_point(variant, snr_db, weight):
-    """Float FFE design at one SNR, quantized into the coefficient formats."""
-    figures = VARIANTS[variant]
-    length, inside = figures["length"], figures["inside"]
-    design = floating.best_phase(length, snr_db, weight, inside if weight else floating.POSTCURSORS)
-    code = pga_code(length)
-    channel_lsb = design["channel"] * adc_lsb_per_volt(code)
-    delay = design["delay"]
+@functools.lru_cache(maxsize=64)
+def timing_phase(length, snr_db):
+    """Sampling phase and cursor lag that the timing loop is taken to hold.
 
-    # FFE scale
-    # The float weights are scaled to fill the coefficient range, then pulled
-    # back if the worst noise-free sum point would come near saturation.
-    scale = FFE_PEAK_CODE / (FFE_ONE * np.abs(design["weights"]).max())
-    combined = np.convolve(design["weights"] * scale, channel_lsb)
-    worst = 2.0 * np.abs(combined).sum()
-    if worst > SUM_PEAK_LSB:
-        scale *= SUM_PEAK_LSB / worst
-    ffe = np.round(design["weights"] * scale * FFE_ONE).astype(np.int64)
-
-    # slicer gain from the quantized cursor
-    combined_lsb = np.convolve(ffe / FFE_ONE, channel_lsb)
-    cursor_lsb = combined_lsb[delay]
-    gain = int(round((model.EQ_ONE << model.GAIN_SHIFT) / (SUM_ONE * cursor_lsb)))
-    if not 0 < gain < 1 << model.GAIN_W:
-        raise ValueError(f"slicer gain {gain} is out of range")
-
-    # DFE from the quantized response
-    combined_symbol = combined_lsb * SUM_ONE * gain / (1 << model.GAIN_SHIFT) / model.EQ_ONE
-    post = combined_symbol[delay + 1:delay + 1 + model.DFE_TAPS]
-    dfe = np.zeros(model.DFE_TAPS + 1, dtype=np.int64)
-    dfe[1:] = np.round(post * DFE_ONE).astype(np.int64)
-    limit = 1 << (model.DFE_COEF_W - 1)
-    if np.any(np.abs(ffe) >= 1 << (model.FFE_COEF_W - 1)) or np.any((dfe < -limit) | (dfe >= limit)):
-        raise ValueError("coefficient out of range")
-
-    return {
-        "phase": int(design["phase"]), "channel": design["channel"], "noise_variance": design["noise_variance"],
-        "code": code, "lag": delay - model.FFE_CURSOR,
-        "ffe": ffe, "gain": gain, "dfe": dfe,
-        "cursor": float(combined_symbol[delay]), "post": post,
-        "worst_sum_lsb": float(2.0 * np.abs(combined_lsb).sum()),
-    }
+    The timing pair has no precursor taps, so the phase is the one with the
+    best MMSE-DFE SNR for that pair, among phases whose design keeps the
+    cursor tap the largest within RATIO_LIMIT.
+    """
+    taps, power = floating.channel_phases(length)
+    noise_variance = power / 10.0 ** (snr_db / 10.0)
+    best = None
+    for phase in range(cable.OVERSAMPLE):
+        peak = int(np.argmax(np.abs(taps[phase])))
+        for lag in (peak - 1, peak):
+            snr, ratio = held_design(taps[phase], noise_variance, lag)
+            if lag >= 1 and ratio <= RATIO_LIMIT and (best is None or snr > best[0]):
+                best = (snr, phase, lag)
+    return best[1], best[2]
 
 
-def coefficients_of(point):
-    return {
-        "ffe":  np.tile(point["ffe"], (model.NUM_PAIRS, 1)),
-        "gain": np.full(model.NUM_PAIRS, point["gain"], dtype=np.int64),
-        "dfe":  np.tile(point["dfe"], (model.NUM_PAIRS, 1)),
-    }
+def link_point(variant, snr_db, echo):
+    """Everything about one channel and SNR that the runs need."""
+    length = VARIANTS[variant]["length"]
+    taps, power = floating.channel_phases(length)
+    phase, lag = timing_phase(length, round(snr_db, 3))
+    point = {"variant": variant, "snr_db": snr_db, "echo": bool(echo), "phase": phase, "lag": lag,
+             "channel": taps[phase], "noise_variance": power / 10.0 ** (snr_db / 10.0),
+             "code": pga_code(length, echo)}
+    if echo:
+        point["echo_taps"] = np.array([cable.sampled_channel(response, phase, 0, cable.ECHO_TAPS)
+                                       for response in cable.echo_response(length)])
+        point["next_taps"] = np.array([[cable.sampled_channel(response, phase, 0, cable.NEXT_TAPS)
+                                        for response in paths] for paths in cable.next_response(length)])
+    return point
 
 
-def path_config(code):
+def received(point, far, local, rng):
+    """ADC samples [n, 4] for far-end symbols and local transmit symbols."""
+    n = far.shape[0]
+    volts = np.stack([np.convolve(far[:, pair], point["channel"])[:n] for pair in range(model.NUM_PAIRS)], axis=1)
+    if point["echo"]:
+        for pair in range(model.NUM_PAIRS):
+            volts[:, pair] += np.convolve(local[:, pair], point["echo_taps"][pair])[:n]
+            for path in range(model.NEXT_PATHS):
+                source = (pair + 1 + path) % model.NUM_PAIRS
+                volts[:, pair] += np.convolve(local[:, source], point["next_taps"][pair, path])[:n]
+    volts += rng.normal(0.0, np.sqrt(point["noise_variance"]), volts.shape)
+    return cable.adc_convert(volts, point["code"])
+
+
+def path_config(point):
     return {"run": 1, "trellis_en": 1, "agc_en": 0, "dc_en": 0,
-            "gain_ovr_en": 1, "gain_ovr": [code] * model.NUM_PAIRS,
+            "gain_ovr_en": 1, "gain_ovr": [point["code"]] * model.NUM_PAIRS, "align_delay": ALIGN_DELAY,
             "map_phys": [0, 1, 2, 3], "map_invert": [0, 0, 0, 0], "skew": [0, 0, 0, 0]}
 
 
 # -----------------------------------------------------------------------------
-# One run of the model
+# Adaptation
 # -----------------------------------------------------------------------------
-def run_chunk(job):
-    """Errors of one independent run, counted over quartets WARMUP .. WARMUP + counted - 1."""
-    variant, point, counted, seed, chunk = job
+def adaptation_plan(echo):
+    """Segments of the adaptation run: (clocks, far source, local on, mode, data mode, class enables)."""
+    line = ENABLE["ffe"] | ENABLE["gain"] | ENABLE["dfe"]
+    cancel = ENABLE["echo"] | ENABLE["next"]
+
+    # The gain is held while the eye opens, because in decision mode it
+    # shrinks towards zero whenever the slicer decides 0.
+    plan = [(ACQUIRE_CLOCKS, "training", False, model.MODE_DECISION, 0, line & ~ENABLE["gain"]),
+            (TRAIN_CLOCKS, "training", False, model.MODE_REFERENCE, 0, line)]
+    if echo:
+        plan.append((CANCEL_CLOCKS, "training", True, model.MODE_REFERENCE, 0, cancel))
+    plan.append((DATA_CLOCKS, "coded", echo, model.MODE_DECISION, 1, line | (cancel if echo else 0)))
+    return plan
+
+
+def adaptation_inputs(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
+    """ADC samples, transmit symbols and per-clock controls of the whole adaptation run."""
+    plan = [(max(64, int(segment[0] * clocks_scale)),) + segment[1:] for segment in adaptation_plan(point["echo"])]
+    n = sum(segment[0] for segment in plan)
+    rng = np.random.default_rng([seed, int(round(point["snr_db"] * 100))])
+
+    coded_start = min(n, sum(segment[0] for segment in plan if segment[1] == "training") + SWITCH_LEAD)
+    far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
+    far[:coded_start] = trellis.tsg_symbols("master", coded_start)
+    local = np.zeros((n, model.NUM_PAIRS), dtype=np.int64)
+
+    fields = {name: np.zeros(n, dtype=np.int64) for name in ("mode", "data_mode", "adapt_en", "trellis_en")}
+    clock = 0
+    for clocks, _, local_on, mode, data_mode, enables in plan:
+        if local_on:
+            local[clock:clock + clocks] = trellis.encode_batch(rng, 1, clocks)[0]
+        fields["mode"][clock:clock + clocks] = mode
+        fields["data_mode"][clock:clock + clocks] = data_mode
+        fields["adapt_en"][clock:clock + clocks] = enables
+        fields["trellis_en"][clock:clock + clocks] = data_mode
+        clock += clocks
+
+    config = path_config(point)
+    config.update(fields)
+    config.update({"timing_hold": 1, "timing_pair": TIMING_PAIR,
+                   "leak": {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": int(leak)}})
+    return received(point, far, local, rng), local, config, plan
+
+
+def adapt(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
+    """Adapt from the reset coefficients with the bit-exact model and return the final set.
+
+    Every coefficient starts at its reset value except the slicer gain, which
+    takes the variant's preset. The run acquires in decision mode on the
+    training symbols with the gain held, trains in
+    reference mode, optionally trains the cancellers with the local
+    transmitter on, and ends in data mode on coded data with the data-mode
+    steps. The receiver is the slave, so the far end runs the master
+    polynomial.
+    """
+    adc, local, config, plan = adaptation_inputs(point, leak, clocks_scale, seed)
+    preset = {"gain": np.full(model.NUM_PAIRS, VARIANTS[point["variant"]]["gain_preset"], dtype=np.int64)}
+    result = model.simulate(adc, local, config, preset, point["variant"], master=0)
+    final = {name: np.asarray(value, dtype=np.int64) for name, value in result["coefficients"].items()}
+    error = np.asarray(result["e"], dtype=np.int64)
+    tail = error[-max(1, plan[-1][0] // 2):]
+    return {
+        "coefficients": final,
+        "errors": error,
+        "lock": np.asarray(result["lock"], dtype=bool),
+        "stage": np.asarray(result["stage"], dtype=np.int64),
+        "clocks": int(adc.shape[0]),
+        "final_error_rms": (np.sqrt((tail.astype(np.float64) ** 2).mean(axis=0)) / model.EQ_ONE).tolist(),
+        "locked_fraction": float(np.asarray(result["lock"], dtype=bool).mean()),
+    }
+
+
+# -----------------------------------------------------------------------------
+# Frozen run of the model
+# -----------------------------------------------------------------------------
+def run_frozen(job):
+    """Errors of one independent run with frozen coefficients, counted after WARMUP."""
+    point, coefficients, counted, seed, chunk = job
+    variant = point["variant"]
     latency = decoder.lat_total(variant)
     lag = point["lag"]
     n = WARMUP + counted + latency + lag
 
     rng = np.random.default_rng([seed, chunk])
-    symbols = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
-    noise = rng.normal(0.0, np.sqrt(point["noise_variance"]), (n, model.NUM_PAIRS))
-    volts = np.stack([np.convolve(symbols[:, pair], point["channel"])[:n] for pair in range(model.NUM_PAIRS)],
-                     axis=1) + noise
-    adc = cable.adc_convert(volts, point["code"])
+    far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
+    local = trellis.encode_batch(rng, 1, n)[0].astype(np.int64) if point["echo"] else np.zeros_like(far)
+    adc = received(point, far, local, rng)
 
-    result = model.simulate(adc, np.zeros_like(adc), path_config(point["code"]),
-                            coefficients_of(point), variant)
+    config = path_config(point)
+    frozen = {name: np.asarray(value, dtype=np.int64) for name, value in coefficients.items()}
+    result = model.simulate(adc, local, config, frozen, variant)
 
     window = slice(WARMUP, WARMUP + counted)
     if not result["valid_index"][window].all():
         raise RuntimeError(f"{variant} chunk {chunk}: decoder output not valid in the counted window")
     decided = result["rx_index"][window]
-    sent = symbols[WARMUP - lag:WARMUP - lag + counted]
+    sent = far[WARMUP - lag:WARMUP - lag + counted]
+    wrong = decided != sent
     breaks = result["path_break_index"][window]
-
-    # best-survivor output
-    # Emission is enabled on every other index only, so the output stage takes
-    # the best survivor each time. The same y and ACS give half the quartets.
-    emission = (np.arange(n) % 2) == 0
-    best, _, _ = decoder.decode(result["y_log"], result["post"], emission, variant)
-    chosen = emission[window]
-    best_wrong = best[window][chosen] != sent[chosen]
 
     eq_high = (1 << (model.EQ_W - 1)) - 1
     sum_high = (1 << (model.SUM_W - 1)) - 1
@@ -173,39 +274,20 @@ def run_chunk(job):
     return {
         "quartets": counted,
         "symbols": counted * model.NUM_PAIRS,
-        "errors": int((decided != sent).sum()),
-        "quartet_errors": int((decided != sent).any(axis=1).sum()),
+        "errors": int(wrong.sum()),
+        "pair_errors": wrong.sum(axis=0).tolist(),
+        "quartet_errors": int(wrong.any(axis=1).sum()),
         "path_breaks": int(breaks.sum()),
-        "break_runs": int(breaks.any()),
-        "first_break": int(np.argmax(breaks)) if breaks.any() else -1,
-        "best_symbols": int(best_wrong.size),
-        "best_errors": int(best_wrong.sum()),
         "adc_clips": int(full_scale.sum()),
-        "sum_saturations": int((np.abs(result["s"]) >= sum_high).sum()),
-        "eq_saturations": int((np.abs(result["z"]) >= eq_high).sum() + (np.abs(result["y"]) >= eq_high).sum()),
+        "saturations": int((np.abs(result["s"]) >= sum_high).sum() + (np.abs(result["z"]) >= eq_high).sum()
+                           + (np.abs(result["y"]) >= eq_high).sum()),
     }
 
 
-def measure_point(variant, snr_db, weight, quartets, chunks=1, seed=SEED, pool=None, cache=None):
-    """Decoded 1D symbol errors of the bit-exact path at one SNR, summed over chunks."""
-    point = design_point(variant, snr_db, weight)
-    counted = -(-quartets // chunks)
-    jobs = [(variant, point, counted, seed, chunk) for chunk in range(chunks)]
-    keys = [cache.key(job) if cache else None for job in jobs]
-    results = [cache.get(key) if cache else None for key in keys]
-    missing = [index for index, found in enumerate(results) if found is None]
-    if missing:
-        todo = [jobs[index] for index in missing]
-        done = pool.map(run_chunk, todo, chunksize=1) if pool else [run_chunk(job) for job in todo]
-        for index, value in zip(missing, done):
-            results[index] = value
-            if cache:
-                cache.put(keys[index], value)
-    total = {name: sum(result[name] for result in results) for name in results[0] if name != "first_break"}
-    total["first_breaks"] = [result["first_break"] for result in results]
+def total_of(results):
+    total = {name: sum(result[name] for result in results) for name in results[0] if name != "pair_errors"}
+    total["pair_errors"] = [sum(values) for values in zip(*(result["pair_errors"] for result in results))]
     total["ser"] = total["errors"] / total["symbols"]
-    total["best_ser"] = total["best_errors"] / total["best_symbols"]
-    total["point"] = point
     return total
 
 
@@ -220,7 +302,23 @@ def model_key():
     return digest.hexdigest()[:12]
 
 
-class ChunkCache:
+def _encode(value):
+    if isinstance(value, np.ndarray):
+        return {"array": value.tolist(), "dtype": str(value.dtype)}
+    if isinstance(value, dict):
+        return {key: _encode(item) for key, item in value.items()}
+    return value
+
+
+def _decode(value):
+    if isinstance(value, dict) and "array" in value and "dtype" in value:
+        return np.array(value["array"], dtype=value["dtype"])
+    if isinstance(value, dict):
+        return {key: _decode(item) for key, item in value.items()}
+    return value
+
+
+class Store:
     """JSON store of finished runs, one file per variant, keyed by every input of the run."""
 
     def __init__(self, folder, variant):
@@ -229,158 +327,211 @@ class ChunkCache:
         self.data = json.loads(self.path.read_text()) if self.path.exists() else {}
 
     @staticmethod
-    def key(job):
-        variant, point, counted, seed, chunk = job
-        inputs = {
-            "record": RECORD, "variant": variant, "counted": counted, "seed": seed, "chunk": chunk, "warmup": WARMUP,
-            "phase": point["phase"], "code": point["code"], "lag": point["lag"],
-            "noise_variance": repr(float(point["noise_variance"])),
-            "channel": hashlib.sha1(np.ascontiguousarray(point["channel"]).tobytes()).hexdigest(),
-            "ffe": point["ffe"].tolist(), "gain": point["gain"], "dfe": point["dfe"].tolist(),
-        }
-        return hashlib.sha1(json.dumps(inputs, sort_keys=True).encode()).hexdigest()
+    def key(*inputs):
+        return hashlib.sha1(json.dumps([RECORD] + [_encode(item) for item in inputs], sort_keys=True,
+                                       default=str).encode()).hexdigest()
 
     def get(self, key):
-        return self.data.get(key)
+        value = self.data.get(key)
+        return None if value is None else _decode(value)
 
     def put(self, key, value):
         stored = json.loads(self.path.read_text()) if self.path.exists() else {}
         stored.update(self.data)
-        stored[key] = value
+        stored[key] = _encode(value)
         self.data = stored
         temporary = self.path.with_suffix(f".{os.getpid()}.tmp")
-        temporary.write_text(json.dumps(self.data, indent=1, sort_keys=True))
+        temporary.write_text(json.dumps(self.data, sort_keys=True))
         os.replace(temporary, self.path)
 
 
+def point_inputs(point):
+    return {name: (hashlib.sha1(np.ascontiguousarray(value).tobytes()).hexdigest()
+                   if isinstance(value, np.ndarray) else value) for name, value in point.items()}
+
+
 # -----------------------------------------------------------------------------
-# SER curves
+# Measurement
 # -----------------------------------------------------------------------------
+class Study:
+    """Adapted coefficients and frozen-run SER of one variant, with a cache."""
+
+    def __init__(self, variant, leak, quartets, pool=None, store=None, log=print):
+        self.variant = variant
+        self.leak = leak
+        self.quartets = quartets
+        self.pool = pool
+        self.store = store
+        self.log = log
+        self.adapted = {}
+
+    def adaptation(self, snr_db, echo):
+        point = link_point(self.variant, snr_db, echo)
+        key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), ADAPT_SEED)
+        found = self.store.get(key) if self.store else None
+        if found is None:
+            began = time.time()
+            run = adapt(point, self.leak)
+            found = {"coefficients": run["coefficients"], "final_error_rms": run["final_error_rms"],
+                     "locked_fraction": run["locked_fraction"], "clocks": run["clocks"],
+                     "seconds": time.time() - began}
+            if self.store:
+                self.store.put(key, found)
+            self.log(f"  adapted at {snr_db:.2f} dB{' with echo and NEXT' if echo else ''} in "
+                     f"{found['seconds']:.0f} s, final error RMS "
+                     + " ".join(f"{value:.3f}" for value in found["final_error_rms"]))
+        return point, found
+
+    def measure(self, snr_db, seed, echo=False):
+        point, adapted = self.adaptation(snr_db, echo)
+        counted = -(-self.quartets // CHUNKS)
+        jobs = [(point, adapted["coefficients"], counted, seed, chunk) for chunk in range(CHUNKS)]
+        keys = [Store.key("frozen", point_inputs(point), self.leak, counted, seed, chunk, WARMUP,
+                          adapted["coefficients"]) for chunk in range(CHUNKS)]
+        results = [self.store.get(key) if self.store else None for key in keys]
+        missing = [index for index, found in enumerate(results) if found is None]
+        if missing:
+            began = time.time()
+            todo = [jobs[index] for index in missing]
+            done = self.pool.map(run_frozen, todo, chunksize=1) if self.pool else [run_frozen(job) for job in todo]
+            for index, value in zip(missing, done):
+                results[index] = value
+                if self.store:
+                    self.store.put(keys[index], value)
+            total = total_of(results)
+            self.log(f"  seed {seed} {snr_db:6.2f} dB{' echo' if echo else ''}  SER {total['ser']:.3e} "
+                     f"({total['errors']} errors, {total['path_breaks']} breaks) ({time.time() - began:.0f} s)")
+        total = total_of(results)
+        total["adapted"] = adapted
+        total["point"] = point
+        return total
+
+
 def snap(snr_db):
     return round(snr_db / SNR_GRID) * SNR_GRID
 
 
-def fixed_curve(variant, weight, start_db, quartets, pool, cache, log):
-    """Walk the SNR grid until 1e-4 is bracketed, then one point more on each side.
+def bracket(measure, start_db, symbols, limit=24):
+    """Walk the grid from start_db until TARGET_SER is bracketed by neighbours.
 
-    The walk runs for the decoder output and again for the best-survivor
-    output, sharing the measured points. Returns (rows, {series: (snr, bounded)}).
+    Returns (points {snr: ser}, snr at target or None, bounded flag).
     """
     points = {}
 
-    def measure(snr_db, series):
+    def at(snr_db):
         snr_db = snap(snr_db)
         if snr_db not in points:
-            began = time.time()
-            points[snr_db] = measure_point(variant, snr_db, weight, quartets, CHUNKS, SEED, pool, cache)
-            total = points[snr_db]
-            log(f"  weight {weight:g} {snr_db:6.2f} dB  SER {total['ser']:.3e} ({total['errors']} errors, "
-                f"{total['break_runs']} runs with breaks)  best survivor {total['best_ser']:.3e}  "
-                f"({time.time() - began:.0f} s)")
-        return points[snr_db][series]
+            points[snr_db] = measure(snr_db)
+        return points[snr_db]
 
-    results = {}
-    for series, symbols in (("ser", "symbols"), ("best_ser", "best_symbols")):
-        snr = snap(start_db)
-        ser = measure(snr, series)
-        direction = 1.0 if ser >= TARGET_SER else -1.0
-        for _ in range(40):
-            snr += direction * SNR_STEP
-            ser = measure(snr, series)
-            if (direction > 0 and ser < TARGET_SER) or (direction < 0 and ser >= TARGET_SER):
-                break
-        above = min(snr_db for snr_db, total in points.items() if total[series] < TARGET_SER)
-        measure(above + SNR_STEP, series)
-        below = max(snr_db for snr_db, total in points.items() if total[series] >= TARGET_SER)
-        measure(below - SNR_STEP, series)
-
-        # midpoint of the first bracket, because a 0.5 dB step is as coarse as the REACH margin
-        rows = sorted(points.items())
-        for (low, low_total), (high, high_total) in zip(rows, rows[1:]):
-            if low_total[series] >= TARGET_SER > high_total[series]:
-                if high - low > SNR_GRID:
-                    measure((low + high) / 2.0, series)
-                break
-
-        rows = sorted(points.items())
-        floor = 1.0 / min(total[symbols] for _, total in rows)
-        results[series] = floating.snr_at_target([(snr_db, total[series]) for snr_db, total in rows], floor)
-    return sorted(points.items()), results
+    snr = snap(start_db)
+    direction = SNR_GRID if at(snr) >= TARGET_SER else -SNR_GRID
+    for _ in range(limit):
+        snr += direction
+        ser = at(snr)
+        if (direction > 0 and ser < TARGET_SER) or (direction < 0 and ser >= TARGET_SER):
+            break
+    value, bounded = floating.snr_at_target(sorted(points.items()), 1.0 / symbols)
+    return points, value, bounded
 
 
-def float_reference(variant, folder):
-    """Float full-trellis curve from the jj_float cache, computed when missing."""
+def float_reference(variant, seed, folder):
+    """Floating-point full-trellis SNR at the target for one seed."""
     figures = VARIANTS[variant]
     cache = floating.Cache(folder)
-    return floating.ser_curve(cache, figures["length"], "full", floating.POSTCURSORS, floating.FULL_DEPTH, 0.0,
-                              FULL_STREAMS, FULL_SYMBOLS, figures["float_start"])
+
+    def measure(snr_db):
+        ser, _, _ = cache.point(figures["length"], snr_db, "full", floating.POSTCURSORS, floating.FULL_DEPTH, 0.0,
+                                FULL_STREAMS, FULL_SYMBOLS, seed)
+        return ser
+
+    counted = FULL_STREAMS * 4 * (FULL_SYMBOLS - floating.FULL_DEPTH - floating.WARMUP)
+    return bracket(measure, figures["float_start"], counted)
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def format_snr(snr_db, bounded):
+def format_snr(snr_db, bounded=False):
     if snr_db is None:
         return "not found"
     return f"{snr_db:.2f}" + ("*" if bounded else "")
 
 
-def report_text(variant, quartets, reference, curves, elapsed):
-    figures = VARIANTS[variant]
-    full_points, full_snr, full_bounded = reference
-    code = pga_code(figures["length"])
-    lines = [
-        f"variant {variant}, cable {figures['length']} m, cable key {floating.cable_key()}, model key {model_key()}",
-        f"bit-exact path jj_rx_model.simulate, trellis on, DC restore off, no echo or NEXT, PGA code {code} "
-        f"({float(cable.pga_gain_db(code)):+.2f} dB)",
-        f"{CHUNKS} runs x {-(-quartets // CHUNKS)} quartets per point after {WARMUP} warm-up quartets, "
-        f"SER per 1D symbol, target {TARGET_SER:g}",
-        "far-end channel without the transformer high-pass (ideal baseline-wander restore)",
-        "best survivor: same y and ACS, output stage re-seeded on every other quartet (half the quartets)",
-        "",
-        f"{'decoder':52s} {'SNR@1e-4':>9s} {'loss dB':>8s} {'target':>7s} {'result':>7s}",
-        f"{'float, full trellis, 16 inside, depth 32':52s} {format_snr(full_snr, full_bounded):>9s} "
-        f"{'-':>8s} {'-':>7s} {'-':>7s}",
-    ]
-    verdict = None
-    for name, weight, (rows, results) in curves:
-        for series, label in (("ser", "decoder output"), ("best_ser", "best survivor")):
-            snr_target, bounded = results[series]
-            if snr_target is None or full_snr is None:
-                loss, result = "-", "unknown"
-            else:
-                loss = f"{snr_target - full_snr:.2f}"
-                result = "met" if snr_target - full_snr <= figures["target_db"] else "missed"
-            if series == "best_ser":
-                result = "(diag)"
-            elif weight == TAIL_WEIGHT:
-                verdict = result
-            lines.append(f"{name + ', ' + label:52s} {format_snr(snr_target, bounded):>9s} {loss:>8s} "
-                         f"{figures['target_db']:7.1f} {result:>7s}")
-    lines.append("* upper point had no errors and was counted as one error")
-    lines.append("")
+def summary(values):
+    found = [value for value in values if value is not None]
+    if len(found) != len(values) or not found:
+        return None, None
+    return float(np.mean(found)), float(max(found) - min(found))
 
-    lines.append("float full trellis points (SNR dB: SER): "
-                 + ", ".join(f"{snr_db:.2f}: {ser:.2e}" for snr_db, ser in full_points))
-    for name, weight, (rows, _) in curves:
+
+def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, adapted_rows, elapsed):
+    figures = VARIANTS[variant]
+    length = figures["length"]
+    lines = [
+        f"variant {variant}, cable {length} m, cable key {floating.cable_key()}, model key {model_key()}",
+        f"bit-exact adaptation and path (jj_rx_model.simulate), tail leak LEAK.DFE = {leak}, other leaks 0, "
+        f"reset step tables and STEP_TIME, timing hold on pair {TIMING_PAIR}",
+        f"adaptation: {ACQUIRE_CLOCKS} clocks decision mode on training symbols, {TRAIN_CLOCKS} reference mode, "
+        f"{DATA_CLOCKS} data mode on coded data (plus {CANCEL_CLOCKS} canceller training with echo), "
+        f"noise seed {ADAPT_SEED}, once per SNR point",
+        f"frozen runs: {CHUNKS} runs x {-(-quartets // CHUNKS)} quartets per point after {WARMUP} warm-up "
+        f"quartets, SER per 1D symbol, target {TARGET_SER:g}",
+        "far-end channel without the transformer high-pass (ideal baseline-wander restore), PGA override, DC "
+        "restore off",
+        f"float reference: full trellis, 16 postcursors inside, depth {floating.FULL_DEPTH}, "
+        f"{FULL_STREAMS} x {FULL_SYMBOLS} quartets per point",
+        "",
+        f"{'seed':>4s} {'float SNR@1e-4':>15s} {'hybrid SNR@1e-4':>16s} {'loss dB':>8s}",
+    ]
+    for (seed, float_snr, float_bounded), (_, hybrid_snr, hybrid_bounded) in zip(reference, hybrid):
+        loss = "-" if float_snr is None or hybrid_snr is None else f"{hybrid_snr - float_snr:.2f}"
+        lines.append(f"{seed:4d} {format_snr(float_snr, float_bounded):>15s} "
+                     f"{format_snr(hybrid_snr, hybrid_bounded):>16s} {loss:>8s}")
+    float_mean, float_spread = summary([row[1] for row in reference])
+    hybrid_mean, hybrid_spread = summary([row[1] for row in hybrid])
+    verdict = "unknown"
+    if float_mean is not None and hybrid_mean is not None:
+        loss = hybrid_mean - float_mean
+        verdict = "met" if loss <= figures["target_db"] else "missed"
+        lines.append(f"{'mean':>4s} {float_mean:15.2f} {hybrid_mean:16.2f} {loss:8.2f}")
+        lines.append(f"{'span':>4s} {float_spread:15.2f} {hybrid_spread:16.2f}")
+    lines.append(f"loss target {figures['target_db']:.1f} dB: {verdict}")
+    lines.append("* upper point had no errors and was counted as one error")
+
+    if echo_rows:
         lines.append("")
-        lines.append(name)
-        lines.append(f"{'SNR dB':>7s} {'phase':>5s} {'quartets':>9s} {'symbols':>9s} {'errors':>7s} {'SER':>9s} "
-                     f"{'breaks':>7s} {'runs':>4s} {'best sym':>9s} {'best err':>8s} {'best SER':>9s} "
-                     f"{'clips':>5s} {'sat':>4s}")
-        for snr_db, total in rows:
-            lines.append(f"{snr_db:7.2f} {total['point']['phase']:5d} {total['quartets']:9d} {total['symbols']:9d} "
-                         f"{total['errors']:7d} {total['ser']:9.2e} {total['path_breaks']:7d} "
-                         f"{total['break_runs']:4d} {total['best_symbols']:9d} {total['best_errors']:8d} "
-                         f"{total['best_ser']:9.2e} {total['adc_clips']:5d} "
-                         f"{total['sum_saturations'] + total['eq_saturations']:4d}")
-        middle_snr, middle = rows[len(rows) // 2]
-        point = middle["point"]
-        lines.append(f"at {middle_snr:.2f} dB: FFE {' '.join(str(value) for value in point['ffe'])}, "
-                     f"gain {point['gain']}, cursor {point['cursor']:.4f}, worst |s| {point['worst_sum_lsb']:.0f} LSB")
-        lines.append(f"  DFE f1..f16 {' '.join(str(value) for value in point['dfe'][1:])}")
+        lines.append("with echo and NEXT from the cable model, cancelled by the adapted cancellers (not the target)")
+        for seed, snr_db, bounded in echo_rows:
+            lines.append(f"{seed:4d} {'':>15s} {format_snr(snr_db, bounded):>16s}")
+
     lines.append("")
-    lines.append("breaks: path breaks in the counted quartets, runs: runs with at least one path break")
+    lines.append(f"{'case':>6s} {'seed':>4s} {'SNR dB':>7s} {'phase':>5s} {'lag':>3s} {'code':>4s} "
+                 f"{'symbols':>9s} {'errors':>7s} {'SER':>9s} {'errors by pair':>24s} {'breaks':>6s} "
+                 f"{'clips':>5s} {'sat':>4s}")
+    for case, seed, snr_db, total in adapted_rows:
+        point = total["point"]
+        lines.append(f"{case:>6s} {seed:4d} {snr_db:7.2f} {point['phase']:5d} {point['lag']:3d} {point['code']:4d} "
+                     f"{total['symbols']:9d} {total['errors']:7d} {total['ser']:9.2e} "
+                     f"{' '.join(str(value) for value in total['pair_errors']):>24s} {total['path_breaks']:6d} "
+                     f"{total['adc_clips']:5d} {total['saturations']:4d}")
+
+    shown = {}
+    for case, _, snr_db, total in adapted_rows:
+        shown.setdefault((case, snr_db), total)
+    lines.append("")
+    lines.append("adapted coefficients (pair 0 is the timing pair, pair 1 shown as well)")
+    for (case, snr_db), total in sorted(shown.items()):
+        adapted = total["adapted"]
+        coefficients = adapted["coefficients"]
+        lines.append(f"{case} {snr_db:.2f} dB: error RMS after adaptation "
+                     + " ".join(f"{value:.3f}" for value in adapted["final_error_rms"])
+                     + f", locked {adapted['locked_fraction']:.2f} of the run, {adapted['seconds']:.0f} s")
+        for pair in (0, 1):
+            lines.append(f"  pair {pair} FFE {' '.join(str(value) for value in coefficients['ffe'][pair])}, "
+                         f"gain {coefficients['gain'][pair]}")
+            lines.append(f"  pair {pair} DFE f1..f16 {' '.join(str(value) for value in coefficients['dfe'][pair][1:])}")
+    lines.append("")
     lines.append(f"run time {elapsed:.0f} s")
     return "\n".join(lines) + "\n", verdict
 
@@ -389,39 +540,66 @@ def report_text(variant, quartets, reference, curves, elapsed):
 # Command line
 # -----------------------------------------------------------------------------
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="SER of the bit-exact hybrid decoder")
+    parser = argparse.ArgumentParser(description="SER of the bit-exact hybrid with adapted coefficients")
     parser.add_argument("--variant", choices=sorted(VARIANTS), required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--symbols", type=int, default=QUARTETS, help="counted quartets per SNR point")
+    parser.add_argument("--leak", type=int, default=-1, help="LEAK.DFE (default: the variant's reset value)")
+    parser.add_argument("--quartets", type=int, default=QUARTETS, help="counted quartets per SNR point and seed")
+    parser.add_argument("--seeds", default=",".join(str(seed) for seed in SEEDS))
+    parser.add_argument("--echo-seeds", default="1", help="seeds of the run with echo and NEXT, empty for none")
     parser.add_argument("--cache", default=str(DEFAULT_CACHE))
-    parser.add_argument("--float-cache", default="", help="jj_float cache folder (default CACHE/float)")
     parser.add_argument("--workers", type=int, default=WORKERS)
     arguments = parser.parse_args(argv)
 
     variant = arguments.variant
+    figures = VARIANTS[variant]
+    leak = figures["leak"] if arguments.leak < 0 else arguments.leak
+    seeds = [int(value) for value in arguments.seeds.split(",") if value]
+    echo_seeds = [int(value) for value in arguments.echo_seeds.split(",") if value]
     started = time.time()
 
     def log(text):
         print(text, flush=True)
 
-    float_folder = arguments.float_cache or str(pathlib.Path(arguments.cache) / "float")
-    reference = float_reference(variant, float_folder)
-    log(f"{variant}: float full trellis {format_snr(reference[1], reference[2])} dB")
-    if reference[1] is None:
-        print("float reference not found", file=sys.stderr)
-        return 2
+    float_folder = pathlib.Path(arguments.cache) / "float"
+    reference = []
+    for seed in seeds:
+        _, snr_db, bounded = float_reference(variant, seed, float_folder)
+        reference.append((seed, snr_db, bounded))
+        log(f"{variant}: float full trellis, seed {seed}: {format_snr(snr_db, bounded)} dB")
 
-    cache = ChunkCache(arguments.cache, variant)
-    inside = VARIANTS[variant]["inside"]
-    curves = []
+    store = Store(arguments.cache, variant)
+    hybrid, echo_rows, adapted_rows = [], [], []
     with multiprocessing.Pool(max(1, min(arguments.workers, WORKERS))) as pool:
-        for name, weight in ((f"bit-exact hybrid, tail weight {TAIL_WEIGHT:g}", TAIL_WEIGHT),
-                             (f"bit-exact hybrid, plain MMSE FFE", 0.0)):
-            log(f"{variant}: {name}, {inside} inside")
-            curve = fixed_curve(variant, weight, reference[1] + 0.5, arguments.symbols, pool, cache, log)
-            curves.append((name, weight, curve))
+        study = Study(variant, leak, arguments.quartets, pool, store, log)
+        symbols = arguments.quartets * model.NUM_PAIRS
+        for seed, float_snr, _ in reference:
+            start = (float_snr if float_snr is not None else figures["float_start"]) + figures["loss_start"]
+            totals = {}
 
-    text, verdict = report_text(variant, arguments.symbols, reference, curves, time.time() - started)
+            def measure(snr_db, seed=seed, totals=totals):
+                totals[snr_db] = study.measure(snr_db, seed)
+                return totals[snr_db]["ser"]
+
+            log(f"{variant}: bit-exact hybrid, leak {leak}, seed {seed}")
+            _, snr_db, bounded = bracket(measure, start, symbols)
+            hybrid.append((seed, snr_db, bounded))
+            adapted_rows += [("line", seed, key, value) for key, value in sorted(totals.items())]
+        for seed in echo_seeds:
+            start = (hybrid[0][1] or figures["float_start"]) + 0.25
+            totals = {}
+
+            def measure(snr_db, seed=seed, totals=totals):
+                totals[snr_db] = study.measure(snr_db, seed, echo=True)
+                return totals[snr_db]["ser"]
+
+            log(f"{variant}: bit-exact hybrid with echo and NEXT, seed {seed}")
+            _, snr_db, bounded = bracket(measure, start, symbols)
+            echo_rows.append((seed, snr_db, bounded))
+            adapted_rows += [("echo", seed, key, value) for key, value in sorted(totals.items())]
+
+    text, verdict = report_text(variant, leak, arguments.quartets, seeds, reference, hybrid, echo_rows,
+                                adapted_rows, time.time() - started)
     out = pathlib.Path(arguments.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text(text)

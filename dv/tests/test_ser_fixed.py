@@ -1,26 +1,116 @@
 # =============================================================================
 # test_ser_fixed.py
-# Error counter of the bit-exact SER run
+# Error counting and adaptation hand-off of the SER run
 # =============================================================================
 import pathlib
 import sys
 
+import numpy as np
+
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import jj_cable as cable  # noqa: E402
+import jj_decoder_model as decoder  # noqa: E402
+import jj_rx_model as model  # noqa: E402
 import jj_ser_fixed as ser  # noqa: E402
+import jj_trellis as trellis  # noqa: E402
 
-QUARTETS = 20000
+QUARTETS = 6000
+LAG = 3
+CODE = 16
 
 
+# -----------------------------------------------------------------------------
+# Flat channel
+# -----------------------------------------------------------------------------
+def flat_point(snr_db, echo=False):
+    """Channel without ISI whose cursor is 64 ADC LSB, so the reset gain puts a symbol at 128."""
+    volts_per_lsb = 2.0 * cable.ADC_FULL_SCALE / (1 << cable.ADC_BITS) / 10.0 ** (cable.pga_gain_db(CODE) / 20.0)
+    channel = np.zeros(8)
+    channel[LAG] = 64.0 * volts_per_lsb
+    power = 11.0 / 6.0 * channel[LAG] ** 2
+    point = {"variant": "edge", "snr_db": snr_db, "echo": echo, "phase": 0, "lag": LAG, "channel": channel,
+             "noise_variance": power / 10.0 ** (snr_db / 10.0), "code": CODE}
+    if echo:
+        point["echo_taps"] = np.zeros((model.NUM_PAIRS, 4))
+        point["next_taps"] = np.zeros((model.NUM_PAIRS, model.NEXT_PATHS, 4))
+    return point
+
+
+def reset_set():
+    return {name: value for name, value in model.reset_coefficients("edge").items()}
+
+
+def direct_count(point, seed, chunk, counted):
+    """Errors of one frozen run, counted here from the symbols and the model's decoder output."""
+    latency = decoder.lat_total("edge")
+    n = ser.WARMUP + counted + latency + LAG
+    rng = np.random.default_rng([seed, chunk])
+    far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
+    local = np.zeros_like(far)
+    adc = ser.received(point, far, local, rng)
+    result = model.simulate(adc, local, ser.path_config(point), reset_set(), "edge")
+    decided = result["rx_index"][ser.WARMUP:ser.WARMUP + counted]
+    sent = far[ser.WARMUP - LAG:ser.WARMUP - LAG + counted]
+    return int((decided != sent).sum())
+
+
+# -----------------------------------------------------------------------------
+# Counting
+# -----------------------------------------------------------------------------
 def test_clean_at_high_snr():
-    total = ser.measure_point("edge", 30.0, ser.TAIL_WEIGHT, QUARTETS)
+    total = ser.run_frozen((flat_point(40.0), reset_set(), QUARTETS, 1, 0))
     assert total["symbols"] == 4 * QUARTETS
     assert total["errors"] == 0
     assert total["path_breaks"] == 0
     assert total["adc_clips"] == 0
 
 
-def test_errors_counted_at_low_snr():
-    total = ser.measure_point("edge", 16.0, ser.TAIL_WEIGHT, QUARTETS)
-    assert total["symbols"] == 4 * QUARTETS
-    assert 1e-3 < total["ser"] < 0.75
+def test_count_matches_direct_count():
+    point = flat_point(9.0)
+    total = ser.run_frozen((point, reset_set(), QUARTETS, 5, 2))
+    assert total["errors"] == direct_count(point, 5, 2, QUARTETS)
+    assert 1e-3 < total["errors"] / total["symbols"] < 0.5
+    assert sum(total["pair_errors"]) == total["errors"]
     assert total["quartet_errors"] <= total["errors"] <= 4 * total["quartet_errors"]
+
+
+def test_totals_and_bracket():
+    runs = [ser.run_frozen((flat_point(9.0), reset_set(), 2000, 5, chunk)) for chunk in range(2)]
+    total = ser.total_of(runs)
+    assert total["symbols"] == 2 * 4 * 2000
+    assert total["errors"] == runs[0]["errors"] + runs[1]["errors"]
+
+    # log-linear SER model, crossing 1e-4 at 20.4 dB
+    def measure(snr_db):
+        return 10.0 ** (-4.0 - (snr_db - 20.4))
+
+    points, snr_db, bounded = ser.bracket(measure, 19.0, 4_000_000)
+    assert not bounded
+    assert abs(snr_db - 20.4) < 1e-9
+    assert min(points) < 20.4 < max(points)
+
+
+# -----------------------------------------------------------------------------
+# Adaptation hand-off
+# -----------------------------------------------------------------------------
+def test_adaptation_hand_off():
+    point = flat_point(30.0)
+    run = ser.adapt(point, 8, clocks_scale=0.1)
+    coefficients = run["coefficients"]
+
+    # holds and lock
+    assert (coefficients["ffe"][:, model.FFE_CURSOR] == 8192).all()
+    assert (coefficients["ffe"][ser.TIMING_PAIR, :model.FFE_CURSOR] == 0).all()
+    plan = ser.adaptation_inputs(point, 8, clocks_scale=0.1)[3]
+    training = slice(plan[0][0] + plan[1][0] // 2, plan[0][0] + plan[1][0])
+    assert plan[1][3] == model.MODE_REFERENCE
+    assert run["lock"][training].all()
+    assert max(run["final_error_rms"]) < 0.15
+    assert run["clocks"] == len(run["errors"])
+
+    # the frozen run uses exactly the adapted set
+    stored = ser._decode(ser._encode(coefficients))
+    for name, value in coefficients.items():
+        assert np.array_equal(stored[name], value)
+    total = ser.run_frozen((point, stored, 2000, 1, 0))
+    assert total["errors"] == 0

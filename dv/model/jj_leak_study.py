@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+# =============================================================================
+# jj_leak_study.py
+# Tail leak exploration with a fast adaptive loop
+# =============================================================================
+"""Quick sign-error LMS loop for choosing the tail leak of the DFE class.
+
+The loop follows the arithmetic of the receive path and of the update lanes,
+but it applies each error in the clock of its own sample, so it is not cycle
+exact. It runs many settings at once, one row per setting and pair. The
+figures of record come from the bit-exact adaptation of jj_rx_model, through
+jj_ser_fixed.
+
+    python3 dv/model/jj_leak_study.py --variant edge --out FILE
+"""
+import argparse
+import multiprocessing
+import pathlib
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import jj_adapt_fast as fast  # noqa: E402
+import jj_ser_fixed as fixed  # noqa: E402
+import jj_trellis as trellis  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+LEAKS            = tuple(range(0, 16))
+STUDY_QUARTETS   = 200_000
+STUDY_CHUNKS     = 3
+
+
+# -----------------------------------------------------------------------------
+# Study
+# -----------------------------------------------------------------------------
+def default_schedule(data_clocks):
+    """Reset step tables, reference training through stage 2, then data mode on coded data."""
+    decoded = {name: [(word >> (4 * stage)) & 0xF for stage in range(4)]
+               for name, word in (("ffe", 0xA864), ("gain", 0xCA86), ("dfe", 0xA975))}
+    t1, t2 = 1024, 4096
+    decide = fixed.TRAIN_CLOCKS
+    data_start = decide
+    return {"steps": decoded, "t1": t1, "t2": t2, "decide": decide, "data_start": data_start,
+            "clocks": data_start + data_clocks}
+
+
+def reference_of(symbols, lag):
+    reference = np.zeros_like(symbols)
+    reference[lag:] = symbols[:-lag]
+    return reference
+
+
+def _adapt_exact(job):
+    point, leak = job
+    return fixed.adapt(point, leak)
+
+
+def exact_rows(point, leaks, quartets, pool):
+    """SER of the frozen bit-exact path after the model's own adaptation, one row per leak."""
+    adapted = pool.map(_adapt_exact, [(point, leak) for leak in leaks], chunksize=1)
+    jobs = []
+    for run in adapted:
+        jobs += [(point, run["coefficients"], quartets // STUDY_CHUNKS, 11, chunk) for chunk in range(STUDY_CHUNKS)]
+    done = pool.map(fixed.run_frozen, jobs, chunksize=1)
+    rows = []
+    for position, (leak, run) in enumerate(zip(leaks, adapted)):
+        total = fixed.total_of(done[position * STUDY_CHUNKS:(position + 1) * STUDY_CHUNKS])
+        rows.append((leak, total, float(np.mean(run["final_error_rms"])), run["coefficients"]["dfe"][1, 1:]))
+    return rows
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="tail leak exploration")
+    parser.add_argument("--variant", choices=sorted(fixed.VARIANTS), required=True)
+    parser.add_argument("--snr", type=float, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--leaks", default=",".join(str(value) for value in LEAKS))
+    parser.add_argument("--quartets", type=int, default=STUDY_QUARTETS)
+    parser.add_argument("--workers", type=int, default=3)
+    parser.add_argument("--data-clocks", type=int, default=65536)
+    parser.add_argument("--exact", action="store_true", help="adapt with the bit-exact model instead")
+    arguments = parser.parse_args(argv)
+
+    variant = arguments.variant
+    leaks = [int(value) for value in arguments.leaks.split(",")]
+    schedule = default_schedule(arguments.data_clocks)
+    point = fixed.link_point(variant, arguments.snr, False)
+    started = time.time()
+    if arguments.exact:
+        with multiprocessing.Pool(arguments.workers) as pool:
+            rows = exact_rows(point, leaks, arguments.quartets, pool)
+        header = "bit-exact adaptation of jj_ser_fixed.adapt"
+    else:
+        rows = fast_rows(point, variant, leaks, schedule, arguments)
+        header = (f"fast loop with ideal reference for {schedule['decide']} clocks, then "
+                  f"{arguments.data_clocks} clocks of data mode")
+
+    lines = [f"variant {variant}, {arguments.snr:.2f} dB, phase {point['phase']}, lag {point['lag']}, "
+             f"PGA code {point['code']}, {arguments.quartets} quartets per leak, {header}",
+             f"{'leak':>4s} {'SER':>9s} {'errors':>7s} {'by pair':>24s} {'breaks':>7s} {'err rms':>8s}  "
+             f"DFE f1..f16 (pair 1)"]
+    for leak, total, error_rms, dfe in rows:
+        lines.append(f"{leak:4d} {total['ser']:9.2e} {total['errors']:7d} "
+                     f"{' '.join(str(value) for value in total['pair_errors']):>24s} {total['path_breaks']:7d} "
+                     f"{error_rms:8.4f}  " + " ".join(str(value) for value in dfe))
+    lines.append(f"run time {time.time() - started:.0f} s")
+    text = "\n".join(lines) + "\n"
+    pathlib.Path(arguments.out).parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(arguments.out).write_text(text)
+    print(text, end="")
+    return 0
+
+
+def fast_rows(point, variant, leaks, schedule, arguments):
+    """SER of the frozen bit-exact path after the fast loop, one row per leak."""
+    started = time.time()
+
+    # training symbols, then coded data
+    rng = np.random.default_rng([fixed.ADAPT_SEED, 0])
+    far = trellis.encode_batch(rng, 1, schedule["clocks"])[0].astype(np.int64)
+    far[:schedule["decide"]] = trellis.tsg_symbols("master", schedule["decide"])
+    adc = fixed.received(point, far, np.zeros_like(far), rng)
+    adapted = fast.adapt_fast(adc, reference_of(far, point["lag"]), variant, leaks, schedule, fixed.TIMING_PAIR)
+    print(f"adaptation {time.time() - started:.0f} s", flush=True)
+
+    jobs = []
+    for coefficients in adapted:
+        frozen = {name: coefficients[name] for name in ("ffe", "gain", "dfe")}
+        jobs += [(point, frozen, arguments.quartets // STUDY_CHUNKS, 11, chunk) for chunk in range(STUDY_CHUNKS)]
+    with multiprocessing.Pool(arguments.workers) as pool:
+        done = pool.map(fixed.run_frozen, jobs, chunksize=1)
+
+    rows = []
+    for position, (leak, coefficients) in enumerate(zip(leaks, adapted)):
+        total = fixed.total_of(done[position * STUDY_CHUNKS:(position + 1) * STUDY_CHUNKS])
+        rows.append((leak, total, float(coefficients["error_rms"].mean()), coefficients["dfe"][1, 1:]))
+    return rows
+
+
+if __name__ == "__main__":
+    sys.exit(main())
