@@ -31,18 +31,25 @@ def _rnd(value, shift):
     return (value + (1 << (shift - 1))) >> shift
 
 
-def _leak(value, shift):
-    return np.where(shift > 0, np.floor_divide(value, np.left_shift(1, np.maximum(shift, 0))), 0)
+def _leak(value, shift, toward_zero=False):
+    """lk(c) = floor(c / 2^Lk), or the quotient rounded toward zero when asked."""
+    divisor = np.left_shift(1, np.maximum(shift, 0))
+    if toward_zero:
+        drained = np.sign(value) * np.floor_divide(np.abs(value), divisor)
+    else:
+        drained = np.floor_divide(value, divisor)
+    return np.where(shift > 0, drained, 0)
 
 
-def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
+def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0, toward_zero=False):
     """Adapt FFE, gain and DFE of every pair for each DFE leak in leaks.
 
     adc [n, 4]; reference [n, 4] holds the far-end symbol of each sample
     index, used as target and feedback before schedule["decide"]. The
     schedule also holds the step tables, t1, t2 (units of 16 clocks) and
     data_start (first clock in data mode). Returns per-leak coefficient dicts
-    and the error power of the last quarter of the run.
+    and the error power of the last quarter of the run. toward_zero replaces
+    the floor of the leak by truncation, which the lanes do not implement.
     """
     n = adc.shape[0]
     rows = len(leaks) * model.NUM_PAIRS
@@ -76,7 +83,6 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
     data_start = schedule["data_start"]
     tail_power = np.zeros(rows)
     tail_count = 0
-    block_power = np.zeros((n // 8192 + 1, rows))
 
     for index in range(n):
         base = index + model.FFE_TAPS + 2
@@ -96,7 +102,6 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
             b = np.clip((d + 64) >> 7, -level, level)
         e = d - model.EQ_ONE * b
         sign = np.sign(e)
-        block_power[index // 8192] += e.astype(np.float64) ** 2
         if index >= 3 * n // 4:
             tail_power += e.astype(np.float64) ** 2
             tail_count += 1
@@ -106,7 +111,9 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
             stage = 3
             active = index % DATA_CYCLE < SLOTS
         else:
-            stage = 0 if index < t1 else (1 if index < t2 else 2)
+            # the dwell count restarts when the error mode changes
+            dwell = index - schedule["decide"] if index >= schedule["decide"] else index
+            stage = 0 if dwell < t1 else (1 if dwell < t2 else 2)
             active = True
         if active:
             slot = index % SLOTS
@@ -114,7 +121,7 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
 
             shift = steps["ffe"][stage]
             update = sign[:, None] * _rnd(window[:, taps], shift)
-            new = ffe[:, taps] - update - _leak(ffe[:, taps], 0)
+            new = ffe[:, taps] - update
             ffe[:, taps] = np.where(ffe_free[:, taps], np.clip(new, ffe_low, ffe_high), ffe[:, taps])
 
             if slot == 0:
@@ -123,7 +130,8 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
 
             shift = steps["dfe"][stage]
             regressor = feedback[:, taps] << 10
-            new = dfe[:, taps] + sign[:, None] * _rnd(regressor, shift) - _leak(dfe[:, taps], tail_leak[:, taps])
+            drain = _leak(dfe[:, taps], tail_leak[:, taps], toward_zero)
+            new = dfe[:, taps] + sign[:, None] * _rnd(regressor, shift) - drain
             dfe[:, taps] = np.clip(new, dfe_low, dfe_high)
 
         feedback = np.roll(feedback, 1, axis=1)
@@ -137,6 +145,5 @@ def adapt_fast(adc, reference, variant, leaks, schedule, timing_pair=0):
         results.append({
             "ffe": ffe[rows_of].copy(), "gain": gain[rows_of].copy(), "dfe": full_dfe,
             "error_rms": np.sqrt(tail_power[rows_of] / max(tail_count, 1)) / model.EQ_ONE,
-            "block_rms": np.sqrt(block_power[:, rows_of] / 8192) / model.EQ_ONE,
         })
     return results

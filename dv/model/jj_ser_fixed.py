@@ -33,9 +33,10 @@ SEEDS            = (1, 2, 3)     # noise seeds of the measurement
 ADAPT_SEED       = 101           # noise seed of the adaptation run
 SNR_GRID         = 0.25          # dB
 TARGET_SER       = floating.TARGET_SER
+HOPELESS_SER     = 0.1           # the walk stops when every point so far is above this
 
 PGA_HEADROOM     = 7.0 / 8.0     # worst-case far-end peak over ADC full scale
-PEAK_SIGMAS      = 4.5           # echo and NEXT peak over their RMS
+PEAK_SIGMAS      = 4.0           # received peak over its RMS with echo and NEXT
 RATIO_LIMIT      = 3.0           # largest FFE tap over the cursor tap
 TIMING_PAIR      = 0
 
@@ -43,40 +44,45 @@ TIMING_PAIR      = 0
 ACQUIRE_CLOCKS   = 32768         # decision mode on the training symbols
 TRAIN_CLOCKS     = 16 * 4096 + 16384
 CANCEL_CLOCKS    = 16 * 4096 + 16384
-DATA_CLOCKS      = 65536
+DATA_CLOCKS      = 262144
 SWITCH_LEAD      = 512           # decision mode starts this long before coded data
 
 ALIGN_DELAY      = 2             # echo file tap 0 lines up with canceller tap 0
 FULL_STREAMS     = 64
 FULL_SYMBOLS     = 16384
-RECORD           = 3             # layout of a cached result
+RECORD           = 3             # raise when a change here alters a cached result
 
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
 VARIANTS = {
-    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 8, "loss_start": 0.5,
-              "gain_preset": 8192},
-    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 8, "loss_start": 0.5,
-              "gain_preset": 16384},
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 3, "loss_start": 1.25,
+              "gain_preset": 8192, "adapt_snr": 21.0, "steps": {model.REG_STEP_FFE: 0x7864}},
+    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 1, "loss_start": 2.0,
+              "gain_preset": 16384, "adapt_snr": 24.25, "steps": {model.REG_STEP_FFE: 0x7864}},
 }
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 DEFAULT_CACHE = ROOT / "build" / "ser" / "fixed"
-MODEL_FILES = ("jj_cable.py", "jj_trellis.py", "jj_float.py", "jj_rx_model.py", "jj_decoder_model.py",
-               "jj_ser_fixed.py")
 
 
 # -----------------------------------------------------------------------------
 # Channel, sampling phase and front end
 # -----------------------------------------------------------------------------
 def pga_code(length, echo=False):
-    """Largest gain code at which the received signal fits the headroom."""
+    """Largest gain code at which the received signal fits the headroom.
+
+    The far end alone is fitted by its worst symbol pattern. With echo and
+    NEXT the sum is fitted to full scale by its RMS, because their worst
+    patterns would need a gain below code 0.
+    """
     taps, _ = floating.channel_phases(length)
     peak = 2.0 * np.abs(taps).sum(axis=1).max()
     if echo:
-        power = floating.SYMBOL_POWER * ((cable.echo_response(length) ** 2).sum(axis=-1).max()
-                                         + (cable.next_response(length) ** 2).sum(axis=(1, 2)).max())
-        peak += PEAK_SIGMAS * np.sqrt(power / cable.OVERSAMPLE)
+        power = floating.SYMBOL_POWER * (((taps ** 2).sum(axis=1).max() * cable.OVERSAMPLE
+                                          + (cable.echo_response(length) ** 2).sum(axis=-1).max()
+                                          + (cable.next_response(length) ** 2).sum(axis=(1, 2)).max())
+                                         / cable.OVERSAMPLE)
+        peak = PEAK_SIGMAS * np.sqrt(power) * PGA_HEADROOM
     fitting = [code for code in range(32)
                if peak * 10.0 ** (cable.pga_gain_db(code) / 20.0) <= PGA_HEADROOM * cable.ADC_FULL_SCALE]
     if not fitting:
@@ -171,61 +177,82 @@ def path_config(point):
 def adaptation_plan(echo):
     """Segments of the adaptation run: (clocks, far source, local on, mode, data mode, class enables)."""
     line = ENABLE["ffe"] | ENABLE["gain"] | ENABLE["dfe"]
-    cancel = ENABLE["echo"] | ENABLE["next"]
+    cancel = ENABLE["echo"] | ENABLE["next"] if echo else 0
+    plan = []
+
+    # Cancellers first, in zero mode with the far end silent, because an
+    # uncancelled echo would break the far-end acquisition.
+    if echo:
+        plan.append((CANCEL_CLOCKS, "silent", True, model.MODE_ZERO, 0, cancel))
 
     # The gain is held while the eye opens, because in decision mode it
     # shrinks towards zero whenever the slicer decides 0.
-    plan = [(ACQUIRE_CLOCKS, "training", False, model.MODE_DECISION, 0, line & ~ENABLE["gain"]),
-            (TRAIN_CLOCKS, "training", False, model.MODE_REFERENCE, 0, line)]
-    if echo:
-        plan.append((CANCEL_CLOCKS, "training", True, model.MODE_REFERENCE, 0, cancel))
-    plan.append((DATA_CLOCKS, "coded", echo, model.MODE_DECISION, 1, line | (cancel if echo else 0)))
+    plan += [(ACQUIRE_CLOCKS, "training", echo, model.MODE_DECISION, 0, line & ~ENABLE["gain"]),
+             (TRAIN_CLOCKS, "training", echo, model.MODE_REFERENCE, 0, line | cancel),
+             (DATA_CLOCKS, "coded", echo, model.MODE_DECISION, 1, line | cancel)]
     return plan
 
 
 def adaptation_inputs(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
-    """ADC samples, transmit symbols and per-clock controls of the whole adaptation run."""
+    """ADC samples, transmit symbols and register words of the whole adaptation run.
+
+    CTRL and ADAPT_CTRL are per-clock arrays, every other register is fixed.
+    """
     plan = [(max(64, int(segment[0] * clocks_scale)),) + segment[1:] for segment in adaptation_plan(point["echo"])]
     n = sum(segment[0] for segment in plan)
     rng = np.random.default_rng([seed, int(round(point["snr_db"] * 100))])
 
-    coded_start = min(n, sum(segment[0] for segment in plan if segment[1] == "training") + SWITCH_LEAD)
+    # far-end and local symbols
+    silent = sum(segment[0] for segment in plan if segment[1] == "silent")
+    coded_start = min(n, silent + sum(segment[0] for segment in plan if segment[1] == "training") + SWITCH_LEAD)
     far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
-    far[:coded_start] = trellis.tsg_symbols("master", coded_start)
+    far[:silent] = 0
+    far[silent:coded_start] = trellis.tsg_symbols("master", coded_start - silent)
     local = np.zeros((n, model.NUM_PAIRS), dtype=np.int64)
 
-    fields = {name: np.zeros(n, dtype=np.int64) for name in ("mode", "data_mode", "adapt_en", "trellis_en")}
+    # per-clock control words
+    ctrl = np.zeros(n, dtype=np.int64)
+    adapt_ctrl = np.zeros(n, dtype=np.int64)
     clock = 0
-    for clocks, _, local_on, mode, data_mode, enables in plan:
+    for clocks, source, local_on, mode, data_mode, enables in plan:
         if local_on:
             local[clock:clock + clocks] = trellis.encode_batch(rng, 1, clocks)[0]
-        fields["mode"][clock:clock + clocks] = mode
-        fields["data_mode"][clock:clock + clocks] = data_mode
-        fields["adapt_en"][clock:clock + clocks] = enables
-        fields["trellis_en"][clock:clock + clocks] = data_mode
+        ctrl[clock:clock + clocks] = 1 | (source == "coded") << 1
+        adapt_ctrl[clock:clock + clocks] = mode | data_mode << 2 | enables << 4 | 1 << 12 | TIMING_PAIR << 13
         clock += clocks
 
-    config = path_config(point)
-    config.update(fields)
-    config.update({"timing_hold": 1, "timing_pair": TIMING_PAIR,
-                   "leak": {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": int(leak)}})
-    return received(point, far, local, rng), local, config, plan
+    registers = {
+        model.REG_CTRL:       ctrl,
+        model.REG_ADAPT_CTRL: adapt_ctrl,
+        model.REG_ALIGN:      ALIGN_DELAY,
+        model.REG_GAIN_OVR:   1 << 31 | sum(point["code"] << (8 * pair) for pair in range(model.NUM_PAIRS)),
+        model.REG_LEAK:       int(leak) << 16,
+    }
+    registers.update(VARIANTS[point["variant"]].get("steps", {}))
+    return received(point, far, local, rng), local, registers, plan
+
+
+def gain_preset(point):
+    """Slicer gain preset, scaled by the PGA step from the code of the far end alone."""
+    figures = VARIANTS[point["variant"]]
+    steps = pga_code(figures["length"]) - point["code"]
+    return int(round(figures["gain_preset"] * 10.0 ** (steps * cable.PGA_STEP_DB / 20.0)))
 
 
 def adapt(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
     """Adapt from the reset coefficients with the bit-exact model and return the final set.
 
     Every coefficient starts at its reset value except the slicer gain, which
-    takes the variant's preset. The run acquires in decision mode on the
-    training symbols with the gain held, trains in
-    reference mode, optionally trains the cancellers with the local
-    transmitter on, and ends in data mode on coded data with the data-mode
-    steps. The receiver is the slave, so the far end runs the master
-    polynomial.
+    takes the variant's preset (scaled when echo lowers the PGA code). With echo and NEXT the cancellers train
+    first, then the run acquires in decision mode on the training symbols,
+    trains in reference mode and ends in data mode on coded data with the
+    data-mode steps. The receiver is the slave, so the far end runs the
+    master polynomial.
     """
-    adc, local, config, plan = adaptation_inputs(point, leak, clocks_scale, seed)
-    preset = {"gain": np.full(model.NUM_PAIRS, VARIANTS[point["variant"]]["gain_preset"], dtype=np.int64)}
-    result = model.simulate(adc, local, config, preset, point["variant"], master=0)
+    adc, local, registers, plan = adaptation_inputs(point, leak, clocks_scale, seed)
+    preset = model.reset_coefficients(point["variant"])
+    preset["gain"][:] = gain_preset(point)
+    result = model.adapt(adc, local, registers, preset, point["variant"], master=0)
     final = {name: np.asarray(value, dtype=np.int64) for name, value in result["coefficients"].items()}
     error = np.asarray(result["e"], dtype=np.int64)
     tail = error[-max(1, plan[-1][0] // 2):]
@@ -295,10 +322,10 @@ def total_of(results):
 # Cache
 # -----------------------------------------------------------------------------
 def model_key():
+    """Digest of the modules that produce the results, as imported."""
     digest = hashlib.sha1()
-    folder = pathlib.Path(__file__).resolve().parent
-    for name in MODEL_FILES:
-        digest.update((folder / name).read_bytes())
+    for module in (cable, trellis, floating, model, decoder):
+        digest.update(pathlib.Path(module.__file__).read_bytes())
     return digest.hexdigest()[:12]
 
 
@@ -356,8 +383,9 @@ def point_inputs(point):
 class Study:
     """Adapted coefficients and frozen-run SER of one variant, with a cache."""
 
-    def __init__(self, variant, leak, quartets, pool=None, store=None, log=print):
+    def __init__(self, variant, leak, quartets, pool=None, store=None, log=print, clocks_scale=1.0):
         self.variant = variant
+        self.clocks_scale = clocks_scale
         self.leak = leak
         self.quartets = quartets
         self.pool = pool
@@ -365,13 +393,16 @@ class Study:
         self.log = log
         self.adapted = {}
 
-    def adaptation(self, snr_db, echo):
+    def adaptation(self, echo):
+        """The one adapted set of the variant, at its adaptation SNR."""
+        snr_db = VARIANTS[self.variant]["adapt_snr"]
         point = link_point(self.variant, snr_db, echo)
-        key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), ADAPT_SEED)
+        key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), ADAPT_SEED,
+                        self.clocks_scale, VARIANTS[self.variant])
         found = self.store.get(key) if self.store else None
         if found is None:
             began = time.time()
-            run = adapt(point, self.leak)
+            run = adapt(point, self.leak, self.clocks_scale)
             found = {"coefficients": run["coefficients"], "final_error_rms": run["final_error_rms"],
                      "locked_fraction": run["locked_fraction"], "clocks": run["clocks"],
                      "seconds": time.time() - began}
@@ -383,7 +414,9 @@ class Study:
         return point, found
 
     def measure(self, snr_db, seed, echo=False):
-        point, adapted = self.adaptation(snr_db, echo)
+        point, adapted = self.adaptation(echo)
+        _, power = floating.channel_phases(VARIANTS[self.variant]["length"])
+        point = dict(point, snr_db=snr_db, noise_variance=power / 10.0 ** (snr_db / 10.0))
         counted = -(-self.quartets // CHUNKS)
         jobs = [(point, adapted["coefficients"], counted, seed, chunk) for chunk in range(CHUNKS)]
         keys = [Store.key("frozen", point_inputs(point), self.leak, counted, seed, chunk, WARMUP,
@@ -412,9 +445,11 @@ def snap(snr_db):
 
 
 def bracket(measure, start_db, symbols, limit=24):
-    """Walk the grid from start_db until TARGET_SER is bracketed by neighbours.
+    """Walk the grid from start_db until TARGET_SER lies between neighbouring grid points.
 
-    Returns (points {snr: ser}, snr at target or None, bounded flag).
+    The walk takes longer strides while the SER is far above the target and
+    then halves the bracket. Returns (points {snr: ser}, snr at target or
+    None, bounded flag).
     """
     points = {}
 
@@ -424,13 +459,38 @@ def bracket(measure, start_db, symbols, limit=24):
             points[snr_db] = measure(snr_db)
         return points[snr_db]
 
+    def stride(ser):
+        if ser > 100.0 * TARGET_SER:
+            return 4 * SNR_GRID
+        return 2 * SNR_GRID if ser > 10.0 * TARGET_SER else SNR_GRID
+
     snr = snap(start_db)
-    direction = SNR_GRID if at(snr) >= TARGET_SER else -SNR_GRID
-    for _ in range(limit):
-        snr += direction
-        ser = at(snr)
-        if (direction > 0 and ser < TARGET_SER) or (direction < 0 and ser >= TARGET_SER):
+    ser = at(snr)
+    for step in range(limit):
+        if ser >= TARGET_SER:
+            snr += stride(ser)
+        elif any(value >= TARGET_SER for value in points.values()):
             break
+        else:
+            snr -= 2 * SNR_GRID
+        ser = at(snr)
+
+        # a loop that never converged does not improve with SNR
+        if step >= 3 and min(points.values()) > HOPELESS_SER:
+            break
+
+    # halve the bracket down to one grid step
+    for _ in range(limit):
+        above = [value for value, ser in points.items() if ser >= TARGET_SER]
+        below = [value for value, ser in points.items() if ser < TARGET_SER]
+        if not above or not below:
+            break
+        low = max(above)
+        high = min(value for value in below if value > low) if any(value > low for value in below) else None
+        if high is None or high - low <= SNR_GRID + 1e-9:
+            break
+        at(snap((low + high) / 2.0) if snap((low + high) / 2.0) not in (low, high) else low + SNR_GRID)
+
     value, bounded = floating.snr_at_target(sorted(points.items()), 1.0 / symbols)
     return points, value, bounded
 
@@ -470,11 +530,15 @@ def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, ad
     length = figures["length"]
     lines = [
         f"variant {variant}, cable {length} m, cable key {floating.cable_key()}, model key {model_key()}",
-        f"bit-exact adaptation and path (jj_rx_model.simulate), tail leak LEAK.DFE = {leak}, other leaks 0, "
-        f"reset step tables and STEP_TIME, timing hold on pair {TIMING_PAIR}",
+        f"bit-exact adaptation (jj_rx_model.adapt) and path (jj_rx_model.simulate), tail leak LEAK.DFE = {leak}, "
+        f"other leaks 0, slicer gain preset {figures['gain_preset']}, timing hold on pair {TIMING_PAIR}",
+        "step tables and STEP_TIME at reset except "
+        + (", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in figures.get("steps", {}).items())
+           or "none"),
         f"adaptation: {ACQUIRE_CLOCKS} clocks decision mode on training symbols, {TRAIN_CLOCKS} reference mode, "
-        f"{DATA_CLOCKS} data mode on coded data (plus {CANCEL_CLOCKS} canceller training with echo), "
-        f"noise seed {ADAPT_SEED}, once per SNR point",
+        f"{DATA_CLOCKS} data mode on coded data (with echo, first {CANCEL_CLOCKS} clocks of canceller training in "
+        f"zero mode with the far end silent), "
+        f"noise seed {ADAPT_SEED}, once at {figures['adapt_snr']:.2f} dB, then frozen for every SNR and seed",
         f"frozen runs: {CHUNKS} runs x {-(-quartets // CHUNKS)} quartets per point after {WARMUP} warm-up "
         f"quartets, SER per 1D symbol, target {TARGET_SER:g}",
         "far-end channel without the transformer high-pass (ideal baseline-wander restore), PGA override, DC "
@@ -517,8 +581,8 @@ def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, ad
                      f"{total['adc_clips']:5d} {total['saturations']:4d}")
 
     shown = {}
-    for case, _, snr_db, total in adapted_rows:
-        shown.setdefault((case, snr_db), total)
+    for case, _, _, total in adapted_rows:
+        shown.setdefault((case, figures["adapt_snr"]), total)
     lines.append("")
     lines.append("adapted coefficients (pair 0 is the timing pair, pair 1 shown as well)")
     for (case, snr_db), total in sorted(shown.items()):
@@ -549,6 +613,7 @@ def main(argv=None):
     parser.add_argument("--echo-seeds", default="1", help="seeds of the run with echo and NEXT, empty for none")
     parser.add_argument("--cache", default=str(DEFAULT_CACHE))
     parser.add_argument("--workers", type=int, default=WORKERS)
+    parser.add_argument("--clocks-scale", type=float, default=1.0, help="shorten the adaptation (quick checks)")
     arguments = parser.parse_args(argv)
 
     variant = arguments.variant
@@ -571,10 +636,13 @@ def main(argv=None):
     store = Store(arguments.cache, variant)
     hybrid, echo_rows, adapted_rows = [], [], []
     with multiprocessing.Pool(max(1, min(arguments.workers, WORKERS))) as pool:
-        study = Study(variant, leak, arguments.quartets, pool, store, log)
+        study = Study(variant, leak, arguments.quartets, pool, store, log, arguments.clocks_scale)
         symbols = arguments.quartets * model.NUM_PAIRS
         for seed, float_snr, _ in reference:
             start = (float_snr if float_snr is not None else figures["float_start"]) + figures["loss_start"]
+            found = [row[1] for row in hybrid if row[1] is not None]
+            if found:
+                start = found[-1]
             totals = {}
 
             def measure(snr_db, seed=seed, totals=totals):

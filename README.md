@@ -81,7 +81,8 @@ make ci
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
-| `make ser-fixed` | SER of the bit-exact hybrid as implemented (outside CI)                     |
+| `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
+| `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 ## 5 Measured Results
@@ -98,8 +99,10 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
-| Loss of the bit-exact EDGE hybrid, tail-weighted FFE | 0.44 dB (21.06 dB) | 1.0 dB | `make ser-fixed` |
-| Loss of the bit-exact REACH hybrid, tail-weighted FFE | 0.55 dB (24.29 dB), missed | 0.5 dB | `make ser-fixed` |
+| SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 3 | 1.46 dB (22.04 dB, span 0.16 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
+| Run time of `make ser-fixed`, EDGE and REACH | 1,069 and 1,140 s (2 and 3 workers, shared machine) | none | `make ser-fixed` |
 | Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
@@ -110,8 +113,9 @@ Each run is described in full in the section of the specification or the test it
 | CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 18.8 min (1,128 s) | 30 min | `bash .ci/run` |
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
-high-pass, at one noise seed and at least 10^6 quartets per point, with coefficients computed from the
-known channel. The slack figures are before placement, so they carry no wire delay or clock tree. The tail DFE was
+high-pass. The bit-exact figures use coefficients adapted once per variant by the bit-exact model and then
+frozen, with 10^6 quartets per point and three noise seeds. The adaptation and its settings are described
+in `dv/model/jj_ser_fixed.py`. The slack figures are before placement, so they carry no wire delay or clock tree. The tail DFE was
 synthesized before its coefficients moved into the shared coefficient bank, and has not been run since.
 
 ## 6 Known Issues
@@ -121,7 +125,9 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| REACH SER target | Missed. The bit-exact REACH hybrid with the tail-weighted FFE needs 24.29 dB at SER 1e-4, 0.55 dB above the floating-point full-trellis decoder, against a 0.5 dB target (one noise seed, `make ser-fixed`). The floating-point reference itself moves by up to 0.6 dB between seeds. Tail weights of 0.1, 0.3 and 1 were tried (best floating-point loss 0.42 dB). Adaptive tail leakage is not built yet. |
+| EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.46 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. |
+| SER with echo and NEXT | Not measured. With the canceller training of `jj_ser_fixed.py` (zero mode, far end silent, reset echo and NEXT step tables) the residual echo stays near 0.5 symbol RMS and the far-end acquisition never locks. |
+| Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
 | Coverage target (`make coverage`) | Not built yet. |
