@@ -89,10 +89,17 @@ ser-fixed:
 	    --cache $(BUILD)/ser/fixed || status=1; \
 	done; exit $$status
 
+# fast loop over every leak, then the bit-exact adaptation at a few
 ser-leak:
 	@mkdir -p $(BUILD)/ser
-	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --out $(BUILD)/ser/leak_edge.txt
-	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --out $(BUILD)/ser/leak_reach.txt
+	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --quartets 60000 \
+	  --out $(BUILD)/ser/leak_fast_edge.txt
+	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --quartets 60000 \
+	  --out $(BUILD)/ser/leak_fast_reach.txt
+	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --measure-snr 22.0 --exact \
+	  --leaks 0,1,3,5,7,9 --quartets 240000 --out $(BUILD)/ser/leak_exact_edge.txt
+	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --measure-snr 26.0 --exact \
+	  --leaks 0,1,3,5,7,9 --quartets 240000 --out $(BUILD)/ser/leak_exact_reach.txt
 
 # unit synthesis and timing at the slow corner, outside the repository
 SYN_BUILD ?= $(abspath ..)/jj_dsp_syn

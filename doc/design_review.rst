@@ -86,10 +86,11 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
-     - ``make ser`` (floating point) and ``dv/model/jj_ser_fixed.py`` (bit-exact). With the
-       tail-weighted FFE design the EDGE loss is 0.44 dB, within target. REACH loses 0.55 dB against
-       its 0.5 dB target and is listed as a known issue. On our 100 m channel the plain hybrid loses
-       2.10 dB, more than the published figure.
+     - ``make ser`` (floating point), ``make ser-leak`` and ``make ser-fixed`` (bit-exact). With the
+       tail-weighted FFE designed from the known channel the EDGE loss was 0.44 dB and the REACH loss
+       0.55 dB. With coefficients from the bit-exact adaptation and the best tail leak found, the
+       losses are 1.46 dB (EDGE) and 2.10 dB (REACH), both listed as known issues. On our 100 m
+       channel the plain hybrid loses 2.10 dB, more than the published figure.
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious

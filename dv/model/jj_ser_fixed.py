@@ -43,7 +43,8 @@ TIMING_PAIR      = 0
 # adaptation run, in clocks
 ACQUIRE_CLOCKS   = 32768         # decision mode on the training symbols
 TRAIN_CLOCKS     = 16 * 4096 + 16384
-CANCEL_CLOCKS    = 16 * 4096 + 16384
+CANCEL_CLOCKS    = 16 * 4096 + 65536
+RELOCK_CLOCKS    = 32768
 DATA_CLOCKS      = 262144
 SWITCH_LEAD      = 512           # decision mode starts this long before coded data
 
@@ -55,10 +56,12 @@ RECORD           = 3             # raise when a change here alters a cached resu
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
 VARIANTS = {
-    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 3, "loss_start": 1.25,
-              "gain_preset": 8192, "adapt_snr": 21.0, "steps": {model.REG_STEP_FFE: 0x7864}},
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 1, "loss_start": 1.25,
+              "gain_preset": 8192, "adapt_snr": 21.0,
+              "steps": {model.REG_STEP_FFE: 0x7864, model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}},
     "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 1, "loss_start": 2.0,
-              "gain_preset": 16384, "adapt_snr": 24.25, "steps": {model.REG_STEP_FFE: 0x7864}},
+              "gain_preset": 16384, "adapt_snr": 24.25,
+              "steps": {model.REG_STEP_FFE: 0x7864, model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}},
 }
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -177,19 +180,20 @@ def path_config(point):
 def adaptation_plan(echo):
     """Segments of the adaptation run: (clocks, far source, local on, mode, data mode, class enables)."""
     line = ENABLE["ffe"] | ENABLE["gain"] | ENABLE["dfe"]
-    cancel = ENABLE["echo"] | ENABLE["next"] if echo else 0
-    plan = []
-
-    # Cancellers first, in zero mode with the far end silent, because an
-    # uncancelled echo would break the far-end acquisition.
-    if echo:
-        plan.append((CANCEL_CLOCKS, "silent", True, model.MODE_ZERO, 0, cancel))
+    cancel = ENABLE["echo"] | ENABLE["next"]
 
     # The gain is held while the eye opens, because in decision mode it
     # shrinks towards zero whenever the slicer decides 0.
-    plan += [(ACQUIRE_CLOCKS, "training", echo, model.MODE_DECISION, 0, line & ~ENABLE["gain"]),
-             (TRAIN_CLOCKS, "training", echo, model.MODE_REFERENCE, 0, line | cancel),
-             (DATA_CLOCKS, "coded", echo, model.MODE_DECISION, 1, line | cancel)]
+    plan = [(ACQUIRE_CLOCKS, "training", False, model.MODE_DECISION, 0, line & ~ENABLE["gain"]),
+            (TRAIN_CLOCKS, "training", False, model.MODE_REFERENCE, 0, line)]
+
+    # The local transmitter starts once the line is trained. The cancellers
+    # then train in zero mode with the far end as noise, because the
+    # uncancelled echo would break the lock that reference mode needs.
+    if echo:
+        plan += [(CANCEL_CLOCKS, "training", True, model.MODE_ZERO, 0, cancel),
+                 (RELOCK_CLOCKS, "training", True, model.MODE_REFERENCE, 0, line)]
+    plan.append((DATA_CLOCKS, "coded", echo, model.MODE_DECISION, 1, line | (cancel if echo else 0)))
     return plan
 
 
@@ -203,11 +207,9 @@ def adaptation_inputs(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
     rng = np.random.default_rng([seed, int(round(point["snr_db"] * 100))])
 
     # far-end and local symbols
-    silent = sum(segment[0] for segment in plan if segment[1] == "silent")
-    coded_start = min(n, silent + sum(segment[0] for segment in plan if segment[1] == "training") + SWITCH_LEAD)
+    coded_start = min(n, sum(segment[0] for segment in plan if segment[1] == "training") + SWITCH_LEAD)
     far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
-    far[:silent] = 0
-    far[silent:coded_start] = trellis.tsg_symbols("master", coded_start - silent)
+    far[:coded_start] = trellis.tsg_symbols("master", coded_start)
     local = np.zeros((n, model.NUM_PAIRS), dtype=np.int64)
 
     # per-clock control words
@@ -391,7 +393,6 @@ class Study:
         self.pool = pool
         self.store = store
         self.log = log
-        self.adapted = {}
 
     def adaptation(self, echo):
         """The one adapted set of the variant, at its adaptation SNR."""
@@ -536,8 +537,8 @@ def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, ad
         + (", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in figures.get("steps", {}).items())
            or "none"),
         f"adaptation: {ACQUIRE_CLOCKS} clocks decision mode on training symbols, {TRAIN_CLOCKS} reference mode, "
-        f"{DATA_CLOCKS} data mode on coded data (with echo, first {CANCEL_CLOCKS} clocks of canceller training in "
-        f"zero mode with the far end silent), "
+        f"{DATA_CLOCKS} data mode on coded data (with echo, {CANCEL_CLOCKS} clocks of canceller training in "
+        f"zero mode and {RELOCK_CLOCKS} of reference mode before data mode), "
         f"noise seed {ADAPT_SEED}, once at {figures['adapt_snr']:.2f} dB, then frozen for every SNR and seed",
         f"frozen runs: {CHUNKS} runs x {-(-quartets // CHUNKS)} quartets per point after {WARMUP} warm-up "
         f"quartets, SER per 1D symbol, target {TARGET_SER:g}",
