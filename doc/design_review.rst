@@ -89,7 +89,7 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - ``make ser`` (floating point), ``make ser-leak`` and ``make ser-fixed`` (bit-exact). With the
        tail-weighted FFE designed from the known channel the EDGE loss was 0.44 dB and the REACH loss
        0.55 dB. With coefficients from the bit-exact adaptation and the best tail leak found, the
-       losses are 1.46 dB (EDGE) and 2.10 dB (REACH), both listed as known issues. On our 100 m
+       losses are 1.48 dB (EDGE) and 2.10 dB (REACH), both listed as known issues. On our 100 m
        channel the plain hybrid loses 2.10 dB, more than the published figure.
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.

@@ -3,13 +3,9 @@
 # jj_adapt_fast.py
 # Fast sign-error LMS loop for exploration
 # =============================================================================
-"""Sign-error LMS of the FFE, slicer gain and tail DFE, many settings at once.
-
-The loop follows the arithmetic of the receive path and of the update lanes,
-but it applies each error in the clock of its own sample, so it is not cycle
-exact and it is no reference for the RTL. The figures of record come from the
-adaptation of jj_rx_model.
-"""
+"""The loop follows the arithmetic of the path and of the update lanes, but
+it applies each error in the clock of its own sample, so it is not cycle
+exact and it is no reference for the RTL."""
 import pathlib
 import sys
 

@@ -1,18 +1,10 @@
 #!/usr/bin/env python3
 # =============================================================================
 # jj_leak_study.py
-# Tail leak exploration with a fast adaptive loop
+# Tail leak study of the adapted hybrid
 # =============================================================================
-"""Quick sign-error LMS loop for choosing the tail leak of the DFE class.
-
-The loop follows the arithmetic of the receive path and of the update lanes,
-but it applies each error in the clock of its own sample, so it is not cycle
-exact. It runs many settings at once, one row per setting and pair. The
-figures of record come from the bit-exact adaptation of jj_rx_model, through
-jj_ser_fixed.
-
-    python3 dv/model/jj_leak_study.py --variant edge --out FILE
-"""
+"""The fast loop is not cycle exact, so its rows rank the leaks and the
+--exact rows, from the model's own adaptation, are the figures of record."""
 import argparse
 import multiprocessing
 import pathlib

@@ -55,6 +55,10 @@ RECORD           = 3             # raise when a change here alters a cached resu
 
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
+# The FFE data-mode shift is 7, not the reset 10, because rnd_10 of any
+# 10-bit sample is zero and the FFE would never move in data mode. The REACH
+# gain preset puts its cursor near symbol level 1, where the reset gain gives
+# about 0.5 and the acquisition fails.
 VARIANTS = {
     "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 1, "loss_start": 1.25,
               "gain_preset": 8192, "adapt_snr": 21.0,

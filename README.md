@@ -100,9 +100,9 @@ Each run is described in full in the section of the specification or the test it
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
-| Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 3 | 1.46 dB (22.04 dB, span 0.16 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 1 | 1.48 dB (22.06 dB, span 0.10 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
-| Run time of `make ser-fixed`, EDGE and REACH | 1,069 and 1,140 s (2 and 3 workers, shared machine) | none | `make ser-fixed` |
+| Run time of the SER runs above, EDGE and REACH, without the echo case | 642 and 1,140 s (3 workers, shared machine) | none | `make ser-fixed` |
 | Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
@@ -125,8 +125,8 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.46 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. |
-| SER with echo and NEXT | Not measured. With the canceller training of `jj_ser_fixed.py` (zero mode, far end silent, reset echo and NEXT step tables) the residual echo stays near 0.5 symbol RMS and the far-end acquisition never locks. |
+| EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.48 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. Near SER 1e-4 the errors come in bursts of 50 to 150 quartets, so a point of 10^6 quartets holds only about ten bursts. |
+| SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
