@@ -32,8 +32,11 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Positive slicer gain after the sum, FFE cursor held, cancellers adapt from their start in every
        phase, reference symbols in the reference phase.
-     - Not built yet (adaptation engine and sequencer). Link-up at 1 m, 50 m and 100 m or 150 m is
-       planned.
+     - ``tests/test_adapt_top.py::test_converge_from_reset`` at 1 m, 50 m and 100 m (EDGE) and 150 m
+       (REACH): gain setting, zero-target echo training with the far end silent, decision-directed
+       acquisition with the gain held, reference-directed training and decision-directed data mode,
+       every clock against the bit-exact model. The cases fail their MSE target and are listed as a
+       known issue. Link-up of a master and a slave waits for the sequencer and the timing loop.
    * - 3
      - The slave sets its gain with its transmitter silent, so its own echo clips the ADC when it starts
        to transmit, and five-level data overloads both ends.

@@ -13,8 +13,9 @@ The interface specification is `doc/interface.rst`, and the review of the plan i
  adc_sample --> front end --> FFE --(-)--> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
   (4 x 10)      DC restore     16 taps ^                 | y, d,    (depth 8)    y, f1 (f2)   decoder      rx_valid
                 overload              |                 | b, e                              8 states
- pga_gain <---- AGC                   |                 +--> DC restore error
-                                      |
+ pga_gain <---- AGC                   |                 +--> error e --> adaptation engine --> update lanes
+                                      |                 |                (one command per clock, every filter)
+                                      |                 +--> b --> reference generator --> r (reference mode)
  tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
  phase_code <-- phase-code output stage (override in this release)
  APB4 <--> registers: shadowed configuration, commit, coefficient window, interrupt
@@ -54,14 +55,27 @@ The features below are built and covered by the tests of `make test`.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
+- Adaptation engine for time-shared sign-error LMS on the one error point at the tail DFE slicer
+  input, with an error age of 10 clocks. It has zero, reference and decision error modes, a class enable,
+  freeze and leak shift for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), and a
+  step schedule of three training stages and a data-mode step. Every coefficient is refreshed every 4
+  periods in training and every 16 in data mode.
+- Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units. Their
+  arithmetic saturates. An APB write to a coefficient wins over a lane update of the same coefficient in
+  the same clock. The FFE cursor never adapts. Taps 0 and 1 of the timing pair can be held. The decoder
+  postcursors adapt without leakage.
+- Reference generator that locks to the far end's training sequence from the tentative decisions. It
+  detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
+  of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
+- Every block output is driven straight from a flip-flop, and `make elab` checks this.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
 
-The timing loop, adaptation engine, startup sequencer, monitor and the correlation search of the deskew
-unit are not built yet. Until they exist, the outputs they would drive are set from registers:
-`rx_status[0]` (loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, the sequencer phase and failure
-fields of `rx_status` read 0, `phase_code` follows `PHASE_OVR` or holds, and the pair map, polarity and
-skew come from `PAIR_MAP` and `SKEW`. Coefficients are loaded over APB.
+The timing loop, startup sequencer, monitor and the correlation search of the deskew unit are not built
+yet. Until they exist, the controls they would drive are set from registers. `rx_status[0]`
+(loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, and the sequencer phase and failure fields of
+`rx_status` read 0. `phase_code` follows `PHASE_OVR` or holds. The pair map, polarity and skew come from
+`PAIR_MAP` and `SKEW`, and the error mode, class enables and data mode from `ADAPT_CTRL`.
 
 ## 4 Build and Test
 
