@@ -941,7 +941,6 @@ settle cases found when the plan was reviewed.
   flag can be raised until a full MSE window has been measured. A lasting disturbance therefore raises
   the MSE and retrains the link instead of freezing it.
 * **Held configuration.** While ``STATUS.cfg_hold`` is set (section 3.2), the sequencer stays idle.
-* **Slicer gain in decision mode.** The sequencer enables the gain class in reference mode only. In
-  decision mode every decision of 0 shrinks the gain, and with a partly open eye it collapses to 0,
-  where the slicer decides 0 and the error vanishes. Decision-directed acquisition on the training
-  signal therefore runs with the gain held.
+* **Slicer gain during acquisition.** Decision-directed acquisition on the three-level training signal
+  runs with the gain class disabled. In decision mode every decision of 0 shrinks the gain, and with a
+  partly open eye it collapses to 0, where the slicer decides 0 and the error vanishes.

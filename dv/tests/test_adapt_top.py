@@ -186,15 +186,17 @@ def float_mse(meta, codes):
 # -----------------------------------------------------------------------------
 # Convergence from reset coefficients
 # -----------------------------------------------------------------------------
-# Phases in clocks from c0. Reference mode follows the echo phase directly. A
-# decision-directed phase with every class enabled drove the slicer gain to 0,
-# where the three-level slicer decides 0 and the error vanishes, so it is not
-# used for acquisition.
+# Phases in clocks from c0. In decision mode the slicer gain shrinks whenever the
+# slicer decides 0, and on the three-level training signal with a partly open eye it
+# collapses to 0, so it is held during decision-directed acquisition. Holding it in
+# the data phase as well was tried and left the slicer MSE 22 to 29 dB above the
+# float design, against 6 to 9 dB with it adapting.
 AGC_CLOCKS     = 6144
 ECHO_CLOCKS    = 24576
+ACQUIRE        = 32768
 REFERENCE      = 49152
-DECISION       = 16384
 TRELLIS_CLOCKS = 8192
+LINE_HELD_GAIN = EN_FFE | EN_ECHO | EN_NEXT | EN_DFE
 DATA_SETTLE    = 32768
 
 CONVERGE_CASES = [("edge", 1), ("edge", 50), ("edge", 100), ("reach", 150)]
@@ -218,8 +220,9 @@ def converged_period(e, reference, stop, window=1024):
 def converge_plan():
     plan = {"agc_end": AGC_CLOCKS}
     plan["echo_end"] = plan["agc_end"] + ECHO_CLOCKS
-    plan["reference_end"] = plan["echo_end"] + REFERENCE
-    plan["decision_end"] = plan["reference_end"] + DECISION
+    plan["acquire_end"] = plan["echo_end"] + ACQUIRE
+    plan["reference_end"] = plan["acquire_end"] + REFERENCE
+    plan["decision_end"] = plan["reference_end"]
     plan["data_mode"] = plan["decision_end"] + TRELLIS_CLOCKS
     plan["score_from"] = plan["data_mode"] + DATA_SETTLE
     plan["end"] = plan["score_from"] + DATA_COUNT + 64
@@ -234,17 +237,19 @@ def converge_schedule(plan):
     steps.far(plan["agc_end"] - 16, SILENT)
     steps.commit(plan["agc_end"], (REG_CTRL, base | RUN), (REG_ADAPT_CTRL, MODE_ZERO | EN_ECHO | EN_NEXT))
 
-    # far end trains, every class adapts once the reference is locked
+    # far end trains, decisions open the eye with the gain held, then every class adapts
+    # once the reference is locked
     steps.far(plan["echo_end"], TRAINING)
-    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
-    for clock in range(plan["echo_end"] + 2048, plan["reference_end"], 4096):
+    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE_HELD_GAIN))
+    steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
+    for clock in range(plan["acquire_end"] + 2048, plan["reference_end"], 4096):
         steps.read(clock, REG_ADAPT_STAT)
 
-    # decision-directed, then trellis, coded data and data-mode steps
-    steps.commit(plan["reference_end"], (REG_ADAPT_CTRL, MODE_DECISION | EN_ALL))
-    steps.commit(plan["decision_end"], (REG_CTRL, base | RUN | TRELLIS | LOC_OK))
-    steps.far(plan["decision_end"] + 32, DATA)
-    steps.local(plan["decision_end"] + 32, DATA)
+    # coded data, trellis and decision mode together, then data-mode steps
+    steps.far(plan["decision_end"], DATA)
+    steps.local(plan["decision_end"], DATA)
+    steps.commit(plan["decision_end"] + 32, (REG_CTRL, base | RUN | TRELLIS | LOC_OK),
+                 (REG_ADAPT_CTRL, MODE_DECISION | EN_ALL))
     steps.commit(plan["data_mode"], (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | EN_ALL))
     steps.read(plan["data_mode"] + 1024, REG_ADAPT_STAT)
     return steps
@@ -271,7 +276,7 @@ def test_converge_from_reset(testbench, variant, length):
 
     # the reference generator must lock during reference-directed training
     locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT)
-             if plan["echo_end"] < clock < plan["reference_end"]]
+             if plan["acquire_end"] < clock < plan["reference_end"]]
     problems = [] if ok else ["testbench:\n" + text]
     if not locks or not any(value & 4 for value in locks):
         problems.append(f"ADAPT_STATUS.ref_locked never read 1 in reference mode: {locks}")
