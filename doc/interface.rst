@@ -671,14 +671,14 @@ Offset   Name          Access  Domain  Fields (reset value)
                                        [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE      RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                       (0x8764)
+                                       (0x7864)
 0x050    STEP_GAIN     RW      shadow  Fields as STEP_FFE (0xCA86)
 0x054    STEP_ECHO     RW      shadow  Fields as STEP_FFE (0xECA8)
 0x058    STEP_NEXT     RW      shadow  Fields as STEP_FFE (0xECA8)
 0x05C    STEP_DFE      RW      shadow  Fields as STEP_FFE (0xA975)
 0x060    STEP_DC       RW      shadow  Fields as STEP_FFE (0)
 0x064    LEAK          RW      shadow  [3:0] FFE, [7:4] gain, [11:8] echo, [15:12] NEXT, [19:16] DFE
-                                       tail (0x0000_0000), 0 for no leak
+                                       tail (0x0001_0000), 0 for no leak
 0x080    OVL_FLAGS     RO      core    [3:0] last-window flag per pair
 0x084    OVL_EVENTS    RO      core    [15:0] overload windows, saturating
 0x088    GAIN_CODE     RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes

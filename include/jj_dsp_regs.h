@@ -226,7 +226,7 @@
 #define JJ_DSP_STEP_TIME_T2_MASK          0xFFFF0000u
 #define JJ_DSP_STEP_TIME_UNIT             16u
 
-#define JJ_DSP_STEP_FFE_RESET             0x00008764u
+#define JJ_DSP_STEP_FFE_RESET             0x00007864u
 #define JJ_DSP_STEP_FFE_STAGE_0_SHIFT     0u
 #define JJ_DSP_STEP_FFE_STAGE_0_MASK      0x0000000Fu
 #define JJ_DSP_STEP_FFE_STAGE_1_SHIFT     4u
@@ -286,7 +286,7 @@
 #define JJ_DSP_STEP_DC_DATA_SHIFT         12u
 #define JJ_DSP_STEP_DC_DATA_MASK          0x0000F000u
 
-#define JJ_DSP_LEAK_RESET                 0x00000000u
+#define JJ_DSP_LEAK_RESET                 0x00010000u
 #define JJ_DSP_LEAK_FFE_SHIFT             0u
 #define JJ_DSP_LEAK_FFE_MASK              0x0000000Fu
 #define JJ_DSP_LEAK_GAIN_SHIFT            4u

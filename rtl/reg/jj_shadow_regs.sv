@@ -86,8 +86,8 @@ module jj_shadow_regs
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
-      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h8764},
-      leak         : '0
+      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h7864},
+      leak         : 20'h1_0000
   };
 
   // ---------------------------------------------------------------------------

@@ -170,11 +170,12 @@ module jj_commit_formal
       9:       return 32'h0000_0010;
       10:      return 32'h0000_0002;
       11:      return 32'h1000_0400;
-      12:      return 32'h0000_8764;
+      12:      return 32'h0000_7864;
       13:      return 32'h0000_CA86;
       14:      return 32'h0000_ECA8;
       15:      return 32'h0000_ECA8;
       16:      return 32'h0000_A975;
+      18:      return 32'h0001_0000;
       default: return 32'h0;
     endcase
   endfunction

@@ -77,13 +77,13 @@ module tb_jj_regs;
     regs[20] = '{16'h090, "PATH_BREAKS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[21] = '{16'h044, "ADAPT_CTRL", AccessRw, 0, 10, 32'h0000_71F7, 32'h0000_0002};
     regs[22] = '{16'h048, "STEP_TIME", AccessRw, 0, 11, 32'hFFFF_FFFF, 32'h1000_0400};
-    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_8764};
+    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_7864};
     regs[24] = '{16'h050, "STEP_GAIN", AccessRw, 0, 13, 32'h0000_FFFF, 32'h0000_CA86};
     regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_ECA8};
     regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_ECA8};
     regs[27] = '{16'h05C, "STEP_DFE", AccessRw, 0, 16, 32'h0000_FFFF, 32'h0000_A975};
     regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
-    regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h000F_FFFF, 32'h0};
+    regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h000F_FFFF, 32'h0001_0000};
     regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
   end
 
@@ -1213,7 +1213,7 @@ module tb_jj_regs;
     expect_read(16'h048, 32'h0123_0045, "shadow reloaded");
     expect_read(16'h044, 32'h2096, "shadow reloaded");
     expect_read(16'h050, 32'hCA86, "uncommitted write lost");
-    expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0, "LEAK after the release");
+    expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0001_0000, "LEAK after the release");
     expect_read(16'h018, access == 3 ? 32'h1 : 32'h0, "flag after the release");
     expect_read(16'h014, 32'h0, "mask cleared");
     write_reg(16'h040, 32'h21, result);
@@ -1226,7 +1226,7 @@ module tb_jj_regs;
     expect_active(15, 32'h21, "written");
     expect_active(RegStepTime, 32'h0123_0045, "kept by commit after APB reset");
     expect_active(RegAdaptCtrl, 32'h2096, "kept by commit after APB reset");
-    expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0, "committed after APB reset");
+    expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0001_0000, "committed after APB reset");
   endtask
 
   // commit presented while the core reset is due
