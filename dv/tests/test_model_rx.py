@@ -790,9 +790,9 @@ def test_reset_values():
     config = rm.reset_config()
     assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
     assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
-    assert config["steps"] == {"ffe": [4, 6, 8, 10], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
+    assert config["steps"] == {"ffe": [4, 6, 8, 7], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
                                "next": [8, 10, 12, 14], "dfe": [5, 7, 9, 10], "dc": [0, 0, 0, 0]}
-    assert set(config["leak"].values()) == {0}
+    assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 1}
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4
     assert config["gain_ovr"] == [16] * 4 and config["gain_ovr_en"] == 0
     assert (config["agc_target"], config["agc_win_log2"], config["agc_hyst"], config["agc_attack"]) == (96, 10, 8, 2)
@@ -1149,7 +1149,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 phi = r if reference_on else b
                 tau = 0 if mode == 0 else (r if reference_on else b)
                 for name, value in (("s", s_word), ("v", v), ("z", z), ("y", y), ("d", d), ("b", b), ("r", r),
-                                    ("phi", phi), ("e", d - 128 * tau), ("r_echo", r_echo), ("r_next", r_next)):
+                                    ("phi", phi), ("e", sat(d - 128 * tau, 12)), ("r_echo", r_echo), ("r_next", r_next)):
                     out[name][k][p] = value
 
         # reference observation
@@ -1451,7 +1451,7 @@ def test_reference_rebuilds_far_end_symbols():
             expected = sign_value * symbols[samples + ADAPT_SKEW[physical], logical]
             assert np.array_equal(result["r"][samples, physical], expected), physical
         assert np.array_equal(result["phi"][samples], result["r"][samples])
-        assert np.array_equal(result["e"][samples], result["d"][samples] - 128 * result["r"][samples])
+        assert np.array_equal(result["e"][samples], np.clip(result["d"][samples] - 128 * result["r"][samples], -2048, 2047))
         assert not result["r"][:locked[0] - 8].any()
 
 
@@ -1702,7 +1702,8 @@ def test_reference_training_converges():
     channel_taps = np.array([0.1, 1.0, 0.3, -0.1])
     volts = np.stack([np.convolve(symbols[:, p], channel_taps)[:n] for p in range(4)], axis=1)
     adc = np.clip(np.round(volts * 90 + rng.normal(0, 2, (n, 4)) + 6), -512, 511).astype(np.int64)
-    regs = {0x004: 0x9, 0x044: 0x1 | (0x13 << 4), 0x048: (200 << 16) | 50}
+    # no tail leak, so the DFE cancels the -0.1 postcursor at tap 3 of the channel
+    regs = {0x004: 0x9, 0x044: 0x1 | (0x13 << 4), 0x048: (200 << 16) | 50, 0x064: 0}
     coefficients = rm.reset_coefficients("edge")
     coefficients["gain"][:] = 5200
     out = rm.adapt(adc, np.zeros_like(adc), regs, rm.window_from_coefficients(coefficients, "edge"), "edge",

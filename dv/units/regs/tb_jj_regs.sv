@@ -1213,7 +1213,7 @@ module tb_jj_regs;
     expect_read(16'h048, 32'h0123_0045, "shadow reloaded");
     expect_read(16'h044, 32'h2096, "shadow reloaded");
     expect_read(16'h050, 32'hCA86, "uncommitted write lost");
-    expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0001_0000, "LEAK after the release");
+    expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0, "LEAK after the release");
     expect_read(16'h018, access == 3 ? 32'h1 : 32'h0, "flag after the release");
     expect_read(16'h014, 32'h0, "mask cleared");
     write_reg(16'h040, 32'h21, result);
@@ -1226,7 +1226,7 @@ module tb_jj_regs;
     expect_active(15, 32'h21, "written");
     expect_active(RegStepTime, 32'h0123_0045, "kept by commit after APB reset");
     expect_active(RegAdaptCtrl, 32'h2096, "kept by commit after APB reset");
-    expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0001_0000, "committed after APB reset");
+    expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0, "committed after APB reset");
   endtask
 
   // commit presented while the core reset is due

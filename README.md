@@ -142,10 +142,15 @@ but a release needs none.
 | EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.48 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. Near SER 1e-4 the errors come in bursts of 50 to 150 quartets, so a point of 10^6 quartets holds only about ten bursts. |
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
-| Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
+| Timing loop, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
+| Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
+| Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
+| Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
 | Coverage target (`make coverage`) | Not built yet. |
-| Mutant share of later units | The table holds 21 of the 30 rows. The rest are drawn when the remaining units land. |
+| Mutant share of later units | The table holds 25 of the 30 rows (one row left when its line was removed). The rest are drawn when the remaining units land. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1` (about 40 minutes), so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
