@@ -32,8 +32,11 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Positive slicer gain after the sum, FFE cursor held, cancellers adapt from their start in every
        phase, reference symbols in the reference phase.
-     - Not built yet (adaptation engine and sequencer). Link-up at 1 m, 50 m and 100 m or 150 m is
-       planned.
+     - ``tests/test_adapt_top.py::test_converge_from_reset`` at 1 m, 50 m and 100 m (EDGE) and 150 m
+       (REACH): gain setting, zero-target echo training with the far end silent, decision-directed
+       acquisition with the gain held, reference-directed training and decision-directed data mode,
+       every clock against the bit-exact model. The cases fail their MSE target and are listed as a
+       known issue. Link-up of a master and a slave waits for the sequencer and the timing loop.
    * - 3
      - The slave sets its gain with its transmitter silent, so its own echo clips the ADC when it starts
        to transmit, and five-level data overloads both ends.
@@ -86,10 +89,11 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
-     - ``make ser`` (floating point) and ``dv/model/jj_ser_fixed.py`` (bit-exact). With the
-       tail-weighted FFE design the EDGE loss is 0.44 dB, within target. REACH loses 0.55 dB against
-       its 0.5 dB target and is listed as a known issue. On our 100 m channel the plain hybrid loses
-       2.10 dB, more than the published figure.
+     - ``make ser`` (floating point), ``make ser-leak`` and ``make ser-fixed`` (bit-exact). With the
+       tail-weighted FFE designed from the known channel the EDGE loss was 0.44 dB and the REACH loss
+       0.55 dB. With coefficients from the bit-exact adaptation and the best tail leak found, the
+       losses are 1.48 dB (EDGE) and 2.10 dB (REACH), both listed as known issues. On our 100 m
+       channel the plain hybrid loses 2.10 dB, more than the published figure.
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious

@@ -9,3 +9,4 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent
 for folder in ("common", "model", "tests"):
     sys.path.insert(0, str(ROOT / folder))
+

@@ -13,8 +13,9 @@ The interface specification is `doc/interface.rst`, and the review of the plan i
  adc_sample --> front end --> FFE --(-)--> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
   (4 x 10)      DC restore     16 taps ^                 | y, d,    (depth 8)    y, f1 (f2)   decoder      rx_valid
                 overload              |                 | b, e                              8 states
- pga_gain <---- AGC                   |                 +--> DC restore error
-                                      |
+ pga_gain <---- AGC                   |                 +--> error e --> adaptation engine --> update lanes
+                                      |                 |                (one command per clock, every filter)
+                                      |                 +--> b --> reference generator --> r (reference mode)
  tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
  phase_code <-- phase-code output stage (override in this release)
  APB4 <--> registers: shadowed configuration, commit, coefficient window, interrupt
@@ -54,14 +55,27 @@ The features below are built and covered by the tests of `make test`.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
+- Adaptation engine for time-shared sign-error LMS on the one error point at the tail DFE slicer
+  input, with an error age of 10 clocks. It has zero, reference and decision error modes, a class enable,
+  freeze and leak shift for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), and a
+  step schedule of three training stages and a data-mode step. Every coefficient is refreshed every 4
+  periods in training and every 16 in data mode.
+- Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units. Their
+  arithmetic saturates. An APB write to a coefficient wins over a lane update of the same coefficient in
+  the same clock. The FFE cursor never adapts. Taps 0 and 1 of the timing pair can be held. The decoder
+  postcursors adapt without leakage.
+- Reference generator that locks to the far end's training sequence from the tentative decisions. It
+  detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
+  of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
+- Every block output is driven straight from a flip-flop, and `make elab` checks this.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
 
-The timing loop, adaptation engine, startup sequencer, monitor and the correlation search of the deskew
-unit are not built yet. Until they exist, the outputs they would drive are set from registers:
-`rx_status[0]` (loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, the sequencer phase and failure
-fields of `rx_status` read 0, `phase_code` follows `PHASE_OVR` or holds, and the pair map, polarity and
-skew come from `PAIR_MAP` and `SKEW`. Coefficients are loaded over APB.
+The timing loop, startup sequencer, monitor and the correlation search of the deskew unit are not built
+yet. Until they exist, the controls they would drive are set from registers. `rx_status[0]`
+(loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, and the sequencer phase and failure fields of
+`rx_status` read 0. `phase_code` follows `PHASE_OVR` or holds. The pair map, polarity and skew come from
+`PAIR_MAP` and `SKEW`, and the error mode, class enables and data mode from `ADAPT_CTRL`.
 
 ## 4 Build and Test
 
@@ -81,7 +95,8 @@ make ci
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
-| `make ser-fixed` | SER of the bit-exact hybrid as implemented (outside CI)                     |
+| `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
+| `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 ## 5 Measured Results
@@ -98,8 +113,10 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
-| Loss of the bit-exact EDGE hybrid, tail-weighted FFE | 0.44 dB (21.06 dB) | 1.0 dB | `make ser-fixed` |
-| Loss of the bit-exact REACH hybrid, tail-weighted FFE | 0.55 dB (24.29 dB), missed | 0.5 dB | `make ser-fixed` |
+| SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 1 | 1.48 dB (22.06 dB, span 0.10 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
+| Run time of the SER runs above, EDGE and REACH, without the echo case | 642 and 1,140 s (3 workers, shared machine) | none | `make ser-fixed` |
 | Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
@@ -110,8 +127,9 @@ Each run is described in full in the section of the specification or the test it
 | CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 18.8 min (1,128 s) | 30 min | `bash .ci/run` |
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
-high-pass, at one noise seed and at least 10^6 quartets per point, with coefficients computed from the
-known channel. The slack figures are before placement, so they carry no wire delay or clock tree. The tail DFE was
+high-pass. The bit-exact figures use coefficients adapted once per variant by the bit-exact model and then
+frozen, with 10^6 quartets per point and three noise seeds. The adaptation and its settings are described
+in `dv/model/jj_ser_fixed.py`. The slack figures are before placement, so they carry no wire delay or clock tree. The tail DFE was
 synthesized before its coefficients moved into the shared coefficient bank, and has not been run since.
 
 ## 6 Known Issues
@@ -121,11 +139,18 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| REACH SER target | Missed. The bit-exact REACH hybrid with the tail-weighted FFE needs 24.29 dB at SER 1e-4, 0.55 dB above the floating-point full-trellis decoder, against a 0.5 dB target (one noise seed, `make ser-fixed`). The floating-point reference itself moves by up to 0.6 dB between seeds. Tail weights of 0.1, 0.3 and 1 were tried (best floating-point loss 0.42 dB). Adaptive tail leakage is not built yet. |
-| Timing loop, adaptation engine, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.48 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. Near SER 1e-4 the errors come in bursts of 50 to 150 quartets, so a point of 10^6 quartets holds only about ten bursts. |
+| SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
+| Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
+| Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
+| Timing loop, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
+| Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
+| Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
+| Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
 | Coverage target (`make coverage`) | Not built yet. |
-| Mutant share of later units | The table holds 21 of the 30 rows. The rest are drawn when the remaining units land. |
+| Mutant share of later units | The table holds 25 of the 30 rows (one row left when its line was removed). The rest are drawn when the remaining units land. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1` (about 40 minutes), so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
