@@ -97,20 +97,26 @@ make ci
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
+| `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 ## 5 Measured Results
 
-The figures below were measured on this machine (8 cores) with the commands named in the last column.
+The figures below were measured on this machine (8 cores, 24 GB) with the commands named in the last
+column. The CI run time was measured while a second mutant run with three jobs shared the machine, and
+the synthesis runs while its load was 15 to 20.
 Each run is described in full in the section of the specification or the test it names.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
-| Unit, model and top-level tests | 157 passed | all pass | `make test` |
+| Unit, model and top-level tests | 212 passed, 4 expected failures (the convergence cases, see known issues) | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
+| Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
+| Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
@@ -119,12 +125,23 @@ Each run is described in full in the section of the specification or the test it
 | Run time of the SER runs above, EDGE and REACH, without the echo case | 642 and 1,140 s (3 workers, shared machine) | none | `make ser-fixed` |
 | Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
+| Whole block at full size, EDGE, one module per unit: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth` |
+| Whole block at full size, REACH | not finished (see known issues) | positive at 8 ns | `make synth` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
-| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output) | 17 passed, 1 skipped (full-width REACH metric proof, see known issues) | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 19 killed, 2 waived of 21 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants) | 18.8 min (1,128 s) | 30 min | `bash .ci/run` |
+| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, equivalence check control) | 26 passed, 1 skipped (full-width REACH metric proof, see known issues), 1,253 s with 4 jobs | all pass | `make formal` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 23 killed, 2 proved equivalent, none waived, of 25 | at most 2 waived | `make mutants` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone | 46.7 min (2,801 s), missed | 30 min | `bash .ci/run` |
+
+Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
+(110,944, 5.44 ns), decoder (54,508, 5.46 ns), tail DFE (34,337, 6.07 ns), front end (5,925), registers
+(3,823, 5.42 ns from `paddr` to `prdata`), pair map (3,340), reference generator (1,513) and adaptation
+engine (641), as listed in `syn/README.rst`, section 7. The canceller holds 1,280 taps, so one tap costs
+555 cells (62.3 um2). Of these, 18 flip-flops hold the coefficient. The select of 0, plus or minus c or
+plus or minus 2c and the tap's share of the adder tree take about 37 um2. The tap's share of its update
+lane (the slot select, step shift, leak and saturating add) takes 159 cells (17.1 um2). Synthesis
+inserted 55 buffers per tap on high-fanout nets, and they are counted in those parts.
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
 high-pass. The bit-exact figures use coefficients adapted once per variant by the bit-exact model and then
@@ -151,8 +168,9 @@ but a release needs none.
 | ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Mutant share of later units | The table holds 25 of the 30 rows (one row left when its line was removed). The rest are drawn when the remaining units land. |
-| Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1` (about 40 minutes), so CI proves it at reduced width and full width for EDGE only. |
+| Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
-| Whole-block synthesis and layout (`make synth`, `make pnr`) | Not run. Only the units above were synthesized. |
+| Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
+| CI run time | The 30-minute aim is missed (46.7 min). The formal stage takes 21 min, bounded by the decoder's candidate-bound proof at depth 3, and the mutant stage about 15 min, bounded by the equivalence proof of mutant 7. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
