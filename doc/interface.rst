@@ -35,10 +35,11 @@ Latency limit                                  32          40
 =============================================  ==========  ==========
 
 Every adaptive coefficient is refreshed by the adaptation engine (section 6.10), a time-shared
-sign-error LMS whose one error point is the tail DFE slicer input. The block does not yet contain the
-timing loop, the startup sequencer, the monitor or the correlation search of the deskew unit. Until they
-exist, the controls they would drive are set from registers (section 9), and the rules they must follow
-are given in section 12.
+sign-error LMS whose one error point is the tail DFE slicer input. The startup sequencer (section 12)
+brings the link up from ``link_enable`` and drives the controls of every unit. It uses the timing loop
+(section 6.11), the deskew search (section 6.12) and the error and signal estimator (section 6.13). In
+test mode (``CTRL.auto`` = 0) the sequencer stays idle and the same controls are taken from registers.
+The monitor is not built yet, and the rules it must follow are given in section 13.
 
 2 Ports
 =======
@@ -54,8 +55,8 @@ rst_n               in     1           Core reset, active low, asynchronous inpu
 presetn             in     1           APB reset, active low, asynchronous input
 adc_sample          in     4 x 10      Signed ADC sample per physical pair
 tx_symbol           in     4 x 3       Local transmit symbol per pair, -2 to +2
-master_select       in     1           1 selects master timing (synchronized, reported only)
-link_enable         in     1           Receive path may run while 1 (synchronized)
+master_select       in     1           1 selects master timing (synchronized)
+link_enable         in     1           Starts and holds the startup sequence (synchronized)
 psel                in     1           APB select
 penable             in     1           APB enable
 pwrite              in     1           APB write
@@ -79,9 +80,9 @@ The fields of ``rx_status`` are listed below.
 ======  =============  ================================================================
 Bits    Field          Meaning
 ======  =============  ================================================================
-0       loc_rcvr_ok    Local receiver status, CTRL.loc_ok while the path runs
-3:1     phase          Sequencer phase, reads 0 (idle) in this release
-4       fail           Startup failure, reads 0 in this release
+0       loc_rcvr_ok    Local receiver status (section 12), CTRL.loc_ok in test mode
+3:1     phase          Sequencer phase (section 12), 0 in test mode
+4       fail           Hold-off after a startup failure (section 12), 0 in test mode
 7:5     reserved       Read 0
 ======  =============  ================================================================
 
@@ -121,7 +122,8 @@ input rises). An input reset pulse must be at least three clocks long.
 
 A core reset stops the receive path, clears ``rx_valid`` and ``rx_status``, and returns every gain code
 to its reset value (16) and every coefficient to its reset value (FFE tap 2 is 8192, slicer gain 8192,
-every other coefficient 0). The phase code is not moved. Shadow registers, the interrupt status and mask
+every other coefficient 0). The sequencer returns to idle and its status and counts are cleared. The
+phase code is not moved. Shadow registers, the interrupt status and mask
 keep their contents. While the internal core reset is asserted, an APB access to a core-backed location
 completes with PSLVERR and read data zero, and a transfer that is waiting for a coefficient response
 completes with PSLVERR in the first clock in which the internal reset is asserted.
@@ -153,8 +155,9 @@ already issued when an APB reset aborts its transfer stays stored.
 3.4 Synchronized inputs
 -----------------------
 
-``link_enable`` and ``master_select`` pass through a two-stage synchronizer in the core domain. The
-receive path runs while the synchronized ``link_enable`` and ``CTRL.run`` are both 1.
+``link_enable`` and ``master_select`` pass through a two-stage synchronizer in the core domain. In test
+mode the receive path runs while the synchronized ``link_enable`` and ``CTRL.run`` are both 1. In
+automatic mode it runs while the sequencer is in a phase other than idle (section 12).
 
 4 Number Formats
 ================
@@ -196,10 +199,12 @@ accumulator, window counter, FIFO, path metric and survivor of the path is held 
 is zero and every gain code is held at 16 (or at the override). Coefficients and the active configuration
 are not cleared by a stop.
 
-The path runs from the second clock after the access clock of the commit that sets ``CTRL.run``,
-provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0, and it stops from
-the second clock after the access clock of the commit that clears ``CTRL.run``. ``rx_status[0]`` equals
-``CTRL.loc_ok`` from clock c0 + 1 through the clock after the path stops. Let c0 be the first clock in
+In test mode the path runs from the second clock after the access clock of the commit that sets
+``CTRL.run``, provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0, and it
+stops from the second clock after the access clock of the commit that clears ``CTRL.run``.
+``rx_status[0]`` equals ``CTRL.loc_ok`` from clock c0 + 1 through the clock after the path stops. In
+automatic mode the path runs in every clock in which the sequencer holds a phase other than idle, so c0 is
+the first clock of an attempt (section 12). Let c0 be the first clock in
 which the path runs. The ADC samples presented in clock c0 + k are samples
 a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. Every word of the
 path with a negative sample index (a, t, x, s, v, z, y, d, b, e, y_l and the replicas) is zero, even where
@@ -268,6 +273,11 @@ path runs, whatever ``CTRL.agc_en`` and ``GAIN_OVR.enable``. Overload detection,
 pair is loaded with its override field in every clock, so the AGC continues from the override value when
 it is released. ``pga_gain`` presents the codes.
 
+In automatic mode the target T is ``SEQ_AGC.master_target`` on a master (synchronized ``master_select``
+= 1) and ``AGC_CFG.target`` on a slave. A gain-down request of the sequencer for pair p in clock c lowers
+the code of pair p by one, not below 0, at the edge that ends clock c. The sequencer raises it only while
+``CTRL.agc_en`` acts as 0, so it never meets an AGC step, and the gain override wins over it.
+
 6.2 FFE and sum stage
 ---------------------
 
@@ -321,7 +331,9 @@ pair and, through its sign, every update lane (section 6.10).
 
 Each physical pair has an alignment FIFO of depth 8 that delays y by ``SKEW.p`` (0 to 7) clocks. The pair
 map gives, for every logical pair l, a physical pair m_l (``PAIR_MAP.phys_l``) and an inversion bit
-(``PAIR_MAP.invert_l``).
+(``PAIR_MAP.invert_l``). In automatic mode, unless ``SEQ_CFG.map_ovr`` is 1, map, inversion and skew
+are those applied by the deskew search (section 6.12) instead of ``PAIR_MAP`` and ``SKEW``, in this unit,
+in the reference generator and in the decoder alike. Everything below holds for either source.
 
 * ``y_l[k] = sat_12(u_l * y_(m_l)[k - SKEW.(m_l)])``, with u_l = -1 when inverted and +1 otherwise
 * ``fd_l,i = f_(m_l),i`` for i = 1..P, without any sign change, as held in clock c0 + k + 9 for index k
@@ -405,8 +417,8 @@ widths follow the configuration struct at other sizes under the same rule.
 ---------------------------
 
 The phase code steps by at most one per clock, modulo 128, toward its target. The target is
-``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, and the current code otherwise (the timing loop is
-not built). With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
+``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, the top seven bits of the timing loop's phase
+accumulator theta held in the clock while the loop runs (section 6.11), and the current code otherwise. With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
 decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
 target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
 power-on reset only, so neither reset alone moves the sampling clock.
@@ -443,7 +455,9 @@ locked     Prediction and mismatch as in verify. Observations are counted in win
 
 The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
 stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
-the first stopped clock. The window and the verify
+the first stopped clock. When the deskew search reports done with a valid result in clock c (section
+6.12), the generator is in acquire with a zero state and run count in clock c + 1, the first clock of the
+new map, so it locks again with that map. The window and the verify
 count start at 0 on entry to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
@@ -506,15 +520,17 @@ The signs follow from the direction of each coefficient's gradient. The FFE and 
 signal towards the slicer, while the replicas and the DFE feedback are subtracted from it.
 
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
-are held while ``ADAPT_CTRL.timing_hold`` is 1, which stands in for the running timing loop on the
-slave's timing pair (section 12). The decoder postcursors (f_1 to f_(F-1)) adapt with the tail taps but
+are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
+timing phase on (section 12.1). The timing detector measures the residual precursor at the slicer
+input, so these taps must not remove it. The decoder postcursors (f_1 to f_(F-1)) adapt with the tail taps but
 never leak.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
 stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
 ``ADAPT_CTRL.mode`` differs from that of the clock before, and it increments in every other clock in
 which the path runs, saturating at 2^21 - 1. The stage of a clock is 0 while its dwell count is below
-16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
+16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. The dwell count
+is also 0 in the clock after a schedule restart request of the sequencer (section 12). In data mode the
 stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
 and while the path is stopped the stage of a dwell count of 0.
 A command uses the stage of the clock before it, as it does every other control, and the DC restore
@@ -526,6 +542,125 @@ clock, so it may fall between two lane updates. An APB write to a coefficient an
 same coefficient in the same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
 the clock that stores the write, its first access clock (section 9.1). A freeze holds every
 coefficient of its class bit for bit. Stopping the path holds every coefficient.
+
+**Preset.** A preset request of the sequencer in clock c loads every coefficient with its reset value
+(section 9.4) at the edge that ends clock c. It wins over an APB write stored at the same edge. The
+sequencer raises it only while the path is stopped, so it never meets a lane update.
+
+6.11 Timing recovery
+--------------------
+
+The timing loop runs on a slave only. It measures the sampling phase on the timing pair p
+(``ADAPT_CTRL.timing_pair``) with a Mueller-Muller detector at the slicer input, filters the result with
+a second-order loop and drives the phase-code output stage (section 6.8). The loop runs in clock c when
+the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0, the freeze input is 0,
+and the loop is enabled. The sequencer enables it from the timing phase on (section 12), and in test mode
+``CTRL.timing_en`` enables it. The freeze input belongs to the monitor (section 13) and is 0 in this
+release.
+
+The loop holds a phase accumulator theta of 31 bits (7 integer bits and 24 fraction bits of a phase step,
+unsigned modulo 2^31) and a frequency integrator f of 22 bits (two's complement, LSB 2^-24 phase step per
+clock). f saturates at +-(2^21 - 1), which is about +-0.125 step per clock or +-977 ppm, against the
+0.0256 step per clock of a 200 ppm offset.
+
+**Detector.** With d[k] the slicer input of pair p (section 6.5), a[k] its feedback symbol phi[k], and
+rho = ``TIMING_CFG.rho``:
+
+* ``u[k] = d[k] * a[k-1] - d[k-1] * a[k] + rho * a[k]^2`` (exact, within 15 bits)
+
+d and a of a negative sample index are 0. The expected value of u is proportional to the residual first
+postcursor minus the residual first precursor plus rho. The tail DFE removes the first postcursor, so the
+loop settles where the residual precursor of the timing pair equals rho / 128 symbol.
+
+**Update.** In every clock c = c0 + k + 10 in which the loop runs, the detector output u[k] updates the
+state at the edge that ends clock c:
+
+* ``f' = sat_22(f + u[k] * 2^Ki)``
+* ``theta' = (theta + u[k] * 2^(Kp + 8) + f) mod 2^31``, with the old f
+
+Kp and Ki are ``TIMING_CFG.kp_acq`` and ``TIMING_CFG.ki_acq`` while the gear count is below 1024 x
+``TIMING_CFG.gear_time``, and ``TIMING_CFG.kp_trk`` and ``TIMING_CFG.ki_trk`` after that. The gear count
+is 0 in the first clock in which the loop runs after a clock in which it did not, and it increments in
+every following clock in which the loop runs, saturating at 2^21 - 1. In a clock in which the loop does
+not run, theta is loaded with the phase code held in that clock in its integer bits and zero fraction,
+and f holds. While the path is stopped f is 0. While the freeze input is 1 the detector term is left
+out (``theta' = (theta + f) mod 2^31``) and f holds. ``TIMING_STATUS`` shows f.
+
+The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
+c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
+
+6.12 Deskew search
+------------------
+
+The deskew search finds, from the tentative decisions b_q of the four physical pairs, which physical pair
+carries each logical pair of the far end's training sequence, with which polarity and with which skew. It
+runs when the sequencer requests it (section 12) and applies its result to the pair map, the deskew FIFOs
+and the reference generator. An observation is the quartet of tentative decisions visible in one clock
+in which the path runs, b_q[j] for physical pair q, counted j = 0, 1, 2 from the first clock of a stage.
+A search has the stages below.
+
+=========  ================================================================================
+Stage      Rule
+=========  ================================================================================
+idle       Nothing is observed. A start request in clock c moves the search to lock in
+           clock c + 1, with every count and run cleared.
+lock       Each pair q keeps a run count of consecutive nonzero observations (an erasure
+           clears it). The first pair whose count reaches 33 is the candidate m (the
+           lowest q when several reach 33 in the same clock). Its last 33 signs form the
+           state X (bit 0 newest, a bit is 1 for a negative decision). The next 64
+           observations of pair m are checked against two predictors, one started from X
+           and one from its complement, each predicting the next bit by the far end's
+           recursion (section 8.3) and shifting its prediction in. An observation
+           mismatches the first predictor when it is 0 or its bit differs from the
+           prediction, and the second when it is 0 or its bit equals the prediction. After
+           the 64th, the first predictor with at most 4 mismatches gives the polarity u
+           (+1 for the first, -1 for the second) and the generator state, and the search
+           moves to correlate. When neither qualifies, the search stays in lock with every
+           run count cleared.
+correlate  The generator runs on from the locked state, one step per observation, so that
+           observation j of pair m carries index n = j of the generator frame. For every
+           physical pair q, logical pair l and offset delta from -6 to +6, the correlator
+           ``C[q][l][delta]`` accumulates ``b_q[j] * g_l[j + delta]`` over N = 2^W
+           observations, where g_l is the symbol of logical pair l after each step of the
+           far end's generator (section 8.3) and W is ``DESKEW_CFG.win_log2`` (values below
+           6 act as 6 and above 12 as 12). The 208 correlators run in parallel.
+decide     For every physical pair q in parallel, the entries are scanned one per clock in
+           the order l = 0 to 3 and, within l, delta = -6 to +6. The first entry with the
+           largest magnitude gives l_q, delta_q and the sign sigma_q of its sum. The scan
+           takes 52 clocks.
+=========  ================================================================================
+
+The result is valid when the l_q are all different, every magnitude is at least
+floor(``DESKEW_CFG.min_corr`` x N / 256), and the largest delta_q minus the smallest is at most 6. A
+valid result sets ``phys_l = q`` and ``invert_l = (sigma_q < 0)`` for l = l_q, and the skew of physical
+pair q to delta_q minus the smallest delta_q, so the latest-arriving pair has skew 0. In the clock after
+the scan ends the search reports done with the valid flag and returns to idle, and a valid result is
+applied from the next clock on. An invalid result changes nothing. The applied map and skew are set to the
+identity map (``phys_l = l``, no inversion, skew 0) by the sequencer's clear request, and while the path is
+stopped they hold. ``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
+
+The generator polynomial is that of the far end, as for the reference generator. A pair at skew s
+carries index j + s in its observation j, so delta_q grows with the skew. A search takes at least
+33 + 64 + N + 52 + 2 clocks, 407 with the default window of 256, which is small against the timeout of the
+align phase.
+
+6.13 Error and signal estimator
+-------------------------------
+
+The estimator measures, per physical pair p, the mean square of the slicer error e_p and of the slicer
+input d_p (section 6.5) over windows of 2^W clocks, where W is ``SEQ_CFG.mse_win_log2`` (values below 4
+act as 4 and above 14 as 14). In every clock in which the path runs it adds the squares of the words
+visible in that clock. The window count is 0 in the first clock of a window and a window ends in the clock
+in which the count is 2^W - 1. At the end of a window
+
+* ``mse_p = min(65535, floor(sum of e_p^2 / 2^W))``
+* ``sig_p = min(65535, floor(sum of d_p^2 / 2^W))``
+
+are formed, including the terms of that clock, and held from the next clock on, with a done flag that is
+1 in that next clock only. The sums then restart. The units are 2^-14 symbol squared, so 16384 stands for
+1.0. A window restart request of the sequencer in clock c makes clock c + 1 the first clock of a window
+and clears the sums. While the path is stopped the sums, the window count and both results are 0.
+``MSE_01`` and ``MSE_23`` show mse_p.
 
 7 Latency
 =========
@@ -647,12 +782,14 @@ domain, and "core" marks a core-backed location.
 Offset   Name          Access  Domain  Fields (reset value)
 =======  ============  ======  ======  ==============================================================
 0x000    ID            RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
-0x004    CTRL          RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0)
-0x008    COMMIT        WO      core    [0] commit, reads 0
+0x004    CTRL          RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0),
+                                       [5] auto (1), [6] timing_en (0)
+0x008    COMMIT        WO      core    [0] commit, [1] retrain, reads 0
 0x00C    STATUS        RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
                                        [4] cfg_hold
-0x010    IRQ_STATUS    W1C     APB     [0] overload, [1] path_break (0)
-0x014    IRQ_MASK      RW      APB     [1:0] (0)
+0x010    IRQ_STATUS    W1C     APB     [0] overload, [1] path_break, [2] link_up, [3] link_down,
+                                       [4] startup_fail (0)
+0x014    IRQ_MASK      RW      APB     [4:0] (0)
 0x018    SHADOW_STATE  RO      APB     [0] uncommitted
 0x020    ALIGN         RW      shadow  [2:0] delay (0)
 0x024    PAIR_MAP      RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
@@ -685,11 +822,38 @@ Offset   Name          Access  Domain  Fields (reset value)
 0x08C    PHASE_CODE    RO      POR     [6:0] live phase code
 0x090    PATH_BREAKS   RO      core    [15:0] decoder path breaks, saturating
 0x094    ADAPT_STATUS  RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
+0x100    TIMING_CFG    RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (5), [11:8] kp_trk (7),
+                                       [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (16)
+0x104    SEQ_CFG       RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
+                                       ovl_steps (4), [15:12] retrain_windows (4), [23:16]
+                                       data_count (16), [24] map_ovr (0)
+0x108    SEQ_TIMEOUT0  RW      shadow  [7:0] gain (16), [15:8] echo (255), [23:16] timing (128),
+                                       [31:24] align (16)
+0x10C    SEQ_TIMEOUT1  RW      shadow  [7:0] reference (128), [15:8] decision (128), [31:16] attempt
+                                       (1920)
+0x110    SEQ_DWELL     RW      shadow  [7:0] echo_dwell (16), [15:8] gain_settle (4), [23:16]
+                                       ovl_settle (8), [31:24] holdoff (16)
+0x114    SEQ_THRESH0   RW      shadow  [15:0] timing (1638), [31:16] reference (655)
+0x118    SEQ_THRESH1   RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
+0x11C    SEQ_AGC       RW      shadow  [9:0] master_target (64)
+0x120    DESKEW_CFG    RW      shadow  [3:0] win_log2 (8), [15:8] min_corr (64)
+0x140    SEQ_STATUS    RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
+                                       [23:16] attempts
+0x144    SEQ_COUNT     RO      core    [15:0] failures, [31:16] retrains, saturating
+0x148    LINK_TIME     RO      core    [31:0] clocks from leaving idle to the last link-up
+0x14C    TIMING_STATUS RO      core    [21:0] frequency integrator f, sign extended
+0x150    MSE_01        RO      core    [15:0] pair 0, [31:16] pair 1
+0x154    MSE_23        RO      core    [15:0] pair 2, [31:16] pair 3
+0x158    DESKEW_MAP    RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found
+0x15C    DESKEW_SKEW   RO      core    [14:0] applied skews in the SKEW layout
 =======  ============  ======  ======  ==============================================================
 
-The adaptation controls of ``ADAPT_CTRL`` are set by software in this release, because the startup
-sequencer is not built. The step tables and leak shifts are read by the engine as the active
-configuration, so they change only with a commit.
+In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
+``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
+Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
+automatic mode only, in its access clock, and needs ``pstrb[0]``. ``DESKEW_MAP.found`` is 1 once a valid
+search result has been applied since the last clear request. The step tables and leak shifts are read by
+the engine as the active configuration, so they change only with a commit.
 
 9.4 Coefficient window
 ----------------------
@@ -753,6 +917,10 @@ Shadow write and APB reset                          Write lost, shadow reloaded 
 Core reset release and uncommitted shadows          Load skipped, cfg_hold set until commit
 Gain override and AGC step                          Override wins
 Overload attack and AGC level step                  Attack applies, level step skipped
+Preset request and APB coefficient write            Preset value is stored, write completes
+Gain override and sequencer gain-down request       Override wins
+Phase exit and phase timeout or attempt limit       Failure
+Phase exit and retrain                              Retrain
 ==================================================  ==============================================
 
 10 Cable Model and Testbench Analog Front End
@@ -914,33 +1082,175 @@ definition.
 11 PHY Control Assumptions
 ==========================
 
-PHY control outside the block decides when each end transmits. The slave stays silent until its receiver
-reaches the reference phase, and both ends send coded data once both report ``loc_rcvr_ok``. Whenever
-``loc_rcvr_ok`` drops or a failure is reported, PHY control silences the local transmitter for longer than
-the far end's loss-of-signal time, so a retrain always involves both ends. The testbench models these
-rules.
+PHY control outside the block decides when each end transmits. The master sends training symbols from
+the gain phase on and the slave from the reference phase on, both with the generator of their own role
+(section 8.3). Both ends send coded data once both report ``loc_rcvr_ok``. Whenever ``loc_rcvr_ok`` drops
+or a failure is reported, PHY control silences the local transmitter for longer than the far end's
+loss-of-signal time (``SEQ_CFG.retrain_windows`` estimator windows), so a retrain always involves both
+ends. The phase of ``rx_status`` reads idle during the hold-off, whose default of 16 units exceeds the
+default loss-of-signal time of 4 units, so the rule on the phase alone silences the transmitter long
+enough. The testbench models these rules. How PHY control learns the far end's ``loc_rcvr_ok`` is outside
+the block.
 
-12 Rules for Units Not Yet Built
+12 Startup Sequencer
+====================
+
+The sequencer brings the link up from ``link_enable`` through the phases below and drives the controls of
+every unit. It runs while ``CTRL.auto`` is 1 (automatic mode). In test mode (``CTRL.auto`` = 0) it stays
+idle and the controls come from ``CTRL`` and ``ADAPT_CTRL`` as written.
+
+12.1 Phases and controls
+------------------------
+
+The phase is reported in ``rx_status[3:1]`` and ``SEQ_STATUS``. The controls of a clock follow from the
+phase held in that clock and replace the fields of ``CTRL`` and ``ADAPT_CTRL`` named below. The other
+configuration (step tables, leak, ``FREEZE``, overrides, ``ALIGN``, ``ADAPT_CTRL.timing_pair``) applies
+in both modes. The class columns list the enabled classes of ``ADAPT_CTRL``.
+
+=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
+Code   Phase       Error mode  Classes, master         Classes  agc_en  Timing     loc_ok   trellis
+                                                       slave            loop
+=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
+0      idle        -           path stopped            -        -       -          0        0
+1      gain        zero        none                    none     1       -          0        0
+2      echo        zero        echo, NEXT              (none)   0       -          0        0
+3      timing      decision    FFE, DFE, echo, NEXT    FFE,     0       runs       0        0
+                                                       DFE
+4      align       decision    as timing               as       0       runs       0        0
+                                                       timing
+5      reference   reference   all five                all      0       runs       0        0
+6      decision    decision    all five                all      0       runs       1        0
+7      trellis     decision    all five                all      0       runs       1        1
+=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
+
+The slave skips the echo phase. ``CTRL.dc_en`` acts as 1 from the echo phase on (the timing phase on a
+slave) and 0 before. ``ADAPT_CTRL.data_mode`` acts as 1 in the trellis phase, except during an overload
+settle interval (section 12.4). The gain class stays disabled until the reference phase, because the
+three-level decisions of an unconverged eye drive the sign-error gain lane towards 0. The timing loop runs
+on a slave only. On a slave the FFE taps 0 and 1 of the timing pair are held from the timing phase on
+(``timing_hold`` acts as 1), because the detector measures the residual precursor that they would
+remove. The
+AGC target is ``SEQ_AGC.master_target`` on a master and ``AGC_CFG.target`` on a slave, so both ends can
+leave headroom for their own echo and for five-level data.
+
+12.2 Attempts and timers
+------------------------
+
+Times are counted in clocks. A unit U is 1024 clocks. Let n be the phase count (0 in the first clock of a
+phase) and A the attempt count (0 in the first clock of an attempt, incremented in every clock of it).
+Every rule below is evaluated in clock c on the values held in clock c, and the move it causes takes
+effect at the edge that ends clock c.
+
+* **Enable.** The sequencer is enabled while ``CTRL.auto`` is 1, the synchronized ``link_enable`` is 1 and
+  ``STATUS.cfg_hold`` is 0. When it is not enabled, or the synchronized ``master_select`` differs from its
+  value at the start of the attempt, it moves to idle from any state.
+* **Attempt start.** From idle while enabled, or in the last clock of the hold-off, it moves to the gain
+  phase. That clock, in which the path is still stopped, raises the preset request (section 6.10), the
+  map clear request (section 6.12) and the window restart request (section 6.13), and the attempt count of
+  the next clock is 0. So c0 of every attempt sees the preset coefficients, the identity map and a
+  fresh window.
+* **Phase timeout.** In the gain to decision phases, when n = T x U - 1 with T the phase's field of
+  ``SEQ_TIMEOUT0`` or ``SEQ_TIMEOUT1`` and T not 0, the attempt fails with the phase code as failure code.
+  A field of 0 disables that timeout.
+* **Attempt limit.** In the gain to decision phases, when A = L x U - 1 with L = ``SEQ_TIMEOUT1.attempt``
+  (0 acts as 1), the attempt fails with code 7. It takes priority over a phase timeout, and both take
+  priority over the exit of the phase.
+* **Failure.** The sequencer moves to the hold-off, sets the fail flag (``rx_status[4]``), stores the code
+  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event.
+* **Hold-off.** The path is stopped and the phase reads idle. After ``SEQ_DWELL.holdoff`` x U clocks (0
+  acts as 1 unit) a new attempt starts. The fail flag is 0 in a hold-off that follows a retrain.
+* **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail rule
+  of section 12.4 in the trellis phase, moves the sequencer to the hold-off and increments
+  ``SEQ_COUNT.retrains``. It is not a failure.
+* **Phase entry.** Every move from one phase to another raises the window restart request.
+
+The attempt limit bounds the time from the start of an attempt to the trellis phase or a failure to L x U
+clocks, and the formal proof checks exactly this bound (section 12.5). With the default limit of 1920
+units an attempt ends within 1,966,080 clocks, inside 2^21.
+
+12.3 Phase exits
+----------------
+
+Each exit is evaluated in every clock of its phase. "The estimator shows" means the results held in the
+clock, of a window that ended in the current phase.
+
+==========  ===================================================================  ==============
+Phase       Exit condition                                                       Next phase
+==========  ===================================================================  ==============
+gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  echo (master),
+            clocks (0 acts as 1 unit). The settle count is 0 in the first clock  timing (slave)
+            of the phase and in every clock whose codes differ from those of
+            the clock before, and it must reach gain_settle x U - 1.
+echo        n >= ``SEQ_DWELL.echo_dwell`` x U - 1, and the estimator shows       timing
+            sig_p >= ``SEQ_THRESH1.signal`` on every pair (far-end energy)
+timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair     align
+align       The reference generator is locked and a valid search result has     reference
+            been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
+            reference generator is locked
+reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair  decision
+            and the reference generator is locked
+decision    The far end sends coded data: within one data window, the count of  trellis
+            clocks in which some pair has abs(d_p) >= 192 reaches
+            ``SEQ_CFG.data_count`` (0 acts as 1)
+trellis     Retrain (section 12.2)                                               hold-off
+==========  ===================================================================  ==============
+
+The align phase raises the search start request in its first clock and in the clock after every done
+without a valid result. Data windows are 64 clocks long, the first starting with the first clock of the
+decision phase, and the count restarts with every window. Training symbols never exceed magnitude 1, so
+only coded data reaches the count.
+
+12.4 Overload, link fail and events
+-----------------------------------
+
+**Overload.** From the phase after the gain phase on, the gain code is held and the sequencer handles
+overload within the phase. The persistence count K counts consecutive overload windows that end with an
+overload event (section 6.1). A window end without an event clears it. When K reaches
+``SEQ_CFG.ovl_persist`` (0 acts as 1), K restarts and one of the following applies:
+
+* if a pair flagged in ``OVL_FLAGS`` has gain code 0, the attempt fails with code 8;
+* otherwise, if ``SEQ_CFG.ovl_steps`` gain steps have already been taken in this attempt, it fails with
+  code 9;
+* otherwise every flagged pair gets a gain-down request (section 6.1), the schedule restart request of
+  section 6.10 is raised, and a settle interval of ``SEQ_DWELL.ovl_settle`` x U clocks (0 acts as 1 unit)
+  starts. During it overload windows are not counted and the trellis phase runs at training refresh
+  (``data_mode`` acts as 0).
+
+Because each overload window is longer than a 64-symbol burst, a burst alone never reaches the
+persistence count at its default of 3.
+
+**Link fail.** In the trellis phase, ``SEQ_CFG.retrain_windows`` consecutive estimator windows (0 acts as
+1), each with some pair at mse_p > ``SEQ_THRESH1.retrain`` or with every pair at sig_p <
+``SEQ_THRESH1.signal`` (loss of signal), make the link fail and retrain. The count of such windows is 0
+at phase entry and clears after any other window. The monitor (section 13) adds its own link-fail input,
+which is 0 in this release.
+
+**Events and status.** Entering the trellis phase raises the link-up event, stores the count of clocks
+since the sequencer left idle in ``LINK_TIME`` (the count is 0 in the first gain clock after idle and runs
+across hold-offs), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts
+since the sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
+shows ``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and the
+fail flag of clock c.
+
+12.5 Proof
+----------
+
+A SymbiYosys proof of the sequencer, at a unit of 4 clocks and 4-bit timeout and attempt fields, shows
+that from the first clock of an attempt the sequencer reaches the trellis phase, the hold-off or idle
+within L x U clocks, for every input sequence. The same property runs as concurrent SVA in Verilator.
+
+13 Rules for Units Not Yet Built
 ================================
 
-The timing loop, the startup sequencer, the monitor and the correlation search of the deskew unit
-are not built in this release. Their designs must follow the rules below, which
-settle cases found when the plan was reviewed.
+The monitor is not built in this release. Its design must follow the rules below, which settle cases
+found when the plan was reviewed.
 
-* **Timing reference on the slave.** The Mueller-Muller detector measures the residual first postcursor
-  minus the residual first precursor at the slicer input. The DFE adapts the first of these to zero, so
-  on the slave's timing pair FFE taps 0 and 1 are held, as well as the cursor, whenever the timing loop
-  runs. The residual precursor then still measures the phase, and the loop keeps one phase for as long as
-  the link runs.
 * **Overload during an impulse.** Overload counts are ignored while an impulse is flagged and for the
-  detection latency after it. After the gain phase the gain code is lowered only when overload persists
-  for several consecutive overload windows, each longer than the specified 64-symbol burst, so a burst
-  never changes the gain.
+  detection latency after it. The persistence rule of section 12.4 already keeps a burst from changing
+  the gain.
 * **Length of an impulse flag.** The flagged interval ends at most a fixed time after it starts, slightly
   longer than the specified burst. At that point every freeze and retrain hold is released, and no new
-  flag can be raised until a full MSE window has been measured. A lasting disturbance therefore raises
-  the MSE and retrains the link instead of freezing it.
-* **Held configuration.** While ``STATUS.cfg_hold`` is set (section 3.2), the sequencer stays idle.
-* **Slicer gain during acquisition.** Decision-directed acquisition on the three-level training signal
-  runs with the gain class disabled. In decision mode every decision of 0 shrinks the gain, and with a
-  partly open eye it collapses to 0, where the slicer decides 0 and the error vanishes.
+  flag can be raised until a full estimator window has been measured. A lasting disturbance therefore
+  raises the MSE and retrains the link instead of freezing it.
+* **Freezes.** While an impulse is flagged, and for its detection latency, adaptation, the estimator of
+  section 6.13, the timing integrator (the freeze input of section 6.11) and DC restore hold.

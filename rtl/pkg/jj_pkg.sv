@@ -139,6 +139,18 @@ package jj_pkg;
   localparam int LeakW = 4;
   localparam int StepTimeW = 16;
   localparam int NumStages = 4;
+  localparam int SeqPhaseW = 3;
+  localparam int FailCodeW = 4;
+  localparam int SeqTimeoutW = 8;
+  localparam int SeqAttemptW = 16;
+  localparam int SeqUnitLog2 = 10;
+  localparam int MseW = 16;
+  localparam int WinLog2W = 4;
+  localparam int TimingShiftW = 4;
+  localparam int TimingFracW = 24;
+  localparam int TimingFreqW = 22;
+  localparam int TimingDetW = 15;
+  localparam int TimingRhoW = 8;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
@@ -244,7 +256,53 @@ package jj_pkg;
   // one step shift per schedule stage: three training stages, then data mode
   typedef logic [NumStages-1:0][StepW-1:0] step_sched_t;
 
+  // timing loop gains, shifts of the detector output
   typedef struct packed {
+    logic [TimingShiftW-1:0] kp_acq;
+    logic [TimingShiftW-1:0] ki_acq;
+    logic [TimingShiftW-1:0] kp_trk;
+    logic [TimingShiftW-1:0] ki_trk;
+    logic [TimingRhoW-1:0]   rho;
+    logic [SeqTimeoutW-1:0]  gear_time;
+  } timing_cfg_t;
+
+  // sequencer settings, times in units of 2^SeqUnitLog2 clocks
+  typedef struct packed {
+    logic [WinLog2W-1:0]    mse_win_log2;
+    logic [3:0]             ovl_persist;
+    logic [3:0]             ovl_steps;
+    logic [3:0]             retrain_windows;
+    logic [7:0]             data_count;
+    logic                   map_ovr;
+    logic [SeqTimeoutW-1:0] timeout_gain;
+    logic [SeqTimeoutW-1:0] timeout_echo;
+    logic [SeqTimeoutW-1:0] timeout_timing;
+    logic [SeqTimeoutW-1:0] timeout_align;
+    logic [SeqTimeoutW-1:0] timeout_reference;
+    logic [SeqTimeoutW-1:0] timeout_decision;
+    logic [SeqAttemptW-1:0] attempt_limit;
+    logic [SeqTimeoutW-1:0] echo_dwell;
+    logic [SeqTimeoutW-1:0] gain_settle;
+    logic [SeqTimeoutW-1:0] ovl_settle;
+    logic [SeqTimeoutW-1:0] holdoff;
+    logic [MseW-1:0]        mse_timing;
+    logic [MseW-1:0]        mse_reference;
+    logic [MseW-1:0]        mse_retrain;
+    logic [MseW-1:0]        signal_level;
+    logic [9:0]             agc_master_target;
+  } seq_cfg_t;
+
+  typedef struct packed {
+    logic [WinLog2W-1:0] win_log2;
+    logic [7:0]          min_corr;
+  } deskew_cfg_t;
+
+  typedef struct packed {
+    logic                                 auto_mode;
+    logic                                 timing_en;
+    timing_cfg_t                          timing;
+    seq_cfg_t                             seq;
+    deskew_cfg_t                          deskew;
     logic                                 run;
     logic                                 loc_ok;
     logic                                 trellis_en;
@@ -293,7 +351,77 @@ package jj_pkg;
     logic                link_enable;
     logic [1:0]          adapt_stage;
     logic                ref_locked;
+    // sequencer, timing loop, deskew search
+    logic [SeqPhaseW-1:0]               seq_phase;
+    logic                               loc_rcvr_ok;
+    logic                               seq_fail;
+    logic [FailCodeW-1:0]               fail_code;
+    logic [7:0]                         attempts;
+    logic [CounterW-1:0]                fail_count;
+    logic [CounterW-1:0]                retrain_count;
+    logic [31:0]                        link_time;
+    logic                               link_up_event;
+    logic                               link_down_event;
+    logic                               fail_event;
+    logic signed [TimingFreqW-1:0]      timing_freq;
+    logic [NumPairs-1:0][MseW-1:0]      mse;
+    logic                               deskew_valid;
+    logic [NumPairs-1:0][PairIdxW-1:0]  deskew_phys;
+    logic [NumPairs-1:0]                deskew_invert;
+    logic [NumPairs-1:0][SkewW-1:0]     deskew_skew;
   } jj_status_t;
+
+  // ---------------------------------------------------------------------------
+  // Startup sequencer
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [SeqPhaseW-1:0] {
+    PhaseIdle      = 3'd0,
+    PhaseGain      = 3'd1,
+    PhaseEcho      = 3'd2,
+    PhaseTiming    = 3'd3,
+    PhaseAlign     = 3'd4,
+    PhaseReference = 3'd5,
+    PhaseDecision  = 3'd6,
+    PhaseTrellis   = 3'd7
+  } seq_phase_e;
+
+  typedef enum logic [FailCodeW-1:0] {
+    FailNone          = 4'd0,
+    FailGain          = 4'd1,
+    FailEcho          = 4'd2,
+    FailTiming        = 4'd3,
+    FailAlign         = 4'd4,
+    FailReference     = 4'd5,
+    FailDecision      = 4'd6,
+    FailAttempt       = 4'd7,
+    FailOverloadMin   = 4'd8,
+    FailOverloadSteps = 4'd9
+  } fail_code_e;
+
+  // controls of one clock, decoded from the sequencer state
+  typedef struct packed {
+    logic                      agc_en;
+    logic                      master_target;
+    logic                      dc_en;
+    logic                      loc_ok;
+    logic                      trellis_en;
+    err_mode_e                 adapt_mode;
+    logic                      data_mode;
+    logic [NumLaneClasses-1:0] adapt_en;
+    logic                      timing_hold;
+    logic                      timing_run;
+  } seq_ctrl_t;
+
+  // one-clock requests from the sequencer to the units
+  typedef struct packed {
+    logic                preset;
+    logic                dwell_restart;
+    logic [NumPairs-1:0] gain_down;
+    logic                window_restart;
+    logic                search_start;
+    logic                map_clear;
+  } seq_pulse_t;
 
   // ---------------------------------------------------------------------------
   // Adaptation command, engine to the update lanes, one per clock
@@ -306,6 +434,7 @@ package jj_pkg;
     logic [NumLaneClasses-1:0][StepW-1:0] step;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;
     logic [NumPairs-1:0]                  hold_timing;
+    logic                                 preset;
   } adapt_cmd_t;
 
   // DC restore runs every clock on the error as it leaves the tail DFE

@@ -88,13 +88,17 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   jj_ctrl_t   ctrl;
+  jj_ctrl_t   ctrl_eff;
   jj_status_t status;
   coef_req_t  coef_req;
   coef_rsp_t  ffe_coef_rsp;
   coef_rsp_t  canceller_coef_rsp;
   coef_rsp_t  dfe_coef_rsp;
   logic       cfg_hold;
+  logic       auto_next;
+  logic       reg_trellis_en_next;
   logic       trellis_en_next;
+  logic       retrain_req;
 
   jj_regs #(
       .CFG       (CFG),
@@ -117,8 +121,10 @@ module jj_dsp
       .pready            (pready),
       .pslverr           (pslverr),
       .ctrl              (ctrl),
-      .trellis_en_next   (trellis_en_next),
+      .auto_next         (auto_next),
+      .trellis_en_next   (reg_trellis_en_next),
       .cfg_hold          (cfg_hold),
+      .retrain_req       (retrain_req),
       .status            (status),
       .pga_gain          (pga_gain),
       .phase_code        (phase_code),
@@ -130,11 +136,80 @@ module jj_dsp
       .irq               (irq)
   );
 
-  // path runs from the clock after the enabling commit
-  logic run;
-  logic run_next;
+  // ---------------------------------------------------------------------------
+  // Startup sequencer and effective controls
+  // ---------------------------------------------------------------------------
 
-  assign run_next = ctrl.run && link_enable_sync && !cfg_hold;
+  logic                                 run;
+  logic                                 run_next;
+  logic                                 seq_enable;
+  logic                                 seq_run_next;
+  logic                                 seq_trellis_next;
+  seq_ctrl_t                            seq_ctrl;
+  seq_pulse_t                           seq_pulse;
+  seq_phase_e                           seq_phase;
+  logic                                 seq_fail;
+  logic      [NumPairs-1:0][  MseW-1:0] est_mse;
+  logic      [NumPairs-1:0][  MseW-1:0] est_sig;
+  logic                                 est_done;
+  logic                                 ref_locked;
+  logic                                 search_done;
+  logic                                 search_valid;
+  logic      [NumPairs-1:0][ EqW-1:0]   slicer_input;
+  logic      [NumPairs-1:0][GainCodeW-1:0] gain_codes;
+  logic                                 overload_event;
+  logic      [NumPairs-1:0]             ovl_flags;
+
+  logic [FailCodeW-1:0] seq_fail_code;
+  logic [7:0]           seq_attempts;
+  logic [CounterW-1:0]  seq_fail_count;
+  logic [CounterW-1:0]  seq_retrain_count;
+  logic [31:0]          seq_link_time;
+  logic                 seq_link_up;
+  logic                 seq_link_down;
+  logic                 seq_fail_event;
+
+  assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
+
+  jj_seq #(
+      .CFG(CFG)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .enable        (seq_enable),
+      .master        (master_sync),
+      .cfg           (ctrl.seq),
+      .retrain_req   (retrain_req),
+      .link_fail     (1'b0),
+      .gain_code     (gain_codes),
+      .overload_event(overload_event),
+      .ovl_flags     (ovl_flags),
+      .mse           (est_mse),
+      .sig           (est_sig),
+      .est_done      (est_done),
+      .slicer_input  (slicer_input),
+      .ref_locked    (ref_locked),
+      .search_done   (search_done),
+      .search_valid  (search_valid),
+      .seq_ctrl      (seq_ctrl),
+      .seq_pulse     (seq_pulse),
+      .run_next      (seq_run_next),
+      .trellis_next  (seq_trellis_next),
+      .phase         (seq_phase),
+      .fail          (seq_fail),
+      .fail_code     (seq_fail_code),
+      .attempts      (seq_attempts),
+      .fail_count    (seq_fail_count),
+      .retrain_count (seq_retrain_count),
+      .link_time     (seq_link_time),
+      .link_up       (seq_link_up),
+      .link_down     (seq_link_down),
+      .fail_event    (seq_fail_event)
+  );
+
+  // path runs from the clock after the enabling commit, or with the sequencer
+  assign run_next        = ctrl.auto_mode ? seq_run_next : ctrl.run && link_enable_sync && !cfg_hold;
+  assign trellis_en_next = auto_next ? seq_trellis_next : reg_trellis_en_next;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -144,15 +219,41 @@ module jj_dsp
     end
   end
 
+  logic                              search_found;
+  logic [NumPairs-1:0][PairIdxW-1:0] search_phys;
+  logic [NumPairs-1:0]               search_invert;
+  logic [NumPairs-1:0][   SkewW-1:0] search_skew;
+
+  always_comb begin
+    ctrl_eff = ctrl;
+    if (ctrl.auto_mode) begin
+      ctrl_eff.run         = run;
+      ctrl_eff.agc_en      = seq_ctrl.agc_en;
+      ctrl_eff.dc_en       = seq_ctrl.dc_en;
+      ctrl_eff.loc_ok      = seq_ctrl.loc_ok;
+      ctrl_eff.trellis_en  = seq_ctrl.trellis_en;
+      ctrl_eff.adapt_mode  = seq_ctrl.adapt_mode;
+      ctrl_eff.data_mode   = seq_ctrl.data_mode;
+      ctrl_eff.adapt_en    = seq_ctrl.adapt_en;
+      ctrl_eff.timing_hold = seq_ctrl.timing_hold;
+      if (seq_ctrl.master_target) begin
+        ctrl_eff.agc_target = ctrl.seq.agc_master_target;
+      end
+      if (!ctrl.seq.map_ovr) begin
+        ctrl_eff.map_phys   = search_phys;
+        ctrl_eff.map_invert = search_invert;
+        ctrl_eff.skew       = search_skew;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------
 
   logic    [NumPairs-1:0][AdcW-1:0] x;
   logic    [NumPairs-1:0][ EqW-1:0] slicer_error;
-  logic    [NumPairs-1:0]           ovl_flags;
   logic    [CounterW-1:0]           ovl_events;
-  logic                             overload_event;
   dc_cmd_t                          dc_cmd;
 
   jj_frontend #(
@@ -161,12 +262,13 @@ module jj_dsp
       .clk           (clk),
       .rst_n         (core_rst_n),
       .run           (run),
-      .ctrl          (ctrl),
+      .ctrl          (ctrl_eff),
       .dc_cmd        (dc_cmd),
+      .gain_down     (seq_pulse.gain_down),
       .adc_sample    (adc_sample),
       .dc_error      (slicer_error),
       .x             (x),
-      .pga_gain      (pga_gain),
+      .pga_gain      (gain_codes),
       .overload_event(overload_event),
       .ovl_flags     (ovl_flags),
       .ovl_events    (ovl_events)
@@ -180,7 +282,14 @@ module jj_dsp
   logic       [NumPairs-1:0][RepW-1:0] next_replica;
   logic       [NumPairs-1:0][ EqW-1:0] z;
 
+  adapt_cmd_t                          engine_cmd;
   adapt_cmd_t                          adapt_cmd;
+
+  // the preset reaches the lanes in the clock of the request, while the path is stopped
+  always_comb begin
+    adapt_cmd        = engine_cmd;
+    adapt_cmd.preset = seq_pulse.preset;
+  end
 
   jj_canceller #(
       .CFG        (CFG),
@@ -223,14 +332,13 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   logic      [NumPairs-1:0][    EqW-1:0]               y;
-  logic      [NumPairs-1:0][    EqW-1:0]               slicer_input;
   logic      [NumPairs-1:0][   SymW-1:0]               tentative;
+  logic      [NumPairs-1:0][   SymW-1:0]               feedback;
   logic      [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
   logic      [NumPairs-1:0][   SymW-1:0]               ref_symbol;
-  logic                                                ref_locked;
   dfe_mode_t                                           dfe_mode;
 
-  assign dfe_mode.mode      = ctrl.adapt_mode;
+  assign dfe_mode.mode      = ctrl_eff.adapt_mode;
   assign dfe_mode.ref_valid = ref_locked;
 
   jj_tail_dfe #(
@@ -242,7 +350,7 @@ module jj_dsp
       .clk         (clk),
       .rst_n       (core_rst_n),
       .run         (run),
-      .five_level  (ctrl.trellis_en),
+      .five_level  (ctrl_eff.trellis_en),
       .adapt_cmd   (adapt_cmd),
       .dfe_mode    (dfe_mode),
       .ref_symbol  (ref_symbol),
@@ -252,6 +360,7 @@ module jj_dsp
       .y           (y),
       .slicer_input(slicer_input),
       .tentative   (tentative),
+      .feedback    (feedback),
       .error       (slicer_error),
       .dec_post    (dec_post)
   );
@@ -269,9 +378,10 @@ module jj_dsp
       .rst_n     (core_rst_n),
       .run       (run),
       .master    (master_sync),
-      .map_phys  (ctrl.map_phys),
-      .map_invert(ctrl.map_invert),
-      .skew      (ctrl.skew),
+      .restart   (search_done && search_valid),
+      .map_phys  (ctrl_eff.map_phys),
+      .map_invert(ctrl_eff.map_invert),
+      .skew      (ctrl_eff.skew),
       .tentative (tentative),
       .ref_symbol(ref_symbol),
       .locked    (ref_locked)
@@ -282,12 +392,13 @@ module jj_dsp
       .adapt_cmd_t(adapt_cmd_t)
   ) u_adapt (
       .clk       (clk),
-      .rst_n     (core_rst_n),
-      .run       (run),
-      .ctrl      (ctrl),
-      .ref_locked(ref_locked),
-      .error     (slicer_error),
-      .adapt_cmd (adapt_cmd),
+      .rst_n        (core_rst_n),
+      .run          (run),
+      .ctrl         (ctrl_eff),
+      .dwell_restart(seq_pulse.dwell_restart),
+      .ref_locked   (ref_locked),
+      .error        (slicer_error),
+      .adapt_cmd    (engine_cmd),
       .dc_cmd    (dc_cmd),
       .stage     (adapt_stage)
   );
@@ -305,9 +416,9 @@ module jj_dsp
       .clk         (clk),
       .rst_n       (core_rst_n),
       .run         (run),
-      .skew        (ctrl.skew),
-      .map_phys    (ctrl.map_phys),
-      .map_invert  (ctrl.map_invert),
+      .skew        (ctrl_eff.skew),
+      .map_phys    (ctrl_eff.map_phys),
+      .map_invert  (ctrl_eff.map_invert),
       .y           (y),
       .dec_post    (dec_post),
       .y_logical   (y_logical),
@@ -326,7 +437,7 @@ module jj_dsp
       .clk            (clk),
       .rst_n          (core_rst_n),
       .run            (run),
-      .trellis_en     (ctrl.trellis_en),
+      .trellis_en     (ctrl_eff.trellis_en),
       .run_next       (run_next),
       .trellis_en_next(trellis_en_next),
       .y_logical      (y_logical),
@@ -337,15 +448,86 @@ module jj_dsp
   );
 
   // ---------------------------------------------------------------------------
-  // Phase-code output stage
+  // Deskew search
   // ---------------------------------------------------------------------------
 
+  jj_deskew #(
+      .CFG(CFG)
+  ) u_deskew (
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .run        (run),
+      .master     (master_sync),
+      .start      (seq_pulse.search_start),
+      .clear      (seq_pulse.map_clear),
+      .cfg        (ctrl.deskew),
+      .tentative  (tentative),
+      .done       (search_done),
+      .done_valid (search_valid),
+      .map_phys   (search_phys),
+      .map_invert (search_invert),
+      .skew       (search_skew),
+      .found      (search_found)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error and signal estimator
+  // ---------------------------------------------------------------------------
+
+  jj_err_est #(
+      .CFG(CFG)
+  ) u_err_est (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .run         (run),
+      .restart     (seq_pulse.window_restart),
+      .win_log2    (ctrl.seq.mse_win_log2),
+      .error       (slicer_error),
+      .slicer_input(slicer_input),
+      .mse         (est_mse),
+      .sig         (est_sig),
+      .done        (est_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Timing recovery and phase-code output stage
+  // ---------------------------------------------------------------------------
+
+  logic signed [TimingFreqW-1:0] timing_freq;
+  logic              loop_active;
+  logic [PhaseW-1:0] loop_target;
+  logic              timing_enable;
+
+  assign timing_enable = ctrl.auto_mode ? seq_ctrl.timing_run : ctrl.timing_en;
+
+  jj_timing #(
+      .CFG(CFG)
+  ) u_timing (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .run         (run),
+      .master      (master_sync),
+      .enable      (timing_enable),
+      .freeze      (1'b0),
+      .ovr_en      (ctrl.phase_ovr_en),
+      .timing_pair (ctrl.timing_pair),
+      .cfg         (ctrl.timing),
+      .slicer_input(slicer_input),
+      .feedback    (feedback),
+      .phase_code  (phase_code),
+      .active      (loop_active),
+      .target      (loop_target),
+      .freq        (timing_freq)
+  );
+
   jj_phase_out u_phase_out (
-      .clk       (clk),
-      .rst_n     (por_rst_n),
-      .ovr_en    (ctrl.phase_ovr_en),
-      .ovr_value (ctrl.phase_ovr),
-      .phase_code(phase_code)
+      .clk        (clk),
+      .rst_n      (por_rst_n),
+      .ovr_en     (ctrl.phase_ovr_en),
+      .ovr_value  (ctrl.phase_ovr),
+      .loop_active(loop_active),
+      .loop_target(loop_target),
+      .phase_code (phase_code)
   );
 
   // ---------------------------------------------------------------------------
@@ -362,8 +544,9 @@ module jj_dsp
     end
   end
 
+  assign pga_gain = gain_codes;
+
   always_comb begin
-    status                = '0;
     status.overload_event = overload_event;
     status.ovl_flags      = ovl_flags;
     status.ovl_events     = ovl_events;
@@ -375,6 +558,23 @@ module jj_dsp
     status.link_enable    = link_enable_sync;
     status.adapt_stage    = adapt_stage;
     status.ref_locked     = ref_locked;
+    status.seq_phase      = seq_phase;
+    status.loc_rcvr_ok    = ctrl_eff.loc_ok && run;
+    status.seq_fail       = seq_fail;
+    status.fail_code      = seq_fail_code;
+    status.attempts       = seq_attempts;
+    status.fail_count     = seq_fail_count;
+    status.retrain_count  = seq_retrain_count;
+    status.link_time      = seq_link_time;
+    status.link_up_event  = seq_link_up;
+    status.link_down_event = seq_link_down;
+    status.fail_event     = seq_fail_event;
+    status.timing_freq    = timing_freq;
+    status.deskew_valid   = search_found;
+    status.mse            = est_mse;
+    status.deskew_phys    = search_phys;
+    status.deskew_invert  = search_invert;
+    status.deskew_skew    = search_skew;
   end
 
   // ---------------------------------------------------------------------------
