@@ -15,11 +15,21 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+# The proofs run beside the simulations, because the longest proof alone takes
+# about as long as the tests and the mutants together.
+ci: lint elab
+	$(MAKE) -j2 ci-formal ci-sim
+
+ci-formal:
+	$(MAKE) formal FORMAL_JOBS=3
+
+ci-sim:
+	$(MAKE) test JOBS=5
+	$(MAKE) mutants
 
 # -----------------------------------------------------------------------------
 # Lint
