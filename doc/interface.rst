@@ -418,7 +418,9 @@ widths follow the configuration struct at other sizes under the same rule.
 
 The phase code steps by at most one per clock, modulo 128, toward its target. The target is
 ``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, the top seven bits of the timing loop's phase
-accumulator theta held in the clock while the loop runs (section 6.11), and the current code otherwise. With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
+accumulator theta held in the clock while the loop is engaged (section 6.11), and the current code
+otherwise. Because theta is loaded with the code held in a clock in which the loop is not engaged, a
+release of the override while the code is still moving can give one step back. With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
 decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
 target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
 power-on reset only, so neither reset alone moves the sampling clock.
@@ -552,9 +554,9 @@ sequencer raises it only while the path is stopped, so it never meets a lane upd
 
 The timing loop runs on a slave only. It measures the sampling phase on the timing pair p
 (``ADAPT_CTRL.timing_pair``) with a Mueller-Muller detector at the slicer input, filters the result with
-a second-order loop and drives the phase-code output stage (section 6.8). The loop runs in clock c when
-the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0, the freeze input is 0,
-and the loop is enabled. The sequencer enables it from the timing phase on (section 12), and in test mode
+a second-order loop and drives the phase-code output stage (section 6.8). The loop is engaged in clock c
+when the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0 and the loop is
+enabled, and it runs when it is engaged and the freeze input is 0. The sequencer enables it from the timing phase on (section 12), and in test mode
 ``CTRL.timing_en`` enables it. The freeze input belongs to the monitor (section 13) and is 0 in this
 release.
 
@@ -564,7 +566,7 @@ clock). f saturates at +-(2^21 - 1), which is about +-0.125 step per clock or +-
 0.0256 step per clock of a 200 ppm offset.
 
 **Detector.** With d[k] the slicer input of pair p (section 6.5), a[k] its feedback symbol phi[k], and
-rho = ``TIMING_CFG.rho``:
+rho = ``TIMING_CFG.rho``, where p is the timing pair held in clock c0 + k + 9 for both d[k] and d[k-1]:
 
 * ``u[k] = d[k] * a[k-1] - d[k-1] * a[k] + rho * a[k]^2`` (exact, within 15 bits)
 
@@ -575,16 +577,18 @@ loop settles where the residual precursor of the timing pair equals rho / 128 sy
 **Update.** In every clock c = c0 + k + 10 in which the loop runs, the detector output u[k] updates the
 state at the edge that ends clock c:
 
-* ``f' = sat_22(f + u[k] * 2^Ki)``
+* ``f' = clamp(f + u[k] * 2^Ki, -(2^21 - 1), 2^21 - 1)``
 * ``theta' = (theta + u[k] * 2^(Kp + 8) + f) mod 2^31``, with the old f
 
 Kp and Ki are ``TIMING_CFG.kp_acq`` and ``TIMING_CFG.ki_acq`` while the gear count is below 1024 x
 ``TIMING_CFG.gear_time``, and ``TIMING_CFG.kp_trk`` and ``TIMING_CFG.ki_trk`` after that. The gear count
-is 0 in the first clock in which the loop runs after a clock in which it did not, and it increments in
-every following clock in which the loop runs, saturating at 2^21 - 1. In a clock in which the loop does
-not run, theta is loaded with the phase code held in that clock in its integer bits and zero fraction,
-and f holds. While the path is stopped f is 0. While the freeze input is 1 the detector term is left
-out (``theta' = (theta + f) mod 2^31``) and f holds. ``TIMING_STATUS`` shows f.
+is 0 in the first clock in which the loop is engaged after a clock in which it was not, and it increments
+in every following clock in which the loop runs, saturating at 2^21 - 1. In a clock in which the loop is
+not engaged, theta is loaded with the phase code held in that clock in its integer bits and zero
+fraction, and f holds. While the path is stopped f reads 0 in every clock. While the loop is engaged and
+the freeze input is 1, the detector term is left out (``theta' = (theta + f) mod 2^31``), and f and the
+gear count hold. ``TIMING_STATUS`` shows f. The output stage follows theta in every clock in which the
+loop is engaged.
 
 The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
 c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
