@@ -54,6 +54,9 @@ UNITS = {
     "ref_gen": ("tb_jj_ref_gen",
                 lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
                 "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
+    "timing": ("tb_jj_timing",
+               lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing.sv"],
+               "PASS tb_jj_timing", [{"Seed": 1}, {"Seed": 2}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]

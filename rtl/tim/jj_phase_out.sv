@@ -10,6 +10,8 @@ module jj_phase_out
     input  logic              rst_n,
     input  logic              ovr_en,
     input  logic [PhaseW-1:0] ovr_value,
+    input  logic              loop_active,
+    input  logic [PhaseW-1:0] loop_target,
     output logic [PhaseW-1:0] phase_code
 );
 
@@ -22,8 +24,7 @@ module jj_phase_out
   logic   step_up;
   logic   step_down;
 
-  // the timing loop is not built, so without the override the code holds
-  assign target    = ovr_en ? ovr_value : phase_code;
+  assign target    = ovr_en ? ovr_value : loop_active ? loop_target : phase_code;
   assign delta     = target - phase_code;
   assign step_up   = delta != '0 && delta <= HalfTurn;
   assign step_down = delta > HalfTurn;
@@ -52,7 +53,7 @@ module jj_phase_out
 
   holds_without_override :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      ovr_en
+      ovr_en || loop_active
   ) |-> phase_code == $past(
       phase_code
   ));

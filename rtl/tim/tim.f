@@ -1,1 +1,2 @@
 rtl/tim/jj_phase_out.sv
+rtl/tim/jj_timing.sv

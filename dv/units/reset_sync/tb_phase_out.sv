@@ -14,14 +14,18 @@ module tb_phase_out;
   logic              rst_n = 1'b0;
   logic              ovr_en = 1'b0;
   logic [PhaseW-1:0] ovr_value = '0;
+  logic              loop_active = 1'b0;
+  logic [PhaseW-1:0] loop_target = '0;
   logic [PhaseW-1:0] phase_code;
 
   jj_phase_out u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .ovr_en    (ovr_en),
-      .ovr_value (ovr_value),
-      .phase_code(phase_code)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ovr_en     (ovr_en),
+      .ovr_value  (ovr_value),
+      .loop_active(loop_active),
+      .loop_target(loop_target),
+      .phase_code (phase_code)
   );
 
   always #4 clk = ~clk;
@@ -36,8 +40,10 @@ module tb_phase_out;
   // one step toward the target, the shorter way, up on a half turn
   task automatic model_step();
     int delta;
-    if (!ovr_en) return;
-    delta = ((int'(ovr_value) - model_code) % 128 + 128) % 128;
+    int target;
+    if (!ovr_en && !loop_active) return;
+    target = ovr_en ? int'(ovr_value) : int'(loop_target);
+    delta  = ((target - model_code) % 128 + 128) % 128;
     if (delta == 64) half_turns++;
     if (delta >= 1 && delta <= 64) begin
       if (model_code == 127) wraps++;
@@ -67,6 +73,8 @@ module tb_phase_out;
       if ($urandom_range(0, 99) < 3) ovr_en = !ovr_en;
       if ($urandom_range(0, 99) < 2) ovr_value = PhaseW'($urandom);
       if ($urandom_range(0, 999) < 2) ovr_value = PhaseW'(int'(phase_code) + 64);
+      if ($urandom_range(0, 99) < 3) loop_active = !loop_active;
+      if ($urandom_range(0, 99) < 5) loop_target = PhaseW'($urandom);
       model_step();
     end
 
