@@ -57,6 +57,9 @@ UNITS = {
     "timing": ("tb_jj_timing",
                lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing.sv"],
                "PASS tb_jj_timing", [{"Seed": 1}, {"Seed": 2}]),
+    "timing_loop": ("tb_jj_timing_loop",
+                    lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing_loop.sv"],
+                    "PASS tb_jj_timing_loop", [{"Seed": 1}, {"Seed": 2}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]

@@ -1,0 +1,399 @@
+// =============================================================================
+// tb_jj_timing_loop.sv
+// Closed timing loop on a sampled pulse channel
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_jj_timing_loop;
+  import jj_pkg::*;
+
+  parameter int Seed = 1;
+
+  localparam jj_cfg_t CFG = JJ_CFG_EDGE;
+  localparam int EqW = CFG.eq_w;
+
+  // clocks from a sample to its slicer input
+  localparam int SlicerDelay = 9;
+
+  localparam int Steps = 128;
+  localparam int SymbolScale = 128;
+  localparam int CaseClocks = 65536;
+  localparam int SettleWindow = 16384;
+  localparam int NumCases = 4;
+
+  // pulse table, Steps entries per symbol over +-Span symbols
+  localparam int Span = 6;
+  localparam int TableSize = 2 * Span * Steps + 1;
+  localparam real RollOff = 0.3;
+
+  // precursors after the cursor that reach the slicer, postcursors being cancelled
+  localparam int Precursors = 4;
+
+  // Lock means a phase error within LockSteps from then to the end of the case.
+  // The mean over AverageClocks is reported as well, and f settles when its
+  // mean stays within FreqTolerance of the offset.
+  localparam int AverageClocks = 256;
+  localparam real LockSteps = 8.0;
+  localparam real MeanLockSteps = 2.0;
+  localparam real MaxSettledError = 2.0;
+  localparam real FreqTolerance = 0.05;
+  localparam int MinWraps = 3;
+
+  // ---------------------------------------------------------------------------
+  // Device under test, wired as at the top
+  // ---------------------------------------------------------------------------
+
+  logic                                    clk = 1'b0;
+  logic                                    rst_n = 1'b0;
+  logic                                    por_rst_n = 1'b0;
+  logic                                    run = 1'b0;
+  logic                                    enable = 1'b0;
+  logic                                    ovr_en = 1'b0;
+  logic        [     PhaseW-1:0]           ovr_value = '0;
+  logic        [   PairIdxW-1:0]           timing_pair = PairIdxW'(1);
+  timing_cfg_t                             cfg;
+  logic        [   NumPairs-1:0][ EqW-1:0] slicer_input = '0;
+  logic        [   NumPairs-1:0][SymW-1:0] feedback = '0;
+  logic        [     PhaseW-1:0]           phase_code;
+  logic                                    loop_active;
+  logic        [     PhaseW-1:0]           loop_target;
+  logic signed [TimingFreqW-1:0]           freq;
+
+  jj_timing #(
+      .CFG(CFG)
+  ) u_timing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run),
+      .master      (1'b0),
+      .enable      (enable),
+      .freeze      (1'b0),
+      .ovr_en      (ovr_en),
+      .timing_pair (timing_pair),
+      .cfg         (cfg),
+      .slicer_input(slicer_input),
+      .feedback    (feedback),
+      .phase_code  (phase_code),
+      .active      (loop_active),
+      .target      (loop_target),
+      .freq        (freq)
+  );
+
+  jj_phase_out u_phase_out (
+      .clk        (clk),
+      .rst_n      (por_rst_n),
+      .ovr_en     (ovr_en),
+      .ovr_value  (ovr_value),
+      .loop_active(loop_active),
+      .loop_target(loop_target),
+      .phase_code (phase_code)
+  );
+
+  always #4 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Channel
+  // ---------------------------------------------------------------------------
+
+  real pulse_table[TableSize];
+
+  function automatic real raised_cosine(real x);
+    real pi = 3.14159265358979;
+    real sinc;
+    real window;
+    sinc   = (x == 0.0) ? 1.0 : $sin(pi * x) / (pi * x);
+    window = $cos(pi * RollOff * x) / (1.0 - 4.0 * RollOff * RollOff * x * x);
+    return sinc * window;
+  endfunction
+
+  function automatic void build_table();
+    for (int j = 0; j < TableSize; j++) begin
+      pulse_table[j] = raised_cosine(real'(j - Span * Steps) / Steps);
+    end
+  endfunction
+
+  // pulse at x symbols, linear between the tabulated phases
+  function automatic real pulse(real x);
+    real position;
+    int  index;
+    real fraction;
+    position = x * Steps + Span * Steps;
+    if (position < 0.0 || position >= TableSize - 1) return 0.0;
+    index    = int'($floor(position));
+    fraction = position - index;
+    return pulse_table[index] * (1.0 - fraction) + pulse_table[index+1] * fraction;
+  endfunction
+
+  // the cursor position where the first precursor equals rho / 128 symbol
+  function automatic real lock_point(int rho);
+    real low = 0.0;
+    real high = 0.5;
+    real middle;
+    for (int i = 0; i < 60; i++) begin
+      middle = (low + high) / 2.0;
+      if (pulse(middle - 1.0) * SymbolScale < rho) low = middle;
+      else high = middle;
+    end
+    return middle;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom_range(1, 1 << 30))) / (1 << 30);
+    u2 = (real'($urandom_range(0, (1 << 30) - 1))) / (1 << 30);
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * 3.14159265358979 * u2);
+  endfunction
+
+  // three-level training symbols, by symbol index
+  int symbols[CaseClocks+64];
+
+  // ---------------------------------------------------------------------------
+  // Cases
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    real ppm;
+    real noise;
+    int  start_offset;
+  } case_t;
+
+  case_t cases[NumCases];
+
+  int errors = 0;
+  bit trace = 1'b0;
+
+  task automatic run_case(int number, case_t setup);
+    real epsilon;
+    real x_lock;
+    real delay;
+    real time_k;
+    real position;
+    real signal;
+    real error_steps;
+    real freq_sum;
+    real error_sum;
+    real error_square;
+    real freq_mean;
+    real freq_expected;
+    real error_mean;
+    real error_rms;
+    int unwrapped;
+    int previous_code;
+    int move;
+    int cursor;
+    int word;
+    int decision;
+    int lock_clock;
+    int wraps;
+    int big_moves;
+    int start_code;
+    int settled;
+    int freq_clock;
+    int mean_lock_clock;
+    real settled_peak;
+    real error_window[AverageClocks];
+    real freq_window[AverageClocks];
+    real error_average;
+    real freq_average;
+    int word_queue[$];
+    int symbol_queue[$];
+
+    epsilon = setup.ppm * 1.0e-6;
+    x_lock  = lock_point(int'(cfg.rho));
+
+    // core reset, then park the code with the override
+    @(negedge clk);
+    rst_n = 1'b0;
+    run = 1'b0;
+    enable = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n      = 1'b1;
+    start_code = $urandom_range(0, Steps - 1);
+    ovr_value  = PhaseW'(start_code);
+    ovr_en     = 1'b1;
+    repeat (Steps) @(posedge clk);
+    #1;
+    ovr_en = 1'b0;
+    @(posedge clk);
+    #1;
+
+    // the cursor of sample 0 lies start_offset steps from the lock point
+    unwrapped = start_code;
+    delay = real'(start_code) / Steps - (x_lock + real'(setup.start_offset) / Steps);
+    foreach (symbols[n]) symbols[n] = $urandom_range(0, 2) - 1;
+
+    lock_clock = 0;
+    freq_clock = 0;
+    mean_lock_clock = 0;
+    settled_peak = 0.0;
+    error_average = 0.0;
+    freq_average = 0.0;
+    foreach (error_window[i]) begin
+      error_window[i] = 0.0;
+      freq_window[i]  = 0.0;
+    end
+    freq_expected = epsilon * Steps * (2.0 ** TimingFracW);
+    wraps         = 0;
+    big_moves     = 0;
+    freq_sum      = 0.0;
+    error_sum     = 0.0;
+    error_square  = 0.0;
+    settled       = 0;
+    previous_code = int'(phase_code);
+
+    run           = 1'b1;
+    enable        = 1'b1;
+    for (int k = 0; k < CaseClocks; k++) begin
+      // sample k, taken with the code of this clock
+      move = (int'(phase_code) - previous_code + Steps) % Steps;
+      if (move == 1) unwrapped++;
+      else if (move == Steps - 1) unwrapped--;
+      else if (move != 0) big_moves++;
+      previous_code = int'(phase_code);
+
+      time_k = k + real'(unwrapped) / Steps;
+      cursor = int'($floor((time_k - delay) / (1.0 + epsilon) + 0.5));
+      position = time_k - cursor * (1.0 + epsilon) - delay;
+      signal = 0.0;
+      for (int m = 0; m <= Precursors; m++) begin
+        signal += symbols[cursor+m+Span] * pulse(position - m * (1.0 + epsilon));
+      end
+      signal += setup.noise * gauss();
+      word = int'($floor(signal * SymbolScale + 0.5));
+      if (word > 2047) word = 2047;
+      if (word < -2048) word = -2048;
+      decision = int'($floor(real'(word + 64) / SymbolScale));
+      if (decision > 1) decision = 1;
+      if (decision < -1) decision = -1;
+      word_queue.push_back(word);
+      symbol_queue.push_back(decision);
+
+      error_steps = (position - x_lock) * Steps;
+      if (trace && k % 512 == 0) begin
+        $display("  %0d: error %0.2f mean %0.2f steps, f %0d", k, error_steps, error_average, freq);
+      end
+      error_average += (error_steps - error_window[k%AverageClocks]) / AverageClocks;
+      freq_average += (real'(freq) - freq_window[k%AverageClocks]) / AverageClocks;
+      error_window[k%AverageClocks] = error_steps;
+      freq_window[k%AverageClocks]  = real'(freq);
+      if (magnitude(error_steps) > LockSteps) lock_clock = k + 1;
+      if (k < AverageClocks || magnitude(error_average) > MeanLockSteps) mean_lock_clock = k + 1;
+      if (k < AverageClocks || magnitude(
+              freq_average - freq_expected
+          ) > FreqTolerance * magnitude(
+              freq_expected
+          )) begin
+        freq_clock = k + 1;
+      end
+      if (k >= CaseClocks - SettleWindow) begin
+        freq_sum += real'(freq);
+        error_sum += error_steps;
+        error_square += error_steps * error_steps;
+        settled++;
+        if (magnitude(error_steps) > settled_peak) settled_peak = magnitude(error_steps);
+      end
+
+      // slicer input of sample k - 9
+      for (int p = 0; p < NumPairs; p++) begin
+        slicer_input[p] = EqW'($urandom);
+        feedback[p]     = SymW'($urandom_range(0, 4) - 2);
+      end
+      if (word_queue.size() > SlicerDelay) begin
+        slicer_input[timing_pair] = EqW'(word_queue.pop_front());
+        feedback[timing_pair]     = SymW'(symbol_queue.pop_front());
+      end else begin
+        slicer_input = '0;
+        feedback     = '0;
+      end
+      @(posedge clk);
+      #1;
+    end
+    run        = 1'b0;
+    enable     = 1'b0;
+
+    // whole turns of the code, whichever way
+    wraps      = (unwrapped > start_code ? unwrapped - start_code : start_code - unwrapped) / Steps;
+
+    freq_mean  = freq_sum / settled;
+    error_mean = error_sum / settled;
+    error_rms  = $sqrt(error_square / settled);
+    $display("case %0d: %0.0f ppm, noise %0.2f, start %0d steps", number, setup.ppm, setup.noise,
+             setup.start_offset);
+    $display("  lock at %0d clocks, mean within %0.1f steps at %0d, f within %0.0f%% at %0d",
+             lock_clock, MeanLockSteps, mean_lock_clock, 100.0 * FreqTolerance, freq_clock);
+    $display("  f %0.0f expected %0.0f, error mean %0.2f rms %0.2f peak %0.2f steps", freq_mean,
+             freq_expected, error_mean, error_rms, settled_peak);
+    $display("  turns of the code %0d, moves larger than one step %0d", wraps, big_moves);
+
+    if (lock_clock > 1024 * int'(cfg.gear_time)) begin
+      $display("FAILED case %0d: no lock within the acquisition gear", number);
+      errors++;
+    end
+    if (magnitude(freq_mean - freq_expected) > FreqTolerance * magnitude(freq_expected)) begin
+      $display("FAILED case %0d: f off the offset", number);
+      errors++;
+    end
+    if (magnitude(error_mean) > MaxSettledError) begin
+      $display("FAILED case %0d: settled phase error", number);
+      errors++;
+    end
+    if (wraps < MinWraps || big_moves != 0) begin
+      $display("FAILED case %0d: %0d wraps, %0d moves larger than one step", number, wraps,
+               big_moves);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    static int seed = Seed;
+    static int only = -1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("case=%d", only));
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+
+    cfg.kp_acq    = 4'd9;
+    cfg.ki_acq    = 4'd5;
+    cfg.kp_trk    = 4'd7;
+    cfg.ki_trk    = 4'd2;
+    cfg.rho       = 8'd16;
+    cfg.gear_time = 8'd16;
+    begin
+      int value;
+      if ($value$plusargs("kp_acq=%d", value)) cfg.kp_acq = TimingShiftW'(value);
+      if ($value$plusargs("ki_acq=%d", value)) cfg.ki_acq = TimingShiftW'(value);
+      if ($value$plusargs("kp_trk=%d", value)) cfg.kp_trk = TimingShiftW'(value);
+      if ($value$plusargs("ki_trk=%d", value)) cfg.ki_trk = TimingShiftW'(value);
+      if ($value$plusargs("rho=%d", value)) cfg.rho = TimingRhoW'(value);
+      if ($value$plusargs("gear_time=%d", value)) cfg.gear_time = SeqTimeoutW'(value);
+    end
+    $display("gains kp_acq %0d ki_acq %0d kp_trk %0d ki_trk %0d rho %0d gear_time %0d", cfg.kp_acq,
+             cfg.ki_acq, cfg.kp_trk, cfg.ki_trk, cfg.rho, cfg.gear_time);
+
+    cases[0] = '{ppm: 200.0, noise: 0.0, start_offset: 20};
+    cases[1] = '{ppm: -200.0, noise: 0.0, start_offset: -20};
+    cases[2] = '{ppm: 200.0, noise: 0.1, start_offset: -20};
+    cases[3] = '{ppm: -200.0, noise: 0.1, start_offset: 20};
+
+    build_table();
+    repeat (2) @(posedge clk);
+    #1;
+    por_rst_n = 1'b1;
+
+    for (int i = 0; i < NumCases; i++) begin
+      if (only < 0 || only == i) run_case(i, cases[i]);
+    end
+
+    if (errors != 0) $fatal(1, "FAIL tb_jj_timing_loop: %0d errors", errors);
+    $display("PASS tb_jj_timing_loop");
+    $finish;
+  end
+
+endmodule
