@@ -340,35 +340,35 @@ package jj_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                overload_event;
-    logic [NumPairs-1:0] ovl_flags;
-    logic [CounterW-1:0] ovl_events;
-    logic                path_break;
-    logic [CounterW-1:0] path_breaks;
-    logic                rx_valid;
-    logic                run;
-    logic                master;
-    logic                link_enable;
-    logic [1:0]          adapt_stage;
-    logic                ref_locked;
+    logic                              overload_event;
+    logic [NumPairs-1:0]               ovl_flags;
+    logic [CounterW-1:0]               ovl_events;
+    logic                              path_break;
+    logic [CounterW-1:0]               path_breaks;
+    logic                              rx_valid;
+    logic                              run;
+    logic                              master;
+    logic                              link_enable;
+    logic [1:0]                        adapt_stage;
+    logic                              ref_locked;
     // sequencer, timing loop, deskew search
-    logic [SeqPhaseW-1:0]               seq_phase;
-    logic                               loc_rcvr_ok;
-    logic                               seq_fail;
-    logic [FailCodeW-1:0]               fail_code;
-    logic [7:0]                         attempts;
-    logic [CounterW-1:0]                fail_count;
-    logic [CounterW-1:0]                retrain_count;
-    logic [31:0]                        link_time;
-    logic                               link_up_event;
-    logic                               link_down_event;
-    logic                               fail_event;
-    logic signed [TimingFreqW-1:0]      timing_freq;
-    logic [NumPairs-1:0][MseW-1:0]      mse;
-    logic                               deskew_valid;
-    logic [NumPairs-1:0][PairIdxW-1:0]  deskew_phys;
-    logic [NumPairs-1:0]                deskew_invert;
-    logic [NumPairs-1:0][SkewW-1:0]     deskew_skew;
+    logic [SeqPhaseW-1:0]              seq_phase;
+    logic                              loc_rcvr_ok;
+    logic                              seq_fail;
+    logic [FailCodeW-1:0]              fail_code;
+    logic [7:0]                        attempts;
+    logic [CounterW-1:0]               fail_count;
+    logic [CounterW-1:0]               retrain_count;
+    logic [31:0]                       link_time;
+    logic                              link_up_event;
+    logic                              link_down_event;
+    logic                              fail_event;
+    logic signed [TimingFreqW-1:0]     timing_freq;
+    logic [NumPairs-1:0][MseW-1:0]     mse;
+    logic                              deskew_valid;
+    logic [NumPairs-1:0][PairIdxW-1:0] deskew_phys;
+    logic [NumPairs-1:0]               deskew_invert;
+    logic [NumPairs-1:0][SkewW-1:0]    deskew_skew;
   } jj_status_t;
 
   // ---------------------------------------------------------------------------

@@ -140,34 +140,34 @@ module jj_dsp
   // Startup sequencer and effective controls
   // ---------------------------------------------------------------------------
 
-  logic                                 run;
-  logic                                 run_next;
-  logic                                 seq_enable;
-  logic                                 seq_run_next;
-  logic                                 seq_trellis_next;
-  seq_ctrl_t                            seq_ctrl;
-  seq_pulse_t                           seq_pulse;
-  seq_phase_e                           seq_phase;
-  logic                                 seq_fail;
-  logic      [NumPairs-1:0][  MseW-1:0] est_mse;
-  logic      [NumPairs-1:0][  MseW-1:0] est_sig;
-  logic                                 est_done;
-  logic                                 ref_locked;
-  logic                                 search_done;
-  logic                                 search_valid;
-  logic      [NumPairs-1:0][ EqW-1:0]   slicer_input;
-  logic      [NumPairs-1:0][GainCodeW-1:0] gain_codes;
-  logic                                 overload_event;
-  logic      [NumPairs-1:0]             ovl_flags;
+  logic                                      run;
+  logic                                      run_next;
+  logic                                      seq_enable;
+  logic                                      seq_run_next;
+  logic                                      seq_trellis_next;
+  seq_ctrl_t                                 seq_ctrl;
+  seq_pulse_t                                seq_pulse;
+  seq_phase_e                                seq_phase;
+  logic                                      seq_fail;
+  logic       [ NumPairs-1:0][     MseW-1:0] est_mse;
+  logic       [ NumPairs-1:0][     MseW-1:0] est_sig;
+  logic                                      est_done;
+  logic                                      ref_locked;
+  logic                                      search_done;
+  logic                                      search_valid;
+  logic       [ NumPairs-1:0][      EqW-1:0] slicer_input;
+  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_codes;
+  logic                                      overload_event;
+  logic       [ NumPairs-1:0]                ovl_flags;
 
-  logic [FailCodeW-1:0] seq_fail_code;
-  logic [7:0]           seq_attempts;
-  logic [CounterW-1:0]  seq_fail_count;
-  logic [CounterW-1:0]  seq_retrain_count;
-  logic [31:0]          seq_link_time;
-  logic                 seq_link_up;
-  logic                 seq_link_down;
-  logic                 seq_fail_event;
+  logic       [FailCodeW-1:0]                seq_fail_code;
+  logic       [          7:0]                seq_attempts;
+  logic       [ CounterW-1:0]                seq_fail_count;
+  logic       [ CounterW-1:0]                seq_retrain_count;
+  logic       [         31:0]                seq_link_time;
+  logic                                      seq_link_up;
+  logic                                      seq_link_down;
+  logic                                      seq_fail_event;
 
   assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
 
@@ -208,7 +208,7 @@ module jj_dsp
   );
 
   // path runs from the clock after the enabling commit, or with the sequencer
-  assign run_next        = ctrl.auto_mode ? seq_run_next : ctrl.run && link_enable_sync && !cfg_hold;
+  assign run_next = ctrl.auto_mode ? seq_run_next : ctrl.run && link_enable_sync && !cfg_hold;
   assign trellis_en_next = auto_next ? seq_trellis_next : reg_trellis_en_next;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -391,7 +391,7 @@ module jj_dsp
       .CFG        (CFG),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_adapt (
-      .clk       (clk),
+      .clk          (clk),
       .rst_n        (core_rst_n),
       .run          (run),
       .ctrl         (ctrl_eff),
@@ -399,8 +399,8 @@ module jj_dsp
       .ref_locked   (ref_locked),
       .error        (slicer_error),
       .adapt_cmd    (engine_cmd),
-      .dc_cmd    (dc_cmd),
-      .stage     (adapt_stage)
+      .dc_cmd       (dc_cmd),
+      .stage        (adapt_stage)
   );
 
   // ---------------------------------------------------------------------------
@@ -454,20 +454,20 @@ module jj_dsp
   jj_deskew #(
       .CFG(CFG)
   ) u_deskew (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .run        (run),
-      .master     (master_sync),
-      .start      (seq_pulse.search_start),
-      .clear      (seq_pulse.map_clear),
-      .cfg        (ctrl.deskew),
-      .tentative  (tentative),
-      .done       (search_done),
-      .done_valid (search_valid),
-      .map_phys   (search_phys),
-      .map_invert (search_invert),
-      .skew       (search_skew),
-      .found      (search_found)
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .run       (run),
+      .master    (master_sync),
+      .start     (seq_pulse.search_start),
+      .clear     (seq_pulse.map_clear),
+      .cfg       (ctrl.deskew),
+      .tentative (tentative),
+      .done      (search_done),
+      .done_valid(search_valid),
+      .map_phys  (search_phys),
+      .map_invert(search_invert),
+      .skew      (search_skew),
+      .found     (search_found)
   );
 
   // ---------------------------------------------------------------------------
@@ -494,9 +494,9 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   logic signed [TimingFreqW-1:0] timing_freq;
-  logic              loop_active;
-  logic [PhaseW-1:0] loop_target;
-  logic              timing_enable;
+  logic                          loop_active;
+  logic        [     PhaseW-1:0] loop_target;
+  logic                          timing_enable;
 
   assign timing_enable = ctrl.auto_mode ? seq_ctrl.timing_run : ctrl.timing_en;
 
@@ -547,34 +547,34 @@ module jj_dsp
   assign pga_gain = gain_codes;
 
   always_comb begin
-    status.overload_event = overload_event;
-    status.ovl_flags      = ovl_flags;
-    status.ovl_events     = ovl_events;
-    status.path_break     = path_break && rx_valid;
-    status.path_breaks    = path_breaks;
-    status.rx_valid       = rx_valid;
-    status.run            = run;
-    status.master         = master_sync;
-    status.link_enable    = link_enable_sync;
-    status.adapt_stage    = adapt_stage;
-    status.ref_locked     = ref_locked;
-    status.seq_phase      = seq_phase;
-    status.loc_rcvr_ok    = ctrl_eff.loc_ok && run;
-    status.seq_fail       = seq_fail;
-    status.fail_code      = seq_fail_code;
-    status.attempts       = seq_attempts;
-    status.fail_count     = seq_fail_count;
-    status.retrain_count  = seq_retrain_count;
-    status.link_time      = seq_link_time;
-    status.link_up_event  = seq_link_up;
+    status.overload_event  = overload_event;
+    status.ovl_flags       = ovl_flags;
+    status.ovl_events      = ovl_events;
+    status.path_break      = path_break && rx_valid;
+    status.path_breaks     = path_breaks;
+    status.rx_valid        = rx_valid;
+    status.run             = run;
+    status.master          = master_sync;
+    status.link_enable     = link_enable_sync;
+    status.adapt_stage     = adapt_stage;
+    status.ref_locked      = ref_locked;
+    status.seq_phase       = seq_phase;
+    status.loc_rcvr_ok     = ctrl_eff.loc_ok && run;
+    status.seq_fail        = seq_fail;
+    status.fail_code       = seq_fail_code;
+    status.attempts        = seq_attempts;
+    status.fail_count      = seq_fail_count;
+    status.retrain_count   = seq_retrain_count;
+    status.link_time       = seq_link_time;
+    status.link_up_event   = seq_link_up;
     status.link_down_event = seq_link_down;
-    status.fail_event     = seq_fail_event;
-    status.timing_freq    = timing_freq;
-    status.deskew_valid   = search_found;
-    status.mse            = est_mse;
-    status.deskew_phys    = search_phys;
-    status.deskew_invert  = search_invert;
-    status.deskew_skew    = search_skew;
+    status.fail_event      = seq_fail_event;
+    status.timing_freq     = timing_freq;
+    status.deskew_valid    = search_found;
+    status.mse             = est_mse;
+    status.deskew_phys     = search_phys;
+    status.deskew_invert   = search_invert;
+    status.deskew_skew     = search_skew;
   end
 
   // ---------------------------------------------------------------------------
