@@ -20,6 +20,7 @@ module jj_echo
     input  logic      [      CoefTapW-1:0]           read_tap,
     output logic      [CFG.can_coef_w-1:0]           read_data,
     // adaptation command
+    input  logic                                     preset,
     input  logic                                     lane_enable,
     input  logic      [         SlotW-1:0]           slot,
     input  err_sign_t                                err_sign,
@@ -62,10 +63,12 @@ module jj_echo
       .lane_coef(lane_coef)
   );
 
-  // an APB write wins over a lane update of the same tap
+  // a preset wins over an APB write, and an APB write over a lane update of the same tap
   for (genvar j = 0; j < Taps; j++) begin : g_coef
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        coef[j] <= '0;
+      end else if (preset) begin
         coef[j] <= '0;
       end else if (write_en && write_tap == CoefTapW'(j)) begin
         coef[j] <= write_data;
@@ -142,7 +145,7 @@ module jj_echo
       written_tap_q  <= '0;
       written_data_q <= '0;
     end else begin
-      written_q      <= write_en && int'(write_tap) < Taps;
+      written_q      <= write_en && int'(write_tap) < Taps && !preset;
       written_tap_q  <= write_tap[IndexW-1:0];
       written_data_q <= write_data;
     end
@@ -156,6 +159,9 @@ module jj_echo
   coefficient_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     written_q |-> coef[written_tap_q] == written_data_q);
+
+  preset_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) preset |=> coef == '0);
 `endif
 
 endmodule

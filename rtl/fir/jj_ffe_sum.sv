@@ -62,6 +62,7 @@ module jj_ffe_sum
   ) u_ffe_coef (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset      (adapt_cmd.preset),
       .coef_req    (coef_req),
       .update_en   (ffe_update_en),
       .update_value(ffe_update_value),
@@ -83,6 +84,7 @@ module jj_ffe_sum
   ) u_gain_coef (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset      (adapt_cmd.preset),
       .coef_req    (coef_req),
       .update_en   (gain_update_en),
       .update_value(gain_update_value),

@@ -23,6 +23,7 @@ module jj_next
     input  logic      [$clog2(CFG.next_taps)-1:0]                              read_tap,
     output logic      [       CFG.can_coef_w-1:0]                              read_data,
     // adaptation command
+    input  logic                                                               preset,
     input  logic                                                               lane_enable,
     input  logic      [                SlotW-1:0]                              slot,
     input  err_sign_t                                                          err_sign,
@@ -70,10 +71,12 @@ module jj_next
         .lane_coef(lane_coef)
     );
 
-    // an APB write wins over a lane update of the same tap
+    // a preset wins over an APB write, and an APB write over a lane update of the same tap
     for (genvar j = 0; j < Taps; j++) begin : g_coef
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          coef[j] <= '0;
+        end else if (preset) begin
           coef[j] <= '0;
         end else if (write_en && write_path == PathIdxW'(q) && write_tap == CoefTapW'(j)) begin
           coef[j] <= write_data;
@@ -151,6 +154,11 @@ module jj_next
   initial begin
     assert (Paths <= (1 << PathIdxW))
     else $fatal(1, "%0d NEXT paths exceed the path field", Paths);
+  end
+
+  for (genvar q = 0; q < Paths; q++) begin : g_check_path
+    preset_clears :
+    assert property (@(posedge clk) disable iff (!rst_n) preset |=> g_path[q].coef == '0);
   end
 `endif
 

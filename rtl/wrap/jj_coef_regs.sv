@@ -17,6 +17,7 @@ module jj_coef_regs
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
+    input  logic                                             preset,
     input  coef_req_t                                        coef_req,
     input  logic      [NumPairs-1:0][NumTaps-1:0]            update_en,
     input  logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] update_value,
@@ -27,6 +28,16 @@ module jj_coef_regs
 );
 
   localparam logic [CoefW-1:0] ResetCoef = CoefW'(ResetValue);
+
+  function automatic logic [NumTaps-1:0][CoefW-1:0] reset_taps();
+    logic [NumTaps-1:0][CoefW-1:0] taps;
+    for (int t = 0; t < NumTaps; t++) begin
+      taps[t] = (t == ResetTap) ? ResetCoef : '0;
+    end
+    return taps;
+  endfunction
+
+  localparam logic [NumTaps-1:0][CoefW-1:0] ResetTaps = reset_taps();
 
   // ---------------------------------------------------------------------------
   // Request decode
@@ -61,14 +72,12 @@ module jj_coef_regs
     end
   end
 
-  // An APB write wins over a lane update of the same coefficient.
+  // A preset wins over an APB write, and an APB write over a lane update.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < NumPairs; p++) begin
-        for (int t = 0; t < NumTaps; t++) begin
-          coef[p][t] <= (t == ResetTap) ? ResetCoef : '0;
-        end
-      end
+      coef <= {NumPairs{ResetTaps}};
+    end else if (preset) begin
+      coef <= {NumPairs{ResetTaps}};
     end else begin
       for (int p = 0; p < NumPairs; p++) begin
         for (int t = 0; t < NumTaps; t++) begin
@@ -169,17 +178,20 @@ module jj_coef_regs
     for (genvar t = 0; t < NumTaps; t++) begin : g_check_tap
       write_beats_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
-        write_select[p][t] |=> coef[p][t] == $past(
+        write_select[p][t] && !preset |=> coef[p][t] == $past(
           coef_req.wdata[CoefW-1:0]
       ));
 
       lane_value_stored :
       assert property (@(posedge clk) disable iff (!rst_n)
-        update_en[p][t] && !write_select[p][t] |=> coef[p][t] == $past(
+        update_en[p][t] && !write_select[p][t] && !preset |=> coef[p][t] == $past(
           update_value[p][t]
       ));
     end
   end
+
+  preset_loads_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) preset |=> coef == {NumPairs{ResetTaps}});
 
   read_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -131,6 +131,11 @@ module tb_jj_canceller;
   int        write_meets;
   int        index_checks        [       2];
   int        sign_split;
+  int        presets_running;
+  int        presets_stopped;
+  int        preset_write_meets;
+  int        preset_lane_meets;
+  int        preset_reads;
 
   // ---------------------------------------------------------------------------
   // Spec operators
@@ -452,6 +457,26 @@ module tb_jj_canceller;
     end
   endtask
 
+  task automatic apply_preset();
+    bit loaded = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int j = 0; j < EchoTaps; j++) if (echo_loaded[p][j]) loaded = 1'b1;
+      for (int q = 0; q < NextPaths; q++)
+      for (int j = 0; j < NextTaps; j++) if (next_loaded[p][q][j]) loaded = 1'b1;
+    end
+    if (drive_run) presets_running++;
+    else presets_stopped++;
+    if (loaded) preset_lane_meets++;
+    if (drive_req.valid && (drive_req.cls == CoefEcho || drive_req.cls == CoefNext)) begin
+      if (drive_req.write) preset_write_meets++;
+      else preset_reads++;
+    end
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int j = 0; j < EchoTaps; j++) echo_coef[p][j] = 0;
+      for (int q = 0; q < NextPaths; q++) for (int j = 0; j < NextTaps; j++) next_coef[p][q][j] = 0;
+    end
+  endtask
+
   task automatic update_model();
     int        k;
     coef_rsp_t rsp;
@@ -478,39 +503,42 @@ module tb_jj_canceller;
     apply_lanes();
 
     // a request updates the reference after this clock's replicas are formed
-    if (rst_n && drive_req.valid) begin
-      if (drive_req.cls == CoefEcho || drive_req.cls == CoefNext) begin
-        if (drive_req.write) begin
-          if (drive_req.cls == CoefEcho && echo_loaded[drive_req.pair][int'(drive_req.tap)])
-            write_meets++;
-          if (drive_req.cls == CoefNext &&
-              next_loaded[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]])
-            write_meets++;
-          if (drive_req.cls == CoefEcho)
-            echo_coef[drive_req.pair][int'(drive_req.tap)] = longint'($signed(drive_req.wdata));
-          else
-            next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]] =
-                longint'($signed(
-                drive_req.wdata
-            ));
-          if (drive_run) run_writes++;
-        end else begin
-          rsp       = '0;
-          rsp.valid = 1'b1;
-          rsp.tag   = drive_req.tag;
-          if (drive_req.cls == CoefEcho) begin
-            rsp.rdata = ApbDataW'(echo_coef[drive_req.pair][int'(drive_req.tap)]);
-            echo_reads++;
-          end else begin
-            rsp.rdata = ApbDataW'(
-                next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]]);
-            next_reads++;
-          end
-          rsp_expect[cycle+CoefRspLat] = rsp;
-        end
+    if (rst_n && drive_req.valid && drive_req.cls != CoefEcho && drive_req.cls != CoefNext) begin
+      other_requests++;
+    end else if (rst_n && drive_req.valid && drive_req.write) begin
+      if (drive_req.cls == CoefEcho && echo_loaded[drive_req.pair][int'(drive_req.tap)])
+        write_meets++;
+      if (drive_req.cls == CoefNext &&
+          next_loaded[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]])
+        write_meets++;
+      if (drive_req.cls == CoefEcho)
+        echo_coef[drive_req.pair][int'(drive_req.tap)] = longint'($signed(drive_req.wdata));
+      else
+        next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]] =
+            longint'($signed(
+            drive_req.wdata
+        ));
+      if (drive_run) run_writes++;
+    end
+
+    // a preset clears every coefficient over the lanes and a write of this clock
+    if (rst_n && drive_cmd.preset) apply_preset();
+
+    // a read returns the value held in the next clock
+    if (rst_n && drive_req.valid && !drive_req.write &&
+        (drive_req.cls == CoefEcho || drive_req.cls == CoefNext)) begin
+      rsp       = '0;
+      rsp.valid = 1'b1;
+      rsp.tag   = drive_req.tag;
+      if (drive_req.cls == CoefEcho) begin
+        rsp.rdata = ApbDataW'(echo_coef[drive_req.pair][int'(drive_req.tap)]);
+        echo_reads++;
       end else begin
-        other_requests++;
+        rsp.rdata = ApbDataW'(
+            next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]]);
+        next_reads++;
       end
+      rsp_expect[cycle+CoefRspLat] = rsp;
     end
   endtask
 
@@ -748,6 +776,25 @@ module tb_jj_canceller;
     idle_clock();
   endtask
 
+  // presets in stopped and running stretches, meeting lane updates, writes and reads
+  task automatic preset_run(int clocks);
+    bit running;
+    symbol_mode = 0;
+    for (int i = 0; i < clocks; i++) begin
+      running = (i / 40) % 2 == 1;
+      drive_run = running;
+      drive_cmd = random_command(CmdMeet, i % 4);
+      drive_cmd.preset = $urandom_range(0, 11) == 0;
+      if ($urandom_range(0, 3) == 0) drive_req = random_request();
+      else if ($urandom_range(0, 1) == 0) drive_req = meeting_write(i % 4);
+      drive_symbols(running);
+      tick();
+    end
+    drive_cmd = '0;
+    drive_run = 1'b0;
+    idle_clock();
+  endtask
+
   task automatic idle_clock();
     drive_run = 1'b0;
     drive_symbols(1'b0);
@@ -907,6 +954,8 @@ module tb_jj_canceller;
     lane_run(CmdNextOnly, 2, 0, 150);
     lane_run(CmdFrozen, 7, 0, 150);
     lane_run(CmdMeet, 0, 0, 400);
+    load_profile(1);
+    preset_run(800);
 
     for (int i = 0; i < 10; i++) idle_clock();
     read_all(1'b0);
@@ -956,6 +1005,8 @@ module tb_jj_canceller;
     $display("  frozen checks echo %0d NEXT %0d, writes meeting lanes %0d, split signs %0d",
              frozen_checks[0], frozen_checks[1], write_meets, sign_split);
     $display("  regressor index checks echo %0d NEXT %0d", index_checks[0], index_checks[1]);
+    $display("  presets running %0d stopped %0d, meeting lanes %0d writes %0d reads %0d",
+             presets_running, presets_stopped, preset_lane_meets, preset_write_meets, preset_reads);
     for (int c = 0; c < 4; c++) begin
       for (int g = 0; g < 2; g++) begin
         for (int t = 0; t < 4; t++) begin
@@ -983,6 +1034,11 @@ module tb_jj_canceller;
     if (write_meets < 50 || sign_split == 0 || index_checks[0] == 0 || index_checks[1] == 0) begin
       errors++;
       $display("ERROR write meeting, split sign or regressor index case not reached");
+    end
+    if (presets_running == 0 || presets_stopped == 0 || preset_lane_meets == 0 ||
+        preset_write_meets == 0 || preset_reads == 0) begin
+      errors++;
+      $display("ERROR a preset case not reached");
     end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS");

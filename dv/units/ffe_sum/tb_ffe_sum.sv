@@ -313,6 +313,36 @@ module tb_ffe_sum;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Preset requests
+  // ---------------------------------------------------------------------------
+
+  // Presets draw from their own generator, so the other stimulus keeps its sequence.
+  int unsigned preset_state = 32'h7f4a_7c15;
+  int          presets_running;
+  int          presets_stopped;
+  int          preset_write_meets;
+  int          preset_lane_meets;
+
+  function automatic bit preset_draw(int one_in);
+    preset_state = preset_state * 32'd1664525 + 32'd1013904223;
+    return (preset_state >> 12) % one_in == 0;
+  endfunction
+
+  // FFE tap 2 and the gain return to 8192 and every other tap to 0, over a write or lane update
+  task automatic apply_preset(int clock);
+    bit touched = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i <= Taps; i++) if (lane_touched[p][i]) touched = 1'b1;
+    end
+    if (active[clock]) presets_running++;
+    else presets_stopped++;
+    if (touched) preset_lane_meets++;
+    if (coef_req.valid && coef_req.write && (coef_req.cls == CoefFfe || coef_req.cls == CoefGain))
+      preset_write_meets++;
+    reset_coefficients();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -635,6 +665,9 @@ module tb_ffe_sum;
 
       if (rst_n) drive_request(t);
       else coef_req = '0;
+
+      adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
+      if (adapt_cmd.preset) apply_preset(t);
     end
 
     $display(
@@ -654,6 +687,8 @@ module tb_ffe_sum;
              gain_leaks);
     $display("  frozen clocks %0d, cursor %0d, timing hold %0d, APB meets lane %0d", frozen_clocks,
              cursor_checks, timing_checks, meets);
+    $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
+             presets_running, presets_stopped, preset_write_meets, preset_lane_meets);
 
     for (int s = 0; s < NumSlots; s++) begin
       if (lane_slot_sign[s][0] == 0 || lane_slot_sign[s][1] == 0) begin
@@ -664,6 +699,10 @@ module tb_ffe_sum;
         gain_updates == 0 || gain_at_max == 0 || gain_at_zero == 0 || gain_leaks == 0 ||
         frozen_clocks == 0 || cursor_checks == 0 || timing_checks == 0 || meets == 0) begin
       report_error("a lane case was never exercised");
+    end
+    if (presets_running == 0 || presets_stopped == 0 || preset_write_meets == 0 ||
+        preset_lane_meets == 0) begin
+      report_error("a preset case was never exercised");
     end
 
     if (s_high == 0 || s_low == 0 || s_ties == 0 || z_ties == 0 || z_high == 0 || z_low == 0 || z_inside == 0 || reads == 0 ||
