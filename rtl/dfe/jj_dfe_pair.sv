@@ -20,6 +20,7 @@ module jj_dfe_pair
     output logic      [  CFG.eq_w-1:0]                     y,
     output logic      [  CFG.eq_w-1:0]                     slicer_input,
     output logic      [      SymW-1:0]                     tentative,
+    output logic      [      SymW-1:0]                     feedback,
     output logic      [  CFG.eq_w-1:0]                     error,
     output logic      [CFG.dfe_taps:1][          SymW-1:0] regressor
 );
@@ -79,7 +80,6 @@ module jj_dfe_pair
   logic            use_reference;
   logic            use_reference_q;
   logic [SymW-1:0] reference_q;
-  logic [SymW-1:0] feedback;
 
   assign use_reference = err_mode == ErrReference && ref_valid;
   assign feedback      = use_reference_q ? reference_q : tentative;

@@ -28,6 +28,7 @@ module jj_tail_dfe
     output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
     output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     slicer_input,
     output logic       [NumPairs-1:0][        SymW-1:0]                     tentative,
+    output logic       [NumPairs-1:0][        SymW-1:0]                     feedback,
     output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
     output logic       [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
 );
@@ -61,6 +62,7 @@ module jj_tail_dfe
   ) u_coef (
       .clk         (clk),
       .rst_n       (rst_n),
+      .preset      (adapt_cmd.preset),
       .coef_req    (coef_req),
       .update_en   (update_en),
       .update_value(update_value),
@@ -115,6 +117,7 @@ module jj_tail_dfe
         .y           (y[p]),
         .slicer_input(slicer_input[p]),
         .tentative   (tentative[p]),
+        .feedback    (feedback[p]),
         .error       (error[p]),
         .regressor   (regressor)
     );

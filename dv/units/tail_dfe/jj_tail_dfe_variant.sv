@@ -21,6 +21,7 @@ module jj_tail_dfe_variant
     output logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] y,
     output logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] slicer_input,
     output logic [NumPairs-1:0][SymW-1:0] tentative,
+    output logic [NumPairs-1:0][SymW-1:0] feedback,
     output logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
     output logic [NumPairs-1:0][variant_cfg(
 VARIANT
@@ -47,6 +48,7 @@ VARIANT
       .y           (y),
       .slicer_input(slicer_input),
       .tentative   (tentative),
+      .feedback    (feedback),
       .error       (error),
       .dec_post    (dec_post)
   );

@@ -40,6 +40,7 @@ module tb_tail_dfe;
   logic       [NumPairs-1:0][    EqW-1:0]            y;
   logic       [NumPairs-1:0][    EqW-1:0]            slicer_input;
   logic       [NumPairs-1:0][   SymW-1:0]            tentative;
+  logic       [NumPairs-1:0][   SymW-1:0]            phi;
   logic       [NumPairs-1:0][    EqW-1:0]            error;
   logic       [NumPairs-1:0][DecPost-1:0][CoefW-1:0] dec_post;
 
@@ -61,6 +62,7 @@ module tb_tail_dfe;
       .y           (y),
       .slicer_input(slicer_input),
       .tentative   (tentative),
+      .feedback    (phi),
       .error       (error),
       .dec_post    (dec_post)
   );
@@ -368,6 +370,35 @@ module tb_tail_dfe;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Preset requests
+  // ---------------------------------------------------------------------------
+
+  // Presets draw from their own generator, so the other stimulus keeps its sequence.
+  int unsigned preset_state = 32'h2545_f491;
+  int          presets_running;
+  int          presets_stopped;
+  int          preset_write_meets;
+  int          preset_lane_meets;
+
+  function automatic bit preset_draw(int one_in);
+    preset_state = preset_state * 32'd1664525 + 32'd1013904223;
+    return (preset_state >> 12) % one_in == 0;
+  endfunction
+
+  // every coefficient returns to its reset value, over a write or lane update of the same clock
+  task automatic apply_preset(int clock);
+    bit touched = 1'b0;
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int n = 1; n <= Taps; n++) if (lane_touched[p][n]) touched = 1'b1;
+    end
+    if (active[clock]) presets_running++;
+    else presets_stopped++;
+    if (touched) preset_lane_meets++;
+    if (coef_req.valid && coef_req.write && coef_req.cls == CoefDfe) preset_write_meets++;
+    reset_coefficients();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
 
@@ -460,9 +491,11 @@ module tb_tail_dfe;
               tentative[p]
           )) != b_model[clock][p] || longint'($signed(
               error[p]
-          )) != e_model[clock][p]) begin
+          )) != e_model[clock][p] || longint'($signed(
+              phi[p]
+          )) != phi_model[clock][p]) begin
         report_error($sformatf(
-                     "clock %0d pair %0d y %0d d %0d b %0d e %0d expected %0d %0d %0d %0d",
+                     "clock %0d pair %0d y %0d d %0d b %0d e %0d phi %0d expected %0d %0d %0d %0d %0d",
                      clock,
                      p,
                      $signed(
@@ -477,10 +510,14 @@ module tb_tail_dfe;
                      $signed(
                          error[p]
                      ),
+                     $signed(
+                         phi[p]
+                     ),
                      y_model[clock][p],
                      d_model[clock][p],
                      b_model[clock][p],
-                     e_model[clock][p]
+                     e_model[clock][p],
+                     phi_model[clock][p]
                      ));
       end
 
@@ -611,6 +648,9 @@ module tb_tail_dfe;
 
       if (rst_n) drive_request(t);
       else coef_req = '0;
+
+      adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
+      if (adapt_cmd.preset) apply_preset(t);
     end
 
     $display("tb_tail_dfe variant %0d: %0d clocks, %0d output checks (%0d while stopped)", VARIANT,
@@ -631,6 +671,8 @@ module tb_tail_dfe;
     $display("  lanes: ties %0d, tail leaks %0d, head without leak %0d, at +max %0d, at -max %0d",
              lane_ties, tail_leaks, head_unleaked, at_max, at_min);
     $display("  frozen clocks %0d, APB meets lane %0d", frozen_clocks, meets);
+    $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
+             presets_running, presets_stopped, preset_write_meets, preset_lane_meets);
     for (int s = 0; s < NumSlots; s++) begin
       if (lane_slot_sign[s][0] == 0 || lane_slot_sign[s][1] == 0) begin
         report_error($sformatf("slot %0d never updated with both error signs", s));
@@ -639,6 +681,10 @@ module tb_tail_dfe;
     if (reference_differs == 0 || zero_differs == 0 || lane_ties == 0 || tail_leaks == 0 ||
         head_unleaked == 0 || at_max == 0 || at_min == 0 || frozen_clocks == 0 || meets == 0) begin
       report_error("a lane or feedback case was never exercised");
+    end
+    if (presets_running == 0 || presets_stopped == 0 || preset_write_meets == 0 ||
+        preset_lane_meets == 0) begin
+      report_error("a preset case was never exercised");
     end
 
     if (y_high == 0 || y_low == 0 || d_high == 0 || d_low == 0 || three_clamped == 0 ||
