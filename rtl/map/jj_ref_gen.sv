@@ -13,6 +13,7 @@ module jj_ref_gen
     input  logic                              rst_n,
     input  logic                              run,
     input  logic                              master,
+    input  logic                              restart,
     input  logic [NumPairs-1:0][PairIdxW-1:0] map_phys,
     input  logic [NumPairs-1:0]               map_invert,
     input  logic [NumPairs-1:0][   SkewW-1:0] skew,
@@ -156,7 +157,8 @@ module jj_ref_gen
       end
     endcase
 
-    if (!run) begin
+    // a restart discards the observation of its clock
+    if (!run || restart) begin
       state_next      = Acquire;
       history_next    = '0;
       run_count_next  = '0;
@@ -247,6 +249,10 @@ module jj_ref_gen
   ) |-> $past(
       state_q
   ) == Verify);
+
+  restart_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    restart |=> state_q == Acquire && history_q == '0 && run_count_q == '0 && !locked);
 
   lock_flag_matches_state :
   assert property (@(posedge clk) disable iff (!rst_n) locked_q == (state_q == Locked));

@@ -36,6 +36,7 @@ module tb_jj_ref_gen;
   logic                              rst_n = 1'b0;
   logic                              run = 1'b0;
   logic                              master = Master[0];
+  logic                              restart = 1'b0;
   logic [NumPairs-1:0][PairIdxW-1:0] map_phys = '0;
   logic [NumPairs-1:0]               map_invert = '0;
   logic [NumPairs-1:0][   SkewW-1:0] skew = '0;
@@ -50,6 +51,7 @@ module tb_jj_ref_gen;
       .rst_n     (rst_n),
       .run       (run),
       .master    (master),
+      .restart   (restart),
       .map_phys  (map_phys),
       .map_invert(map_invert),
       .skew      (skew),
@@ -231,22 +233,43 @@ module tb_jj_ref_gen;
     return -1;
   endfunction
 
+  // The line carries the far end's pairs by the true map, which the configured map follows
+  // except where a test sets a wrong one.
+  logic [NumPairs-1:0][PairIdxW-1:0] true_phys;
+  logic [NumPairs-1:0]               true_invert;
+  logic [NumPairs-1:0][   SkewW-1:0] true_skew;
+
+  function automatic int true_owner(int p);
+    for (int l = 0; l < NumPairs; l++) begin
+      if (int'(true_phys[l]) == p) return l;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit config_true();
+    return map_phys == true_phys && map_invert == true_invert && skew == true_skew;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Segment stimulus and checks
   // ---------------------------------------------------------------------------
 
   // per observation j of pair m0: 0 clean, 1 erasure, 2 wrong sign
-  int     fault               [SeqLength];
+  int     fault                    [SeqLength];
   int     errors = 0;
   int     checks = 0;
   int     truth_checks = 0;
   int     locks_seen = 0;
   int     drops_seen = 0;
   int     restarts_seen = 0;
+  int     restart_requests = 0;
+  int     restarts_locked = 0;
+  int     restart_state_checks = 0;
   int     false_locks = 0;
   int     verify_fails = 0;
   int     max_miss_locked = 0;
   longint first_lock_clock;
+  longint last_lock_clock;
 
   task automatic report(string what, int t, int p, int got, int expected);
     errors++;
@@ -256,30 +279,41 @@ module tb_jj_ref_gen;
   endtask
 
   // Runs one segment from a stopped path. Physical pair p carries the lowest
-  // logical pair l mapped to it, at index j + SKEW.p + offset.
-  task automatic run_segment(int length, int offset);
+  // logical pair l mapped to it by the true map, at index j + skew p + offset. A
+  // restart request in clock restart_at loads the true map into the configuration
+  // from the next clock on.
+  task automatic run_segment(int length, int offset, int restart_at = -1);
     int           m0 = int'(map_phys[0]);
     int           s0 = int'(skew[m0]);
     int           source                 [NumPairs];
     bit           was_locked = 1'b0;
     model_state_e state_before;
 
-    for (int p = 0; p < NumPairs; p++) source[p] = owner(p);
+    for (int p = 0; p < NumPairs; p++) source[p] = true_owner(p);
 
     model_reset();
     first_lock_clock = -1;
+    last_lock_clock  = -1;
 
     for (int t = 0; t < length; t++) begin
       int j = t - TentativeDelay;
       int k = t - ReferenceDelay;
       @(posedge clk);
       #1;
-      run = 1'b1;
+      run     = 1'b1;
+      restart = t == restart_at;
+      if (restart_at >= 0 && t == restart_at + 1) begin
+        map_phys   = true_phys;
+        map_invert = true_invert;
+        skew       = true_skew;
+        m0         = int'(map_phys[0]);
+        s0         = int'(skew[m0]);
+      end
       for (int p = 0; p < NumPairs; p++) begin
         int value = 0;
         if (j >= 0 && source[p] >= 0) begin
-          value = far_symbol(source[p], j + int'(skew[p]) + offset);
-          if (map_invert[source[p]]) value = -value;
+          value = far_symbol(source[p], j + int'(true_skew[p]) + offset);
+          if (true_invert[source[p]]) value = -value;
           if (p == m0 && fault[j] == 1) value = 0;
           if (p == m0 && fault[j] == 2) value = -value;
         end else if (j >= 0) begin
@@ -296,6 +330,7 @@ module tb_jj_ref_gen;
       if (locked && !was_locked) begin
         locks_seen++;
         if (first_lock_clock < 0) first_lock_clock = t;
+        last_lock_clock = t;
         if (verify_miss_at_lock > VerifyMaxMiss) report("lock after misses", t, 0, 1, 0);
         if (verify_miss_at_lock > max_miss_locked) max_miss_locked = verify_miss_at_lock;
       end
@@ -317,7 +352,7 @@ module tb_jj_ref_gen;
         if (int'($signed(ref_symbol[p])) != expected) begin
           report("reference", t, p, int'($signed(ref_symbol[p])), expected);
         end
-        if (model_state == ModelLocked && model_on_truth(offset)) begin
+        if (model_state == ModelLocked && config_true() && model_on_truth(offset)) begin
           truth_checks++;
           if (int'($signed(ref_symbol[p])) != truth) begin
             report("reference against far end", t, p, int'($signed(ref_symbol[p])), truth);
@@ -325,8 +360,20 @@ module tb_jj_ref_gen;
         end
       end
 
-      // observation of this clock
-      if (j >= 0) begin
+      // acquire with zero state and run count in the clock after a restart
+      if (restart_at >= 0 && t == restart_at + 1) begin
+        restart_state_checks++;
+        if (u_dut.state_q != u_dut.Acquire || u_dut.history_q != '0 || u_dut.run_count_q != '0) begin
+          report("state after restart", t, 0, int'(u_dut.state_q), 0);
+        end
+      end
+
+      // observation of this clock, discarded by a restart
+      if (t == restart_at) begin
+        restart_requests++;
+        if (model_state == ModelLocked) restarts_locked++;
+        model_reset();
+      end else if (j >= 0) begin
         int observation = int'($signed(tentative[m0]));
         if (map_invert[0]) observation = -observation;
         state_before = model_state;
@@ -345,6 +392,7 @@ module tb_jj_ref_gen;
     @(posedge clk);
     #1;
     run = 1'b0;
+    restart = 1'b0;
     tentative = '0;
     #1;
     if (locked || ref_symbol != '0) report("stopped output", length, 0, int'(locked), 0);
@@ -359,9 +407,12 @@ module tb_jj_ref_gen;
                             logic [NumPairs-1:0][SkewW-1:0] skews);
     @(posedge clk);
     #1;
-    map_phys   = phys;
-    map_invert = invert;
-    skew       = skews;
+    map_phys    = phys;
+    map_invert  = invert;
+    skew        = skews;
+    true_phys   = phys;
+    true_invert = invert;
+    true_skew   = skews;
   endtask
 
   task automatic expect_first_lock(string what, int expected);
@@ -379,6 +430,7 @@ module tb_jj_ref_gen;
   localparam logic [NumPairs-1:0][SkewW-1:0] SkewMixed = {3'd0, 3'd6, 3'd2, 3'd7};
 
   int drops_before;
+  int length;
 
   initial begin
     static int seed = Seed;
@@ -423,6 +475,26 @@ module tb_jj_ref_gen;
       report("lock drop on wrong decisions", 0, 0, drops_seen - drops_before, 1);
     end
 
+    // a restart while locked drops the lock, which returns 33 + 64 observations after it
+    clear_faults();
+    drops_before = drops_seen;
+    run_segment(1200, 901, 600);
+    if (drops_seen != drops_before + 1)
+      report("lock drop on restart", 0, 0, drops_seen - drops_before, 1);
+    if (last_lock_clock != longint'(600 + 1 + AcquireRun + VerifyLength)) begin
+      report("lock after restart", int'(last_lock_clock), 0, int'(last_lock_clock),
+             600 + 1 + AcquireRun + VerifyLength);
+    end
+
+    // a wrong map never locks, and the restart that applies the right one locks with it
+    clear_faults();
+    set_config({2'd0, 2'd1, 2'd2, 2'd3}, 4'b0000, '0);
+    true_phys   = MapSwapped;
+    true_invert = 4'b1011;
+    true_skew   = SkewMixed;
+    run_segment(800, 4321, 300);
+    expect_first_lock("lock on the map applied by a restart", 300 + 1 + AcquireRun + VerifyLength);
+
     // every skew of pair m0 with the swapped map
     for (int s = 0; s < 8; s++) begin
       clear_faults();
@@ -455,13 +527,18 @@ module tb_jj_ref_gen;
         if (rate == 3 && (j / 200) % 3 == 1 && pick < 400) fault[j] = $urandom_range(1, 2);
       end
       set_config(phys, NumPairs'($urandom), (NumPairs * SkewW)'($urandom));
-      run_segment($urandom_range(50, 3000), $urandom_range(0, 30000));
+      length = $urandom_range(50, 3000);
+      run_segment(length, $urandom_range(0, 30000), ($urandom_range(0, 2) == 0) ? $urandom_range(
+                  0, length - 1) : -1);
     end
 
     $display("checks %0d truth %0d locks %0d drops %0d restarts %0d verify fails %0d", checks,
              truth_checks, locks_seen, drops_seen, restarts_seen, verify_fails);
     $display("false locks %0d largest verify misses at lock %0d", false_locks, max_miss_locked);
-    if (locks_seen == 0 || restarts_seen == 0 || verify_fails == 0 || truth_checks == 0) begin
+    $display("restart requests %0d (%0d while locked), state checks after restart %0d",
+             restart_requests, restarts_locked, restart_state_checks);
+    if (locks_seen == 0 || restarts_seen == 0 || verify_fails == 0 || truth_checks == 0 ||
+        restarts_locked < 2 || restart_state_checks < 3) begin
       errors++;
       $display("a directed case was not reached");
     end
