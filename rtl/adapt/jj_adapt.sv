@@ -15,6 +15,7 @@ module jj_adapt
     // verilator lint_off UNUSEDSIGNAL
     input  jj_ctrl_t                                         ctrl,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                                             dwell_restart,
     input  logic                                             ref_locked,
     input  logic       [         NumPairs-1:0][CFG.eq_w-1:0] error,
     output adapt_cmd_t                                       adapt_cmd,
@@ -88,7 +89,7 @@ module jj_adapt
       dwell_next_q <= '0;
     end else begin
       mode_q <= ctrl.adapt_mode;
-      if (!run) begin
+      if (!run || dwell_restart) begin
         dwell_next_q <= '0;
       end else if (dwell != DwellMax) begin
         dwell_next_q <= dwell + 1'b1;
@@ -194,11 +195,19 @@ module jj_adapt
   dwell_never_wraps :
   assert property (@(posedge clk) disable iff (!rst_n) run && $past(
       run
+  ) && !$past(
+      dwell_restart
   ) && ctrl.adapt_mode == $past(
       ctrl.adapt_mode
   ) |-> dwell > $past(
       dwell
   ) || dwell == DwellMax);
+
+  dwell_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) dwell_restart |=> dwell == '0);
+
+  never_presets :
+  assert property (@(posedge clk) disable iff (!rst_n) !adapt_cmd.preset);
 
   data_stage :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.data_mode |-> stage == StageData);

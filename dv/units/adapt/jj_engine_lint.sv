@@ -12,6 +12,8 @@ module jj_engine_lint
     input logic rst_n,
     input logic run,
     input logic master,
+    input logic restart,
+    input logic dwell_restart,
     input jj_ctrl_t ctrl,
     input logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
     input logic [NumPairs-1:0][SymW-1:0] tentative,
@@ -29,6 +31,7 @@ module jj_engine_lint
       .rst_n     (rst_n),
       .run       (run),
       .master    (master),
+      .restart   (restart),
       .map_phys  (ctrl.map_phys),
       .map_invert(ctrl.map_invert),
       .skew      (ctrl.skew),
@@ -41,15 +44,16 @@ module jj_engine_lint
       .CFG        (variant_cfg(VARIANT)),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_adapt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run       (run),
-      .ctrl      (ctrl),
-      .ref_locked(locked),
-      .error     (error),
-      .adapt_cmd (adapt_cmd),
-      .dc_cmd    (dc_cmd),
-      .stage     (stage)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .ctrl         (ctrl),
+      .dwell_restart(dwell_restart),
+      .ref_locked   (locked),
+      .error        (error),
+      .adapt_cmd    (adapt_cmd),
+      .dc_cmd       (dc_cmd),
+      .stage        (stage)
   );
 
 endmodule

@@ -34,6 +34,7 @@ module tb_jj_adapt;
   logic                               rst_n = 1'b0;
   logic                               run = 1'b0;
   jj_ctrl_t                           ctrl;
+  logic                               dwell_restart = 1'b0;
   logic                               ref_locked = 1'b0;
   logic       [NumPairs-1:0][EqW-1:0] error = '0;
   adapt_cmd_t                         adapt_cmd;
@@ -44,15 +45,16 @@ module tb_jj_adapt;
       .CFG        (CFG),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .run       (run),
-      .ctrl      (ctrl),
-      .ref_locked(ref_locked),
-      .error     (error),
-      .adapt_cmd (adapt_cmd),
-      .dc_cmd    (dc_cmd),
-      .stage     (stage)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .run          (run),
+      .ctrl         (ctrl),
+      .dwell_restart(dwell_restart),
+      .ref_locked   (ref_locked),
+      .error        (error),
+      .adapt_cmd    (adapt_cmd),
+      .dc_cmd       (dc_cmd),
+      .stage        (stage)
   );
 
   always #4 clk = ~clk;
@@ -64,12 +66,13 @@ module tb_jj_adapt;
   jj_ctrl_t previous_ctrl;
   logic     previous_locked = 1'b0;
   logic     previous_run = 1'b0;
+  logic     previous_restart = 1'b0;
   int       previous_stage = 0;
   int       previous_dwell = 0;
   int       clock_index = 0;
   int       model_dwell = 0;
   int       model_stage = 0;
-  int       sample_errors          [ErrorBuffer][NumPairs];
+  int       sample_errors           [ErrorBuffer][NumPairs];
 
   function automatic int sign_of(int value);
     return (value > 0) ? 1 : (value < 0) ? -1 : 0;
@@ -102,6 +105,7 @@ module tb_jj_adapt;
   int seen_dc_on = 0;
   int seen_dc_lock_gate = 0;
   int seen_stop_after_run = 0;
+  int seen_dwell_restart = 0;
 
   task automatic mismatch(string what, longint got, longint expected);
     errors++;
@@ -119,8 +123,11 @@ module tb_jj_adapt;
 
     if (run) begin
       clock_index = previous_run ? clock_index + 1 : 0;
-      if (clock_index == 0 || ctrl.adapt_mode != previous_ctrl.adapt_mode) begin
-        if (clock_index != 0 && previous_dwell != 0) seen_mode_restart++;
+      if (clock_index == 0 || ctrl.adapt_mode != previous_ctrl.adapt_mode || previous_restart) begin
+        if (clock_index != 0 && previous_dwell != 0) begin
+          if (ctrl.adapt_mode != previous_ctrl.adapt_mode) seen_mode_restart++;
+          else seen_dwell_restart++;
+        end
         model_dwell = 0;
       end else begin
         model_dwell = (previous_dwell == DwellLimit) ? DwellLimit : previous_dwell + 1;
@@ -140,6 +147,9 @@ module tb_jj_adapt;
     active = run && (!previous_ctrl.data_mode || phase < 4);
     reference_ok = previous_ctrl.adapt_mode != ModeReference || previous_locked;
     if (run && !active) seen_data_idle++;
+
+    // the engine never presets, the top adds the sequencer's request
+    if (adapt_cmd.preset) mismatch("preset", 1, 0);
 
     if (!run) begin
       if (adapt_cmd != '0) mismatch("stopped command", 1, 0);
@@ -191,6 +201,7 @@ module tb_jj_adapt;
     previous_ctrl   = ctrl;
     previous_locked = ref_locked;
     previous_run    = run;
+    previous_restart = dwell_restart;
     previous_stage  = model_stage;
     previous_dwell  = model_dwell;
   endtask
@@ -202,6 +213,7 @@ module tb_jj_adapt;
   // the stimulus sets these, and each clock takes them right after its edge
   jj_ctrl_t ctrl_next;
   logic     locked_next = 1'b0;
+  int       restart_rate = 0;
 
   function automatic logic [EqW-1:0] random_error();
     int pick = $urandom_range(0, 9);
@@ -235,6 +247,7 @@ module tb_jj_adapt;
     run = run_next;
     ctrl = ctrl_next;
     ref_locked = locked_next;
+    dwell_restart = $urandom_range(1, 1000) <= restart_rate;
     for (int p = 0; p < NumPairs; p++) begin
       error[p] = '0;
       if (run_next && error_sample >= 0) begin
@@ -298,20 +311,25 @@ module tb_jj_adapt;
     stop(2);
   endtask
 
-  // stage 0 below 16 * t1, 1 below 16 * t2, 2 after, restarted by a mode change
+  // stage 0 below 16 * t1, 1 below 16 * t2, 2 after, restarted by a mode change and by a
+  // restart request in the clock before
   task automatic stage_steps();
     ctrl_next.data_mode  = 1'b0;
     ctrl_next.adapt_mode = ErrDecision;
     ctrl_next.step_time1 = 16'd1;
     ctrl_next.step_time2 = 16'd3;
+    restart_rate         = 0;
     stop(2);
-    for (int t = 0; t < 120; t++) begin
+    for (int t = 0; t < 200; t++) begin
       int expected = (t < 16) ? 0 : (t < 48) ? 1 : 2;
       if (t >= 70) expected = (t - 70 < 16) ? 0 : (t - 70 < 48) ? 1 : 2;
+      if (t >= 131) expected = (t - 131 < 16) ? 0 : (t - 131 < 48) ? 1 : 2;
       if (t == 70) ctrl_next.adapt_mode = ErrZero;
       clock_step(1'b1, t - ErrorVisible);
       if (int'(stage) != expected)
         mismatch($sformatf("directed stage at c0+%0d", t), stage, expected);
+      if (t == 129) restart_rate = 1000;
+      if (t == 130) restart_rate = 0;
     end
     stop(2);
   endtask
@@ -359,18 +377,21 @@ module tb_jj_adapt;
     stage_steps();
 
     for (int segment = 0; segment < 300; segment++) begin
-      ctrl_next   = random_ctrl(ctrl_next);
+      ctrl_next = random_ctrl(ctrl_next);
       locked_next = 1'($urandom);
+      restart_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 20);
       run_segment($urandom_range(1, 600), $urandom_range(0, 30), $urandom_range(0, 50));
       stop($urandom_range(1, 5));
     end
 
+    restart_rate = 0;
     dwell_saturation();
 
     $display("checks %0d stages %0d %0d %0d %0d", checks, seen_stage[0], seen_stage[1],
              seen_stage[2], seen_stage[3]);
     $display("gated by freeze %0d lock %0d class %0d, data-mode idle %0d, mode restarts %0d",
              seen_freeze_gate, seen_lock_gate, seen_class_off, seen_data_idle, seen_mode_restart);
+    $display("dwell restarts by request %0d", seen_dwell_restart);
     $display("holds %0d %0d %0d %0d, signs %0d %0d %0d, DC on %0d lock gate %0d, stops %0d",
              seen_hold[0], seen_hold[1], seen_hold[2], seen_hold[3], seen_sign[0], seen_sign[1],
              seen_sign[2], seen_dc_on, seen_dc_lock_gate, seen_stop_after_run);
@@ -379,7 +400,7 @@ module tb_jj_adapt;
     for (int i = 0; i < 3; i++) if (seen_sign[i] == 0) errors++;
     if (seen_freeze_gate == 0 || seen_lock_gate == 0 || seen_class_off == 0 || seen_data_idle == 0
         || seen_mode_restart == 0 || seen_dc_on == 0 || seen_dc_lock_gate == 0
-        || seen_stop_after_run == 0) begin
+        || seen_stop_after_run == 0 || seen_dwell_restart == 0) begin
       errors++;
       $display("a rule was not exercised");
     end
