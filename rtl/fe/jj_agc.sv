@@ -6,31 +6,32 @@
 module jj_agc
   import jj_pkg::*;
 #(
-    parameter jj_cfg_t CFG      = JJ_CFG_EDGE,
-    parameter int      WinLog2W = 4,
-    parameter int      TargetW  = 10,
-    parameter int      HystW    = 8,
-    parameter int      AttackW  = 2
+    parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
+    parameter int      WindowLog2W = 4,
+    parameter int      TargetW     = 10,
+    parameter int      HystW       = 8,
+    parameter int      AttackW     = 2
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 run,
-    input  logic                 agc_en,
-    input  logic [  TargetW-1:0] target,
-    input  logic [    HystW-1:0] hyst,
-    input  logic [ WinLog2W-1:0] win_log2,
-    input  logic [  AttackW-1:0] attack,
-    input  logic                 ovr_en,
-    input  logic [GainCodeW-1:0] ovr_code,
-    input  logic [CFG.adc_w-1:0] x,
-    input  logic                 window_end,
-    input  logic                 overload,
-    output logic [GainCodeW-1:0] gain_code
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   run,
+    input  logic                   agc_en,
+    input  logic [    TargetW-1:0] target,
+    input  logic [      HystW-1:0] hyst,
+    input  logic [WindowLog2W-1:0] win_log2,
+    input  logic [    AttackW-1:0] attack,
+    input  logic                   ovr_en,
+    input  logic [  GainCodeW-1:0] ovr_code,
+    input  logic                   gain_down,
+    input  logic [  CFG.adc_w-1:0] x,
+    input  logic                   window_end,
+    input  logic                   overload,
+    output logic [  GainCodeW-1:0] gain_code
 );
 
   localparam int AdcW = CFG.adc_w;
-  localparam int MaxWinLog2 = 2 ** WinLog2W - 1;
-  localparam logic [WinLog2W-1:0] MinWinLog2 = 4;
+  localparam int MaxWinLog2 = 2 ** WindowLog2W - 1;
+  localparam logic [WindowLog2W-1:0] MinWinLog2 = 4;
   localparam int SumW = AdcW + MaxWinLog2;
   localparam logic [GainCodeW-1:0] GainCodeMax = '1;
 
@@ -38,15 +39,15 @@ module jj_agc
   // Level measurement
   // ---------------------------------------------------------------------------
 
-  logic [    AdcW-1:0] magnitude;
-  logic [    SumW-1:0] sum;
-  logic [    SumW-1:0] sum_total;
-  logic [WinLog2W-1:0] shift;
-  logic [    SumW-1:0] mean;
-  logic [    SumW-1:0] upper;
-  logic [    SumW-1:0] lower;
-  logic                too_high;
-  logic                too_low;
+  logic [       AdcW-1:0] magnitude;
+  logic [       SumW-1:0] sum;
+  logic [       SumW-1:0] sum_total;
+  logic [WindowLog2W-1:0] shift;
+  logic [       SumW-1:0] mean;
+  logic [       SumW-1:0] upper;
+  logic [       SumW-1:0] lower;
+  logic                   too_high;
+  logic                   too_low;
 
   // the magnitude of the most negative x still fits unsigned
   assign magnitude = x[AdcW-1] ? -x : x;
@@ -72,9 +73,11 @@ module jj_agc
   // Gain code
   // ---------------------------------------------------------------------------
 
-  logic [GainCodeW:0] attacked;
+  logic [  GainCodeW:0] attacked;
+  logic [GainCodeW-1:0] lowered;
 
   assign attacked = {1'b0, gain_code} - (GainCodeW + 1)'(attack);
+  assign lowered  = (gain_code != '0) ? gain_code - 1'b1 : '0;
 
   // The override is loaded into the code rather than muxed onto the output, so
   // the loop continues from the override value when it is released.
@@ -85,6 +88,8 @@ module jj_agc
       gain_code <= ovr_code;
     end else if (!run) begin
       gain_code <= GainCodeReset;
+    end else if (gain_down) begin
+      gain_code <= lowered;
     end else if (agc_en && overload) begin
       gain_code <= attacked[GainCodeW] ? '0 : attacked[GainCodeW-1:0];
     end else if (agc_en && window_end && too_high && gain_code != '0) begin
@@ -123,8 +128,16 @@ module jj_agc
       window_end
   ) && !$past(
       overload
+  ) && !$past(
+      gain_down
   ) |-> gain_code == $past(
       gain_code
+  ));
+
+  gain_down_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run && !ovr_en && gain_down |=> gain_code == $past(
+      lowered
   ));
 
   never_both_directions :

@@ -15,6 +15,7 @@ module jj_frontend
     input  jj_ctrl_t                               ctrl,
     // verilator lint_on UNUSEDSIGNAL
     input  dc_cmd_t                                dc_cmd,
+    input  logic     [NumPairs-1:0]                gain_down,
     input  logic     [NumPairs-1:0][ AdcPortW-1:0] adc_sample,
     input  logic     [NumPairs-1:0][ CFG.eq_w-1:0] dc_error,
     output logic     [NumPairs-1:0][CFG.adc_w-1:0] x,
@@ -24,12 +25,12 @@ module jj_frontend
     output logic     [CounterW-1:0]                ovl_events
 );
 
-  localparam int WinLog2W = $bits(ctrl.ovl_win_log2);
-  localparam int IndexW = 2 ** WinLog2W - 1;
+  localparam int WindowLog2W = $bits(ctrl.ovl_win_log2);
+  localparam int IndexW = 2 ** WindowLog2W - 1;
   localparam int MinWinLog2 = 4;
 
   typedef logic [IndexW-1:0] index_t;
-  typedef logic [WinLog2W-1:0] win_log2_t;
+  typedef logic [WindowLog2W-1:0] win_log2_t;
 
   function automatic index_t window_mask(win_log2_t win_log2);
     win_log2_t bits;
@@ -126,11 +127,11 @@ module jj_frontend
     );
 
     jj_agc #(
-        .CFG     (CFG),
-        .WinLog2W($bits(ctrl.agc_win_log2)),
-        .TargetW ($bits(ctrl.agc_target)),
-        .HystW   ($bits(ctrl.agc_hyst)),
-        .AttackW ($bits(ctrl.agc_attack))
+        .CFG        (CFG),
+        .WindowLog2W($bits(ctrl.agc_win_log2)),
+        .TargetW    ($bits(ctrl.agc_target)),
+        .HystW      ($bits(ctrl.agc_hyst)),
+        .AttackW    ($bits(ctrl.agc_attack))
     ) u_agc (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -142,6 +143,7 @@ module jj_frontend
         .attack    (ctrl.agc_attack),
         .ovr_en    (ctrl.gain_ovr_en),
         .ovr_code  (ctrl.gain_ovr[pair]),
+        .gain_down (gain_down[pair]),
         .x         (x[pair]),
         .window_end(agc_window_end_q),
         .overload  (overload_hit[pair]),

@@ -25,6 +25,7 @@ module tb_frontend;
   logic                                   run = 1'b0;
   jj_ctrl_t                               ctrl = '0;
   dc_cmd_t                                dc_cmd = '0;
+  logic     [NumPairs-1:0]                gain_down = '0;
   logic     [NumPairs-1:0][ AdcPortW-1:0] adc_sample = '0;
   logic     [NumPairs-1:0][      EqW-1:0] dc_error = '0;
   logic     [NumPairs-1:0][     AdcW-1:0] x;
@@ -41,6 +42,7 @@ module tb_frontend;
       .run           (run),
       .ctrl          (ctrl),
       .dc_cmd        (dc_cmd),
+      .gain_down     (gain_down),
       .adc_sample    (adc_sample),
       .dc_error      (dc_error),
       .x             (x),
@@ -95,27 +97,28 @@ module tb_frontend;
     longint                            start;
     jj_ctrl_t                          ctrl;
     dc_cmd_t                           dc_cmd;
+    logic [NumPairs-1:0]               gain_down;
     logic [NumPairs-1:0][AdcPortW-1:0] adc;
     logic [NumPairs-1:0][EqW-1:0]      error;
   } clock_record_t;
 
-  clock_record_t history            [HistoryDepth];
+  clock_record_t history                     [HistoryDepth];
 
   longint        cycle = 0;
   longint        segment_start = -1;
 
-  longint        model_dc           [    NumPairs];
-  longint        model_count        [    NumPairs];
-  longint        model_sum          [    NumPairs];
-  longint        model_code         [    NumPairs];
-  bit            model_flags        [    NumPairs];
+  longint        model_dc                    [    NumPairs];
+  longint        model_count                 [    NumPairs];
+  longint        model_sum                   [    NumPairs];
+  longint        model_code                  [    NumPairs];
+  bit            model_flags                 [    NumPairs];
   longint        model_events;
-  bit            window_over        [    NumPairs];
+  bit            window_over                 [    NumPairs];
   bit            ovl_end_now;
-  longint        x_now              [    NumPairs];
+  longint        x_now                       [    NumPairs];
 
-  longint        expect_x           [    NumPairs];
-  longint        expect_gain        [    NumPairs];
+  longint        expect_x                    [    NumPairs];
+  longint        expect_gain                 [    NumPairs];
   bit            expect_event;
 
   int            errors = 0;
@@ -131,6 +134,10 @@ module tb_frontend;
   int            seen_override = 0;
   int            seen_release = 0;
   int            seen_nonzero_x = 0;
+  int            seen_gain_down = 0;
+  int            seen_gain_down_floor = 0;
+  int            seen_gain_down_override = 0;
+  int            seen_gain_down_stopped = 0;
 
   task automatic model_reset_all();
     for (int p = 0; p < NumPairs; p++) begin
@@ -225,8 +232,15 @@ module tb_frontend;
       if (now.ctrl.gain_ovr_en) begin
         model_code[p] = longint'(now.ctrl.gain_ovr[p]);
         seen_override++;
+        if (now.gain_down[p]) seen_gain_down_override++;
       end else if (!now.run) begin
         model_code[p] = 16;
+        if (now.gain_down[p]) seen_gain_down_stopped++;
+      end else if (now.gain_down[p]) begin
+        // one step down, not below 0, in a clock without an AGC step
+        if (model_code[p] > 0) model_code[p]--;
+        else seen_gain_down_floor++;
+        seen_gain_down++;
       end else if (k >= 0) begin
         if (prev1.ctrl.gain_ovr_en && p == 0) seen_release++;
         if (now.ctrl.agc_en && ovl_end_now && window_over[p]) begin
@@ -295,6 +309,7 @@ module tb_frontend;
   int error_bias = 0;
   int dc_enable_rate = 75;
   int dc_shift_max = 0;
+  int gain_down_rate = 0;
 
   function automatic jj_ctrl_t random_config();
     jj_ctrl_t config_word;
@@ -345,6 +360,10 @@ module tb_frontend;
     // the command may change in any clock
     dc_cmd.enable = $urandom_range(0, 99) < dc_enable_rate;
     dc_cmd.shift = StepW'($urandom_range(0, dc_shift_max));
+    // the sequencer asks for a lower gain only while the AGC is disabled
+    for (int p = 0; p < NumPairs; p++) begin
+      gain_down[p] = !ctrl.agc_en && $urandom_range(0, 99) < gain_down_rate;
+    end
     for (int p = 0; p < NumPairs; p++) begin
       adc_sample[p] = random_sample();
       if (run && cycle - segment_start < 9 && !random_inputs) dc_error[p] = '0;
@@ -354,6 +373,7 @@ module tb_frontend;
     now.start = segment_start;
     now.ctrl = ctrl;
     now.dc_cmd = dc_cmd;
+    now.gain_down = gain_down;
     now.adc = adc_sample;
     now.error = dc_error;
     history[slot(cycle)] = now;
@@ -380,7 +400,7 @@ module tb_frontend;
     rst_n = 1'b0;
     run   = 1'b0;
     ctrl  = '0;
-    idle  = '{run: 1'b0, start: -1, ctrl: '0, dc_cmd: '0, adc: '0, error: '0};
+    idle  = '{run: 1'b0, start: -1, ctrl: '0, dc_cmd: '0, gain_down: '0, adc: '0, error: '0};
     for (int i = 0; i < HistoryDepth; i++) history[i] = idle;
     model_reset_all();
     repeat (3) @(posedge clk);
@@ -408,6 +428,7 @@ module tb_frontend;
       error_bias = $urandom_range(0, 60);
       dc_enable_rate = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(50, 100);
       dc_shift_max = ($urandom_range(0, 2) == 0) ? 0 : 15;
+      gain_down_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 5);
       run_segment($urandom_range(1, 2500), config_word, $urandom_range(1, 12));
       if (segment == 60) core_reset();
     end
@@ -440,9 +461,12 @@ module tb_frontend;
              seen_release, seen_nonzero_x, ovl_events);
     $display("coverage: dc shifted steps %0d, dc held with CTRL.dc_en set %0d", seen_dc_shift,
              seen_dc_hold);
+    $display("coverage: gain down %0d at 0 %0d, under override %0d, while stopped %0d",
+             seen_gain_down, seen_gain_down_floor, seen_gain_down_override, seen_gain_down_stopped);
     if (seen_attack == 0 || seen_step_down == 0 || seen_step_up == 0 || seen_event == 0
         || seen_x_clip == 0 || seen_dc_clip == 0 || seen_dc_shift == 0 || seen_dc_hold == 0 || seen_override == 0 || seen_release == 0
-        || ovl_events != 16'hFFFF) begin
+        || ovl_events != 16'hFFFF || seen_gain_down == 0 || seen_gain_down_floor == 0
+        || seen_gain_down_override == 0 || seen_gain_down_stopped == 0) begin
       $display("FAIL: stimulus missed a case");
       errors++;
     end
