@@ -1,2 +1,4 @@
 rtl/map/jj_pair_map.sv
 rtl/map/jj_ref_gen.sv
+rtl/map/jj_deskew_corr.sv
+rtl/map/jj_deskew.sv

@@ -1,0 +1,539 @@
+// =============================================================================
+// jj_deskew.sv
+// Pair order, polarity and skew search on training
+// =============================================================================
+
+module jj_deskew
+  import jj_pkg::*;
+  import jj_trellis_pkg::*;
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
+) (
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     run,
+    input  logic                                     master,
+    input  logic                                     start,
+    input  logic                                     clear,
+    input  deskew_cfg_t                              cfg,
+    input  logic        [NumPairs-1:0][    SymW-1:0] tentative,
+    output logic                                     done,
+    output logic                                     done_valid,
+    output logic        [NumPairs-1:0][PairIdxW-1:0] map_phys,
+    output logic        [NumPairs-1:0]               map_invert,
+    output logic        [NumPairs-1:0][   SkewW-1:0] skew,
+    output logic                                     found
+);
+
+  // search rules
+  localparam int RunLength = TsgW;
+  localparam int CheckLength = 64;
+  localparam int CheckMaxMiss = 4;
+  localparam int MaxDelta = 6;
+  localparam int NumDeltas = 2 * MaxDelta + 1;
+  localparam int NumEntries = NumPairs * NumDeltas;
+  localparam int WinMin = 6;
+  localparam int WinMax = 12;
+  localparam int CorrShift = 8;
+
+  // Generator bit k holds index j + MaxDelta - k in observation j, so the
+  // symbols of every offset from -MaxDelta to +MaxDelta are fixed taps.
+  localparam int TapSpan = TsgSignTapB[3] + 1;
+  localparam int Lead = MaxDelta + 1;
+  localparam int GenW = 2 * MaxDelta + TapSpan;
+  localparam int PredW = GenW - Lead;
+
+  localparam int RunCountW = $clog2(RunLength + 1);
+  localparam int MissW = $clog2(CheckMaxMiss + 2);
+  localparam int CountW = WinMax;
+  localparam int DeltaW = $clog2(NumDeltas);
+  localparam int TagW = PairIdxW + DeltaW;
+  localparam int AccW = WinMax + 3;
+  localparam int MagW = AccW - 1;
+  localparam int ScaledW = 8 + WinMax;
+
+  localparam logic [MissW-1:0] MissLimit = MissW'(CheckMaxMiss + 1);
+  localparam logic [DeltaW-1:0] LastDelta = DeltaW'(NumDeltas - 1);
+  localparam logic [PairIdxW-1:0] LastLogical = PairIdxW'(NumPairs - 1);
+
+  typedef enum logic [2:0] {
+    StageIdle      = 3'd0,
+    StageLockRun   = 3'd1,
+    StageLockCheck = 3'd2,
+    StageCorrelate = 3'd3,
+    StageDecide    = 3'd4
+  } stage_e;
+
+  typedef logic [PredW-1:0] pred_t;
+  typedef logic [GenW-1:0] gen_t;
+  typedef logic [DeltaW-1:0] delta_t;
+  typedef logic [NumPairs-1:0][PairIdxW-1:0] map_t;
+
+  // next bit of the far end's recursion, the local master running the slave taps
+  function automatic logic far_bit(logic [TsgW-1:0] state, logic local_master);
+    return state[TsgW-1] ^ (local_master ? state[TsgTapSlave-1] : state[TsgTapMaster-1]);
+  endfunction
+
+  // Runs the locked history Lead steps ahead. Every bit ahead is one XOR of
+  // history bits because the shorter far-end tap exceeds Lead.
+  function automatic gen_t extend(pred_t history, logic local_master);
+    gen_t extended;
+    extended = {history, Lead'(0)};
+    for (int ahead = 0; ahead < Lead; ahead++) begin
+      extended[Lead-1-ahead] = history[TsgW-1-ahead]
+          ^ (local_master ? history[TsgTapSlave-1-ahead] : history[TsgTapMaster-1-ahead]);
+    end
+    return extended;
+  endfunction
+
+  function automatic map_t identity_map();
+    map_t identity;
+    for (int l = 0; l < NumPairs; l++) identity[l] = PairIdxW'(l);
+    return identity;
+  endfunction
+
+  function automatic delta_t min_delta(delta_t a, delta_t b);
+    return (b < a) ? b : a;
+  endfunction
+
+  function automatic delta_t max_delta(delta_t a, delta_t b);
+    return (b > a) ? b : a;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage control
+  // ---------------------------------------------------------------------------
+
+  stage_e                stage_q;
+  stage_e                stage_next;
+  logic   [  CountW-1:0] count_q;
+  logic   [  CountW-1:0] count_next;
+  logic                  abort;
+  logic                  launch;
+  logic   [WinLog2W-1:0] win;
+  logic   [  CountW-1:0] window_last;
+  logic                  check_last;
+  logic                  correlate_last;
+  logic   [  DeltaW-1:0] scan_delta;
+  logic   [PairIdxW-1:0] scan_logical;
+  logic                  decide_last;
+  logic                  found_candidate;
+  logic   [         1:0] qualifies;
+  logic                  done_q;
+
+  // A stop or a clear ends a search at once, without done. A start is taken
+  // in idle, or together with a clear.
+  assign abort  = !run || clear;
+  assign launch = run && start && (stage_q == StageIdle || clear);
+
+  always_comb begin
+    if (cfg.win_log2 < WinLog2W'(WinMin)) begin
+      win = WinLog2W'(WinMin);
+    end else if (cfg.win_log2 > WinLog2W'(WinMax)) begin
+      win = WinLog2W'(WinMax);
+    end else begin
+      win = cfg.win_log2;
+    end
+  end
+
+  // in decide the count holds the logical pair above the delta index
+  assign window_last    = CountW'((1 << win) - 1);
+  assign check_last     = count_q == CountW'(CheckLength - 1);
+  assign correlate_last = count_q == window_last;
+  assign scan_delta     = count_q[DeltaW-1:0];
+  assign scan_logical   = count_q[TagW-1:DeltaW];
+  assign decide_last    = scan_logical == LastLogical && scan_delta == LastDelta;
+
+  always_comb begin
+    stage_next = stage_q;
+    count_next = count_q + 1'b1;
+
+    unique case (stage_q)
+      StageLockRun: begin
+        count_next = '0;
+        if (found_candidate) begin
+          stage_next = StageLockCheck;
+        end
+      end
+      StageLockCheck: begin
+        if (check_last) begin
+          stage_next = (|qualifies) ? StageCorrelate : StageLockRun;
+          count_next = '0;
+        end
+      end
+      StageCorrelate: begin
+        if (correlate_last) begin
+          stage_next = StageDecide;
+          count_next = '0;
+        end
+      end
+      StageDecide: begin
+        if (decide_last) begin
+          stage_next = StageIdle;
+          count_next = '0;
+        end else if (scan_delta == LastDelta) begin
+          count_next = CountW'({scan_logical + 1'b1, DeltaW'(0)});
+        end
+      end
+      default: begin
+        count_next = '0;
+      end
+    endcase
+
+    if (launch) begin
+      stage_next = StageLockRun;
+      count_next = '0;
+    end else if (abort) begin
+      stage_next = StageIdle;
+      count_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_q <= StageIdle;
+      count_q <= '0;
+      done_q  <= 1'b0;
+    end else begin
+      stage_q <= stage_next;
+      count_q <= count_next;
+      done_q  <= stage_q == StageDecide && decide_last && !abort;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock, run counts on every pair
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0]                nonzero;
+  logic [NumPairs-1:0]                negative;
+  logic                               hunting;
+  logic [NumPairs-1:0][RunCountW-1:0] run_count_q;
+  logic [NumPairs-1:0][RunCountW-1:0] run_count_next;
+  logic [NumPairs-1:0][RunLength-2:0] signs_q;
+  logic [NumPairs-1:0][RunLength-2:0] signs_next;
+  logic [NumPairs-1:0]                reached;
+  logic [PairIdxW-1:0]                candidate;
+  logic [    TsgW-1:0]                captured;
+
+  assign hunting = stage_q == StageLockRun && !abort;
+
+  always_comb begin
+    for (int q = 0; q < NumPairs; q++) begin
+      nonzero[q]  = tentative[q] != '0;
+      negative[q] = tentative[q][SymW-1];
+      reached[q]  = hunting && nonzero[q] && run_count_q[q] == RunCountW'(RunLength - 1);
+    end
+    found_candidate = |reached;
+
+    // lowest pair wins
+    candidate = '0;
+    for (int q = NumPairs - 1; q >= 0; q--) begin
+      if (reached[q]) candidate = PairIdxW'(q);
+    end
+    captured = {signs_q[candidate], negative[candidate]};
+
+    for (int q = 0; q < NumPairs; q++) begin
+      run_count_next[q] = '0;
+      signs_next[q]     = '0;
+      if (hunting && !found_candidate) begin
+        run_count_next[q] = nonzero[q] ? run_count_q[q] + 1'b1 : '0;
+        signs_next[q]     = {signs_q[q][RunLength-3:0], negative[q]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_count_q <= '0;
+      signs_q     <= '0;
+    end else begin
+      run_count_q <= run_count_next;
+      signs_q     <= signs_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lock, check of the candidate at both polarities
+  // ---------------------------------------------------------------------------
+
+  // predictor 0 starts from the captured signs, predictor 1 from their complement
+  logic  [PairIdxW-1:0]            pair_m_q;
+  logic  [PairIdxW-1:0]            pair_m_next;
+  pred_t [         1:0]            pred_q;
+  pred_t [         1:0]            pred_next;
+  pred_t [         1:0]            pred_shifted;
+  logic  [         1:0][MissW-1:0] miss_q;
+  logic  [         1:0][MissW-1:0] miss_next;
+  logic  [         1:0][MissW-1:0] miss_total;
+  logic  [         1:0]            predicted;
+  logic  [         1:0]            missed;
+  logic                            checking;
+  logic                            checked_erasure;
+  logic                            checked_bit;
+
+  assign checking        = stage_q == StageLockCheck && !abort;
+  assign checked_erasure = !nonzero[pair_m_q];
+  assign checked_bit     = negative[pair_m_q];
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      predicted[i]    = far_bit(pred_q[i][TsgW-1:0], master);
+      pred_shifted[i] = {pred_q[i][PredW-2:0], predicted[i]};
+    end
+    missed[0] = checked_erasure || checked_bit != predicted[0];
+    missed[1] = checked_erasure || checked_bit == predicted[1];
+
+    for (int i = 0; i < 2; i++) begin
+      miss_total[i] = (miss_q[i] == MissLimit) ? MissLimit : miss_q[i] + MissW'(missed[i]);
+      qualifies[i]  = miss_total[i] <= MissW'(CheckMaxMiss);
+    end
+
+    pair_m_next = '0;
+    pred_next   = '0;
+    miss_next   = '0;
+    if (hunting && found_candidate) begin
+      pair_m_next  = candidate;
+      pred_next[0] = PredW'(captured);
+      pred_next[1] = PredW'(~captured);
+    end else if (checking && !check_last) begin
+      pair_m_next = pair_m_q;
+      pred_next   = pred_shifted;
+      miss_next   = miss_total;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_m_q <= '0;
+      pred_q   <= '0;
+      miss_q   <= '0;
+    end else begin
+      pair_m_q <= pair_m_next;
+      pred_q   <= pred_next;
+      miss_q   <= miss_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Far-end generator, run ahead by MaxDelta
+  // ---------------------------------------------------------------------------
+
+  gen_t                                          gen_q;
+  gen_t                                          gen_next;
+  logic [ NumDeltas-1:0][NumPairs-1:0][SymW-1:0] step_symbols;
+  logic [NumEntries-1:0][    SymW-1:0]           entry_symbols;
+
+  always_comb begin
+    gen_next = '0;
+    if (checking && check_last && |qualifies) begin
+      gen_next = extend(qualifies[0] ? pred_shifted[0] : pred_shifted[1], master);
+    end else if (stage_q == StageCorrelate && !abort) begin
+      gen_next = {gen_q[GenW-2:0], far_bit(gen_q[TsgW-1:0], master)};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= gen_next;
+    end
+  end
+
+  // delta index d stands for offset d - MaxDelta, entries in scan order
+  always_comb begin
+    for (int d = 0; d < NumDeltas; d++) begin
+      step_symbols[d] = tsg_symbols(TsgW'(gen_q >> (NumDeltas - 1 - d)));
+      for (int l = 0; l < NumPairs; l++) begin
+        entry_symbols[l*NumDeltas+d] = step_symbols[d][l];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correlate and decide
+  // ---------------------------------------------------------------------------
+
+  logic                          accumulate;
+  logic                          scan;
+  logic                          scan_first;
+  logic [NumPairs-1:0][MagW-1:0] best_mag;
+  logic [NumPairs-1:0]           best_negative;
+  logic [NumPairs-1:0][TagW-1:0] best_tag;
+
+  assign accumulate = stage_q == StageCorrelate && !abort;
+  assign scan       = stage_q == StageDecide && !abort;
+  assign scan_first = count_q == '0;
+
+  for (genvar q = 0; q < NumPairs; q++) begin : g_bank
+    jj_deskew_corr #(
+        .NumEntries(NumEntries),
+        .AccW      (AccW),
+        .TagW      (TagW)
+    ) u_corr (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accumulate   (accumulate),
+        .scan         (scan),
+        .scan_first   (scan_first),
+        .scan_tag     (count_q[TagW-1:0]),
+        .observation  (tentative[q]),
+        .symbols      (entry_symbols),
+        .best_mag     (best_mag[q]),
+        .best_negative(best_negative[q]),
+        .best_tag     (best_tag[q])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result check
+  // ---------------------------------------------------------------------------
+
+  logic   [NumPairs-1:0][PairIdxW-1:0] best_logical;
+  delta_t [NumPairs-1:0]               best_delta;
+  logic   [ ScaledW-1:0]               scaled;
+  logic   [    MagW-1:0]               threshold;
+  delta_t                              lowest;
+  delta_t                              highest;
+  logic                                distinct;
+  logic                                above_floor;
+  logic                                result_valid;
+  map_t                                result_phys;
+  logic   [NumPairs-1:0]               result_invert;
+  logic   [NumPairs-1:0][   SkewW-1:0] result_skew;
+
+  // floor(min_corr * N / 256) as a shift
+  assign scaled = ScaledW'(cfg.min_corr) << win;
+  assign threshold = MagW'(scaled >> CorrShift);
+
+  assign lowest = min_delta(
+      min_delta(best_delta[0], best_delta[1]), min_delta(best_delta[2], best_delta[3])
+  );
+  assign highest = max_delta(
+      max_delta(best_delta[0], best_delta[1]), max_delta(best_delta[2], best_delta[3])
+  );
+
+  always_comb begin
+    distinct = 1'b1;
+    above_floor = 1'b1;
+    for (int q = 0; q < NumPairs; q++) begin
+      best_logical[q] = best_tag[q][TagW-1:DeltaW];
+      best_delta[q]   = best_tag[q][DeltaW-1:0];
+    end
+    for (int a = 0; a < NumPairs; a++) begin
+      for (int b = a + 1; b < NumPairs; b++) begin
+        if (best_logical[a] == best_logical[b]) distinct = 1'b0;
+      end
+      if (best_mag[a] < threshold) above_floor = 1'b0;
+    end
+    result_valid  = distinct && above_floor && highest - lowest <= DeltaW'(MaxDelta);
+
+    result_phys   = identity_map();
+    result_invert = '0;
+    for (int q = 0; q < NumPairs; q++) begin
+      result_phys[best_logical[q]]   = PairIdxW'(q);
+      result_invert[best_logical[q]] = best_negative[q];
+      result_skew[q]                 = SkewW'(best_delta[q] - lowest);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Done and applied map
+  // ---------------------------------------------------------------------------
+
+  map_t                           map_phys_q;
+  logic [NumPairs-1:0]            map_invert_q;
+  logic [NumPairs-1:0][SkewW-1:0] skew_q;
+  logic                           found_q;
+
+  assign done       = done_q && !abort;
+  assign done_valid = done && result_valid;
+
+  // a clear wins over a result, and a stopped path holds the map
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_phys_q   <= identity_map();
+      map_invert_q <= '0;
+      skew_q       <= '0;
+      found_q      <= 1'b0;
+    end else if (clear) begin
+      map_phys_q   <= identity_map();
+      map_invert_q <= '0;
+      skew_q       <= '0;
+      found_q      <= 1'b0;
+    end else if (done_valid) begin
+      map_phys_q   <= result_phys;
+      map_invert_q <= result_invert;
+      skew_q       <= result_skew;
+      found_q      <= 1'b1;
+    end
+  end
+
+  assign map_phys   = map_phys_q;
+  assign map_invert = map_invert_q;
+  assign skew       = skew_q;
+  assign found      = found_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_pairs == NumPairs && Lead < TsgTapMaster && Lead < TsgTapSlave
+        && NumDeltas <= 2 ** DeltaW && MaxDelta < 2 ** SkewW)
+    else $fatal(1, "jj_deskew sizes out of range");
+  end
+
+  function automatic logic is_permutation(map_t phys);
+    logic [NumPairs-1:0] used;
+    used = '0;
+    for (int l = 0; l < NumPairs; l++) used[phys[l]] = 1'b1;
+    return &used;
+  endfunction
+
+  stage_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q inside {StageIdle, StageLockRun,
+                                                                        StageLockCheck,
+                                                                        StageCorrelate,
+                                                                        StageDecide});
+
+  stopped_is_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> stage_q == StageIdle);
+
+  done_after_scan :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(
+      stage_q == StageDecide && decide_last
+  ) && stage_q != StageDecide);
+
+  done_one_clock :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  valid_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done);
+
+  counts_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stage_q != StageLockCheck || count_q < CountW'(CheckLength))
+      && (stage_q != StageCorrelate || count_q <= window_last)
+      && (stage_q != StageDecide || scan_delta <= LastDelta));
+
+  map_is_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) is_permutation(map_phys_q));
+
+  latest_pair_skew_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skew_q[0] == '0 || skew_q[1] == '0 || skew_q[2] == '0 || skew_q[3] == '0);
+
+  identity_until_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !found_q |-> map_phys_q == identity_map() && map_invert_q == '0 && skew_q == '0);
+
+  for (genvar q = 0; q < NumPairs; q++) begin : g_check
+    skew_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) skew_q[q] <= SkewW'(MaxDelta));
+  end
+`endif
+
+endmodule
