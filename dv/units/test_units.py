@@ -54,6 +54,10 @@ UNITS = {
     "ref_gen": ("tb_jj_ref_gen",
                 lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
                 "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
+    "deskew": ("tb_jj_deskew",
+               lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew.sv",
+                        "dv/units/deskew/tb_jj_deskew.sv"],
+               "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
