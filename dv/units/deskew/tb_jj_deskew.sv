@@ -126,9 +126,12 @@ module tb_jj_deskew;
   // forced fault on one pair in one clock: 1 erasure, 2 sign flip
   int forced         [int]                      [NumPairs];
 
+  // a negative source is a silent pair
   function automatic int channel_symbol(int q, longint clock_number);
-    int value = far_symbol(source[q], stream + lag[q]);
+    int value;
     int pick = $urandom_range(0, 999);
+    if (source[q] < 0) return 0;
+    value = far_symbol(source[q], stream + lag[q]);
     if (inverted[q]) value = -value;
     if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 1) return 0;
     if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 2) return -value;
@@ -592,6 +595,12 @@ module tb_jj_deskew;
     search(started);
     expect_done_at("floor 0", started, 0, 1);
     expect_truth("floor 0");
+
+    // A silent pair ties every entry at zero and takes the first, logical 0
+    // at delta -6, which repeats the logical pair of physical pair 0.
+    set_channel('{0, 1, 2, -1}, '{0, 0, 0, 0}, '{0, 0, 0, 0});
+    search(started);
+    expect_done_at("silent pair", started, 0, 0);
     cfg_next.min_corr = 8'd64;
 
     // decision errors and erasures on every pair, three- and five-level
@@ -655,7 +664,7 @@ module tb_jj_deskew;
     expect_truth("start in the done clock");
 
     // random channels, faults, windows, stops and clears
-    for (int trial = 0; trial < 40; trial++) begin
+    for (int trial = 0; trial < 60; trial++) begin
       automatic int src [NumPairs] = '{0, 1, 2, 3};
       automatic bit inv [NumPairs];
       automatic int lags[NumPairs];
