@@ -60,6 +60,10 @@ UNITS = {
     "timing_loop": ("tb_jj_timing_loop",
                     lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing_loop.sv"],
                     "PASS tb_jj_timing_loop", [{"Seed": 1}, {"Seed": 2}]),
+    "deskew": ("tb_jj_deskew",
+               lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew.sv",
+                        "dv/units/deskew/tb_jj_deskew.sv"],
+               "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
