@@ -9,4 +9,6 @@ rtl/pkg/jj_trellis_pkg.sv
 -f rtl/dec/dec.f
 -f rtl/tim/tim.f
 -f rtl/reg/reg.f
+-f rtl/mon/mon.f
+-f rtl/seq/seq.f
 rtl/top/jj_dsp.sv

@@ -1,0 +1,1 @@
+rtl/mon/jj_err_est.sv

@@ -1,0 +1,1 @@
+rtl/seq/jj_seq.sv
