@@ -1,0 +1,163 @@
+// =============================================================================
+// jj_seq_formal.sv
+// Attempt bound harness for the startup sequencer
+// =============================================================================
+
+module jj_seq_formal
+  import jj_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          enable,
+    input logic                                          master,
+    input seq_cfg_t                                      cfg,
+    input logic                                          retrain_req,
+    input logic                                          link_fail,
+    input logic     [NumPairs-1:0][       GainCodeW-1:0] gain_code,
+    input logic                                          overload_event,
+    input logic     [NumPairs-1:0]                       ovl_flags,
+    input logic     [NumPairs-1:0][            MseW-1:0] mse,
+    input logic     [NumPairs-1:0][            MseW-1:0] sig,
+    input logic                                          est_done,
+    input logic     [NumPairs-1:0][JJ_CFG_EDGE.eq_w-1:0] slicer_input,
+    input logic                                          ref_locked,
+    input logic                                          search_done,
+    input logic                                          search_valid
+);
+
+  localparam jj_cfg_t CFG = JJ_CFG_EDGE;
+  localparam int EqW = CFG.eq_w;
+  localparam int UnitLog2 = 2;
+  localparam int FieldW = 4;
+  localparam int BoundW = FieldW + UnitLog2 + 1;
+
+  // ---------------------------------------------------------------------------
+  // Reset in the first clock
+  // ---------------------------------------------------------------------------
+
+  logic start = 1'b1;
+  logic rst_n;
+
+  always_ff @(posedge clk) start <= 1'b0;
+
+  assign rst_n = !start;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+
+  seq_ctrl_t                  seq_ctrl;
+  seq_pulse_t                 seq_pulse;
+  logic                       run_next;
+  logic                       trellis_next;
+  seq_phase_e                 phase;
+  logic                       fail;
+  logic       [FailCodeW-1:0] fail_code;
+  logic       [          7:0] attempts;
+  logic       [ CounterW-1:0] fail_count;
+  logic       [ CounterW-1:0] retrain_count;
+  logic       [         31:0] link_time;
+  logic                       link_up;
+  logic                       link_down;
+  logic                       fail_event;
+
+  jj_seq #(
+      .CFG     (CFG),
+      .UnitLog2(UnitLog2)
+  ) u_seq (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .master        (master),
+      .cfg           (cfg),
+      .retrain_req   (retrain_req),
+      .link_fail     (link_fail),
+      .gain_code     (gain_code),
+      .overload_event(overload_event),
+      .ovl_flags     (ovl_flags),
+      .mse           (mse),
+      .sig           (sig),
+      .est_done      (est_done),
+      .slicer_input  (slicer_input),
+      .ref_locked    (ref_locked),
+      .search_done   (search_done),
+      .search_valid  (search_valid),
+      .seq_ctrl      (seq_ctrl),
+      .seq_pulse     (seq_pulse),
+      .run_next      (run_next),
+      .trellis_next  (trellis_next),
+      .phase         (phase),
+      .fail          (fail),
+      .fail_code     (fail_code),
+      .attempts      (attempts),
+      .fail_count    (fail_count),
+      .retrain_count (retrain_count),
+      .link_time     (link_time),
+      .link_up       (link_up),
+      .link_down     (link_down),
+      .fail_event    (fail_event)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Field limits
+  // ---------------------------------------------------------------------------
+
+  logic [SeqAttemptW-1:0] limit_start;
+
+  always_ff @(posedge clk) limit_start <= cfg.attempt_limit;
+
+  always_comb begin
+    assume (cfg.timeout_gain < 16);
+    assume (cfg.timeout_echo < 16);
+    assume (cfg.timeout_timing < 16);
+    assume (cfg.timeout_align < 16);
+    assume (cfg.timeout_reference < 16);
+    assume (cfg.timeout_decision < 16);
+    assume (cfg.attempt_limit < 16);
+    assume (cfg.echo_dwell < 16);
+    assume (cfg.gain_settle < 16);
+    assume (cfg.ovl_settle < 16);
+    assume (cfg.holdoff < 16);
+    if (!start) assume (cfg.attempt_limit == limit_start);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bound
+  // ---------------------------------------------------------------------------
+
+  logic              open_attempt;
+  logic [BoundW-1:0] bound_count = '0;
+  logic [BoundW-1:0] limit_clocks;
+
+  assign open_attempt = phase inside {[PhaseGain : PhaseDecision]};
+  assign limit_clocks = (cfg.attempt_limit == '0) ? BoundW'(1 << UnitLog2)
+      : BoundW'({cfg.attempt_limit[FieldW-1:0], {UnitLog2{1'b0}}});
+
+  always_ff @(posedge clk) begin
+    if (!open_attempt) begin
+      bound_count <= '0;
+    end else if (bound_count != '1) begin
+      bound_count <= bound_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && open_attempt) begin
+      attempt_bound : assert (bound_count < limit_clocks);
+      attempt_count_agrees : assert (u_seq.attempt_count == 18'(bound_count));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reachability
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    if (rst_n) begin
+      trellis_seen : cover (link_up);
+      attempt_limit_seen : cover (fail_event && fail_code == FailAttempt);
+      phase_timeout_seen : cover (fail_event && fail_code == FailDecision);
+      second_attempt_seen : cover (phase == PhaseGain && attempts == 8'd2);
+    end
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 70
+cover: mode cover
+cover: depth 60
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS jj_pkg.sv jj_seq.sv jj_seq_formal.sv --top jj_seq_formal
+prep -top jj_seq_formal
+
+[files]
+../../../rtl/pkg/jj_pkg.sv
+../../../rtl/seq/jj_seq.sv
+jj_seq_formal.sv
