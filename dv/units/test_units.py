@@ -54,6 +54,11 @@ UNITS = {
     "ref_gen": ("tb_jj_ref_gen",
                 lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
                 "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
+    "seq": ("tb_jj_seq", lambda: unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
+            "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
+    "err_est": ("tb_jj_err_est",
+                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
+                "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]

@@ -502,7 +502,7 @@ module jj_seq
       if (fail_move) begin
         fail      <= 1'b1;
         fail_code <= fail_reason;
-      end else if (state_next != StateHoldoff || retrain_move) begin
+      end else if (state_next != StateHoldoff) begin
         fail <= 1'b0;
       end
 

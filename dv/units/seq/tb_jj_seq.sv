@@ -1,0 +1,1099 @@
+// =============================================================================
+// tb_jj_seq.sv
+// Startup sequencer unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_jj_seq;
+  import jj_pkg::*;
+
+  parameter int UnitLog2 = 2;
+  parameter int Seed = 1;
+
+  localparam jj_cfg_t CFG = JJ_CFG_EDGE;
+  localparam int EqW = CFG.eq_w;
+  localparam int Unit = 2 ** UnitLog2;
+
+  // phase codes of the reference, hold-off after them
+  localparam int Idle = 0;
+  localparam int Gain = 1;
+  localparam int Echo = 2;
+  localparam int Timing = 3;
+  localparam int Align = 4;
+  localparam int Reference = 5;
+  localparam int Decision = 6;
+  localparam int Trellis = 7;
+  localparam int Holdoff = 8;
+
+  // environment timing
+  localparam int EstWindow = 24;
+  localparam int OvlWindow = 16;
+  localparam int SearchTime = 20;
+  localparam int DataWindow = 64;
+  localparam int DataLevel = 192;
+
+  // thresholds of the test configuration
+  localparam int MseTiming = 1000;
+  localparam int MseReference = 800;
+  localparam int MseRetrain = 3000;
+  localparam int SignalLevel = 500;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b0;
+  logic                                      enable = 1'b0;
+  logic                                      master = 1'b0;
+  seq_cfg_t                                  cfg;
+  logic                                      retrain_req = 1'b0;
+  logic                                      link_fail = 1'b0;
+  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code;
+  logic                                      overload_event = 1'b0;
+  logic       [ NumPairs-1:0]                ovl_flags = '0;
+  logic       [ NumPairs-1:0][     MseW-1:0] mse = '0;
+  logic       [ NumPairs-1:0][     MseW-1:0] sig = '0;
+  logic                                      est_done = 1'b0;
+  logic       [ NumPairs-1:0][      EqW-1:0] slicer_input = '0;
+  logic                                      ref_locked = 1'b0;
+  logic                                      search_done = 1'b0;
+  logic                                      search_valid = 1'b0;
+  seq_ctrl_t                                 seq_ctrl;
+  seq_pulse_t                                seq_pulse;
+  logic                                      run_next;
+  logic                                      trellis_next;
+  seq_phase_e                                phase;
+  logic                                      fail;
+  logic       [FailCodeW-1:0]                fail_code;
+  logic       [          7:0]                attempts;
+  logic       [ CounterW-1:0]                fail_count;
+  logic       [ CounterW-1:0]                retrain_count;
+  logic       [         31:0]                link_time;
+  logic                                      link_up;
+  logic                                      link_down;
+  logic                                      fail_event;
+
+  jj_seq #(
+      .CFG     (CFG),
+      .UnitLog2(UnitLog2)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .master        (master),
+      .cfg           (cfg),
+      .retrain_req   (retrain_req),
+      .link_fail     (link_fail),
+      .gain_code     (gain_code),
+      .overload_event(overload_event),
+      .ovl_flags     (ovl_flags),
+      .mse           (mse),
+      .sig           (sig),
+      .est_done      (est_done),
+      .slicer_input  (slicer_input),
+      .ref_locked    (ref_locked),
+      .search_done   (search_done),
+      .search_valid  (search_valid),
+      .seq_ctrl      (seq_ctrl),
+      .seq_pulse     (seq_pulse),
+      .run_next      (run_next),
+      .trellis_next  (trellis_next),
+      .phase         (phase),
+      .fail          (fail),
+      .fail_code     (fail_code),
+      .attempts      (attempts),
+      .fail_count    (fail_count),
+      .retrain_count (retrain_count),
+      .link_time     (link_time),
+      .link_up       (link_up),
+      .link_down     (link_down),
+      .fail_event    (fail_event)
+  );
+
+  always #4 clk = ~clk;
+
+  int errors = 0;
+  int checks = 0;
+  longint clock_index = 0;
+
+  task automatic report(string what, longint got, longint expected);
+    errors++;
+    if (errors <= 30) begin
+      $display("FAILED %s at clock %0d: got %0d expected %0d", what, clock_index, got, expected);
+    end
+  endtask
+
+  task automatic expect_equal(string what, longint got, longint expected);
+    checks++;
+    if (got != expected) report(what, got, expected);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference sequencer
+  // ---------------------------------------------------------------------------
+
+  int     ref_state;
+  longint ref_n;
+  longint ref_attempt;
+  bit     ref_master;
+  int     ref_gain_prev     [NumPairs];
+  longint ref_settle;
+  bit     ref_est_seen;
+  bit     ref_applied;
+  bit     ref_retry;
+  int     ref_data;
+  int     ref_persist;
+  int     ref_steps;
+  longint ref_ovl_settle;
+  int     ref_bad_windows;
+  bit     ref_fail;
+  int     ref_fail_code;
+  int     ref_attempts;
+  int     ref_fail_count;
+  int     ref_retrain_count;
+  longint ref_time;
+  longint ref_link_time;
+  bit     ref_link_up;
+  bit     ref_link_down;
+  bit     ref_fail_event;
+
+  function automatic longint one_if_zero(longint value);
+    return (value == 0) ? 1 : value;
+  endfunction
+
+  function automatic int timeout_units(int state);
+    case (state)
+      Gain:      return int'(cfg.timeout_gain);
+      Echo:      return int'(cfg.timeout_echo);
+      Timing:    return int'(cfg.timeout_timing);
+      Align:     return int'(cfg.timeout_align);
+      Reference: return int'(cfg.timeout_reference);
+      Decision:  return int'(cfg.timeout_decision);
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic void reference_reset();
+    ref_state         = Idle;
+    ref_n             = 0;
+    ref_attempt       = 0;
+    ref_master        = 0;
+    ref_settle        = 0;
+    ref_est_seen      = 0;
+    ref_applied       = 0;
+    ref_retry         = 0;
+    ref_data          = 0;
+    ref_persist       = 0;
+    ref_steps         = 0;
+    ref_ovl_settle    = 0;
+    ref_bad_windows   = 0;
+    ref_fail          = 0;
+    ref_fail_code     = 0;
+    ref_attempts      = 0;
+    ref_fail_count    = 0;
+    ref_retrain_count = 0;
+    ref_time          = 0;
+    ref_link_time     = 0;
+    ref_link_up       = 0;
+    ref_link_down     = 0;
+    ref_fail_event    = 0;
+    for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = 0;
+  endfunction
+
+  // one clock: check the outputs of the clock, then move to the next
+  task automatic reference_step();
+    bit         in_phase = ref_state >= Gain && ref_state <= Trellis;
+    bit         start = 0;
+    bit         to_idle = 0;
+    int         code = 0;
+    bit         retrain = 0;
+    bit         step = 0;
+    bit         trigger = 0;
+    bit         window_new;
+    bit         est_shown;
+    bit         all_sig;
+    bit         no_sig;
+    bit         timing_ok;
+    bit         reference_ok;
+    bit         high_mse;
+    bit         codes_changed = 0;
+    bit         hit = 0;
+    bit         exit_phase = 0;
+    int         exit_to = 0;
+    int         next;
+    int         data_now;
+    longint     settle_now;
+    seq_ctrl_t  ctrl_expected;
+    seq_pulse_t pulse_expected;
+
+    // estimator results of a window that ended in this phase
+    window_new = est_done && ref_n >= 1;
+    est_shown = ref_est_seen || window_new;
+    all_sig = 1;
+    no_sig = 1;
+    timing_ok = 1;
+    reference_ok = 1;
+    high_mse = 0;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      if (int'(sig[pair]) < SignalLevel) all_sig = 0;
+      if (int'(sig[pair]) >= SignalLevel) no_sig = 0;
+      if (int'(mse[pair]) >= MseTiming) timing_ok = 0;
+      if (int'(mse[pair]) >= MseReference) reference_ok = 0;
+      if (int'(mse[pair]) > MseRetrain) high_mse = 1;
+      if (int'(gain_code[pair]) != ref_gain_prev[pair]) codes_changed = 1;
+      if (int'($signed(slicer_input[pair])) >= DataLevel) hit = 1;
+      if (int'($signed(slicer_input[pair])) <= -DataLevel) hit = 1;
+    end
+    settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
+    data_now   = ((ref_n % DataWindow) == 0 ? 0 : ref_data) + int'(hit);
+
+    // moves
+    if (ref_state == Idle) begin
+      start = enable;
+    end else if (!enable || master != ref_master) begin
+      to_idle = 1;
+    end else if (ref_state == Holdoff) begin
+      start = ref_n == one_if_zero(cfg.holdoff) * Unit - 1;
+    end else begin
+      if (ref_state <= Decision) begin
+        if (ref_attempt == one_if_zero(cfg.attempt_limit) * Unit - 1) begin
+          code = FailAttempt;
+        end else if (timeout_units(
+                ref_state
+            ) != 0 && ref_n == timeout_units(
+                ref_state
+            ) * Unit - 1) begin
+          code = ref_state;
+        end
+      end
+      if (ref_state >= Echo && ref_ovl_settle == 0 && overload_event) begin
+        trigger = ref_persist + 1 >= one_if_zero(cfg.ovl_persist);
+      end
+      if (trigger && code == 0) begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          if (ovl_flags[pair] && gain_code[pair] == 0) code = FailOverloadMin;
+        end
+        if (code == 0 && ref_steps >= int'(cfg.ovl_steps)) code = FailOverloadSteps;
+        if (code == 0) step = 1;
+      end
+      if (code == 0) begin
+        retrain = retrain_req;
+        if (ref_state == Trellis && link_fail) retrain = 1;
+        if (ref_state == Trellis && window_new && (high_mse || no_sig)
+            && ref_bad_windows + 1 >= one_if_zero(
+                cfg.retrain_windows
+            )) begin
+          retrain = 1;
+        end
+      end
+      case (ref_state)
+        Gain: begin
+          exit_phase = settle_now == one_if_zero(cfg.gain_settle) * Unit - 1;
+          exit_to = ref_master ? Echo : Timing;
+        end
+        Echo: begin
+          exit_phase = ref_n >= longint'(cfg.echo_dwell) * Unit - 1 && est_shown && all_sig;
+          exit_to = Timing;
+        end
+        Timing: begin
+          exit_phase = est_shown && timing_ok;
+          exit_to = Align;
+        end
+        Align: begin
+          exit_phase = ref_locked && (ref_applied || cfg.map_ovr);
+          exit_to = Reference;
+        end
+        Reference: begin
+          exit_phase = est_shown && reference_ok && ref_locked;
+          exit_to = Decision;
+        end
+        Decision: begin
+          exit_phase = data_now >= one_if_zero(cfg.data_count);
+          exit_to = Trellis;
+        end
+        default: ;
+      endcase
+    end
+
+    if (start) next = Gain;
+    else if (to_idle) next = Idle;
+    else if (code != 0 || retrain) next = Holdoff;
+    else if (exit_phase) next = exit_to;
+    else next = ref_state;
+
+    if (!in_phase || next == Idle || next == Holdoff) step = 0;
+
+    // outputs of this clock
+    pulse_expected = '0;
+    pulse_expected.preset = start;
+    pulse_expected.map_clear = start;
+    pulse_expected.window_restart = next != ref_state && next >= Gain && next <= Trellis;
+    pulse_expected.search_start = ref_state == Align && (ref_n == 0 || ref_retry);
+    pulse_expected.dwell_restart = step;
+    pulse_expected.gain_down = step ? ovl_flags : '0;
+
+    ctrl_expected = '0;
+    ctrl_expected.master_target = master;
+    ctrl_expected.agc_en = ref_state == Gain;
+    ctrl_expected.dc_en = ref_state >= Echo && ref_state <= Trellis;
+    ctrl_expected.loc_ok = ref_state == Decision || ref_state == Trellis;
+    ctrl_expected.trellis_en = ref_state == Trellis;
+    case (ref_state)
+      Timing, Align, Decision, Trellis: ctrl_expected.adapt_mode = ErrDecision;
+      Reference: ctrl_expected.adapt_mode = ErrReference;
+      default: ctrl_expected.adapt_mode = ErrZero;
+    endcase
+    ctrl_expected.data_mode = ref_state == Trellis && ref_ovl_settle == 0;
+    case (ref_state)
+      Echo: ctrl_expected.adapt_en = 5'b01100;
+      Timing, Align: ctrl_expected.adapt_en = ref_master ? 5'b11101 : 5'b10001;
+      Reference, Decision, Trellis: ctrl_expected.adapt_en = 5'b11111;
+      default: ctrl_expected.adapt_en = '0;
+    endcase
+    ctrl_expected.timing_run  = ref_state >= Timing && ref_state <= Trellis;
+    ctrl_expected.timing_hold = !ref_master && ctrl_expected.timing_run;
+
+    expect_equal("seq_pulse", seq_pulse, pulse_expected);
+    expect_equal("seq_ctrl", seq_ctrl, ctrl_expected);
+    expect_equal("run_next", run_next, next >= Gain && next <= Trellis);
+    expect_equal("trellis_next", trellis_next, next == Trellis);
+    expect_equal("phase", phase, in_phase ? ref_state : 0);
+    expect_equal("fail", fail, ref_fail);
+    expect_equal("fail_code", fail_code, ref_fail_code);
+    expect_equal("attempts", attempts, ref_attempts);
+    expect_equal("fail_count", fail_count, ref_fail_count);
+    expect_equal("retrain_count", retrain_count, ref_retrain_count);
+    expect_equal("link_time", link_time, ref_link_time);
+    expect_equal("link_up", link_up, ref_link_up);
+    expect_equal("link_down", link_down, ref_link_down);
+    expect_equal("fail_event", fail_event, ref_fail_event);
+
+    // state of the next clock
+    ref_link_up = next == Trellis && ref_state != Trellis;
+    ref_link_down = ref_state == Trellis && next != Trellis;
+    ref_fail_event = in_phase && code != 0 && !to_idle;
+    if (ref_fail_event) begin
+      ref_fail = 1;
+      ref_fail_code = code;
+      if (ref_fail_count < 65535) ref_fail_count++;
+    end else if (next != Holdoff) begin
+      ref_fail = 0;
+    end
+    if (in_phase && !to_idle && code == 0 && retrain && ref_retrain_count < 65535) begin
+      ref_retrain_count++;
+    end
+    if (start && ref_state == Idle) ref_attempts = 1;
+    else if (start && ref_attempts < 255) ref_attempts++;
+    if (ref_link_up) ref_link_time = ref_time + 1;
+    if (start && ref_state == Idle) ref_time = 0;
+    else if (ref_state != Idle) ref_time++;
+
+    if (window_new) ref_est_seen = 1;
+    ref_retry = ref_state == Align && next == Align && search_done && !search_valid;
+    if (ref_state == Align && search_done && search_valid) ref_applied = 1;
+    ref_settle = settle_now;
+    ref_data   = data_now;
+    for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = int'(gain_code[pair]);
+
+    if (ref_state == Trellis && window_new) begin
+      ref_bad_windows = (high_mse || no_sig) ? ref_bad_windows + 1 : 0;
+    end
+
+    // overload persistence counts only outside the gain phase and the settle
+    if (ref_state >= Echo && ref_state <= Trellis && ref_ovl_settle == 0) begin
+      if (overload_event) ref_persist = trigger ? 0 : ref_persist + 1;
+      else if (ovl_flags == 0) ref_persist = 0;
+    end else begin
+      ref_persist = 0;
+    end
+    if (step) begin
+      ref_steps++;
+      ref_ovl_settle = one_if_zero(cfg.ovl_settle) * Unit;
+    end else if (ref_ovl_settle > 0) begin
+      ref_ovl_settle--;
+    end
+
+    if (start) begin
+      ref_attempt = 0;
+      ref_master = master;
+      ref_steps = 0;
+      ref_ovl_settle = 0;
+      ref_persist = 0;
+    end else begin
+      ref_attempt++;
+    end
+    if (next != ref_state) begin
+      ref_n = 0;
+      ref_est_seen = 0;
+      ref_applied = 0;
+      ref_bad_windows = 0;
+      ref_data = 0;
+    end else begin
+      ref_n++;
+    end
+    if (next == Idle || next == Holdoff) begin
+      ref_ovl_settle = 0;
+      ref_persist = 0;
+    end
+    ref_state = next;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+
+  // knobs set by the scenarios
+  int                                 env_gain_moves;
+  bit                                 env_good            [ 8];
+  int                                 env_trellis_mode;
+  int                                 env_search_invalid;
+  bit                                 env_search_never;
+  bit                                 env_lock_allowed;
+  int                                 env_lock_delay;
+  bit                                 env_data;
+  int                                 env_ovl_windows;
+  logic [         3:0]                env_ovl_pairs;
+  int                                 env_floor_pair;
+
+  // state
+  bit                                 env_run;
+  int                                 env_est_count;
+  bit                                 env_est_done;
+  int                                 env_trellis_windows;
+  int                                 env_search_left;
+  int                                 env_lock_count;
+  int                                 env_ovl_count;
+  int                                 env_align_clocks;
+  logic [NumPairs-1:0][GainCodeW-1:0] env_gain;
+
+  // observed events
+  int                                 seen_code           [16];
+  int                                 seen_link_up_master;
+  int                                 seen_link_up_slave;
+  int                                 seen_gain_down;
+  int                                 seen_settle_trellis;
+  int                                 seen_retry;
+  int                                 seen_stale_done;
+  int                                 env_phase_before;
+  int                                 seen_restart;
+
+  function automatic void environment_reset();
+    env_run             = 0;
+    env_est_count       = 0;
+    env_est_done        = 0;
+    env_trellis_windows = 0;
+    env_search_left     = -1;
+    env_lock_count      = 0;
+    env_ovl_count       = 0;
+    env_align_clocks    = 0;
+    for (int pair = 0; pair < NumPairs; pair++) env_gain[pair] = GainCodeReset;
+  endfunction
+
+  function automatic void default_knobs();
+    env_gain_moves = 12;
+    for (int index = 0; index < 8; index++) env_good[index] = 1;
+    env_trellis_mode   = 0;
+    env_search_invalid = 1;
+    env_search_never   = 0;
+    env_lock_allowed   = 1;
+    env_lock_delay     = 30;
+    env_data           = 1;
+    env_ovl_windows    = 0;
+    env_ovl_pairs      = 4'b0101;
+    env_floor_pair     = -1;
+  endfunction
+
+  function automatic int phase_now();
+    return int'(phase);
+  endfunction
+
+  // inputs of this clock, from the environment state
+  task automatic drive_inputs();
+    int p = phase_now();
+    search_done    = 1'b0;
+    search_valid   = 1'b0;
+    est_done       = 1'b0;
+    overload_event = 1'b0;
+    gain_code      = env_gain;
+    if (!env_run) begin
+      mse = '0;
+      sig = '0;
+      slicer_input = '0;
+      ref_locked = 1'b0;
+      return;
+    end
+
+    // estimator windows, the done in the clock after a window end
+    if (env_est_done) begin
+      bit good = env_good[p];
+      bit bad_mse = 0;
+      bit lost = 0;
+      if (p == Trellis) begin
+        env_trellis_windows++;
+        case (env_trellis_mode)
+          1: bad_mse = 1;
+          2: lost = 1;
+          3: bad_mse = env_trellis_windows % 2 == 0;
+          default: ;
+        endcase
+        good = 1;
+      end
+      est_done = 1'b1;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        mse[pair] = MseW'($urandom_range(0, MseReference - 1));
+        sig[pair] = MseW'($urandom_range(SignalLevel, 8000));
+      end
+      if (!good) begin
+        int pair = $urandom_range(0, NumPairs - 1);
+        mse[pair] = MseW'($urandom_range(MseTiming, 65535));
+        sig[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(0, SignalLevel - 1));
+      end
+      if (bad_mse)
+        mse[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(MseRetrain + 1, 65535));
+      if (lost) begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          sig[pair] = MseW'($urandom_range(0, SignalLevel - 1));
+        end
+      end
+    end
+
+    // deskew search
+    if (env_search_left == 0) begin
+      search_done = 1'b1;
+      if (env_search_invalid > 0) begin
+        env_search_invalid--;
+      end else begin
+        search_valid = 1'b1;
+      end
+    end
+    ref_locked = env_lock_allowed && env_lock_count >= env_lock_delay;
+
+    // slicer input, coded data only when the far end sends it
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      int magnitude = $urandom_range(0, DataLevel - 1);
+      if ($urandom_range(0, 9) == 0) magnitude = DataLevel - 1;
+      slicer_input[pair] = EqW'(($urandom_range(0, 1) != 0) ? magnitude : -magnitude);
+    end
+    if (env_data && (p == Decision || p == Trellis) && $urandom_range(0, 1) != 0) begin
+      int pair = $urandom_range(0, NumPairs - 1);
+      int magnitude = ($urandom_range(0, 3) == 0) ? DataLevel : $urandom_range(DataLevel, 2047);
+      slicer_input[pair] = EqW'(($urandom_range(0, 1) != 0) ? magnitude : -magnitude);
+    end
+
+    // overload windows, flags held from one window end to the next
+    if (env_ovl_count == OvlWindow - 1) begin
+      if (env_ovl_windows > 0) begin
+        env_ovl_windows--;
+        ovl_flags = env_ovl_pairs;
+        overload_event = 1'b1;
+      end else begin
+        ovl_flags = '0;
+      end
+    end
+  endtask
+
+  // environment after the clock, from the requests of the clock
+  task automatic environment_advance();
+    int p = phase_now();
+    if (seq_pulse.gain_down != '0) seen_gain_down++;
+    if (seq_pulse.search_start && p == Align && env_align_clocks != 0) seen_retry++;
+    env_align_clocks = (p == Align) ? env_align_clocks + 1 : 0;
+    if (p == Trellis && !seq_ctrl.data_mode) seen_settle_trellis++;
+    if (fail_event) seen_code[fail_code]++;
+    if (est_done && p != env_phase_before && p != Idle) seen_stale_done++;
+    env_phase_before = p;
+    if (link_up && master) seen_link_up_master++;
+    if (link_up && !master) seen_link_up_slave++;
+
+    // gain codes, as the front end moves them
+    if (!run_next) begin
+      for (int pair = 0; pair < NumPairs; pair++) env_gain[pair] = GainCodeReset;
+    end else begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        if (seq_pulse.gain_down[pair] && env_gain[pair] != 0) env_gain[pair]--;
+      end
+      if (p == Gain && env_gain_moves != 0 && $urandom_range(0, 2) == 0) begin
+        int pair = $urandom_range(0, NumPairs - 1);
+        env_gain[pair] = GainCodeW'($urandom_range(8, 24));
+        if (env_gain_moves > 0) env_gain_moves--;
+      end
+      if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
+    end
+
+    // estimator window count
+    env_est_done = env_run && run_next && env_est_count == EstWindow - 1;
+    if (!env_run || seq_pulse.window_restart || env_est_count == EstWindow - 1) env_est_count = 0;
+    else env_est_count++;
+
+    // deskew search and reference lock
+    if (search_done && search_valid) env_lock_count = 0;
+    else env_lock_count++;
+    if (seq_pulse.map_clear) env_lock_count = 0;
+    if (seq_pulse.search_start && !env_search_never) env_search_left = SearchTime;
+    else if (env_search_left >= 0) env_search_left--;
+
+    if (!env_run) env_ovl_count = 0;
+    else env_ovl_count = (env_ovl_count + 1) % OvlWindow;
+
+    env_run = run_next;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      drive_inputs();
+      #1;
+      reference_step();
+      environment_advance();
+      clock_index++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario helpers
+  // ---------------------------------------------------------------------------
+
+  // inputs change after the edge and hold until the next one
+  task automatic next_clock();
+    @(posedge clk);
+    #2;
+  endtask
+
+  task automatic clocks(longint count);
+    repeat (count) next_clock();
+  endtask
+
+  function automatic void base_config();
+    cfg                   = '0;
+    cfg.mse_win_log2      = 4'd10;
+    cfg.ovl_persist       = 4'd3;
+    cfg.ovl_steps         = 4'd4;
+    cfg.retrain_windows   = 4'd4;
+    cfg.data_count        = 8'd16;
+    cfg.map_ovr           = 1'b0;
+    cfg.timeout_gain      = 8'd40;
+    cfg.timeout_echo      = 8'd40;
+    cfg.timeout_timing    = 8'd40;
+    cfg.timeout_align     = 8'd60;
+    cfg.timeout_reference = 8'd40;
+    cfg.timeout_decision  = 8'd40;
+    cfg.attempt_limit     = 16'd250;
+    cfg.echo_dwell        = 8'd4;
+    cfg.gain_settle       = 8'd4;
+    cfg.ovl_settle        = 8'd2;
+    cfg.holdoff           = 8'd3;
+    cfg.mse_timing        = 16'(MseTiming);
+    cfg.mse_reference     = 16'(MseReference);
+    cfg.mse_retrain       = 16'(MseRetrain);
+    cfg.signal_level      = 16'(SignalLevel);
+    cfg.agc_master_target = 10'd64;
+  endfunction
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    enable = 1'b0;
+    retrain_req = 1'b0;
+    link_fail = 1'b0;
+    reference_reset();
+    environment_reset();
+    default_knobs();
+    clocks(3);
+    rst_n = 1'b1;
+    next_clock();
+  endtask
+
+  // stop the sequencer and let it rest in idle before the next case
+  task automatic go_idle();
+    enable = 1'b0;
+    clocks(2);
+    expect_equal("idle after enable drop", phase, Idle);
+    default_knobs();
+    clocks(2);
+  endtask
+
+  task automatic wait_phase(int target, longint limit);
+    longint count = 0;
+    while (int'(phase) != target) begin
+      next_clock();
+      count++;
+      if (count > limit) begin
+        report($sformatf("wait for phase %0d", target), phase, target);
+        return;
+      end
+    end
+  endtask
+
+  // clocks spent in the phase of the current clock
+  longint limit_clocks;
+
+  task automatic phase_length(output longint length);
+    int current = int'(phase);
+    length = 0;
+    while (int'(phase) == current) begin
+      next_clock();
+      length++;
+      if (length > limit_clocks) begin
+        report($sformatf("phase %0d never ends", current), length, limit_clocks);
+        return;
+      end
+    end
+  endtask
+
+  task automatic pulse_retrain();
+    retrain_req = 1'b1;
+    next_clock();
+    retrain_req = 1'b0;
+  endtask
+
+  // a walk from enable to the trellis phase, with the list of phases seen
+  task automatic walk(bit role, int expected[$]);
+    int     seen               [$];
+    int     last = -1;
+    longint count = 0;
+    longint first_gain = -1;
+    longint first_trellis = -1;
+    master = role;
+    enable = 1'b1;
+    while (int'(phase) != Trellis && count < limit_clocks) begin
+      next_clock();
+      count++;
+      if (int'(phase) != last) begin
+        seen.push_back(int'(phase));
+        last = int'(phase);
+        if (int'(phase) == Gain && first_gain < 0) first_gain = clock_index;
+      end
+    end
+    first_trellis = clock_index;
+    if (seen.size() != expected.size()) begin
+      report("phases seen", seen.size(), expected.size());
+    end else begin
+      foreach (seen[index])
+      expect_equal($sformatf("phase %0d of walk", index), seen[index], expected[index]);
+    end
+    expect_equal("link time of the walk", link_time, first_trellis - first_gain);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic master_and_slave_walks();
+    longint length;
+    int retrains;
+    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    clocks(10 * EstWindow);
+    expect_equal("master stays in trellis", phase, Trellis);
+
+    // retrain request leaves without a failure, and the hold-off reads idle
+    retrains = int'(retrain_count);
+    pulse_retrain();
+    expect_equal("retrain count", retrain_count, retrains + 1);
+    expect_equal("no fail flag after retrain", fail, 0);
+    phase_length(length);
+    expect_equal("hold-off after retrain", length, cfg.holdoff * Unit);
+    expect_equal("attempt restarts", phase, Gain);
+    expect_equal("second attempt", attempts, 2);
+    go_idle();
+
+    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
+    expect_equal("slave timing hold", seq_ctrl.timing_hold, 1);
+
+    // link fail by high MSE after retrain_windows windows
+    retrains = int'(retrain_count);
+    env_trellis_mode = 1;
+    phase_length(length);
+    expect_equal("retrain on MSE", retrain_count, retrains + 1);
+    if (length < (cfg.retrain_windows - 1) * (EstWindow + 1) || length > (cfg.retrain_windows + 1)
+        * (EstWindow + 1)) begin
+      report("trellis time before the MSE retrain", length, cfg.retrain_windows * (EstWindow + 1));
+    end
+    env_trellis_mode = 0;
+    wait_phase(Trellis, limit_clocks);
+
+    // loss of signal on every pair
+    retrains = int'(retrain_count);
+    env_trellis_mode = 2;
+    phase_length(length);
+    expect_equal("retrain on loss of signal", retrain_count, retrains + 1);
+    env_trellis_mode = 0;
+    wait_phase(Trellis, limit_clocks);
+
+    // windows that alternate never make two in a row
+    retrains = int'(retrain_count);
+    env_trellis_mode = 3;
+    clocks(12 * EstWindow);
+    expect_equal("alternating windows keep the link", phase, Trellis);
+    env_trellis_mode = 0;
+
+    // monitor link fail
+    link_fail = 1'b1;
+    next_clock();
+    link_fail = 1'b0;
+    expect_equal("retrain on link fail input", retrain_count, retrains + 1);
+    expect_equal("hold-off after link fail", phase, Idle);
+    go_idle();
+
+    // map override skips the search result
+    cfg.map_ovr = 1'b1;
+    env_search_never = 1;
+    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
+    go_idle();
+    cfg.map_ovr = 1'b0;
+  endtask
+
+  // blocks the exit of one phase and checks the timeout code and the hold-off
+  task automatic phase_timeout(int target, bit role);
+    longint length;
+    int failures = int'(fail_count);
+    master = role;
+    case (target)
+      Gain: env_gain_moves = -1;
+      Echo: env_good[Echo] = 0;
+      Timing: env_good[Timing] = 0;
+      Align: env_search_never = 1;
+      Reference: env_good[Reference] = 0;
+      Decision: env_data = 0;
+      default: ;
+    endcase
+    enable = 1'b1;
+    wait_phase(target, limit_clocks);
+    phase_length(length);
+    expect_equal($sformatf("time in phase %0d", target), length, timeout_units(target) * Unit);
+    expect_equal($sformatf("fail code of phase %0d", target), fail_code, target);
+    expect_equal("fail flag", fail, 1);
+    expect_equal("failure count", fail_count, failures + 1);
+
+    // the hold-off ends with a new attempt
+    phase_length(length);
+    expect_equal("hold-off length", length, cfg.holdoff * Unit);
+    expect_equal("new attempt", phase, Gain);
+    expect_equal("fail flag cleared", fail, 0);
+    go_idle();
+  endtask
+
+  task automatic timeouts();
+    for (int target = Gain; target <= Decision; target++) phase_timeout(target, 1'b1);
+
+    // a field of 0 disables the timeout, so the attempt limit ends the attempt
+    cfg.timeout_reference = 8'd0;
+    cfg.attempt_limit = 16'd120;
+    env_good[Reference] = 0;
+    master = 1'b0;
+    enable = 1'b1;
+    wait_phase(Gain, 4);
+    wait_phase(Idle, cfg.attempt_limit * Unit + 1);
+    expect_equal("attempt limit code", fail_code, FailAttempt);
+    go_idle();
+    base_config();
+
+    // the attempt limit wins over a timeout in the same clock
+    cfg.timeout_gain = 8'd5;
+    cfg.attempt_limit = 16'd5;
+    env_gain_moves = -1;
+    enable = 1'b1;
+    wait_phase(Gain, 4);
+    wait_phase(Idle, 5 * Unit + 1);
+    expect_equal("attempt limit priority", fail_code, FailAttempt);
+    go_idle();
+
+    // a limit of 0 acts as 1 unit
+    cfg.attempt_limit = 16'd0;
+    cfg.timeout_gain = 8'd0;
+    env_gain_moves = -1;
+    enable = 1'b1;
+    wait_phase(Gain, 4);
+    begin
+      longint length;
+      phase_length(length);
+      expect_equal("limit 0 acts as 1", length, Unit);
+    end
+    expect_equal("limit 0 code", fail_code, FailAttempt);
+    go_idle();
+    base_config();
+  endtask
+
+  task automatic overload_cases();
+    longint length;
+    int downs;
+    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+
+    // two windows in a row stay under a persistence of 3
+    downs = seen_gain_down;
+    env_ovl_windows = 2;
+    clocks(6 * OvlWindow);
+    expect_equal("short burst takes no step", seen_gain_down, downs);
+
+    // three windows take one step and a settle at training refresh
+    env_ovl_windows = 3;
+    for (int index = 0; index < 8 * OvlWindow && seen_gain_down == downs; index++) next_clock();
+    expect_equal("persistent overload steps", seen_gain_down, downs + 1);
+    length = 0;
+    while (!seq_ctrl.data_mode && length < 100 * Unit) begin
+      next_clock();
+      length++;
+    end
+    expect_equal("settle at training refresh", length, cfg.ovl_settle * Unit);
+
+    // steps up to the limit, then failure 9
+    env_ovl_windows = 1000;
+    wait_phase(Idle, 100 * Unit * (cfg.ovl_steps + 1));
+    env_ovl_windows = 0;
+    expect_equal("step limit code", fail_code, FailOverloadSteps);
+    expect_equal("steps taken", seen_gain_down, downs + cfg.ovl_steps);
+    go_idle();
+
+    // a flagged pair at code 0 fails at once with code 8
+    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
+    env_floor_pair  = 2;
+    env_ovl_pairs   = 4'b0100;
+    env_ovl_windows = 3;
+    wait_phase(Idle, 8 * OvlWindow);
+    expect_equal("gain floor code", fail_code, FailOverloadMin);
+    env_ovl_windows = 0;
+    go_idle();
+
+    // no steps allowed
+    cfg.ovl_steps   = 4'd0;
+    cfg.ovl_persist = 4'd0;
+    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    env_ovl_windows = 1;
+    wait_phase(Idle, 3 * OvlWindow);
+    expect_equal("no step allowed", fail_code, FailOverloadSteps);
+    go_idle();
+    base_config();
+  endtask
+
+  task automatic stops_and_restarts();
+    int retrains;
+    int failures;
+
+    // a master change in align goes to idle and starts again
+    master = 1'b1;
+    enable = 1'b1;
+    wait_phase(Align, limit_clocks);
+    master = 1'b0;
+    next_clock();
+    expect_equal("idle after master change", phase, Idle);
+    next_clock();
+    expect_equal("restart after master change", phase, Gain);
+    expect_equal("attempts after idle", attempts, 1);
+
+    // enable drop in decision
+    wait_phase(Decision, limit_clocks);
+    enable = 1'b0;
+    next_clock();
+    expect_equal("idle after enable drop", phase, Idle);
+
+    // retrain and failures while idle do nothing
+    retrains = int'(retrain_count);
+    failures = int'(fail_count);
+    pulse_retrain();
+    link_fail = 1'b1;
+    next_clock();
+    link_fail = 1'b0;
+    clocks(4);
+    expect_equal("retrain while idle", retrain_count, retrains);
+    expect_equal("failure while idle", fail_count, failures);
+    expect_equal("still idle", phase, Idle);
+
+    // master change in the hold-off
+    env_gain_moves = -1;
+    cfg.timeout_gain = 8'd2;
+    master = 1'b1;
+    enable = 1'b1;
+    wait_phase(Gain, 4);
+    wait_phase(Idle, 2 * Unit + 1);
+    expect_equal("fail in hold-off", fail, 1);
+    clocks(2);
+    master = 1'b0;
+    next_clock();
+    next_clock();
+    expect_equal("hold-off left on master change", phase, Gain);
+    expect_equal("attempts count from idle", attempts, 1);
+    go_idle();
+    base_config();
+  endtask
+
+  // fast failing attempts until the attempt count saturates
+  task automatic attempt_saturation();
+    cfg.attempt_limit = 16'd1;
+    cfg.holdoff = 8'd1;
+    env_gain_moves = -1;
+    master = 1'b1;
+    enable = 1'b1;
+    clocks(260 * 2 * Unit + 10);
+    expect_equal("attempts saturate", attempts, 255);
+    go_idle();
+    base_config();
+  endtask
+
+  // random knobs and inputs, checked clock by clock against the reference
+  task automatic random_run(int length);
+    for (int index = 0; index < length; index++) begin
+      if ($urandom_range(0, 199) == 0) enable = !enable;
+      if ($urandom_range(0, 999) == 0) master = !master;
+      if ($urandom_range(0, 299) == 0) retrain_req = 1'b1;
+      else retrain_req = 1'b0;
+      link_fail = $urandom_range(0, 499) == 0;
+      if ($urandom_range(0, 99) == 0) env_ovl_windows = $urandom_range(0, 4);
+      if ($urandom_range(0, 99) == 0) env_ovl_pairs = 4'($urandom_range(0, 15));
+      if ($urandom_range(0, 99) == 0) env_good[$urandom_range(1, 7)] = $urandom_range(0, 3) != 0;
+      if ($urandom_range(0, 99) == 0) env_trellis_mode = $urandom_range(0, 3);
+      if ($urandom_range(0, 99) == 0) env_search_invalid = $urandom_range(0, 2);
+      if ($urandom_range(0, 199) == 0) env_data = !env_data;
+      if ($urandom_range(0, 299) == 0) env_gain_moves = $urandom_range(0, 10);
+      if ($urandom_range(0, 499) == 0) env_floor_pair = $urandom_range(0, 4) - 1;
+      next_clock();
+    end
+    retrain_req = 1'b0;
+    link_fail   = 1'b0;
+    go_idle();
+  endtask
+
+  initial begin
+    static int seed = Seed;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("seed %0d unit %0d clocks", seed, Unit);
+    for (int code = 0; code < 16; code++) seen_code[code] = 0;
+    seen_link_up_master = 0;
+    seen_link_up_slave = 0;
+    seen_gain_down = 0;
+    seen_settle_trellis = 0;
+    seen_retry = 0;
+    seen_stale_done = 0;
+    env_phase_before = 0;
+    base_config();
+    limit_clocks = longint'(cfg.attempt_limit) * Unit;
+    reset_all();
+
+    master_and_slave_walks();
+    timeouts();
+    overload_cases();
+    stops_and_restarts();
+    attempt_saturation();
+
+    // every failure code and event must have been seen
+    for (int code = FailGain; code <= FailOverloadSteps; code++) begin
+      if (seen_code[code] == 0) report($sformatf("failure code %0d never seen", code), 0, 1);
+    end
+    if (seen_link_up_master == 0) report("master link-up never seen", 0, 1);
+    if (seen_link_up_slave == 0) report("slave link-up never seen", 0, 1);
+    if (seen_settle_trellis == 0) report("settle in trellis never seen", 0, 1);
+    if (seen_retry == 0) report("search retry never seen", 0, 1);
+
+    random_run(60000);
+    if (seen_stale_done == 0) report("done in the first clock of a phase never seen", 0, 1);
+
+    // core reset clears status and counts
+    reset_all();
+    expect_equal("counts after reset", {fail_count, retrain_count, attempts}, 0);
+
+    $display("%0d checks, %0d errors, %0d clocks", checks, errors, clock_index);
+    if (errors == 0) $display("PASS tb_jj_seq");
+    else $display("FAILED tb_jj_seq");
+    $finish;
+  end
+
+endmodule
