@@ -30,9 +30,14 @@ module jj_regs
     output logic                                       pslverr,
     // active configuration and live status
     output jj_ctrl_t                                   ctrl,
+    output logic                                       auto_next,
     output logic                                       trellis_en_next,
     output logic                                       cfg_hold,
+    output logic                                       retrain_req,
+    // the path run flag reaches rx_status through loc_rcvr_ok
+    // verilator lint_off UNUSEDSIGNAL
     input  jj_status_t                                 status,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
     input  logic       [    PhaseW-1:0]                phase_code,
     output logic       [ RxStatusW-1:0]                rx_status,
@@ -79,11 +84,28 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrPhaseCode = 16'h008C;
   localparam logic [ApbAddrW-1:0] AddrPathBreaks = 16'h0090;
   localparam logic [ApbAddrW-1:0] AddrAdaptStatus = 16'h0094;
+  localparam logic [ApbAddrW-1:0] AddrTimingCfg = 16'h0100;
+  localparam logic [ApbAddrW-1:0] AddrSeqCfg = 16'h0104;
+  localparam logic [ApbAddrW-1:0] AddrSeqTimeout0 = 16'h0108;
+  localparam logic [ApbAddrW-1:0] AddrSeqTimeout1 = 16'h010C;
+  localparam logic [ApbAddrW-1:0] AddrSeqDwell = 16'h0110;
+  localparam logic [ApbAddrW-1:0] AddrSeqThresh0 = 16'h0114;
+  localparam logic [ApbAddrW-1:0] AddrSeqThresh1 = 16'h0118;
+  localparam logic [ApbAddrW-1:0] AddrSeqAgc = 16'h011C;
+  localparam logic [ApbAddrW-1:0] AddrDeskewCfg = 16'h0120;
+  localparam logic [ApbAddrW-1:0] AddrSeqStatus = 16'h0140;
+  localparam logic [ApbAddrW-1:0] AddrSeqCount = 16'h0144;
+  localparam logic [ApbAddrW-1:0] AddrLinkTime = 16'h0148;
+  localparam logic [ApbAddrW-1:0] AddrTimingFreq = 16'h014C;
+  localparam logic [ApbAddrW-1:0] AddrMse01 = 16'h0150;
+  localparam logic [ApbAddrW-1:0] AddrMse23 = 16'h0154;
+  localparam logic [ApbAddrW-1:0] AddrDeskewMap = 16'h0158;
+  localparam logic [ApbAddrW-1:0] AddrDeskewSkew = 16'h015C;
 
   localparam logic [15:0] IdCode = 16'h4A4A;
   localparam logic [7:0] IdVersion = 8'h01;
 
-  localparam int NumEvents = 2;
+  localparam int NumEvents = 5;
 
   typedef enum logic [5:0] {
     SelNone,
@@ -117,7 +139,24 @@ module jj_regs
     SelGainCode,
     SelPhaseCode,
     SelPathBreaks,
-    SelAdaptStatus
+    SelAdaptStatus,
+    SelTimingCfg,
+    SelSeqCfg,
+    SelSeqTimeout0,
+    SelSeqTimeout1,
+    SelSeqDwell,
+    SelSeqThresh0,
+    SelSeqThresh1,
+    SelSeqAgc,
+    SelDeskewCfg,
+    SelSeqStatus,
+    SelSeqCount,
+    SelLinkTime,
+    SelTimingFreq,
+    SelMse01,
+    SelMse23,
+    SelDeskewMap,
+    SelDeskewSkew
   } reg_sel_e;
 
   // ---------------------------------------------------------------------------
@@ -167,6 +206,23 @@ module jj_regs
       AddrPhaseCode:   select = SelPhaseCode;
       AddrPathBreaks:  select = SelPathBreaks;
       AddrAdaptStatus: select = SelAdaptStatus;
+      AddrTimingCfg:   select = SelTimingCfg;
+      AddrSeqCfg:      select = SelSeqCfg;
+      AddrSeqTimeout0: select = SelSeqTimeout0;
+      AddrSeqTimeout1: select = SelSeqTimeout1;
+      AddrSeqDwell:    select = SelSeqDwell;
+      AddrSeqThresh0:  select = SelSeqThresh0;
+      AddrSeqThresh1:  select = SelSeqThresh1;
+      AddrSeqAgc:      select = SelSeqAgc;
+      AddrDeskewCfg:   select = SelDeskewCfg;
+      AddrSeqStatus:   select = SelSeqStatus;
+      AddrSeqCount:    select = SelSeqCount;
+      AddrLinkTime:    select = SelLinkTime;
+      AddrTimingFreq:  select = SelTimingFreq;
+      AddrMse01:       select = SelMse01;
+      AddrMse23:       select = SelMse23;
+      AddrDeskewMap:   select = SelDeskewMap;
+      AddrDeskewSkew:  select = SelDeskewSkew;
       default:         select = SelNone;
     endcase
   end
@@ -179,6 +235,11 @@ module jj_regs
         read_only = 1'b1;
       end
       SelStatus, SelOvlFlags, SelOvlEvents, SelGainCode, SelPathBreaks, SelAdaptStatus: begin
+        read_only   = 1'b1;
+        core_backed = 1'b1;
+      end
+      SelSeqStatus, SelSeqCount, SelLinkTime, SelTimingFreq, SelMse01, SelMse23, SelDeskewMap,
+          SelDeskewSkew: begin
         read_only   = 1'b1;
         core_backed = 1'b1;
       end
@@ -260,8 +321,13 @@ module jj_regs
   endfunction
 
   logic commit;
+  logic commit_write;
 
-  assign commit = write_to(SelCommit, write_select, write_complete) && write_mask[0] && pwdata[0];
+  assign commit_write = write_to(SelCommit, write_select, write_complete) && write_mask[0];
+  assign commit = commit_write && pwdata[0];
+
+  // Like a commit, a retrain request is held back while the APB reset is due.
+  assign retrain_req = commit_write && pwdata[1] && !apb_rst_warn;
 
   // ---------------------------------------------------------------------------
   // Shadow and active configuration
@@ -281,6 +347,15 @@ module jj_regs
   logic [       ApbDataW-1:0]               step_time_word;
   logic [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
   logic [       ApbDataW-1:0]               leak_word;
+  logic [       ApbDataW-1:0]               timing_cfg_word;
+  logic [       ApbDataW-1:0]               seq_cfg_word;
+  logic [       ApbDataW-1:0]               timeout0_word;
+  logic [       ApbDataW-1:0]               timeout1_word;
+  logic [       ApbDataW-1:0]               seq_dwell_word;
+  logic [       ApbDataW-1:0]               thresh0_word;
+  logic [       ApbDataW-1:0]               thresh1_word;
+  logic [       ApbDataW-1:0]               seq_agc_word;
+  logic [       ApbDataW-1:0]               deskew_cfg_word;
   logic [NumAdaptClasses-1:0]               write_step;
   logic                                     uncommitted;
   logic                                     hold_status;
@@ -314,6 +389,15 @@ module jj_regs
       .write_step_time (write_to(SelStepTime, write_select, write_complete)),
       .write_step      (write_step),
       .write_leak      (write_to(SelLeak, write_select, write_complete)),
+      .write_timing_cfg(write_to(SelTimingCfg, write_select, write_complete)),
+      .write_seq_cfg   (write_to(SelSeqCfg, write_select, write_complete)),
+      .write_timeout0  (write_to(SelSeqTimeout0, write_select, write_complete)),
+      .write_timeout1  (write_to(SelSeqTimeout1, write_select, write_complete)),
+      .write_seq_dwell (write_to(SelSeqDwell, write_select, write_complete)),
+      .write_thresh0   (write_to(SelSeqThresh0, write_select, write_complete)),
+      .write_thresh1   (write_to(SelSeqThresh1, write_select, write_complete)),
+      .write_seq_agc   (write_to(SelSeqAgc, write_select, write_complete)),
+      .write_deskew_cfg(write_to(SelDeskewCfg, write_select, write_complete)),
       .commit          (commit),
       .ctrl_word       (ctrl_word),
       .align_word      (align_word),
@@ -329,10 +413,20 @@ module jj_regs
       .step_time_word  (step_time_word),
       .step_word       (step_word),
       .leak_word       (leak_word),
+      .timing_cfg_word (timing_cfg_word),
+      .seq_cfg_word    (seq_cfg_word),
+      .timeout0_word   (timeout0_word),
+      .timeout1_word   (timeout1_word),
+      .seq_dwell_word  (seq_dwell_word),
+      .thresh0_word    (thresh0_word),
+      .thresh1_word    (thresh1_word),
+      .seq_agc_word    (seq_agc_word),
+      .deskew_cfg_word (deskew_cfg_word),
       .uncommitted     (uncommitted),
       .shadow_loaded   (shadow_loaded),
       .hold_status     (hold_status),
       .ctrl            (ctrl),
+      .auto_next       (auto_next),
       .trellis_en_next (trellis_en_next),
       .cfg_hold        (cfg_hold)
   );
@@ -341,8 +435,17 @@ module jj_regs
   // Interrupt
   // ---------------------------------------------------------------------------
 
+  logic [NumEvents-1:0] events;
   logic [NumEvents-1:0] irq_status;
   logic [NumEvents-1:0] irq_enable;
+
+  assign events = {
+    status.fail_event,
+    status.link_down_event,
+    status.link_up_event,
+    status.path_break,
+    status.overload_event
+  };
 
   jj_irq #(
       .NumEvents(NumEvents)
@@ -350,7 +453,7 @@ module jj_regs
       .clk          (clk),
       .rst_n        (apb_rst_n),
       .core_rst_warn(core_rst_warn),
-      .events       ({status.path_break, status.overload_event}),
+      .events       (events),
       .write_data   (pwdata[NumEvents-1:0]),
       .write_mask   (write_mask[NumEvents-1:0]),
       .write_status (write_to(SelIrqStatus, write_select, write_complete)),
@@ -396,8 +499,10 @@ module jj_regs
     if (!core_rst_n) begin
       rx_status <= '0;
     end else begin
-      rx_status    <= '0;
-      rx_status[0] <= ctrl.loc_ok && status.run;
+      rx_status      <= '0;
+      rx_status[0]   <= status.loc_rcvr_ok;
+      rx_status[3:1] <= status.seq_phase;
+      rx_status[4]   <= status.seq_fail;
     end
   end
 
@@ -455,6 +560,52 @@ module jj_regs
         read_data[1:0] = status.adapt_stage;
         read_data[2]   = status.ref_locked;
       end
+      SelTimingCfg:   read_data = timing_cfg_word;
+      SelSeqCfg:      read_data = seq_cfg_word;
+      SelSeqTimeout0: read_data = timeout0_word;
+      SelSeqTimeout1: read_data = timeout1_word;
+      SelSeqDwell:    read_data = seq_dwell_word;
+      SelSeqThresh0:  read_data = thresh0_word;
+      SelSeqThresh1:  read_data = thresh1_word;
+      SelSeqAgc:      read_data = seq_agc_word;
+      SelDeskewCfg:   read_data = deskew_cfg_word;
+      SelSeqStatus: begin
+        read_data[SeqPhaseW-1:0] = status.seq_phase;
+        read_data[3]             = status.loc_rcvr_ok;
+        read_data[4]             = status.seq_fail;
+        read_data[11:8]          = status.fail_code;
+        read_data[23:16]         = status.attempts;
+      end
+      SelSeqCount: begin
+        read_data[15:0]  = status.fail_count;
+        read_data[31:16] = status.retrain_count;
+      end
+      SelLinkTime:    read_data = status.link_time;
+      SelTimingFreq: begin
+        read_data = {
+          {(ApbDataW - TimingFreqW) {status.timing_freq[TimingFreqW-1]}}, status.timing_freq
+        };
+      end
+      SelMse01: begin
+        read_data[15:0]  = status.mse[0];
+        read_data[31:16] = status.mse[1];
+      end
+      SelMse23: begin
+        read_data[15:0]  = status.mse[2];
+        read_data[31:16] = status.mse[3];
+      end
+      SelDeskewMap: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          read_data[2*pair+:PairIdxW] = status.deskew_phys[pair];
+          read_data[8+pair]           = status.deskew_invert[pair];
+        end
+        read_data[16] = status.deskew_valid;
+      end
+      SelDeskewSkew: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          read_data[4*pair+:SkewW] = status.deskew_skew[pair];
+        end
+      end
       default:        read_data = '0;
     endcase
   end
@@ -477,7 +628,11 @@ module jj_regs
       commit |-> write_select == SelCommit && !waiting);
 
   reserved_status_bits_zero :
-  assert property (@(posedge clk) disable iff (!core_rst_n) rx_status[RxStatusW-1:1] == '0);
+  assert property (@(posedge clk) disable iff (!core_rst_n) rx_status[RxStatusW-1:5] == '0);
+
+  retrain_only_on_commit_word :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      retrain_req |-> write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[1]);
 `endif
 
 endmodule

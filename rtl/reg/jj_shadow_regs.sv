@@ -28,6 +28,15 @@ module jj_shadow_regs
     input  logic                                         write_step_time,
     input  logic     [NumAdaptClasses-1:0]               write_step,
     input  logic                                         write_leak,
+    input  logic                                         write_timing_cfg,
+    input  logic                                         write_seq_cfg,
+    input  logic                                         write_timeout0,
+    input  logic                                         write_timeout1,
+    input  logic                                         write_seq_dwell,
+    input  logic                                         write_thresh0,
+    input  logic                                         write_thresh1,
+    input  logic                                         write_seq_agc,
+    input  logic                                         write_deskew_cfg,
     input  logic                                         commit,
     // register images of the shadows
     output logic     [       ApbDataW-1:0]               ctrl_word,
@@ -44,11 +53,21 @@ module jj_shadow_regs
     output logic     [       ApbDataW-1:0]               step_time_word,
     output logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word,
     output logic     [       ApbDataW-1:0]               leak_word,
+    output logic     [       ApbDataW-1:0]               timing_cfg_word,
+    output logic     [       ApbDataW-1:0]               seq_cfg_word,
+    output logic     [       ApbDataW-1:0]               timeout0_word,
+    output logic     [       ApbDataW-1:0]               timeout1_word,
+    output logic     [       ApbDataW-1:0]               seq_dwell_word,
+    output logic     [       ApbDataW-1:0]               thresh0_word,
+    output logic     [       ApbDataW-1:0]               thresh1_word,
+    output logic     [       ApbDataW-1:0]               seq_agc_word,
+    output logic     [       ApbDataW-1:0]               deskew_cfg_word,
     output logic                                         uncommitted,
     output logic                                         shadow_loaded,
     output logic                                         hold_status,
     // active set, core domain
     output jj_ctrl_t                                     ctrl,
+    output logic                                         auto_next,
     output logic                                         trellis_en_next,
     output logic                                         cfg_hold
 );
@@ -87,7 +106,42 @@ module jj_shadow_regs
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
       step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h7864},
-      leak         : 20'h1_0000
+      leak         : 20'h1_0000,
+      auto_mode    : 1'b1,
+      timing_en    : 1'b0,
+      timing       : '{
+          kp_acq    : 4'd9,
+          ki_acq    : 4'd5,
+          kp_trk    : 4'd7,
+          ki_trk    : 4'd2,
+          rho       : 8'd16,
+          gear_time : 8'd16
+      },
+      seq          : '{
+          mse_win_log2      : 4'd10,
+          ovl_persist       : 4'd3,
+          ovl_steps         : 4'd4,
+          retrain_windows   : 4'd4,
+          data_count        : 8'd16,
+          map_ovr           : 1'b0,
+          timeout_gain      : 8'd16,
+          timeout_echo      : 8'd255,
+          timeout_timing    : 8'd128,
+          timeout_align     : 8'd16,
+          timeout_reference : 8'd128,
+          timeout_decision  : 8'd128,
+          attempt_limit     : 16'd1920,
+          echo_dwell        : 8'd16,
+          gain_settle       : 8'd4,
+          ovl_settle        : 8'd8,
+          holdoff           : 8'd16,
+          mse_timing        : 16'd1638,
+          mse_reference     : 16'd655,
+          mse_retrain       : 16'd4096,
+          signal_level      : 16'd1638,
+          agc_master_target : 10'd64
+      },
+      deskew       : '{win_log2 : 4'd8, min_corr : 8'd64}
   };
 
   // ---------------------------------------------------------------------------
@@ -111,12 +165,23 @@ module jj_shadow_regs
     step_time_word         = '0;
     step_word              = '0;
     leak_word              = '0;
+    timing_cfg_word        = '0;
+    seq_cfg_word           = '0;
+    timeout0_word          = '0;
+    timeout1_word          = '0;
+    seq_dwell_word         = '0;
+    thresh0_word           = '0;
+    thresh1_word           = '0;
+    seq_agc_word           = '0;
+    deskew_cfg_word        = '0;
 
     ctrl_word[0]           = shadow.run;
     ctrl_word[1]           = shadow.trellis_en;
     ctrl_word[2]           = shadow.agc_en;
     ctrl_word[3]           = shadow.dc_en;
     ctrl_word[4]           = shadow.loc_ok;
+    ctrl_word[5]           = shadow.auto_mode;
+    ctrl_word[6]           = shadow.timing_en;
 
     align_word[AlignW-1:0] = shadow.align_delay;
 
@@ -159,6 +224,45 @@ module jj_shadow_regs
     for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
       leak_word[LeakW*lane_class+:LeakW] = shadow.leak[lane_class];
     end
+
+    timing_cfg_word[3:0]   = shadow.timing.kp_acq;
+    timing_cfg_word[7:4]   = shadow.timing.ki_acq;
+    timing_cfg_word[11:8]  = shadow.timing.kp_trk;
+    timing_cfg_word[15:12] = shadow.timing.ki_trk;
+    timing_cfg_word[23:16] = shadow.timing.rho;
+    timing_cfg_word[31:24] = shadow.timing.gear_time;
+
+    seq_cfg_word[3:0]      = shadow.seq.mse_win_log2;
+    seq_cfg_word[7:4]      = shadow.seq.ovl_persist;
+    seq_cfg_word[11:8]     = shadow.seq.ovl_steps;
+    seq_cfg_word[15:12]    = shadow.seq.retrain_windows;
+    seq_cfg_word[23:16]    = shadow.seq.data_count;
+    seq_cfg_word[24]       = shadow.seq.map_ovr;
+
+    timeout0_word[7:0]     = shadow.seq.timeout_gain;
+    timeout0_word[15:8]    = shadow.seq.timeout_echo;
+    timeout0_word[23:16]   = shadow.seq.timeout_timing;
+    timeout0_word[31:24]   = shadow.seq.timeout_align;
+
+    timeout1_word[7:0]     = shadow.seq.timeout_reference;
+    timeout1_word[15:8]    = shadow.seq.timeout_decision;
+    timeout1_word[31:16]   = shadow.seq.attempt_limit;
+
+    seq_dwell_word[7:0]    = shadow.seq.echo_dwell;
+    seq_dwell_word[15:8]   = shadow.seq.gain_settle;
+    seq_dwell_word[23:16]  = shadow.seq.ovl_settle;
+    seq_dwell_word[31:24]  = shadow.seq.holdoff;
+
+    thresh0_word[15:0]     = shadow.seq.mse_timing;
+    thresh0_word[31:16]    = shadow.seq.mse_reference;
+
+    thresh1_word[15:0]     = shadow.seq.mse_retrain;
+    thresh1_word[31:16]    = shadow.seq.signal_level;
+
+    seq_agc_word[9:0]      = shadow.seq.agc_master_target;
+
+    deskew_cfg_word[3:0]   = shadow.deskew.win_log2;
+    deskew_cfg_word[15:8]  = shadow.deskew.min_corr;
   end
 
   // ---------------------------------------------------------------------------
@@ -186,6 +290,15 @@ module jj_shadow_regs
   logic [ApbDataW-1:0] step_time_next;
   logic [NumAdaptClasses-1:0][ApbDataW-1:0] step_next;
   logic [ApbDataW-1:0] leak_next;
+  logic [ApbDataW-1:0] timing_cfg_next;
+  logic [ApbDataW-1:0] seq_cfg_next;
+  logic [ApbDataW-1:0] timeout0_next;
+  logic [ApbDataW-1:0] timeout1_next;
+  logic [ApbDataW-1:0] seq_dwell_next;
+  logic [ApbDataW-1:0] thresh0_next;
+  logic [ApbDataW-1:0] thresh1_next;
+  logic [ApbDataW-1:0] seq_agc_next;
+  logic [ApbDataW-1:0] deskew_cfg_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl_next       = merge(ctrl_word, write_data, write_mask);
@@ -202,6 +315,16 @@ module jj_shadow_regs
   assign step_time_next  = merge(step_time_word, write_data, write_mask);
   assign leak_next       = merge(leak_word, write_data, write_mask);
 
+  assign timing_cfg_next = merge(timing_cfg_word, write_data, write_mask);
+  assign seq_cfg_next    = merge(seq_cfg_word, write_data, write_mask);
+  assign timeout0_next   = merge(timeout0_word, write_data, write_mask);
+  assign timeout1_next   = merge(timeout1_word, write_data, write_mask);
+  assign seq_dwell_next  = merge(seq_dwell_word, write_data, write_mask);
+  assign thresh0_next    = merge(thresh0_word, write_data, write_mask);
+  assign thresh1_next    = merge(thresh1_word, write_data, write_mask);
+  assign seq_agc_next    = merge(seq_agc_word, write_data, write_mask);
+  assign deskew_cfg_next = merge(deskew_cfg_word, write_data, write_mask);
+
   for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step_next
     assign step_next[adapt_class] = merge(step_word[adapt_class], write_data, write_mask);
   end
@@ -211,7 +334,10 @@ module jj_shadow_regs
 
   assign shadow_write = write_ctrl || write_align || write_pair_map || write_skew ||
       write_phase_ovr || write_gain_ovr || write_freeze || write_agc_cfg || write_ovl_cfg ||
-      write_dc_cfg || write_adapt_ctrl || write_step_time || (|write_step) || write_leak;
+      write_dc_cfg || write_adapt_ctrl || write_step_time || (|write_step) || write_leak ||
+      write_timing_cfg || write_seq_cfg || write_timeout0 || write_timeout1 ||
+      write_seq_dwell || write_thresh0 || write_thresh1 || write_seq_agc ||
+      write_deskew_cfg;
 
   // Nothing crosses from the shadows while the APB reset is due, so the core
   // never captures a flip-flop that is being reset at the same edge.
@@ -238,6 +364,8 @@ module jj_shadow_regs
         shadow.agc_en     <= ctrl_next[2];
         shadow.dc_en      <= ctrl_next[3];
         shadow.loc_ok     <= ctrl_next[4];
+        shadow.auto_mode  <= ctrl_next[5];
+        shadow.timing_en  <= ctrl_next[6];
       end
 
       if (write_align) begin
@@ -311,6 +439,63 @@ module jj_shadow_regs
         end
       end
 
+      if (write_timing_cfg) begin
+        shadow.timing.kp_acq    <= timing_cfg_next[3:0];
+        shadow.timing.ki_acq    <= timing_cfg_next[7:4];
+        shadow.timing.kp_trk    <= timing_cfg_next[11:8];
+        shadow.timing.ki_trk    <= timing_cfg_next[15:12];
+        shadow.timing.rho       <= timing_cfg_next[23:16];
+        shadow.timing.gear_time <= timing_cfg_next[31:24];
+      end
+
+      if (write_seq_cfg) begin
+        shadow.seq.mse_win_log2    <= seq_cfg_next[3:0];
+        shadow.seq.ovl_persist     <= seq_cfg_next[7:4];
+        shadow.seq.ovl_steps       <= seq_cfg_next[11:8];
+        shadow.seq.retrain_windows <= seq_cfg_next[15:12];
+        shadow.seq.data_count      <= seq_cfg_next[23:16];
+        shadow.seq.map_ovr         <= seq_cfg_next[24];
+      end
+
+      if (write_timeout0) begin
+        shadow.seq.timeout_gain   <= timeout0_next[7:0];
+        shadow.seq.timeout_echo   <= timeout0_next[15:8];
+        shadow.seq.timeout_timing <= timeout0_next[23:16];
+        shadow.seq.timeout_align  <= timeout0_next[31:24];
+      end
+
+      if (write_timeout1) begin
+        shadow.seq.timeout_reference <= timeout1_next[7:0];
+        shadow.seq.timeout_decision  <= timeout1_next[15:8];
+        shadow.seq.attempt_limit     <= timeout1_next[31:16];
+      end
+
+      if (write_seq_dwell) begin
+        shadow.seq.echo_dwell  <= seq_dwell_next[7:0];
+        shadow.seq.gain_settle <= seq_dwell_next[15:8];
+        shadow.seq.ovl_settle  <= seq_dwell_next[23:16];
+        shadow.seq.holdoff     <= seq_dwell_next[31:24];
+      end
+
+      if (write_thresh0) begin
+        shadow.seq.mse_timing    <= thresh0_next[15:0];
+        shadow.seq.mse_reference <= thresh0_next[31:16];
+      end
+
+      if (write_thresh1) begin
+        shadow.seq.mse_retrain  <= thresh1_next[15:0];
+        shadow.seq.signal_level <= thresh1_next[31:16];
+      end
+
+      if (write_seq_agc) begin
+        shadow.seq.agc_master_target <= seq_agc_next[9:0];
+      end
+
+      if (write_deskew_cfg) begin
+        shadow.deskew.win_log2 <= deskew_cfg_next[3:0];
+        shadow.deskew.min_corr <= deskew_cfg_next[15:8];
+      end
+
       if (shadow_write) begin
         uncommitted <= 1'b1;
       end else if (commit_go) begin
@@ -354,6 +539,7 @@ module jj_shadow_regs
 
   assign active_load     = commit_go || (!active_loaded && !apb_rst_warn && !uncommitted);
   assign trellis_en_next = active_load ? shadow.trellis_en : ctrl.trellis_en;
+  assign auto_next       = active_load ? shadow.auto_mode : ctrl.auto_mode;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -387,6 +573,11 @@ module jj_shadow_regs
   trellis_en_next_leads :
   assert property (@(posedge clk) disable iff (!core_rst_n) 1'b1 |=> ctrl.trellis_en == $past(
       trellis_en_next
+  ));
+
+  auto_next_leads :
+  assert property (@(posedge clk) disable iff (!core_rst_n) 1'b1 |=> ctrl.auto_mode == $past(
+      auto_next
   ));
 
   no_write_before_load :
