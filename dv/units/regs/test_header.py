@@ -28,6 +28,10 @@ UNNAMED = {
     ("ADAPT_CTRL", "DFE class enables"): "DFE",
     ("LEAK", "DFE tail"): "DFE",
     ("ADAPT_STATUS", "schedule stage"): "STAGE",
+    ("LINK_TIME", "clocks from leaving idle to the last link-up"): "CLOCKS",
+    ("TIMING_STATUS", "frequency integrator f"): "FREQ",
+    ("DESKEW_MAP", "applied map in the PAIR_MAP layout"): "MAP",
+    ("DESKEW_SKEW", "applied skews in the SKEW layout"): "SKEW",
 }
 
 # Wording between the fields of a row, with the constant each one defines, if any
@@ -38,6 +42,8 @@ WORDING = {
     ("STEP_TIME", r"units of (\d+) clocks"): "UNIT",
     ("LEAK", r"0 for no leak"): None,
     ("ADAPT_STATUS", r"(\d+) in data mode"): "STAGE_DATA",
+    ("SEQ_COUNT", r"saturating"): None,
+    ("TIMING_STATUS", r"sign extended"): None,
 }
 
 NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
@@ -66,12 +72,16 @@ def section(text, title):
 
 
 def simple_table(lines):
-    """Rows of the first reStructuredText simple table, continuation lines joined."""
+    """Rows of the first reStructuredText simple table, continuation lines joined.
+
+    A cell runs up to the start of the next column, so a name one character wider
+    than its column (TIMING_STATUS in the register map) is still read whole.
+    """
     borders = [index for index, line in enumerate(lines) if re.fullmatch(r"=+( +=+)+", line.strip())]
     assert len(borders) >= 3, "table borders not found"
     border = lines[borders[0]]
-    spans = [match.span() for match in re.finditer(r"=+", border)]
-    spans[-1] = (spans[-1][0], None)
+    starts = [match.start() for match in re.finditer(r"=+", border)]
+    spans = list(zip(starts, starts[1:] + [None]))
     rows = []
     for line in lines[borders[1] + 1:borders[2]]:
         if not line.strip():
@@ -358,6 +368,37 @@ def test_new_rows_parsed():
     assert "FREEZE_DC_MASK" in expected
     assert "ADAPT_CTRL_MODE_DECISION" in expected
     assert "ADAPT_STATUS_STAGE_DATA" in expected
+
+
+def test_link_rows_parsed():
+    registers = {register["name"]: register for register in spec_registers()}
+    expected = register_expectations()
+    configuration = ("TIMING_CFG", "SEQ_CFG", "SEQ_TIMEOUT0", "SEQ_TIMEOUT1", "SEQ_DWELL",
+                     "SEQ_THRESH0", "SEQ_THRESH1", "SEQ_AGC", "DESKEW_CFG")
+    status = ("SEQ_STATUS", "SEQ_COUNT", "LINK_TIME", "TIMING_STATUS", "MSE_01", "MSE_23",
+              "DESKEW_MAP", "DESKEW_SKEW")
+    for name in configuration + status:
+        assert name in registers, f"{name} missing from the register table"
+    for name in configuration:
+        assert registers[name]["access"] == "RW" and registers[name]["domain"] == "shadow", name
+        assert f"{name}_RESET" in expected, f"{name}: no reset value parsed"
+    for name in status:
+        assert registers[name]["access"] == "RO" and registers[name]["domain"] == "core", name
+    for key in ("CTRL_AUTO_MASK", "CTRL_TIMING_EN_MASK", "COMMIT_RETRAIN_MASK",
+                "IRQ_STATUS_STARTUP_FAIL_MASK", "SEQ_TIMEOUT1_ATTEMPT_MASK", "TIMING_STATUS_FREQ_MASK"):
+        assert key in expected, f"{key} not parsed"
+    assert expected["CTRL_RESET"] == 1 << expected["CTRL_AUTO_SHIFT"]
+    assert expected["IRQ_MASK_ENABLE_MASK"] == (1 << 5) - 1
+
+
+def test_sequencer_phases_match_package(tmp_path):
+    package = (ROOT / "rtl" / "pkg" / "jj_pkg.sv").read_text()
+    phases = dict(re.findall(r"Phase([A-Z][a-z]+)\s*=\s*3'd(\d)", package))
+    assert len(phases) == 8, f"seq_phase_e not parsed: {phases}"
+    names = {name.upper(): f"{PREFIX}SEQ_STATUS_PHASE_{name.upper()}" for name in phases}
+    values = evaluate(tmp_path, names)
+    for name, number in phases.items():
+        assert values[name.upper()] == int(number), f"phase {name}"
 
 
 def test_error_modes_match_package(tmp_path):
