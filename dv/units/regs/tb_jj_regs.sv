@@ -40,8 +40,8 @@ module tb_jj_regs;
     logic [31:0]     reset;
   } reg_info_t;
 
-  localparam int NumRegs = 31;
-  localparam int NumShadow = 19;
+  localparam int NumRegs = 48;
+  localparam int NumShadow = 28;
 
   reg_info_t regs[NumRegs];
 
@@ -55,11 +55,11 @@ module tb_jj_regs;
         32'h0,
         32'h4A4A_0100 | 32'(VARIANT == VariantReach)
     };
-    regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_001F, 32'h0};
+    regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_007F, 32'h0000_0020};
     regs[2] = '{16'h008, "COMMIT", AccessWo, 1, -1, 32'h0, 32'h0};
     regs[3] = '{16'h00C, "STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
-    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_0003, 32'h0};
-    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_0003, 32'h0};
+    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_001F, 32'h0};
+    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_001F, 32'h0};
     regs[6] = '{16'h018, "SHADOW_STATE", AccessRo, 0, -1, 32'h0, 32'h0};
     regs[7] = '{16'h020, "ALIGN", AccessRw, 0, 1, 32'h0000_0007, 32'h0};
     regs[8] = '{16'h024, "PAIR_MAP", AccessRw, 0, 2, 32'h0000_0FFF, 32'h0000_00E4};
@@ -85,6 +85,23 @@ module tb_jj_regs;
     regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
     regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h000F_FFFF, 32'h0001_0000};
     regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[31] = '{16'h100, "TIMING_CFG", AccessRw, 0, 19, 32'hFFFF_FFFF, 32'h1010_2759};
+    regs[32] = '{16'h104, "SEQ_CFG", AccessRw, 0, 20, 32'h01FF_FFFF, 32'h0010_443A};
+    regs[33] = '{16'h108, "SEQ_TIMEOUT0", AccessRw, 0, 21, 32'hFFFF_FFFF, 32'h1080_FF10};
+    regs[34] = '{16'h10C, "SEQ_TIMEOUT1", AccessRw, 0, 22, 32'hFFFF_FFFF, 32'h0780_8080};
+    regs[35] = '{16'h110, "SEQ_DWELL", AccessRw, 0, 23, 32'hFFFF_FFFF, 32'h1008_0410};
+    regs[36] = '{16'h114, "SEQ_THRESH0", AccessRw, 0, 24, 32'hFFFF_FFFF, 32'h028F_0666};
+    regs[37] = '{16'h118, "SEQ_THRESH1", AccessRw, 0, 25, 32'hFFFF_FFFF, 32'h0666_1000};
+    regs[38] = '{16'h11C, "SEQ_AGC", AccessRw, 0, 26, 32'h0000_03FF, 32'h0000_0040};
+    regs[39] = '{16'h120, "DESKEW_CFG", AccessRw, 0, 27, 32'h0000_FF0F, 32'h0000_4008};
+    regs[40] = '{16'h140, "SEQ_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[41] = '{16'h144, "SEQ_COUNT", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[42] = '{16'h148, "LINK_TIME", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[43] = '{16'h14C, "TIMING_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[44] = '{16'h150, "MSE_01", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[45] = '{16'h154, "MSE_23", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[46] = '{16'h158, "DESKEW_MAP", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[47] = '{16'h15C, "DESKEW_SKEW", AccessRo, 1, -1, 32'h0, 32'h0};
   end
 
   localparam int RegAdaptCtrl = 21;
@@ -92,6 +109,17 @@ module tb_jj_regs;
   localparam int RegStepFfe = 23;
   localparam int RegLeak = 29;
   localparam int RegAdaptStatus = 30;
+  localparam int RegTimingCfg = 31;
+  localparam int RegDeskewCfg = 39;
+  localparam int RegSeqStatus = 40;
+  localparam int RegSeqCount = 41;
+  localparam int RegLinkTime = 42;
+  localparam int RegTimingStatus = 43;
+  localparam int RegMse01 = 44;
+  localparam int RegMse23 = 45;
+  localparam int RegDeskewMap = 46;
+  localparam int RegDeskewSkew = 47;
+  localparam int NumEvents = 5;
 
   localparam int RegCommit = 2;
   localparam int RegStatus = 3;
@@ -204,8 +232,10 @@ module tb_jj_regs;
   logic                                       pready;
   logic                                       pslverr;
   jj_ctrl_t                                   ctrl;
+  logic                                       auto_next;
   logic                                       trellis_en_next;
   logic                                       cfg_hold;
+  logic                                       retrain_req;
   jj_status_t                                 status = '0;
   logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain = '0;
   logic       [    PhaseW-1:0]                phase_code = '0;
@@ -238,8 +268,10 @@ module tb_jj_regs;
       .pready            (pready),
       .pslverr           (pslverr),
       .ctrl              (ctrl),
+      .auto_next         (auto_next),
       .trellis_en_next   (trellis_en_next),
       .cfg_hold          (cfg_hold),
+      .retrain_req       (retrain_req),
       .status            (status),
       .pga_gain          (pga_gain),
       .phase_code        (phase_code),
@@ -324,22 +356,42 @@ module tb_jj_regs;
   int event_percent = 5;
   bit force_overload = 1'b0;
   bit force_path_break = 1'b0;
+  bit force_link_up = 1'b0;
+  bit force_link_down = 1'b0;
+  bit force_fail = 1'b0;
 
   always @(posedge clk) begin
-    status.overload_event <= force_overload || ($urandom % 100 < event_percent);
-    status.path_break     <= force_path_break || ($urandom % 100 < event_percent);
+    status.overload_event  <= force_overload || ($urandom % 100 < event_percent);
+    status.path_break      <= force_path_break || ($urandom % 100 < event_percent);
+    status.link_up_event   <= force_link_up || ($urandom % 100 < event_percent);
+    status.link_down_event <= force_link_down || ($urandom % 100 < event_percent);
+    status.fail_event      <= force_fail || ($urandom % 100 < event_percent);
     if ($urandom % 8 == 0) begin
-      status.ovl_flags   <= NumPairs'($urandom);
-      status.ovl_events  <= CounterW'($urandom);
-      status.path_breaks <= CounterW'($urandom);
-      status.rx_valid    <= 1'($urandom);
-      status.run         <= 1'($urandom);
-      status.master      <= 1'($urandom);
-      status.link_enable <= 1'($urandom);
-      status.adapt_stage <= 2'($urandom);
-      status.ref_locked  <= 1'($urandom);
-      pga_gain           <= (NumPairs * GainCodeW)'({$urandom, $urandom});
-      phase_code         <= PhaseW'($urandom);
+      status.ovl_flags     <= NumPairs'($urandom);
+      status.ovl_events    <= CounterW'($urandom);
+      status.path_breaks   <= CounterW'($urandom);
+      status.rx_valid      <= 1'($urandom);
+      status.run           <= 1'($urandom);
+      status.master        <= 1'($urandom);
+      status.link_enable   <= 1'($urandom);
+      status.adapt_stage   <= 2'($urandom);
+      status.ref_locked    <= 1'($urandom);
+      status.seq_phase     <= SeqPhaseW'($urandom);
+      status.loc_rcvr_ok   <= 1'($urandom);
+      status.seq_fail      <= 1'($urandom);
+      status.fail_code     <= FailCodeW'($urandom);
+      status.attempts      <= 8'($urandom);
+      status.fail_count    <= CounterW'($urandom);
+      status.retrain_count <= CounterW'($urandom);
+      status.link_time     <= $urandom;
+      status.timing_freq   <= TimingFreqW'($urandom);
+      status.mse           <= (NumPairs * MseW)'({$urandom, $urandom});
+      status.deskew_valid  <= 1'($urandom);
+      status.deskew_phys   <= (NumPairs * PairIdxW)'($urandom);
+      status.deskew_invert <= NumPairs'($urandom);
+      status.deskew_skew   <= (NumPairs * SkewW)'($urandom);
+      pga_gain             <= (NumPairs * GainCodeW)'({$urandom, $urandom});
+      phase_code           <= PhaseW'($urandom);
     end
   end
 
@@ -353,40 +405,43 @@ module tb_jj_regs;
     KindCoefWrite
   } kind_e;
 
-  logic  [31:0] m_shadow                [NumShadow];
-  logic  [31:0] m_active                [NumShadow];
-  bit           m_uncommitted;
-  bit           m_shadow_loaded;
-  bit           m_active_loaded;
-  bit           m_cfg_hold;
-  logic  [ 1:0] m_irq_status;
-  logic  [ 1:0] m_irq_mask;
-  bit           m_irq;
-  bit           m_rx_ok;
-  logic  [31:0] m_coef                  [        8] [NumPairs][256];
+  logic  [         31:0] m_shadow                  [NumShadow];
+  logic  [         31:0] m_active                  [NumShadow];
+  bit                    m_uncommitted;
+  bit                    m_shadow_loaded;
+  bit                    m_active_loaded;
+  bit                    m_cfg_hold;
+  logic  [NumEvents-1:0] m_irq_status;
+  logic  [NumEvents-1:0] m_irq_mask;
+  bit                    m_irq;
+  logic  [RxStatusW-1:0] m_rx_status;
+  logic  [         31:0] m_coef                    [        8] [NumPairs][256];
 
   // transfer in flight
-  bit           t_busy;
-  kind_e        t_kind;
-  int           t_reg;
-  bit           t_write;
-  logic  [15:0] t_addr;
-  bit           t_error;
-  logic  [31:0] t_rdata;
-  int           t_waits;
-  bit           t_abort;
-  bit           t_abort_due;
+  bit                    t_busy;
+  kind_e                 t_kind;
+  int                    t_reg;
+  bit                    t_write;
+  logic  [         15:0] t_addr;
+  bit                    t_error;
+  logic  [         31:0] t_rdata;
+  int                    t_waits;
+  bit                    t_abort;
+  bit                    t_abort_due;
 
   // coverage of the cases that must be reached
-  int           cover_w1c_collision = 0;
-  int           cover_core_abort = 0;
-  int           cover_apb_abort = 0;
-  int           cover_zero_wait = 0;
-  int           cover_coef_read = 0;
-  int           cover_coef_write = 0;
-  int           cover_error = 0;
-  int           cover_commit = 0;
-  int           cover_hold = 0;
+  int                    cover_w1c_collision = 0;
+  int                    cover_core_abort = 0;
+  int                    cover_apb_abort = 0;
+  int                    cover_zero_wait = 0;
+  int                    cover_coef_read = 0;
+  int                    cover_coef_write = 0;
+  int                    cover_error = 0;
+  int                    cover_commit = 0;
+  int                    cover_hold = 0;
+  int                    cover_retrain = 0;
+  int                    cover_retrain_refused = 0;
+  int                    cover_link_collision = 0;
 
   function automatic logic [31:0] reset_image(int shadow);
     for (int index = 0; index < NumRegs; index++) begin
@@ -404,7 +459,11 @@ module tb_jj_regs;
     logic [31:0] word;
     word = '0;
     case (shadow)
-      0: word = {27'b0, value.loc_ok, value.dc_en, value.agc_en, value.trellis_en, value.run};
+      0: begin
+        word[4:0] = {value.loc_ok, value.dc_en, value.agc_en, value.trellis_en, value.run};
+        word[5]   = value.auto_mode;
+        word[6]   = value.timing_en;
+      end
       1: word[2:0] = value.align_delay;
       2: begin
         for (int pair = 0; pair < NumPairs; pair++) begin
@@ -433,6 +492,45 @@ module tb_jj_regs;
       11: word = {value.step_time2, value.step_time1};
       12, 13, 14, 15, 16, 17: word[15:0] = value.step_sched[shadow-12];
       18: for (int lane = 0; lane < 5; lane++) word[4*lane+:4] = value.leak[lane];
+      19: begin
+        word = {
+          value.timing.gear_time,
+          value.timing.rho,
+          value.timing.ki_trk,
+          value.timing.kp_trk,
+          value.timing.ki_acq,
+          value.timing.kp_acq
+        };
+      end
+      20: begin
+        word = {
+          7'b0,
+          value.seq.map_ovr,
+          value.seq.data_count,
+          value.seq.retrain_windows,
+          value.seq.ovl_steps,
+          value.seq.ovl_persist,
+          value.seq.mse_win_log2
+        };
+      end
+      21: begin
+        word = {
+          value.seq.timeout_align,
+          value.seq.timeout_timing,
+          value.seq.timeout_echo,
+          value.seq.timeout_gain
+        };
+      end
+      22: word = {value.seq.attempt_limit, value.seq.timeout_decision, value.seq.timeout_reference};
+      23: begin
+        word = {
+          value.seq.holdoff, value.seq.ovl_settle, value.seq.gain_settle, value.seq.echo_dwell
+        };
+      end
+      24: word = {value.seq.mse_reference, value.seq.mse_timing};
+      25: word = {value.seq.signal_level, value.seq.mse_retrain};
+      26: word[9:0] = value.seq.agc_master_target;
+      27: word = {16'b0, value.deskew.min_corr, 4'b0, value.deskew.win_log2};
       default: word = '0;
     endcase
     return word;
@@ -445,14 +543,14 @@ module tb_jj_regs;
     case (index)
       0: word = regs[0].reset;
       RegStatus: begin
-        word[0] = m_rx_ok;
+        word[0] = m_rx_status[0];
         word[1] = status.rx_valid;
         word[2] = status.master;
         word[3] = status.link_enable;
         word[4] = m_cfg_hold || (!m_active_loaded && !apb_rst_warn && m_uncommitted);
       end
-      RegIrqStatus: word[1:0] = m_irq_status;
-      RegIrqMask: word[1:0] = m_irq_mask;
+      RegIrqStatus: word[NumEvents-1:0] = m_irq_status;
+      RegIrqMask: word[NumEvents-1:0] = m_irq_mask;
       RegShadowState: word[0] = m_uncommitted;
       16: word[3:0] = status.ovl_flags;
       17: word[15:0] = status.ovl_events;
@@ -460,6 +558,30 @@ module tb_jj_regs;
       19: word[6:0] = phase_code;
       20: word[15:0] = status.path_breaks;
       RegAdaptStatus: word[2:0] = {status.ref_locked, status.adapt_stage};
+      RegSeqStatus: begin
+        word[2:0]   = status.seq_phase;
+        word[3]     = status.loc_rcvr_ok;
+        word[4]     = status.seq_fail;
+        word[11:8]  = status.fail_code;
+        word[23:16] = status.attempts;
+      end
+      RegSeqCount: word = {status.retrain_count, status.fail_count};
+      RegLinkTime: word = status.link_time;
+      RegTimingStatus: begin
+        word = {10'b0, status.timing_freq};
+        if (status.timing_freq[21]) word[31:22] = '1;
+      end
+      RegMse01: word = {status.mse[1], status.mse[0]};
+      RegMse23: word = {status.mse[3], status.mse[2]};
+      RegDeskewMap: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          word[2*pair+:2] = status.deskew_phys[pair];
+          word[8+pair]    = status.deskew_invert[pair];
+        end
+        word[16] = status.deskew_valid;
+      end
+      RegDeskewSkew:
+      for (int pair = 0; pair < NumPairs; pair++) word[4*pair+:3] = status.deskew_skew[pair];
       default: word = '0;
     endcase
     return word;
@@ -469,7 +591,9 @@ module tb_jj_regs;
   logic model_complete;
   logic model_good_write;
   logic model_commit;
+  logic model_retrain;
   logic model_coef_write;
+  logic [NumEvents-1:0] model_events;
 
   assign model_accept = psel && !t_busy && m_shadow_loaded && !apb_rst_warn;
   assign model_complete = t_busy && pready;
@@ -477,6 +601,15 @@ module tb_jj_regs;
   assign model_good_write = model_complete && psel && penable && t_write && !t_error && !t_abort;
   assign model_commit = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
       pstrb[0] && pwdata[0] && !apb_rst_warn;
+  assign model_retrain = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
+      pstrb[0] && pwdata[1] && !apb_rst_warn;
+  assign model_events = {
+    status.fail_event,
+    status.link_down_event,
+    status.link_up_event,
+    status.path_break,
+    status.overload_event
+  };
   // the units store a write at the end of its first access clock unless a reset is due
   assign model_coef_write = t_busy && !pready && t_waits == 0 && t_kind == KindCoefWrite &&
       !apb_rst_warn && !core_rst_warn;
@@ -492,7 +625,7 @@ module tb_jj_regs;
       m_irq           <= 1'b0;
       t_busy          <= 1'b0;
     end else begin
-      logic [1:0] clear;
+      logic [NumEvents-1:0] clear;
       clear = '0;
 
       if (!m_shadow_loaded) begin
@@ -555,18 +688,20 @@ module tb_jj_regs;
           m_shadow[shadow] <= (m_shadow[shadow] & ~mask) | (pwdata & mask);
           m_uncommitted    <= 1'b1;
         end
-        if (t_reg == RegIrqMask)
-          m_irq_mask <= (m_irq_mask & ~mask[1:0]) | (pwdata[1:0] & mask[1:0]);
-        if (t_reg == RegIrqStatus) clear = pwdata[1:0] & mask[1:0];
+        if (t_reg == RegIrqMask) begin
+          m_irq_mask <= (m_irq_mask & ~mask[NumEvents-1:0]) |
+              (pwdata[NumEvents-1:0] & mask[NumEvents-1:0]);
+        end
+        if (t_reg == RegIrqStatus) clear = pwdata[NumEvents-1:0] & mask[NumEvents-1:0];
       end
       if (model_commit) m_uncommitted <= 1'b0;
 
       // events win over a clear in the same clock
-      if (!core_rst_warn && (clear & {status.path_break, status.overload_event}) != 0) begin
+      if (!core_rst_warn && (clear & model_events) != 0) begin
         cover_w1c_collision++;
+        if ((clear & model_events & 5'b11100) != 0) cover_link_collision++;
       end
-      m_irq_status <= (m_irq_status & ~clear) |
-          (core_rst_warn ? 2'b00 : {status.path_break, status.overload_event});
+      m_irq_status <= (m_irq_status & ~clear) | (core_rst_warn ? '0 : model_events);
       m_irq <= |(m_irq_status & m_irq_mask);
 
       // acceptance and the expected response
@@ -607,7 +742,7 @@ module tb_jj_regs;
       for (int shadow = 0; shadow < NumShadow; shadow++) m_active[shadow] <= reset_image(shadow);
       m_cfg_hold      <= 1'b0;
       m_active_loaded <= 1'b0;
-      m_rx_ok         <= 1'b0;
+      m_rx_status     <= '0;
       for (int kind = 0; kind < 8; kind++) begin
         for (int pair = 0; pair < NumPairs; pair++) begin
           for (int tap = 0; tap < 256; tap++) m_coef[kind][pair][tap] <= coef_reset(kind, tap);
@@ -627,7 +762,7 @@ module tb_jj_regs;
           m_active <= m_shadow;
         end
       end
-      m_rx_ok <= m_active[0][4] && status.run;
+      m_rx_status <= {3'b0, status.seq_fail, status.seq_phase, status.loc_rcvr_ok};
       if (model_coef_write) m_coef[t_addr[14:12]][t_addr[11:10]][t_addr[9:2]] <= pwdata;
     end
   end
@@ -637,6 +772,9 @@ module tb_jj_regs;
   logic core_run_last = 1'b0;
   int   cover_trellis_change = 0;
 
+  logic auto_next_last = 1'b0;
+  int   cover_auto_change = 0;
+
   always @(posedge clk) begin
     if (core_run_last && core_rst_n) begin
       check(ctrl.trellis_en == trellis_next_last, $sformatf(
@@ -644,9 +782,29 @@ module tb_jj_regs;
       if (trellis_next_last != ctrl.trellis_en || trellis_en_next != ctrl.trellis_en) begin
         cover_trellis_change++;
       end
+      check(ctrl.auto_mode == auto_next_last, $sformatf(
+            "auto_mode %0d, the clock before gave %0d", ctrl.auto_mode, auto_next_last));
+      if (auto_next_last != ctrl.auto_mode || auto_next != ctrl.auto_mode) cover_auto_change++;
     end
     trellis_next_last <= trellis_en_next;
+    auto_next_last    <= auto_next;
     core_run_last     <= core_rst_n;
+  end
+
+  // retrain requests against the model, in the access clock of the write
+  longint retrain_cycles[$];
+
+  always @(posedge clk) begin
+    if (apb_rst_n) begin
+      check(retrain_req == model_retrain, $sformatf(
+            "retrain_req %0d, expected %0d", retrain_req, model_retrain));
+    end else begin
+      check(!retrain_req, "retrain_req during the APB reset");
+    end
+    if (retrain_req) begin
+      retrain_cycles.push_back(cycle);
+      cover_retrain++;
+    end
   end
 
   // outputs compared in every clock
@@ -666,7 +824,8 @@ module tb_jj_regs;
       end
       check(cfg_hold == m_cfg_hold, $sformatf("cfg_hold %0d expected %0d", cfg_hold, m_cfg_hold));
       check(irq == m_irq, $sformatf("irq %0d expected %0d", irq, m_irq));
-      check(rx_status == {7'b0, m_rx_ok}, $sformatf("rx_status %h", rx_status));
+      check(rx_status == m_rx_status, $sformatf("rx_status %h, expected %h", rx_status, m_rx_status
+            ));
     end
   end
 
@@ -881,7 +1040,7 @@ module tb_jj_regs;
     event_percent = 0;
     repeat (3) tick();
     write_reg(16'h014, 32'h3, result);
-    write_reg(16'h010, 32'h3, result);
+    write_reg(16'h010, 32'h1F, result);
     expect_read(16'h010, 32'h0, "cleared status");
     check(irq == 1'b0, "irq without status");
 
@@ -1084,6 +1243,8 @@ module tb_jj_regs;
     write_reg(16'h044, 32'h0000_51B5, result);
     write_reg(16'h05C, 32'h0000_1234, result);
     write_reg(16'h064, 32'h000A_BCDE, result);
+    write_reg(16'h100, 32'h1234_5678, result);
+    write_reg(16'h10C, 32'h0003_0201, result);
     write_reg(16'h008, 32'h1, result);
     apb(1, coef_addr(4, 2, 9), 32'h1FFF, 4'hF, result);
 
@@ -1094,6 +1255,11 @@ module tb_jj_regs;
     check(result.error && result.rdata == 0, "STATUS during core reset");
     read_reg(16'h094, result);
     check(result.error && result.rdata == 0, "ADAPT_STATUS during core reset");
+    read_reg(16'h140, result);
+    check(result.error && result.rdata == 0, "SEQ_STATUS during core reset");
+    read_reg(16'h14C, result);
+    check(result.error && result.rdata == 0, "TIMING_STATUS during core reset");
+    expect_read(16'h100, 32'h1234_5678, "shadow during core reset");
     expect_read(16'h044, 32'h51B5, "shadow during core reset");
     read_reg(coef_addr(4, 2, 9), result);
     check(result.error && result.rdata == 0, "coefficient during core reset");
@@ -1106,6 +1272,12 @@ module tb_jj_regs;
       read_reg(access == 0 ? 16'h00C : 16'h094, result);
       check(result.error && result.rdata == 0, $sformatf(
             "%s in the first clock after rst_n rises", access == 0 ? "STATUS" : "ADAPT_STATUS"));
+    end else if (access == 6) begin
+      read_reg(16'h140, result);
+      check(result.error && result.rdata == 0, "SEQ_STATUS in the first clock after rst_n rises");
+    end else if (access == 7) begin
+      write_reg(16'h008, 32'h2, result);
+      check(result.error, "retrain in the first clock after rst_n rises");
     end else begin
       tick();
       check(core_rst_n && !core_rst_warn, "core not released where expected");
@@ -1121,6 +1293,18 @@ module tb_jj_regs;
         5: begin
           read_reg(16'h094, result);
           check(!result.error, "ADAPT_STATUS in the first released clock");
+        end
+        8: begin
+          read_reg(16'h158, result);
+          check(!result.error, "DESKEW_MAP in the first released clock");
+        end
+        9: begin
+          longint start;
+          start = cycle;
+          write_reg(16'h008, 32'h2, result);
+          expect_ok(result, "retrain in the first released clock");
+          tick();
+          check(retrains_since(start) == 1, "retrain in the first released clock not requested");
         end
         default: begin
           write_reg(16'h008, 32'h1, result);
@@ -1141,6 +1325,10 @@ module tb_jj_regs;
     expect_active(RegAdaptCtrl, 32'h51B5, "loaded at release");
     expect_active(27, 32'h1234, "loaded at release");
     expect_active(RegLeak, 32'hA_BCDE, "loaded at release");
+    expect_read(16'h100, 32'h1234_5678, "readback");
+    expect_read(16'h10C, 32'h0003_0201, "readback");
+    expect_active(RegTimingCfg, 32'h1234_5678, "loaded at release");
+    expect_active(34, 32'h0003_0201, "loaded at release");
     write_reg(16'h040, 32'h44, result);
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after core reset");
@@ -1152,9 +1340,12 @@ module tb_jj_regs;
     write_reg(16'h044, 32'h2, result);
     write_reg(16'h05C, 32'hA975, result);
     write_reg(16'h064, 32'h0, result);
+    write_reg(16'h100, 32'h1010_2759, result);
+    write_reg(16'h10C, 32'h0780_8080, result);
     write_reg(16'h008, 32'h1, result);
     tick();
     expect_active(RegAdaptCtrl, 32'h2, "returned to reset value");
+    expect_active(RegTimingCfg, 32'h1010_2759, "returned to reset value");
   endtask
 
   // accesses in the first clock after an APB reset
@@ -1167,9 +1358,12 @@ module tb_jj_regs;
     write_reg(16'h020, 32'h2, result);
     write_reg(16'h048, 32'h0123_0045, result);
     write_reg(16'h044, 32'h0000_2096, result);
+    write_reg(16'h118, 32'h0ABC_0DEF, result);
+    write_reg(16'h120, 32'h0000_2105, result);
     write_reg(16'h008, 32'h1, result);
     write_reg(16'h020, 32'h6, result);
     write_reg(16'h050, 32'h0000_1111, result);
+    write_reg(16'h110, 32'h0102_0304, result);
     apb(1, coef_addr(3, 1, 64 + 7), 32'hFFFE_0000, 4'hF, result);
     expect_ok(result, "NEXT write");
 
@@ -1201,6 +1395,22 @@ module tb_jj_regs;
             "LEAK written at presetn release, error %0d after %0d waits", result.error, result.waits
             ));
       end
+      4: begin
+        read_reg(16'h118, result);
+        check(!result.error && result.rdata == 32'h0ABC_0DEF && result.waits > 0, $sformatf(
+              "SEQ_THRESH1 presented at presetn release gave %h after %0d waits",
+              result.rdata,
+              result.waits
+              ));
+      end
+      5: begin
+        longint start;
+        start = cycle;
+        write_reg(16'h008, 32'h2, result);
+        check(!result.error && result.waits > 0, "retrain presented at presetn release");
+        tick();
+        check(retrains_since(start) == 1, "retrain presented at presetn release not requested");
+      end
       default: begin
         read_reg(coef_addr(3, 1, 64 + 7), result);
         check(!result.error && result.rdata == 32'hFFFE_0000, $sformatf(
@@ -1216,6 +1426,9 @@ module tb_jj_regs;
     expect_read(16'h064, access == 3 ? 32'h0001_2345 : 32'h0, "LEAK after the release");
     expect_read(16'h018, access == 3 ? 32'h1 : 32'h0, "flag after the release");
     expect_read(16'h014, 32'h0, "mask cleared");
+    expect_read(16'h118, 32'h0ABC_0DEF, "shadow reloaded");
+    expect_read(16'h120, 32'h2105, "shadow reloaded");
+    expect_read(16'h110, 32'h1008_0410, "uncommitted write lost");
     write_reg(16'h040, 32'h21, result);
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after APB reset");
@@ -1227,6 +1440,13 @@ module tb_jj_regs;
     expect_active(RegStepTime, 32'h0123_0045, "kept by commit after APB reset");
     expect_active(RegAdaptCtrl, 32'h2096, "kept by commit after APB reset");
     expect_active(RegLeak, access == 3 ? 32'h0001_2345 : 32'h0, "committed after APB reset");
+    expect_active(37, 32'h0ABC_0DEF, "kept by commit after APB reset");
+    expect_active(RegDeskewCfg, 32'h2105, "kept by commit after APB reset");
+    expect_active(35, 32'h1008_0410, "kept by commit after APB reset");
+    write_reg(16'h118, 32'h0666_1000, result);
+    write_reg(16'h120, 32'h0000_4008, result);
+    write_reg(16'h064, 32'h0, result);
+    write_reg(16'h008, 32'h1, result);
   endtask
 
   // commit presented while the core reset is due
@@ -1248,6 +1468,202 @@ module tb_jj_regs;
     check(cfg_hold == 1'b1, "refused commit left the shadows committed");
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after refused commit");
+  endtask
+
+  // retrain requests seen since a given clock
+  function automatic int retrains_since(longint from);
+    int count;
+    count = 0;
+    foreach (retrain_cycles[index]) if (retrain_cycles[index] >= from) count++;
+    return count;
+  endfunction
+
+  // COMMIT.retrain pulse, its strobe rule and its refusal around a core reset
+  task automatic test_retrain();
+    result_t result;
+    longint  start;
+    settle();
+
+    start = cycle;
+    write_reg(16'h008, 32'h2, result);
+    expect_ok(result, "retrain write");
+    tick();
+    check(retrains_since(start) == 1, $sformatf(
+          "%0d retrain requests for one write", retrains_since(start)));
+    if (retrains_since(start) == 1) begin
+      check(retrain_cycles[$] == result.done_cycle, $sformatf(
+            "retrain request in clock %0d, access clock %0d", retrain_cycles[$], result.done_cycle
+            ));
+    end
+    expect_read(16'h018, 32'h0, "retrain leaves the shadows committed");
+
+    start = cycle;
+    apb(1, 16'h008, 32'h2, 4'hE, result);
+    expect_ok(result, "retrain write without pstrb[0]");
+    apb(1, 16'h008, 32'h1, 4'hF, result);
+    expect_ok(result, "commit without retrain");
+    read_reg(16'h008, result);
+    check(!result.error && result.rdata == 0, "COMMIT read");
+    tick();
+    check(retrains_since(start) == 0, "retrain request without a write of 1 with pstrb[0]");
+
+    start = cycle;
+    write_reg(16'h004, 32'h0000_0041, result);
+    write_reg(16'h008, 32'h3, result);
+    expect_ok(result, "commit with retrain");
+    tick();
+    check(retrains_since(start) == 1, "commit with retrain gave no single request");
+    expect_active(1, 32'h41, "committed with retrain");
+    expect_read(16'h018, 32'h0, "committed with retrain");
+
+    // refused in the warning clock and while the core reset is asserted
+    start = cycle;
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    tick();
+    tick();
+    check(core_rst_warn && core_rst_n, "warning clock not where expected");
+    write_reg(16'h008, 32'h2, result);
+    check(result.error, "retrain accepted while the core reset was due");
+    cover_retrain_refused += result.error;
+    write_reg(16'h008, 32'h2, result);
+    check(result.error && !core_rst_n, "retrain accepted in the core reset");
+    cover_retrain_refused += result.error;
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    tick();
+    write_reg(16'h008, 32'h2, result);
+    check(result.error, "retrain in the first clock after rst_n rises accepted");
+    cover_retrain_refused += result.error;
+    check(retrains_since(start) == 0, "retrain request from a refused write");
+    tick();
+    check(core_rst_n && !core_rst_warn, "core not released where expected");
+    start = cycle;
+    write_reg(16'h008, 32'h2, result);
+    expect_ok(result, "retrain after the release");
+    tick();
+    check(retrains_since(start) == 1, "no retrain request after the release");
+    write_reg(16'h004, 32'h0000_0020, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the CTRL reset value");
+  endtask
+
+  // new event bits of IRQ_STATUS with masks and the event-over-clear rule
+  task automatic force_link_event(int index, bit value);
+    case (index)
+      2: force_link_up = value;
+      3: force_link_down = value;
+      default: force_fail = value;
+    endcase
+  endtask
+
+  task automatic test_link_irq();
+    result_t result;
+    event_percent = 0;
+    repeat (3) tick();
+    write_reg(16'h014, 32'h0, result);
+    write_reg(16'h010, 32'h1F, result);
+    expect_read(16'h010, 32'h0, "cleared status");
+
+    for (int index = 2; index < NumEvents; index++) begin
+      // masked event sets the status only
+      tick();
+      force_link_event(index, 1'b1);
+      tick();
+      force_link_event(index, 1'b0);
+      repeat (2) tick();
+      check(irq == 1'b0, $sformatf("irq from masked event %0d", index));
+      expect_read(16'h010, 32'(1 << index), "masked event status");
+
+      write_reg(16'h014, 32'(1 << index), result);
+      repeat (2) tick();
+      check(irq == 1'b1, $sformatf("no irq after unmasking event %0d", index));
+      write_reg(16'h014, 32'(~(1 << index)), result);
+      repeat (2) tick();
+      check(irq == 1'b0, $sformatf("irq with event %0d masked again", index));
+      write_reg(16'h014, 32'h1F, result);
+
+      // clear in the access clock of a new event of the same bit
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = 1'b1;
+      paddr   = 16'h010;
+      pwdata  = 32'h1F;
+      pstrb   = 4'hF;
+      force_link_event(index, 1'b1);
+      tick();
+      penable = 1'b1;
+      force_link_event(index, 1'b0);
+      check(pready && !pslverr, "clear did not complete in its access clock");
+      tick();
+      end_transfer();
+      tick();
+      expect_read(16'h010, 32'(1 << index), "event wins over clear");
+      check(irq == 1'b1, $sformatf("irq dropped after event %0d met its clear", index));
+
+      // clear with pstrb[0] low keeps the bit
+      apb(1, 16'h010, 32'h1F, 4'hE, result);
+      expect_ok(result, "clear without pstrb[0]");
+      expect_read(16'h010, 32'(1 << index), "clear without pstrb[0]");
+      write_reg(16'h010, 32'(1 << index), result);
+      expect_read(16'h010, 32'h0, "cleared");
+      repeat (2) tick();
+      check(irq == 1'b0, $sformatf("irq after clearing event %0d", index));
+      write_reg(16'h014, 32'h0, result);
+    end
+    event_percent = 5;
+  endtask
+
+  // new configuration under every strobe pattern, committed, then the reset values
+  task automatic test_link_registers();
+    result_t result;
+    settle();
+    for (int index = RegTimingCfg; index <= RegDeskewCfg; index++) begin
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        logic [31:0] previous;
+        logic [31:0] data;
+        logic [31:0] mask;
+        previous = m_shadow[regs[index].shadow];
+        data = $urandom;
+        mask = byte_mask(4'(strobe)) & regs[index].writable;
+        apb(1, regs[index].offset | 16'($urandom % 4), data, 4'(strobe), result);
+        expect_ok(result, $sformatf("%s write with strobes %h", regs[index].name, strobe));
+        expect_read(regs[index].offset, (previous & ~mask) | (data & mask), "strobed write");
+      end
+      apb(1, regs[index].offset, 32'hFFFF_FFFF, 4'hF, result);
+      expect_read(regs[index].offset, regs[index].writable, "reserved bits read 0");
+      expect_active(index, regs[index].reset, "active before commit");
+    end
+    write_reg(16'h004, 32'h0000_007F, result);
+    expect_read(16'h004, 32'h7F, "every CTRL field");
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the new configuration");
+    tick();
+    for (int index = RegTimingCfg; index <= RegDeskewCfg; index++) begin
+      expect_active(index, regs[index].writable, "committed");
+    end
+    expect_active(1, 32'h7F, "committed");
+
+    // status registers are read-only and core-backed
+    for (int index = RegSeqStatus; index <= RegDeskewSkew; index++) begin
+      apb(1, regs[index].offset, $urandom, 4'hF, result);
+      check(result.error, $sformatf("write to %s accepted", regs[index].name));
+      apb(1, regs[index].offset, $urandom, 4'h0, result);
+      check(result.error, $sformatf("write without strobes to %s accepted", regs[index].name));
+      for (int read = 0; read < 10; read++) read_reg(regs[index].offset, result);
+    end
+
+    for (int index = RegTimingCfg; index <= RegDeskewCfg; index++) begin
+      write_reg(regs[index].offset, regs[index].reset, result);
+    end
+    write_reg(16'h004, 32'h0000_0020, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the reset values");
+    tick();
+    for (int index = RegTimingCfg; index <= RegDeskewCfg; index++) begin
+      expect_active(index, regs[index].reset, "after the new registers");
+    end
+    expect_active(1, regs[1].reset, "after the new registers");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1289,18 +1705,24 @@ module tb_jj_regs;
       case ($urandom % 6)
         0: addr = 16'($urandom % 16'h8000);
         1: addr = 16'h001C;
-        2: addr = 16'h0044 + 16'(4 * ($urandom % 15));
+        2:
+        addr = ($urandom % 2) ? 16'h0044 + 16'(4 * ($urandom % 15)) : 16'h0100 + 16'(4 * ($urandom % 28));
         default: addr = regs[$urandom%NumRegs].offset;
       endcase
       if ($urandom % 4 == 0) data = data & 32'h0000_00FF;
     end else if (op < 38) begin
       addr  = 16'h0008;
       write = ($urandom % 8 != 0);
-      data  = ($urandom % 8 == 0) ? 32'($urandom) : 32'h1;
+      case ($urandom % 8)
+        0: data = 32'($urandom);
+        1: data = 32'h2;
+        2: data = 32'h3;
+        default: data = 32'h1;
+      endcase
     end else if (op < 44) begin
       addr  = 16'h0010;
       write = 1;
-      data  = 32'($urandom % 4);
+      data  = 32'($urandom % 32);
     end else begin
       int kind, pair, tap;
       kind = ($urandom % 8 == 0) ? 5 + $urandom % 3 : $urandom % 5;
@@ -1403,13 +1825,16 @@ module tb_jj_regs;
     test_w1c_collision();
     test_uncommitted();
     test_adapt_registers();
+    test_link_registers();
+    test_link_irq();
+    test_retrain();
     for (int delay = 0; delay < 7; delay++) begin
       test_core_abort(0, delay);
       test_core_abort(1, delay);
     end
     for (int delay = 0; delay < 5; delay++) test_apb_abort(delay);
-    for (int access = 0; access < 6; access ++) test_first_after_core(access);
-    for (int access = 0; access < 4; access ++) test_first_after_apb(access);
+    for (int access = 0; access < 10; access ++) test_first_after_core(access);
+    for (int access = 0; access < 6; access ++) test_first_after_apb(access);
     test_commit_at_warn();
     random_traffic(NumRandom);
     compare_storage();
@@ -1420,11 +1845,15 @@ module tb_jj_regs;
              cover_hold, cover_core_abort, cover_apb_abort);
     $display("coverage: W1C collisions %0d, rogue answers %0d, core pulses %0d, APB pulses %0d",
              cover_w1c_collision, u_ffe_model.rogues, core_pulses, apb_pulses);
-    $display("coverage: trellis enable changes %0d", cover_trellis_change);
+    $display("coverage: trellis enable changes %0d, auto mode changes %0d", cover_trellis_change,
+             cover_auto_change);
+    $display("coverage: retrain requests %0d, refused %0d, link event collisions %0d",
+             cover_retrain, cover_retrain_refused, cover_link_collision);
     check(
         cover_w1c_collision > 0 && cover_core_abort > 0 && cover_apb_abort > 0 &&
           cover_hold > 0 && u_ffe_model.rogues > 0 && core_pulses > 0 && apb_pulses > 0 &&
-          cover_trellis_change > 0,
+          cover_trellis_change > 0 && cover_auto_change > 0 && cover_retrain > 0 &&
+          cover_retrain_refused > 0 && cover_link_collision > 0,
         "a required case was never reached");
     if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     $display("PASS: %0d checks, %0d clocks", checks, cycle);
