@@ -36,7 +36,9 @@ File                                            Coverage
                                                 training sequences, every clock against the model
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
-                                                read, held configuration, phase code through resets, irq
+                                                read, held configuration, phase code through resets, irq,
+                                                startup failures, retrain and their events in automatic
+                                                mode without a far end
 ``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
                                                 model's own arithmetic against direct implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement

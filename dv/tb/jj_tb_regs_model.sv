@@ -44,11 +44,29 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrPhaseCode = 16'h008C;
   localparam logic [15:0] AddrPathBreaks = 16'h0090;
   localparam logic [15:0] AddrAdaptStatus = 16'h0094;
+  localparam logic [15:0] AddrTimingCfg = 16'h0100;
+  localparam logic [15:0] AddrSeqCfg = 16'h0104;
+  localparam logic [15:0] AddrSeqTimeout0 = 16'h0108;
+  localparam logic [15:0] AddrSeqTimeout1 = 16'h010C;
+  localparam logic [15:0] AddrSeqDwell = 16'h0110;
+  localparam logic [15:0] AddrSeqThresh0 = 16'h0114;
+  localparam logic [15:0] AddrSeqThresh1 = 16'h0118;
+  localparam logic [15:0] AddrSeqAgc = 16'h011C;
+  localparam logic [15:0] AddrDeskewCfg = 16'h0120;
+  localparam logic [15:0] AddrSeqStatus = 16'h0140;
+  localparam logic [15:0] AddrSeqCount = 16'h0144;
+  localparam logic [15:0] AddrLinkTime = 16'h0148;
+  localparam logic [15:0] AddrTimingStatus = 16'h014C;
+  localparam logic [15:0] AddrMse01 = 16'h0150;
+  localparam logic [15:0] AddrMse23 = 16'h0154;
+  localparam logic [15:0] AddrDeskewMap = 16'h0158;
+  localparam logic [15:0] AddrDeskewSkew = 16'h015C;
 
   localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
-  localparam int NumShadows = 19;
+  localparam int NumShadows = 28;
+  localparam int NumEvents = 5;
 
   typedef enum int {
     ShCtrl      = 0,
@@ -69,7 +87,16 @@ package jj_tb_regs_model;
     ShStepNext  = 15,
     ShStepDfe   = 16,
     ShStepDc    = 17,
-    ShLeak      = 18
+    ShLeak      = 18,
+    ShTimingCfg = 19,
+    ShSeqCfg    = 20,
+    ShTimeout0  = 21,
+    ShTimeout1  = 22,
+    ShSeqDwell  = 23,
+    ShThresh0   = 24,
+    ShThresh1   = 25,
+    ShSeqAgc    = 26,
+    ShDeskewCfg = 27
   } shadow_e;
 
   localparam logic [15:0] ShadowAddr[NumShadows] = '{
@@ -91,11 +118,20 @@ package jj_tb_regs_model;
       AddrStepNext,
       AddrStepDfe,
       AddrStepDc,
-      AddrLeak
+      AddrLeak,
+      AddrTimingCfg,
+      AddrSeqCfg,
+      AddrSeqTimeout0,
+      AddrSeqTimeout1,
+      AddrSeqDwell,
+      AddrSeqThresh0,
+      AddrSeqThresh1,
+      AddrSeqAgc,
+      AddrDeskewCfg
   };
 
   localparam logic [31:0] ShadowMask[NumShadows] = '{
-      32'h0000_001F,  // CTRL
+      32'h0000_007F,  // CTRL
       32'h0000_0007,  // ALIGN
       32'h0000_0FFF,  // PAIR_MAP
       32'h0000_7777,  // SKEW
@@ -113,11 +149,20 @@ package jj_tb_regs_model;
       32'h0000_FFFF,  // STEP_NEXT
       32'h0000_FFFF,  // STEP_DFE
       32'h0000_FFFF,  // STEP_DC
-      32'h000F_FFFF  // LEAK
+      32'h000F_FFFF,  // LEAK
+      32'hFFFF_FFFF,  // TIMING_CFG
+      32'h01FF_FFFF,  // SEQ_CFG
+      32'hFFFF_FFFF,  // SEQ_TIMEOUT0
+      32'hFFFF_FFFF,  // SEQ_TIMEOUT1
+      32'hFFFF_FFFF,  // SEQ_DWELL
+      32'hFFFF_FFFF,  // SEQ_THRESH0
+      32'hFFFF_FFFF,  // SEQ_THRESH1
+      32'h0000_03FF,  // SEQ_AGC
+      32'h0000_FF0F  // DESKEW_CFG
   };
 
   localparam logic [31:0] ShadowReset[NumShadows] = '{
-      32'h0000_0000,
+      32'h0000_0020,  // automatic mode
       32'h0000_0000,
       32'h0000_00E4,
       32'h0000_0000,
@@ -135,7 +180,16 @@ package jj_tb_regs_model;
       32'h0000_ECA8,
       32'h0000_A975,
       32'h0000_0000,
-      32'h0001_0000
+      32'h0001_0000,
+      32'h1010_2759,  // kp 9 and 7, ki 5 and 2, rho 16, gear time 16
+      32'h0010_443A,  // window 10, persistence 3, steps 4, retrain windows 4, data count 16
+      32'h1080_FF10,  // gain 16, echo 255, timing 128, align 16
+      32'h0780_8080,  // reference 128, decision 128, attempt 1920
+      32'h1008_0410,  // echo dwell 16, gain settle 4, overload settle 8, hold-off 16
+      32'h028F_0666,  // timing 1638, reference 655
+      32'h0666_1000,  // retrain 4096, signal 1638
+      32'h0000_0040,
+      32'h0000_4008  // window 8, minimum correlation 64
   };
 
   // CTRL fields
@@ -144,6 +198,8 @@ package jj_tb_regs_model;
   localparam int CtrlAgcEn = 2;
   localparam int CtrlDcEn = 3;
   localparam int CtrlLocOk = 4;
+  localparam int CtrlAuto = 5;
+  localparam int CtrlTimingEn = 6;
 
   // ---------------------------------------------------------------------------
   // Seeded generator
@@ -274,17 +330,17 @@ package jj_tb_regs_model;
   } kind_e;
 
   class jj_regs_model;
-    int          variant;
-    logic [31:0] shadow        [NumShadows];
-    logic [31:0] active        [NumShadows];
-    bit          uncommitted;
-    bit          cfg_hold;
-    tri_e        irq_status    [         2];
-    logic [ 1:0] irq_mask;
+    int                   variant;
+    logic [         31:0] shadow        [NumShadows];
+    logic [         31:0] active        [NumShadows];
+    bit                   uncommitted;
+    bit                   cfg_hold;
+    tri_e                 irq_status    [ NumEvents];
+    logic [NumEvents-1:0] irq_mask;
 
-    int          coef          [      8192];
-    bit          coef_alt_valid[      8192];
-    int          coef_alt      [      8192];
+    int                   coef          [      8192];
+    bit                   coef_alt_valid[      8192];
+    int                   coef_alt      [      8192];
 
     function new(int variant_index);
       variant = variant_index;
@@ -299,7 +355,7 @@ package jj_tb_regs_model;
       end
       uncommitted = 1'b0;
       cfg_hold    = 1'b0;
-      irq_status  = '{Bit0, Bit0};
+      irq_status  = '{default: Bit0};
       irq_mask    = '0;
       coef_reset();
     endfunction
@@ -330,7 +386,7 @@ package jj_tb_regs_model;
 
     function void apb_reset_assert();
       uncommitted = 1'b0;
-      irq_status  = '{Bit0, Bit0};
+      irq_status  = '{default: Bit0};
       irq_mask    = '0;
     endfunction
 
@@ -354,7 +410,9 @@ package jj_tb_regs_model;
         AddrIrqStatus: return KindIrqStatus;
         AddrIrqMask: return KindIrqMask;
         AddrId, AddrStatus, AddrShadowState, AddrOvlFlags, AddrOvlEvents,
-        AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus:
+        AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus,
+        AddrSeqCount, AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
+        AddrDeskewSkew:
         return KindReadOnly;
         default: return KindUnmapped;
       endcase
@@ -365,7 +423,9 @@ package jj_tb_regs_model;
       word = addr & 16'hFFFC;
       if (word[15]) return 1'b1;
       return word inside {AddrCommit, AddrStatus, AddrOvlFlags, AddrOvlEvents, AddrGainCode,
-                          AddrPathBreaks, AddrAdaptStatus};
+                          AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus, AddrSeqCount,
+                          AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
+                          AddrDeskewSkew};
     endfunction
 
     function logic [31:0] id_value();
@@ -395,12 +455,16 @@ package jj_tb_regs_model;
       cfg_hold    = 1'b0;
     endfunction
 
+    function bit retrain_requested(logic [31:0] data, logic [3:0] strb);
+      return strb[0] && data[1];
+    endfunction
+
     function void write_irq_status(logic [31:0] data, logic [3:0] strb);
-      for (int b = 0; b < 2; b++) if (strb[0] && data[b]) irq_status[b] = Bit0;
+      for (int b = 0; b < NumEvents; b++) if (strb[0] && data[b]) irq_status[b] = Bit0;
     endfunction
 
     function void write_irq_mask(logic [31:0] data, logic [3:0] strb);
-      if (strb[0]) irq_mask = data[1:0];
+      if (strb[0]) irq_mask = data[NumEvents-1:0];
     endfunction
 
     function void write_coef(int key, int value);

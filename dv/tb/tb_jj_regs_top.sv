@@ -168,66 +168,73 @@ module tb_jj_regs_top
   // Model state and histories
   // ---------------------------------------------------------------------------
 
-  jj_regs_model                               model;
-  jj_rng                                      rng;
+  jj_regs_model                                model;
+  jj_rng                                       rng;
 
-  tri_e                                       hist_status              [  HistSize] [2];
-  logic         [         1:0]                hist_mask                [  HistSize];
-  bit                                         hist_cfg_hold            [  HistSize];
-  logic         [NumPairs-1:0][GainCodeW-1:0] hist_gain                [  HistSize];
-  logic         [         6:0]                hist_phase               [  HistSize];
-  bit                                         hist_rx_valid            [  HistSize];
-  bit                                         hist_loc_ok              [  HistSize];
-  bit                                         hist_running             [  HistSize];
-  int                                         hist_ovl_events          [  HistSize];
-  int                                         hist_ovl_flags           [  HistSize];
+  tri_e                                        hist_status              [  HistSize] [NumEvents];
+  logic         [NumEvents-1:0]                hist_mask                [  HistSize];
+  logic         [RxStatusW-1:0]                hist_rx_status           [  HistSize];
+  bit                                          hist_cfg_hold            [  HistSize];
+  logic         [ NumPairs-1:0][GainCodeW-1:0] hist_gain                [  HistSize];
+  logic         [          6:0]                hist_phase               [  HistSize];
+  bit                                          hist_rx_valid            [  HistSize];
+  bit                                          hist_loc_ok              [  HistSize];
+  bit                                          hist_running             [  HistSize];
+  int                                          hist_ovl_events          [  HistSize];
+  int                                          hist_ovl_flags           [  HistSize];
 
-  logic         [        31:0]                last_shadow              [NumShadows];
-  logic         [        31:0]                last_active              [NumShadows];
-  bit                                         last_uncommitted;
+  logic         [         31:0]                last_shadow              [NumShadows];
+  logic         [         31:0]                last_active              [NumShadows];
+  bit                                          last_uncommitted;
 
   // running path
-  bit                                         run_now_last = 1'b0;
-  bit                                         running = 1'b0;
-  int                                         run_start_low = Never;
-  int                                         run_start_high = Never;
-  int                                         run_stop = 0;
-  bit                                         trellis_last = 1'b0;
-  int                                         trellis_change = 0;
-  bit                                         loc_expect_last = 1'b0;
-  int                                         loc_change = 0;
+  bit                                          run_now_last = 1'b0;
+  bit                                          running = 1'b0;
+  int                                          run_start_low = Never;
+  int                                          run_start_high = Never;
+  int                                          run_stop = 0;
+  bit                                          trellis_last = 1'b0;
+  int                                          trellis_change = 0;
+  bit                                          loc_expect_last = 1'b0;
+  int                                          loc_change = 0;
 
   // gain codes
-  bit                                         gain_known               [  NumPairs];
-  logic         [         4:0]                gain_value               [  NumPairs];
-  int                                         gain_change = 0;
-  logic         [        39:0]                gain_inputs_last = '0;
+  bit                                          gain_known               [  NumPairs];
+  logic         [          4:0]                gain_value               [  NumPairs];
+  int                                          gain_change = 0;
+  logic         [         39:0]                gain_inputs_last = '0;
 
   // phase target
-  logic         [         7:0]                phase_target_last = '0;
-  int                                         phase_change = 0;
+  logic         [          7:0]                phase_target_last = '0;
+  int                                          phase_change = 0;
 
   // path breaks
-  int                                         path_breaks_low = 0;
-  bit                                         path_breaks_known = 1'b1;
+  int                                          path_breaks_low = 0;
+  bit                                          path_breaks_known = 1'b1;
 
   // overload prediction, in sample index of the running path
-  bit                                         ovl_predict = 1'b0;
-  int                                         ovl_latency = -1;
-  int                                         ovl_count                [  NumPairs];
-  int                                         ovl_ends_q               [         $];
-  int                                         ovl_over_q               [         $];
-  int                                         ovl_events_model = 0;
-  int                                         ovl_flags_model = 0;
-  bit                                         ovl_unknown = 1'b0;
+  bit                                          ovl_predict = 1'b0;
+  int                                          ovl_latency = -1;
+  int                                          ovl_count                [  NumPairs];
+  int                                          ovl_ends_q               [         $];
+  int                                          ovl_over_q               [         $];
+  int                                          ovl_events_model = 0;
+  int                                          ovl_flags_model = 0;
+  bit                                          ovl_unknown = 1'b0;
+
+  // The sequencer has run since the last core reset, so the path is not predicted
+  // and its status, counts and the startup failure event are read back instead.
+  bit                                          seq_ran = 1'b0;
+  // the timing loop may have moved its frequency integrator
+  bit                                          timing_may_run = 1'b0;
 
   // coverage of the cases that matter
-  int                                         n_core_refused = 0;
-  int                                         n_interrupted = 0;
-  int                                         n_coef_ok = 0;
-  int                                         n_coef_error = 0;
-  int                                         n_reads_checked = 0;
-  int                                         n_irq_checked = 0;
+  int                                          n_core_refused = 0;
+  int                                          n_interrupted = 0;
+  int                                          n_coef_ok = 0;
+  int                                          n_coef_error = 0;
+  int                                          n_reads_checked = 0;
+  int                                          n_irq_checked = 0;
 
   function automatic int hist_index(int n);
     return ((n % HistSize) + HistSize) % HistSize;
@@ -268,6 +275,8 @@ module tb_jj_regs_top
       ovl_ends_q.delete();
       ovl_over_q.delete();
       for (int p = 0; p < NumPairs; p++) ovl_count[p] = 0;
+      seq_ran        = 1'b0;
+      timing_may_run = 1'b0;
     end
     if (n == core_rise + 3) model.core_release_load(last_uncommitted, last_shadow);
     if (n == apb_fall + 3) model.apb_reset_assert();
@@ -275,7 +284,7 @@ module tb_jj_regs_top
 
     // interrupt events of cycle n - 1, applied after any W1C of that clock
     if (!apb_in_reset(n) && !apb_in_reset(n - 1) && !core_blocked(n - 1)) begin
-      if (ovl_unknown) begin
+      if (ovl_unknown || seq_ran) begin
         if (model.irq_status[0] != Bit1) model.irq_status[0] = BitX;
       end else if (ovl_latency >= 0) begin
         while (ovl_ends_q.size() > 0 && ovl_ends_q[0] + ovl_latency < n - 1) begin
@@ -295,6 +304,8 @@ module tb_jj_regs_top
       event_possible = 1'b0;
       for (int d = 1; d <= 4; d++) event_possible |= hist_rx_valid[hist_index(n-d)];
       if (event_possible && model.irq_status[1] != Bit1) model.irq_status[1] = BitX;
+      // No test lets an attempt reach the trellis phase, so link-up and link-down stay clear.
+      if (seq_ran && model.irq_status[4] != Bit1) model.irq_status[4] = BitX;
     end
     if (apb_in_reset(n)) model.apb_reset_assert();
 
@@ -317,12 +328,26 @@ module tb_jj_regs_top
     hist_phase[i]      = phase_code;
     hist_rx_valid[i]   = rx_valid;
     hist_loc_ok[i]     = rx_status[0];
-    hist_running[i]    = running;
-    hist_ovl_events[i] = ovl_unknown ? -1 : ovl_events_model;
-    hist_ovl_flags[i]  = ovl_unknown ? -1 : ovl_flags_model;
+    hist_running[i]    = running || seq_ran;
+    hist_ovl_events[i] = (ovl_unknown || seq_ran) ? -1 : ovl_events_model;
+    hist_ovl_flags[i]  = (ovl_unknown || seq_ran) ? -1 : ovl_flags_model;
+    hist_rx_status[i]  = rx_status;
+
+    // automatic mode from the active set, after the synchronizers have refilled
+    if (model.ctrl_bit(
+            CtrlAuto
+        ) && !model.cfg_hold && link_enable && !core_in_reset(
+            n
+        ) && !sync_settling(
+            n
+        )) begin
+      seq_ran = 1'b1;
+    end
+    if ((seq_ran || model.ctrl_bit(CtrlTimingEn)) && !master_select) timing_may_run = 1'b1;
+    if (seq_ran) path_breaks_known = 1'b0;
 
     // the path runs from the second clock after a commit that sets run
-    running_next       = run_now_last;
+    running_next = run_now_last;
     if (running_next && !running) begin
       if (n <= core_rise + 8) begin
         run_start_low  = core_rise + 3;
@@ -365,6 +390,8 @@ module tb_jj_regs_top
       if (core_in_reset(n)) begin
         gain_known[p] = 1'b1;
         gain_value[p] = 5'd16;
+      end else if (seq_ran) begin
+        gain_known[p] = 1'b0;
       end else if (model.gain_ovr_enable()) begin
         gain_known[p] = 1'b1;
         gain_value[p] = model.gain_ovr_code(p);
@@ -418,7 +445,7 @@ module tb_jj_regs_top
     end else begin
       irq_known  = 1'b1;
       irq_expect = 1'b0;
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < NumEvents; b++) begin
         if (hist_mask[hist_index(n-1)][b]) begin
           if (hist_status[hist_index(n-1)][b] == Bit1) irq_expect = 1'b1;
           else if (hist_status[hist_index(n-1)][b] == BitX) irq_known = 1'b0;
@@ -434,7 +461,9 @@ module tb_jj_regs_top
     end
 
     // rx_valid
-    if (!running) begin
+    if (seq_ran) begin
+      expect_valid = BitX;
+    end else if (!running) begin
       if (core_in_reset(n) && n >= core_fall + 4) expect_valid = Bit0;
       else expect_valid = (n < run_stop + 3 || sync_settling(n)) ? BitX : Bit0;
     end else if (trellis_last && trellis_change < run_start_low) begin
@@ -457,9 +486,11 @@ module tb_jj_regs_top
            ));
 
     // rx_status
-    if (rx_status[7:1] !== '0)
-      fail($sformatf("rx_status 0x%02x has reserved or idle bits set", rx_status));
-    if (n >= loc_change + 3 && !sync_settling(n) && rx_status[0] !== loc_expect_last)
+    if (rx_status[7:5] !== '0) fail($sformatf("rx_status 0x%02x has reserved bits set", rx_status));
+    if (!seq_ran && !sync_settling(n) && rx_status[4:1] !== '0)
+      fail($sformatf("rx_status 0x%02x shows a sequencer phase or failure in test mode", rx_status
+           ));
+    if (!seq_ran && n >= loc_change + 3 && !sync_settling(n) && rx_status[0] !== loc_expect_last)
       fail($sformatf("rx_status.loc_rcvr_ok %b, expected %b", rx_status[0], loc_expect_last));
 
     // gain codes
@@ -635,8 +666,9 @@ module tb_jj_regs_top
           fail($sformatf("%s, STATUS.cfg_hold expected %b", describe(t), hold_a));
       end
       AddrIrqStatus: begin
-        if (t.rdata[31:2] !== '0) fail($sformatf("%s, IRQ_STATUS reserved bits", describe(t)));
-        for (int b = 0; b < 2; b++) begin
+        if (t.rdata[31:NumEvents] !== '0)
+          fail($sformatf("%s, IRQ_STATUS reserved bits", describe(t)));
+        for (int b = 0; b < NumEvents; b++) begin
           tri_e now_bit;
           tri_e before_bit;
           now_bit    = hist_status[hist_index(t.done)][b];
@@ -647,7 +679,7 @@ module tb_jj_regs_top
         end
       end
       AddrIrqMask: begin
-        if (t.rdata !== {30'b0, model.irq_mask})
+        if (t.rdata !== 32'(model.irq_mask))
           fail($sformatf("%s, expected IRQ_MASK 0x%0x", describe(t), model.irq_mask));
       end
       AddrShadowState: begin
@@ -700,6 +732,45 @@ module tb_jj_regs_top
         for (int d = 0; d < 4; d++) if (hist_running[hist_index(t.done-d)]) stopped = 1'b0;
         if (stopped && t.rdata[2] !== 1'b0)
           fail($sformatf("%s, ADAPT_STATUS.ref_locked set while the path is stopped", describe(t)));
+      end
+      AddrSeqStatus: begin
+        if ((t.rdata & 32'hFF00_F0E0) !== '0)
+          fail($sformatf("%s, SEQ_STATUS reserved bits set", describe(t)));
+        // phase, loc_rcvr_ok and fail of the setup clock reach rx_status one clock later
+        for (int d = 0; d < 3; d++) begin
+          logic [RxStatusW-1:0] port;
+          port    = hist_rx_status[hist_index(t.done-d)];
+          cand[d] = {27'b0, port[4], port[0], port[3:1]};
+        end
+        if (!live_match(t.rdata, 32'h1F, cand))
+          fail($sformatf(
+               "%s, SEQ_STATUS phase, loc_rcvr_ok or fail differ from rx_status", describe(t)));
+        if (!seq_ran && t.rdata[23:8] !== '0)
+          fail($sformatf("%s, SEQ_STATUS counts without a sequencer run", describe(t)));
+      end
+      AddrSeqCount, AddrLinkTime: begin
+        if (!seq_ran && t.rdata !== '0)
+          fail($sformatf("%s, expected 0 without a sequencer run since the core reset", describe(t)
+               ));
+      end
+      AddrTimingStatus: begin
+        if (t.rdata[31:21] !== '0 && t.rdata[31:21] !== '1)
+          fail($sformatf("%s, TIMING_STATUS not sign extended", describe(t)));
+        if (!timing_may_run && t.rdata !== '0)
+          fail($sformatf("%s, frequency integrator moved without the timing loop", describe(t)));
+      end
+      AddrMse01, AddrMse23: begin
+        // estimator sums of random samples, only the transfer itself is checked
+      end
+      AddrDeskewMap: begin
+        if ((t.rdata & 32'hFFFE_F000) !== '0)
+          fail($sformatf("%s, DESKEW_MAP reserved bits set", describe(t)));
+        if (!seq_ran && t.rdata[16] !== 1'b0)
+          fail($sformatf("%s, DESKEW_MAP.found without a search", describe(t)));
+      end
+      AddrDeskewSkew: begin
+        if ((t.rdata & 32'hFFFF_8888) !== '0)
+          fail($sformatf("%s, DESKEW_SKEW reserved bits set", describe(t)));
       end
       AddrPathBreaks: begin
         if (t.rdata[31:16] !== '0) fail($sformatf("%s, PATH_BREAKS above 16 bits", describe(t)));
@@ -943,7 +1014,7 @@ module tb_jj_regs_top
   // Random traffic
   // ---------------------------------------------------------------------------
 
-  localparam int NumReadOnly = 9;
+  localparam int NumReadOnly = 17;
 
   localparam logic [15:0] ReadOnlyAddr[NumReadOnly] = '{
       AddrId,
@@ -954,7 +1025,15 @@ module tb_jj_regs_top
       AddrGainCode,
       AddrPhaseCode,
       AddrPathBreaks,
-      AddrAdaptStatus
+      AddrAdaptStatus,
+      AddrSeqStatus,
+      AddrSeqCount,
+      AddrLinkTime,
+      AddrTimingStatus,
+      AddrMse01,
+      AddrMse23,
+      AddrDeskewMap,
+      AddrDeskewSkew
   };
 
   function automatic logic [15:0] random_coef_addr(bit mapped_only);
@@ -997,17 +1076,21 @@ module tb_jj_regs_top
     ))
       0: return 16'h001C;
       1: return 16'(rng.range(16'h068, 16'h07F));
-      2: return 16'(rng.range(16'h098, 16'h7FFF));
-      default: return 16'h0098;
+      2:
+      return rng.chance(80) ? 16'(rng.range(16'h160, 16'h7FFF)) : 16'(rng.range(16'h124, 16'h13F));
+      default: return 16'(rng.range(16'h098, 16'h0FF));
     endcase
   endfunction
 
   function automatic logic [31:0] random_shadow_data(int index);
     logic [31:0] data;
     data = rng.next();
+    // Test mode only, with the timing loop off, so the path and phase code stay predictable.
     if (index == ShCtrl) begin
-      data[CtrlRun]   = rng.chance(85);
-      data[CtrlAgcEn] = rng.chance(40);
+      data[CtrlRun]      = rng.chance(85);
+      data[CtrlAgcEn]    = rng.chance(40);
+      data[CtrlAuto]     = 1'b0;
+      data[CtrlTimingEn] = 1'b0;
     end
     // Class enables stay off, so the coefficient reference holds while the link runs.
     // The lanes are checked by the adaptation tests against the bit-exact model.
@@ -1290,6 +1373,17 @@ module tb_jj_regs_top
     commit();
     read_check(AddrStatus);
     random_traffic(150);
+
+    // sequencer and link status registers around the reset
+    core_reset_in_traffic(12, 1'b1, 1'b0, AddrSeqStatus);
+    wait_core_release();
+    read_all_shadows();
+    random_traffic(100);
+    core_reset_in_traffic(30, 1'b1, 1'b1, AddrTimingStatus);
+    wait_core_release();
+    for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
+    read_all_shadows();
+    random_traffic(100);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1346,6 +1440,11 @@ module tb_jj_regs_top
     read_all_shadows();
     random_traffic(100);
     apb_reset_with_probe(4, AddrAdaptStatus);
+    random_traffic(100);
+    apb_reset_with_probe(3, AddrSeqDwell);
+    read_all_shadows();
+    random_traffic(100);
+    apb_reset_with_probe(4, AddrDeskewMap);
     random_traffic(100);
     commit();
     read_all_shadows();
@@ -1629,6 +1728,172 @@ module tb_jj_regs_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: automatic mode without a far end
+  // ---------------------------------------------------------------------------
+
+  // With an attempt limit of one unit, below the gain settle time of four units, no
+  // attempt leaves the gain phase, and every attempt ends with a startup failure.
+  localparam int Unit = 1 << SeqUnitLog2;
+  localparam logic [31:0] SeqStatusFields = 32'h00FF_0F1F;
+
+  task automatic expect_word(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, string what);
+    logic [31:0] data;
+    read_reg(addr, data);
+    if ((data & mask) !== value)
+      fail(
+          $sformatf(
+          "%s: 0x%04x read 0x%08x, expected 0x%08x under mask 0x%08x", what, addr, data, value, mask
+          ));
+  endtask
+
+  // event clock from the rise of irq, as in the overload test
+  task automatic wait_fail_event(int limit, output int event_cycle);
+    int start;
+    start       = cyc;
+    event_cycle = -1;
+    while (cyc < start + limit) begin
+      @(posedge clk);
+      if (irq) begin
+        event_cycle = cyc - 2;
+        break;
+      end
+    end
+    if (event_cycle < 0) fail($sformatf("no startup failure event within %0d clocks", limit));
+  endtask
+
+  // An attempt that starts in the clock after the enable or retrain clock fails when
+  // its count reaches L x U - 1. The event may be registered, so one clock later is accepted.
+  function automatic void expect_event_after(int event_cycle, int from, int clocks, string what);
+    if (event_cycle != from + clocks && event_cycle != from + clocks + 1)
+      fail($sformatf(
+           "%s: startup failure event in clock %0d, expected %0d or %0d",
+           what,
+           event_cycle,
+           from + clocks,
+           from + clocks + 1
+           ));
+  endfunction
+
+  task automatic clear_at(int access_cycle, logic [31:0] data);
+    xfer_t t;
+    idle_until(access_cycle - 1);
+    t       = '{default: '0};
+    t.write = 1'b1;
+    t.addr  = AddrIrqStatus;
+    t.wdata = data;
+    t.strb  = 4'hF;
+    transfer(t);
+    if (t.done != access_cycle) fail("W1C access not aligned");
+  endtask
+
+  task automatic test_startup();
+    xfer_t t;
+    int    enable_cycle;
+    int    retrain_cycle;
+    int    events[$];
+    int    event_cycle;
+
+    // test mode, where a retrain does nothing
+    start_link(32'h13, 32'h1010_1010, 32'h0);
+    write_reg(AddrCommit, 32'h2);
+    idle(20);
+    read_check(AddrSeqCount);
+    read_check(AddrSeqStatus);
+    read_check(AddrLinkTime);
+    read_check(AddrTimingStatus);
+
+    // automatic mode with an attempt limit and a hold-off of one unit each
+    write_reg(AddrSeqTimeout1, 32'h0001_8080);
+    write_reg(AddrSeqDwell, 32'h0108_0410);
+    write_reg(AddrIrqMask, 32'h1C);
+    write_reg(AddrIrqStatus, 32'h1F);
+    write_reg(AddrCtrl, 32'h20);
+    access (1'b1, AddrCommit, 32'h1, 4'hF, t);
+    enable_cycle = t.done + 1;
+    idle(100);
+    if (rx_status[4:0] !== 5'b0_001_0)
+      fail($sformatf("rx_status 0x%02x in the first attempt, expected the gain phase", rx_status));
+    expect_word(AddrSeqStatus, SeqStatusFields, 32'h0001_0001, "first attempt");
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "first attempt");
+
+    wait_fail_event(Unit + 100, event_cycle);
+    expect_event_after(event_cycle, enable_cycle, Unit, "first attempt");
+    $display("first startup failure event %0d clocks after the enabling clock",
+             event_cycle - enable_cycle);
+    events.push_back(event_cycle);
+    idle(4);
+    if (rx_status[4:0] !== 5'b1_000_0)
+      fail($sformatf("rx_status 0x%02x in the hold-off after a failure", rx_status));
+    expect_word(AddrIrqStatus, 32'h1F, 32'h10, "startup failure");
+    expect_word(AddrSeqStatus, SeqStatusFields, 32'h0001_0710, "hold-off after the attempt limit");
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h1, "one failure");
+    expect_word(AddrLinkTime, 32'hFFFF_FFFF, 32'h0, "no link-up");
+    write_reg(AddrIrqStatus, 32'h10);
+    idle(3);
+    if (irq !== 1'b0) fail("irq high after the startup failure was cleared");
+
+    // hold-off, then the next attempt, 2 U after the last failure
+    wait_fail_event(2 * Unit + 100, event_cycle);
+    if (event_cycle - events[$] != 2 * Unit)
+      fail($sformatf("failures %0d clocks apart, expected %0d", event_cycle - events[$], 2 * Unit));
+    events.push_back(event_cycle);
+    expect_word(AddrSeqStatus, SeqStatusFields, 32'h0002_0710, "second failure");
+    write_reg(AddrIrqStatus, 32'h10);
+
+    // W1C one clock after, in, and one clock before the event clock
+    for (int d = 1; d >= -1; d--) begin
+      logic [31:0] data;
+      clear_at(events[$] + 2 * Unit + d, 32'h10);
+      events.push_back(events[$] + 2 * Unit);
+      idle(4);
+      read_reg(AddrIrqStatus, data);
+      if (data[4] !== (d <= 0))
+        fail($sformatf(
+             "IRQ_STATUS.startup_fail %b after a W1C %0d clocks from the event", data[4], d));
+      write_reg(AddrIrqStatus, 32'h10);
+    end
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h5, "five failures");
+
+    // retrain in the gain phase, ignored without pstrb[0]
+    idle_until(events[$] + Unit + 200);
+    if (rx_status[3:1] !== 3'd1)
+      fail($sformatf("rx_status 0x%02x, expected the gain phase", rx_status));
+    write_reg(AddrCommit, 32'h2, 4'hE);
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h5, "retrain without pstrb[0]");
+    access (1'b1, AddrCommit, 32'h2, 4'hF, t);
+    retrain_cycle = t.done;
+    idle(4);
+    if (rx_status[4:0] !== 5'b0_000_0)
+      fail($sformatf("rx_status 0x%02x in the hold-off after a retrain", rx_status));
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0001_0005, "retrain counted");
+    expect_word(AddrSeqStatus, 32'h0000_0F1F, 32'h0000_0700, "hold-off after a retrain");
+    expect_word(AddrIrqStatus, 32'h1F, 32'h0, "retrain is not a failure");
+    wait_fail_event(2 * Unit + 100, event_cycle);
+    expect_event_after(event_cycle, retrain_cycle, 2 * Unit, "attempt after the retrain");
+    $display("startup failure event %0d clocks after the retrain clock",
+             event_cycle - retrain_cycle);
+    write_reg(AddrIrqStatus, 32'h10);
+
+    // core reset alone in mid-traffic clears the counts and restarts the sequencer
+    schedule_core_reset(cyc + 8, cyc + 20);
+    while (cyc + 1 < core_rise + 16) random_op(1'b0);
+    wait_core_release();
+    idle(20);
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "counts after the core reset");
+    expect_word(AddrSeqStatus, SeqStatusFields, 32'h0001_0001, "restart after the core reset");
+    read_all_shadows();
+
+    // APB reset alone, the sequencer keeps its attempts
+    apb_reset_with_probe(4, AddrSeqTimeout1);
+    read_all_shadows();
+    write_reg(AddrIrqMask, 32'h10);
+    wait_fail_event(Unit + 100, event_cycle);
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h1, "failure after the APB reset");
+    expect_word(AddrIrqStatus, 32'h1F, 32'h10, "failure after the APB reset");
+    random_traffic(100, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
 
@@ -1644,15 +1909,16 @@ module tb_jj_regs_top
     rng           = new(longint'(seed));
     sample_rng    = new(longint'(seed) + 64'd1000);
     model         = new(VARIANT);
-    master_select = rng.chance(50);
-    link_enable   = 1'b1;
+    master_select = (test_name == "startup") ? 1'b1 : rng.chance(50);
+    link_enable   = 1'b0;
     for (int p = 0; p < NumPairs; p++) begin
       gain_known[p] = 1'b1;
       gain_value[p] = 5'd16;
       ovl_count[p]  = 0;
     end
     foreach (hist_status[i]) begin
-      hist_status[i] = '{Bit0, Bit0};
+      hist_status[i] = '{default: Bit0};
+      hist_rx_status[i] = '0;
       hist_mask[i] = '0;
       hist_rx_valid[i] = 1'b0;
     end
@@ -1668,6 +1934,13 @@ module tb_jj_regs_top
     power_on();
     read_all_shadows();
     read_check(AddrAdaptStatus);
+
+    // CTRL resets to automatic mode, so test mode is committed before link_enable rises
+    write_reg(AddrCtrl, 32'h0);
+    commit();
+    link_enable = 1'b1;
+    idle(10);
+    for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
     case (test_name)
       "coef":       test_coefficients();
       "random":     test_random();
@@ -1677,6 +1950,7 @@ module tb_jj_regs_top
       "cfg_hold":   test_cfg_hold();
       "phase":      test_phase();
       "irq":        test_irq();
+      "startup":    test_startup();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     idle(20);
