@@ -458,8 +458,8 @@ locked     Prediction and mismatch as in verify. Observations are counted in win
 The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
 stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
 the first stopped clock. When the deskew search reports done with a valid result in clock c (section
-6.12), the generator is in acquire with a zero state and run count in clock c + 1, the first clock of the
-new map, so it locks again with that map. The window and the verify
+6.12) and ``SEQ_CFG.map_ovr`` is 0, the generator is in acquire with a zero state and run count in clock
+c + 1, the first clock of the new map, so it locks again with that map. The window and the verify
 count start at 0 on entry to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
@@ -643,10 +643,17 @@ applied from the next clock on. An invalid result changes nothing. The applied m
 identity map (``phys_l = l``, no inversion, skew 0) by the sequencer's clear request, and while the path is
 stopped they hold. ``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
 
+While the path is stopped the search is in idle. A stop ends a search in progress without a done, a
+start in a stopped clock is ignored, and a done due in a stopped clock is not reported and changes
+nothing. A clear request also ends a search in progress without a done and wins over a valid done in the
+same clock, and a start in the same clock begins a new search. A start request outside idle is ignored.
+The search is in idle in its done clock, so a start there is taken. ``DESKEW_CFG`` must not change during
+a search, because W is used during the correlation and ``min_corr`` in the done clock.
+
 The generator polynomial is that of the far end, as for the reference generator. A pair at skew s
-carries index j + s in its observation j, so delta_q grows with the skew. A search takes at least
-33 + 64 + N + 52 + 2 clocks, 407 with the default window of 256, which is small against the timeout of the
-align phase.
+carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives the
+done in clock c + 150 + N at the earliest, clock c + 406 with the default window of 256, which is small
+against the timeout of the align phase.
 
 6.13 Error and signal estimator
 -------------------------------
@@ -1200,7 +1207,7 @@ trellis     Retrain (section 12.2)                                              
 ==========  ===================================================================  ==============
 
 The align phase raises the search start request in its first clock and in the clock after every done
-without a valid result. Data windows are 64 clocks long, the first starting with the first clock of the
+without a valid result, and never when ``SEQ_CFG.map_ovr`` is 1. Data windows are 64 clocks long, the first starting with the first clock of the
 decision phase, and the count restarts with every window. Training symbols never exceed magnitude 1, so
 only coded data reaches the count.
 

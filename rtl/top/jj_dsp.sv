@@ -378,7 +378,7 @@ module jj_dsp
       .rst_n     (core_rst_n),
       .run       (run),
       .master    (master_sync),
-      .restart   (search_done && search_valid),
+      .restart   (search_done && search_valid && !ctrl.seq.map_ovr),
       .map_phys  (ctrl_eff.map_phys),
       .map_invert(ctrl_eff.map_invert),
       .skew      (ctrl_eff.skew),
