@@ -789,80 +789,81 @@ PSLVERR.
 Every register is 32 bits wide. Reserved bits read 0 and ignore writes. The domain column gives the reset
 domain, and "core" marks a core-backed location.
 
-=======  ============  ======  ======  ==============================================================
-Offset   Name          Access  Domain  Fields (reset value)
-=======  ============  ======  ======  ==============================================================
-0x000    ID            RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
-0x004    CTRL          RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0),
-                                       [5] auto (1), [6] timing_en (0)
-0x008    COMMIT        WO      core    [0] commit, [1] retrain, reads 0
-0x00C    STATUS        RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
-                                       [4] cfg_hold
-0x010    IRQ_STATUS    W1C     APB     [0] overload, [1] path_break, [2] link_up, [3] link_down,
-                                       [4] startup_fail (0)
-0x014    IRQ_MASK      RW      APB     [4:0] (0)
-0x018    SHADOW_STATE  RO      APB     [0] uncommitted
-0x020    ALIGN         RW      shadow  [2:0] delay (0)
-0x024    PAIR_MAP      RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
-                                       [11:8] invert_0..3 (0x0E4)
-0x028    SKEW          RW      shadow  [2:0] pair 0, [6:4] pair 1, [10:8] pair 2, [14:12] pair 3 (0)
-0x02C    PHASE_OVR     RW      shadow  [6:0] value, [8] enable (0)
-0x030    GAIN_OVR      RW      shadow  [4:0], [12:8], [20:16], [28:24] codes of pairs 0..3,
-                                       [31] enable (0x1010_1010)
-0x034    FREEZE        RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE, [5] DC (0)
-0x038    AGC_CFG       RW      shadow  [9:0] target (96), [15:12] win_log2 (10), [23:16] hysteresis
-                                       (8), [25:24] attack (2)
-0x03C    OVL_CFG       RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
-0x040    DC_CFG        RW      shadow  [7:0] step (16)
-0x044    ADAPT_CTRL    RW      shadow  [1:0] mode (2, decision), [2] data_mode (0), [4] FFE, [5] gain,
-                                       [6] echo, [7] NEXT, [8] DFE class enables (0),
-                                       [12] timing_hold (0), [14:13] timing_pair (0)
-0x048    STEP_TIME     RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
-0x04C    STEP_FFE      RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                       (0x7864)
-0x050    STEP_GAIN     RW      shadow  Fields as STEP_FFE (0xCA86)
-0x054    STEP_ECHO     RW      shadow  Fields as STEP_FFE (0xECA8)
-0x058    STEP_NEXT     RW      shadow  Fields as STEP_FFE (0xECA8)
-0x05C    STEP_DFE      RW      shadow  Fields as STEP_FFE (0xA975)
-0x060    STEP_DC       RW      shadow  Fields as STEP_FFE (0)
-0x064    LEAK          RW      shadow  [3:0] FFE, [7:4] gain, [11:8] echo, [15:12] NEXT, [19:16] DFE
-                                       tail (0x0001_0000), 0 for no leak
-0x080    OVL_FLAGS     RO      core    [3:0] last-window flag per pair
-0x084    OVL_EVENTS    RO      core    [15:0] overload windows, saturating
-0x088    GAIN_CODE     RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
-0x08C    PHASE_CODE    RO      POR     [6:0] live phase code
-0x090    PATH_BREAKS   RO      core    [15:0] decoder path breaks, saturating
-0x094    ADAPT_STATUS  RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
-0x100    TIMING_CFG    RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (5), [11:8] kp_trk (7),
-                                       [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (16)
-0x104    SEQ_CFG       RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
-                                       ovl_steps (4), [15:12] retrain_windows (4), [23:16]
-                                       data_count (16), [24] map_ovr (0)
-0x108    SEQ_TIMEOUT0  RW      shadow  [7:0] gain (16), [15:8] echo (255), [23:16] timing (128),
-                                       [31:24] align (16)
-0x10C    SEQ_TIMEOUT1  RW      shadow  [7:0] reference (128), [15:8] decision (128), [31:16] attempt
-                                       (1920)
-0x110    SEQ_DWELL     RW      shadow  [7:0] echo_dwell (16), [15:8] gain_settle (4), [23:16]
-                                       ovl_settle (8), [31:24] holdoff (16)
-0x114    SEQ_THRESH0   RW      shadow  [15:0] timing (1638), [31:16] reference (655)
-0x118    SEQ_THRESH1   RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
-0x11C    SEQ_AGC       RW      shadow  [9:0] master_target (64)
-0x120    DESKEW_CFG    RW      shadow  [3:0] win_log2 (8), [15:8] min_corr (64)
-0x140    SEQ_STATUS    RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
-                                       [23:16] attempts
-0x144    SEQ_COUNT     RO      core    [15:0] failures, [31:16] retrains, saturating
-0x148    LINK_TIME     RO      core    [31:0] clocks from leaving idle to the last link-up
-0x14C    TIMING_STATUS RO      core    [21:0] frequency integrator f, sign extended
-0x150    MSE_01        RO      core    [15:0] pair 0, [31:16] pair 1
-0x154    MSE_23        RO      core    [15:0] pair 2, [31:16] pair 3
-0x158    DESKEW_MAP    RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found
-0x15C    DESKEW_SKEW   RO      core    [14:0] applied skews in the SKEW layout
-=======  ============  ======  ======  ==============================================================
+=======  =============  ======  ======  ==============================================================
+Offset   Name           Access  Domain  Fields (reset value)
+=======  =============  ======  ======  ==============================================================
+0x000    ID             RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
+0x004    CTRL           RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0),
+                                        [5] auto (1), [6] timing_en (0)
+0x008    COMMIT         WO      core    [0] commit, [1] retrain, reads 0
+0x00C    STATUS         RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
+                                        [4] cfg_hold
+0x010    IRQ_STATUS     W1C     APB     [0] overload, [1] path_break, [2] link_up, [3] link_down,
+                                        [4] startup_fail (0)
+0x014    IRQ_MASK       RW      APB     [4:0] (0)
+0x018    SHADOW_STATE   RO      APB     [0] uncommitted
+0x020    ALIGN          RW      shadow  [2:0] delay (0)
+0x024    PAIR_MAP       RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
+                                        [11:8] invert_0..3 (0x0E4)
+0x028    SKEW           RW      shadow  [2:0] pair 0, [6:4] pair 1, [10:8] pair 2, [14:12] pair 3 (0)
+0x02C    PHASE_OVR      RW      shadow  [6:0] value, [8] enable (0)
+0x030    GAIN_OVR       RW      shadow  [4:0], [12:8], [20:16], [28:24] codes of pairs 0..3,
+                                        [31] enable (0x1010_1010)
+0x034    FREEZE         RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE, [5] DC (0)
+0x038    AGC_CFG        RW      shadow  [9:0] target (96), [15:12] win_log2 (10), [23:16] hysteresis
+                                        (8), [25:24] attack (2)
+0x03C    OVL_CFG        RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
+0x040    DC_CFG         RW      shadow  [7:0] step (16)
+0x044    ADAPT_CTRL     RW      shadow  [1:0] mode (2, decision), [2] data_mode (0), [4] FFE, [5] gain,
+                                        [6] echo, [7] NEXT, [8] DFE class enables (0),
+                                        [12] timing_hold (0), [14:13] timing_pair (0)
+0x048    STEP_TIME      RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
+0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
+                                        (0x7864)
+0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
+0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xECA8)
+0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xECA8)
+0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xA975)
+0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
+0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, [11:8] echo, [15:12] NEXT, [19:16] DFE
+                                        tail (0x0001_0000), 0 for no leak
+0x080    OVL_FLAGS      RO      core    [3:0] last-window flag per pair
+0x084    OVL_EVENTS     RO      core    [15:0] overload windows, saturating
+0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
+0x08C    PHASE_CODE     RO      POR     [6:0] live phase code
+0x090    PATH_BREAKS    RO      core    [15:0] decoder path breaks, saturating
+0x094    ADAPT_STATUS   RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
+0x100    TIMING_CFG     RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (5), [11:8] kp_trk (7),
+                                        [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (16)
+0x104    SEQ_CFG        RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
+                                        ovl_steps (4), [15:12] retrain_windows (4), [23:16]
+                                        data_count (16), [24] map_ovr (0)
+0x108    SEQ_TIMEOUT0   RW      shadow  [7:0] gain (16), [15:8] echo (255), [23:16] timing (128),
+                                        [31:24] align (16)
+0x10C    SEQ_TIMEOUT1   RW      shadow  [7:0] reference (128), [15:8] decision (128), [31:16] attempt
+                                        (1920)
+0x110    SEQ_DWELL      RW      shadow  [7:0] echo_dwell (16), [15:8] gain_settle (4), [23:16]
+                                        ovl_settle (8), [31:24] holdoff (16)
+0x114    SEQ_THRESH0    RW      shadow  [15:0] timing (1638), [31:16] reference (655)
+0x118    SEQ_THRESH1    RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
+0x11C    SEQ_AGC        RW      shadow  [9:0] master_target (64)
+0x120    DESKEW_CFG     RW      shadow  [3:0] win_log2 (8), [15:8] min_corr (64)
+0x140    SEQ_STATUS     RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
+                                        [23:16] attempts
+0x144    SEQ_COUNT      RO      core    [15:0] failures, [31:16] retrains, saturating
+0x148    LINK_TIME      RO      core    [31:0] clocks from leaving idle to the last link-up
+0x14C    TIMING_STATUS  RO      core    [21:0] frequency integrator f, sign extended
+0x150    MSE_01         RO      core    [15:0] pair 0, [31:16] pair 1
+0x154    MSE_23         RO      core    [15:0] pair 2, [31:16] pair 3
+0x158    DESKEW_MAP     RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found
+0x15C    DESKEW_SKEW    RO      core    [14:0] applied skews in the SKEW layout
+=======  =============  ======  ======  ==============================================================
 
 In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
 ``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
 Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
-automatic mode only, in its access clock, and needs ``pstrb[0]``. ``DESKEW_MAP.found`` is 1 once a valid
+automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit, it is refused with
+PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due. ``DESKEW_MAP.found`` is 1 once a valid
 search result has been applied since the last clear request. The step tables and leak shifts are read by
 the engine as the active configuration, so they change only with a commit.
 
@@ -1167,7 +1168,8 @@ effect at the edge that ends clock c.
   (0 acts as 1), the attempt fails with code 7. It takes priority over a phase timeout, and both take
   priority over the exit of the phase.
 * **Failure.** The sequencer moves to the hold-off, sets the fail flag (``rx_status[4]``), stores the code
-  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event.
+  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event in
+  the clock in which the attempt fails.
 * **Hold-off.** The path is stopped and the phase reads idle. After ``SEQ_DWELL.holdoff`` x U clocks (0
   acts as 1 unit) a new attempt starts. The fail flag is 0 in a hold-off that follows a retrain.
 * **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail rule
@@ -1185,26 +1187,26 @@ units an attempt ends within 1,966,080 clocks, inside 2^21.
 Each exit is evaluated in every clock of its phase. "The estimator shows" means the results held in the
 clock, of a window that ended in the current phase.
 
-==========  ===================================================================  ==============
-Phase       Exit condition                                                       Next phase
-==========  ===================================================================  ==============
-gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  echo (master),
-            clocks (0 acts as 1 unit). The settle count is 0 in the first clock  timing (slave)
+==========  ======================================================================  ==============
+Phase       Exit condition                                                          Next phase
+==========  ======================================================================  ==============
+gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U      echo (master),
+            clocks (0 acts as 1 unit). The settle count is 0 in the first clock     timing (slave)
             of the phase and in every clock whose codes differ from those of
             the clock before, and it must reach gain_settle x U - 1.
-echo        n >= ``SEQ_DWELL.echo_dwell`` x U - 1, and the estimator shows       timing
+echo        n >= ``SEQ_DWELL.echo_dwell`` x U - 1, and the estimator shows          timing
             sig_p >= ``SEQ_THRESH1.signal`` on every pair (far-end energy)
-timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair     align
-align       The reference generator is locked and a valid search result has     reference
+timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair        align
+align       The reference generator is locked and a valid search result has         reference
             been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
             reference generator is locked
-reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair  decision
+reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair     decision
             and the reference generator is locked
-decision    The far end sends coded data: within one data window, the count of  trellis
+decision    The far end sends coded data: within one data window, the count of      trellis
             clocks in which some pair has abs(d_p) >= 192 reaches
             ``SEQ_CFG.data_count`` (0 acts as 1)
-trellis     Retrain (section 12.2)                                               hold-off
-==========  ===================================================================  ==============
+trellis     Retrain (section 12.2)                                                  hold-off
+==========  ======================================================================  ==============
 
 The align phase raises the search start request in its first clock and in the clock after every done
 without a valid result, and never when ``SEQ_CFG.map_ovr`` is 1. Data windows are 64 clocks long, the first starting with the first clock of the
@@ -1241,7 +1243,8 @@ since the sequencer left idle in ``LINK_TIME`` (the count is 0 in the first gain
 across hold-offs), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts
 since the sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
 shows ``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and the
-fail flag of clock c.
+fail flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is first
+selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``.
 
 12.5 Proof
 ----------

@@ -8,12 +8,8 @@
 // package helpers take whole words, and each caller uses only some bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/*.sv"
 
-// training-sequence seeds serve the deskew lock search, which is not built yet
+// training-sequence seeds describe the far end's transmitter, and the receiver locks from data
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/jj_trellis_pkg.sv" -match "*TsgSeed*"
-
-// slicer input and tentative decisions feed the timing loop and monitor, not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*slicer_input*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/jj_dsp.sv" -match "*tentative*"
 
 // power-on reset releases the domain synchronizers, which sample it as data
 lint_off -rule SYNCASYNCNET -file "*rtl/wrap/jj_reset_sync.sv"
