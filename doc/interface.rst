@@ -431,7 +431,9 @@ power-on reset only, so neither reset alone moves the sampling clock.
 The reference generator rebuilds the far end's training sequence (section 8.3) from the tentative
 decisions and supplies the reference symbol r_p[k] of every physical pair. It runs the polynomial of
 the far end, so a master (synchronized ``master_select`` = 1) runs the slave polynomial and a slave the
-master polynomial. Pair map, inversion and skew are those of ``PAIR_MAP`` and ``SKEW``.
+master polynomial. Pair map, inversion and skew are those in use by the pair map (section 6.6), so
+``PAIR_MAP`` and ``SKEW`` in test mode or with ``SEQ_CFG.map_ovr`` = 1, and the applied search result
+otherwise.
 
 Let m0 be ``PAIR_MAP.phys_0`` and u0 = -1 when ``PAIR_MAP.invert_0`` is 1, +1 otherwise. The
 observation of sample j is o[j] = u0 * b_m0[j], taken in clock c0 + j + 9, and it belongs to sequence
@@ -566,7 +568,7 @@ clock). f saturates at +-(2^21 - 1), which is about +-0.125 step per clock or +-
 0.0256 step per clock of a 200 ppm offset.
 
 **Detector.** With d[k] the slicer input of pair p (section 6.5), a[k] its feedback symbol phi[k], and
-rho = ``TIMING_CFG.rho``, where p is the timing pair held in clock c0 + k + 9 for both d[k] and d[k-1]:
+rho = ``TIMING_CFG.rho`` (unsigned), where p is the timing pair held in clock c0 + k + 9 for both d[k] and d[k-1]:
 
 * ``u[k] = d[k] * a[k-1] - d[k-1] * a[k] + rho * a[k]^2`` (exact, within 15 bits)
 
@@ -622,7 +624,8 @@ lock       Each pair q keeps a run count of consecutive nonzero observations (an
            moves to correlate. When neither qualifies, the search stays in lock with every
            run count cleared.
 correlate  The generator runs on from the locked state, one step per observation, so that
-           observation j of pair m carries index n = j of the generator frame. For every
+           observation j of pair m carries index n = j of the generator frame, and the
+           observations of pair m in lock give the sequence before index 0. For every
            physical pair q, logical pair l and offset delta from -6 to +6, the correlator
            ``C[q][l][delta]`` accumulates ``b_q[j] * g_l[j + delta]`` over N = 2^W
            observations, where g_l is the symbol of logical pair l after each step of the
@@ -1155,7 +1158,7 @@ effect at the edge that ends clock c.
 
 * **Enable.** The sequencer is enabled while ``CTRL.auto`` is 1, the synchronized ``link_enable`` is 1 and
   ``STATUS.cfg_hold`` is 0. When it is not enabled, or the synchronized ``master_select`` differs from its
-  value at the start of the attempt, it moves to idle from any state.
+  value in the clock that started the attempt, it moves to idle from any state.
 * **Attempt start.** From idle while enabled, or in the last clock of the hold-off, it moves to the gain
   phase. That clock, in which the path is still stopped, raises the preset request (section 6.10), the
   map clear request (section 6.12) and the window restart request (section 6.13), and the attempt count of
@@ -1177,6 +1180,10 @@ effect at the edge that ends clock c.
   ``SEQ_COUNT.retrains``. It is not a failure.
 * **Phase entry.** Every move from one phase to another raises the window restart request.
 
+When several rules apply in one clock, the first of this order wins: the attempt limit, the phase
+timeout, an overload failure (section 12.4), a retrain, the exit of the phase. A gain-down request
+applies together with an exit.
+
 The attempt limit bounds the time from the start of an attempt to the trellis phase or a failure to L x U
 clocks, and the formal proof checks exactly this bound (section 12.5). With the default limit of 1920
 units an attempt ends within 1,966,080 clocks, inside 2^21.
@@ -1184,7 +1191,8 @@ units an attempt ends within 1,966,080 clocks, inside 2^21.
 12.3 Phase exits
 ----------------
 
-Each exit is evaluated in every clock of its phase. "The estimator shows" means the results held in the
+Each exit is evaluated in every clock of its phase, on the values held in that clock (a hit of the data
+detector counts in its own clock). "The estimator shows" means the results held in the
 clock, of a window that ended in the current phase.
 
 ==========  ======================================================================  ==============
@@ -1218,7 +1226,8 @@ only coded data reaches the count.
 
 **Overload.** From the phase after the gain phase on, the gain code is held and the sequencer handles
 overload within the phase. The persistence count K counts consecutive overload windows that end with an
-overload event (section 6.1). A window end without an event clears it. When K reaches
+overload event (section 6.1), and it reaches a value in the clock of that event. A window end without an
+event clears it. When K reaches
 ``SEQ_CFG.ovl_persist`` (0 acts as 1), K restarts and one of the following applies:
 
 * if a pair flagged in ``OVL_FLAGS`` has gain code 0, the attempt fails with code 8;

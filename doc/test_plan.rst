@@ -125,7 +125,8 @@ A trace in automatic mode (``CTRL.auto`` = 1) has three more columns, listed bel
 clock in which ``link_enable`` is first 1 at the port, after the configuration has been written and
 committed, and column 0 counts clocks from there, because the path starts and stops with the sequencer.
 Columns 1 to 8 hold the port values in every clock, also while the path is stopped. The model replays
-columns 1 to 8, 29 and 30, and compares every other column.
+columns 1 to 8, 22, 23, 29 and 30, and compares every other column. ``master_select`` must be stable
+for at least two clocks before the first line, so the synchronized value is known from the start.
 
 =======  ==================================================================================
 Column   Contents
