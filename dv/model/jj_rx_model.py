@@ -39,6 +39,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_decoder_model as decoder  # noqa: E402
+import jj_timing_model as timing  # noqa: E402
 
 # -----------------------------------------------------------------------------
 # Variant figures
@@ -147,12 +148,29 @@ REG_GAIN_CODE    = 0x088
 REG_PHASE_CODE   = 0x08C
 REG_PATH_BREAKS  = 0x090
 REG_ADAPT_STATUS = 0x094
+REG_TIMING_CFG   = 0x100
+REG_SEQ_CFG      = 0x104
+REG_SEQ_TIMEOUT0 = 0x108
+REG_SEQ_TIMEOUT1 = 0x10C
+REG_SEQ_DWELL    = 0x110
+REG_SEQ_THRESH0  = 0x114
+REG_SEQ_THRESH1  = 0x118
+REG_SEQ_AGC      = 0x11C
+REG_DESKEW_CFG   = 0x120
+REG_SEQ_STATUS   = 0x140
+REG_SEQ_COUNT    = 0x144
+REG_LINK_TIME    = 0x148
+REG_TIMING_STATUS = 0x14C
+REG_MSE_01       = 0x150
+REG_MSE_23       = 0x154
+REG_DESKEW_MAP   = 0x158
+REG_DESKEW_SKEW  = 0x15C
 
 COEF_BASE        = 0x8000
 
 # shadowed registers: (writable mask, reset value)
 SHADOW = {
-    REG_CTRL:      (0x0000_001F, 0x0000_0000),
+    REG_CTRL:      (0x0000_007F, 0x0000_0020),
     REG_ALIGN:     (0x0000_0007, 0x0000_0000),
     REG_PAIR_MAP:  (0x0000_0FFF, 0x0000_00E4),
     REG_SKEW:      (0x0000_7777, 0x0000_0000),
@@ -171,13 +189,27 @@ SHADOW = {
     REG_STEP_DFE:   (0x0000_FFFF, 0x0000_A975),
     REG_STEP_DC:    (0x0000_FFFF, 0x0000_0000),
     REG_LEAK:       (0x000F_FFFF, 0x0001_0000),
+    REG_TIMING_CFG:   (0xFFFF_FFFF, 0x1010_2759),
+    REG_SEQ_CFG:      (0x01FF_FFFF, 0x0010_443A),
+    REG_SEQ_TIMEOUT0: (0xFFFF_FFFF, 0x1080_FF10),
+    REG_SEQ_TIMEOUT1: (0xFFFF_FFFF, 0x0780_8080),
+    REG_SEQ_DWELL:    (0xFFFF_FFFF, 0x1008_0410),
+    REG_SEQ_THRESH0:  (0xFFFF_FFFF, 0x028F_0666),
+    REG_SEQ_THRESH1:  (0xFFFF_FFFF, 0x0666_1000),
+    REG_SEQ_AGC:      (0x0000_03FF, 0x0000_0040),
+    REG_DESKEW_CFG:   (0x0000_FF0F, 0x0000_4008),
 }
 
 # registers that the trace gives per clock
 PER_CLOCK_WORDS = (REG_CTRL, REG_ADAPT_CTRL, REG_FREEZE)
 
 READ_ONLY = {REG_ID, REG_STATUS, REG_SHADOW_STATE, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE,
-             REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS}
+             REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS, REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME,
+             REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23, REG_DESKEW_MAP, REG_DESKEW_SKEW}
+
+# live registers of the sequencer and its units, which regs.txt cannot place in time
+LIVE_AUTO = (REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME, REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23,
+             REG_DESKEW_MAP, REG_DESKEW_SKEW)
 
 CLASSES = ("ffe", "gain", "echo", "next", "dfe")
 
@@ -359,7 +391,7 @@ class RegisterFile:
         if address == REG_IRQ_STATUS:
             return True
         if address == REG_IRQ_MASK:
-            self.irq_mask = data & 0x3
+            self.irq_mask = data & 0x1F
             return True
         return False
 
@@ -391,7 +423,7 @@ class RegisterFile:
             return True, False, self.uncommitted
         if address == REG_IRQ_MASK:
             return True, False, self.irq_mask
-        if address in (REG_STATUS, REG_PHASE_CODE, REG_ADAPT_STATUS):
+        if address in (REG_STATUS, REG_PHASE_CODE, REG_ADAPT_STATUS) + LIVE_AUTO:
             return False, False, 0
         if address in (REG_IRQ_STATUS, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE, REG_PATH_BREAKS):
             # live words hold their stopped values until the path runs
@@ -405,20 +437,8 @@ class RegisterFile:
         return True, True, 0
 
 
-def parse_regs(path, variant):
-    """Replay regs.txt. Returns (config, coefficients, read_report).
-
-    config and coefficients are those active when the path starts. Writes
-    after the start may change CTRL, ADAPT_CTRL, FREEZE and the coefficients,
-    which the trace gives clock by clock, so they are not applied here. A
-    later commit that changes any other active register is refused, because
-    the model cannot place it in time.
-    """
-    registers = RegisterFile(variant)
-    report = {"checked": 0, "unchecked": 0, "mismatches": []}
-    started = False
-    start_coefficients = None
-    start_active = None
+def _regs_lines(path):
+    """(line number, kind, address, data) of every command of regs.txt."""
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), start=1):
         line = raw.split("#", 1)[0].strip()
         if not line:
@@ -426,9 +446,7 @@ def parse_regs(path, variant):
         fields = line.split()
         kind = fields[0].upper()
         try:
-            if kind == "W" and len(fields) == 3:
-                address, data = int(fields[1], 16), int(fields[2], 16)
-            elif kind == "R" and len(fields) == 3:
+            if kind in ("W", "R") and len(fields) == 3:
                 address, data = int(fields[1], 16), int(fields[2], 16)
             elif kind == "C" and len(fields) == 2:
                 address, data = int(fields[1], 16), None
@@ -436,7 +454,51 @@ def parse_regs(path, variant):
                 raise ValueError
         except ValueError:
             raise ValueError(f"{path}:{number}: cannot parse {raw!r}") from None
+        yield number, kind, address, data
 
+
+def _check_read(registers, report, number, address, data):
+    modelled, _, expected = registers.read(address)
+    if not modelled:
+        report["unchecked"] += 1
+        return
+    report["checked"] += 1
+    if expected != data:
+        report["mismatches"].append(
+            f"regs.txt line {number}: read 0x{address:04X} expects 0x{data:08X}, model 0x{expected:08X}")
+
+
+def replay_regs(path, variant):
+    """Active words and coefficients after the whole of regs.txt, and the read report.
+
+    This is the view of an automatic-mode run, whose regs.txt holds the
+    configuration written and committed before the trace starts.
+    """
+    registers = RegisterFile(variant)
+    report = {"checked": 0, "unchecked": 0, "mismatches": []}
+    for number, kind, address, data in _regs_lines(path):
+        if kind == "W":
+            registers.write(address, data)
+        elif kind == "R":
+            _check_read(registers, report, number, address, data)
+    coefficients = {name: value.copy() for name, value in registers.coefficients.items()}
+    return dict(registers.active), coefficients, report
+
+
+def replay_test_regs(path, variant):
+    """Active words and coefficients when the path starts in test mode, and the read report.
+
+    Writes after the start may change CTRL, ADAPT_CTRL, FREEZE and the
+    coefficients, which the trace gives clock by clock, so they are not
+    applied here. A later commit that changes any other active register is
+    refused, because the model cannot place it in time.
+    """
+    registers = RegisterFile(variant)
+    report = {"checked": 0, "unchecked": 0, "mismatches": []}
+    started = False
+    start_coefficients = None
+    start_active = None
+    for number, kind, address, data in _regs_lines(path):
         if kind == "W":
             if started and (address & 0xFFFC) >= COEF_BASE:
                 continue
@@ -455,18 +517,20 @@ def parse_regs(path, variant):
                     raise ValueError(f"{path}:{number}: a commit while the path runs changes {', '.join(changed)}, "
                                      "which the model holds fixed")
         elif kind == "R":
-            modelled, _, expected = registers.read(address)
-            if not modelled:
-                report["unchecked"] += 1
-                continue
-            report["checked"] += 1
-            if expected != data:
-                report["mismatches"].append(
-                    f"regs.txt line {number}: read 0x{address:04X} expects 0x{data:08X}, "
-                    f"model 0x{expected:08X}")
+            _check_read(registers, report, number, address, data)
     if not started:
         raise ValueError(f"{path}: no commit sets CTRL.run, so the path never runs")
-    return decode_config(start_active), start_coefficients, report
+    return start_active, start_coefficients, report
+
+
+def parse_regs(path, variant):
+    """Replay regs.txt of a test-mode run. Returns (config, coefficients, read_report).
+
+    config and coefficients are those active when the path starts (see
+    replay_test_regs()).
+    """
+    active, coefficients, report = replay_test_regs(path, variant)
+    return decode_config(active), coefficients, report
 
 
 # -----------------------------------------------------------------------------
@@ -724,6 +788,18 @@ def phase_codes(n, initial, config):
                 code = (code - 1) % PHASE_STEPS
         codes[clock] = code
     return codes
+
+
+def path_phase_codes(n, initial, config, words, master):
+    """Phase code per clock, from the timing loop where CTRL.timing_en runs it on a slave."""
+    loop_en = per_clock(config.get("timing_en", 0), n)
+    if master or config["phase_ovr_en"] or not np.any(loop_en):
+        return phase_codes(n, initial, config)
+    fields = config.get("timing_fields") or timing.timing_fields(SHADOW[REG_TIMING_CFG][1])
+    pair = int(np.asarray(config["timing_pair"]).reshape(-1)[0])
+    codes = timing.phase_trace(n, initial, 0, 0, loop_en, words["d"][:, pair], words["phi"][:, pair], fields,
+                               master)
+    return np.array(codes, dtype=np.int64)
 
 
 # -----------------------------------------------------------------------------
@@ -1346,7 +1422,7 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         "gain_code": gains["codes"], "overload_event": gains["overload_event"],
         "ovl_flags": gains["ovl_flags"], "ovl_events": gains["ovl_events"],
         "rx": rx, "valid": valid, "path_break": path_break, "path_breaks": path_breaks,
-        "pga": pga, "phase": phase_codes(n, phase_initial, config), "latency": latency,
+        "pga": pga, "phase": path_phase_codes(n, phase_initial, config, words, master), "latency": latency,
         "coefficients": final, "engine": use_engine,
     })
     return result
@@ -1466,17 +1542,28 @@ COL_WRITE_WORD = 22
 COL_WRITE_DATA = 23
 COL_CHECKSUMS  = slice(24, 29)
 NO_WRITE       = -1
+CTRL_AUTO      = 5
+CTRL_TIMING_EN = 6
 
 
-def read_trace(path):
+def trace_columns(path):
+    """Column count of the first clock line of a trace."""
+    for raw in pathlib.Path(path).read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            return len(line.split())
+    raise ValueError(f"{path}: no clocks in the trace")
+
+
+def read_trace(path, columns=TRACE_COLUMNS):
     rows = []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), start=1):
         line = raw.split("#", 1)[0].strip()
         if not line:
             continue
         fields = line.split()
-        if len(fields) != TRACE_COLUMNS:
-            raise ValueError(f"{path}:{number}: {len(fields)} columns, {TRACE_COLUMNS} expected")
+        if len(fields) != columns:
+            raise ValueError(f"{path}:{number}: {len(fields)} columns, {columns} expected")
         try:
             rows.append([int(field) for field in fields])
         except ValueError:
@@ -1530,6 +1617,7 @@ def trace_config(trace, config):
     merged = dict(config)
     merged["before"] = {field: config[field] for field in CONTROL_FIELDS}
     merged.update(decode_words(trace[:, COL_CTRL], trace[:, COL_ADAPT_CTRL], trace[:, COL_FREEZE]))
+    merged["timing_en"] = (trace[:, COL_CTRL] >> CTRL_TIMING_EN) & 1
     return merged
 
 
@@ -1605,15 +1693,25 @@ def run_case(case_dir, variant, limit=10, check=False, master=None):
         if meta_variant != variant:
             raise ValueError(f"{meta_path} is for variant {meta_variant}, not {variant}")
 
-    config, coefficients, regs = parse_regs(case_dir / "regs.txt", variant)
-    trace = read_trace(case_dir / "trace.txt")
+    return replay_test(case_dir / "trace.txt", case_dir / "regs.txt", variant, limit, check,
+                       case_master(case_dir, master))
+
+
+def replay_test(trace_path, regs_path, variant, limit=10, check=False, master=None):
+    """Replay a 29-column test-mode trace against its regs.txt and return the report."""
+    active, coefficients, regs = replay_test_regs(regs_path, variant)
+    config = decode_config(active)
+    config["timing_fields"] = timing.timing_fields(active[REG_TIMING_CFG])
+    trace = read_trace(trace_path)
     config = trace_config(trace, config)
     writes = trace_writes(trace, variant)
-    role = case_master(case_dir, master)
+    role = master
     if role is None:
         modes = np.append(config["mode"], config["before"]["mode"])
         if np.any(modes == MODE_REFERENCE):
             raise ValueError("reference mode needs master_select, found neither in meta.json nor on the command line")
+        if np.any(config["timing_en"]):
+            raise ValueError("CTRL.timing_en needs master_select, found neither in meta.json nor on the command line")
         role = 1
     result = simulate(trace[:, COL_ADC], trace[:, COL_TX], config, coefficients, variant,
                       phase_initial=int(trace[0, COL_PHASE]), check=check, writes=writes, master=role)
@@ -1648,6 +1746,10 @@ def print_report(report, stream=sys.stdout):
 # Command line
 # -----------------------------------------------------------------------------
 def main(argv=None):
+    argv = list(sys.argv[1:] if argv is None else argv)
+    if argv and argv[0] == "replay":
+        import jj_auto_model
+        return jj_auto_model.main(argv[1:])
     parser = argparse.ArgumentParser(description="Compare a test case trace with the bit-exact model.")
     parser.add_argument("--variant", required=True, choices=sorted(FIGURES))
     parser.add_argument("--case", required=True, help="folder holding regs.txt and trace.txt")

@@ -1,0 +1,715 @@
+#!/usr/bin/env python3
+# =============================================================================
+# jj_auto_model.py
+# Automatic-mode receive path with the startup sequencer
+# =============================================================================
+"""Bit-exact receive path in automatic mode (CTRL.auto = 1).
+
+Whole trace::
+
+    result = run_auto(adc, tx, link_enable, master_select, registers, variant="edge",
+                      writes=None, retrains=(), coefficients=None, phase_initial=0)
+
+adc [n, 4], tx [n, 4], link_enable [n] and master_select [n] are the port
+values of every clock of the trace, from the clock in which link_enable is
+first 1 at the port. registers maps every shadowed offset to its active word
+(rm.SHADOW offsets, as returned by jj_rx_model.replay_regs()). writes maps a
+clock to the APB coefficient writes stored in it, [(class name, pair, index,
+value)], retrains lists the clocks of COMMIT.retrain writes, coefficients are
+those held in clock 0 (reset values when None), and phase_initial is the
+phase code held in clock 0.
+
+The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
+"rx_status", "checksums" [n, 5], "seq_phase" (the phase held, 8 for the
+hold-off), "running", and "attempts", a list of dicts with the first clock
+c0, the number of clocks the path ran and the failure code or None.
+"""
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import jj_decoder_model as decoder  # noqa: E402
+import jj_deskew_model as deskew  # noqa: E402
+import jj_rx_model as rm  # noqa: E402
+import jj_seq_model as seq  # noqa: E402
+import jj_timing_model as timing  # noqa: E402
+
+SYNC_STAGES  = 2
+SEARCH_AGE   = 9
+DETECTOR_AGE = 10
+SAMPLE_PAD   = 256
+TAIL_ROWS    = rm.DFE_TAPS + 4
+
+
+def _clip(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
+def map_of_registers(config):
+    return {"phys": [int(v) for v in config["map_phys"]], "invert": [int(v) for v in config["map_invert"]],
+            "skew": [int(v) for v in config["skew"]]}
+
+
+def reference_sources_of(current):
+    """(logical pair, sign) that supplies r_p of every physical pair, or None."""
+    sources = []
+    for physical in range(rm.NUM_PAIRS):
+        logical = next((pair for pair in range(rm.NUM_PAIRS) if current["phys"][pair] == physical), None)
+        sources.append(None if logical is None else (logical, -1 if current["invert"][logical] else 1))
+    return sources
+
+
+# -----------------------------------------------------------------------------
+# Path of one attempt
+# -----------------------------------------------------------------------------
+class Path:
+    """Sample buffers and pipeline state of the path from one start to its stop."""
+
+    def __init__(self, block, length, master):
+        self.block = block
+        variant = block.variant
+        fig = rm.figures(variant)
+        self.taps = fig["echo_taps"]
+        self.first = fig["dfe_first"]
+        self.post = decoder.variant_figures(variant)["post"]
+        self.master = master
+        rows = SAMPLE_PAD + length + TAIL_ROWS
+        self.rows = rows
+        self.r = -1
+        pad = SAMPLE_PAD
+
+        # sample buffers, sample k at row pad + k
+        self.source = np.zeros((rows, rm.SOURCE_COLUMNS), dtype=np.int64)
+        self.source_flat = self.source.reshape(-1)
+        self.x = self.source[:, rm.SOURCE_X:rm.SOURCE_X + rm.NUM_PAIRS]
+        self.txp = self.source[:, rm.SOURCE_T:rm.SOURCE_T + rm.NUM_PAIRS]
+        end = min(length, block.n - block.clock_now)
+        self.txp[pad:pad + end] = block.tx[block.clock_now:block.clock_now + end]
+        pairs_of = np.array([[(pair + 1 + path) % rm.NUM_PAIRS for path in range(rm.NEXT_PATHS)]
+                             for pair in range(rm.NUM_PAIRS)])
+        self.txn = self.txp[:, pairs_of]
+        self.v = self.source[:, rm.SOURCE_V:rm.SOURCE_V + rm.NUM_PAIRS]
+        self.phi = self.source[:, rm.SOURCE_PHI:rm.SOURCE_PHI + rm.NUM_PAIRS]
+        shape = (rows, rm.NUM_PAIRS)
+        self.re = np.zeros(shape, dtype=np.int64)
+        self.rn = np.zeros(shape, dtype=np.int64)
+        self.z = np.zeros(shape, dtype=np.int64)
+        self.y = np.zeros(shape, dtype=np.int64)
+        self.d = np.zeros(shape, dtype=np.int64)
+        self.b = np.zeros(shape, dtype=np.int64)
+        self.e = np.zeros(shape, dtype=np.int64)
+        self.tail_acc = np.zeros(shape, dtype=np.int64)
+        self.head_acc = np.zeros(shape, dtype=np.int64)
+        self.y_log = np.zeros((length, rm.NUM_PAIRS), dtype=np.int64)
+        self.fd = np.zeros((length, rm.NUM_PAIRS, self.post), dtype=np.int64)
+        self.trellis = np.zeros(length, dtype=bool)
+        self.dc = np.zeros(rm.NUM_PAIRS, dtype=np.int64)
+        self.zero_sign = np.zeros(rm.NUM_PAIRS, dtype=np.int64)
+
+        # front-end windows
+        self.ovl_count = [0] * rm.NUM_PAIRS
+        self.agc_sum = [0] * rm.NUM_PAIRS
+
+        # reference generator, timing detector and deskew FIFO clears
+        self.generator = rm.ReferenceGenerator(master)
+        self.cleared = [0] * rm.NUM_PAIRS
+        self.map_before = None
+        self.u = 0
+        self.dwell = 0
+        self.stage_before = 0
+        self.ctl_before = None
+        self.lock_before = 0
+
+    # -- overload window of sample r - 2, visible in clock r
+    def overload(self, r):
+        block = self.block
+        sample = r - 2
+        if sample < 0:
+            return False, False, None
+        adc = block.adc[block.c0 + sample]
+        for pair in range(rm.NUM_PAIRS):
+            value = int(adc[pair])
+            if value == -512 or value == 511:
+                self.ovl_count[pair] += 1
+            self.agc_sum[pair] += abs(int(self.x[SAMPLE_PAD + sample, pair]))
+        mask = block.ovl_mask
+        if sample & mask != mask:
+            return False, False, None
+        threshold = block.config["ovl_thresh"]
+        flags = [int(threshold != 0 and count >= threshold) for count in self.ovl_count]
+        self.ovl_count = [0] * rm.NUM_PAIRS
+        return True, any(flags), flags
+
+    # -- AGC step of sample r - 2 at the end of clock r
+    def agc(self, r, ctl, over, codes):
+        block = self.block
+        sample = r - 2
+        if sample < 0:
+            return codes
+        mask = block.agc_mask
+        agc_end = sample & mask == mask
+        if not ctl["agc_en"]:
+            if agc_end:
+                self.agc_sum = [0] * rm.NUM_PAIRS
+            return codes
+        config = block.config
+        target = block.agc_target
+        hysteresis = config["agc_hyst"]
+        attack = config["agc_attack"]
+        codes = list(codes)
+        for pair in range(rm.NUM_PAIRS):
+            if over is not None and over[pair]:
+                codes[pair] = max(0, codes[pair] - attack)
+            elif agc_end:
+                mean = self.agc_sum[pair] >> block.agc_log2
+                if mean > target + hysteresis:
+                    codes[pair] = max(0, codes[pair] - 1)
+                elif mean + hysteresis < target:
+                    codes[pair] = min(rm.GAIN_MAX, codes[pair] + 1)
+        if agc_end:
+            self.agc_sum = [0] * rm.NUM_PAIRS
+        return codes
+
+    def visible(self, r):
+        """Words of sample r - 9 visible in clock r: e, d and b (zero before sample 0)."""
+        row = SAMPLE_PAD + r - SEARCH_AGE
+        return self.e[row], self.d[row], self.b[row]
+
+    def detector(self, r, pair, rho):
+        row = SAMPLE_PAD + r - DETECTOR_AGE
+        return timing.detector(int(self.d[row, pair]), int(self.phi[row, pair]), int(self.d[row - 1, pair]),
+                               int(self.phi[row - 1, pair]), rho)
+
+    # -- one clock of the path
+    def clock(self, r, ctl, current, schedule_restart):
+        """Clock c0 + r with the controls and map held in it.
+
+        The stage of the clock, the dwell count and the command use the
+        controls of the clock before, which the path keeps itself.
+        """
+        block = self.block
+        pad = SAMPLE_PAD
+        bank = block.bank
+        coef = block.coef
+        taps = self.taps
+        first = self.first
+        x = self.x
+        self.r = r
+        ctl_before = self.ctl_before
+        if ctl_before is None or ctl["mode"] != ctl_before["mode"]:
+            self.dwell = 0
+        stage = int(rm.schedule_stages([self.dwell], [ctl["data_mode"]], block.config["step_t1"],
+                                       block.config["step_t2"])[0])
+        locked = self.generator.locked
+        mode = ctl["mode"]
+        ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in rm.CLASSES)
+        lo_eq, hi_eq = block.eq_range
+
+        # decoder postcursors and the deskew FIFO clears of this clock
+        if self.map_before is not None:
+            for pair in range(rm.NUM_PAIRS):
+                if current["skew"][pair] != self.map_before["skew"][pair]:
+                    self.cleared[pair] = r
+
+        # DC restore and input register
+        lag = r - rm.DC_DELAY
+        if (lag >= 0 and ctl["dc_en"] and not (block.freeze >> rm.FREEZE_BIT["dc"]) & 1
+                and (mode != rm.MODE_REFERENCE or locked)):
+            self.dc = _clip(self.dc + np.sign(self.e[pad + lag]) * (block.dc_step >> block.steps["dc"][stage]),
+                            block.dc_low, block.dc_high)
+        clock = block.c0 + r
+        if clock < block.n:
+            x[pad + r] = _clip(block.adc[clock] - ((self.dc + (1 << (rm.DC_SHIFT - 1))) >> rm.DC_SHIFT),
+                               -512, 511)
+
+        # replicas of sample r - 2
+        sample = r - rm.ECHO_LEAD
+        if sample >= 0:
+            top = pad + sample + rm.ECHO_LEAD - block.align
+            raw = np.einsum("pj,jp->p", echo_coef, self.txp[top:top - taps:-1])
+            self.re[pad + sample] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+            raw = np.einsum("pqj,jpq->p", next_coef, self.txn[top:top - rm.NEXT_TAPS:-1])
+            self.rn[pad + sample] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+
+        # FFE and sum of sample r - 4
+        sample = r - 4
+        if sample >= 0:
+            top = pad + sample + rm.FFE_CURSOR
+            raw = np.einsum("pi,ip->p", ffe_coef, x[top:top - rm.FFE_TAPS:-1])
+            s_word = _clip((raw + (1 << (rm.FFE_SHIFT - 1))) >> rm.FFE_SHIFT, block.sum_low, block.sum_high)
+            self.v[pad + sample] = s_word - self.re[pad + sample] - self.rn[pad + sample]
+
+        # slicer gain of sample r - 6
+        sample = r - 6
+        if sample >= 0:
+            self.z[pad + sample] = _clip((self.v[pad + sample] * gain_coef + (1 << (rm.GAIN_SHIFT - 1)))
+                                         >> rm.GAIN_SHIFT, lo_eq, hi_eq)
+
+        # DFE products of the feedback symbol first visible in this clock
+        sample = r - rm.DFE_FEEDBACK
+        if sample >= 0:
+            row = pad + sample
+            products = dfe_coef[:, 1:] * self.phi[row][:, None]
+            self.tail_acc[row + first:row + rm.DFE_TAPS + 1] += products[:, first - 1:].T
+            self.head_acc[row + 1:row + first] += products[:, :first - 1].T
+
+        # pair map of sample r - 9, with the map held in this clock
+        sample = r - SEARCH_AGE
+        if sample >= 0:
+            for logical in range(rm.NUM_PAIRS):
+                physical = current["phys"][logical]
+                delay = current["skew"][physical]
+                if sample - delay < 0 or r - delay < self.cleared[physical]:
+                    value = 0
+                else:
+                    value = int(self.y[pad + sample - delay, physical])
+                    if current["invert"][logical]:
+                        value = -value
+                self.y_log[sample, logical] = min(hi_eq, max(lo_eq, value))
+                self.fd[sample, logical] = dfe_coef[physical, 1:self.post + 1]
+
+        # slicer of sample r - 8
+        sample = r - rm.DFE_LEVEL_LAG
+        if sample >= 0:
+            row = pad + sample
+            level = 2 if ctl["trellis_en"] else 1
+            y_word = _clip(self.z[row] - ((self.tail_acc[row] + 8) >> rm.DFE_SHIFT), lo_eq, hi_eq)
+            d_word = _clip((16 * y_word - self.head_acc[row] + 8) >> rm.DFE_SHIFT, lo_eq, hi_eq)
+            b_word = _clip((d_word + 64) >> 7, -level, level)
+            reference = np.zeros(rm.NUM_PAIRS, dtype=np.int64)
+            if locked:
+                before = self.map_before if self.map_before is not None else current
+                sources = reference_sources_of(before)
+                reference[:] = [0 if item is None
+                                else item[1] * self.generator.symbol(item[0], sample + before["skew"][pair])
+                                for pair, item in enumerate(sources)]
+            target = reference if (locked and mode == rm.MODE_REFERENCE) else b_word
+            self.phi[row] = target
+            self.e[row] = d_word if mode == rm.MODE_ZERO else _clip(d_word - rm.EQ_ONE * target, lo_eq, hi_eq)
+            self.y[row] = y_word
+            self.d[row] = d_word
+            self.b[row] = b_word
+
+        # reference observation of b[r - 9], with the map held in this clock
+        sample = r - rm.DFE_FEEDBACK
+        if sample >= 0:
+            lead = current["phys"][0]
+            sign = -1 if current["invert"][0] else 1
+            self.generator.observe(sample + current["skew"][lead], sign * int(self.b[pad + sample, lead]))
+
+        # command of this clock, built from the controls of the clock before
+        changed = False
+        if ctl_before is not None and ctl_before["run"]:
+            enables = ctl_before["adapt_en"]
+            if (enables and (not ctl_before["data_mode"] or r % rm.PHASE_COUNT < rm.DATA_ACTIVE)
+                    and (ctl_before["mode"] != rm.MODE_REFERENCE or self.lock_before)):
+                frozen = block.freeze
+                enabled = tuple(name for name in rm.CLASSES
+                                if (enables >> rm.ENABLE_BIT[name]) & 1 and not (frozen >> rm.FREEZE_BIT[name]) & 1)
+                slot = r % rm.SLOTS
+                hold = block.timing_pair if ctl_before["timing_hold"] else None
+                key = (slot, enabled, self.stage_before, hold)
+                plan = block.plans.get(key)
+                if plan is None:
+                    plan = rm.lane_plan(block.table, slot, enabled, self.stage_before, hold, block.steps,
+                                        block.leaks, first)
+                    block.plans[key] = plan
+                if plan["flat"].size:
+                    sample = r - rm.ERROR_AGE
+                    sign = np.sign(self.e[pad + sample]) if sample >= 0 else self.zero_sign
+                    flat = plan["flat"]
+                    regressor = self.source_flat[(pad + sample) * rm.SOURCE_COLUMNS + plan["offset"]]
+                    bank[flat] = rm.apply_lanes(bank[flat], sign[plan["pair"]], regressor, plan)
+                    changed = True
+
+        self.trellis[r] = bool(ctl["trellis_en"])
+        self.ctl_before = ctl
+        self.stage_before = stage
+        self.lock_before = locked
+        self.map_before = current
+        self.dwell = 0 if schedule_restart else min(self.dwell + 1, rm.DWELL_MAX)
+        return changed, stage
+
+    def restart_generator(self):
+        self.generator = rm.ReferenceGenerator(self.master)
+
+    def decode(self, variant):
+        """(rx [R, 4], valid [R]) by path clock for the R clocks the path ran."""
+        runs = self.r + 1
+        latency = decoder.lat_total(variant)
+        rx = np.zeros((runs, rm.NUM_PAIRS), dtype=np.int64)
+        valid = np.zeros(runs, dtype=bool)
+        count = max(0, runs - latency)
+        emission = self.trellis[latency:latency + count]
+        if count == 0 or not emission.any():
+            return rx, valid
+        depth = decoder.variant_figures(variant)["depth"]
+        last = int(np.flatnonzero(emission)[-1])
+        size = min(last + depth + 1, runs - SEARCH_AGE)
+        enable = np.zeros(size, dtype=bool)
+        enable[:min(size, count)] = emission[:min(size, count)]
+        rx_index, valid_index, _ = decoder.decode(self.y_log[:size], self.fd[:size], enable, variant)
+        shown = min(size, count)
+        rx[latency:latency + shown] = rx_index[:shown]
+        valid[latency:latency + shown] = valid_index[:shown]
+        return rx, valid
+
+
+# -----------------------------------------------------------------------------
+# Whole block
+# -----------------------------------------------------------------------------
+class Block:
+    """Sequencer, path, front end, timing loop and coefficients of one block."""
+
+    def __init__(self, adc, tx, registers, variant, coefficients):
+        self.adc = np.asarray(adc, dtype=np.int64)
+        self.tx = np.asarray(tx, dtype=np.int64)
+        self.n = self.adc.shape[0]
+        self.variant = variant
+        self.registers = dict(registers)
+        config = rm.decode_config(self.registers)
+        self.config = config
+        self.seq_fields = seq.seq_fields(self.registers)
+        self.timing_fields = timing.timing_fields(self.registers[rm.REG_TIMING_CFG])
+        self.deskew_fields = deskew.deskew_fields(self.registers[rm.REG_DESKEW_CFG])
+        self.freeze = int(config["freeze"])
+        self.timing_pair = int(config["timing_pair"])
+        self.align = int(config["align_delay"])
+        self.dc_step = int(config["dc_step"])
+        self.steps = {name: [int(v) for v in config["steps"][name]] for name in config["steps"]}
+        self.leaks = {name: int(config["leak"][name]) for name in rm.CLASSES}
+        self.ovl_mask = (1 << max(rm.MIN_WIN_LOG2, int(config["ovl_win_log2"]))) - 1
+        self.agc_log2 = max(rm.MIN_WIN_LOG2, int(config["agc_win_log2"]))
+        self.agc_mask = (1 << self.agc_log2) - 1
+        self.eq_range = (-(1 << (rm.EQ_W - 1)), (1 << (rm.EQ_W - 1)) - 1)
+        self.dc_low, self.dc_high = -(1 << (rm.DC_W - 1)), (1 << (rm.DC_W - 1)) - 1
+        self.sum_low, self.sum_high = -(1 << (rm.SUM_W - 1)), (1 << (rm.SUM_W - 1)) - 1
+        self.rep_low, self.rep_high = -(1 << (rm.REP_W - 1)), (1 << (rm.REP_W - 1)) - 1
+        self.registers_map = map_of_registers(config)
+
+        start = rm.reset_coefficients(variant) if coefficients is None else coefficients
+        self.bank, self.coef, self.starts = rm.coefficient_bank(start, variant)
+        weights = rm.checksum_weights(variant)
+        self.weight_bank, _, _ = rm.coefficient_bank(weights, variant)
+        self.class_starts = [self.starts[name] for name in rm.CHECKSUM_ORDER]
+        reset_bank, _, _ = rm.coefficient_bank(rm.reset_coefficients(variant), variant)
+        self.reset_bank = reset_bank
+        self.table = rm.lane_table(variant, self.align, self.starts)
+        self.plans = {}
+        self.c0 = 0
+        self.clock_now = 0
+
+    def checksum(self):
+        return np.add.reduceat(self.weight_bank * self.bank, self.class_starts)
+
+    def write_flat(self, name, pair, index):
+        place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
+        return self.starts[name] + int(np.ravel_multi_index(place, self.coef[name].shape))
+
+
+def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", writes=None, retrains=(),
+             coefficients=None, phase_initial=0):
+    """Run a whole automatic-mode trace (see the module docstring)."""
+    block = Block(adc, tx, registers, variant, coefficients)
+    n = block.n
+    link_enable = np.asarray(link_enable, dtype=np.int64)
+    master_select = np.asarray(master_select, dtype=np.int64)
+    if link_enable.shape != (n,) or master_select.shape != (n,):
+        raise ValueError("link_enable and master_select must have one value per clock")
+    writes = writes or {}
+    retrain_clocks = {int(clock) for clock in retrains}
+    write_plan = {int(clock): [(block.write_flat(name, pair, index), int(value))
+                               for name, pair, index, value in items] for clock, items in writes.items()}
+
+    config = block.config
+    ctrl_word = block.registers[rm.REG_CTRL]
+    auto = (ctrl_word >> 5) & 1
+    if not auto:
+        raise ValueError("CTRL.auto is 0, so the trace is not an automatic-mode trace")
+    override_en = int(config["gain_ovr_en"])
+    override_codes = [int(v) for v in config["gain_ovr"]]
+    phase_ovr_en = int(config["phase_ovr_en"])
+    phase_ovr = int(config["phase_ovr"])
+    rho = block.timing_fields["rho"]
+    map_ovr = block.seq_fields["map_ovr"]
+
+    sequencer = seq.Sequencer(block.seq_fields)
+    estimator = seq.Estimator(block.seq_fields["mse_win_log2"])
+    loop = timing.TimingLoop(block.timing_fields, phase_initial)
+    search = deskew.DeskewSearch(0, block.deskew_fields)
+    stopped_codes = override_codes if override_en else [rm.GAIN_RESET] * rm.NUM_PAIRS
+    codes = list(stopped_codes)
+    previous_codes = list(codes)
+    running_sum = block.checksum()
+    status = 0
+
+    out_valid = np.zeros(n, dtype=bool)
+    out_rx = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    out_pga = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    out_phase = np.zeros(n, dtype=np.int64)
+    out_status = np.zeros(n, dtype=np.int64)
+    out_sums = np.zeros((n, len(rm.CHECKSUM_ORDER)), dtype=np.int64)
+    out_seq = np.zeros(n, dtype=np.int64)
+    out_running = np.zeros(n, dtype=bool)
+    attempts = []
+    path = None
+    zero_words = [0] * rm.NUM_PAIRS
+
+    def finish(path):
+        rx, valid = path.decode(variant)
+        runs = path.r + 1
+        out_rx[block.c0:block.c0 + runs] = rx
+        out_valid[block.c0:block.c0 + runs] = valid
+        attempts[-1]["clocks"] = runs
+
+    for clock in range(n):
+        block.clock_now = clock
+        le_sync = int(link_enable[clock - SYNC_STAGES]) if clock >= SYNC_STAGES else 0
+        ms_sync = int(master_select[max(0, clock - SYNC_STAGES)])
+
+        # values held in this clock
+        state = sequencer.state
+        running = sequencer.running
+        reported = sequencer.phase
+        fail_held = sequencer.fail_flag
+        ctl = seq.controls(state, ms_sync, sequencer.settling)
+        out_pga[clock] = codes
+        out_phase[clock] = loop.code
+        out_status[clock] = status
+        out_sums[clock] = running_sum
+        out_seq[clock] = state
+        out_running[clock] = running
+        block.agc_target = block.seq_fields["master_target"] if ms_sync else int(config["agc_target"])
+
+        # the path starts with a fresh search and stops with its decoder run
+        if running and path is None:
+            block.c0 = clock
+            path = Path(block, n - clock, sequencer.attempt_master)
+            search = deskew.DeskewSearch(sequencer.attempt_master, block.deskew_fields)
+            attempts.append({"c0": clock, "clocks": 0, "failure": None})
+        if not running and path is not None:
+            finish(path)
+            path = None
+        current = block.registers_map if map_ovr else search.applied
+        r = clock - block.c0
+
+        # inputs of the sequencer
+        if running:
+            window_end, event, flags = path.overload(r)
+            e_vis, d_vis, b_vis = path.visible(r)
+            data_hit = bool(np.any(np.abs(d_vis) >= seq.DATA_LEVEL))
+            locked = path.generator.locked
+        else:
+            window_end, event, flags = False, False, None
+            e_vis = d_vis = b_vis = zero_words
+            data_hit = False
+            locked = False
+        search_done, search_valid = search.status()
+        requests = sequencer.clock({
+            "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
+            "window_end": window_end, "event": event, "flags": flags or zero_words,
+            "mse": estimator.mse, "sig": estimator.sig, "done": estimator.done, "locked": locked,
+            "search_done": search_done, "search_valid": search_valid, "data_hit": data_hit,
+            "retrain": clock in retrain_clocks and running,
+        })
+        if requests["startup_fail"] and attempts:
+            attempts[-1]["failure"] = sequencer.fail_code
+
+        # path and the units around it
+        changed = False
+        if running:
+            changed, _ = path.clock(r, ctl, current, requests["schedule_restart"])
+            next_codes = path.agc(r, ctl, flags if window_end else None, codes)
+            for pair in range(rm.NUM_PAIRS):
+                if requests["gain_down"][pair]:
+                    next_codes[pair] = max(0, next_codes[pair] - 1)
+            if override_en:
+                next_codes = list(override_codes)
+            u = path.detector(r, block.timing_pair, rho) if r >= DETECTOR_AGE else 0
+            loop_runs = bool(ctl["timing_en"]) and not ms_sync and not phase_ovr_en
+            estimator.clock(True, requests["window_restart"], e_vis, d_vis)
+            search.clock(True, requests["search_start"], b_vis)
+            if search_done and search_valid:
+                path.restart_generator()
+        else:
+            next_codes = list(stopped_codes)
+            u = 0
+            loop_runs = False
+            estimator.clock(False, 0, zero_words, zero_words)
+            search.clock(False, 0, zero_words)
+        loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr)
+        if requests["map_clear"]:
+            search.clear_map()
+        previous_codes = codes
+        codes = next_codes
+
+        # coefficient writes, then the preset, at the end edge
+        for flat, value in write_plan.get(clock, ()):
+            block.bank[flat] = value
+            changed = True
+        if requests["preset"]:
+            block.bank[:] = block.reset_bank
+            changed = True
+        if changed:
+            running_sum = block.checksum()
+
+        status = int(reported >= seq.DECISION) | (reported << 1) | (fail_held << 4)
+
+    if path is not None:
+        finish(path)
+    return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
+            "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
+            "sequencer": sequencer}
+
+
+# -----------------------------------------------------------------------------
+# Trace replay
+# -----------------------------------------------------------------------------
+AUTO_COLUMNS    = 32
+COL_LINK_ENABLE = 29
+COL_MASTER      = 30
+COL_RX_STATUS   = 31
+CONTROL_COLUMNS = ((rm.COL_CTRL, rm.REG_CTRL), (rm.COL_ADAPT_CTRL, rm.REG_ADAPT_CTRL), (rm.COL_FREEZE, rm.REG_FREEZE))
+
+
+def read_auto_trace(path):
+    """A 32-column automatic-mode trace as an int array [n, 32]."""
+    trace = rm.read_trace(path, AUTO_COLUMNS)
+    ports = trace[:, COL_LINK_ENABLE:COL_MASTER + 1]
+    if np.any((ports != 0) & (ports != 1)):
+        raise ValueError(f"{path}: link_enable and master_select must be 0 or 1")
+    if trace[0, COL_LINK_ENABLE] != 1:
+        raise ValueError(f"{path}: link_enable must be 1 in the first clock of an automatic-mode trace")
+    return trace
+
+
+def compare_auto(trace, result, registers, limit=10):
+    """Compare a trace [n, 32] with run_auto() results, as rm.compare_trace() does."""
+    n = trace.shape[0]
+    clocks = np.arange(n)
+    expected_words = np.array([registers[offset] for _, offset in CONTROL_COLUMNS], dtype=np.int64)
+    model = {
+        "rx_valid":  result["valid"].astype(np.int64),
+        "rx":        result["rx"],
+        "pga":       result["pga"],
+        "phase":     result["phase"],
+        "rx_status": result["rx_status"],
+        "config":    np.tile(expected_words, (n, 1)),
+        "coef":      result["checksums"],
+    }
+    traced = {
+        "rx_valid":  trace[:, rm.COL_VALID],
+        "rx":        trace[:, rm.COL_RX],
+        "pga":       trace[:, rm.COL_PGA],
+        "phase":     trace[:, rm.COL_PHASE],
+        "rx_status": trace[:, COL_RX_STATUS],
+        "config":    trace[:, rm.COL_CTRL:rm.COL_FREEZE + 1],
+        "coef":      trace[:, rm.COL_CHECKSUMS],
+    }
+    masks = {
+        "rx_valid":  np.ones(n, dtype=bool),
+        "rx":        result["valid"],
+        "pga":       np.ones(n, dtype=bool),
+        "phase":     clocks >= 1,
+        "rx_status": np.ones(n, dtype=bool),
+        "config":    np.ones(n, dtype=bool),
+        "coef":      np.ones(n, dtype=bool),
+    }
+    report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "problems": []}
+    for signal in model:
+        differs = model[signal] != traced[signal]
+        if differs.ndim > 1:
+            differs = differs.any(axis=1)
+        bad = np.flatnonzero(masks[signal] & differs)
+        report["compared"][signal] = int(masks[signal].sum())
+        report["mismatches"][signal] = int(bad.size)
+        for clock in bad[:limit]:
+            report["first"].append((int(clock), signal, f"trace {np.atleast_1d(traced[signal][clock]).tolist()} "
+                                                        f"model {np.atleast_1d(model[signal][clock]).tolist()}"))
+    report["first"].sort()
+    report["first"] = report["first"][:limit]
+    report["passed"] = not any(report["mismatches"].values())
+    return report
+
+
+def replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10):
+    """Replay an automatic-mode trace array [n, 32] with the active words and coefficients of its start."""
+    trace = np.asarray(trace, dtype=np.int64)
+    writes = rm.trace_writes(trace, variant)
+    result = run_auto(trace[:, rm.COL_ADC], trace[:, rm.COL_TX], trace[:, COL_LINK_ENABLE], trace[:, COL_MASTER],
+                      registers, variant, writes=writes, retrains=retrains, coefficients=coefficients,
+                      phase_initial=int(trace[0, rm.COL_PHASE]))
+    report = compare_auto(trace, result, registers, limit)
+    report["variant"] = variant
+    report["attempts"] = result["attempts"]
+    return report, result
+
+
+def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, check=False):
+    """Replay a trace file against its regs.txt and return the report.
+
+    A 32-column trace is replayed in automatic mode, a 29-column one in test
+    mode (master gives master_select there, as in jj_rx_model.run_case()).
+    """
+    columns = rm.trace_columns(trace_path)
+    if columns == rm.TRACE_COLUMNS:
+        report = rm.replay_test(trace_path, regs_path, variant, limit, check, master)
+        report["mode"] = "test"
+        return report
+    active, coefficients, regs = rm.replay_regs(regs_path, variant)
+    trace = read_auto_trace(trace_path)
+    report, _ = replay_auto(trace, active, variant, coefficients, retrains, limit)
+    report["mode"] = "automatic"
+    report["engine"] = True
+    report["compared"]["regs"] = regs["checked"]
+    report["mismatches"]["regs"] = len(regs["mismatches"])
+    report["unchecked_reads"] = regs["unchecked"]
+    report["first"] = [(-1, "regs", text) for text in regs["mismatches"][:limit]] + report["first"]
+    report["passed"] = report["passed"] and not regs["mismatches"]
+    return report
+
+
+def print_auto_report(report, stream=sys.stdout):
+    if report.get("mode") == "test":
+        rm.print_report(report, stream)
+        return
+    print(f"variant {report['variant']}, {report['clocks']} clocks, automatic mode", file=stream)
+    for attempt in report["attempts"]:
+        failure = "" if attempt["failure"] is None else f", failure code {attempt['failure']}"
+        print(f"  attempt from clock {attempt['c0']}, {attempt['clocks']} clocks{failure}", file=stream)
+    print(f"{'signal':10s} {'compared':>10s} {'mismatches':>11s}", file=stream)
+    for signal, count in report["compared"].items():
+        print(f"{signal:10s} {count:10d} {report['mismatches'][signal]:11d}", file=stream)
+    if report["unchecked_reads"]:
+        print(f"{report['unchecked_reads']} reads of live registers were not checked", file=stream)
+    for clock, signal, detail in report["first"]:
+        where = "regs" if clock < 0 else f"clock {clock}"
+        print(f"  {where}: {signal} {detail}", file=stream)
+    print("PASS" if report["passed"] else "FAIL", file=stream)
+
+
+def main(argv=None):
+    import argparse
+    parser = argparse.ArgumentParser(prog="jj_rx_model.py replay",
+                                     description="Replay a 29- or 32-column trace against the bit-exact model.")
+    parser.add_argument("trace")
+    parser.add_argument("regs")
+    parser.add_argument("--variant", required=True, choices=sorted(rm.FIGURES))
+    parser.add_argument("--limit", type=int, default=10, help="mismatches listed")
+    parser.add_argument("--retrain", type=int, action="append", default=[],
+                        help="clock of a COMMIT.retrain write (repeatable)")
+    parser.add_argument("--master", type=int, choices=(0, 1), help="master_select of a test-mode trace")
+    args = parser.parse_args(argv)
+    try:
+        report = replay(args.trace, args.regs, args.variant, args.limit, args.retrain, args.master)
+    except (OSError, ValueError, AssertionError) as error:
+        print(f"FAIL: {error}", file=sys.stderr)
+        return 2
+    print_auto_report(report)
+    return 0 if report["passed"] else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
