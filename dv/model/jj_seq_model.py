@@ -151,8 +151,9 @@ def controls(phase, master, settle):
 class Sequencer:
     """Phases, timers, overload handling, link fail and status of the startup sequencer."""
 
-    def __init__(self, fields):
+    def __init__(self, fields, unit=UNIT):
         self.fields = dict(fields)
+        self.unit = unit
         self.state = IDLE
         self.fail_flag = 0
         self.fail_code = 0
@@ -179,7 +180,7 @@ class Sequencer:
 
     @property
     def settling(self):
-        return self.settle_left > 0
+        return self.running and self.settle_left > 0
 
     def _new_phase(self):
         self.phase_count = 0
@@ -243,7 +244,7 @@ class Sequencer:
                 self.counting = False
             return out
 
-        if state == IDLE or (state == HOLDOFF and self.holdoff_count == UNIT * at_least_one(fields["holdoff"]) - 1):
+        if state == IDLE or (state == HOLDOFF and self.holdoff_count == self.unit * at_least_one(fields["holdoff"]) - 1):
             if state == IDLE:
                 self.attempts = 0
                 self.link_count = -1
@@ -267,9 +268,9 @@ class Sequencer:
 
         failure = 0
         if phase <= DECISION:
-            if attempt == UNIT * at_least_one(fields["attempt"]) - 1:
+            if attempt == self.unit * at_least_one(fields["attempt"]) - 1:
                 failure = FAIL_ATTEMPT
-            elif fields["timeout"][phase] and n == UNIT * fields["timeout"][phase] - 1:
+            elif fields["timeout"][phase] and n == self.unit * fields["timeout"][phase] - 1:
                 failure = phase
 
         # overload from the phase after the gain phase on
@@ -301,10 +302,10 @@ class Sequencer:
         shown = self.shown
         next_phase = None
         if phase == GAIN:
-            if self.gain_settle >= UNIT * at_least_one(fields["gain_settle"]) - 1:
+            if self.gain_settle >= self.unit * at_least_one(fields["gain_settle"]) - 1:
                 next_phase = ECHO if master else TIMING
         elif phase == ECHO:
-            if (n >= UNIT * fields["echo_dwell"] - 1 and shown
+            if (n >= self.unit * fields["echo_dwell"] - 1 and shown
                     and all(value >= fields["thresh_signal"] for value in inputs["sig"])):
                 next_phase = TIMING
         elif phase == TIMING:
@@ -347,7 +348,7 @@ class Sequencer:
             out["gain_down"] = gain_down
             out["schedule_restart"] = 1
             self.steps_taken += 1
-            self.settle_left = UNIT * at_least_one(fields["ovl_settle"])
+            self.settle_left = self.unit * at_least_one(fields["ovl_settle"])
         if next_phase is not None:
             out["window_restart"] = 1
             if next_phase == TRELLIS:

@@ -1,0 +1,869 @@
+# =============================================================================
+# test_model_seq.py
+# Self-checks of the automatic-mode model
+# =============================================================================
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import jj_auto_model as am  # noqa: E402
+import jj_deskew_model as dk  # noqa: E402
+import jj_rx_model as rm  # noqa: E402
+import jj_seq_model as sq  # noqa: E402
+import jj_timing_model as tm  # noqa: E402
+import jj_trellis as trellis  # noqa: E402
+
+SMALL_UNIT = 4
+
+
+# -----------------------------------------------------------------------------
+# Sequencer reference, a walk over a transition table
+# -----------------------------------------------------------------------------
+RUNNING = (1, 2, 3, 4, 5, 6, 7)
+HOLD = 8
+
+
+def one(value):
+    return value if value else 1
+
+
+def window_shown(memory, inp):
+    return memory["shown"]
+
+
+def exit_gain(memory, inp, fields, unit):
+    return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1
+
+
+def exit_echo(memory, inp, fields, unit):
+    return (memory["n"] >= unit * fields["echo_dwell"] - 1 and window_shown(memory, inp)
+            and min(inp["sig"]) >= fields["thresh_signal"])
+
+
+def exit_timing(memory, inp, fields, unit):
+    return window_shown(memory, inp) and max(inp["mse"]) < fields["thresh_timing"]
+
+
+def exit_align(memory, inp, fields, unit):
+    return bool(inp["locked"]) and (fields["map_ovr"] == 1 or memory["applied"])
+
+
+def exit_reference(memory, inp, fields, unit):
+    return window_shown(memory, inp) and bool(inp["locked"]) and max(inp["mse"]) < fields["thresh_reference"]
+
+
+def exit_decision(memory, inp, fields, unit):
+    return memory["hits"] >= one(fields["data_count"])
+
+
+EXITS = {1: exit_gain, 2: exit_echo, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
+
+
+def successor(phase, master):
+    if phase == 1:
+        return 2 if master else 3
+    return phase + 1
+
+
+def reference_sequencer(fields, unit, stream):
+    """Per-clock records of a direct walk of sections 12.2 to 12.4."""
+    memory = {"state": 0, "fail": 0, "code": 0}
+    records = []
+    for inp in stream:
+        state = memory["state"]
+        record = {"state": state, "fail": memory["fail"],
+                  "settling": int(state in RUNNING and memory.get("settle", 0) > 0)}
+        requests = {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
+                    "gain_down": [0, 0, 0, 0]}
+        leave = (not inp["enabled"]) or (state != 0 and inp["master"] != memory.get("master"))
+
+        # table of moves in priority order: (guard, target, failure code)
+        if leave:
+            target = ("idle", None)
+        elif state == 0:
+            target = ("start", None)
+        elif state == HOLD:
+            target = ("start", None) if memory["hold"] == unit * one(fields["holdoff"]) - 1 else ("stay", None)
+        else:
+            phase = state
+            n = memory["n"]
+            if phase == 1:
+                memory["settle_count"] = 0 if (n == 0 or inp["codes"] != memory["codes_before"]) \
+                    else memory["settle_count"] + 1
+            if phase == 6:
+                memory["hits"] = (0 if n % 64 == 0 else memory["hits"]) + int(inp["data_hit"])
+            if inp["done"] and n > 0:
+                memory["shown"] = True
+
+            overload = None
+            if phase >= 2:
+                if memory["settle"] > 0:
+                    memory["settle"] -= 1
+                elif inp["window_end"]:
+                    memory["k"] = memory["k"] + 1 if inp["event"] else 0
+                    if memory["k"] >= one(fields["ovl_persist"]):
+                        memory["k"] = 0
+                        if any(flag and code == 0 for flag, code in zip(inp["flags"], inp["codes"])):
+                            overload = ("fail", 8)
+                        elif memory["steps"] >= fields["ovl_steps"]:
+                            overload = ("fail", 9)
+                        else:
+                            overload = ("down", None)
+            link_fail = False
+            if phase == 7 and inp["done"] and n > 0:
+                bad = max(inp["mse"]) > fields["thresh_retrain"] or max(inp["sig"]) < fields["thresh_signal"]
+                memory["bad"] = memory["bad"] + 1 if bad else 0
+                link_fail = memory["bad"] >= one(fields["retrain_windows"])
+
+            table = [
+                (phase <= 6 and memory["a"] == unit * one(fields["attempt"]) - 1, ("fail", 7)),
+                (phase <= 6 and fields["timeout"][phase] != 0 and n == unit * fields["timeout"][phase] - 1,
+                 ("fail", phase)),
+                (overload is not None and overload[0] == "fail", overload),
+                (bool(inp["retrain"]) or link_fail, ("retrain", None)),
+                (phase <= 6 and EXITS[phase](memory, inp, fields, unit), ("exit", successor(phase, inp["master"]))),
+                (True, ("stay", None)),
+            ]
+            target = next(move for guard, move in table if guard)
+            if phase == 4:
+                if n == 0 or (memory["done_before"] and not memory["valid_before"]):
+                    requests["search_start"] = 1
+                if inp["search_done"] and inp["search_valid"]:
+                    memory["applied"] = True
+            memory["done_before"] = inp["search_done"]
+            memory["valid_before"] = inp["search_valid"]
+            if overload is not None and overload[0] == "down" and target[0] in ("exit", "stay"):
+                requests["gain_down"] = [int(bool(flag)) for flag in inp["flags"]]
+                requests["schedule_restart"] = 1
+                memory["steps"] += 1
+                memory["settle"] = unit * one(fields["ovl_settle"])
+            memory["n"] += 1
+            memory["a"] += 1
+        memory["codes_before"] = list(inp["codes"])
+
+        kind, value = target
+        if kind == "idle":
+            memory.update(state=0, fail=0)
+        elif kind == "start":
+            requests.update(preset=1, map_clear=1, window_restart=1)
+            memory.update(state=1, fail=0, master=inp["master"], a=0, k=0, steps=0, settle=0, done_before=0,
+                          valid_before=0)
+            memory.update(n=0, shown=False, applied=False, hits=0, bad=0, settle_count=0)
+        elif kind == "stay" and state == HOLD:
+            memory["hold"] += 1
+        elif kind == "fail":
+            memory.update(state=HOLD, hold=0, fail=1, code=value)
+        elif kind == "retrain":
+            memory.update(state=HOLD, hold=0, fail=0)
+        elif kind == "exit":
+            requests["window_restart"] = 1
+            memory.update(state=value, n=0, shown=False, applied=False, hits=0, bad=0, settle_count=0)
+        record["requests"] = requests
+        records.append(record)
+    return records
+
+
+def random_fields(rng):
+    fields = sq.seq_fields({offset: reset for offset, (_, reset) in rm.SHADOW.items()})
+    fields["timeout"] = {phase: int(rng.integers(0, 4)) for phase in range(1, 7)}
+    fields.update(
+        attempt=int(rng.integers(0, 12)), gain_settle=int(rng.integers(0, 3)), echo_dwell=int(rng.integers(0, 3)),
+        holdoff=int(rng.integers(0, 3)), ovl_settle=int(rng.integers(0, 3)), ovl_persist=int(rng.integers(0, 3)),
+        ovl_steps=int(rng.integers(0, 3)), retrain_windows=int(rng.integers(0, 3)),
+        data_count=int(rng.integers(0, 4)), map_ovr=int(rng.integers(0, 2)),
+        thresh_timing=500, thresh_reference=300, thresh_retrain=800, thresh_signal=400)
+    return fields
+
+
+def random_stream(rng, n):
+    enabled = rng.random(n) > 0.002
+    master = int(rng.integers(0, 2))
+    codes = [16, 16, 16, 16]
+    locked = 0
+    stream = []
+    for clock in range(n):
+        if rng.random() < 0.0005:
+            master ^= 1
+        if rng.random() < 0.02:
+            codes = list(codes)
+            codes[int(rng.integers(0, 4))] = int(rng.integers(0, 3))
+        if rng.random() < 0.01:
+            locked ^= 1
+        window_end = clock % 8 == 7
+        stream.append({
+            "enabled": bool(enabled[clock]), "master": master, "codes": codes,
+            "window_end": window_end, "event": bool(rng.random() < 0.6),
+            "flags": [int(v) for v in rng.random(4) < 0.4],
+            "mse": [int(v) for v in rng.integers(0, 1000, 4)], "sig": [int(v) for v in rng.integers(200, 1000, 4)],
+            "done": bool(rng.random() < 0.05), "locked": locked, "search_done": bool(rng.random() < 0.02),
+            "search_valid": bool(rng.random() < 0.5), "data_hit": bool(rng.random() < 0.3),
+            "retrain": bool(rng.random() < 0.001),
+        })
+    return stream
+
+
+def model_sequencer(fields, unit, stream):
+    sequencer = sq.Sequencer(fields, unit)
+    records = []
+    previous = [16, 16, 16, 16]
+    for inp in stream:
+        record = {"state": sequencer.state, "fail": sequencer.fail_flag, "settling": int(sequencer.settling)}
+        step = dict(inp, previous_codes=previous)
+        out = sequencer.clock(step)
+        previous = list(inp["codes"])
+        record["requests"] = {key: out[key] for key in ("preset", "map_clear", "window_restart", "schedule_restart",
+                                                        "search_start", "gain_down")}
+        records.append(record)
+    return records, sequencer
+
+
+@pytest.mark.parametrize("seed", range(12))
+def test_sequencer_matches_transition_walk(seed):
+    rng = np.random.default_rng(100 + seed)
+    fields = random_fields(rng)
+    stream = random_stream(rng, 6000)
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    expected = reference_sequencer(fields, SMALL_UNIT, stream)
+    for clock, (mine, theirs) in enumerate(zip(got, expected)):
+        assert mine == theirs, f"clock {clock}: model {mine} reference {theirs}"
+    states = {record["state"] for record in got}
+    assert {0, 1, sq.HOLDOFF} <= states
+
+
+def test_sequencer_walks_every_phase():
+    # a stream that passes each exit once, on a master
+    fields = random_fields(np.random.default_rng(7))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2)
+    stream = []
+    for clock in range(400):
+        stream.append({"enabled": True, "master": 1, "codes": [16] * 4, "window_end": False, "event": False,
+                       "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "done": clock % 10 == 0,
+                       "locked": 1, "search_done": False, "search_valid": False, "data_hit": True,
+                       "retrain": False})
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    assert got == reference_sequencer(fields, SMALL_UNIT, stream)
+    order = [got[0]["state"]]
+    for record in got:
+        if record["state"] != order[-1]:
+            order.append(record["state"])
+    assert order == [0, 1, 2, 3, 4, 5, 6, 7]
+
+
+def quiet_stream(n, master=0):
+    return [{"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
+             "flags": [0] * 4, "mse": [9999] * 4, "sig": [0] * 4, "done": False, "locked": 0,
+             "search_done": False, "search_valid": False, "data_hit": False, "retrain": False}
+            for _ in range(n)]
+
+
+def test_timeout_at_exactly_t_units():
+    # gain settles never (codes change), so the gain timeout of 2 units fails at n = 2U - 1
+    fields = random_fields(np.random.default_rng(1))
+    fields["timeout"] = {phase: 2 for phase in range(1, 7)}
+    fields.update(attempt=100, holdoff=1)
+    stream = quiet_stream(200)
+    for clock, inp in enumerate(stream):
+        inp["codes"] = [clock % 2] * 4
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    gain = [clock for clock, record in enumerate(got) if record["state"] == sq.GAIN]
+    first = gain[0]
+    assert gain[:2 * SMALL_UNIT] == list(range(first, first + 2 * SMALL_UNIT))
+    assert got[first + 2 * SMALL_UNIT]["state"] == sq.HOLDOFF and got[first + 2 * SMALL_UNIT]["fail"] == 1
+    assert sequencer.fail_code == sq.GAIN and sequencer.failures >= 1
+    # hold-off of one unit, then a new attempt with the preset
+    holdoff_start = first + 2 * SMALL_UNIT
+    assert all(got[holdoff_start + index]["state"] == sq.HOLDOFF for index in range(SMALL_UNIT))
+    assert got[holdoff_start + SMALL_UNIT - 1]["requests"]["preset"] == 1
+    assert got[holdoff_start + SMALL_UNIT]["state"] == sq.GAIN
+
+
+def test_attempt_limit_wins_over_phase_timeout():
+    fields = random_fields(np.random.default_rng(2))
+    fields["timeout"] = {phase: 3 for phase in range(1, 7)}
+    fields.update(attempt=3, holdoff=1)
+    stream = quiet_stream(100)
+    for clock, inp in enumerate(stream):
+        inp["codes"] = [clock % 2] * 4
+    _, sequencer = model_sequencer(fields, SMALL_UNIT, stream[:3 + 3 * SMALL_UNIT])
+    assert sequencer.state == sq.HOLDOFF and sequencer.fail_code == sq.FAIL_ATTEMPT
+
+
+def test_attempt_limit_zero_acts_as_one():
+    fields = random_fields(np.random.default_rng(3))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=0, holdoff=1)
+    stream = quiet_stream(40)
+    for clock, inp in enumerate(stream):
+        inp["codes"] = [clock % 2] * 4
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    assert [record["state"] for record in got[:2 + SMALL_UNIT]] == [0] + [sq.GAIN] * SMALL_UNIT + [sq.HOLDOFF]
+    assert sequencer.fail_code == sq.FAIL_ATTEMPT
+
+
+def test_overload_steps_then_failure():
+    # slave in the timing phase: two gain steps allowed, the third persistence fails with code 9
+    fields = random_fields(np.random.default_rng(4))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=1000, gain_settle=1, ovl_persist=2, ovl_steps=2, ovl_settle=1, holdoff=3)
+    stream = quiet_stream(300)
+    for clock, inp in enumerate(stream):
+        inp.update(window_end=clock % 2 == 1, event=True, flags=[1, 0, 0, 1], codes=[5, 16, 16, 5])
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    assert got == reference_sequencer(fields, SMALL_UNIT, stream)
+    failed = next(clock for clock, record in enumerate(got) if record["state"] == sq.HOLDOFF)
+    downs = [clock for clock, record in enumerate(got[:failed]) if any(record["requests"]["gain_down"])]
+    assert len(downs) == 2 and got[downs[0]]["requests"]["gain_down"] == [1, 0, 0, 1]
+    assert got[downs[0]]["requests"]["schedule_restart"] == 1
+    assert all(got[downs[0] + 1 + index]["settling"] for index in range(SMALL_UNIT))
+    assert not got[downs[0] + 1 + SMALL_UNIT]["settling"]
+    # settle of one unit, then two window ends for the persistence count
+    assert downs[1] - downs[0] == SMALL_UNIT + 4
+    assert failed - downs[1] == SMALL_UNIT + 4 + 1
+    _, sequencer = model_sequencer(fields, SMALL_UNIT, stream[:failed])
+    assert sequencer.fail_code == sq.FAIL_STEPS and sequencer.failures == 1
+
+
+def test_overload_at_gain_floor_fails():
+    fields = random_fields(np.random.default_rng(5))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=5, holdoff=3)
+    stream = quiet_stream(22)
+    for clock, inp in enumerate(stream):
+        inp.update(window_end=clock == 20, event=True, flags=[0, 1, 0, 0], codes=[0, 0, 16, 16])
+    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    assert got[20]["state"] == sq.TIMING and got[21]["state"] == sq.HOLDOFF
+    assert sequencer.fail_code == sq.FAIL_OVERLOAD
+
+
+def test_master_change_and_link_enable_return_to_idle():
+    fields = random_fields(np.random.default_rng(6))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=1000)
+    stream = quiet_stream(30, master=1)
+    stream[10]["master"] = 0
+    stream[20]["enabled"] = False
+    got, _ = model_sequencer(fields, SMALL_UNIT, stream)
+    states = [record["state"] for record in got]
+    assert states[11] == 0 and states[12] == sq.GAIN and states[21] == 0
+    # master differs in clock 11 too, but idle starts a new attempt with it
+    assert got[11]["requests"]["preset"] == 1
+
+
+def test_controls_of_each_phase():
+    table = {
+        (sq.GAIN, 1): (0, 0, 1, 0), (sq.ECHO, 1): (0, 0b01100, 0, 1), (sq.TIMING, 1): (2, 0b11101, 0, 1),
+        (sq.TIMING, 0): (2, 0b10001, 0, 1), (sq.REFERENCE, 0): (1, 0b11111, 0, 1),
+        (sq.TRELLIS, 1): (2, 0b11111, 0, 1),
+    }
+    for (phase, master), (mode, classes, agc, dc) in table.items():
+        ctl = sq.controls(phase, master, False)
+        assert (ctl["mode"], ctl["adapt_en"], ctl["agc_en"], ctl["dc_en"]) == (mode, classes, agc, dc)
+    assert sq.controls(sq.TRELLIS, 0, False)["data_mode"] == 1
+    assert sq.controls(sq.TRELLIS, 0, True)["data_mode"] == 0
+    assert sq.controls(sq.TIMING, 0, False)["timing_hold"] == 1
+    assert sq.controls(sq.TIMING, 1, False)["timing_hold"] == 0
+    assert sq.controls(sq.DECISION, 1, False)["loc_ok"] == 1
+    assert sq.controls(sq.REFERENCE, 1, False)["loc_ok"] == 0
+
+
+# -----------------------------------------------------------------------------
+# Estimator
+# -----------------------------------------------------------------------------
+def reference_estimator(log2, running, restart, e, d):
+    """mse, sig and done held in every clock, from the window boundaries."""
+    log2 = min(14, max(4, log2))
+    size = 1 << log2
+    n = len(running)
+    held = np.zeros((n + 1, 8), dtype=np.int64)
+    done = np.zeros(n + 1, dtype=np.int64)
+    start = None
+    for clock in range(n):
+        held[clock + 1] = held[clock]
+        if not running[clock]:
+            held[clock + 1] = 0
+            start = None
+            continue
+        if start is None:
+            start = clock
+        if clock - start == size - 1:
+            rows = slice(start, clock + 1)
+            squares_e = (np.asarray(e[rows], dtype=np.int64) ** 2).sum(axis=0) // size
+            squares_d = (np.asarray(d[rows], dtype=np.int64) ** 2).sum(axis=0) // size
+            held[clock + 1] = np.minimum(65535, np.concatenate([squares_e, squares_d]))
+            done[clock + 1] = 1
+            start = clock + 1
+        if restart[clock]:
+            start = clock + 1
+    return held, done
+
+
+@pytest.mark.parametrize("log2", [2, 4, 5, 15])
+def test_estimator_matches_window_sums(log2):
+    rng = np.random.default_rng(log2)
+    n = 3000
+    running = rng.random(n) > 0.01
+    running[:5] = True
+    restart = rng.random(n) < 0.003
+    e = rng.integers(-2048, 2048, (n, 4))
+    d = rng.integers(-300, 300, (n, 4))
+    estimator = sq.Estimator(log2)
+    held, done = reference_estimator(log2, running, restart, e, d)
+    for clock in range(n):
+        assert estimator.mse + estimator.sig == held[clock].tolist(), f"clock {clock}"
+        assert estimator.done == done[clock]
+        estimator.clock(bool(running[clock]), bool(restart[clock]), e[clock], d[clock])
+
+
+def test_estimator_window_end_with_restart():
+    estimator = sq.Estimator(4)
+    ones = [1, 2, 3, 4]
+    for clock in range(15):
+        estimator.clock(True, False, ones, [0] * 4)
+    # the 16th clock ends the window and restarts it at once
+    estimator.clock(True, True, ones, [0] * 4)
+    assert estimator.done == 1 and estimator.mse == [1, 4, 9, 16]
+    estimator.clock(True, True, [8] * 4, [0] * 4)
+    assert estimator.done == 0 and estimator.count == 0 and estimator.error_sum == [0] * 4
+    for clock in range(16):
+        estimator.clock(True, False, [4] * 4, [400] * 4)
+    assert estimator.mse == [16] * 4 and estimator.sig == [65535] * 4
+
+
+# -----------------------------------------------------------------------------
+# Timing loop
+# -----------------------------------------------------------------------------
+def reference_loop(fields, code, path, runs, u, override_en, override):
+    """Phase code per clock by the recursion of sections 6.8 and 6.11."""
+    theta = code * 2 ** 24
+    f = 0
+    gear = None
+    codes = [code]
+    for clock in range(len(runs)):
+        if override_en:
+            target = override
+        elif runs[clock]:
+            target = theta // 2 ** 24
+        else:
+            target = code
+        if runs[clock]:
+            gear = 0 if gear is None else min(gear + 1, 2 ** 21 - 1)
+            acquire = gear < 1024 * fields["gear_time"]
+            kp = fields["kp_acq"] if acquire else fields["kp_trk"]
+            ki = fields["ki_acq"] if acquire else fields["ki_trk"]
+            theta = (theta + u[clock] * 2 ** (kp + 8) + f) % 2 ** 31
+            f = max(-2 ** 21, min(2 ** 21 - 1, f + u[clock] * 2 ** ki))
+        else:
+            gear = None
+            theta = code * 2 ** 24
+            if not path[clock]:
+                f = 0
+        delta = (target - code) % 128
+        if 1 <= delta <= 64:
+            code = (code + 1) % 128
+        elif delta >= 65:
+            code = (code - 1) % 128
+        codes.append(code)
+    return codes
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_timing_loop_matches_recursion(seed):
+    rng = np.random.default_rng(200 + seed)
+    fields = tm.timing_fields(int(rng.integers(0, 1 << 32)))
+    fields.update(kp_acq=int(rng.integers(0, 6)), kp_trk=int(rng.integers(0, 6)), ki_acq=int(rng.integers(0, 4)),
+                  ki_trk=int(rng.integers(0, 4)), gear_time=int(rng.integers(0, 2)))
+    n = 4000
+    path = rng.random(n) > 0.02
+    runs = path & (rng.random(n) > 0.05)
+    u = [int(v) for v in rng.integers(-9000, 9000, n)]
+    override_en = int(seed == 5)
+    code = int(rng.integers(0, 128))
+    loop = tm.TimingLoop(fields, code)
+    codes = [loop.code] + [loop.clock(bool(path[c]), bool(runs[c]), u[c], override_en, 17) for c in range(n)]
+    assert codes == reference_loop(fields, code, path, runs, u, override_en, 17)
+
+
+def test_detector_formula():
+    d = [100, -300, 50, 0]
+    a = [1, -2, 0, 2]
+    assert tm.detector_series(d, a, 16) == [
+        100 * 0 - 0 * 1 + 16,
+        -300 * 1 - 100 * -2 + 16 * 4,
+        50 * -2 - (-300) * 0 + 0,
+        0 * 0 - 50 * 2 + 16 * 4]
+
+
+def test_frequency_integrator_saturates():
+    fields = dict(kp_acq=0, ki_acq=15, kp_trk=0, ki_trk=15, rho=0, gear_time=0)
+    loop = tm.TimingLoop(fields, 0)
+    for step in range(1, 4):
+        loop.clock(True, True, 20)
+        assert loop.f == step * (20 << 15)
+    loop.clock(True, True, 20)
+    assert loop.f == (1 << 21) - 1
+    for _ in range(3):
+        loop.clock(True, True, -9000)
+    assert loop.f == -(1 << 21)
+    loop.clock(True, False, 0)
+    assert loop.f == -(1 << 21)
+    loop.clock(False, False, 0)
+    assert loop.f == 0
+
+
+def test_theta_wraps_and_code_steps_across_zero():
+    fields = dict(kp_acq=0, ki_acq=0, kp_trk=0, ki_trk=0, rho=0, gear_time=0)
+    loop = tm.TimingLoop(fields, 127)
+    # u * 2^8 moves theta by 2^8 per unit of u; 2^16 lifts it by one code step
+    loop.clock(True, True, 1 << 16)
+    assert loop.theta == 0 and loop.code == 127
+    loop.clock(True, True, 0)
+    assert loop.code == 0
+    assert loop.theta == 1 << 16
+    # below zero theta wraps to code 127, and f (-2^16) pulls it to 126 one clock later
+    loop = tm.TimingLoop(fields, 0)
+    loop.clock(True, True, -(1 << 16))
+    assert loop.theta == 127 << 24 and loop.f == -(1 << 16)
+    codes = [loop.clock(True, True, 0) for _ in range(3)]
+    assert codes == [127, 126, 126]
+    assert loop.theta == (127 << 24) - 3 * (1 << 16)
+
+
+def test_gear_moves_to_tracking():
+    fields = dict(kp_acq=3, ki_acq=2, kp_trk=1, ki_trk=0, rho=0, gear_time=1)
+    loop = tm.TimingLoop(fields, 0)
+    for _ in range(1024):
+        loop.clock(True, True, 0)
+    assert loop.gains() == (1, 0) and loop.gear == 1023 + 0 or loop.gear == 1023
+    loop.clock(True, True, 1)
+    assert loop.f == 1
+
+
+# -----------------------------------------------------------------------------
+# Deskew search
+# -----------------------------------------------------------------------------
+def reference_search(quartets, start, role, win_log2, min_corr):
+    """(done clock, valid, map) of a search started in clock start, by brute force."""
+    size = 1 << min(12, max(6, win_log2))
+    quartets = np.asarray(quartets, dtype=np.int64)
+    clock = start + 1
+    while True:
+        runs = np.zeros(4, dtype=np.int64)
+        while True:
+            runs = np.where(quartets[clock] != 0, runs + 1, 0)
+            if (runs >= 33).any():
+                break
+            clock += 1
+        pair = int(np.flatnonzero(runs >= 33)[0])
+        signs = quartets[clock - 32:clock + 1, pair]
+        following = quartets[clock + 1:clock + 65, pair]
+        chosen = None
+        for invert in (False, True):
+            state = trellis.lfsr_state_from_signs(signs, invert)
+            predicted = trellis.tsg_from_state(role, state, 64)[:, 0].astype(np.int64)
+            expected = -predicted if invert else predicted
+            misses = int(np.sum(following != expected))
+            if misses <= 4 and chosen is None:
+                chosen = state
+        clock += 64
+        if chosen is not None:
+            break
+        clock += 1
+    first = clock + 1
+    _, early = trellis.lfsr_bits(role, 58, chosen)
+    symbols = trellis.tsg_from_state(role, early, size + 12).astype(np.int64)
+    correlators = np.zeros((4, 4, 13), dtype=np.int64)
+    for q in range(4):
+        for lane in range(4):
+            for delta in range(-6, 7):
+                correlators[q, lane, delta + 6] = sum(int(quartets[first + j, q]) * int(symbols[j + delta + 6, lane])
+                                                      for j in range(size))
+    picks = []
+    for q in range(4):
+        best = None
+        for lane in range(4):
+            for delta in range(-6, 7):
+                value = int(correlators[q, lane, delta + 6])
+                if best is None or abs(value) > abs(best[2]):
+                    best = (lane, delta, value)
+        picks.append(best)
+    done_clock = first + size + 52
+    lanes = [pick[0] for pick in picks]
+    deltas = [pick[1] for pick in picks]
+    valid = (sorted(lanes) == [0, 1, 2, 3] and min(abs(pick[2]) for pick in picks) >= min_corr * size // 256
+             and max(deltas) - min(deltas) <= 6)
+    if not valid:
+        return done_clock, False, None
+    result = {"phys": [0] * 4, "invert": [0] * 4, "skew": [0] * 4}
+    for q, (lane, delta, value) in enumerate(picks):
+        result["phys"][lane] = q
+        result["invert"][lane] = int(value < 0)
+        result["skew"][q] = delta - min(deltas)
+    return done_clock, True, result
+
+
+def far_end_quartets(role, n, phys, invert, skew, rng, noise=0.0, lead=40):
+    symbols = trellis.tsg_symbols(role, n + 2 * lead).astype(np.int64)
+    quartets = np.zeros((n, 4), dtype=np.int64)
+    for lane in range(4):
+        q = phys[lane]
+        sign = -1 if invert[lane] else 1
+        quartets[:, q] = sign * symbols[lead + skew[q]:lead + skew[q] + n, lane]
+    flips = rng.random((n, 4)) < noise
+    quartets[flips] = rng.integers(-1, 2, int(flips.sum()))
+    return quartets
+
+
+def run_search(quartets, start, master, win_log2=6, min_corr=64):
+    search = dk.DeskewSearch(master, {"win_log2": win_log2, "min_corr": min_corr})
+    for clock in range(len(quartets)):
+        done, valid = search.status()
+        search.clock(True, clock == start, quartets[clock])
+        if done:
+            return clock, valid, search.applied if valid else None
+    raise AssertionError("no done within the stimulus")
+
+
+@pytest.mark.parametrize("case", [
+    ([0, 1, 2, 3], [0, 0, 0, 0], [0, 0, 0, 0]),
+    ([2, 0, 3, 1], [1, 0, 0, 1], [0, 3, 6, 1]),
+    ([1, 0, 3, 2], [0, 1, 1, 0], [4, 4, 2, 0]),
+    ([3, 2, 1, 0], [1, 1, 1, 1], [6, 0, 5, 2]),
+])
+@pytest.mark.parametrize("master", [0, 1])
+def test_search_finds_swapped_inverted_skewed_map(case, master):
+    phys, invert, skew = case
+    rng = np.random.default_rng(sum(phys) + 10 * master)
+    role = "master" if master == 0 else "slave"
+    quartets = far_end_quartets(role, 1200, phys, invert, skew, rng)
+    done, valid, result = run_search(quartets, 5, master)
+    low = min(skew)
+    assert valid and result == {"phys": phys, "invert": invert, "skew": [s - low for s in skew]}
+    assert (done, valid, result) == reference_search(quartets, 5, role, 6, 64)
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_search_matches_brute_force(seed):
+    rng = np.random.default_rng(300 + seed)
+    master = seed % 2
+    role = "master" if master == 0 else "slave"
+    phys = [int(v) for v in rng.permutation(4)]
+    invert = [int(v) for v in rng.integers(0, 2, 4)]
+    skew = [int(v) for v in rng.integers(0, 7, 4)]
+    quartets = far_end_quartets(role, 3000, phys, invert, skew, rng, noise=[0.0, 0.005, 0.02, 0.05][seed % 4])
+    if seed == 3:
+        quartets[:, 2] = quartets[:, 1]
+    win = 6 + seed % 2
+    start = int(rng.integers(0, 50))
+    assert run_search(quartets, start, master, win, 64) == reference_search(quartets, start, role, win, 64)
+
+
+def test_search_restarts_lock_after_failed_check():
+    # the first 33-run is followed by noise, so the check fails and the lock stage starts over
+    rng = np.random.default_rng(9)
+    quartets = far_end_quartets("master", 1500, [0, 1, 2, 3], [0] * 4, [0] * 4, rng)
+    quartets[40:104, 0] = rng.choice([-1, 1], 64)
+    quartets[:104, 1:] = 0
+    quartets[5:38, 0] = 1
+    result = run_search(quartets, 0, 0)
+    assert result == reference_search(quartets, 0, "master", 6, 64)
+    assert result[1] and result[0] > 104 + 64 + 52
+
+
+def test_duplicate_lane_is_invalid():
+    rng = np.random.default_rng(10)
+    quartets = far_end_quartets("slave", 1200, [0, 1, 2, 3], [0] * 4, [0] * 4, rng)
+    quartets[:, 3] = quartets[:, 2]
+    done, valid, result = run_search(quartets, 0, 1)
+    assert not valid and result is None
+    assert (done, valid, result) == reference_search(quartets, 0, "slave", 6, 64)
+
+
+# -----------------------------------------------------------------------------
+# Whole block against the test-mode path
+# -----------------------------------------------------------------------------
+def training_stimulus(n, master, data_from, phys=(0, 1, 2, 3), invert=(0, 0, 0, 0), skew=(0, 0, 0, 0), seed=1,
+                      level=64, noise=3):
+    rng = np.random.default_rng(seed)
+    lead = 8
+    far = trellis.tsg_symbols("slave" if master else "master", n + 2 * lead).astype(np.int64)
+    quartets, _ = trellis.encode(rng, n + 2 * lead)
+    far[data_from:] = quartets[data_from:]
+    adc = np.zeros((n, 4), dtype=np.int64)
+    for lane in range(4):
+        q = phys[lane]
+        sign = -1 if invert[lane] else 1
+        adc[:, q] = sign * level * far[lead + skew[q]:lead + skew[q] + n, lane]
+    adc += rng.integers(-noise, noise + 1, (n, 4))
+    tx = rng.integers(-2, 3, (n, 4))
+    return np.clip(adc, -512, 511), tx, far
+
+
+def auto_registers(changes=None):
+    registers = {offset: reset for offset, (_, reset) in rm.SHADOW.items()}
+    registers[rm.REG_AGC_CFG] = (registers[rm.REG_AGC_CFG] & ~0xFF03FF) | 50 | (40 << 16)
+    registers[rm.REG_SEQ_AGC] = 50
+    registers.update(changes or {})
+    return registers
+
+
+def phase_words(phases, master, timing_pair=0):
+    ctrl, adapt = [], []
+    for phase in phases:
+        ctl = sq.controls(int(phase), master, False)
+        ctrl.append(ctl["run"] | ctl["trellis_en"] << 1 | ctl["agc_en"] << 2 | ctl["dc_en"] << 3
+                    | ctl["loc_ok"] << 4 | ctl["timing_en"] << 6)
+        adapt.append(ctl["mode"] | ctl["data_mode"] << 2 | ctl["adapt_en"] << 4 | ctl["timing_hold"] << 12
+                     | timing_pair << 13)
+    return np.array(ctrl, dtype=np.int64), np.array(adapt, dtype=np.int64)
+
+
+@pytest.mark.parametrize("master", [0, 1])
+def test_attempts_match_test_mode_path(master):
+    # link_enable drops in the middle of the first attempt; before the align phase both attempts
+    # must equal the test-mode engine driven with the controls of the phases the sequencer held
+    n = 9000
+    adc, tx, _ = training_stimulus(n, master, n)
+    link = np.ones(n, dtype=np.int64)
+    link[3500:3505] = 0
+    registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
+    result = am.run_auto(adc, tx, link, np.full(n, master), registers, "edge", phase_initial=40)
+    attempts = result["attempts"]
+    assert [attempt["c0"] for attempt in attempts] == [3, 3508]
+    # link_enable is seen low from clock 3502, so the path runs in clocks 3 to 3502
+    assert attempts[0]["clocks"] == 3500 and attempts[0]["failure"] is None
+    moved = 0
+    for attempt in attempts:
+        c0 = attempt["c0"]
+        phases = result["seq_phase"][c0:c0 + attempt["clocks"]]
+        stop = int(np.argmax(phases >= sq.ALIGN)) if np.any(phases >= sq.ALIGN) else phases.size
+        assert np.any(phases[:stop] == sq.TIMING)
+        span = slice(c0, c0 + stop)
+        ctrl, adapt = phase_words(phases[:stop], master, timing_pair=1)
+        words = dict(registers)
+        words.update({rm.REG_CTRL: ctrl, rm.REG_ADAPT_CTRL: adapt})
+        config = rm.decode_config(words)
+        config["before"] = {field: 0 for field in rm.CONTROL_FIELDS}
+        config["before"]["mode"] = sq.MODE_DECISION
+        config["timing_en"] = (ctrl >> 6) & 1
+        config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
+        expected = rm.simulate(adc[span], tx[span], config, rm.reset_coefficients("edge"), "edge",
+                               phase_initial=int(result["phase"][c0]), master=master, use_engine=True)
+        assert np.array_equal(result["pga"][span], expected["pga"])
+        assert np.array_equal(result["checksums"][span], expected["checksums"])
+        assert np.array_equal(result["phase"][span], expected["phase"])
+        moved += int(np.ptp(result["phase"][span]) > 0)
+    # the loop runs on a slave only
+    assert moved == (0 if master else 2)
+    assert not result["running"][3503:3508].any() and np.all(result["pga"][3504:3509] == 16)
+    assert np.all(result["rx_status"][3504:3509] == 0) and result["rx_status"][3509] == 0x02
+
+
+def test_failure_holds_off_and_presets():
+    n = 9000
+    adc, tx, _ = training_stimulus(n, 1, n)
+    registers = auto_registers({rm.REG_SEQ_TIMEOUT0: 0x1080_FF03, rm.REG_SEQ_DWELL: 0x0108_0402})
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.ones(n, dtype=np.int64), registers, "edge")
+    attempts = result["attempts"]
+    assert attempts[0]["failure"] == sq.GAIN and attempts[0]["clocks"] == 3 * 1024
+    assert attempts[1]["c0"] == attempts[0]["c0"] + 4 * 1024
+    holdoff = np.arange(attempts[0]["c0"] + 3 * 1024, attempts[1]["c0"])
+    assert np.all(result["seq_phase"][holdoff] == sq.HOLDOFF)
+    assert np.all(result["pga"][holdoff[1:]] == 16) and not result["valid"][holdoff].any()
+    assert np.all(result["rx_status"][holdoff[1:]] == 0x10)
+    assert result["rx_status"][attempts[1]["c0"] + 1] == 0x02
+    assert np.array_equal(result["checksums"][attempts[1]["c0"]], rm.checksums(rm.reset_coefficients("edge"), "edge"))
+
+
+@pytest.mark.parametrize("master", [0, 1])
+def test_link_up_decodes_far_end_data(master):
+    n = 40000 if master == 0 else 52000
+    data_from = n - 12000
+    adc, tx, far = training_stimulus(n, master, data_from, phys=(2, 0, 3, 1), invert=(0, 1, 0, 1),
+                                     skew=(0, 3, 1, 5))
+    tx[:] = 0
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), auto_registers(), "edge")
+    phases = [int(p) for p in result["seq_phase"]]
+    visited = [phases[0]] + [p for before, p in zip(phases, phases[1:]) if p != before]
+    assert visited == ([0, 1, 2, 3, 4, 5, 6, 7] if master else [0, 1, 3, 4, 5, 6, 7])
+    valid = np.flatnonzero(result["valid"])
+    assert valid.size > 5000
+    c0 = result["attempts"][0]["c0"]
+    assert valid[0] >= c0 + rm.decoder.lat_total("edge")
+    errors = [np.mean(np.any(result["rx"][valid] != far[valid + offset], axis=1)) for offset in range(-60, 0)]
+    assert min(errors) < 1e-3
+    status = result["rx_status"]
+    assert np.all(status[valid[1:]] == 0x0F)
+
+
+# -----------------------------------------------------------------------------
+# Replay of a 32-column trace
+# -----------------------------------------------------------------------------
+def write_auto_case(folder, registers, result, adc, tx, link, master):
+    n = adc.shape[0]
+    rows = np.zeros((n, am.AUTO_COLUMNS), dtype=np.int64)
+    rows[:, 0] = np.arange(n)
+    rows[:, rm.COL_ADC] = adc
+    rows[:, rm.COL_TX] = tx
+    rows[:, rm.COL_VALID] = result["valid"]
+    rows[:, rm.COL_RX] = np.where(result["valid"][:, None], result["rx"], 0)
+    rows[:, rm.COL_PGA] = result["pga"]
+    rows[:, rm.COL_PHASE] = result["phase"]
+    rows[:, rm.COL_CTRL] = registers[rm.REG_CTRL]
+    rows[:, rm.COL_ADAPT_CTRL] = registers[rm.REG_ADAPT_CTRL]
+    rows[:, rm.COL_FREEZE] = registers[rm.REG_FREEZE]
+    rows[:, rm.COL_WRITE_WORD] = rm.NO_WRITE
+    rows[:, rm.COL_CHECKSUMS] = result["checksums"]
+    rows[:, am.COL_LINK_ENABLE] = link
+    rows[:, am.COL_MASTER] = master
+    rows[:, am.COL_RX_STATUS] = result["rx_status"]
+    folder = pathlib.Path(folder)
+    (folder / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in rows) + "\n")
+    lines = [f"W 0x{offset:04X} 0x{value:08X}" for offset, value in registers.items()
+             if value != rm.SHADOW[offset][1]]
+    lines += ["W 0x0008 0x00000001", f"R 0x0004 0x{registers[rm.REG_CTRL]:08X}"]
+    (folder / "regs.txt").write_text("\n".join(lines) + "\n")
+    return rows
+
+
+def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
+    n = 7000
+    adc, tx, _ = training_stimulus(n, 0, n)
+    registers = auto_registers({rm.REG_SEQ_TIMEOUT0: 0x1080_FF03, rm.REG_SEQ_DWELL: 0x0108_0402})
+    link = np.ones(n, dtype=np.int64)
+    link[6000:] = 0
+    result = am.run_auto(adc, tx, link, np.zeros(n, dtype=np.int64), registers, "edge", phase_initial=3)
+    rows = write_auto_case(tmp_path, registers, result, adc, tx, link, 0)
+    report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
+    assert report["passed"] and report["compared"]["regs"] == 1
+    assert report["compared"]["rx_status"] == n and report["mismatches"]["pga"] == 0
+    assert not result["running"][6003:].any() and result["running"][5000]
+    assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 0
+
+    rows[4321, am.COL_RX_STATUS] ^= 2
+    rows[5000, rm.COL_PHASE] = (rows[5000, rm.COL_PHASE] + 1) % 128
+    (tmp_path / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in rows) + "\n")
+    report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
+    assert not report["passed"]
+    assert report["mismatches"]["rx_status"] == 1 and report["mismatches"]["phase"] == 1
+    assert [entry[:2] for entry in report["first"]] == [(4321, "rx_status"), (5000, "phase")]
+    assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 1
+
+
+def test_replay_refuses_broken_traces(tmp_path):
+    (tmp_path / "regs.txt").write_text("W 0x0008 0x00000001\n")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 32) + "\n")
+    with pytest.raises(ValueError, match="link_enable"):
+        am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 31) + "\n")
+    with pytest.raises(ValueError, match="columns"):
+        am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
+    row = ["0"] * 32
+    row[am.COL_LINK_ENABLE] = "1"
+    (tmp_path / "trace.txt").write_text(" ".join(row) + "\n")
+    (tmp_path / "regs.txt").write_text("W 0x0004 0x00000001\nW 0x0008 0x00000001\n")
+    with pytest.raises(ValueError, match="auto"):
+        am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
