@@ -22,7 +22,27 @@ phase code held in clock 0.
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" [n, 5], "seq_phase" (the phase held, 8 for the
 hold-off), "running", and "attempts", a list of dicts with the first clock
-c0, the number of clocks the path ran and the failure code or None.
+c0, the number of clocks the path ran, the failure code or None, and the
+applied map and found flag of the deskew search when the path stopped.
+
+Trace replay::
+
+    report = replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None)
+    report, result = replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10)
+
+replay() takes a 32-column automatic-mode trace (or a 29-column test-mode
+one, passed on to jj_rx_model.replay_test()) and its regs.txt. It replays
+columns 1 to 8, 29 and 30 and the coefficient writes of columns 22 and 23,
+and compares rx_valid, rx_symbol while valid, pga_gain, phase_code (from
+clock 1), rx_status, the CTRL, ADAPT_CTRL and FREEZE words and the checksums
+in every clock. report holds "passed", "compared" and "mismatches" per
+signal, "first" (the first mismatching clocks as (clock, signal, text)),
+"first_by_signal" and "attempts". From the command line::
+
+    python3 dv/model/jj_rx_model.py replay TRACE REGS --variant edge [--retrain CLOCK]
+
+exits with 0 on a match, 1 on a mismatch and 2 when the files cannot be
+replayed.
 """
 import pathlib
 import sys
@@ -457,12 +477,12 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     path = None
     zero_words = [0] * rm.NUM_PAIRS
 
-    def finish(path):
+    def finish(path, search):
         rx, valid = path.decode(variant)
         runs = path.r + 1
         out_rx[block.c0:block.c0 + runs] = rx
         out_valid[block.c0:block.c0 + runs] = valid
-        attempts[-1]["clocks"] = runs
+        attempts[-1].update(clocks=runs, map=dict(search.applied), found=search.found)
 
     for clock in range(n):
         block.clock_now = clock
@@ -490,7 +510,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             search = deskew.DeskewSearch(sequencer.attempt_master, block.deskew_fields)
             attempts.append({"c0": clock, "clocks": 0, "failure": None})
         if not running and path is not None:
-            finish(path)
+            finish(path, search)
             path = None
         current = block.registers_map if map_ovr else search.applied
         r = clock - block.c0
@@ -558,7 +578,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         status = int(reported >= seq.DECISION) | (reported << 1) | (fail_held << 4)
 
     if path is not None:
-        finish(path)
+        finish(path, search)
     return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
             "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
             "sequencer": sequencer}
@@ -617,7 +637,7 @@ def compare_auto(trace, result, registers, limit=10):
         "config":    np.ones(n, dtype=bool),
         "coef":      np.ones(n, dtype=bool),
     }
-    report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "problems": []}
+    report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "first_by_signal": {}, "problems": []}
     for signal in model:
         differs = model[signal] != traced[signal]
         if differs.ndim > 1:
@@ -625,9 +645,11 @@ def compare_auto(trace, result, registers, limit=10):
         bad = np.flatnonzero(masks[signal] & differs)
         report["compared"][signal] = int(masks[signal].sum())
         report["mismatches"][signal] = int(bad.size)
-        for clock in bad[:limit]:
-            report["first"].append((int(clock), signal, f"trace {np.atleast_1d(traced[signal][clock]).tolist()} "
-                                                        f"model {np.atleast_1d(model[signal][clock]).tolist()}"))
+        entries = [(int(clock), signal, f"trace {np.atleast_1d(traced[signal][clock]).tolist()} "
+                                        f"model {np.atleast_1d(model[signal][clock]).tolist()}")
+                   for clock in bad[:limit]]
+        report["first_by_signal"][signal] = entries
+        report["first"].extend(entries)
     report["first"].sort()
     report["first"] = report["first"][:limit]
     report["passed"] = not any(report["mismatches"].values())

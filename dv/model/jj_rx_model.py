@@ -29,6 +29,11 @@ The last ten samples see the coefficients held from clock c0 + n on.
 slicer_mse(e, start, stop) gives the MSE per pair in symbol units. The
 decoder is not run, so simulate() with the final coefficients gives the
 decisions.
+
+Trace replay of either mode (automatic mode in jj_auto_model.py)::
+
+    python3 dv/model/jj_rx_model.py replay TRACE REGS --variant edge
+    python3 dv/model/jj_rx_model.py --variant edge --case DIR
 """
 import argparse
 import json

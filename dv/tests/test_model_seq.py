@@ -789,6 +789,9 @@ def test_link_up_decodes_far_end_data(master):
     phases = [int(p) for p in result["seq_phase"]]
     visited = [phases[0]] + [p for before, p in zip(phases, phases[1:]) if p != before]
     assert visited == ([0, 1, 2, 3, 4, 5, 6, 7] if master else [0, 1, 3, 4, 5, 6, 7])
+    attempt = result["attempts"][0]
+    assert attempt["found"] == 1
+    assert attempt["map"] == {"phys": [2, 0, 3, 1], "invert": [0, 1, 0, 1], "skew": [0, 3, 1, 5]}
     valid = np.flatnonzero(result["valid"])
     assert valid.size > 5000
     c0 = result["attempts"][0]["c0"]
