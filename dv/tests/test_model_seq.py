@@ -537,9 +537,13 @@ def test_gear_moves_to_tracking():
     loop = tm.TimingLoop(fields, 0)
     for _ in range(1024):
         loop.clock(True, True, 0)
-    assert loop.gains() == (1, 0) and loop.gear == 1023 + 0 or loop.gear == 1023
+    assert loop.gear == 1023 and loop.gains() == (3, 2)
     loop.clock(True, True, 1)
-    assert loop.f == 1
+    assert loop.gear == 1024 and loop.f == 1 and loop.theta == 1 << 9
+    # a clock without the loop restarts the gear count
+    loop.clock(True, False, 0)
+    loop.clock(True, True, 1)
+    assert loop.gear == 0 and loop.f == 1 + (1 << 2)
 
 
 # -----------------------------------------------------------------------------
@@ -671,6 +675,29 @@ def test_search_restarts_lock_after_failed_check():
     result = run_search(quartets, 0, 0)
     assert result == reference_search(quartets, 0, "master", 6, 64)
     assert result[1] and result[0] > 104 + 64 + 52
+
+
+def test_decide_scan_order_and_checks():
+    window = 256
+    correlators = np.zeros((4, 4, 13), dtype=np.int64)
+    # pair 0: equal magnitudes, the first in scan order (lane 1, delta -2) wins over lane 1, +3 and lane 3
+    correlators[0, 1, 4] = -100
+    correlators[0, 1, 9] = 100
+    correlators[0, 3, 0] = -100
+    correlators[1, 0, 6] = 64
+    correlators[2, 2, 10] = -70
+    correlators[3, 3, 5] = 90
+    valid, result = dk.decide(correlators, window, 64)
+    assert valid and result == {"phys": [1, 0, 2, 3], "invert": [0, 1, 1, 0], "skew": [0, 2, 6, 1]}
+    # magnitude one below floor(min_corr * N / 256)
+    correlators[1, 0, 6] = 63
+    assert dk.decide(correlators, window, 64) == (False, None)
+    correlators[1, 0, 6] = 64
+    assert dk.decide(correlators, window, 65)[0] is False
+    # a skew span of 7
+    correlators[2, 2, 10] = 0
+    correlators[2, 2, 11] = -70
+    assert dk.decide(correlators, window, 64) == (False, None)
 
 
 def test_duplicate_lane_is_invalid():
