@@ -22,8 +22,9 @@ phase code held in clock 0.
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" [n, 5], "seq_phase" (the phase held, 8 for the
 hold-off), "running", and "attempts", a list of dicts with the first clock
-c0, the number of clocks the path ran, the failure code or None, and the
-applied map and found flag of the deskew search when the path stopped.
+c0, the number of clocks the path ran, the failure code or None, the
+clock and valid flag of every search done, and the applied map and found
+flag of the deskew search when the path stopped.
 
 Trace replay::
 
@@ -430,8 +431,11 @@ class Block:
 
 
 def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", writes=None, retrains=(),
-             coefficients=None, phase_initial=0):
-    """Run a whole automatic-mode trace (see the module docstring)."""
+             coefficients=None, phase_initial=0, keep_words=False):
+    """Run a whole automatic-mode trace (see the module docstring).
+
+    keep_words adds the y [R, 4] and y_log [R, 4] words by sample of each attempt to its entry.
+    """
     block = Block(adc, tx, registers, variant, coefficients)
     n = block.n
     link_enable = np.asarray(link_enable, dtype=np.int64)
@@ -483,6 +487,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_rx[block.c0:block.c0 + runs] = rx
         out_valid[block.c0:block.c0 + runs] = valid
         attempts[-1].update(clocks=runs, map=dict(search.applied), found=search.found)
+        if keep_words:
+            attempts[-1].update(y=path.y[SAMPLE_PAD:SAMPLE_PAD + runs].copy(), y_log=path.y_log[:runs].copy())
 
     for clock in range(n):
         block.clock_now = clock
@@ -508,7 +514,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             block.c0 = clock
             path = Path(block, n - clock, sequencer.attempt_master)
             search = deskew.DeskewSearch(sequencer.attempt_master, block.deskew_fields)
-            attempts.append({"c0": clock, "clocks": 0, "failure": None})
+            attempts.append({"c0": clock, "clocks": 0, "failure": None, "searches": []})
         if not running and path is not None:
             finish(path, search)
             path = None
@@ -527,6 +533,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             data_hit = False
             locked = False
         search_done, search_valid = search.status()
+        if search_done:
+            attempts[-1]["searches"].append((clock, bool(search_valid)))
         requests = sequencer.clock({
             "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
             "window_end": window_end, "event": event, "flags": flags or zero_words,

@@ -789,6 +789,18 @@ def test_attempts_match_test_mode_path(master):
     assert np.all(result["rx_status"][3504:3509] == 0) and result["rx_status"][3509] == 0x02
 
 
+def test_master_change_restarts_after_the_synchronizer():
+    n = 2600
+    adc, tx, _ = training_stimulus(n, 0, n)
+    master = np.zeros(n, dtype=np.int64)
+    master[2000:] = 1
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), master, auto_registers(), "edge")
+    attempts = result["attempts"]
+    assert [attempt["c0"] for attempt in attempts] == [3, 2004]
+    assert attempts[0]["clocks"] == 2000
+    assert result["seq_phase"][2003] == 0 and result["rx_status"][2004] == 0 and result["rx_status"][2005] == 2
+
+
 def test_failure_holds_off_and_presets():
     n = 9000
     adc, tx, _ = training_stimulus(n, 1, n)
@@ -812,13 +824,31 @@ def test_link_up_decodes_far_end_data(master):
     adc, tx, far = training_stimulus(n, master, data_from, phys=(2, 0, 3, 1), invert=(0, 1, 0, 1),
                                      skew=(0, 3, 1, 5))
     tx[:] = 0
-    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), auto_registers(), "edge")
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), auto_registers(), "edge",
+                         keep_words=True)
     phases = [int(p) for p in result["seq_phase"]]
     visited = [phases[0]] + [p for before, p in zip(phases, phases[1:]) if p != before]
     assert visited == ([0, 1, 2, 3, 4, 5, 6, 7] if master else [0, 1, 3, 4, 5, 6, 7])
     attempt = result["attempts"][0]
     assert attempt["found"] == 1
     assert attempt["map"] == {"phys": [2, 0, 3, 1], "invert": [0, 1, 0, 1], "skew": [0, 3, 1, 5]}
+
+    # the generator restarts with the new map: 33 signs, 64 checks, then the align exit
+    done = [clock for clock, valid in attempt["searches"] if valid]
+    assert len(done) == 1
+    assert phases.index(sq.REFERENCE) == done[0] + 1 + 33 + 64 + 1
+
+    # FIFO clears: y_l of a pair at skew s reads zero for s clocks after the map is applied
+    c0 = attempt["c0"]
+    applied = done[0] + 1 - c0
+    y, y_log = attempt["y"], attempt["y_log"]
+    for lane, (physical, sign) in enumerate(zip([2, 0, 3, 1], [1, -1, 1, -1])):
+        skew = [0, 3, 1, 5][physical]
+        for r in range(applied, applied + 12):
+            k = r - 9
+            expected = 0 if r - skew < applied else sign * y[k - skew, physical]
+            assert y_log[k, lane] == expected, (lane, r)
+        assert np.any(y[applied - 9 - skew:applied - 9, physical] != 0) or skew == 0
     valid = np.flatnonzero(result["valid"])
     assert valid.size > 5000
     c0 = result["attempts"][0]["c0"]
