@@ -801,6 +801,24 @@ def test_master_change_restarts_after_the_synchronizer():
     assert result["seq_phase"][2003] == 0 and result["rx_status"][2004] == 0 and result["rx_status"][2005] == 2
 
 
+def test_overload_gain_down_in_the_timing_phase():
+    # full-scale samples on pair 2 from sample 4200: events end windows 5119, 6143 and 7167,
+    # and the third one (persistence 3) lowers pair 2 by one code at the edge ending its clock
+    n = 9000
+    adc, tx, _ = training_stimulus(n, 0, n)
+    c0 = 3
+    hits = np.arange(c0 + 4200, n, 100)
+    adc[hits, 2] = 511
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), auto_registers(),
+                         "edge")
+    assert result["seq_phase"][c0 + 4096] == sq.TIMING
+    third = c0 + 7167 + 2
+    pga = result["pga"]
+    assert np.all(pga[c0:third + 1] == 16)
+    assert pga[third + 1].tolist() == [16, 16, 15, 16]
+    assert np.all(pga[third + 1:] == [16, 16, 15, 16])
+
+
 def test_failure_holds_off_and_presets():
     n = 9000
     adc, tx, _ = training_stimulus(n, 1, n)
@@ -926,4 +944,34 @@ def test_replay_refuses_broken_traces(tmp_path):
     (tmp_path / "trace.txt").write_text(" ".join(row) + "\n")
     (tmp_path / "regs.txt").write_text("W 0x0004 0x00000001\nW 0x0008 0x00000001\n")
     with pytest.raises(ValueError, match="auto"):
+        am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
+
+
+def test_test_mode_replay_with_the_timing_loop(tmp_path):
+    # CTRL.timing_en on a slave in test mode: the phase code follows the loop, checked
+    # against the direct recursion on the traced path words
+    n = 3000
+    adc, tx, _ = training_stimulus(n, 0, n)
+    ctrl = 0x01 | 0x02 | 0x08 | 0x40
+    lines = ["W 0x0004 0x%08X" % ctrl, "W 0x0100 0x10102755", "W 0x0008 0x00000001"]
+    (tmp_path / "regs.txt").write_text("\n".join(lines) + "\n")
+    config, coefficients, _ = rm.parse_regs(tmp_path / "regs.txt", "edge")
+    config["timing_en"] = 1
+    config["timing_fields"] = tm.timing_fields(0x10102755)
+    result = rm.simulate(adc, tx, config, coefficients, "edge", phase_initial=90, master=0)
+    u = tm.detector_series(result["d"][:, 0], result["phi"][:, 0], 16)
+    runs = [True] * n
+    shifted = [0] * 10 + u[:n - 10]
+    expected = reference_loop(config["timing_fields"], 90, runs, runs, shifted, 0, 0)[:n]
+    assert result["phase"].tolist() == expected and len(set(expected)) > 3
+
+    table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
+                             result["phase"], np.full(n, ctrl), np.full(n, 2), np.zeros(n, dtype=np.int64),
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"]])
+    (tmp_path / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in table) + "\n")
+    report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge", master=0)
+    assert report["passed"] and report["mode"] == "test" and report["compared"]["phase"] == n - 1
+    report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge", master=1)
+    assert not report["passed"] and report["mismatches"]["phase"] > 0
+    with pytest.raises(ValueError, match="timing_en"):
         am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
