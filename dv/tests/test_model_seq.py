@@ -819,6 +819,36 @@ def test_overload_gain_down_in_the_timing_phase():
     assert np.all(pga[third + 1:] == [16, 16, 15, 16])
 
 
+def test_schedule_restart_after_gain_down_matches_test_mode():
+    # with short stages, the gain-down request restarts the dwell count; the test-mode engine
+    # sees the same restart when ADAPT_CTRL.mode moves from 2 to 3 (which acts as 2) in the next clock
+    n = 8400
+    adc, tx, _ = training_stimulus(n, 0, n)
+    c0 = 3
+    adc[np.arange(c0 + 4200, n, 100), 2] = 511
+    registers = auto_registers({rm.REG_STEP_TIME: (200 << 16) | 100, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge")
+    request = c0 + 7167 + 2
+    assert result["pga"][request + 1].tolist() == [16, 16, 15, 16]
+    phases = result["seq_phase"][c0:]
+    assert np.all(phases[4096:] == sq.TIMING)
+    ctrl, adapt = phase_words(phases, 0, timing_pair=1)
+    restarted = adapt.copy()
+    restarted[request + 1 - c0:] |= 0x3
+    for words, same in ((restarted, True), (adapt, False)):
+        table = dict(registers)
+        table.update({rm.REG_CTRL: ctrl, rm.REG_ADAPT_CTRL: words})
+        config = rm.decode_config(table)
+        config["before"] = {field: 0 for field in rm.CONTROL_FIELDS}
+        config["before"]["mode"] = sq.MODE_DECISION
+        config["timing_en"] = (ctrl >> 6) & 1
+        config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
+        expected = rm.simulate(adc[c0:], tx[c0:], config, rm.reset_coefficients("edge"), "edge",
+                               phase_initial=int(result["phase"][c0]), master=0, use_engine=True)
+        assert np.array_equal(result["checksums"][c0:], expected["checksums"]) == same
+        assert np.array_equal(result["phase"][c0:], expected["phase"]) == same
+
+
 def test_failure_holds_off_and_presets():
     n = 9000
     adc, tx, _ = training_stimulus(n, 1, n)
