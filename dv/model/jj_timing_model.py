@@ -14,7 +14,7 @@ THETA_MASK     = (1 << THETA_BITS) - 1
 THETA_FRACTION = 24
 F_WIDTH        = 22
 F_HIGH         = (1 << (F_WIDTH - 1)) - 1
-F_LOW          = -(1 << (F_WIDTH - 1))
+F_LOW          = -F_HIGH
 GEAR_MAX       = (1 << 21) - 1
 GEAR_UNIT      = 1024
 KP_EXTRA       = 8
@@ -80,7 +80,10 @@ class TimingLoop:
             target = self.code
 
         if loop_runs:
-            self.gear = min(self.gear + 1, GEAR_MAX) if self.ran else 0
+            if not self.ran:
+                self.gear = 0
+            elif not freeze:
+                self.gear = min(self.gear + 1, GEAR_MAX)
             kp, ki = self.gains()
             old_f = self.f
             if freeze:

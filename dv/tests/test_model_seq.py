@@ -455,7 +455,7 @@ def reference_loop(fields, code, path, runs, u, override_en, override):
             kp = fields["kp_acq"] if acquire else fields["kp_trk"]
             ki = fields["ki_acq"] if acquire else fields["ki_trk"]
             theta = (theta + u[clock] * 2 ** (kp + 8) + f) % 2 ** 31
-            f = max(-2 ** 21, min(2 ** 21 - 1, f + u[clock] * 2 ** ki))
+            f = max(-(2 ** 21 - 1), min(2 ** 21 - 1, f + u[clock] * 2 ** ki))
         else:
             gear = None
             theta = code * 2 ** 24
@@ -507,9 +507,9 @@ def test_frequency_integrator_saturates():
     assert loop.f == (1 << 21) - 1
     for _ in range(3):
         loop.clock(True, True, -9000)
-    assert loop.f == -(1 << 21)
+    assert loop.f == -((1 << 21) - 1)
     loop.clock(True, False, 0)
-    assert loop.f == -(1 << 21)
+    assert loop.f == -((1 << 21) - 1)
     loop.clock(False, False, 0)
     assert loop.f == 0
 
