@@ -753,9 +753,11 @@ module tb_jj_seq;
     longint count = 0;
     longint first_gain = -1;
     longint first_trellis = -1;
+    longint echo_clocks = 0;
     master = role;
     enable = 1'b1;
     while (int'(phase) != Trellis && count < limit_clocks) begin
+      if (int'(phase) == Echo) echo_clocks++;
       next_clock();
       count++;
       if (int'(phase) != last) begin
@@ -772,6 +774,9 @@ module tb_jj_seq;
       expect_equal($sformatf("phase %0d of walk", index), seen[index], expected[index]);
     end
     expect_equal("link time of the walk", link_time, first_trellis - first_gain);
+    if (role && echo_clocks < cfg.echo_dwell * Unit) begin
+      report("echo phase shorter than its dwell", echo_clocks, cfg.echo_dwell * Unit);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -916,6 +921,7 @@ module tb_jj_seq;
   task automatic overload_cases();
     longint length;
     int downs;
+    cfg.echo_dwell = 8'd20;
     walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
 
     // two windows in a row stay under a persistence of 3
@@ -1042,6 +1048,7 @@ module tb_jj_seq;
       if ($urandom_range(0, 99) == 0) env_trellis_mode = $urandom_range(0, 3);
       if ($urandom_range(0, 99) == 0) env_search_invalid = $urandom_range(0, 2);
       if ($urandom_range(0, 199) == 0) env_data = !env_data;
+      if ($urandom_range(0, 149) == 0) env_lock_allowed = !env_lock_allowed;
       if ($urandom_range(0, 299) == 0) env_gain_moves = $urandom_range(0, 10);
       if ($urandom_range(0, 499) == 0) env_floor_pair = $urandom_range(0, 4) - 1;
       next_clock();
