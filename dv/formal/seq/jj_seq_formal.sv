@@ -143,6 +143,8 @@ module jj_seq_formal
   always_comb begin
     if (rst_n && open_attempt) begin
       attempt_bound : assert (bound_count < limit_clocks);
+      // The design's own count must track the harness count. Proving both
+      // together closes the induction at a depth far below the bound.
       attempt_count_agrees : assert (u_seq.attempt_count == 18'(bound_count));
     end
   end

@@ -1034,6 +1034,28 @@ module tb_jj_seq;
     base_config();
   endtask
 
+  // fast failures and retrains until both counts saturate
+  task automatic count_saturation();
+    cfg.attempt_limit = 16'd1;
+    cfg.holdoff = 8'd1;
+    env_gain_moves = -1;
+    master = 1'b0;
+    enable = 1'b1;
+    while (fail_count != '1 && clock_index < 64'd4_000_000) next_clock();
+    clocks(4 * Unit);
+    expect_equal("failure count saturates", fail_count, 65535);
+    cfg.attempt_limit = 16'd250;
+    while (retrain_count != '1 && clock_index < 64'd8_000_000) begin
+      retrain_req = int'(phase) == Gain;
+      next_clock();
+    end
+    retrain_req = 1'b0;
+    clocks(4 * Unit);
+    expect_equal("retrain count saturates", retrain_count, 65535);
+    go_idle();
+    base_config();
+  endtask
+
   // random knobs and inputs, checked clock by clock against the reference
   task automatic random_run(int length);
     for (int index = 0; index < length; index++) begin
@@ -1096,6 +1118,9 @@ module tb_jj_seq;
     if (Unit <= 16 && seen_stale_done == 0) begin
       report("done in the first clock of a phase never seen", 0, 1);
     end
+
+    // about a million clocks at a unit of 4, too long at the default unit
+    if (Unit <= 16) count_saturation();
 
     // core reset clears status and counts
     reset_all();
