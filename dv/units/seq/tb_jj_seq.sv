@@ -614,9 +614,14 @@ module tb_jj_seq;
       for (int pair = 0; pair < NumPairs; pair++) begin
         if (seq_pulse.gain_down[pair] && env_gain[pair] != 0) env_gain[pair]--;
       end
-      if (p == Gain && env_gain_moves != 0 && $urandom_range(0, 2) == 0) begin
+      // moves without end come every third clock, so no settle can complete
+      if (p == Gain && (env_gain_moves < 0 ? clock_index % 3 == 0
+          : env_gain_moves > 0 && $urandom_range(
+              0, 2
+          ) == 0)) begin
         int pair = $urandom_range(0, NumPairs - 1);
-        env_gain[pair] = GainCodeW'($urandom_range(8, 24));
+        logic [GainCodeW-1:0] code = GainCodeW'($urandom_range(8, 24));
+        env_gain[pair] = (code == env_gain[pair]) ? code ^ 1'b1 : code;
         if (env_gain_moves > 0) env_gain_moves--;
       end
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
