@@ -614,9 +614,14 @@ module tb_jj_seq;
       for (int pair = 0; pair < NumPairs; pair++) begin
         if (seq_pulse.gain_down[pair] && env_gain[pair] != 0) env_gain[pair]--;
       end
-      if (p == Gain && env_gain_moves != 0 && $urandom_range(0, 2) == 0) begin
+      // moves without end come every third clock, so no settle can complete
+      if (p == Gain && (env_gain_moves < 0 ? clock_index % 3 == 0
+          : env_gain_moves > 0 && $urandom_range(
+              0, 2
+          ) == 0)) begin
         int pair = $urandom_range(0, NumPairs - 1);
-        env_gain[pair] = GainCodeW'($urandom_range(8, 24));
+        logic [GainCodeW-1:0] code = GainCodeW'($urandom_range(8, 24));
+        env_gain[pair] = (code == env_gain[pair]) ? code ^ 1'b1 : code;
         if (env_gain_moves > 0) env_gain_moves--;
       end
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
@@ -753,9 +758,11 @@ module tb_jj_seq;
     longint count = 0;
     longint first_gain = -1;
     longint first_trellis = -1;
+    longint echo_clocks = 0;
     master = role;
     enable = 1'b1;
     while (int'(phase) != Trellis && count < limit_clocks) begin
+      if (int'(phase) == Echo) echo_clocks++;
       next_clock();
       count++;
       if (int'(phase) != last) begin
@@ -772,6 +779,9 @@ module tb_jj_seq;
       expect_equal($sformatf("phase %0d of walk", index), seen[index], expected[index]);
     end
     expect_equal("link time of the walk", link_time, first_trellis - first_gain);
+    if (role && echo_clocks < cfg.echo_dwell * Unit) begin
+      report("echo phase shorter than its dwell", echo_clocks, cfg.echo_dwell * Unit);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -916,6 +926,7 @@ module tb_jj_seq;
   task automatic overload_cases();
     longint length;
     int downs;
+    cfg.echo_dwell = 8'd20;
     walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
 
     // two windows in a row stay under a persistence of 3
@@ -1028,6 +1039,28 @@ module tb_jj_seq;
     base_config();
   endtask
 
+  // fast failures and retrains until both counts saturate
+  task automatic count_saturation();
+    cfg.attempt_limit = 16'd1;
+    cfg.holdoff = 8'd1;
+    env_gain_moves = -1;
+    master = 1'b0;
+    enable = 1'b1;
+    while (fail_count != '1 && clock_index < 64'd4_000_000) next_clock();
+    clocks(4 * Unit);
+    expect_equal("failure count saturates", fail_count, 65535);
+    cfg.attempt_limit = 16'd250;
+    while (retrain_count != '1 && clock_index < 64'd8_000_000) begin
+      retrain_req = int'(phase) == Gain;
+      next_clock();
+    end
+    retrain_req = 1'b0;
+    clocks(4 * Unit);
+    expect_equal("retrain count saturates", retrain_count, 65535);
+    go_idle();
+    base_config();
+  endtask
+
   // random knobs and inputs, checked clock by clock against the reference
   task automatic random_run(int length);
     for (int index = 0; index < length; index++) begin
@@ -1042,6 +1075,7 @@ module tb_jj_seq;
       if ($urandom_range(0, 99) == 0) env_trellis_mode = $urandom_range(0, 3);
       if ($urandom_range(0, 99) == 0) env_search_invalid = $urandom_range(0, 2);
       if ($urandom_range(0, 199) == 0) env_data = !env_data;
+      if ($urandom_range(0, 149) == 0) env_lock_allowed = !env_lock_allowed;
       if ($urandom_range(0, 299) == 0) env_gain_moves = $urandom_range(0, 10);
       if ($urandom_range(0, 499) == 0) env_floor_pair = $urandom_range(0, 4) - 1;
       next_clock();
@@ -1084,7 +1118,14 @@ module tb_jj_seq;
     if (seen_retry == 0) report("search retry never seen", 0, 1);
 
     random_run(60000);
-    if (seen_stale_done == 0) report("done in the first clock of a phase never seen", 0, 1);
+    // At the default unit the random run leaves the gain phase too rarely to
+    // meet a window end on a phase move, so the small-unit run covers this case.
+    if (Unit <= 16 && seen_stale_done == 0) begin
+      report("done in the first clock of a phase never seen", 0, 1);
+    end
+
+    // about a million clocks at a unit of 4, too long at the default unit
+    if (Unit <= 16) count_saturation();
 
     // core reset clears status and counts
     reset_all();
