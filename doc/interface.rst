@@ -1171,8 +1171,7 @@ effect at the edge that ends clock c.
   (0 acts as 1), the attempt fails with code 7. It takes priority over a phase timeout, and both take
   priority over the exit of the phase.
 * **Failure.** The sequencer moves to the hold-off, sets the fail flag (``rx_status[4]``), stores the code
-  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event in
-  the clock in which the attempt fails.
+  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event.
 * **Hold-off.** The path is stopped and the phase reads idle. After ``SEQ_DWELL.holdoff`` x U clocks (0
   acts as 1 unit) a new attempt starts. The fail flag is 0 in a hold-off that follows a retrain.
 * **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail rule
@@ -1212,7 +1211,7 @@ reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair 
             and the reference generator is locked
 decision    The far end sends coded data: within one data window, the count of      trellis
             clocks in which some pair has abs(d_p) >= 192 reaches
-            ``SEQ_CFG.data_count`` (0 acts as 1)
+            ``SEQ_CFG.data_count`` (0 acts as 1, above 64 never)
 trellis     Retrain (section 12.2)                                                  hold-off
 ==========  ======================================================================  ==============
 
@@ -1238,7 +1237,8 @@ event clears it. When K reaches
   starts. During it overload windows are not counted and the trellis phase runs at training refresh
   (``data_mode`` acts as 0).
 
-Because each overload window is longer than a 64-symbol burst, a burst alone never reaches the
+K, the settle interval and the count of gain steps carry across phase moves and restart with every
+attempt. Because each overload window is longer than a 64-symbol burst, a burst alone never reaches the
 persistence count at its default of 3.
 
 **Link fail.** In the trellis phase, ``SEQ_CFG.retrain_windows`` consecutive estimator windows (0 acts as
@@ -1247,7 +1247,9 @@ persistence count at its default of 3.
 at phase entry and clears after any other window. The monitor (section 13) adds its own link-fail input,
 which is 0 in this release.
 
-**Events and status.** Entering the trellis phase raises the link-up event, stores the count of clocks
+**Events and status.** Every event of the sequencer is raised in the first clock after the move that
+causes it, the clock in which the status and counts first show the move. Entering the trellis phase
+raises the link-up event, stores the count of clocks
 since the sequencer left idle in ``LINK_TIME`` (the count is 0 in the first gain clock after idle and runs
 across hold-offs), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts
 since the sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
