@@ -360,10 +360,10 @@ module tb_jj_ref_gen;
         end
       end
 
-      // acquire with zero state and run count in the clock after a restart
+      // acquire (encoded 0) with zero state and run count in the clock after a restart
       if (restart_at >= 0 && t == restart_at + 1) begin
         restart_state_checks++;
-        if (u_dut.state_q != u_dut.Acquire || u_dut.history_q != '0 || u_dut.run_count_q != '0) begin
+        if (u_dut.state_q != '0 || u_dut.history_q != '0 || u_dut.run_count_q != '0) begin
           report("state after restart", t, 0, int'(u_dut.state_q), 0);
         end
       end
