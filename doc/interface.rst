@@ -275,8 +275,9 @@ it is released. ``pga_gain`` presents the codes.
 
 In automatic mode the target T is ``SEQ_AGC.master_target`` on a master (synchronized ``master_select``
 = 1) and ``AGC_CFG.target`` on a slave. A gain-down request of the sequencer for pair p in clock c lowers
-the code of pair p by one, not below 0, at the edge that ends clock c. The sequencer raises it only while
-``CTRL.agc_en`` acts as 0, so it never meets an AGC step, and the gain override wins over it.
+the code of pair p by one, not below 0, at the edge that ends clock c. It wins over an AGC step of the
+same clock, and the gain override and a stopped path win over it. The sequencer raises it only while
+``CTRL.agc_en`` acts as 0.
 
 6.2 FFE and sum stage
 ---------------------
@@ -461,7 +462,8 @@ The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. Wh
 stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
 the first stopped clock. When the deskew search reports done with a valid result in clock c (section
 6.12) and ``SEQ_CFG.map_ovr`` is 0, the generator is in acquire with a zero state and run count in clock
-c + 1, the first clock of the new map, so it locks again with that map. The window and the verify
+c + 1, the first clock of the new map, so it locks again with that map. The observation of clock c is
+discarded. The window and the verify
 count start at 0 on entry to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
@@ -548,8 +550,9 @@ the clock that stores the write, its first access clock (section 9.1). A freeze 
 coefficient of its class bit for bit. Stopping the path holds every coefficient.
 
 **Preset.** A preset request of the sequencer in clock c loads every coefficient with its reset value
-(section 9.4) at the edge that ends clock c. It wins over an APB write stored at the same edge. The
-sequencer raises it only while the path is stopped, so it never meets a lane update.
+(section 9.4) at the edge that ends clock c, whether or not the path runs. It wins over an APB write
+stored at the same edge and over a lane update of the same clock. The sequencer raises it only while the
+path is stopped.
 
 6.11 Timing recovery
 --------------------
@@ -933,6 +936,7 @@ Core reset release and uncommitted shadows          Load skipped, cfg_hold set u
 Gain override and AGC step                          Override wins
 Overload attack and AGC level step                  Attack applies, level step skipped
 Preset request and APB coefficient write            Preset value is stored, write completes
+Preset request and lane update                      Preset value is stored
 Gain override and sequencer gain-down request       Override wins
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and retrain                              Retrain
