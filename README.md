@@ -12,13 +12,15 @@ The interface specification is `doc/interface.rst`, and the review of the plan i
 ```
  adc_sample --> front end --> FFE --(-)--> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
   (4 x 10)      DC restore     16 taps ^                 | y, d,    (depth 8)    y, f1 (f2)   decoder      rx_valid
-                overload              |                 | b, e                              8 states
+                overload              |                 | b, e         ^  map, polarity, skew  8 states
  pga_gain <---- AGC                   |                 +--> error e --> adaptation engine --> update lanes
-                                      |                 |                (one command per clock, every filter)
                                       |                 +--> b --> reference generator --> r (reference mode)
+                                      |                 +--> b --> deskew search ------+
+                                      |                 +--> d, phi --> timing loop --> phase-code output --> phase_code
+                                      |                 +--> e, d --> error and signal estimator
  tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
- phase_code <-- phase-code output stage (override in this release)
- APB4 <--> registers: shadowed configuration, commit, coefficient window, interrupt
+ link_enable --> startup sequencer: phases, timeouts, attempt limit, retrain --> controls of every unit, rx_status
+ APB4 <--> registers: shadowed configuration, commit, coefficient window, status, interrupt
 ```
 
 ## 2 Variants
@@ -51,7 +53,23 @@ The features below are built and covered by the tests of `make test`.
 - Eight-state lookahead trellis decoder with 1D metric precompute, survivor-selected muxes, modulo path
   metrics, register-exchange survivor memory and an output stage that keeps every emitted quartet on a
   legal trellis path.
-- Phase-code output stage that moves at most one step per clock and is reset only at power-on.
+- Timing recovery on the slave: Mueller-Muller detector at the slicer input of the timing pair, a
+  second-order loop with acquisition and tracking gains, a frequency integrator that spans about
+  +-977 ppm, and a 31-bit phase accumulator that drives the phase-code output stage. The code wraps
+  between 127 and 0 and moves at most one step per clock. The stage is reset only at power-on, and the
+  phase holds on a master.
+- Deskew search: lock to the far end's training sequence at either polarity from parallel run counts,
+  then 208 parallel correlators (every physical pair against every logical pair at offsets -6 to +6),
+  and a time-shared scan that writes pair map, polarity and skew. A search takes 406 clocks with the
+  default window.
+- Startup sequencer with the phases gain, echo (master), timing, align, reference, decision and
+  trellis, a timeout per phase, one attempt timer that is never restarted, failure codes with an
+  interrupt, a hold-off, coefficient preset at every attempt, overload handled within the phase by a
+  persistence rule, and retrain on high MSE, loss of signal or a register request. It drives the error
+  modes, class enables, step schedule restarts, slicer levels, trellis enable and `loc_rcvr_ok`. In test
+  mode (`CTRL.auto` = 0) the same controls come from registers.
+- Error and signal estimator with a programmable window, per pair, for the sequencer's exits and
+  link-fail rule.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
@@ -71,11 +89,9 @@ The features below are built and covered by the tests of `make test`.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
 
-The timing loop, startup sequencer, monitor and the correlation search of the deskew unit are not built
-yet. Until they exist, the controls they would drive are set from registers. `rx_status[0]`
-(loc_rcvr_ok) follows `CTRL.loc_ok` while the path runs, and the sequencer phase and failure fields of
-`rx_status` read 0. `phase_code` follows `PHASE_OVR` or holds. The pair map, polarity and skew come from
-`PAIR_MAP` and `SKEW`, and the error mode, class enables and data mode from `ADAPT_CTRL`.
+The monitor (impulse detection, error-propagation count and the freezes during an impulse) is not built
+yet, so its freeze and link-fail inputs are tied to 0. The sequencer's own link-fail rule (high MSE or
+loss of signal over several estimator windows) runs.
 
 ## 4 Build and Test
 
