@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci all lint lint-verilator lint-slang lint-format elab test formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci all lint lint-verilator lint-slang lint-format elab test link formal mutants ser ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
@@ -73,7 +73,14 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist worksteal dv --ignore=dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist worksteal dv --ignore=dv/formal \
+	  -m "not link_long"
+
+# the long back-to-back link runs, two at a time
+LINK_JOBS ?= 2
+link:
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist worksteal \
+	  dv/tests/test_link.py -m link_long
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist worksteal dv/formal

@@ -10,3 +10,6 @@ ROOT = Path(__file__).resolve().parent
 for folder in ("common", "model", "tests"):
     sys.path.insert(0, str(ROOT / folder))
 
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "link_long: back-to-back link runs left to make link")

@@ -44,6 +44,9 @@ package jj_tb_pkg;
 
   localparam int NumShadow = 19;
 
+  // registers read by the link testbench at the end of a run
+  localparam int LinkReportWords = 12;
+
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
       RegCtrl,
       RegAlign,

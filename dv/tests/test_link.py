@@ -1,0 +1,317 @@
+# =============================================================================
+# test_link.py
+# Back-to-back link-up tests of master and slave
+# =============================================================================
+
+import json
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+import pytest
+
+import jj_sim
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
+DUT_FILES = REPO / "rtl" / "jj_dsp.f"
+TB_LIST = REPO / "dv" / "tb" / "tb_link.f"
+CABLE = REPO / "dv" / "model" / "jj_cable.py"
+EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
+
+# -----------------------------------------------------------------------------
+# Figures of the specification and of the test cases
+# -----------------------------------------------------------------------------
+VARIANTS = {"edge": {"index": 0, "latency": 30}, "reach": {"index": 1, "latency": 38}}
+
+LINK_LIMIT    = 1 << 21              # symbol periods from link_enable to data
+ATTEMPT_BOUND = 1920 * 1024          # clocks of one attempt at the default limit
+WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
+SNR_DB        = 30.0
+QUARTETS      = 20000
+RUN_TIMEOUT   = 5400                 # wall seconds of one run
+
+# the physical wiring: master pair q reaches slave pair WIRES[q]
+WIRES  = (2, 0, 3, 1)
+INVERT = (1, 0, 1, 0)
+SKEW_A = (0, 6, 3, 1)
+SKEW_B = (5, 0, 2, 6)
+
+# Extra gain ahead of both PGAs in the overload case, so that a 1 m cable
+# still clips the ADC at gain code 0.
+OVERLOAD_LINE_DB = 12.0
+FAIL_CODE_OVERLOAD = 8
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+def sources():
+    files = []
+    pending = [DUT_FILES, TB_LIST]
+    while pending:
+        current = pending.pop()
+        files.append(current)
+        for raw in current.read_text().splitlines():
+            line = raw.split("//", 1)[0].strip()
+            if line.startswith("-f "):
+                pending.append(REPO / line[3:].strip())
+            elif line and not line.startswith("+") and not line.startswith("-"):
+                files.append(REPO / line)
+    return files
+
+
+def build(variant):
+    """Verilate the link testbench once per variant; an up-to-date binary is reused."""
+    folder = BUILD / f"link_obj_{variant}"
+    binary = folder / f"tb_link_{variant}"
+    files = sources()
+    missing = [str(path) for path in files if not path.exists()]
+    if missing:
+        pytest.fail(f"missing design or testbench files: {missing}")
+    newest = max(path.stat().st_mtime for path in files + [pathlib.Path(__file__)])
+    with jj_sim.locked(folder):
+        if binary.exists() and binary.stat().st_mtime > newest:
+            return binary
+        command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
+                   "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+                   "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
+                   "--top-module", "tb_jj_link",
+                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2",
+                   "-Mdir", str(folder), "-o", binary.name]
+        command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
+        folder.mkdir(parents=True, exist_ok=True)
+        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+        (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0 or not binary.exists():
+            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
+                        + result.stderr[-4000:])
+    return binary
+
+
+def cable(length):
+    """Coefficient files of one cable length, generated once into the build folder."""
+    folder = BUILD / "link_cable" / str(length)
+    with jj_sim.locked(folder):
+        if not (folder / "cable.txt").exists():
+            result = subprocess.run([sys.executable, str(CABLE), "--length", str(length), "--out",
+                                     str(folder)], capture_output=True, text=True)
+            if result.returncode != 0 or not (folder / "cable.txt").exists():
+                pytest.fail(f"cable model failed for {length} m:\n{result.stderr[-3000:]}")
+    return folder
+
+
+def triple(name, values):
+    return [f"{name}{index}={value}" for index, value in enumerate(values)]
+
+
+def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
+    """Run one back-to-back case; return the parsed report."""
+    binary = build(variant)
+    folder = BUILD / "link" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}",
+                 f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
+    arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
+    trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
+    if trace_clocks > 0:
+        arguments += [f"trace_master={folder / 'trace_master.txt'}",
+                      f"trace_slave={folder / 'trace_slave.txt'}", f"trace_clocks={trace_clocks}"]
+    arguments += list(plusargs)
+    command = [str(binary), f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+50"] + [f"+{item}" for item in arguments]
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
+                                timeout=RUN_TIMEOUT)
+        output = result.stdout + result.stderr
+        returncode = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
+            else (expired.stdout or "")
+        returncode = None
+    seconds = time.monotonic() - start
+    (folder / "run.log").write_text(" ".join(command) + "\n" + output)
+    report = parse(output)
+    report["seconds"] = seconds
+    report["returncode"] = returncode
+    report["output"] = output
+    clocks = report["summary"].get("master", {}).get("clocks", 0)
+    report["speed"] = clocks / seconds if seconds > 0 else 0.0
+    record = {key: value for key, value in report.items() if key != "output"}
+    record.update({"name": name, "variant": variant, "length": length, "ppm": ppm})
+    (folder / "result.json").write_text(json.dumps(record, indent=1) + "\n")
+    if returncode is None:
+        pytest.fail(f"{name}: no result within {RUN_TIMEOUT} s, see {folder}/run.log")
+    return report
+
+
+LINE_PATTERNS = {
+    "result": re.compile(r"TB RESULT (\w+) epoch=(\d+) link_clocks=(-?\d+) latency=(-?\d+) "
+                         r"quartets=(\d+) errors=(\d+)"),
+    "summary": re.compile(r"TB SUMMARY (\w+) clocks=(\d+) phase_steps=(-?\d+) at_link=(-?\d+) "
+                          r"low=(-?\d+) high=(-?\d+)"),
+    "register": re.compile(r"TB REG (\w+) (\w+) 0x([0-9a-fA-F]{8})"),
+    "fail_code": re.compile(r"TB FAIL_CODE (\w+) clock=(-?\d+) code=(\d+) attempts=(\d+) irq=(\d+)"),
+    "attempt_fail": re.compile(r"TB ATTEMPT_FAIL master clock=(\d+) since_enable=(\d+)"),
+    "after_fail": re.compile(r"TB AFTER_FAIL master phase=(\d+) slave phase=(\d+)"),
+}
+
+
+def parse(output):
+    report = {"results": {}, "summary": {}, "registers": {}, "fail_codes": {}, "failures": [],
+              "passed": False}
+    for line in output.splitlines():
+        if "TB FAIL " in line or "%Error" in line or "Assertion failed" in line:
+            report["failures"].append(line)
+        if line.strip() == "TEST PASSED":
+            report["passed"] = True
+        match = LINE_PATTERNS["result"].search(line)
+        if match:
+            side, epoch = match.group(1), int(match.group(2))
+            report["results"].setdefault(side, {})[epoch] = {
+                "link_clocks": int(match.group(3)), "latency": int(match.group(4)),
+                "quartets": int(match.group(5)), "errors": int(match.group(6))}
+        match = LINE_PATTERNS["summary"].search(line)
+        if match:
+            report["summary"][match.group(1)] = {
+                "clocks": int(match.group(2)), "steps": int(match.group(3)),
+                "at_link": int(match.group(4)), "low": int(match.group(5)),
+                "high": int(match.group(6))}
+        match = LINE_PATTERNS["register"].search(line)
+        if match:
+            report["registers"].setdefault(match.group(1), {})[match.group(2)] = int(match.group(3), 16)
+        match = LINE_PATTERNS["fail_code"].search(line)
+        if match:
+            report["fail_codes"].setdefault(match.group(1), []).append(
+                {"clock": int(match.group(2)), "code": int(match.group(3)),
+                 "attempts": int(match.group(4)), "irq": int(match.group(5))})
+        match = LINE_PATTERNS["attempt_fail"].search(line)
+        if match:
+            report["attempt_fail"] = int(match.group(2))
+        match = LINE_PATTERNS["after_fail"].search(line)
+        if match:
+            report["after_fail"] = (int(match.group(1)), int(match.group(2)))
+    return report
+
+
+def describe(report):
+    lines = [f"wall {report['seconds']:.0f} s, {report['speed']:.0f} clocks/s"]
+    for side, epochs in report["results"].items():
+        for epoch, figures in epochs.items():
+            lines.append(f"{side} epoch {epoch}: {figures}")
+    for side, words in report["registers"].items():
+        lines.append(f"{side}: " + ", ".join(f"{key}=0x{value:08x}" for key, value in words.items()))
+    lines += report["failures"][:30]
+    if not report["failures"] and not report["passed"]:
+        lines.append(report["output"][-3000:])
+    return "\n".join(lines)
+
+
+def check_link(report, variant, link_ups=1):
+    """Every end reached data within the limit in every link-up, with no error."""
+    text = describe(report)
+    assert report["returncode"] == 0, text
+    assert not report["failures"], text
+    assert report["passed"], text
+    for side in ("master", "slave"):
+        epochs = report["results"].get(side, {})
+        assert len(epochs) == link_ups, text
+        for figures in epochs.values():
+            assert 0 <= figures["link_clocks"] < LINK_LIMIT, text
+            assert figures["quartets"] >= QUARTETS and figures["errors"] == 0, text
+            assert figures["latency"] == VARIANTS[variant]["latency"], text
+        status = report["registers"][side]["SEQ_STATUS"]
+        assert status & 0x7 == 7 and status & 0x8, text
+
+
+def no_overload(report):
+    text = describe(report)
+    for side in ("master", "slave"):
+        assert report["registers"][side]["OVL_EVENTS"] & 0xFFFF == 0, text
+        assert report["registers"][side]["IRQ_STATUS"] & 0x1 == 0, text
+
+
+# -----------------------------------------------------------------------------
+# Link-up at the target length of each variant
+# -----------------------------------------------------------------------------
+LINK_CASES = [
+    pytest.param("edge", 100, 200, id="edge-100m-plus200ppm"),
+    pytest.param("reach", 150, -200, id="reach-150m-minus200ppm"),
+    pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
+    pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
+]
+
+
+@pytest.mark.parametrize("variant,length,ppm", LINK_CASES)
+def test_link_up(variant, length, ppm):
+    report = run_link(f"up_{variant}_{length}_{ppm}", variant, length, ppm)
+    check_link(report, variant)
+    if variant == "reach":
+        no_overload(report)
+
+
+@pytest.mark.link_long
+@pytest.mark.parametrize("length", [1, 50])
+def test_link_up_short(length):
+    report = run_link(f"short_edge_{length}", "edge", length, 200)
+    check_link(report, "edge")
+
+
+# -----------------------------------------------------------------------------
+# Phase-code wrap at the offset limit
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+@pytest.mark.parametrize("ppm", [200, -200])
+def test_phase_wrap(ppm):
+    """The slave code wraps at least three times after link-up with no error."""
+    report = run_link(f"wrap_edge_{ppm}", "edge", 100, ppm, plusargs=["quartets=24000"])
+    check_link(report, "edge")
+    slave = report["summary"]["slave"]
+    moved = slave["steps"] - slave["at_link"]
+    assert moved * (1 if ppm > 0 else -1) >= 3 * 128, describe(report) + f"\nslave moved {moved} steps"
+
+
+# -----------------------------------------------------------------------------
+# Latency at every link-up
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+def test_latency_every_link_up():
+    """Two skew sets and a retrain give the same sample-to-decision latency."""
+    first = run_link("latency_a", "edge", 100, 200, skew=SKEW_A,
+                     plusargs=["link_ups=2", "retrain_end=1"])
+    check_link(first, "edge", link_ups=2)
+    second = run_link("latency_b", "edge", 100, 200, skew=SKEW_B)
+    check_link(second, "edge")
+    figures = [values["latency"] for report in (first, second)
+               for epochs in report["results"].values() for values in epochs.values()]
+    assert len(figures) == 6 and len(set(figures)) == 1, figures
+
+
+# -----------------------------------------------------------------------------
+# Design review cases
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+def test_master_retrain_alone():
+    """A master retrain with the slave in data mode comes back within the limit."""
+    report = run_link("retrain_master", "edge", 100, 200, plusargs=["link_ups=2", "retrain_end=0"])
+    check_link(report, "edge", link_ups=2)
+    assert report["registers"]["master"]["SEQ_COUNT"] >> 16 >= 1, describe(report)
+
+
+@pytest.mark.link_long
+def test_overload_at_minimum_gain():
+    """Clipping at gain code 0 fails the attempt with code 8 and the interrupt, and retries."""
+    report = run_link("overload_1m", "edge", 1, 200,
+                      plusargs=["expect_fail=1", f"line_gain_db={OVERLOAD_LINE_DB}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    first = report["fail_codes"]["master"][0]
+    assert first["code"] == FAIL_CODE_OVERLOAD and first["irq"] == 1, text
+    assert report["attempt_fail"] < ATTEMPT_BOUND, text
+    master = report["registers"]["master"]
+    assert master["IRQ_STATUS"] & 0x10 and master["IRQ_STATUS"] & 0x1, text
+    assert (master["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
