@@ -65,6 +65,7 @@ module tb_jj_link
   int    link_limit;
   int    silence_clocks;
   int    expect_fail;
+  int    fail_end;
   int    after_fail_clocks;
 
   function automatic int arg_int(string name, int fallback);
@@ -94,6 +95,7 @@ module tb_jj_link
     link_limit        = arg_int("link_limit", 1 << 21);
     silence_clocks    = arg_int("silence_clocks", 8192);
     expect_fail       = arg_int("expect_fail", 0);
+    fail_end          = arg_int("fail_end", Slave);
     after_fail_clocks = arg_int("after_fail_clocks", 20 * 1024);
     used              = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
@@ -704,12 +706,12 @@ module tb_jj_link
     epoch_start[Slave]  = enable_clock[Slave];
 
     if (expect_fail != 0) begin
-      wait (fail_code_seen[Master] >= 0);
-      fail_clock = end_cycle[Master];
-      $display("TB ATTEMPT_FAIL master clock=%0d since_enable=%0d", fail_clock,
-               fail_clock - enable_clock[Master]);
+      wait (fail_code_seen[fail_end] >= 0);
+      fail_clock = end_cycle[fail_end];
+      $display("TB ATTEMPT_FAIL %s clock=%0d since_enable=%0d", role(fail_end), fail_clock,
+               fail_clock - enable_clock[fail_end]);
       // a new attempt must start after the hold-off
-      wait (end_cycle[Master] >= fail_clock + after_fail_clocks);
+      wait (end_cycle[fail_end] >= fail_clock + after_fail_clocks);
       $display("TB AFTER_FAIL master phase=%0d slave phase=%0d", rx_status[Master][3:1],
                rx_status[Slave][3:1]);
       finish_run();

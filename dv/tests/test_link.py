@@ -33,6 +33,7 @@ WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
 SNR_DB        = 30.0
 QUARTETS      = 20000
 RUN_TIMEOUT   = 5400                 # wall seconds of one run
+LINK_TIME_SLACK = 8                  # clocks of synchronizer and status registers
 
 # the physical wiring: master pair q reaches slave pair WIRES[q]
 WIRES  = (2, 0, 3, 1)
@@ -156,7 +157,7 @@ LINE_PATTERNS = {
                           r"low=(-?\d+) high=(-?\d+)"),
     "register": re.compile(r"TB REG (\w+) (\w+) 0x([0-9a-fA-F]{8})"),
     "fail_code": re.compile(r"TB FAIL_CODE (\w+) clock=(-?\d+) code=(\d+) attempts=(\d+) irq=(\d+)"),
-    "attempt_fail": re.compile(r"TB ATTEMPT_FAIL master clock=(\d+) since_enable=(\d+)"),
+    "attempt_fail": re.compile(r"TB ATTEMPT_FAIL (\w+) clock=(\d+) since_enable=(\d+)"),
     "after_fail": re.compile(r"TB AFTER_FAIL master phase=(\d+) slave phase=(\d+)"),
 }
 
@@ -191,7 +192,7 @@ def parse(output):
                  "attempts": int(match.group(4)), "irq": int(match.group(5))})
         match = LINE_PATTERNS["attempt_fail"].search(line)
         if match:
-            report["attempt_fail"] = int(match.group(2))
+            report["attempt_fail"] = int(match.group(3))
         match = LINE_PATTERNS["after_fail"].search(line)
         if match:
             report["after_fail"] = (int(match.group(1)), int(match.group(2)))
@@ -226,6 +227,11 @@ def check_link(report, variant, link_ups=1):
             assert figures["latency"] == VARIANTS[variant]["latency"], text
         status = report["registers"][side]["SEQ_STATUS"]
         assert status & 0x7 == 7 and status & 0x8, text
+        if link_ups == 1:
+            # LINK_TIME starts in the first gain clock, a few clocks after
+            # link_enable, and ends at the trellis phase, next to rx_valid
+            behind = epochs[0]["link_clocks"] - report["registers"][side]["LINK_TIME"]
+            assert 0 <= behind <= LINK_TIME_SLACK, text + f"\n{side} LINK_TIME {behind} clocks behind"
 
 
 def no_overload(report):
@@ -304,14 +310,19 @@ def test_master_retrain_alone():
 
 @pytest.mark.link_long
 def test_overload_at_minimum_gain():
-    """Clipping at gain code 0 fails the attempt with code 8 and the interrupt, and retries."""
+    """Clipping at gain code 0 fails the attempt with code 8 and the interrupt, and retries.
+
+    The slave is the end that clips, because the master's training reaches it
+    from the master's gain phase on while the slave itself stays silent until
+    its reference phase.
+    """
     report = run_link("overload_1m", "edge", 1, 200,
-                      plusargs=["expect_fail=1", f"line_gain_db={OVERLOAD_LINE_DB}"])
+                      plusargs=["expect_fail=1", "fail_end=1", f"line_gain_db={OVERLOAD_LINE_DB}"])
     text = describe(report)
     assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
-    first = report["fail_codes"]["master"][0]
+    first = report["fail_codes"]["slave"][0]
     assert first["code"] == FAIL_CODE_OVERLOAD and first["irq"] == 1, text
     assert report["attempt_fail"] < ATTEMPT_BOUND, text
-    master = report["registers"]["master"]
-    assert master["IRQ_STATUS"] & 0x10 and master["IRQ_STATUS"] & 0x1, text
-    assert (master["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
+    slave = report["registers"]["slave"]
+    assert slave["IRQ_STATUS"] & 0x10 and slave["IRQ_STATUS"] & 0x1, text
+    assert (slave["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
