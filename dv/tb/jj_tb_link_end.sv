@@ -126,7 +126,8 @@ module jj_tb_link_end
   // Clock count and failure log
   // ---------------------------------------------------------------------------
 
-  initial cycle = 0;
+  // clock n is the one started by the n-th rising edge, counted from 0
+  initial cycle = -1;
   always @(posedge clk) cycle <= cycle + 1;
 
   int failures = 0;

@@ -67,6 +67,8 @@ module tb_jj_link
   int    expect_fail;
   int    fail_end;
   int    after_fail_clocks;
+  int    run_clocks;
+  int    tx_force;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -97,9 +99,11 @@ module tb_jj_link
     expect_fail       = arg_int("expect_fail", 0);
     fail_end          = arg_int("fail_end", Slave);
     after_fail_clocks = arg_int("after_fail_clocks", 20 * 1024);
+    run_clocks        = arg_int("run_clocks", 0);
+    tx_force          = arg_int("tx_force", 0);
     used              = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
-      wire_to[cable_pair]     = arg_int($sformatf("cable_pair%0d", cable_pair), cable_pair);
+      wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
       wire_invert[cable_pair] = arg_int($sformatf("inv%0d", cable_pair), 0);
       wire_skew[cable_pair]   = arg_int($sformatf("skew%0d", cable_pair), 0);
       if (wire_to[cable_pair] < 0 || wire_to[cable_pair] > 3 || used[wire_to[cable_pair]])
@@ -350,7 +354,8 @@ module tb_jj_link
     end
     ok_before[side]   = ok;
     fail_before[side] = failed;
-    if (clock < silence_end[side]) mode = TxSilent;
+    if (tx_force != 0) mode = TxTraining;
+    else if (clock < silence_end[side]) mode = TxSilent;
     else if (ok && far_ok) mode = TxData;
     else if (phase >= ((side == Master) ? 1 : 5)) mode = TxTraining;
     else mode = TxSilent;
@@ -601,6 +606,9 @@ module tb_jj_link
       if (delta == 1) phase_steps[side]++;
       else if (delta == Phases - 1) phase_steps[side]--;
       else if (delta != 0) phase_steps[side] += (delta < Phases / 2) ? delta : delta - Phases;
+    end else begin
+      // the interpolator starts at the absolute code
+      phase_steps[side] = code;
     end
     code_before[side] = code;
     code_known[side]  = 1;
@@ -681,6 +689,8 @@ module tb_jj_link
     end
     report_request = 1'b0;
     epoch = 0;
+    $display("TB TIMING slave_period_ps=%.9f slave_offset_ps=%.6f step_ps=%.3f", slave_period,
+             slave_offset_ps, StepPs);
     $display(
         "TB SETUP variant=%0d ppm=%.1f snr_db=%.2f wires=%0d,%0d,%0d,%0d inv=%0d,%0d,%0d,%0d skew=%0d,%0d,%0d,%0d",
         VARIANT, ppm, snr_db, wire_to[0], wire_to[1], wire_to[2], wire_to[3], wire_invert[0],
@@ -704,6 +714,12 @@ module tb_jj_link
     wait (link_enable[Master] && link_enable[Slave]);
     epoch_start[Master] = enable_clock[Master];
     epoch_start[Slave]  = enable_clock[Slave];
+
+    // channel recording only, no link checks
+    if (run_clocks > 0) begin
+      wait (end_cycle[Master] >= run_clocks);
+      finish_run();
+    end
 
     if (expect_fail != 0) begin
       wait (fail_code_seen[fail_end] >= 0);
@@ -797,7 +813,7 @@ module tb_jj_link
         $display("TB RESULT %s epoch=%0d link_clocks=%0d latency=%0d quartets=%0d errors=%0d",
                  role(side), index, link_time[side][index], latency[side][index],
                  counted[side][index], errors[side][index]);
-        if (expect_fail == 0) begin
+        if (expect_fail == 0 && run_clocks == 0) begin
           if (errors[side][index] != 0)
             fail(side, $sformatf("%0d quartet errors in epoch %0d", errors[side][index], index));
           if (counted[side][index] < quartets)
@@ -806,7 +822,7 @@ module tb_jj_link
                  ));
         end
       end
-      if (expect_fail == 0 && report_done[side]) begin
+      if (expect_fail == 0 && run_clocks == 0 && report_done[side]) begin
         // SEQ_STATUS and DESKEW words are the first, fourth and fifth reads
         if (int'(words[side][0][2:0]) != 7 || !words[side][0][3]) begin
           fail(side, $sformatf(

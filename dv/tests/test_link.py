@@ -11,13 +11,14 @@ import subprocess
 import sys
 import time
 
+import numpy as np
 import pytest
 
 import jj_sim
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
-DUT_FILES = REPO / "rtl" / "jj_dsp.f"
+DUT_FILES = pathlib.Path(os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f")))
 TB_LIST = REPO / "dv" / "tb" / "tb_link.f"
 CABLE = REPO / "dv" / "model" / "jj_cable.py"
 EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
@@ -114,6 +115,7 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     binary = build(variant)
     folder = BUILD / "link" / name
     folder.mkdir(parents=True, exist_ok=True)
+    # a plusarg of the case replaces the default of the same name
     arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}",
                  f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
     arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
@@ -121,7 +123,8 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     if trace_clocks > 0:
         arguments += [f"trace_master={folder / 'trace_master.txt'}",
                       f"trace_slave={folder / 'trace_slave.txt'}", f"trace_clocks={trace_clocks}"]
-    arguments += list(plusargs)
+    given = {item.split("=", 1)[0] for item in plusargs}
+    arguments = [item for item in arguments if item.split("=", 1)[0] not in given] + list(plusargs)
     command = [str(binary), f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+50"] + [f"+{item}" for item in arguments]
     start = time.monotonic()
@@ -158,6 +161,7 @@ LINE_PATTERNS = {
     "register": re.compile(r"TB REG (\w+) (\w+) 0x([0-9a-fA-F]{8})"),
     "fail_code": re.compile(r"TB FAIL_CODE (\w+) clock=(-?\d+) code=(\d+) attempts=(\d+) irq=(\d+)"),
     "attempt_fail": re.compile(r"TB ATTEMPT_FAIL (\w+) clock=(\d+) since_enable=(\d+)"),
+    "enable": re.compile(r"TB ENABLE (\w+) clock=(\d+)"),
     "after_fail": re.compile(r"TB AFTER_FAIL master phase=(\d+) slave phase=(\d+)"),
 }
 
@@ -193,6 +197,9 @@ def parse(output):
         match = LINE_PATTERNS["attempt_fail"].search(line)
         if match:
             report["attempt_fail"] = int(match.group(3))
+        match = LINE_PATTERNS["enable"].search(line)
+        if match:
+            report.setdefault("enable", {})[match.group(1)] = int(match.group(2))
         match = LINE_PATTERNS["after_fail"].search(line)
         if match:
             report["after_fail"] = (int(match.group(1)), int(match.group(2)))
@@ -326,3 +333,132 @@ def test_overload_at_minimum_gain():
     slave = report["registers"]["slave"]
     assert slave["IRQ_STATUS"] & 0x10 and slave["IRQ_STATUS"] & 0x1, text
     assert (slave["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
+
+
+# -----------------------------------------------------------------------------
+# Channel of the testbench against a replay of its own traces
+# -----------------------------------------------------------------------------
+PERIOD_PS = 8000.0
+STEP_PS = 62.5
+SLAVE_OFFSET_PS = 1234.5
+
+
+def read_hex(path, taps):
+    rows = [line.split() for line in path.read_text().splitlines() if line and not line.startswith("//")]
+    words = np.array([[int(word, 16) for word in row] for row in rows], dtype=np.int64)
+    assert words.shape == (128, taps), path
+    return np.where(words >= 1 << 31, words - (1 << 32), words) / float(1 << 20)
+
+
+def unwrap_codes(codes):
+    steps = np.zeros(len(codes), dtype=np.int64)
+    for index in range(1, len(codes)):
+        delta = (codes[index] - codes[index - 1]) % 128
+        steps[index] = steps[index - 1] + (delta if delta < 64 else delta - 128)
+    return steps
+
+
+def adc_codes(volts, gain_codes):
+    scaled = volts * 10.0 ** ((-3.0 + 0.25 * gain_codes) / 20.0) / (2.0 / 1024.0)
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    return np.clip(rounded, -512, 511).astype(np.int64)
+
+
+def replay_end(receiver, far_end, enable, folder, ppm, first, last):
+    """ADC samples of one end rebuilt from both traces and the cable files.
+
+    The emission and sample instant of clock n of an end is its rising edge,
+    n x 8000 ps on the master and 1234.5 ps + n x T + 62.5 ps x (unwrapped code
+    held in clock n - 1) on the slave, with T = 8000 ps / (1 + ppm 1e-6).
+    """
+    slave_period = PERIOD_PS / (1.0 + ppm * 1.0e-6)
+    cable_dir = folder["cable"]
+    far_start = int(dict(line.split() for line in (cable_dir / "cable.txt").read_text().splitlines())
+                    ["far_start"])
+    far = read_hex(cable_dir / "far.hex", 64)
+    echo = [read_hex(cable_dir / f"echo_p{pair}.hex", 256) for pair in range(4)]
+    crosstalk = [[read_hex(cable_dir / f"next_p{pair}_q{path}.hex", 256) for path in range(3)]
+                 for pair in range(4)]
+
+    def edge_times(side, trace):
+        count = enable[side] + len(trace)
+        codes = np.zeros(count, dtype=np.int64)
+        codes[enable[side]:] = trace[:, 18]
+        if side == "master":
+            return np.arange(count) * PERIOD_PS
+        steps = unwrap_codes(codes)
+        held_before = np.concatenate(([0], steps[:-1]))
+        return np.array([SLAVE_OFFSET_PS + float(n) * slave_period + float(held_before[n]) * STEP_PS
+                         for n in range(count)])
+
+    def symbols(side, trace):
+        values = np.zeros((enable[side] + len(trace), 4), dtype=np.int64)
+        values[enable[side]:] = trace[:, 5:9]
+        return values
+
+    traces = {side: np.loadtxt(folder[side], dtype=np.int64, ndmin=2) for side in (receiver, far_end)}
+    times = {side: edge_times(side, traces[side]) for side in traces}
+    sent = {side: symbols(side, traces[side]) for side in traces}
+    mismatches = []
+    for clock in range(first, last):
+        line = traces[receiver][clock - enable[receiver]]
+        sample_time = times[receiver][clock]
+        volts = np.zeros(4)
+        delays = sample_time - times[far_end]
+        for index in np.nonzero((delays >= 0) & (delays < (far_start + 64 + 8) * PERIOD_PS))[0]:
+            for cable_pair in range(4):
+                steps = int(np.floor((delays[index] - SKEW_CHANNEL[cable_pair] * PERIOD_PS) / STEP_PS))
+                tap, phase = divmod(steps, 128)
+                tap -= far_start
+                if steps < 0 or not 0 <= tap < 64:
+                    continue
+                source, target = ((cable_pair, WIRES[cable_pair]) if receiver == "slave"
+                                  else (WIRES[cable_pair], cable_pair))
+                sign = -1.0 if INVERT[cable_pair] else 1.0
+                volts[target] += sign * far[phase, tap] * sent[far_end][index, source]
+        own = sample_time - times[receiver][:clock + 1]
+        for index in range(max(0, clock - 255), clock + 1):
+            steps = int(np.floor(own[index] / STEP_PS))
+            tap, phase = divmod(steps, 128)
+            for pair in range(4):
+                volts[pair] += echo[pair][phase, tap] * sent[receiver][index, pair]
+                for path in range(3):
+                    volts[pair] += crosstalk[pair][path][phase, tap] * \
+                        sent[receiver][index, (pair + 1 + path) % 4]
+        expected = adc_codes(volts, line[14:18].astype(np.float64))
+        difference = np.abs(expected - line[1:5])
+        if difference.max() > 0:
+            mismatches.append((clock, list(line[1:5]), list(expected), int(difference.max())))
+    return mismatches
+
+
+SKEW_CHANNEL = SKEW_A
+REPLAY_CLOCKS = 3000
+
+
+def test_channel_replay():
+    """ADC samples of both ends equal a replay of the traces through the cable files.
+
+    Both ends send training from the first clock, the slave runs 200 ppm fast
+    with its phase code parked at 40 by the override, and the noise is 300 dB
+    down, so every sample is fixed by the symbols, the edge times and the gain.
+    """
+    folder = BUILD / "link" / "channel_replay"
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "regs_slave.txt").write_text("0x02C 0x00000128\n")
+    clocks = 1200 + REPLAY_CLOCKS
+    report = run_link("channel_replay", "edge", 100, 200,
+                      plusargs=["tx_force=1", "snr_db=300", f"run_clocks={clocks}",
+                                f"trace_master={folder / 'replay_master.txt'}",
+                                f"trace_slave={folder / 'replay_slave.txt'}",
+                                f"trace_clocks={clocks}", f"regs_slave={folder / 'regs_slave.txt'}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    enable = report["enable"]
+    paths = {"master": folder / "replay_master.txt", "slave": folder / "replay_slave.txt",
+             "cable": cable(100)}
+    start = max(enable.values()) + 400
+    for receiver, far_end in (("master", "slave"), ("slave", "master")):
+        mismatches = replay_end(receiver, far_end, enable, paths, 200, start, start + 600)
+        large = [item for item in mismatches if item[3] > 1]
+        assert not large and len(mismatches) <= 3, f"{receiver}: {mismatches[:10]}"
