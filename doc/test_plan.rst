@@ -34,6 +34,11 @@ File                                            Coverage
                                                 of each class, step schedule in ADAPT_STATUS, APB write
                                                 meeting a lane update, data-mode slots and rate, both
                                                 training sequences, every clock against the model
+``dv/tests/test_link.py``                       Master and slave back to back (section 6): link-up of
+                                                EDGE at 100 m and +200 ppm and REACH at 150 m and -200 ppm
+                                                with crossed, inverted and skewed pairs, error-free data,
+                                                latency, applied map and skew, no overload at 150 m, and
+                                                the channel against a replay of its own traces
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq
@@ -45,6 +50,10 @@ File                                            Coverage
                                                 spread bounds, legal output path
 ==============================================  ==========================================================
 
+The long link runs are marked ``link_long``. ``make test`` leaves them out and ``make link`` runs them
+two at a time. They cover the other offsets, 1 m and 50 m, the phase-code wrap, the latency at three
+link-ups, a retrain of the master alone and the overload failure at gain code 0.
+
 3 Planned Tests
 ===============
 
@@ -53,9 +62,6 @@ The tests below wait for units that are not built yet. Each is written when its 
 =============================================  =============================================================
 Case                                           Test
 =============================================  =============================================================
-Link-up                                        Master and slave back to back at 1 m, 50 m, 100 m (EDGE) and
-                                               150 m (REACH), with 200 ppm offset and 6 symbols of skew,
-                                               data within 2^21 periods, latency equal at every link-up
 Slave phase hold                               Slave in data mode for a long run started 10 phase steps off
                                                its converged phase, with FFE taps 0 and 1 held on the timing
                                                pair. The phase must return and stay, with no rise in SER.
@@ -66,11 +72,7 @@ Clipping burst                                 The same burst large enough to cl
 Lasting disturbance                            SNR falls to 0 dB and stays there. The impulse flag must end
                                                after its limit and the link must retrain on high MSE.
 Impulse on trellis enable                      Burst timed to the trellis-enable clock
-Phase-code wrap at the offset limit            200 ppm offset long enough to wrap the code in both
-                                               directions, with the one-step check
 Open cable                                     No far-end signal, timeout and failure report, no hang
-Retrain of one end                             One end retrains while the other is in data mode
-ADC saturation on a 1 m cable                  Gain at its floor with overload, attempt failure reported
 Sequencer bound                                SymbiYosys proof that link-up or a timeout follows within the
                                                stated bound
 =============================================  =============================================================
@@ -135,3 +137,42 @@ Column   Contents
 
 The back-to-back testbench writes one such trace for each of its two blocks, so the model replays the
 slave's recorded ADC samples with the phase codes that the slave produced.
+
+6 Link Testbench
+================
+
+The link testbench ``dv/tb/tb_jj_link.sv`` connects two blocks of the same variant back to back, the
+master on an ideal 8000 ps clock and the slave on its own oscillator offset by ``+ppm``. Each block is
+configured over its own APB port with ``CTRL.auto`` = 1 and committed before ``link_enable`` rises.
+
+Rising edge n of an end starts its clock n. The ADC sample presented in clock n is taken at that edge and
+the transmit symbol of clock n is launched from it. Edge n of the master lies at n x 8000 ps. Edge n of
+the slave lies at 1234.5 ps + n x 8000 ps / (1 + ppm x 10^-6) + 62.5 ps x s, where s is the unwrapped
+phase code held in clock n - 1, so a step of +1 (also 127 to 0) delays the edge by 62.5 ps.
+
+Master pair q reaches slave pair ``+wire<q>`` over a cable pair with its own polarity (``+inv<q>``) and
+skew of 0 to 6 symbols (``+skew<q>``), and the slave pair sends back over the same cable pair. Each
+far-end symbol is weighted by the tap and phase of ``far.hex`` at the floor of its exact delay in
+62.5 ps steps. Echo and NEXT of the own transmitter use the same rule on the own edge times. Noise,
+PGA and ADC follow sections 10.5 and 10.7 of the interface specification.
+
+PHY control follows section 11 of the interface specification, and an end whose ``loc_rcvr_ok`` falls or
+whose fail bit rises stays silent for 8192 clocks. The main cursor of a symbol is the far-end tap of
+largest magnitude at its delay on the latest cable pair. The sample that carries it marks the symbol, and
+the decision alignment found after link-up is the sample-to-decision latency. The testbench settings are
+listed below.
+
+===================================================  ========================================================================
+Plusarg                                              Meaning
+===================================================  ========================================================================
+``cable``                                            Folder of the cable files of section 10.6 of the interface specification
+``ppm``, ``snr_db``                                  Slave offset in ppm, SNR in dB
+``wire<q>``, ``inv<q>``                              Slave pair reached by master pair q, and its inversion
+``skew<q>``                                          Skew of cable pair q in symbols
+``line_gain_db``                                     Gain ahead of both PGAs
+``quartets``                                         Quartets compared per end after each link-up
+``link_ups``                                         Link-ups per run, a ``COMMIT.retrain`` on ``retrain_end`` between them
+``max_clocks``                                       Watchdog in master clocks, an expiry is a failure
+``regs_master``, ``regs_slave``                      Register file, one address and value in hexadecimal per line
+``trace_master``, ``trace_slave``, ``trace_clocks``  Trace files of section 5 and their clock limit
+===================================================  ========================================================================
