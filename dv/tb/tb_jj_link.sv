@@ -822,6 +822,16 @@ module tb_jj_link
                  ));
         end
       end
+      if (expect_fail == 0 && run_clocks == 0 && check_state[side] != CheckDone) begin
+        fail(side, $sformatf(
+             "epoch %0d ended while %s",
+             epoch,
+             check_state[side] == CheckWaitDrop ?
+                             "waiting for rx_valid to fall after the retrain" :
+                             check_state[side] == CheckWaitValid ? "waiting for the link-up" :
+                             "comparing decisions"
+             ));
+      end
       if (expect_fail == 0 && run_clocks == 0 && report_done[side]) begin
         // SEQ_STATUS and DESKEW words are the first, fourth and fifth reads
         if (int'(words[side][0][2:0]) != 7 || !words[side][0][3]) begin
