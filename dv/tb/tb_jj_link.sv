@@ -794,7 +794,8 @@ module tb_jj_link
   endfunction
 
   task automatic finish_run();
-    logic [31:0] words[2][LinkReportWords];
+    logic  [31:0] words      [2][LinkReportWords];
+    string        state_name;
     if (finishing) return;
     finishing = 1;
     report_request = 1'b1;
@@ -823,14 +824,10 @@ module tb_jj_link
         end
       end
       if (expect_fail == 0 && run_clocks == 0 && check_state[side] != CheckDone) begin
-        fail(side, $sformatf(
-             "epoch %0d ended while %s",
-             epoch,
-             check_state[side] == CheckWaitDrop ?
-                             "waiting for rx_valid to fall after the retrain" :
-                             check_state[side] == CheckWaitValid ? "waiting for the link-up" :
-                             "comparing decisions"
-             ));
+        if (check_state[side] == CheckWaitDrop) state_name = "waiting for rx_valid to fall";
+        else if (check_state[side] == CheckWaitValid) state_name = "waiting for the link-up";
+        else state_name = "comparing decisions";
+        fail(side, $sformatf("epoch %0d ended while %s", epoch, state_name));
       end
       if (expect_fail == 0 && run_clocks == 0 && report_done[side]) begin
         // SEQ_STATUS and DESKEW words are the first, fourth and fifth reads
