@@ -448,7 +448,7 @@ def test_channel_replay():
     (folder / "regs_slave.txt").write_text("0x02C 0x00000128\n")
     clocks = 1200 + REPLAY_CLOCKS
     report = run_link("channel_replay", "edge", 100, 200,
-                      plusargs=["tx_force=1", "snr_db=300", f"run_clocks={clocks}",
+                      plusargs=["tx_force=1", "snr_db=300", f"run_clocks={clocks + 200}",
                                 f"trace_master={folder / 'replay_master.txt'}",
                                 f"trace_slave={folder / 'replay_slave.txt'}",
                                 f"trace_clocks={clocks}", f"regs_slave={folder / 'regs_slave.txt'}"])
@@ -457,6 +457,13 @@ def test_channel_replay():
     enable = report["enable"]
     paths = {"master": folder / "replay_master.txt", "slave": folder / "replay_slave.txt",
              "cable": cable(100)}
+    for side in ("master", "slave"):
+        lines = paths[side].read_text().splitlines()
+        assert len(lines) == clocks, f"{side} trace holds {len(lines)} lines, {clocks} asked"
+        columns = {len(line.split()) for line in lines}
+        assert columns == {32}, f"{side} trace lines hold {columns} columns"
+        first = [int(value) for value in lines[0].split()]
+        assert first[0] == 0 and first[29] == 1 and first[30] == (side == "master"), lines[0]
     start = max(enable.values()) + 400
     for receiver, far_end in (("master", "slave"), ("slave", "master")):
         mismatches = replay_end(receiver, far_end, enable, paths, 200, start, start + 600)
