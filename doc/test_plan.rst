@@ -41,7 +41,9 @@ File                                            Coverage
                                                 the channel against a replay of its own traces
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
-                                                read, held configuration, phase code through resets, irq
+                                                read, held configuration, phase code through resets, irq,
+                                                startup failures, retrain and their events in automatic
+                                                mode without a far end
 ``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
                                                 model's own arithmetic against direct implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
@@ -125,7 +127,8 @@ A trace in automatic mode (``CTRL.auto`` = 1) has three more columns, listed bel
 clock in which ``link_enable`` is first 1 at the port, after the configuration has been written and
 committed, and column 0 counts clocks from there, because the path starts and stops with the sequencer.
 Columns 1 to 8 hold the port values in every clock, also while the path is stopped. The model replays
-columns 1 to 8, 29 and 30, and compares every other column.
+columns 1 to 8, 22, 23, 29 and 30, and compares every other column. ``master_select`` must be stable
+for at least two clocks before the first line, so the synchronized value is known from the start.
 
 =======  ==================================================================================
 Column   Contents
