@@ -249,8 +249,6 @@ module jj_tb_link_end
 
   initial begin
     logic [31:0] rdata;
-    rst_n          = 1'b0;
-    presetn        = 1'b0;
     link_enable    = 1'b0;
     master_select  = MASTER;
     psel           = 1'b0;
@@ -265,6 +263,13 @@ module jj_tb_link_end
     enable_clock   = -1;
     fail_code_seen = -1;
     foreach (report_word[index]) report_word[index] = '0;
+
+    // both resets fall after time 0, so that every asynchronous reset sees an edge
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    #100;
+    rst_n   = 1'b0;
+    presetn = 1'b0;
     repeat (6) @(negedge clk);
     rst_n   <= 1'b1;
     presetn <= 1'b1;

@@ -28,6 +28,8 @@ module tb_jj_link
   localparam int MaxReports = 12;
   localparam real PeriodPs = 8000.0;
   localparam real StepPs = 62.5;
+  // every edge is placed this much later in simulation time, after the resets fall
+  localparam longint StartPs = 16000;
 
   // transmitter modes
   localparam int TxSilent = 0;
@@ -633,7 +635,7 @@ module tb_jj_link
     time_next = next_edge_time(side, 0);
     emit(side, 0, time_next);
     forever begin
-      edge_ps = longint'($floor(time_next + 0.5));
+      edge_ps = longint'($floor(time_next + 0.5)) + StartPs;
       if (edge_ps > $time) #(edge_ps - $time);
       clk[side] = 1'b1;
       #4000;

@@ -7,6 +7,7 @@ import json
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -82,11 +83,14 @@ def build(variant):
                    "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
                    "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
                    "--top-module", "tb_jj_link",
-                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2",
+                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
                    "-Mdir", str(folder), "-o", binary.name]
         command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
         folder.mkdir(parents=True, exist_ok=True)
-        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
+        env = dict(os.environ)
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
         (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
         if result.returncode != 0 or not binary.exists():
             pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
