@@ -324,6 +324,8 @@ module tb_jj_link
   bit            ok_before    [2];
   bit            fail_before  [2];
   int            mode_before  [2];
+  int            phase_before [2];
+  bit            failed_shown [2];
   int            steps_low    [2];
   int            steps_high   [2];
   bit            steps_armed  [2];
@@ -356,6 +358,11 @@ module tb_jj_link
     end
     ok_before[side]   = ok;
     fail_before[side] = failed;
+    if (phase != phase_before[side] || failed != failed_shown[side]) begin
+      $display("TB PHASE %s clock=%0d phase=%0d fail=%0d", role(side), clock, phase, failed);
+      phase_before[side] = phase;
+      failed_shown[side] = failed;
+    end
     if (tx_force != 0) mode = TxTraining;
     else if (clock < silence_end[side]) mode = TxSilent;
     else if (ok && far_ok) mode = TxData;
@@ -651,6 +658,11 @@ module tb_jj_link
       end
       check_receive(side, clock);
       if (side == Master && clock >= max_clocks) watchdog();
+      if (side == Master && clock % 65536 == 0) begin
+        $display("TB PROGRESS clock=%0d phase master=%0d slave=%0d tx master=%0d slave=%0d", clock,
+                 rx_status[Master][3:1], rx_status[Slave][3:1], tx_mode[Master], tx_mode[Slave]);
+        $fflush();
+      end
       clock++;
     end
   endtask
@@ -672,6 +684,8 @@ module tb_jj_link
       ok_before[side]       = 0;
       fail_before[side]     = 0;
       mode_before[side]     = TxSilent;
+      phase_before[side]    = 0;
+      failed_shown[side]    = 0;
       steps_armed[side]     = 0;
       steps_at_link[side]   = 0;
       check_state[side]     = CheckWaitValid;

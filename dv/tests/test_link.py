@@ -75,23 +75,28 @@ def build(variant):
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
-    newest = max(path.stat().st_mtime for path in files + [pathlib.Path(__file__)])
+    newest = max(path.stat().st_mtime for path in files)
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
+               "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+               "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
+               "--top-module", "tb_jj_link",
+               "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
+               "-Mdir", str(folder), "-o", binary.name]
+    command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
+    stamp = folder / "command.txt"
     with jj_sim.locked(folder):
-        if binary.exists() and binary.stat().st_mtime > newest:
+        # a binary is reused while it is newer than every source and built by the same command
+        if binary.exists() and binary.stat().st_mtime > newest and stamp.exists() \
+                and stamp.read_text() == " ".join(command):
             return binary
-        command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
-                   "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-                   "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
-                   "--top-module", "tb_jj_link",
-                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
-                   "-Mdir", str(folder), "-o", binary.name]
-        command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
         folder.mkdir(parents=True, exist_ok=True)
         env = dict(os.environ)
         if shutil.which("ccache"):
             env["OBJCACHE"] = "ccache"
         result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
         (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and binary.exists():
+            stamp.write_text(" ".join(command))
         if result.returncode != 0 or not binary.exists():
             pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
                         + result.stderr[-4000:])
@@ -132,17 +137,17 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     command = [str(binary), f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2",
                "+verilator+error+limit+50"] + [f"+{item}" for item in arguments]
     start = time.monotonic()
-    try:
-        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
-                                timeout=RUN_TIMEOUT)
-        output = result.stdout + result.stderr
-        returncode = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
-        returncode = None
+    log = folder / "run.log"
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            returncode = subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=RUN_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            returncode = None
+    output = log.read_text()
     seconds = time.monotonic() - start
-    (folder / "run.log").write_text(" ".join(command) + "\n" + output)
     report = parse(output)
     report["seconds"] = seconds
     report["returncode"] = returncode
