@@ -349,10 +349,11 @@ module tb_jj_link
     bit far_ok;
     int phase;
     int mode;
-    ok     = rx_status[side][0];
-    failed = rx_status[side][4];
-    phase  = int'(rx_status[side][3:1]);
-    far_ok = rx_status[1-side][0];
+    // status before the reset is random and is not acted on
+    ok     = reset_done[side] && rx_status[side][0];
+    failed = reset_done[side] && rx_status[side][4];
+    phase  = reset_done[side] ? int'(rx_status[side][3:1]) : 0;
+    far_ok = reset_done[1-side] && rx_status[1-side][0];
     if ((ok_before[side] && !ok) || (failed && !fail_before[side])) begin
       silence_end[side] = clock + silence_clocks;
     end
