@@ -76,8 +76,8 @@ def build(variant):
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
     newest = max(path.stat().st_mtime for path in files)
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
-               "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+    jobs = os.environ.get("JJ_LINK_BUILD_JOBS", "2")
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
                "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
                "--top-module", "tb_jj_link",
                "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
@@ -90,13 +90,14 @@ def build(variant):
                 and stamp.read_text() == " ".join(command):
             return binary
         folder.mkdir(parents=True, exist_ok=True)
+        command += ["-j", jobs, "--build-jobs", jobs]
         env = dict(os.environ)
         if shutil.which("ccache"):
             env["OBJCACHE"] = "ccache"
         result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
         (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
         if result.returncode == 0 and binary.exists():
-            stamp.write_text(" ".join(command))
+            stamp.write_text(" ".join(command[:-4]))
         if result.returncode != 0 or not binary.exists():
             pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
                         + result.stderr[-4000:])
