@@ -1,0 +1,481 @@
+# =============================================================================
+# test_link.py
+# Back-to-back link-up tests of master and slave
+# =============================================================================
+
+import json
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+import numpy as np
+import pytest
+
+import jj_sim
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
+DUT_FILES = pathlib.Path(os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f")))
+TB_LIST = REPO / "dv" / "tb" / "tb_link.f"
+CABLE = REPO / "dv" / "model" / "jj_cable.py"
+EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
+
+# -----------------------------------------------------------------------------
+# Figures of the specification and of the test cases
+# -----------------------------------------------------------------------------
+VARIANTS = {"edge": {"index": 0, "latency": 30}, "reach": {"index": 1, "latency": 38}}
+
+LINK_LIMIT    = 1 << 21              # symbol periods from link_enable to data
+ATTEMPT_BOUND = 1920 * 1024          # clocks of one attempt at the default limit
+WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
+SNR_DB        = 30.0
+QUARTETS      = 20000
+RUN_TIMEOUT   = 5400                 # wall seconds of one run
+LINK_TIME_SLACK = 8                  # clocks of synchronizer and status registers
+
+# the physical wiring: master pair q reaches slave pair WIRES[q]
+WIRES  = (2, 0, 3, 1)
+INVERT = (1, 0, 1, 0)
+SKEW_A = (0, 6, 3, 1)
+SKEW_B = (5, 0, 2, 6)
+
+# Extra gain ahead of both PGAs in the overload case, so that a 1 m cable
+# still clips the ADC at gain code 0.
+OVERLOAD_LINE_DB = 12.0
+FAIL_CODE_OVERLOAD = 8
+
+
+# -----------------------------------------------------------------------------
+# Build and run
+# -----------------------------------------------------------------------------
+def sources():
+    files = []
+    pending = [DUT_FILES, TB_LIST]
+    while pending:
+        current = pending.pop()
+        files.append(current)
+        for raw in current.read_text().splitlines():
+            line = raw.split("//", 1)[0].strip()
+            if line.startswith("-f "):
+                pending.append(REPO / line[3:].strip())
+            elif line and not line.startswith("+") and not line.startswith("-"):
+                files.append(REPO / line)
+    return files
+
+
+def build(variant):
+    """Verilate the link testbench once per variant; an up-to-date binary is reused."""
+    folder = BUILD / f"link_obj_{variant}"
+    binary = folder / f"tb_link_{variant}"
+    files = sources()
+    missing = [str(path) for path in files if not path.exists()]
+    if missing:
+        pytest.fail(f"missing design or testbench files: {missing}")
+    newest = max(path.stat().st_mtime for path in files)
+    jobs = os.environ.get("JJ_LINK_BUILD_JOBS", "2")
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+               "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
+               "--top-module", "tb_jj_link",
+               "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
+               "-Mdir", str(folder), "-o", binary.name]
+    command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
+    stamp = folder / "command.txt"
+    with jj_sim.locked(folder):
+        # a binary is reused while it is newer than every source and built by the same command
+        if binary.exists() and binary.stat().st_mtime > newest and stamp.exists() \
+                and stamp.read_text() == " ".join(command):
+            return binary
+        folder.mkdir(parents=True, exist_ok=True)
+        command += ["-j", jobs, "--build-jobs", jobs]
+        env = dict(os.environ)
+        if shutil.which("ccache"):
+            env["OBJCACHE"] = "ccache"
+        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
+        (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0 and binary.exists():
+            stamp.write_text(" ".join(command[:-4]))
+        if result.returncode != 0 or not binary.exists():
+            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
+                        + result.stderr[-4000:])
+    return binary
+
+
+def cable(length):
+    """Coefficient files of one cable length, generated once into the build folder."""
+    folder = BUILD / "link_cable" / str(length)
+    with jj_sim.locked(folder):
+        if not (folder / "cable.txt").exists():
+            result = subprocess.run([sys.executable, str(CABLE), "--length", str(length), "--out",
+                                     str(folder)], capture_output=True, text=True)
+            if result.returncode != 0 or not (folder / "cable.txt").exists():
+                pytest.fail(f"cable model failed for {length} m:\n{result.stderr[-3000:]}")
+    return folder
+
+
+def triple(name, values):
+    return [f"{name}{index}={value}" for index, value in enumerate(values)]
+
+
+def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
+    """Run one back-to-back case; return the parsed report."""
+    binary = build(variant)
+    folder = BUILD / "link" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    # a plusarg of the case replaces the default of the same name
+    arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}",
+                 f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
+    arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
+    trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
+    if trace_clocks > 0:
+        arguments += [f"trace_master={folder / 'trace_master.txt'}",
+                      f"trace_slave={folder / 'trace_slave.txt'}", f"trace_clocks={trace_clocks}"]
+    given = {item.split("=", 1)[0] for item in plusargs}
+    arguments = [item for item in arguments if item.split("=", 1)[0] not in given] + list(plusargs)
+    command = [str(binary), f"+verilator+seed+{init_seed}", "+verilator+rand+reset+2",
+               "+verilator+error+limit+50"] + [f"+{item}" for item in arguments]
+    start = time.monotonic()
+    log = folder / "run.log"
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        try:
+            returncode = subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=RUN_TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            returncode = None
+    output = log.read_text()
+    seconds = time.monotonic() - start
+    report = parse(output)
+    report["seconds"] = seconds
+    report["returncode"] = returncode
+    report["output"] = output
+    clocks = report["summary"].get("master", {}).get("clocks", 0)
+    report["speed"] = clocks / seconds if seconds > 0 else 0.0
+    record = {key: value for key, value in report.items() if key != "output"}
+    record.update({"name": name, "variant": variant, "length": length, "ppm": ppm})
+    (folder / "result.json").write_text(json.dumps(record, indent=1) + "\n")
+    if returncode is None:
+        pytest.fail(f"{name}: no result within {RUN_TIMEOUT} s, see {folder}/run.log")
+    return report
+
+
+LINE_PATTERNS = {
+    "result": re.compile(r"TB RESULT (\w+) epoch=(\d+) link_clocks=(-?\d+) latency=(-?\d+) "
+                         r"quartets=(\d+) errors=(\d+)"),
+    "summary": re.compile(r"TB SUMMARY (\w+) clocks=(\d+) phase_steps=(-?\d+) at_link=(-?\d+) "
+                          r"low=(-?\d+) high=(-?\d+)"),
+    "register": re.compile(r"TB REG (\w+) (\w+) 0x([0-9a-fA-F]{8})"),
+    "fail_code": re.compile(r"TB FAIL_CODE (\w+) clock=(-?\d+) code=(\d+) attempts=(\d+) irq=(\d+)"),
+    "attempt_fail": re.compile(r"TB ATTEMPT_FAIL (\w+) clock=(\d+) since_enable=(\d+)"),
+    "enable": re.compile(r"TB ENABLE (\w+) clock=(\d+)"),
+    "after_fail": re.compile(r"TB AFTER_FAIL master phase=(\d+) slave phase=(\d+)"),
+}
+
+
+def parse(output):
+    report = {"results": {}, "summary": {}, "registers": {}, "fail_codes": {}, "failures": [],
+              "passed": False}
+    for line in output.splitlines():
+        if "TB FAIL " in line or "%Error" in line or "Assertion failed" in line:
+            report["failures"].append(line)
+        if line.strip() == "TEST PASSED":
+            report["passed"] = True
+        match = LINE_PATTERNS["result"].search(line)
+        if match:
+            side, epoch = match.group(1), int(match.group(2))
+            report["results"].setdefault(side, {})[epoch] = {
+                "link_clocks": int(match.group(3)), "latency": int(match.group(4)),
+                "quartets": int(match.group(5)), "errors": int(match.group(6))}
+        match = LINE_PATTERNS["summary"].search(line)
+        if match:
+            report["summary"][match.group(1)] = {
+                "clocks": int(match.group(2)), "steps": int(match.group(3)),
+                "at_link": int(match.group(4)), "low": int(match.group(5)),
+                "high": int(match.group(6))}
+        match = LINE_PATTERNS["register"].search(line)
+        if match:
+            report["registers"].setdefault(match.group(1), {})[match.group(2)] = int(match.group(3), 16)
+        match = LINE_PATTERNS["fail_code"].search(line)
+        if match:
+            report["fail_codes"].setdefault(match.group(1), []).append(
+                {"clock": int(match.group(2)), "code": int(match.group(3)),
+                 "attempts": int(match.group(4)), "irq": int(match.group(5))})
+        match = LINE_PATTERNS["attempt_fail"].search(line)
+        if match:
+            report["attempt_fail"] = int(match.group(3))
+        match = LINE_PATTERNS["enable"].search(line)
+        if match:
+            report.setdefault("enable", {})[match.group(1)] = int(match.group(2))
+        match = LINE_PATTERNS["after_fail"].search(line)
+        if match:
+            report["after_fail"] = (int(match.group(1)), int(match.group(2)))
+    return report
+
+
+def describe(report):
+    lines = [f"wall {report['seconds']:.0f} s, {report['speed']:.0f} clocks/s"]
+    for side, epochs in report["results"].items():
+        for epoch, figures in epochs.items():
+            lines.append(f"{side} epoch {epoch}: {figures}")
+    for side, words in report["registers"].items():
+        lines.append(f"{side}: " + ", ".join(f"{key}=0x{value:08x}" for key, value in words.items()))
+    lines += report["failures"][:30]
+    if not report["failures"] and not report["passed"]:
+        lines.append(report["output"][-3000:])
+    return "\n".join(lines)
+
+
+def check_link(report, variant, link_ups=1):
+    """Every end reached data within the limit in every link-up, with no error."""
+    text = describe(report)
+    assert report["returncode"] == 0, text
+    assert not report["failures"], text
+    assert report["passed"], text
+    for side in ("master", "slave"):
+        epochs = report["results"].get(side, {})
+        assert len(epochs) == link_ups, text
+        for figures in epochs.values():
+            assert 0 <= figures["link_clocks"] < LINK_LIMIT, text
+            assert figures["quartets"] >= QUARTETS and figures["errors"] == 0, text
+            assert figures["latency"] == VARIANTS[variant]["latency"], text
+        status = report["registers"][side]["SEQ_STATUS"]
+        assert status & 0x7 == 7 and status & 0x8, text
+        if link_ups == 1:
+            # LINK_TIME starts in the first gain clock, a few clocks after
+            # link_enable, and ends at the trellis phase, next to rx_valid
+            behind = epochs[0]["link_clocks"] - report["registers"][side]["LINK_TIME"]
+            assert 0 <= behind <= LINK_TIME_SLACK, text + f"\n{side} LINK_TIME {behind} clocks behind"
+
+
+def no_overload(report):
+    text = describe(report)
+    for side in ("master", "slave"):
+        assert report["registers"][side]["OVL_EVENTS"] & 0xFFFF == 0, text
+        assert report["registers"][side]["IRQ_STATUS"] & 0x1 == 0, text
+
+
+# -----------------------------------------------------------------------------
+# Link-up at the target length of each variant
+# -----------------------------------------------------------------------------
+LINK_CASES = [
+    pytest.param("edge", 100, 200, id="edge-100m-plus200ppm"),
+    pytest.param("reach", 150, -200, id="reach-150m-minus200ppm"),
+    pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
+    pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
+]
+
+
+@pytest.mark.parametrize("variant,length,ppm", LINK_CASES)
+def test_link_up(variant, length, ppm):
+    report = run_link(f"up_{variant}_{length}_{ppm}", variant, length, ppm)
+    check_link(report, variant)
+    if variant == "reach":
+        no_overload(report)
+
+
+@pytest.mark.link_long
+@pytest.mark.parametrize("length", [1, 50])
+def test_link_up_short(length):
+    report = run_link(f"short_edge_{length}", "edge", length, 200)
+    check_link(report, "edge")
+
+
+# -----------------------------------------------------------------------------
+# Phase-code wrap at the offset limit
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+@pytest.mark.parametrize("ppm", [200, -200])
+def test_phase_wrap(ppm):
+    """The slave code wraps at least three times after link-up with no error."""
+    report = run_link(f"wrap_edge_{ppm}", "edge", 100, ppm, plusargs=["quartets=24000"])
+    check_link(report, "edge")
+    slave = report["summary"]["slave"]
+    moved = slave["steps"] - slave["at_link"]
+    assert moved * (1 if ppm > 0 else -1) >= 3 * 128, describe(report) + f"\nslave moved {moved} steps"
+
+
+# -----------------------------------------------------------------------------
+# Latency at every link-up
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+def test_latency_every_link_up():
+    """Two skew sets and a retrain give the same sample-to-decision latency."""
+    first = run_link("latency_a", "edge", 100, 200, skew=SKEW_A,
+                     plusargs=["link_ups=2", "retrain_end=1"])
+    check_link(first, "edge", link_ups=2)
+    second = run_link("latency_b", "edge", 100, 200, skew=SKEW_B)
+    check_link(second, "edge")
+    figures = [values["latency"] for report in (first, second)
+               for epochs in report["results"].values() for values in epochs.values()]
+    assert len(figures) == 6 and len(set(figures)) == 1, figures
+
+
+# -----------------------------------------------------------------------------
+# Design review cases
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+def test_master_retrain_alone():
+    """A master retrain with the slave in data mode comes back within the limit."""
+    report = run_link("retrain_master", "edge", 100, 200, plusargs=["link_ups=2", "retrain_end=0"])
+    check_link(report, "edge", link_ups=2)
+    assert report["registers"]["master"]["SEQ_COUNT"] >> 16 >= 1, describe(report)
+
+
+@pytest.mark.link_long
+def test_overload_at_minimum_gain():
+    """Clipping at gain code 0 fails the attempt with code 8 and the interrupt, and retries.
+
+    The slave is the end that clips, because the master's training reaches it
+    from the master's gain phase on while the slave itself stays silent until
+    its reference phase.
+    """
+    report = run_link("overload_1m", "edge", 1, 200,
+                      plusargs=["expect_fail=1", "fail_end=1", f"line_gain_db={OVERLOAD_LINE_DB}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    first = report["fail_codes"]["slave"][0]
+    assert first["code"] == FAIL_CODE_OVERLOAD and first["irq"] == 1, text
+    assert report["attempt_fail"] < ATTEMPT_BOUND, text
+    slave = report["registers"]["slave"]
+    assert slave["IRQ_STATUS"] & 0x10 and slave["IRQ_STATUS"] & 0x1, text
+    assert (slave["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
+
+
+# -----------------------------------------------------------------------------
+# Channel of the testbench against a replay of its own traces
+# -----------------------------------------------------------------------------
+PERIOD_PS = 8000.0
+STEP_PS = 62.5
+SLAVE_OFFSET_PS = 1234.5
+
+
+def read_hex(path, taps):
+    rows = [line.split() for line in path.read_text().splitlines() if line and not line.startswith("//")]
+    words = np.array([[int(word, 16) for word in row] for row in rows], dtype=np.int64)
+    assert words.shape == (128, taps), path
+    return np.where(words >= 1 << 31, words - (1 << 32), words) / float(1 << 20)
+
+
+def unwrap_codes(codes):
+    steps = np.zeros(len(codes), dtype=np.int64)
+    for index in range(1, len(codes)):
+        delta = (codes[index] - codes[index - 1]) % 128
+        steps[index] = steps[index - 1] + (delta if delta < 64 else delta - 128)
+    return steps
+
+
+def adc_codes(volts, gain_codes):
+    scaled = volts * 10.0 ** ((-3.0 + 0.25 * gain_codes) / 20.0) / (2.0 / 1024.0)
+    rounded = np.sign(scaled) * np.floor(np.abs(scaled) + 0.5)
+    return np.clip(rounded, -512, 511).astype(np.int64)
+
+
+def replay_end(receiver, far_end, enable, folder, ppm, first, last):
+    """ADC samples of one end rebuilt from both traces and the cable files.
+
+    The emission and sample instant of clock n of an end is its rising edge,
+    n x 8000 ps on the master and 1234.5 ps + n x T + 62.5 ps x (unwrapped code
+    held in clock n - 1) on the slave, with T = 8000 ps / (1 + ppm 1e-6).
+    """
+    slave_period = PERIOD_PS / (1.0 + ppm * 1.0e-6)
+    cable_dir = folder["cable"]
+    far_start = int(dict(line.split() for line in (cable_dir / "cable.txt").read_text().splitlines())
+                    ["far_start"])
+    far = read_hex(cable_dir / "far.hex", 64)
+    echo = [read_hex(cable_dir / f"echo_p{pair}.hex", 256) for pair in range(4)]
+    crosstalk = [[read_hex(cable_dir / f"next_p{pair}_q{path}.hex", 256) for path in range(3)]
+                 for pair in range(4)]
+
+    def edge_times(side, trace):
+        count = enable[side] + len(trace)
+        codes = np.zeros(count, dtype=np.int64)
+        codes[enable[side]:] = trace[:, 18]
+        if side == "master":
+            return np.arange(count) * PERIOD_PS
+        steps = unwrap_codes(codes)
+        held_before = np.concatenate(([0], steps[:-1]))
+        return np.array([SLAVE_OFFSET_PS + float(n) * slave_period + float(held_before[n]) * STEP_PS
+                         for n in range(count)])
+
+    def symbols(side, trace):
+        values = np.zeros((enable[side] + len(trace), 4), dtype=np.int64)
+        values[enable[side]:] = trace[:, 5:9]
+        return values
+
+    traces = {side: np.loadtxt(folder[side], dtype=np.int64, ndmin=2) for side in (receiver, far_end)}
+    times = {side: edge_times(side, traces[side]) for side in traces}
+    sent = {side: symbols(side, traces[side]) for side in traces}
+    mismatches = []
+    for clock in range(first, last):
+        line = traces[receiver][clock - enable[receiver]]
+        sample_time = times[receiver][clock]
+        volts = np.zeros(4)
+        delays = sample_time - times[far_end]
+        for index in np.nonzero((delays >= 0) & (delays < (far_start + 64 + 8) * PERIOD_PS))[0]:
+            for cable_pair in range(4):
+                steps = int(np.floor((delays[index] - SKEW_CHANNEL[cable_pair] * PERIOD_PS) / STEP_PS))
+                tap, phase = divmod(steps, 128)
+                tap -= far_start
+                if steps < 0 or not 0 <= tap < 64:
+                    continue
+                source, target = ((cable_pair, WIRES[cable_pair]) if receiver == "slave"
+                                  else (WIRES[cable_pair], cable_pair))
+                sign = -1.0 if INVERT[cable_pair] else 1.0
+                volts[target] += sign * far[phase, tap] * sent[far_end][index, source]
+        own = sample_time - times[receiver][:clock + 1]
+        for index in range(max(0, clock - 255), clock + 1):
+            steps = int(np.floor(own[index] / STEP_PS))
+            tap, phase = divmod(steps, 128)
+            for pair in range(4):
+                volts[pair] += echo[pair][phase, tap] * sent[receiver][index, pair]
+                for path in range(3):
+                    volts[pair] += crosstalk[pair][path][phase, tap] * \
+                        sent[receiver][index, (pair + 1 + path) % 4]
+        expected = adc_codes(volts, line[14:18].astype(np.float64))
+        difference = np.abs(expected - line[1:5])
+        if difference.max() > 0:
+            mismatches.append((clock, list(line[1:5]), list(expected), int(difference.max())))
+    return mismatches
+
+
+SKEW_CHANNEL = SKEW_A
+REPLAY_CLOCKS = 3000
+
+
+def test_channel_replay():
+    """ADC samples of both ends equal a replay of the traces through the cable files.
+
+    Both ends send training from the first clock, the slave runs 200 ppm fast
+    with its phase code parked at 40 by the override, and the noise is 300 dB
+    down, so every sample is fixed by the symbols, the edge times and the gain.
+    """
+    folder = BUILD / "link" / "channel_replay"
+    folder.mkdir(parents=True, exist_ok=True)
+    (folder / "regs_slave.txt").write_text("0x02C 0x00000128\n")
+    clocks = 1200 + REPLAY_CLOCKS
+    report = run_link("channel_replay", "edge", 100, 200,
+                      plusargs=["tx_force=1", "snr_db=300", f"run_clocks={clocks + 200}",
+                                f"trace_master={folder / 'replay_master.txt'}",
+                                f"trace_slave={folder / 'replay_slave.txt'}",
+                                f"trace_clocks={clocks}", f"regs_slave={folder / 'regs_slave.txt'}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    enable = report["enable"]
+    paths = {"master": folder / "replay_master.txt", "slave": folder / "replay_slave.txt",
+             "cable": cable(100)}
+    for side in ("master", "slave"):
+        lines = paths[side].read_text().splitlines()
+        assert len(lines) == clocks, f"{side} trace holds {len(lines)} lines, {clocks} asked"
+        columns = {len(line.split()) for line in lines}
+        assert columns == {32}, f"{side} trace lines hold {columns} columns"
+        first = [int(value) for value in lines[0].split()]
+        assert first[0] == 0 and first[29] == 1 and first[30] == (side == "master"), lines[0]
+    start = max(enable.values()) + 400
+    for receiver, far_end in (("master", "slave"), ("slave", "master")):
+        mismatches = replay_end(receiver, far_end, enable, paths, 200, start, start + 600)
+        large = [item for item in mismatches if item[3] > 1]
+        assert not large and len(mismatches) <= 3, f"{receiver}: {mismatches[:10]}"
