@@ -40,9 +40,26 @@ package jj_tb_pkg;
   localparam logic [15:0] RegPhaseCode = 16'h08C;
   localparam logic [15:0] RegPathBreaks = 16'h090;
   localparam logic [15:0] RegAdaptStatus = 16'h094;
+  localparam logic [15:0] RegTimingCfg = 16'h100;
+  localparam logic [15:0] RegSeqCfg = 16'h104;
+  localparam logic [15:0] RegSeqTimeout0 = 16'h108;
+  localparam logic [15:0] RegSeqTimeout1 = 16'h10C;
+  localparam logic [15:0] RegSeqDwell = 16'h110;
+  localparam logic [15:0] RegSeqThresh0 = 16'h114;
+  localparam logic [15:0] RegSeqThresh1 = 16'h118;
+  localparam logic [15:0] RegSeqAgc = 16'h11C;
+  localparam logic [15:0] RegDeskewCfg = 16'h120;
+  localparam logic [15:0] RegSeqStatus = 16'h140;
+  localparam logic [15:0] RegSeqCount = 16'h144;
+  localparam logic [15:0] RegLinkTime = 16'h148;
+  localparam logic [15:0] RegTimingStatus = 16'h14C;
+  localparam logic [15:0] RegMse01 = 16'h150;
+  localparam logic [15:0] RegMse23 = 16'h154;
+  localparam logic [15:0] RegDeskewMap = 16'h158;
+  localparam logic [15:0] RegDeskewSkew = 16'h15C;
   localparam logic [15:0] CoefBase = 16'h8000;
 
-  localparam int NumShadow = 19;
+  localparam int NumShadow = 28;
 
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
       RegCtrl,
@@ -63,11 +80,20 @@ package jj_tb_pkg;
       RegStepNext,
       RegStepDfe,
       RegStepDc,
-      RegLeak
+      RegLeak,
+      RegTimingCfg,
+      RegSeqCfg,
+      RegSeqTimeout0,
+      RegSeqTimeout1,
+      RegSeqDwell,
+      RegSeqThresh0,
+      RegSeqThresh1,
+      RegSeqAgc,
+      RegDeskewCfg
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
-      32'h0000_001F,
+      32'h0000_007F,
       32'h0000_0007,
       32'h0000_0FFF,
       32'h0000_7777,
@@ -85,11 +111,20 @@ package jj_tb_pkg;
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_FFFF,
-      32'h000F_FFFF
+      32'h000F_FFFF,
+      32'hFFFF_FFFF,
+      32'h01FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_03FF,
+      32'h0000_FF0F
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
-      32'h0000_0000,
+      32'h0000_0020,
       32'h0000_0000,
       32'h0000_00E4,
       32'h0000_0000,
@@ -107,7 +142,16 @@ package jj_tb_pkg;
       32'h0000_ECA8,
       32'h0000_A975,
       32'h0000_0000,
-      32'h0001_0000
+      32'h0001_0000,
+      32'h1010_2759,
+      32'h0010_443A,
+      32'h1080_FF10,
+      32'h0780_8080,
+      32'h1008_0410,
+      32'h028F_0666,
+      32'h0666_1000,
+      32'h0000_0040,
+      32'h0000_4008
   };
 
   localparam int CoefFfe = 0;
@@ -314,8 +358,8 @@ package jj_tb_pkg;
     logic [31:0] coef[int];
     bit          uncommitted;
     bit          cfg_hold;
-    logic [ 1:0] irq_mask;
-    logic [ 1:0] irq_status;
+    logic [ 4:0] irq_mask;
+    logic [ 4:0] irq_status;
     bit          master;
     bit          link_enable;
 
@@ -352,6 +396,11 @@ package jj_tb_pkg;
 
     function logic [31:0] shadow_value(logic [15:0] addr);
       return shadow[shadow_index(addr)];
+    endfunction
+
+    // live status is known only while the path is held stopped in test mode
+    function bit link_quiet();
+      return active[0][0] == 1'b0 && active[0][5] == 1'b0;
     endfunction
 
     // core reset: active set to reset values while asserted
@@ -474,18 +523,21 @@ package jj_tb_pkg;
           if (write || core_blocked) error = 1;
           else begin
             rdata = {27'd0, cfg_hold, link_enable, master, 1'b0, 1'b0};
-            check_data = (active[0][0] == 1'b0);
+            check_data = link_quiet();
           end
         end
         RegIrqStatus: begin
           if (write) begin
-            if (strb[0]) irq_status &= ~wdata[1:0];
-          end else rdata = {30'd0, irq_status};
+            if (strb[0]) irq_status &= ~wdata[4:0];
+          end else begin
+            rdata = {27'd0, irq_status};
+            check_data = link_quiet();
+          end
         end
         RegIrqMask: begin
           if (write) begin
-            if (strb[0]) irq_mask = wdata[1:0];
-          end else rdata = {30'd0, irq_mask};
+            if (strb[0]) irq_mask = wdata[4:0];
+          end else rdata = {27'd0, irq_mask};
         end
         RegShadowState: begin
           if (write) error = 1;
@@ -493,14 +545,19 @@ package jj_tb_pkg;
         end
         RegOvlFlags, RegOvlEvents, RegPathBreaks: begin
           if (write || core_blocked) error = 1;
-          else check_data = (active[0][0] == 1'b0);
+          else check_data = link_quiet();
         end
         RegGainCode: begin
           if (write || core_blocked) error = 1;
           else begin
             rdata = active[5][31] ? (active[5] & 32'h1F1F_1F1F) : 32'h1010_1010;
-            check_data = (active[0][0] == 1'b0);
+            check_data = link_quiet();
           end
+        end
+        RegSeqStatus, RegSeqCount, RegLinkTime, RegTimingStatus, RegMse01, RegMse23,
+            RegDeskewMap, RegDeskewSkew: begin
+          if (write || core_blocked) error = 1;
+          else check_data = 0;
         end
         RegPhaseCode: begin
           if (write) error = 1;
