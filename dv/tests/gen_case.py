@@ -47,6 +47,8 @@ REG_PHASE_OVR      = 0x02C
 REG_GAIN_OVR       = 0x030
 REG_AGC_CFG        = 0x038
 REG_DC_CFG         = 0x040
+REG_IRQ_MASK       = 0x014
+REG_PHASE_CODE     = 0x08C
 
 CLASS_FFE          = 0
 CLASS_GAIN         = 1
@@ -58,6 +60,9 @@ CTRL_TRELLIS       = 1 << 1
 CTRL_AGC           = 1 << 2
 CTRL_DC            = 1 << 3
 CTRL_LOC_OK        = 1 << 4
+CTRL_AUTO          = 1 << 5
+CTRL_TIMING        = 1 << 6
+TIMING_RHO         = 16
 
 # far-end symbols are uniform over the two halves of a subset, so each pair
 # carries A and B points equally often
@@ -159,6 +164,39 @@ def quantize(weights, h, cursor):
     return ffe, gain, dfe[1:], float(2.0 * np.abs(left).sum())
 
 
+def detector_balance(table, code, design, rho=TIMING_RHO):
+    """Expected Mueller-Muller output per phase, in symbols, for fixed FFE, gain and DFE words.
+
+    With uncorrelated decisions the detector mean is proportional to the residual first
+    postcursor at the slicer input minus the first precursor plus rho / 128.
+    """
+    ffe = np.array(design["ffe"], dtype=np.float64)
+    scale = design["gain"] / float(1 << 32)
+    balance = np.zeros(PHASES)
+    for phase in range(PHASES):
+        h = table[phase] * pga_gain(code) / adc_lsb()
+        matrix, m_min = channel_matrix(h, design["cursor"])
+        response = scale * (ffe @ matrix)
+        columns = np.arange(response.size) + m_min
+        post = float(response[columns == 1][0]) - design["dfe"][0] / DFE_ONE
+        pre = float(response[columns == -1][0])
+        balance[phase] = post - pre + rho / 128.0
+    return balance
+
+
+def lock_point(balance, near):
+    """Stable zero of the detector mean closest to a phase, where it falls as the phase rises."""
+    best = None
+    for phase in range(PHASES - 1):
+        if balance[phase] > 0.0 >= balance[phase + 1]:
+            point = phase + balance[phase] / (balance[phase] - balance[phase + 1])
+            if best is None or abs(point - near) < abs(best - near):
+                best = point
+    if best is None:
+        raise ValueError("the detector mean has no stable zero inside the symbol")
+    return best
+
+
 # -----------------------------------------------------------------------------
 # Case
 # -----------------------------------------------------------------------------
@@ -234,7 +272,7 @@ def build_case(options):
         noise_var = (noise_sigma * pga_gain(codes[pair]) / adc_lsb()) ** 2 + 1.0 / 12.0
         weights, cursor, snr_out, source = design_equalizer(h, noise_var)
         ffe, gain, dfe, residual = quantize(weights, h, cursor)
-        if residual > MAX_RESIDUAL and not options.preset:
+        if residual > MAX_RESIDUAL and not options.preset and not options.auto:
             raise ValueError(f"pair {pair}: residual ISI peak {residual:.3f} symbol after quantization")
         pairs.append({"mean_abs_adc": mean_abs_adc(h, noise_sigma * pga_gain(codes[pair]) / adc_lsb(),
                                                    options.seed),
@@ -249,7 +287,17 @@ def build_case(options):
     if max(skew_reg) > 7:
         raise ValueError(f"skew registers out of range: {skew_reg}")
 
-    write_regs(out / "regs.txt", options, variant, phase, codes, mapping, invert, skew_reg, pairs)
+    timing = None
+    if options.timing_start is not None:
+        balance = detector_balance(tables[0], codes[0], pairs[0])
+        lock = lock_point(balance, phase)
+        start = int(round(lock)) + options.timing_start
+        if not 0 <= start < PHASES:
+            raise ValueError(f"timing start {start} outside the code range")
+        timing = {"pair": 0, "lock": lock, "start": start, "rho": TIMING_RHO,
+                  "balance": [round(float(value), 6) for value in balance]}
+
+    write_regs(out / "regs.txt", options, variant, phase, codes, mapping, invert, skew_reg, pairs, timing)
 
     plusargs = [f"+case={out}", f"+seed={options.seed}", f"+noise_volts={noise_sigma:.9e}",
                 f"+cursor_delay={latest}", f"+pga_db0={jj_cable.PGA_GAIN_AT_ZERO}",
@@ -281,6 +329,8 @@ def build_case(options):
         "skew_reg": skew_reg,
         "cursor_delay": latest,
         "echo": bool(options.echo),
+        "auto": bool(options.auto),
+        "timing": timing,
         "pairs": pairs,
         "plusargs": plusargs,
         "notes": "coefficients designed from the cable responses at the chosen phase, "
@@ -290,7 +340,7 @@ def build_case(options):
     return meta
 
 
-def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, pairs):
+def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, pairs, timing):
     lines = []
 
     def write(addr, data, note=None):
@@ -304,6 +354,13 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
     read(REG_ID, 0x4A4A_0100 | VARIANTS[variant])
     read(REG_SHADOW_STATE, 0)
 
+    if options.auto:
+        write_auto(lines, write, read, options, phase)
+        path.write_text("\n".join(lines) + "\n")
+        return
+
+    # CTRL resets with auto set, so test mode is selected in the first commit
+    write(REG_CTRL, start_control(options), "test mode")
     # sampling phase and gains first, so the phase walk ends before the path starts
     if options.preset:
         write(REG_PHASE_OVR, (1 << 8) | phase, "phase override, gain from the AGC")
@@ -359,16 +416,51 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
         for tap, value in enumerate(design["dfe"], start=1):
             read(coef_addr(CLASS_DFE, pair, tap), value)
 
+    if timing is not None:
+        write_phase_walk(lines, write, read, timing["start"])
+
     write_start(lines, write, options)
     path.write_text("\n".join(lines) + "\n")
 
 
-def write_start(lines, write, options):
+def start_control(options):
     if options.ctrl is not None:
         control = options.ctrl
     else:
         control = CTRL_TRELLIS | CTRL_LOC_OK | (CTRL_AGC if options.agc_target_db is not None else 0)
         control |= CTRL_DC if options.dc_en else 0
+    if options.timing_start is not None:
+        control |= CTRL_TIMING
+    return control & ~CTRL_AUTO
+
+
+# The testbench polls a PHASE_CODE read until it matches, so the override
+# walk ends before the release and the code holds the start phase.
+def write_phase_walk(lines, write, read, start):
+    write(REG_PHASE_OVR, (1 << 8) | start, f"walk the phase code to {start}, then release it")
+    write(REG_COMMIT, 1)
+    read(REG_PHASE_CODE, start)
+    write(REG_PHASE_OVR, start)
+    write(REG_COMMIT, 1)
+
+
+def write_auto(lines, write, read, options, phase):
+    start = options.phase_start if options.phase_start is not None else phase
+    write_phase_walk(lines, write, read, start)
+    write(REG_PAIR_MAP, 0x0E4, "automatic mode, map and coefficients from the search and the preset")
+    if options.echo:
+        write(REG_ALIGN, options.echo_lag)
+    for text in options.reg:
+        address, value = (int(item, 0) for item in text.split("="))
+        write(address, value)
+    write(REG_IRQ_MASK, options.irq_mask)
+    control = (options.ctrl if options.ctrl is not None else 0) | CTRL_AUTO
+    write(REG_CTRL, control)
+    write(REG_COMMIT, 1)
+
+
+def write_start(lines, write, options):
+    control = start_control(options)
     write(REG_CTRL, control, "start")
     write(REG_COMMIT, 1)
     write(REG_CTRL, control | 1)
@@ -438,6 +530,13 @@ def main(argv=None):
                         help="1 leaves every coefficient at its reset value and the gain to the AGC")
     parser.add_argument("--ctrl", type=lambda text: int(text, 0), help="CTRL word of the start, run bit added")
     parser.add_argument("--reg", action="append", default=[], help="ADDR=VALUE written before the start")
+    parser.add_argument("--auto", type=int, default=0,
+                        help="1 writes the configuration of an automatic-mode run, no coefficients")
+    parser.add_argument("--phase-start", type=int, help="phase code at link_enable in automatic mode")
+    parser.add_argument("--irq-mask", type=lambda text: int(text, 0), default=0x10,
+                        help="IRQ_MASK of an automatic-mode run")
+    parser.add_argument("--timing-start", type=int,
+                        help="test mode with CTRL.timing_en, the code started this far from the lock point")
     parser.add_argument("--out", required=True)
     options = parser.parse_args(argv)
     meta = build_case(options)
