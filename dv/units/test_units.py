@@ -54,6 +54,21 @@ UNITS = {
     "ref_gen": ("tb_jj_ref_gen",
                 lambda: ["rtl/map/jj_ref_gen.sv", "dv/units/ref_gen/tb_jj_ref_gen.sv"],
                 "PASS tb_jj_ref_gen", [{"Master": 0}, {"Master": 1}]),
+    "timing": ("tb_jj_timing",
+               lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing.sv"],
+               "PASS tb_jj_timing", [{"Seed": 1}, {"Seed": 2}]),
+    "timing_loop": ("tb_jj_timing_loop",
+                    lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing_loop.sv"],
+                    "PASS tb_jj_timing_loop", [{"Seed": 1}, {"Seed": 2}]),
+    "deskew": ("tb_jj_deskew",
+               lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew.sv",
+                        "dv/units/deskew/tb_jj_deskew.sv"],
+               "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
+    "seq": ("tb_jj_seq", lambda: unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
+            "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
+    "err_est": ("tb_jj_err_est",
+                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
+                "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
