@@ -20,6 +20,9 @@ module tb_jj_dsp
   localparam int SearchSpan = 96;
   localparam int SearchLength = 512;
   localparam int MaxSegments = 4;
+  localparam int MaxPhaseLines = 400;
+  localparam int MaxBursts = 2;
+  localparam int UnitClocks = 1024;
   localparam int MaxReports = 20;
   localparam int MaxSchedule = 4096;
 
@@ -159,6 +162,16 @@ module tb_jj_dsp
   real   adc_full_scale;
   real   level_step_db;
   real   adc_offset;
+  bit    auto_mode;
+  int    far_start;
+  int    far_phase;
+  int    burst_phase;
+  int    burst_delay   [MaxBursts];
+  int    burst_length  [MaxBursts];
+  int    burst_mask;
+  real   burst_volts;
+  int    retrain_after;
+  int    status_reads;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -213,6 +226,18 @@ module tb_jj_dsp
     adc_full_scale  = arg_real("adc_full_scale", 1.0);
     level_step_db   = arg_real("level_step_db", 6.0);
     adc_offset      = arg_real("adc_offset", 0.0);
+    auto_mode       = (test_name == "auto");
+    far_start       = arg_int("far_start", 0);
+    far_phase       = arg_int("far_phase", -1);
+    burst_phase     = arg_int("burst_phase", -1);
+    burst_mask      = arg_int("burst_mask", 0);
+    burst_volts     = arg_real("burst_volts", 3.0);
+    retrain_after   = arg_int("retrain_after", -1);
+    status_reads    = arg_int("status_reads", 4);
+    for (int burst = 0; burst < MaxBursts; burst++) begin
+      burst_delay[burst]  = arg_int($sformatf("burst%0d_delay", burst), 0);
+      burst_length[burst] = arg_int($sformatf("burst%0d_length", burst), 0);
+    end
     for (int pair = 0; pair < 4; pair++) begin
       channel_skew[pair] = arg_int($sformatf("skew%0d", pair), 0);
       phys_of[pair]      = arg_int($sformatf("phys%0d", pair), pair);
@@ -482,13 +507,58 @@ module tb_jj_dsp
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // PHY control in automatic mode
+  // ---------------------------------------------------------------------------
+
+  // clock in which link_enable is first 1 at the port, trace clock 0
+  int auto_start = -1;
+  int burst_origin = -1;
+  int far_origin = -1;
+  int mode_reports = 0;
+
+  // The far end is taken as ready: it sends its own training once its start
+  // clock is reached and coded data while the block reports loc_rcvr_ok.
+  function automatic void phy_control();
+    int phase;
+    int far_next;
+    int local_next;
+    int origin;
+    phase  = int'(rx_status[3:1]);
+    origin = (far_phase >= 0) ? far_origin : auto_start;
+    if (origin < 0 || far_start < 0 || cycle < origin + far_start) far_next = TxSilent;
+    else far_next = rx_status[0] ? TxData : TxTraining;
+    if (phase == 0) local_next = TxSilent;
+    else if (rx_status[0]) local_next = TxData;
+    else if (phase >= (master != 0 ? 1 : 5)) local_next = TxTraining;
+    else local_next = TxSilent;
+    if ((far_next != far_mode || local_next != local_mode) && mode_reports < MaxPhaseLines) begin
+      mode_reports++;
+      $display("TB MODE far=%0d local=%0d clock=%0d", far_next, local_next, cycle - auto_start);
+    end
+    far_mode   = far_next;
+    local_mode = local_next;
+  endfunction
+
+  // saturating disturbance on the pairs of burst_mask, timed from a phase entry
+  function automatic bit burst_on(int pair);
+    if (burst_origin < 0 || !burst_mask[pair]) return 0;
+    for (int burst = 0; burst < MaxBursts; burst++) begin
+      if (burst_length[burst] > 0 && cycle >= burst_origin + burst_delay[burst]
+          && cycle < burst_origin + burst_delay[burst] + burst_length[burst])
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // inputs of clock n are driven at the falling edge inside clock n
   always @(negedge clk) begin
     int  symbol[4];
     int  phase;
     real volts;
     if (channel_on && cycle < MaxCycles) begin
-      apply_mode_changes();
+      if (auto_mode) phy_control();
+      else apply_mode_changes();
       if (training_origin < 0) training_origin = cycle;
 
       // both generators step in every clock, whatever the mode
@@ -537,6 +607,7 @@ module tb_jj_dsp
           end
         end
         volts += noise_volts * noise_source.gauss();
+        if (burst_on(pair)) volts += burst_volts;
         adc_sample[pair] <= convert(volts, int'(pga_gain[pair]));
       end
     end
@@ -1198,7 +1269,8 @@ module tb_jj_dsp
     running_update = path_runs(update, segment);
     adapt = held_adapt[(update+15)%16];
     freeze = held_freeze[(update+15)%16];
-    if (coef_seen && !core_quiet_at(update)) begin
+    // the sequencer starts and stops the path, so moves are left to the model trace
+    if (coef_seen && !core_quiet_at(update) && !auto_mode) begin
       phase = running_update ? (update - segment_c0[segment]) % 16 : 0;
       if (running_update && phase == 0) begin
         for (int id = 0; id < NumCoefs; id++) coef_changed[id] = 0;
@@ -1298,7 +1370,9 @@ module tb_jj_dsp
     // rx_valid from L clocks after c0 until the stop commit, two clocks of grace at the stop
     active_run = in_segment(cycle, segment);
     expected   = -1;
-    if (out_of_reset && lat_expect > 0 && !core_quiet_at(cycle) && !valid_unknown) begin
+    if (out_of_reset && lat_expect > 0 && !core_quiet_at(
+            cycle
+        ) && !valid_unknown && !auto_mode) begin
       if (active_run)
         expected = (held_ctrl[cycle%16][1] && cycle >= segment_c0[segment] + lat_expect) ? 1 : 0;
       else if (held_ctrl[cycle%16][1] && (segments == 0 || cycle > segment_stop[segments-1] + 2))
@@ -1311,12 +1385,12 @@ module tb_jj_dsp
     end
 
     // rx_status carries loc_ok while the path runs, two clocks of grace at each edge
-    if (out_of_reset && rx_status[7:1] != 0) begin
+    if (out_of_reset && (auto_mode ? rx_status[7:5] != 0 : rx_status[7:1] != 0)) begin
       status_mismatches++;
       if (status_mismatches <= MaxReports)
         fail($sformatf("rx_status 0x%02x has reserved bits set", rx_status));
     end
-    if (cycle <= commit_clock + 3) expected = -1;
+    if (auto_mode || cycle <= commit_clock + 3) expected = -1;
     else if (active_run && cycle >= segment_c0[segment] + 2)
       expected = int'(regs.active_bit(RegCtrl, 4));
     else if (!active_run && (segments == 0 || cycle > segment_stop[segments-1] + 3)) expected = 0;
@@ -1341,7 +1415,9 @@ module tb_jj_dsp
     end
 
     // trace lines of the current segment
-    if (active_run && segment == segments - 1 && trace_name[segment] != "") begin
+    if (auto_mode) begin
+      write_auto_trace();
+    end else if (active_run && segment == segments - 1 && trace_name[segment] != "") begin
       if (cycle == segment_c0[segment]) begin
         trace_handle = $fopen(trace_name[segment], "w");
         if (trace_handle == 0) fail($sformatf("cannot write %s", trace_name[segment]));
@@ -1372,6 +1448,126 @@ module tb_jj_dsp
   end
 
   // ---------------------------------------------------------------------------
+  // Automatic-mode trace and sequencer monitor
+  // ---------------------------------------------------------------------------
+
+  int         auto_trace = 0;
+  logic [4:0] status_last = '0;
+  int         fail_rises = 0;
+  int         trellis_entries = 0;
+  int         trellis_since = -1;
+  int         phase_lines = 0;
+
+  // one line per clock from auto_start, three columns after the test-mode set
+  function automatic void write_auto_trace();
+    if (auto_start < 0 || cycle < auto_start || trace_name[0] == "") return;
+    if (cycle == auto_start) begin
+      auto_trace = $fopen(trace_name[0], "w");
+      if (auto_trace == 0) fail($sformatf("cannot write %s", trace_name[0]));
+    end
+    if (auto_trace == 0) return;
+    $fwrite(auto_trace,
+            "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+            cycle - auto_start, int'(signed'(adc_sample[0])), int'(signed'(adc_sample[1])),
+            int'(signed'(adc_sample[2])), int'(signed'(adc_sample[3])), signed_symbol(tx_symbol[0]
+            ), signed_symbol(tx_symbol[1]), signed_symbol(tx_symbol[2]), signed_symbol(tx_symbol[3]
+            ), int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
+            signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
+            int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
+    $fwrite(auto_trace, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+            held_ctrl[cycle%16], held_adapt[cycle%16], held_freeze[cycle%16],
+            (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
+            checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
+            checksum[CoefDfe], int'(link_enable), int'(master_select), int'(rx_status));
+  endfunction
+
+  // rx_status in clock n shows the phase of clock n - 1, so a trellis segment
+  // starts one clock before its first trellis status
+  always @(posedge clk) begin
+    int phase;
+    int last_phase;
+    if (auto_mode && auto_start >= 0 && cycle >= auto_start && cycle < MaxCycles) begin
+      phase = int'(rx_status[3:1]);
+      last_phase = int'(status_last[3:1]);
+      if ((cycle == auto_start || rx_status[4:0] != status_last) && phase_lines < MaxPhaseLines) begin
+        phase_lines++;
+        $display("TB PHASE clock=%0d phase=%0d fail=%0d ok=%0d", cycle - auto_start, phase,
+                 rx_status[4], rx_status[0]);
+      end
+      if (rx_status[4] && !status_last[4]) fail_rises++;
+      if (phase == 7 && last_phase != 7) begin
+        trellis_entries++;
+        trellis_since = cycle;
+        if (segments < MaxSegments) begin
+          segment_c0[segments] = cycle - 1;
+          segment_stop[segments] = -1;
+          segment_trace_end[segments] = -1;
+          segment_scored[segments] = 1;
+          status_rise[segments] = -1;
+          valid_fall[segments] = -1;
+          status_fall[segments] = -1;
+          segments++;
+          running = 1;
+        end else fail("too many link-ups for the scoreboard");
+      end
+      if (phase != 7 && last_phase == 7 && running) begin
+        segment_stop[segments-1] = cycle - 2;
+        running = 0;
+      end
+      if (phase == far_phase && far_origin < 0) begin
+        far_origin = cycle;
+        $display("TB FAR start=%0d", far_origin + far_start - auto_start);
+      end
+      if (phase == burst_phase && burst_origin < 0) begin
+        burst_origin = cycle;
+        for (int burst = 0; burst < MaxBursts; burst++) begin
+          if (burst_length[burst] > 0)
+            $display(
+                "TB BURST %0d start=%0d end=%0d mask=%0d",
+                burst,
+                cycle + burst_delay[burst] - auto_start,
+                cycle + burst_delay[burst] + burst_length[burst] - auto_start,
+                burst_mask
+            );
+        end
+      end
+      status_last = rx_status[4:0];
+    end
+  end
+
+  task automatic read_sequencer(string tag);
+    logic [31:0] seq_status;
+    logic [31:0] seq_count;
+    logic [31:0] link_time;
+    logic [31:0] irq_status;
+    logic [31:0] deskew_map;
+    logic [31:0] deskew_skew;
+    logic [31:0] mse01;
+    logic [31:0] mse23;
+    logic [31:0] timing;
+    logic [31:0] gain_code;
+    int          rises;
+    int          start;
+    rises = fail_rises;
+    start = cycle + 1 - auto_start;
+    apb_read(RegSeqStatus, seq_status);
+    apb_read(RegSeqCount, seq_count);
+    apb_read(RegLinkTime, link_time);
+    apb_read(RegIrqStatus, irq_status);
+    apb_read(RegDeskewMap, deskew_map);
+    apb_read(RegDeskewSkew, deskew_skew);
+    apb_read(RegMse01, mse01);
+    apb_read(RegMse23, mse23);
+    apb_read(RegTimingStatus, timing);
+    apb_read(RegGainCode, gain_code);
+    apb_idle();
+    $display(
+        "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d",
+        tag, start, rises, seq_status, seq_count, link_time, irq_status, irq, deskew_map,
+        deskew_skew, mse01, mse23, timing, gain_code);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Phase code
   // ---------------------------------------------------------------------------
 
@@ -1397,10 +1593,12 @@ module tb_jj_dsp
     int          target;
     int          delta;
     int          expected;
+    bit          loop_may_run;
     if (power_on) phase_seen = 0;
     else begin
       override = regs.active_value(RegPhaseOvr);
-      if (phase_seen && cycle > phase_change_clock + 3) begin
+      loop_may_run = !override[8] && master == 0 && (auto_mode || regs.active_bit(RegCtrl, 6));
+      if (phase_seen && cycle > phase_change_clock + 3 && !loop_may_run) begin
         target = override[8] ? int'(override[6:0]) : int'(phase_previous);
         delta = (target - int'(phase_previous) + 128) % 128;
         expected = int'(phase_previous);
@@ -1681,6 +1879,10 @@ module tb_jj_dsp
       $fclose(trace_handle);
       trace_handle = 0;
     end
+    if (auto_trace != 0) begin
+      $fclose(auto_trace);
+      auto_trace = 0;
+    end
     segment_count = segments;
     for (int segment = 0; segment < segment_count; segment++) begin
       score_segment(segment, latency[segment]);
@@ -1820,7 +2022,17 @@ module tb_jj_dsp
       kind   = line.substr(0, 0);
       fields = $sscanf(line.substr(2, line.len() - 1), "0x%h 0x%h", addr, data);
       if (kind == "W" && fields == 2) apb_checked(1'b1, addr[15:0], data, 4'hF, rdata, error);
-      else if ((kind == "R" && fields == 2) || (kind == "C" && fields >= 1)) begin
+      else if (kind == "R" && fields == 2 && {addr[15:2], 2'b00} == RegPhaseCode) begin
+        // a phase-code read waits for the walk of the override to end
+        for (int poll = 0; poll < 300; poll++) begin
+          apb_checked(1'b0, addr[15:0], '0, 4'h0, rdata, error);
+          if (!error && rdata == data) break;
+        end
+        if (error || rdata !== data) begin
+          fail($sformatf(
+               "%s:%0d phase code reads 0x%08x, never 0x%08x", name, line_number, rdata, data));
+        end
+      end else if ((kind == "R" && fields == 2) || (kind == "C" && fields >= 1)) begin
         apb_checked(1'b0, addr[15:0], '0, 4'h0, rdata, error);
         if (kind == "R" && (error || rdata !== data)) begin
           fail($sformatf(
@@ -1893,6 +2105,43 @@ module tb_jj_dsp
     apb_write(RegCtrl, regs.shadow_value(RegCtrl) | 32'h1);
     apb_write(RegCommit, 32'h1);
     apb_idle();
+  endtask
+
+  // automatic mode: configuration from regs.txt, then link_enable at a known clock
+  task automatic run_auto();
+    int seen_fails;
+    int seen_links;
+    bit retrained;
+    replay({case_dir, "/regs.txt"});
+    if (!regs.active_bit(RegCtrl, 5)) fail("regs.txt left CTRL.auto at 0");
+    if (segments != 0) fail("regs.txt started the path in test mode");
+    @(negedge clk);
+    link_enable <= 1'b1;
+    regs.link_enable = 1;
+    auto_start = cycle;
+    $display("TB AUTO link_enable_clock=%0d master=%0d far_start=%0d", auto_start, master,
+             far_start);
+    seen_fails = 0;
+    seen_links = 0;
+    retrained  = 0;
+    while (cycle < auto_start + cycles) begin
+      @(posedge clk);
+      if (fail_rises > seen_fails) begin
+        seen_fails = fail_rises;
+        wait_clocks(8);
+        if (seen_fails <= status_reads) read_sequencer("fail");
+      end else if (trellis_entries > seen_links && cycle >= trellis_since + 64) begin
+        seen_links = trellis_entries;
+        read_sequencer("link");
+      end else if (retrain_after >= 0 && !retrained && trellis_entries == 1
+                   && cycle >= trellis_since + retrain_after) begin
+        apb_write(RegCommit, 32'h2);
+        apb_idle();
+        retrained = 1;
+        $display("TB RETRAIN access=%0d", last_access_clock - auto_start);
+      end
+    end
+    read_sequencer("end");
   endtask
 
   task automatic run_restart();
@@ -2198,6 +2447,7 @@ module tb_jj_dsp
       if (choice < 35) begin
         addr = ShadowAddr[apb_random.below(NumShadow)] | 16'(apb_random.below(4));
         if (write && apb_random.below(4) == 0) strb = 4'(apb_random.below(15) + 1);
+        if (addr[15:2] == RegCtrl[15:2]) data[5] = 1'b0;
         if (addr[15:2] == RegCtrl[15:2]) data[0] = 1'b0;
       end else if (choice < 45) begin
         addr = (apb_random.below(2) == 1) ? RegCommit : RegShadowState;
@@ -2284,10 +2534,17 @@ module tb_jj_dsp
     master_select = master[0];
     regs.master = master[0];
     channel_on = (case_dir != "");
-    @(negedge clk);
-    link_enable <= 1'b1;
-    regs.link_enable = 1;
-    wait_clocks(4);
+
+    // CTRL resets to automatic mode, so the test-mode runs leave it before link_enable
+    if (!auto_mode) begin
+      apb_write(RegCtrl, 32'h0);
+      apb_write(RegCommit, 32'h1);
+      apb_idle();
+      @(negedge clk);
+      link_enable <= 1'b1;
+      regs.link_enable = 1;
+      wait_clocks(4);
+    end
 
     case (test_name)
       "data":    run_data();
@@ -2297,6 +2554,7 @@ module tb_jj_dsp
       "apb":     run_apb();
       "resets":  run_resets();
       "adapt":   run_adapt();
+      "auto":    run_auto();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
     wait_clocks(4);
