@@ -34,6 +34,12 @@ File                                            Coverage
                                                 of each class, step schedule in ADAPT_STATUS, APB write
                                                 meeting a lane update, data-mode slots and rate, both
                                                 training sequences, every clock against the model
+``dv/tests/test_seq_top.py``                    Automatic mode of the single block: open cable with each
+                                                phase timeout and the attempt limit, link-up at 1 m as
+                                                slave and as master with a crossed, inverted and skewed
+                                                far-end wiring, retrain with equal latency, timing loop
+                                                in test mode, overload persistence, against the model
+                                                and the ports. Cases marked ``link_long`` run outside CI
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq,

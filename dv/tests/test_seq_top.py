@@ -1,0 +1,463 @@
+# =============================================================================
+# test_seq_top.py
+# Automatic-mode and timing-loop tests of the receive DSP
+# =============================================================================
+
+import re
+import subprocess
+import sys
+
+import numpy as np
+import pytest
+
+from test_top import BUILD, MODEL, VARIANTS, make_case, run_model, simulate, tb_passed, testbench  # noqa: F401
+
+# -----------------------------------------------------------------------------
+# Figures of the specification
+# -----------------------------------------------------------------------------
+UNIT           = 1024
+PHASE_IDLE     = 0
+PHASE_GAIN     = 1
+PHASE_ECHO     = 2
+PHASE_TIMING   = 3
+PHASE_ALIGN    = 4
+PHASE_REF      = 5
+PHASE_DECISION = 6
+PHASE_TRELLIS  = 7
+FAIL_ATTEMPT   = 7
+IRQ_STARTUP    = 1 << 4
+
+REG_AGC_CFG      = 0x038
+REG_OVL_CFG      = 0x03C
+REG_SEQ_CFG      = 0x104
+REG_SEQ_TIMEOUT0 = 0x108
+REG_SEQ_TIMEOUT1 = 0x10C
+REG_SEQ_DWELL    = 0x110
+
+# short AGC window, so the gain phase settles within a few units
+AGC_FAST       = 96 | (6 << 12) | (8 << 16) | (2 << 24)
+SNR_DB         = 40.0
+
+# crossover of the far-end wiring, seen by the deskew search
+WIRE_SKEW      = "0,6,3,1"
+WIRE_MAP       = "2,0,3,1"
+WIRE_INVERT    = "1,0,1,0"
+
+
+def fields(*values):
+    """Byte fields of a sequencer register, least significant first."""
+    word = 0
+    for index, value in enumerate(values):
+        word |= (value & 0xFF) << (8 * index)
+    return word
+
+
+def reg(address, value):
+    return ["--reg", f"0x{address:X}=0x{value:X}"]
+
+
+# -----------------------------------------------------------------------------
+# Output parsing
+# -----------------------------------------------------------------------------
+def key_values(line):
+    return {key: value for key, value in re.findall(r"(\w+)=(-?\w+)", line)}
+
+
+def phase_changes(output):
+    """(clock, phase, fail, ok) of every rx_status change, clocks from link_enable."""
+    changes = []
+    for line in output.splitlines():
+        if line.startswith("TB PHASE clock="):
+            values = key_values(line)
+            changes.append((int(values["clock"]), int(values["phase"]), int(values["fail"]), int(values["ok"])))
+    return changes
+
+
+def intervals(changes, end):
+    """(phase, fail, first clock, clock count) runs of the phase reported by rx_status."""
+    runs = []
+    for index, (clock, phase, fail, _) in enumerate(changes):
+        stop = changes[index + 1][0] if index + 1 < len(changes) else end
+        if runs and runs[-1][0] == phase and runs[-1][1] == fail:
+            runs[-1][3] += stop - clock
+        else:
+            runs.append([phase, fail, clock, stop - clock])
+    return runs
+
+
+def sequencer_reads(output):
+    reads = []
+    for line in output.splitlines():
+        if line.startswith("TB SEQ "):
+            values = key_values(line)
+            values["tag"] = line.split()[2]
+            reads.append({key: (int(value) if key != "tag" else value) for key, value in values.items()})
+    return reads
+
+
+def latencies(output):
+    found = []
+    for line in output.splitlines():
+        if line.startswith("TB SEGMENT") and "data_latency=" in line and "data_latency=none" not in line:
+            found.append(int(line.split("data_latency=")[1].split()[0]))
+    return found
+
+
+def load_trace(folder):
+    trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
+    assert trace.shape[1] == 32, f"automatic-mode trace has {trace.shape[1]} columns, 32 expected"
+    return trace
+
+
+# -----------------------------------------------------------------------------
+# Model comparison
+# -----------------------------------------------------------------------------
+def run_auto_model(variant, folder, output=""):
+    """The model must replay the 32-column trace and agree with every clock."""
+    if not MODEL.exists():
+        return False, f"bit-exact model {MODEL} is missing"
+    command = [sys.executable, str(MODEL), "replay", str(folder / "trace.txt"), str(folder / "regs.txt"),
+               "--variant", variant]
+    for line in output.splitlines():
+        if line.startswith("TB RETRAIN access="):
+            command += ["--retrain", line.split("access=")[1].split()[0]]
+    result = subprocess.run(command, capture_output=True, text=True, timeout=1800)
+    (folder / "model.log").write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
+    return result.returncode == 0, (result.stdout + result.stderr)[-3000:]
+
+
+def run_case(binary, variant, folder, meta, plusargs, budget, log_name="tb.log"):
+    code, output = simulate(binary, variant, meta["plusargs"] + plusargs + [f"+max_cycles={budget}"],
+                            log=folder / log_name)
+    ok, text = tb_passed(code, output)
+    return ok, text, output
+
+
+def report(problems):
+    assert not problems, "\n".join(problems)
+
+
+# -----------------------------------------------------------------------------
+# Checks from the ports
+# -----------------------------------------------------------------------------
+def check_failures(runs, reads, timeouts, attempt_units, holdoff_units):
+    """Every failed attempt ends by its phase timeout or the attempt limit, then a hold-off and a restart."""
+    problems = []
+    failures = 0
+    attempt_start = None
+    for index, (phase, fail, first, count) in enumerate(runs):
+        if phase == PHASE_GAIN and (index == 0 or runs[index - 1][0] == PHASE_IDLE):
+            attempt_start = first
+        if phase != PHASE_IDLE or not fail:
+            continue
+        failures += 1
+        before = runs[index - 1] if index > 0 else None
+        if before is None or before[0] == PHASE_IDLE or attempt_start is None:
+            problems.append(f"hold-off at {first} follows no attempt")
+            continue
+        attempt_length = first - attempt_start
+        limit = attempt_units * UNIT
+        timeout = timeouts.get(before[0], 0) * UNIT
+        if attempt_length == limit:
+            code = FAIL_ATTEMPT
+        elif timeout and before[3] == timeout:
+            code = before[0]
+        else:
+            problems.append(f"attempt from {attempt_start} failed in phase {before[0]} after {before[3]} clocks "
+                            f"of the phase and {attempt_length} of the attempt, neither the timeout {timeout} "
+                            f"nor the limit {limit}")
+            code = None
+        later = [read for read in reads if read["tag"] == "fail" and read["fail_rises"] == failures]
+        if later and code is not None:
+            seen = (later[0]["seq_status"] >> 8) & 0xF
+            if seen != code:
+                problems.append(f"failure {failures}: SEQ_STATUS.fail_code {seen}, expected {code}")
+        if index + 1 < len(runs):
+            if count != holdoff_units * UNIT:
+                problems.append(f"hold-off at {first} lasted {count} clocks, expected {holdoff_units * UNIT}")
+            if runs[index + 1][0] != PHASE_GAIN:
+                problems.append(f"hold-off at {first} was followed by phase {runs[index + 1][0]}, not gain")
+    for read in reads:
+        if read["tag"] != "fail":
+            continue
+        if read["seq_count"] & 0xFFFF != read["fail_rises"]:
+            problems.append(f"SEQ_COUNT.failures {read['seq_count'] & 0xFFFF} after {read['fail_rises']} failures")
+        if not read["irq_status"] & IRQ_STARTUP or read["irq"] != 1:
+            problems.append(f"startup_fail interrupt missing at clock {read['clock']}: IRQ_STATUS "
+                            f"0x{read['irq_status']:x}, irq {read['irq']}")
+        if not (read["seq_status"] >> 4) & 1:
+            problems.append(f"SEQ_STATUS.fail 0 during a failure hold-off at clock {read['clock']}")
+    return failures, problems
+
+
+def expected_map(meta):
+    mapping = sum(meta["map_phys"][logical] << (2 * logical) for logical in range(4))
+    mapping |= sum(meta["map_invert"][logical] << (8 + logical) for logical in range(4))
+    skew = sum(meta["skew_reg"][pair] << (4 * pair) for pair in range(4))
+    return mapping | (1 << 16), skew
+
+
+def check_link(runs, reads, meta, variant, output, slave):
+    """Phase order, deskew result, LINK_TIME, latency and error-free data after link-up."""
+    problems = []
+    order = [phase for phase, fail, _, _ in runs]
+    wanted = ([PHASE_GAIN, PHASE_TIMING] if slave else [PHASE_GAIN, PHASE_ECHO, PHASE_TIMING]) + \
+        [PHASE_ALIGN, PHASE_REF, PHASE_DECISION, PHASE_TRELLIS]
+    if order[:len(wanted)] != wanted:
+        problems.append(f"phases {order[:12]}, expected {wanted} from link_enable")
+    links = [read for read in reads if read["tag"] == "link"]
+    if not links:
+        problems.append("no link-up was read back")
+        return problems
+    first = links[0]
+    mapping, skew = expected_map(meta)
+    if first["deskew_map"] != mapping or first["deskew_skew"] != skew:
+        problems.append(f"DESKEW_MAP 0x{first['deskew_map']:x} DESKEW_SKEW 0x{first['deskew_skew']:x}, "
+                        f"the wiring gives 0x{mapping:x} and 0x{skew:x}")
+    gain_start = next(first for phase, _, first, _ in runs if phase == PHASE_GAIN)
+    trellis_start = next(first for phase, _, first, _ in runs if phase == PHASE_TRELLIS)
+    # rx_status lags the phase by one clock, which cancels in the difference
+    if first["link_time"] not in (trellis_start - gain_start, trellis_start - gain_start - 1):
+        problems.append(f"LINK_TIME {first['link_time']}, rx_status gives {trellis_start - gain_start} clocks "
+                        f"from the first gain clock to the first trellis clock")
+    found = latencies(output)
+    if not found or any(value != VARIANTS[variant]["latency"] for value in found):
+        problems.append(f"data latency per link-up {found}, specified {VARIANTS[variant]['latency']}")
+    return problems
+
+
+# -----------------------------------------------------------------------------
+# Open cable
+# -----------------------------------------------------------------------------
+OPEN_CASES = {
+    # phase timeouts of 2 units with a long attempt limit
+    "timeouts": {"timeout0": fields(4, 2, 2, 2), "timeout1": fields(2, 2) | (16 << 16), "attempt": 16,
+                 "timeouts": {PHASE_GAIN: 4, PHASE_ECHO: 2, PHASE_TIMING: 2, PHASE_ALIGN: 2,
+                              PHASE_REF: 2, PHASE_DECISION: 2}},
+    # every phase timeout off, the attempt limit of 3 units ends each attempt
+    "attempt_limit": {"timeout0": 0, "timeout1": 3 << 16, "attempt": 3, "timeouts": {}},
+}
+
+
+@pytest.mark.parametrize("variant,master,kind", [("edge", 1, "timeouts"), ("edge", 1, "attempt_limit"),
+                                                  ("edge", 0, "timeouts"), ("reach", 0, "attempt_limit")])
+def test_open_cable(testbench, variant, master, kind):
+    binary = testbench(variant)
+    case = OPEN_CASES[kind]
+    holdoff = 1
+    folder, meta = make_case(f"{variant}_open_{kind}_{master}", variant, "--auto", "1", "--length", "1",
+                             "--echo", "1", "--master", str(master), "--snr", str(SNR_DB), "--seed", "61",
+                             *reg(REG_AGC_CFG, AGC_FAST),
+                             *reg(REG_SEQ_TIMEOUT0, case["timeout0"]), *reg(REG_SEQ_TIMEOUT1, case["timeout1"]),
+                             *reg(REG_SEQ_DWELL, fields(1, 1, 1, holdoff)))
+    cycles = 40 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=-1", f"+cycles={cycles}", "+max_errors=-1",
+                                 "+require_latency=0", "+status_reads=8"], cycles + 20000)
+    runs = intervals(phase_changes(output), cycles)
+    reads = sequencer_reads(output)
+    failures, problems = check_failures(runs, reads, case["timeouts"], case["attempt"], holdoff)
+    print(f"{variant} master={master} {kind}: {failures} failures, runs {runs[:16]}")
+    if failures < 3:
+        problems.append(f"only {failures} failed attempts in {cycles} clocks of an open cable")
+    if any(phase == PHASE_TRELLIS for phase, _, _, _ in runs):
+        problems.append("an open cable reached the trellis phase")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Link-up at 1 m
+# -----------------------------------------------------------------------------
+LINK_DWELL = fields(4, 1, 8, 2)
+
+
+def link_case(name, variant, master, *extra):
+    return make_case(name, variant, "--auto", "1", "--length", "1", "--echo", "1", "--master", str(master),
+                     "--skew", WIRE_SKEW, "--map", WIRE_MAP, "--invert", WIRE_INVERT,
+                     "--snr", str(SNR_DB), "--seed", "71",
+                     *reg(REG_AGC_CFG, AGC_FAST), *reg(REG_SEQ_DWELL, LINK_DWELL), *extra)
+
+
+def link_params():
+    return [pytest.param("edge", id="edge"), pytest.param("reach", id="reach", marks=pytest.mark.link_long)]
+
+
+@pytest.mark.parametrize("variant", link_params())
+def test_slave_link_1m(testbench, variant):
+    binary = testbench(variant)
+    folder, meta = link_case(f"{variant}_slave_1m", variant, 0)
+    cycles = 160 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=0"],
+                                cycles + 20000)
+    runs = intervals(phase_changes(output), cycles)
+    print(f"{variant} slave: runs {runs[:12]}, latency {latencies(output)}")
+    problems = check_link(runs, sequencer_reads(output), meta, variant, output, slave=True)
+    if any(fail for _, fail, _, _ in runs):
+        problems.append("an attempt failed on a clean 1 m cable")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+@pytest.mark.parametrize("variant", link_params())
+def test_master_link_1m(testbench, variant):
+    binary = testbench(variant)
+    folder, meta = link_case(f"{variant}_master_1m", variant, 1)
+    cycles = 160 * UNIT
+    far_delay = 2 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", f"+far_phase={PHASE_ECHO}", f"+far_start={far_delay}",
+                                 f"+cycles={cycles}", "+max_errors=0"], cycles + 20000)
+    runs = intervals(phase_changes(output), cycles)
+    print(f"{variant} master: runs {runs[:12]}, latency {latencies(output)}")
+    problems = check_link(runs, sequencer_reads(output), meta, variant, output, slave=False)
+    echo = [run for run in runs if run[0] == PHASE_ECHO]
+    if echo and echo[0][3] < far_delay:
+        problems.append(f"the echo phase ended after {echo[0][3]} clocks, before the far end started at {far_delay}")
+    if any(fail for _, fail, _, _ in runs):
+        problems.append("an attempt failed on a clean 1 m cable")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Retrain in data mode
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+@pytest.mark.parametrize("variant", ["edge"])
+def test_retrain_latency(testbench, variant):
+    binary = testbench(variant)
+    folder, meta = link_case(f"{variant}_retrain", variant, 0)
+    cycles = 300 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=0",
+                                 "+retrain_after=4096"], cycles + 20000)
+    runs = intervals(phase_changes(output), cycles)
+    reads = sequencer_reads(output)
+    found = latencies(output)
+    print(f"{variant} retrain: runs {runs[:20]}, latency per link-up {found}")
+    problems = []
+    trellis = [index for index, run in enumerate(runs) if run[0] == PHASE_TRELLIS]
+    if len(trellis) < 2:
+        problems.append(f"{len(trellis)} link-ups, two expected around the retrain")
+    else:
+        holdoff = runs[trellis[0] + 1]
+        if holdoff[0] != PHASE_IDLE or holdoff[1] != 0 or holdoff[3] != (LINK_DWELL >> 24) * UNIT:
+            problems.append(f"after the retrain {holdoff}, expected a hold-off of {(LINK_DWELL >> 24) * UNIT} "
+                            f"clocks with the fail flag 0")
+    if len(found) != 2 or found[0] != found[1] or found[0] != VARIANTS[variant]["latency"]:
+        problems.append(f"latency per link-up {found}, specified {VARIANTS[variant]['latency']} at both")
+    ends = [read for read in reads if read["tag"] == "end"]
+    if not ends or ends[-1]["seq_count"] >> 16 != 1:
+        problems.append(f"SEQ_COUNT.retrains {ends[-1]['seq_count'] >> 16 if ends else None}, expected 1")
+    if any(fail for _, fail, _, _ in runs):
+        problems.append("an attempt failed on a clean 1 m cable")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Timing loop in test mode
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("variant", ["edge"])
+def test_timing_loop_test_mode(testbench, variant):
+    binary = testbench(variant)
+    folder, meta = make_case(f"{variant}_timing_loop", variant, "--length", "100", "--master", "0",
+                             "--timing-start", "-10", "--snr", str(SNR_DB), "--seed", "83")
+    timing = meta["timing"]
+    cycles = 12000
+    code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", f"+cycles={cycles}",
+                                                                 "+max_errors=-1"], log=folder / "tb.log")
+    ok, text = tb_passed(code, output)
+    trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
+    codes = trace[:, 18]
+    lock = timing["lock"]
+    settled = codes[len(codes) // 2:]
+    print(f"{variant}: start {timing['start']}, lock point {lock:.2f}, code at the end {int(codes[-1])}, "
+          f"range over the second half {int(settled.min())}..{int(settled.max())}")
+    problems = []
+    if int(codes[0]) != timing["start"]:
+        problems.append(f"phase code {int(codes[0])} at c0, start {timing['start']}")
+    if np.abs(settled - lock).max() > 2.5:
+        problems.append(f"phase code {int(settled.min())}..{int(settled.max())} over the second half, "
+                        f"lock point {lock:.2f}")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_model(variant, folder)
+    if not model_ok:
+        problems.append("bit-exact model:\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Overload persistence
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("variant", ["edge"])
+def test_overload_persistence(testbench, variant):
+    binary = testbench(variant)
+    window = 1 << 10
+    short = (2 * window, window - 100)
+    lasting = (8 * window, 5 * window)
+    mask = 0b0101
+    folder, meta = make_case(f"{variant}_overload", variant, "--auto", "1", "--length", "1", "--echo", "1",
+                             "--master", "1", "--snr", str(SNR_DB), "--seed", "91",
+                             *reg(REG_AGC_CFG, AGC_FAST), *reg(REG_OVL_CFG, 4 | (10 << 16)),
+                             *reg(REG_SEQ_DWELL, fields(64, 1, 8, 2)))
+    cycles = 36 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=-1", f"+cycles={cycles}", "+max_errors=-1",
+                                 "+require_latency=0", f"+burst_phase={PHASE_ECHO}", f"+burst_mask={mask}",
+                                 f"+burst0_delay={short[0]}", f"+burst0_length={short[1]}",
+                                 f"+burst1_delay={lasting[0]}", f"+burst1_length={lasting[1]}"], cycles + 20000)
+    problems = []
+    runs = intervals(phase_changes(output), cycles)
+    bursts = [key_values(line) for line in output.splitlines() if line.startswith("TB BURST")]
+    trace = load_trace(folder)
+    gains = trace[:, 14:18]
+    echo = [run for run in runs if run[0] == PHASE_ECHO]
+    if len(bursts) != 2 or not echo:
+        problems.append(f"bursts {bursts}, echo phase {echo}: the disturbance was not applied in the echo phase")
+    else:
+        first, second = (int(bursts[0]["start"]), int(bursts[0]["end"])), (int(bursts[1]["start"]),
+                                                                          int(bursts[1]["end"]))
+        echo_end = echo[0][2] + echo[0][3]
+        if second[1] + 9 * window > echo_end:
+            problems.append(f"the echo phase ended at {echo_end}, before the settle after the second burst")
+        before = gains[echo[0][2] + 16]
+        held = gains[echo[0][2] + 16:second[0]]
+        if (held != before).any():
+            problems.append(f"a gain code changed before the lasting disturbance: {np.unique(held, axis=0)}")
+        after = gains[min(echo_end, len(gains)) - 1]
+        expected = before - np.array([(mask >> pair) & 1 for pair in range(4)])
+        if (after != expected).any():
+            problems.append(f"gain codes {after.tolist()} after the lasting disturbance, expected {expected.tolist()}")
+        changes = np.flatnonzero(np.diff(gains[echo[0][2] + 16:echo_end], axis=0).any(axis=1)) + echo[0][2] + 17
+        if len(changes) != 1:
+            problems.append(f"gain changes at clocks {changes.tolist()} of the echo phase, one expected")
+        elif not second[0] + 2 * window <= changes[0] <= second[0] + 4 * window + 8:
+            problems.append(f"gain step at clock {int(changes[0])}, outside the third full overload window "
+                            f"of the disturbance from {second[0]}")
+        print(f"{variant}: codes {before.tolist()} -> {after.tolist()}, bursts {first} {second}, echo {echo[0]}")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
