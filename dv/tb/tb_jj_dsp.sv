@@ -1535,36 +1535,34 @@ module tb_jj_dsp
     end
   end
 
+  localparam int NumSequencerReads = 10;
+  localparam logic [15:0] SequencerReads[NumSequencerReads] = '{
+      RegSeqStatus,
+      RegSeqCount,
+      RegLinkTime,
+      RegIrqStatus,
+      RegDeskewMap,
+      RegDeskewSkew,
+      RegMse01,
+      RegMse23,
+      RegTimingStatus,
+      RegGainCode
+  };
+
+  // one transfer site in a loop, because every call of apb_read is inlined
   task automatic read_sequencer(string tag);
-    logic [31:0] seq_status;
-    logic [31:0] seq_count;
-    logic [31:0] link_time;
-    logic [31:0] irq_status;
-    logic [31:0] deskew_map;
-    logic [31:0] deskew_skew;
-    logic [31:0] mse01;
-    logic [31:0] mse23;
-    logic [31:0] timing;
-    logic [31:0] gain_code;
+    logic [31:0] value [NumSequencerReads];
     int          rises;
     int          start;
     rises = fail_rises;
     start = cycle + 1 - auto_start;
-    apb_read(RegSeqStatus, seq_status);
-    apb_read(RegSeqCount, seq_count);
-    apb_read(RegLinkTime, link_time);
-    apb_read(RegIrqStatus, irq_status);
-    apb_read(RegDeskewMap, deskew_map);
-    apb_read(RegDeskewSkew, deskew_skew);
-    apb_read(RegMse01, mse01);
-    apb_read(RegMse23, mse23);
-    apb_read(RegTimingStatus, timing);
-    apb_read(RegGainCode, gain_code);
+    for (int index = 0; index < NumSequencerReads; index++)
+      apb_read(SequencerReads[index], value[index]);
     apb_idle();
     $display(
         "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d",
-        tag, start, rises, seq_status, seq_count, link_time, irq_status, irq, deskew_map,
-        deskew_skew, mse01, mse23, timing, gain_code);
+        tag, start, rises, value[0], value[1], value[2], value[3], irq, value[4], value[5],
+        value[6], value[7], value[8], value[9]);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -10,7 +10,7 @@ import sys
 import numpy as np
 import pytest
 
-from test_top import BUILD, MODEL, VARIANTS, make_case, run_model, simulate, tb_passed, testbench  # noqa: F401
+from test_top import MODEL, VARIANTS, make_case, run_model, simulate, tb_passed, testbench  # noqa: F401
 
 # -----------------------------------------------------------------------------
 # Figures of the specification
@@ -34,8 +34,8 @@ REG_SEQ_TIMEOUT0 = 0x108
 REG_SEQ_TIMEOUT1 = 0x10C
 REG_SEQ_DWELL    = 0x110
 
-# short AGC window, so the gain phase settles within a few units
-AGC_FAST       = 96 | (6 << 12) | (8 << 16) | (2 << 24)
+# short AGC window and the target of the convergence cases of test_adapt_top.py
+AGC_FAST       = 48 | (8 << 12) | (8 << 16) | (2 << 24)
 SNR_DB         = 40.0
 
 # crossover of the far-end wiring, seen by the deskew search
@@ -126,10 +126,16 @@ def run_auto_model(variant, folder, output=""):
     return result.returncode == 0, (result.stdout + result.stderr)[-3000:]
 
 
-def run_case(binary, variant, folder, meta, plusargs, budget, log_name="tb.log"):
-    code, output = simulate(binary, variant, meta["plusargs"] + plusargs + [f"+max_cycles={budget}"],
-                            log=folder / log_name)
-    ok, text = tb_passed(code, output)
+def run_case(binary, variant, folder, meta, plusargs, budget):
+    """One run with its own cycle budget, which the watchdog turns into a failure."""
+    figures = VARIANTS[variant]
+    command = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2", "+verilator+error+limit+50",
+               f"+lat_expect={figures['latency']}", f"+lat_limit={figures['limit']}", f"+max_cycles={budget}"]
+    command += meta["plusargs"] + list(plusargs)
+    result = subprocess.run(command, capture_output=True, text=True, timeout=3000)
+    output = result.stdout + result.stderr
+    (folder / "tb.log").write_text(" ".join(command) + "\n" + output)
+    ok, text = tb_passed(result.returncode, output)
     return ok, text, output
 
 
@@ -230,9 +236,9 @@ def check_link(runs, reads, meta, variant, output, slave):
 # Open cable
 # -----------------------------------------------------------------------------
 OPEN_CASES = {
-    # phase timeouts of 2 units with a long attempt limit
-    "timeouts": {"timeout0": fields(4, 2, 2, 2), "timeout1": fields(2, 2) | (16 << 16), "attempt": 16,
-                 "timeouts": {PHASE_GAIN: 4, PHASE_ECHO: 2, PHASE_TIMING: 2, PHASE_ALIGN: 2,
+    # phase timeouts of 2 units after the gain phase, with a long attempt limit
+    "timeouts": {"timeout0": fields(8, 2, 2, 2), "timeout1": fields(2, 2) | (32 << 16), "attempt": 32,
+                 "timeouts": {PHASE_GAIN: 8, PHASE_ECHO: 2, PHASE_TIMING: 2, PHASE_ALIGN: 2,
                               PHASE_REF: 2, PHASE_DECISION: 2}},
     # every phase timeout off, the attempt limit of 3 units ends each attempt
     "attempt_limit": {"timeout0": 0, "timeout1": 3 << 16, "attempt": 3, "timeouts": {}},
@@ -376,28 +382,43 @@ def test_retrain_latency(testbench, variant):
 # -----------------------------------------------------------------------------
 # Timing loop in test mode
 # -----------------------------------------------------------------------------
+# The loop runs in the acquisition gear for 1024 x gear_time clocks (16384 at the default), then
+# tracks. The code must come within 2 steps of the lock point inside the first 2048 clocks, and in
+# the tracking gear its mean must lie within one step of it and every code within 3 steps.
+GEAR_CLOCKS    = 16 * 1024
+TRACK_SETTLE   = 2048
+ACQUIRE_LIMIT  = 2048
+
+
 @pytest.mark.parametrize("variant", ["edge"])
 def test_timing_loop_test_mode(testbench, variant):
     binary = testbench(variant)
     folder, meta = make_case(f"{variant}_timing_loop", variant, "--length", "100", "--master", "0",
                              "--timing-start", "-10", "--snr", str(SNR_DB), "--seed", "83")
     timing = meta["timing"]
-    cycles = 12000
+    cycles = GEAR_CLOCKS + TRACK_SETTLE + 8192
     code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", f"+cycles={cycles}",
                                                                  "+max_errors=-1"], log=folder / "tb.log")
     ok, text = tb_passed(code, output)
     trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
-    codes = trace[:, 18]
+    codes = trace[:, 18].astype(np.float64)
     lock = timing["lock"]
-    settled = codes[len(codes) // 2:]
-    print(f"{variant}: start {timing['start']}, lock point {lock:.2f}, code at the end {int(codes[-1])}, "
-          f"range over the second half {int(settled.min())}..{int(settled.max())}")
+    near = np.flatnonzero(np.abs(codes - lock) <= 2.0)
+    tracking = codes[GEAR_CLOCKS + TRACK_SETTLE:]
+    print(f"{variant}: start {timing['start']}, lock point {lock:.2f}, within 2 steps from clock "
+          f"{int(near[0]) if near.size else None}, tracking mean {tracking.mean():.2f} "
+          f"range {int(tracking.min())}..{int(tracking.max())}")
     problems = []
     if int(codes[0]) != timing["start"]:
         problems.append(f"phase code {int(codes[0])} at c0, start {timing['start']}")
-    if np.abs(settled - lock).max() > 2.5:
-        problems.append(f"phase code {int(settled.min())}..{int(settled.max())} over the second half, "
-                        f"lock point {lock:.2f}")
+    if not near.size or near[0] > ACQUIRE_LIMIT:
+        problems.append(f"the code came within 2 steps of the lock point {lock:.2f} only at clock "
+                        f"{int(near[0]) if near.size else None}")
+    if tracking.size < 4096:
+        problems.append(f"only {tracking.size} clocks in the tracking gear")
+    elif abs(tracking.mean() - lock) > 1.0 or np.abs(tracking - lock).max() > 3.0:
+        problems.append(f"tracking gear: mean code {tracking.mean():.2f}, range {int(tracking.min())}.."
+                        f"{int(tracking.max())}, lock point {lock:.2f}")
     if not ok:
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_model(variant, folder)
