@@ -207,6 +207,8 @@ def check_link(runs, reads, meta, variant, output, slave):
     """Phase order, deskew result, LINK_TIME, latency and error-free data after link-up."""
     problems = []
     order = [phase for phase, fail, _, _ in runs]
+    while order and order[0] == PHASE_IDLE:
+        order.pop(0)
     wanted = ([PHASE_GAIN, PHASE_TIMING] if slave else [PHASE_GAIN, PHASE_ECHO, PHASE_TIMING]) + \
         [PHASE_ALIGN, PHASE_REF, PHASE_DECISION, PHASE_TRELLIS]
     if order[:len(wanted)] != wanted:
@@ -282,8 +284,8 @@ def test_open_cable(testbench, variant, master, kind):
 LINK_DWELL = fields(4, 1, 8, 2)
 
 
-def link_case(name, variant, master, *extra):
-    return make_case(name, variant, "--auto", "1", "--length", "1", "--echo", "1", "--master", str(master),
+def link_case(name, variant, master, *extra, length=1):
+    return make_case(name, variant, "--auto", "1", "--length", str(length), "--echo", "1", "--master", str(master),
                      "--skew", WIRE_SKEW, "--map", WIRE_MAP, "--invert", WIRE_INVERT,
                      "--snr", str(SNR_DB), "--seed", "71",
                      *reg(REG_AGC_CFG, AGC_FAST), *reg(REG_SEQ_DWELL, LINK_DWELL), *extra)
