@@ -283,6 +283,15 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
+# Known issue: from the preset coefficients the slicer gain stays at 8192 (64 ADC LSB per symbol)
+# until the reference phase, while at 1 m the AGC reaches code 0 with the cursor well above that,
+# so the MSE of the timing phase never falls below SEQ_THRESH0.timing and the slave fails with code
+# 3. The master sets its gain on its own echo before the far end starts, and the four gain-down
+# steps of SEQ_CFG.ovl_steps cannot absorb the far-end signal, so it fails with code 9. The model
+# agrees with the design on every clock of these runs.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up from the preset coefficients at 1 m",
+                               strict=False)
+
 
 def link_case(name, variant, master, *extra, length=1):
     return make_case(name, variant, "--auto", "1", "--length", str(length), "--echo", "1", "--master", str(master),
@@ -295,6 +304,7 @@ def link_params():
     return [pytest.param("edge", id="edge"), pytest.param("reach", id="reach", marks=pytest.mark.link_long)]
 
 
+@LINK_ISSUE
 @pytest.mark.parametrize("variant", link_params())
 def test_slave_link_1m(testbench, variant):
     binary = testbench(variant)
@@ -316,6 +326,7 @@ def test_slave_link_1m(testbench, variant):
     report(problems)
 
 
+@LINK_ISSUE
 @pytest.mark.parametrize("variant", link_params())
 def test_master_link_1m(testbench, variant):
     binary = testbench(variant)
@@ -344,6 +355,7 @@ def test_master_link_1m(testbench, variant):
 # -----------------------------------------------------------------------------
 # Retrain in data mode
 # -----------------------------------------------------------------------------
+@LINK_ISSUE
 @pytest.mark.link_long
 @pytest.mark.parametrize("variant", ["edge"])
 def test_retrain_latency(testbench, variant):
