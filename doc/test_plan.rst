@@ -39,6 +39,12 @@ File                                            Coverage
                                                 with crossed, inverted and skewed pairs, error-free data,
                                                 latency, applied map and skew, no overload at 150 m, and
                                                 the channel against a replay of its own traces
+``dv/tests/test_seq_top.py``                    Automatic mode of the single block: open cable with each
+                                                phase timeout and the attempt limit, link-up at 1 m as
+                                                slave and as master with a crossed, inverted and skewed
+                                                far-end wiring, retrain with equal latency, timing loop
+                                                in test mode, overload persistence, against the model
+                                                and the ports. Cases marked ``link_long`` run outside CI
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq,
