@@ -656,9 +656,9 @@ same clock, and a start in the same clock begins a new search. A start request o
 The search is in idle in its done clock, so a start there is taken. ``DESKEW_CFG`` must not change during
 a search, because W is used during the correlation and ``min_corr`` in the done clock.
 
-The generator polynomial is that of the far end, as for the reference generator. A pair at skew s
-carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives the
-done in clock c + 150 + N at the earliest, clock c + 406 with the default window of 256, which is small
+The generator polynomial is that of the far end, as for the reference generator. A pair whose FIFO skew
+is s carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives
+the done in clock c + 150 + N at the earliest, clock c + 406 with the default window of 256, which is small
 against the timeout of the align phase.
 
 6.13 Error and signal estimator
@@ -844,7 +844,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x104    SEQ_CFG        RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
                                         ovl_steps (4), [15:12] retrain_windows (4), [23:16]
                                         data_count (16), [24] map_ovr (0)
-0x108    SEQ_TIMEOUT0   RW      shadow  [7:0] gain (16), [15:8] echo (255), [23:16] timing (128),
+0x108    SEQ_TIMEOUT0   RW      shadow  [7:0] gain (32), [15:8] echo (255), [23:16] timing (128),
                                         [31:24] align (16)
 0x10C    SEQ_TIMEOUT1   RW      shadow  [7:0] reference (128), [15:8] decision (128), [31:16] attempt
                                         (1920)
@@ -1208,6 +1208,7 @@ gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  
 echo        n >= ``SEQ_DWELL.echo_dwell`` x U - 1, and the estimator shows          timing
             sig_p >= ``SEQ_THRESH1.signal`` on every pair (far-end energy)
 timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair        align
+            and sig_p >= ``SEQ_THRESH1.signal`` on every pair (no exit on silence)
 align       The reference generator is locked and a valid search result has         reference
             been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
             reference generator is locked
@@ -1253,12 +1254,12 @@ which is 0 in this release.
 
 **Events and status.** Every event of the sequencer is raised in the first clock after the move that
 causes it, the clock in which the status and counts first show the move. Entering the trellis phase
-raises the link-up event, stores the count of clocks
-since the sequencer left idle in ``LINK_TIME`` (the count is 0 in the first gain clock after idle and runs
-across hold-offs), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts
-since the sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
-shows ``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and the
-fail flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is first
+raises the link-up event, stores the count of clocks since the sequencer left idle in ``LINK_TIME`` (the
+count is 0 in the first gain clock after idle and runs across hold-offs, so a retrain does not restart
+it), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts since the
+sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it shows
+``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and the fail
+flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is first
 selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``.
 
 12.5 Proof

@@ -309,7 +309,8 @@ class Sequencer:
                     and all(value >= fields["thresh_signal"] for value in inputs["sig"])):
                 next_phase = TIMING
         elif phase == TIMING:
-            if shown and all(value < fields["thresh_timing"] for value in inputs["mse"]):
+            if (shown and all(value < fields["thresh_timing"] for value in inputs["mse"])
+                    and all(value >= fields["thresh_signal"] for value in inputs["sig"])):
                 next_phase = ALIGN
         elif phase == ALIGN:
             if inputs["locked"] and (fields["map_ovr"] or self.applied):

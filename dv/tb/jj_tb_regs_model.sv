@@ -183,7 +183,7 @@ package jj_tb_regs_model;
       32'h0001_0000,
       32'h1010_2759,  // kp 9 and 7, ki 5 and 2, rho 16, gear time 16
       32'h0010_443A,  // window 10, persistence 3, steps 4, retrain windows 4, data count 16
-      32'h1080_FF10,  // gain 16, echo 255, timing 128, align 16
+      32'h1080_FF20,  // gain 32, echo 255, timing 128, align 16
       32'h0780_8080,  // reference 128, decision 128, attempt 1920
       32'h1008_0410,  // echo dwell 16, gain settle 4, overload settle 8, hold-off 16
       32'h028F_0666,  // timing 1638, reference 655

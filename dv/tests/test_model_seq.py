@@ -44,7 +44,8 @@ def exit_echo(memory, inp, fields, unit):
 
 
 def exit_timing(memory, inp, fields, unit):
-    return window_shown(memory, inp) and max(inp["mse"]) < fields["thresh_timing"]
+    return (window_shown(memory, inp) and max(inp["mse"]) < fields["thresh_timing"]
+            and min(inp["sig"]) >= fields["thresh_signal"])
 
 
 def exit_align(memory, inp, fields, unit):

@@ -124,7 +124,7 @@ module jj_shadow_regs
           retrain_windows   : 4'd4,
           data_count        : 8'd16,
           map_ovr           : 1'b0,
-          timeout_gain      : 8'd16,
+          timeout_gain      : 8'd32,
           timeout_echo      : 8'd255,
           timeout_timing    : 8'd128,
           timeout_align     : 8'd16,

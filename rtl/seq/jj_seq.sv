@@ -385,7 +385,7 @@ module jj_seq
         exit_state = StateTiming;
       end
       StateTiming: begin
-        exit_now   = est_valid && mse_timing_ok;
+        exit_now   = est_valid && mse_timing_ok && sig_present;
         exit_state = StateAlign;
       end
       StateAlign: begin

@@ -87,7 +87,7 @@ module tb_jj_regs;
     regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[31] = '{16'h100, "TIMING_CFG", AccessRw, 0, 19, 32'hFFFF_FFFF, 32'h1010_2759};
     regs[32] = '{16'h104, "SEQ_CFG", AccessRw, 0, 20, 32'h01FF_FFFF, 32'h0010_443A};
-    regs[33] = '{16'h108, "SEQ_TIMEOUT0", AccessRw, 0, 21, 32'hFFFF_FFFF, 32'h1080_FF10};
+    regs[33] = '{16'h108, "SEQ_TIMEOUT0", AccessRw, 0, 21, 32'hFFFF_FFFF, 32'h1080_FF20};
     regs[34] = '{16'h10C, "SEQ_TIMEOUT1", AccessRw, 0, 22, 32'hFFFF_FFFF, 32'h0780_8080};
     regs[35] = '{16'h110, "SEQ_DWELL", AccessRw, 0, 23, 32'hFFFF_FFFF, 32'h1008_0410};
     regs[36] = '{16'h114, "SEQ_THRESH0", AccessRw, 0, 24, 32'hFFFF_FFFF, 32'h028F_0666};

@@ -298,7 +298,7 @@ module tb_jj_seq;
           exit_to = Timing;
         end
         Timing: begin
-          exit_phase = est_shown && timing_ok;
+          exit_phase = est_shown && timing_ok && all_sig;
           exit_to = Align;
         end
         Align: begin
