@@ -816,7 +816,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x030    GAIN_OVR       RW      shadow  [4:0], [12:8], [20:16], [28:24] codes of pairs 0..3,
                                         [31] enable (0x1010_1010)
 0x034    FREEZE         RW      shadow  [0] FFE, [1] echo, [2] NEXT, [3] gain, [4] DFE, [5] DC (0)
-0x038    AGC_CFG        RW      shadow  [9:0] target (96), [15:12] win_log2 (10), [23:16] hysteresis
+0x038    AGC_CFG        RW      shadow  [9:0] target (72), [15:12] win_log2 (10), [23:16] hysteresis
                                         (8), [25:24] attack (2)
 0x03C    OVL_CFG        RW      shadow  [15:0] thresh (4), [19:16] win_log2 (10)
 0x040    DC_CFG         RW      shadow  [7:0] step (16)

@@ -201,7 +201,7 @@
 #define JJ_DSP_FREEZE_DC_SHIFT            5u
 #define JJ_DSP_FREEZE_DC_MASK             0x00000020u
 
-#define JJ_DSP_AGC_CFG_RESET              0x0208A060u
+#define JJ_DSP_AGC_CFG_RESET              0x0208A048u
 #define JJ_DSP_AGC_CFG_TARGET_SHIFT       0u
 #define JJ_DSP_AGC_CFG_TARGET_MASK        0x000003FFu
 #define JJ_DSP_AGC_CFG_WIN_LOG2_SHIFT     12u

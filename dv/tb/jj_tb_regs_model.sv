@@ -169,7 +169,7 @@ package jj_tb_regs_model;
       32'h0000_0000,
       32'h1010_1010,
       32'h0000_0000,
-      32'h0208_A060,  // target 96, window 10, hysteresis 8, attack 2
+      32'h0208_A048,  // target 72, window 10, hysteresis 8, attack 2
       32'h000A_0004,  // threshold 4, window 10
       32'h0000_0010,
       32'h0000_0002,  // decision mode, classes disabled

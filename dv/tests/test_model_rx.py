@@ -795,7 +795,7 @@ def test_reset_values():
     assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 1}
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4
     assert config["gain_ovr"] == [16] * 4 and config["gain_ovr_en"] == 0
-    assert (config["agc_target"], config["agc_win_log2"], config["agc_hyst"], config["agc_attack"]) == (96, 10, 8, 2)
+    assert (config["agc_target"], config["agc_win_log2"], config["agc_hyst"], config["agc_attack"]) == (72, 10, 8, 2)
     assert (config["ovl_thresh"], config["ovl_win_log2"], config["dc_step"]) == (4, 10, 16)
     coefficients = rm.reset_coefficients("edge")
     assert coefficients["ffe"][:, 2].tolist() == [8192] * 4 and coefficients["ffe"].sum() == 4 * 8192

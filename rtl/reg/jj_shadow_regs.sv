@@ -91,7 +91,7 @@ module jj_shadow_regs
       gain_ovr_en  : 1'b0,
       gain_ovr     : '{default: GainCodeReset},
       freeze       : '0,
-      agc_target   : 10'd96,
+      agc_target   : 10'd72,
       agc_win_log2 : 4'd10,
       agc_hyst     : 8'd8,
       agc_attack   : 2'd2,

@@ -165,7 +165,7 @@ module jj_commit_formal
     case (index)
       2:       return 32'h0000_00E4;
       5:       return 32'h1010_1010;
-      7:       return 32'h0208_A060;
+      7:       return 32'h0208_A048;
       8:       return 32'h000A_0004;
       9:       return 32'h0000_0010;
       10:      return 32'h0000_0002;

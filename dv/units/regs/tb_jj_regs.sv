@@ -67,7 +67,7 @@ module tb_jj_regs;
     regs[10] = '{16'h02C, "PHASE_OVR", AccessRw, 0, 4, 32'h0000_017F, 32'h0};
     regs[11] = '{16'h030, "GAIN_OVR", AccessRw, 0, 5, 32'h9F1F_1F1F, 32'h1010_1010};
     regs[12] = '{16'h034, "FREEZE", AccessRw, 0, 6, 32'h0000_003F, 32'h0};
-    regs[13] = '{16'h038, "AGC_CFG", AccessRw, 0, 7, 32'h03FF_F3FF, 32'h0208_A060};
+    regs[13] = '{16'h038, "AGC_CFG", AccessRw, 0, 7, 32'h03FF_F3FF, 32'h0208_A048};
     regs[14] = '{16'h03C, "OVL_CFG", AccessRw, 0, 8, 32'h000F_FFFF, 32'h000A_0004};
     regs[15] = '{16'h040, "DC_CFG", AccessRw, 0, 9, 32'h0000_00FF, 32'h0000_0010};
     regs[16] = '{16'h080, "OVL_FLAGS", AccessRo, 1, -1, 32'h0, 32'h0};
