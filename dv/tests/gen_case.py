@@ -359,8 +359,6 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
         path.write_text("\n".join(lines) + "\n")
         return
 
-    # CTRL resets with auto set, so test mode is selected in the first commit
-    write(REG_CTRL, start_control(options), "test mode")
     # sampling phase and gains first, so the phase walk ends before the path starts
     if options.preset:
         write(REG_PHASE_OVR, (1 << 8) | phase, "phase override, gain from the AGC")
