@@ -32,31 +32,41 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Positive slicer gain after the sum, FFE cursor held, cancellers adapt from their start in every
        phase, reference symbols in the reference phase.
-     - ``tests/test_adapt_top.py::test_converge_from_reset`` at 1 m, 50 m and 100 m (EDGE) and 150 m
-       (REACH): gain setting, zero-target echo training with the far end silent, decision-directed
-       acquisition with the gain held, reference-directed training and decision-directed data mode,
-       every clock against the bit-exact model. The cases fail their MSE target and are listed as a
-       known issue. Link-up of a master and a slave waits for the sequencer and the timing loop.
+     - ``tests/test_link.py::test_link_up`` (EDGE 100 m, REACH 150 m, master and slave back to back)
+       and ``tests/test_seq_top.py`` (single block at 1 m as master and as slave, every clock against
+       the bit-exact model), with ``tests/test_adapt_top.py::test_converge_from_reset``. No case links
+       up yet: the slave passes gain, timing and align at 100 m but its reference phase ends above the
+       MSE threshold, and the master's decision-directed acquisition does not converge. Listed as a
+       known issue.
    * - 3
      - The slave sets its gain with its transmitter silent, so its own echo clips the ADC when it starts
        to transmit, and five-level data overloads both ends.
      - Serious
      - Gain targets with headroom for the local echo and five-level data, gain held after the gain
        phase, defined overload response.
-     - Not built yet (sequencer). ADC saturation on a 1 m cable is not yet run.
+     - ``tests/test_link.py::test_link_up[reach-150m-minus200ppm]`` checks that neither end counts an
+       overload, but it cannot reach data start because the link does not come up (known issue).
+       ``tests/test_link.py::test_overload_at_minimum_gain`` (1 m with 12 dB of extra line gain) reports
+       failure code 8 with the interrupt. ADC saturation on a 1 m cable with link-up waits for the
+       link.
    * - 4
      - A master retraining alone exits the echo phase at once on far-end energy with zero cancellers
        and repeats forever.
      - Serious
      - PHY control silences the transmitter on loss of loc_rcvr_ok, and the echo phase always dwells.
-     - Not built yet (sequencer). The PHY control assumption is in the Interface Specification, section 11.
+     - ``tests/test_link.py::test_master_retrain_alone`` (make link) retrains the master with the slave
+       in data mode. It needs a first link-up and does not pass yet (known issue). The echo phase dwell
+       and the PHY control rule are in the Interface Specification, sections 11 and 12.
    * - 5
      - Overload at the minimum gain code sends the master back to the echo phase forever, and each
        phase entry restarts its timeout, so the sequencer bound is false.
      - Serious
      - Overload handled within the phase, one attempt timer, overload at the minimum code fails the
        attempt.
-     - Not built yet (sequencer and its bound proof).
+     - ``formal/test_formal.py`` (sequencer bound, k-induction at a unit of 4 clocks and 4-bit fields),
+       the ``attempt_within_limit`` assertion in every simulation,
+       ``units/test_units.py::test_unit[seq-UnitLog22]`` (overload at code 0 fails with code 8, step
+       limit with code 9) and ``tests/test_link.py::test_overload_at_minimum_gain``.
    * - 6
      - A core reset while a coefficient read waits leaves PREADY low forever, and an APB reset lets a
        stale response land in the next transfer.
