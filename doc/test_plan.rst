@@ -20,8 +20,11 @@ The table below lists the test files of ``make test`` and ``make formal`` and wh
 File                                            Coverage
 ==============================================  ==========================================================
 ``dv/units/test_units.py``                      Front end, FFE with sum and gain, cancellers, tail DFE,
-                                                pair map, alignment FIFO, reset synchronizer, phase stage
-                                                and register block, each against its own reference
+                                                pair map, alignment FIFO, reset synchronizer, phase stage,
+                                                register block, adaptation engine, reference generator,
+                                                timing loop (also closed on a sampled pulse at +-200 ppm),
+                                                deskew search, sequencer and estimator, each against its
+                                                own reference
 ``dv/units/decoder/test_decoder_unit.py``       Decoder on clean, noisy, saturated and restarted input,
                                                 trellis enable in mid-stream, against the decoder model
 ``dv/units/decoder/test_decoder_relock.py``     Output stage rejoining the survivors after a noise burst
@@ -53,7 +56,9 @@ File                                            Coverage
 ``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
                                                 model's own arithmetic against direct implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
-``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity
+``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity, update
+                                                lane range, sequencer bound (link-up, hold-off or idle
+                                                within the attempt limit)
 ``dv/formal/decoder/test_formal_decoder.py``    Lookahead metrics equal the direct form, candidate and
                                                 spread bounds, legal output path
 ==============================================  ==========================================================
@@ -65,7 +70,8 @@ link-ups, a retrain of the master alone and the overload failure at gain code 0.
 3 Planned Tests
 ===============
 
-The tests below wait for units that are not built yet. Each is written when its unit lands.
+The tests below wait for the monitor, which is not built yet, or for a first link-up. Each is written
+when its unit lands.
 
 =============================================  =============================================================
 Case                                           Test
@@ -80,9 +86,6 @@ Clipping burst                                 The same burst large enough to cl
 Lasting disturbance                            SNR falls to 0 dB and stays there. The impulse flag must end
                                                after its limit and the link must retrain on high MSE.
 Impulse on trellis enable                      Burst timed to the trellis-enable clock
-Open cable                                     No far-end signal, timeout and failure report, no hang
-Sequencer bound                                SymbiYosys proof that link-up or a timeout follows within the
-                                               stated bound
 =============================================  =============================================================
 
 4 Observation Points

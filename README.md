@@ -107,7 +107,8 @@ make ci
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
 | `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
-| `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests    |
+| `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
+| `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0), outside CI |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
@@ -133,6 +134,14 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
+| Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
+| Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matches | exact | `make test` (`test_seq_top.py`) |
+| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass, both roles, 4 to 10 failed attempts per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 with the interrupt after 15,370 clocks, within the attempt bound | failure reported within the bound | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
+| Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, noise 0.1 symbol | lock within 6,051 clocks, frequency within 0.13 %, code wraps 12 times, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-*]`) |
+| Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
+| Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
@@ -176,14 +185,18 @@ but a release needs none.
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
-| Timing loop, startup sequencer, monitor, deskew correlation search | Not built yet. Link-up within 2^21 periods, impulse recovery within 512 symbols, the sequencer bound proof, the open-cable and one-end retrain cases and the impulse-on-trellis-enable case cannot run until they exist. |
+| Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
+| Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
+| Echo exit with an open cable | The master's own uncancelled echo can pass the far-end energy check of the echo phase when the cable is open. The attempt then fails later in the timing phase, so it is reported, but the echo exit does not tell echo from far end. |
+| Monitor | Not built yet. Impulse detection and its freezes, the error-propagation count and the impulse recovery, impulse-on-trellis-enable and lasting-disturbance cases wait for it. The sequencer's own link-fail rule (high MSE or loss of signal) runs. |
+| Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
-| ADC saturation on a 1 m cable | Not yet run as a directed corner case. |
+| ADC saturation on a 1 m cable | The link does not come up at 1 m, so decoding under saturation is not run. Overload at gain code 0 is reported with failure code 8 (`make link`). |
 | Coverage target (`make coverage`) | Not built yet. |
-| Mutant share of later units | The table holds 25 of the 30 rows (one row left when its line was removed). The rest are drawn when the remaining units land. |
+| Mutant share of later units | The table holds 29 of the 30 rows. The last row is drawn when the monitor lands. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
