@@ -137,9 +137,9 @@ Each run is described in full in the section of the specification or the test it
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
 | Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
 | Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matches | exact | `make test` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass, both roles, 4 to 10 failed attempts per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass (EDGE master and slave, REACH slave), at least three failed attempts in 40 units per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 with the interrupt after 15,370 clocks, within the attempt bound | failure reported within the bound | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
-| Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, noise 0.1 symbol | lock within 6,051 clocks, frequency within 0.13 %, code wraps 12 times, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-*]`) |
+| Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
 | Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
