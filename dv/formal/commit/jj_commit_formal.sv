@@ -11,11 +11,11 @@ module jj_commit_formal
     input logic                apb_request,
     input logic [ApbDataW-1:0] write_data,
     input logic [ApbDataW-1:0] write_mask,
-    input logic [        18:0] write_select,
+    input logic [        27:0] write_select,
     input logic                commit
 );
 
-  localparam int NumShadow = 19;
+  localparam int NumShadow = 28;
 
   // ---------------------------------------------------------------------------
   // Reset inputs and synchronizer model
@@ -71,10 +71,11 @@ module jj_commit_formal
   logic                                         shadow_loaded;
   logic                                         hold_status;
   jj_ctrl_t                                     ctrl;
+  logic                                         auto_next;
   logic                                         trellis_en_next;
   logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
   logic                                         cfg_hold;
-  logic     [               18:0]               write_enable;
+  logic     [               27:0]               write_enable;
 
   assign write_enable = shadow_loaded ? write_select : '0;
 
@@ -100,6 +101,15 @@ module jj_commit_formal
       .write_step_time (write_enable[11]),
       .write_step      (write_enable[17:12]),
       .write_leak      (write_enable[18]),
+      .write_timing_cfg(write_enable[19]),
+      .write_seq_cfg   (write_enable[20]),
+      .write_timeout0  (write_enable[21]),
+      .write_timeout1  (write_enable[22]),
+      .write_seq_dwell (write_enable[23]),
+      .write_thresh0   (write_enable[24]),
+      .write_thresh1   (write_enable[25]),
+      .write_seq_agc   (write_enable[26]),
+      .write_deskew_cfg(write_enable[27]),
       .commit          (commit && shadow_loaded),
       .ctrl_word       (shadow_word[0]),
       .align_word      (shadow_word[1]),
@@ -115,10 +125,20 @@ module jj_commit_formal
       .step_time_word  (shadow_word[11]),
       .step_word       (step_word),
       .leak_word       (shadow_word[18]),
+      .timing_cfg_word (shadow_word[19]),
+      .seq_cfg_word    (shadow_word[20]),
+      .timeout0_word   (shadow_word[21]),
+      .timeout1_word   (shadow_word[22]),
+      .seq_dwell_word  (shadow_word[23]),
+      .thresh0_word    (shadow_word[24]),
+      .thresh1_word    (shadow_word[25]),
+      .seq_agc_word    (shadow_word[26]),
+      .deskew_cfg_word (shadow_word[27]),
       .uncommitted     (uncommitted),
       .shadow_loaded   (shadow_loaded),
       .hold_status     (hold_status),
       .ctrl            (ctrl),
+      .auto_next       (auto_next),
       .trellis_en_next (trellis_en_next),
       .cfg_hold        (cfg_hold)
   );
@@ -135,7 +155,15 @@ module jj_commit_formal
 
   always_comb begin
     for (int index = 0; index < NumShadow; index++) active_word[index] = '0;
-    active_word[0][4:0] = {ctrl.loc_ok, ctrl.dc_en, ctrl.agc_en, ctrl.trellis_en, ctrl.run};
+    active_word[0][6:0] = {
+      ctrl.timing_en,
+      ctrl.auto_mode,
+      ctrl.loc_ok,
+      ctrl.dc_en,
+      ctrl.agc_en,
+      ctrl.trellis_en,
+      ctrl.run
+    };
     active_word[1][2:0] = ctrl.align_delay;
     for (int pair = 0; pair < NumPairs; pair++) begin
       active_word[2][2*pair+:2] = ctrl.map_phys[pair];
@@ -159,10 +187,40 @@ module jj_commit_formal
       active_word[12+adapt_class][15:0] = ctrl.step_sched[adapt_class];
     end
     active_word[18][19:0] = ctrl.leak;
+    active_word[19] = {
+      ctrl.timing.gear_time,
+      ctrl.timing.rho,
+      ctrl.timing.ki_trk,
+      ctrl.timing.kp_trk,
+      ctrl.timing.ki_acq,
+      ctrl.timing.kp_acq
+    };
+    active_word[20][24:0] = {
+      ctrl.seq.map_ovr,
+      ctrl.seq.data_count,
+      ctrl.seq.retrain_windows,
+      ctrl.seq.ovl_steps,
+      ctrl.seq.ovl_persist,
+      ctrl.seq.mse_win_log2
+    };
+    active_word[21] = {
+      ctrl.seq.timeout_align, ctrl.seq.timeout_timing, ctrl.seq.timeout_echo, ctrl.seq.timeout_gain
+    };
+    active_word[22] = {
+      ctrl.seq.attempt_limit, ctrl.seq.timeout_decision, ctrl.seq.timeout_reference
+    };
+    active_word[23] = {
+      ctrl.seq.holdoff, ctrl.seq.ovl_settle, ctrl.seq.gain_settle, ctrl.seq.echo_dwell
+    };
+    active_word[24] = {ctrl.seq.mse_reference, ctrl.seq.mse_timing};
+    active_word[25] = {ctrl.seq.signal_level, ctrl.seq.mse_retrain};
+    active_word[26][9:0] = ctrl.seq.agc_master_target;
+    active_word[27][15:0] = {ctrl.deskew.min_corr, 4'b0, ctrl.deskew.win_log2};
   end
 
   function automatic logic [ApbDataW-1:0] reset_word(int index);
     case (index)
+      0:       return 32'h0000_0020;
       2:       return 32'h0000_00E4;
       5:       return 32'h1010_1010;
       7:       return 32'h0208_A048;
@@ -176,6 +234,15 @@ module jj_commit_formal
       15:      return 32'h0000_ECA8;
       16:      return 32'h0000_A975;
       18:      return 32'h0001_0000;
+      19:      return 32'h1010_2759;
+      20:      return 32'h0010_443A;
+      21:      return 32'h1080_FF20;
+      22:      return 32'h0780_8080;
+      23:      return 32'h1008_0410;
+      24:      return 32'h028F_0666;
+      25:      return 32'h0666_1000;
+      26:      return 32'h0000_0040;
+      27:      return 32'h0000_4008;
       default: return 32'h0;
     endcase
   endfunction
