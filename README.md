@@ -128,7 +128,7 @@ Each run is described in full in the section of the specification or the test it
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
-| Unit, model and top-level tests | 212 passed, 4 expected failures (the convergence cases, see known issues) | all pass | `make test` |
+| Unit, model and top-level tests | 316 passed, 8 expected failures (the convergence and link-up cases, see known issues), 48 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
 | Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
@@ -155,7 +155,7 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
-| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, equivalence check control) | 26 passed, 1 skipped (full-width REACH metric proof, see known issues), 1,253 s with 4 jobs | all pass | `make formal` |
+| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, equivalence check control) | 28 passed, 1 skipped (full-width REACH metric proof, see known issues); 27 of them in the CI run (1,152 s with 3 jobs beside the tests), the commit proof after its harness was extended to the new registers (`pytest dv/formal/test_formal.py -k commit`, 2 passed) | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 23 killed, 2 proved equivalent, none waived, of 25 | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone | 46.7 min (2,801 s), missed | 30 min | `bash .ci/run` |
 
