@@ -1615,6 +1615,22 @@ module tb_jj_regs;
   endtask
 
   // new configuration under every strobe pattern, committed, then the reset values
+  // every interrupt source is blocked while the core reset is due or asserted
+  task automatic test_irq_blocked_at_core_reset();
+    result_t result;
+    event_percent = 0;
+    repeat (3) tick();
+    write_reg(16'h014, 32'h1F, result);
+    write_reg(16'h010, 32'h1F, result);
+    expect_read(16'h010, 32'h0, "status cleared before a core reset");
+    pulse_core(4);
+    settle();
+    expect_read(16'h010, 32'h0, "interrupt status after a core reset alone");
+    check(irq == 1'b0, "irq after a core reset alone");
+    write_reg(16'h014, 32'h0, result);
+    event_percent = 5;
+  endtask
+
   task automatic test_link_registers();
     result_t result;
     settle();
@@ -1827,6 +1843,7 @@ module tb_jj_regs;
     test_adapt_registers();
     test_link_registers();
     test_link_irq();
+    test_irq_blocked_at_core_reset();
     test_retrain();
     for (int delay = 0; delay < 7; delay++) begin
       test_core_abort(0, delay);
