@@ -202,4 +202,5 @@ but a release needs none.
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 67 min). The proofs now run beside the tests (19 min), but the test stage takes 48 min: two back-to-back link-ups run to their watchdog because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 14 min. |
+| Synthesis of the new units | The timing loop, deskew search, sequencer and estimator have not been synthesized at ASAP7, so the `make synth` figures above predate them. The deskew correlators hold about 3,100 flip-flops. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
