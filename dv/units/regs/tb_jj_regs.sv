@@ -1034,14 +1034,20 @@ module tb_jj_regs;
     end
   endtask
 
-  // an event and a write-one-to-clear of the same bit in one clock
-  task automatic test_w1c_collision();
+  // random events off, mask set, every status bit cleared
+  task automatic quiet_irq(input logic [31:0] mask);
     result_t result;
     event_percent = 0;
     repeat (3) tick();
-    write_reg(16'h014, 32'h3, result);
+    write_reg(16'h014, mask, result);
     write_reg(16'h010, 32'h1F, result);
     expect_read(16'h010, 32'h0, "cleared status");
+  endtask
+
+  // an event and a write-one-to-clear of the same bit in one clock
+  task automatic test_w1c_collision();
+    result_t result;
+    quiet_irq(32'h3);
     check(irq == 1'b0, "irq without status");
 
     tick();
@@ -1559,11 +1565,7 @@ module tb_jj_regs;
 
   task automatic test_link_irq();
     result_t result;
-    event_percent = 0;
-    repeat (3) tick();
-    write_reg(16'h014, 32'h0, result);
-    write_reg(16'h010, 32'h1F, result);
-    expect_read(16'h010, 32'h0, "cleared status");
+    quiet_irq(32'h0);
 
     for (int index = 2; index < NumEvents; index++) begin
       // masked event sets the status only
@@ -1614,15 +1616,10 @@ module tb_jj_regs;
     event_percent = 5;
   endtask
 
-  // new configuration under every strobe pattern, committed, then the reset values
   // every interrupt source is blocked while the core reset is due or asserted
   task automatic test_irq_blocked_at_core_reset();
     result_t result;
-    event_percent = 0;
-    repeat (3) tick();
-    write_reg(16'h014, 32'h1F, result);
-    write_reg(16'h010, 32'h1F, result);
-    expect_read(16'h010, 32'h0, "status cleared before a core reset");
+    quiet_irq(32'h1F);
     pulse_core(4);
     settle();
     expect_read(16'h010, 32'h0, "interrupt status after a core reset alone");
@@ -1631,6 +1628,7 @@ module tb_jj_regs;
     event_percent = 5;
   endtask
 
+  // new configuration under every strobe pattern, committed, then the reset values
   task automatic test_link_registers();
     result_t result;
     settle();
