@@ -39,7 +39,8 @@ sign-error LMS whose one error point is the tail DFE slicer input. The startup s
 brings the link up from ``link_enable`` and drives the controls of every unit. It uses the timing loop
 (section 6.11), the deskew search (section 6.12) and the error and signal estimator (section 6.13). In
 test mode (``CTRL.auto`` = 0) the sequencer stays idle and the same controls are taken from registers.
-The monitor is not built yet, and the rules it must follow are given in section 13.
+The monitor (section 13) flags impulses and holds adaptation while they last, counts error propagation,
+and decides link fail on high MSE or loss of signal.
 
 2 Ports
 =======
@@ -122,7 +123,8 @@ input rises). An input reset pulse must be at least three clocks long.
 
 A core reset stops the receive path, clears ``rx_valid`` and ``rx_status``, and returns every gain code
 to its reset value (16) and every coefficient to its reset value (FFE tap 2 is 8192, slicer gain 8192,
-every other coefficient 0). The sequencer returns to idle and its status and counts are cleared. The
+every other coefficient 0). The sequencer returns to idle, and the status and counts of the sequencer and of the monitor are
+cleared. The
 phase code is not moved. Shadow registers, the interrupt status and mask
 keep their contents. While the internal core reset is asserted, an APB access to a core-backed location
 completes with PSLVERR and read data zero, and a transfer that is waiting for a coefficient response
@@ -225,9 +227,9 @@ logical y_l[k]                              c0 + k + 10
 rx_symbol for index k                       c0 + k + L
 ==========================================  =================
 
-L is 30 (EDGE) or 38 (REACH). Status words (``OVL_FLAGS``, ``OVL_EVENTS``, ``PATH_BREAKS``) are
-cleared by the core reset only, so a stop leaves them unchanged, and no window ends while the path is
-stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
+L is 30 (EDGE) or 38 (REACH). Status words and counters (``OVL_FLAGS`` and every counter of section
+9.3) are cleared by the core reset, and the counters also by ``COMMIT.clear`` (section 9.3), so a stop
+leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
 and 16 otherwise. The configuration must not change while the path runs if a bit-exact
 comparison is made, with the one exception of the phase override.
 
@@ -245,8 +247,8 @@ pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resoluti
 * In the clock in which the error e_p[m] of the tail DFE (section 6.5) is first visible (c0 + m + 9),
   it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class is
   enabled in that clock. S is the DC step shift of the schedule stage of that clock (section 6.10). The
-  DC class is enabled while ``CTRL.dc_en`` is 1, ``FREEZE.dc`` is 0, and, in reference mode, the
-  reference is locked. Otherwise dc_p holds. DC restore has no leakage, because the estimate must hold a
+  DC class is enabled while ``CTRL.dc_en`` is 1, ``FREEZE.dc`` and the impulse hold of the monitor
+  (section 13.2) are 0, and, in reference mode, the reference is locked. Otherwise dc_p holds. DC restore has no leakage, because the estimate must hold a
   real offset.
 
 Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
@@ -254,7 +256,10 @@ sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` 
 4). At the end of a window, ``over_p`` is 1 when the pair's count including sample k is at least
 ``OVL_CFG.thresh`` and the threshold is not zero. ``OVL_FLAGS[p]`` is set to over_p. If any over_p is 1,
 one overload event is raised, the 16-bit saturating counter ``OVL_EVENTS`` increments and
-``IRQ_STATUS.overload`` is set. The counts then restart.
+``IRQ_STATUS.overload`` is set. The counts then restart. Sample k is counted in clock c0 + k + 1. When
+the impulse hold of the monitor (section 13.2) is 1 in any clock in which a sample of the window is
+counted, over_p is 0 for every pair at the end of that window, so an impulse changes neither the flags,
+the event count nor the gain.
 
 The AGC measures the mean absolute value of x_p over its own window of 2^Wa samples, where Wa is
 ``AGC_CFG.win_log2`` (values below 4 act as 4) and a window ends with sample k when the low Wa bits of k
@@ -498,9 +503,9 @@ counter be (c - c0) mod 16 in clock c. The slot is the phase counter mod 4. A co
 the phase counter is 0 to 3 in data mode (``ADAPT_CTRL.data_mode`` = 1) and in every clock otherwise,
 so every coefficient is refreshed once in each 4 clocks in training and once in each 16 in data mode.
 The class enable of a command is 1 when the command is active, the class enable bit of ``ADAPT_CTRL``
-is 1, its ``FREEZE`` bit is 0, and, in reference mode, the reference is locked. The enable bits, the
-freeze bits, the mode, the lock flag and the schedule stage that build the command of clock c are those
-held in clock c - 1. Commands are active from clock c0. Commands of clocks c0 to c0 + 9 carry the error of negative sample
+is 1, its ``FREEZE`` bit is 0, the impulse hold of the monitor (section 13.2) is 0, and, in reference
+mode, the reference is locked. The enable bits, the freeze bits, the hold, the mode, the lock flag and
+the schedule stage that build the command of clock c are those held in clock c - 1. Commands are active from clock c0. Commands of clocks c0 to c0 + 9 carry the error of negative sample
 indices, which is zero, so only the leak acts in them. While the path is stopped no command is active,
 whatever was held in the clock before.
 
@@ -562,8 +567,8 @@ The timing loop runs on a slave only. It measures the sampling phase on the timi
 a second-order loop and drives the phase-code output stage (section 6.8). The loop is engaged in clock c
 when the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0 and the loop is
 enabled, and it runs when it is engaged and the freeze input is 0. The sequencer enables it from the timing phase on (section 12), and in test mode
-``CTRL.timing_en`` enables it. The freeze input belongs to the monitor (section 13) and is 0 in this
-release.
+``CTRL.timing_en`` enables it. The freeze input is the impulse hold of the monitor (section 13.2) held in
+clock c.
 
 The loop holds a phase accumulator theta of 31 bits (7 integer bits and 24 fraction bits of a phase step,
 unsigned modulo 2^31) and a frequency integrator f of 22 bits (two's complement, LSB 2^-24 phase step per
@@ -675,8 +680,9 @@ in which the count is 2^W - 1. At the end of a window
 
 are formed, including the terms of that clock, and held from the next clock on, with a done flag that is
 1 in that next clock only. The sums then restart. The units are 2^-14 symbol squared, so 16384 stands for
-1.0. A window restart request of the sequencer in clock c makes clock c + 1 the first clock of a window
-and clears the sums. While the path is stopped the sums, the window count and both results are 0.
+1.0. A window restart request in clock c makes clock c + 1 the first clock of a window and clears the sums. The
+sequencer raises the request (section 12), and the monitor raises it in every clock in which the impulse
+hold is 1 (section 13.2). The estimator belongs to the monitor. While the path is stopped the sums, the window count and both results are 0.
 ``MSE_01`` and ``MSE_23`` show mse_p.
 
 7 Latency
@@ -801,12 +807,13 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x000    ID             RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
 0x004    CTRL           RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0),
                                         [5] auto (1), [6] timing_en (0)
-0x008    COMMIT         WO      core    [0] commit, [1] retrain, reads 0
+0x008    COMMIT         WO      core    [0] commit, [1] retrain, [2] clear, reads 0
 0x00C    STATUS         RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
                                         [4] cfg_hold
 0x010    IRQ_STATUS     W1C     APB     [0] overload, [1] path_break, [2] link_up, [3] link_down,
-                                        [4] startup_fail (0)
-0x014    IRQ_MASK       RW      APB     [4:0] (0)
+                                        [4] startup_fail, [5] impulse, [6] propagation, [7]
+                                        mse_alarm (0)
+0x014    IRQ_MASK       RW      APB     [7:0] (0)
 0x018    SHADOW_STATE   RO      APB     [0] uncommitted
 0x020    ALIGN          RW      shadow  [2:0] delay (0)
 0x024    PAIR_MAP       RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
@@ -854,6 +861,9 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x118    SEQ_THRESH1    RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
 0x11C    SEQ_AGC        RW      shadow  [9:0] master_target (64)
 0x120    DESKEW_CFG     RW      shadow  [3:0] win_log2 (8), [15:8] min_corr (64)
+0x124    MON_CFG        RW      shadow  [7:0] imp_level (48), [13:8] imp_count (8), [23:16]
+                                        imp_length (96), [27:24] prop_run (8), [28] imp_en (1)
+0x128    MON_THRESH     RW      shadow  [15:0] mse_alarm (2048)
 0x140    SEQ_STATUS     RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
                                         [23:16] attempts
 0x144    SEQ_COUNT      RO      core    [15:0] failures, [31:16] retrains, saturating
@@ -863,13 +873,20 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x154    MSE_23         RO      core    [15:0] pair 2, [31:16] pair 3
 0x158    DESKEW_MAP     RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found
 0x15C    DESKEW_SKEW    RO      core    [14:0] applied skews in the SKEW layout
+0x160    MON_STATUS     RO      core    [0] impulse flag, [1] hold, [2] rearmed, [3] armed, [4] los,
+                                        [11:8] mse_alarm per pair, [15:12] bad windows
+0x164    MON_EVENTS     RO      core    [15:0] impulses, [31:16] propagation runs, saturating
+0x168    MON_ALARMS     RO      core    [15:0] link fails, [31:16] MSE alarms, saturating
 =======  =============  ======  ======  ==============================================================
 
 In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
 ``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
 Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
 automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit, it is refused with
-PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due. ``DESKEW_MAP.found`` is 1 once a valid
+PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
+``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
+``PATH_BREAKS``, ``SEQ_COUNT``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its access clock.
+An event in that clock is counted after the clear, so its counter then reads 1. ``DESKEW_MAP.found`` is 1 once a valid
 search result has been applied since the last clear request. The step tables and leak shifts are read by
 the engine as the active configuration, so they change only with a commit.
 
@@ -938,6 +955,7 @@ Overload attack and AGC level step                  Attack applies, level step s
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
 Gain override and sequencer gain-down request       Override wins
+Counter clear and an event of that counter          Counter reads 1
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and retrain                              Retrain
 ==================================================  ==============================================
@@ -1246,11 +1264,8 @@ K, the settle interval and the count of gain steps carry across phase moves and 
 attempt. Because each overload window is longer than a 64-symbol burst, a burst alone never reaches the
 persistence count at its default of 3.
 
-**Link fail.** In the trellis phase, ``SEQ_CFG.retrain_windows`` consecutive estimator windows (0 acts as
-1), each with some pair at mse_p > ``SEQ_THRESH1.retrain`` or with every pair at sig_p <
-``SEQ_THRESH1.signal`` (loss of signal), make the link fail and retrain. The count of such windows is 0
-at phase entry and clears after any other window. The monitor (section 13) adds its own link-fail input,
-which is 0 in this release.
+**Link fail.** A link-fail request of the monitor (section 13.4) in the trellis phase retrains the link
+(section 12.2).
 
 **Events and status.** Every event of the sequencer is raised in the first clock after the move that
 causes it, the clock in which the status and counts first show the move. Entering the trellis phase
@@ -1269,18 +1284,106 @@ A SymbiYosys proof of the sequencer, at a unit of 4 clocks and 4-bit timeout and
 that from the first clock of an attempt the sequencer reaches the trellis phase, the hold-off or idle
 within L x U clocks, for every input sequence. The same property runs as concurrent SVA in Verilator.
 
-13 Rules for Units Not Yet Built
-================================
+13 Monitor
+==========
 
-The monitor is not built in this release. Its design must follow the rules below, which settle cases
-found when the plan was reviewed.
+The monitor watches the slicer error, the slicer input and the decoder output of a running link. It holds
+the error and signal estimator of section 6.13, flags impulses and holds adaptation while they last,
+counts error propagation and path breaks, detects loss of signal and decides link fail. Every rule below
+is evaluated in clock c on the values held in clock c, and the move it causes takes effect at the edge
+that ends clock c. While the path is stopped every state of the monitor except its counters and
+``MON_STATUS.los`` and ``mse_alarm`` is at its reset value, and no event is raised.
 
-* **Overload during an impulse.** Overload counts are ignored while an impulse is flagged and for the
-  detection latency after it. The persistence rule of section 12.4 already keeps a burst from changing
-  the gain.
-* **Length of an impulse flag.** The flagged interval ends at most a fixed time after it starts, slightly
-  longer than the specified burst. At that point every freeze and retrain hold is released, and no new
-  flag can be raised until a full estimator window has been measured. A lasting disturbance therefore
-  raises the MSE and retrains the link instead of freezing it.
-* **Freezes.** While an impulse is flagged, and for its detection latency, adaptation, the estimator of
-  section 6.13, the timing integrator (the freeze input of section 6.11) and DC restore hold.
+13.1 Arming
+-----------
+
+The monitor is armed in clock c when the path runs and ``CTRL.loc_ok`` acts as 1 in that clock (the
+decision and trellis phases in automatic mode, section 12.1). The impulse detector works only while the
+monitor is armed and ``MON_CFG.imp_en`` is 1, because before the decision phase the slicer error is large
+by nature. The trellis state of clock c is ``CTRL.trellis_en`` as it acts in clock c, with the path
+running.
+
+13.2 Impulse detector and hold
+------------------------------
+
+A big error is a slicer error e_p (section 6.5) with abs(e_p) >= ``MON_CFG.imp_level``, in units of
+1/128 symbol. Let n(c) be the number of pairs with a big error visible in clock c (0 while the path is
+stopped), and S(c) the sum of n over the eight clocks c - 8 to c - 1. Clocks before c0 and clocks in
+which the path was stopped count 0. The detector holds a flag F, a length count T, a tail count H and a
+rearm bit R, with F = 0, T = 0, H = 0 and R = 1 at reset and while the path is stopped.
+
+* **Raise.** When F = 0, the detector works, R = 1 and S(c) >= ``MON_CFG.imp_count`` (0 acts as 1), F
+  becomes 1 and T becomes 0.
+* **End.** When F = 1 and the detector does not work, or S(c) = 0, or T = ``MON_CFG.imp_length`` - 1
+  (0 acts as 1), F becomes 0, H becomes 16 (``ImpTail``) and R becomes 0. Otherwise, while F = 1, T
+  increments.
+* **Tail.** When F = 0 and H is not 0, H decrements.
+* **Rearm.** R becomes 1 when the detector does not work, or when the estimator's done flag is 1 in a
+  clock in which the hold is 0, that is when a full window has been measured after the hold.
+
+The impulse hold is 1 in every clock in which F = 1 or H is not 0. So a flag lasts at most
+``MON_CFG.imp_length`` clocks (default 96, slightly longer than a 64-symbol burst), and the hold at most
+16 clocks longer. The detection latency is covered by the tail, which is longer than both the
+eight-clock detection window and the error age of the adaptation command. While the hold is 1:
+
+* adaptation and DC restore hold (section 6.10);
+* the timing loop's frequency integrator and gear count hold, and the detector term leaves the phase
+  accumulator (section 6.11);
+* the estimator restarts its window in every clock (section 6.13), so its results stay at the values of
+  the last window measured before the impulse;
+* overload windows that count a sample in such a clock end without an overload (section 6.1).
+
+After the flag ends, no new flag can be raised until a full estimator window has been measured. A lasting
+disturbance therefore releases every hold within ``MON_CFG.imp_length`` + 16 clocks, after which its
+windows raise the MSE and the link-fail rule retrains the link. The clocks of a burst that come before
+the flag rises (at most eight with the defaults at 0 dB) are not held.
+
+The impulse event is raised in the first clock with F = 1. It increments ``MON_EVENTS.impulses`` and sets
+``IRQ_STATUS.impulse``.
+
+13.3 Error propagation and path breaks
+--------------------------------------
+
+The pair map carries the tentative decision b of every pair (section 6.5) through the deskew FIFOs and
+the map exactly as it carries y, with the same inversion, so ``tent_l[k] = u_l * b_(m_l)[k -
+SKEW.(m_l)]`` is presented with y_l[k] and reads 0 where y_l[k] reads 0. The monitor delays it by the
+decoder latency (``lat_decoder``, 20 for EDGE and 28 for REACH) to the clock that presents rx_symbol for
+index k.
+
+A mismatch is a clock in which ``rx_valid`` is 1 and ``rx_symbol`` differs from the delayed tent_l on some
+pair. The run count is 0 at reset and while the path is stopped, becomes 0 after every clock without a
+mismatch, and increments with every mismatch, saturating at 15. A propagation event is raised in the
+clock after the one in which the run count reaches ``MON_CFG.prop_run`` (0 acts as 1). It increments
+``MON_EVENTS.prop_runs`` and sets ``IRQ_STATUS.propagation``. Isolated mismatches are the decoder
+correcting the tail slicer and are not counted.
+
+A path break of the decoder (section 6.7) in a clock with ``rx_valid`` = 1 is an event of that clock. It
+increments ``PATH_BREAKS`` at the edge that ends the clock and sets ``IRQ_STATUS.path_break``.
+
+13.4 Loss of signal, MSE alarm and link fail
+--------------------------------------------
+
+Every clock in which the estimator's done flag is 1 presents the results of a window (section 6.13). In
+such a clock:
+
+* loss of signal is every pair at sig_p < ``SEQ_THRESH1.signal``, and ``MON_STATUS.los`` takes its value;
+* a window is bad when some pair has mse_p > ``SEQ_THRESH1.retrain`` or the window shows loss of signal;
+* when the monitor is armed, ``MON_STATUS.mse_alarm[p]`` takes the value of mse_p >
+  ``MON_THRESH.mse_alarm``, and if any of them is 1 an MSE alarm event is raised in the next clock. It
+  increments ``MON_ALARMS.mse_alarms`` and sets ``IRQ_STATUS.mse_alarm``.
+
+A done counts for link fail when the trellis state is 1 in its clock and in the clock before, because a
+window that ended before the trellis state began belongs to an earlier phase. The bad-window count
+(``MON_STATUS.bad_windows``) is 0 at reset and in every clock whose trellis state is 0, and at a counted
+done it increments (saturating at 15) when the window is bad and becomes 0 otherwise. Link fail is
+requested in the clock of a counted bad done whose count, including that window, reaches
+``SEQ_CFG.retrain_windows`` (0 acts as 1). The request reaches the sequencer in the same clock (section
+12.4). The link-fail event is raised in the next clock and increments ``MON_ALARMS.link_fails``. In test
+mode the request is counted but retrains nothing.
+
+13.5 Counters
+-------------
+
+Every counter of the monitor is 16 bits wide, saturates at 65535, is cleared by the core reset and by
+``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. An event in the clock of a
+clear is counted after the clear.

@@ -126,13 +126,14 @@ Column   Contents
 22       Coefficient word index (paddr[14:2]) stored by an APB write in this clock, or -1
 23       Data of that write, or 0
 24-28    Checksums of the FFE, gain, echo, NEXT and DFE coefficients held in this clock
+29       irq
 =======  ==================================================================================
 
 A checksum is the sum over every coefficient of its class of (index + 1) times its value, with the
 value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
 p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE).
 
-A trace in automatic mode (``CTRL.auto`` = 1) has three more columns, listed below. Its first line is the
+A trace in automatic mode (``CTRL.auto`` = 1) has columns 0 to 28 above and then the four below. Its first line is the
 clock in which ``link_enable`` is first 1 at the port, after the configuration has been written and
 committed, and column 0 counts clocks from there, because the path starts and stops with the sequencer.
 Columns 1 to 8 hold the port values in every clock, also while the path is stopped. The model replays
@@ -145,6 +146,7 @@ Column   Contents
 29       link_enable at the port
 30       master_select at the port
 31       rx_status
+32       irq
 =======  ==================================================================================
 
 The back-to-back testbench writes one such trace for each of its two blocks, so the model replays the

@@ -151,6 +151,11 @@ package jj_pkg;
   localparam int TimingFreqW = 22;
   localparam int TimingDetW = 15;
   localparam int TimingRhoW = 8;
+  localparam int ImpLevelW = 8;
+  localparam int ImpCountW = 6;
+  localparam int ImpLengthW = 8;
+  localparam int PropRunW = 4;
+  localparam int BadWindowW = 4;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
@@ -175,6 +180,10 @@ package jj_pkg;
   localparam int RepCycle = LatFrontEnd + 3;
   // echo tap j with alignment k multiplies tx_symbol of clock n + EchoLead - k - j
   localparam int EchoLead = 2;
+
+  // impulse detector: burst count over the clocks before, hold after the flag ends
+  localparam int ImpWindow = 8;
+  localparam int ImpTail = 16;
 
   function automatic int lat_decoder(jj_cfg_t cfg);
     return LatMetric + cfg.surv_depth + LatDecTail;
@@ -297,12 +306,23 @@ package jj_pkg;
     logic [7:0]          min_corr;
   } deskew_cfg_t;
 
+  // monitor thresholds
+  typedef struct packed {
+    logic                  imp_en;
+    logic [ImpLevelW-1:0]  imp_level;
+    logic [ImpCountW-1:0]  imp_count;
+    logic [ImpLengthW-1:0] imp_length;
+    logic [PropRunW-1:0]   prop_run;
+    logic [MseW-1:0]       mse_alarm;
+  } mon_cfg_t;
+
   typedef struct packed {
     logic                                 auto_mode;
     logic                                 timing_en;
     timing_cfg_t                          timing;
     seq_cfg_t                             seq;
     deskew_cfg_t                          deskew;
+    mon_cfg_t                             mon;
     logic                                 run;
     logic                                 loc_ok;
     logic                                 trellis_en;
@@ -339,12 +359,31 @@ package jj_pkg;
   // Live status, core domain to the register block
   // ---------------------------------------------------------------------------
 
+  // monitor state, one-clock events and saturating counts
+  typedef struct packed {
+    logic                        imp_flag;
+    logic                        hold;
+    logic                        rearmed;
+    logic                        armed;
+    logic                        los;
+    logic [NumPairs-1:0]         mse_alarm;
+    logic [BadWindowW-1:0]       bad_windows;
+    logic                        impulse_event;
+    logic                        prop_event;
+    logic                        mse_alarm_event;
+    logic                        link_fail_event;
+    logic                        path_break_event;
+    logic [CounterW-1:0]         impulses;
+    logic [CounterW-1:0]         prop_runs;
+    logic [CounterW-1:0]         link_fails;
+    logic [CounterW-1:0]         mse_alarms;
+    logic [CounterW-1:0]         path_breaks;
+  } mon_status_t;
+
   typedef struct packed {
     logic                              overload_event;
     logic [NumPairs-1:0]               ovl_flags;
     logic [CounterW-1:0]               ovl_events;
-    logic                              path_break;
-    logic [CounterW-1:0]               path_breaks;
     logic                              rx_valid;
     logic                              run;
     logic                              master;
@@ -369,6 +408,7 @@ package jj_pkg;
     logic [NumPairs-1:0][PairIdxW-1:0] deskew_phys;
     logic [NumPairs-1:0]               deskew_invert;
     logic [NumPairs-1:0][SkewW-1:0]    deskew_skew;
+    mon_status_t                       mon;
   } jj_status_t;
 
   // ---------------------------------------------------------------------------

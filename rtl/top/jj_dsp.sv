@@ -99,6 +99,7 @@ module jj_dsp
   logic       reg_trellis_en_next;
   logic       trellis_en_next;
   logic       retrain_req;
+  logic       count_clear;
 
   jj_regs #(
       .CFG       (CFG),
@@ -125,6 +126,7 @@ module jj_dsp
       .trellis_en_next   (reg_trellis_en_next),
       .cfg_hold          (cfg_hold),
       .retrain_req       (retrain_req),
+      .count_clear       (count_clear),
       .status            (status),
       .pga_gain          (pga_gain),
       .phase_code        (phase_code),
@@ -159,6 +161,9 @@ module jj_dsp
   logic       [ NumPairs-1:0][GainCodeW-1:0] gain_codes;
   logic                                      overload_event;
   logic       [ NumPairs-1:0]                ovl_flags;
+  logic                                      mon_hold;
+  logic                                      mon_link_fail;
+  mon_status_t                               mon_status;
 
   logic       [FailCodeW-1:0]                seq_fail_code;
   logic       [          7:0]                seq_attempts;
@@ -180,7 +185,8 @@ module jj_dsp
       .master        (master_sync),
       .cfg           (ctrl.seq),
       .retrain_req   (retrain_req),
-      .link_fail     (1'b0),
+      .link_fail     (mon_link_fail),
+      .count_clear   (count_clear),
       .gain_code     (gain_codes),
       .overload_event(overload_event),
       .ovl_flags     (ovl_flags),
@@ -265,6 +271,8 @@ module jj_dsp
       .ctrl          (ctrl_eff),
       .dc_cmd        (dc_cmd),
       .gain_down     (seq_pulse.gain_down),
+      .hold          (mon_hold),
+      .count_clear   (count_clear),
       .adc_sample    (adc_sample),
       .dc_error      (slicer_error),
       .x             (x),
@@ -396,6 +404,7 @@ module jj_dsp
       .run          (run),
       .ctrl         (ctrl_eff),
       .dwell_restart(seq_pulse.dwell_restart),
+      .hold         (mon_hold),
       .ref_locked   (ref_locked),
       .error        (slicer_error),
       .adapt_cmd    (engine_cmd),
@@ -408,6 +417,7 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   logic [NumPairs-1:0][    EqW-1:0]               y_logical;
+  logic [NumPairs-1:0][   SymW-1:0]               tent_logical;
   logic [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] post_logical;
 
   jj_pair_map #(
@@ -420,8 +430,10 @@ module jj_dsp
       .map_phys    (ctrl_eff.map_phys),
       .map_invert  (ctrl_eff.map_invert),
       .y           (y),
+      .tentative   (tentative),
       .dec_post    (dec_post),
       .y_logical   (y_logical),
+      .tent_logical(tent_logical),
       .post_logical(post_logical)
   );
 
@@ -471,22 +483,33 @@ module jj_dsp
   );
 
   // ---------------------------------------------------------------------------
-  // Error and signal estimator
+  // Monitor
   // ---------------------------------------------------------------------------
 
-  jj_err_est #(
+  jj_monitor #(
       .CFG(CFG)
-  ) u_err_est (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .run         (run),
-      .restart     (seq_pulse.window_restart),
-      .win_log2    (ctrl.seq.mse_win_log2),
-      .error       (slicer_error),
-      .slicer_input(slicer_input),
-      .mse         (est_mse),
-      .sig         (est_sig),
-      .done        (est_done)
+  ) u_monitor (
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .run           (run),
+      .armed         (ctrl_eff.loc_ok),
+      .trellis       (ctrl_eff.trellis_en),
+      .cfg           (ctrl.mon),
+      .seq_cfg       (ctrl.seq),
+      .window_restart(seq_pulse.window_restart),
+      .count_clear   (count_clear),
+      .error         (slicer_error),
+      .slicer_input  (slicer_input),
+      .tent_logical  (tent_logical),
+      .rx_symbol     (rx_symbol),
+      .rx_valid      (rx_valid),
+      .path_break    (path_break),
+      .mse           (est_mse),
+      .sig           (est_sig),
+      .est_done      (est_done),
+      .hold          (mon_hold),
+      .link_fail     (mon_link_fail),
+      .status        (mon_status)
   );
 
   // ---------------------------------------------------------------------------
@@ -508,7 +531,7 @@ module jj_dsp
       .run         (run),
       .master      (master_sync),
       .enable      (timing_enable),
-      .freeze      (1'b0),
+      .freeze      (mon_hold),
       .ovr_en      (ctrl.phase_ovr_en),
       .timing_pair (ctrl.timing_pair),
       .cfg         (ctrl.timing),
@@ -534,24 +557,12 @@ module jj_dsp
   // Live status
   // ---------------------------------------------------------------------------
 
-  logic [CounterW-1:0] path_breaks;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      path_breaks <= '0;
-    end else if (path_break && rx_valid && path_breaks != '1) begin
-      path_breaks <= path_breaks + 1'b1;
-    end
-  end
-
   assign pga_gain = gain_codes;
 
   always_comb begin
     status.overload_event  = overload_event;
     status.ovl_flags       = ovl_flags;
     status.ovl_events      = ovl_events;
-    status.path_break      = path_break && rx_valid;
-    status.path_breaks     = path_breaks;
     status.rx_valid        = rx_valid;
     status.run             = run;
     status.master          = master_sync;
@@ -575,6 +586,7 @@ module jj_dsp
     status.deskew_phys     = search_phys;
     status.deskew_invert   = search_invert;
     status.deskew_skew     = search_skew;
+    status.mon             = mon_status;
   end
 
   // ---------------------------------------------------------------------------
