@@ -172,6 +172,10 @@ module tb_jj_dsp
   real   burst_volts;
   int    retrain_after;
   int    status_reads;
+  int    impulse_at;
+  int    impulse_length;
+  int    impulse_mask;
+  real   impulse_sigma;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -234,6 +238,10 @@ module tb_jj_dsp
     burst_volts     = arg_real("burst_volts", 3.0);
     retrain_after   = arg_int("retrain_after", -1);
     status_reads    = arg_int("status_reads", 4);
+    impulse_at      = arg_int("impulse_at", -1);
+    impulse_length  = arg_int("impulse_length", 64);
+    impulse_mask    = arg_int("impulse_mask", 15);
+    impulse_sigma   = arg_real("impulse_sigma", 0.0);
     for (int burst = 0; burst < MaxBursts; burst++) begin
       burst_delay[burst]  = arg_int($sformatf("burst%0d_delay", burst), 0);
       burst_length[burst] = arg_int($sformatf("burst%0d_length", burst), 0);
@@ -335,6 +343,7 @@ module tb_jj_dsp
 
   jj_tb_random         random_source;
   jj_tb_random         noise_source;
+  jj_tb_random         burst_source;
   jj_tb_random         apb_random;
   jj_tb_random         local_source;
   jj_tb_encoder        encoder;
@@ -377,6 +386,7 @@ module tb_jj_dsp
   //   C clock addr data             shadow write, commit access clock at c0 + clock
   //   A clock addr data             coefficient write stored at c0 + clock
   //   R clock addr                  read with setup clock at c0 + clock or later
+  //   M clock addr                  read as R, outside the register reference
   string        sched_kind        [MaxSchedule];
   int           sched_clock       [MaxSchedule];
   logic  [15:0] sched_addr        [MaxSchedule];
@@ -407,7 +417,7 @@ module tb_jj_dsp
       data = '0;
       if (kind == "F" || kind == "L")
         fields = $sscanf(line.substr(2, line.len() - 1), "%d %d", clock, data);
-      else if (kind == "R")
+      else if (kind == "R" || kind == "M")
         fields = 1 + $sscanf(line.substr(2, line.len() - 1), "%d 0x%h", clock, addr);
       else fields = $sscanf(line.substr(2, line.len() - 1), "%d 0x%h 0x%h", clock, addr, data);
       if (fields != (kind == "F" || kind == "L" ? 2 : 3) || sched_count >= MaxSchedule
@@ -463,6 +473,7 @@ module tb_jj_dsp
     int          index;
     int          last;
     int          c0;
+    int          access;
     c0 = segment_c0[0];
     index = 0;
     while (index < sched_count) begin
@@ -498,7 +509,9 @@ module tb_jj_dsp
         index++;
       end else begin
         wait_setup(c0 + sched_clock[index], "read", 0);
-        apb_checked(1'b0, sched_addr[index], '0, 4'h0, rdata, error);
+        if (sched_kind[index] == "M")
+          apb_transfer(1'b0, sched_addr[index], '0, 4'h0, rdata, error, access);
+        else apb_checked(1'b0, sched_addr[index], '0, 4'h0, rdata, error);
         $display("TB READ setup=%0d addr=0x%04x data=%0d pslverr=%0d", last_setup_clock - c0,
                  sched_addr[index], int'(signed'(rdata)), error);
         index++;
@@ -549,6 +562,15 @@ module tb_jj_dsp
         return 1;
     end
     return 0;
+  endfunction
+
+  // Gaussian noise burst in test mode, timed from c0 of the first start; a
+  // negative length lasts to the end of the run
+  function automatic bit impulse_now(int pair);
+    int clock;
+    if (impulse_at < 0 || segments == 0 || !impulse_mask[pair]) return 0;
+    clock = cycle - segment_c0[0];
+    return clock >= impulse_at && (impulse_length < 0 || clock < impulse_at + impulse_length);
   endfunction
 
   // inputs of clock n are driven at the falling edge inside clock n
@@ -608,6 +630,7 @@ module tb_jj_dsp
         end
         volts += noise_volts * noise_source.gauss();
         if (burst_on(pair)) volts += burst_volts;
+        if (impulse_now(pair)) volts += impulse_sigma * burst_source.gauss();
         adc_sample[pair] <= convert(volts, int'(pga_gain[pair]));
       end
     end
@@ -2511,6 +2534,7 @@ module tb_jj_dsp
     read_settings();
     random_source  = new(seed);
     noise_source   = new(seed + 32'h1000_0000);
+    burst_source   = new(seed + 32'h4000_0000);
     apb_random     = new(seed + 32'h2000_0000);
     local_source   = new(seed + 32'h3000_0000);
     encoder        = new(random_source);

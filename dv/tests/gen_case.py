@@ -69,6 +69,7 @@ TIMING_RHO         = 16
 SYMBOL_VARIANCE    = 0.5 * 1.0 + 0.5 * 8.0 / 3.0
 
 PEAK_MARGIN_V      = 0.95
+GAIN_START         = 16
 MAX_RESIDUAL       = 0.35
 
 
@@ -264,6 +265,18 @@ def build_case(options):
         peak = 2.0 * np.abs(tables[pair][phase]).sum() + echo_peak[pair] + 4.0 * noise_sigma
         fits = [code for code in range(32) if peak * pga_gain(code) <= PEAK_MARGIN_V * jj_cable.ADC_FULL_SCALE]
         codes.append(max(fits) if fits else 0)
+    if options.pga_code is not None:
+        codes = [options.pga_code] * 4
+    if options.agc_hold and options.echo:
+        raise ValueError("the AGC target of --agc-hold leaves out echo and NEXT")
+    if options.agc_hold and codes != [GAIN_START] * 4:
+        raise ValueError(f"the AGC starts at code {GAIN_START}, so --agc-hold needs --pga-code {GAIN_START}")
+
+    # burst noise against the far-end power of section 10.7, averaged over every phase
+    burst_sigma = None
+    if options.burst_snr is not None:
+        phase_power = np.mean([SYMBOL_VARIANCE * float((table ** 2).sum(axis=1).mean()) for table in tables])
+        burst_sigma = float(np.sqrt(phase_power / 10.0 ** (options.burst_snr / 10.0)))
 
     # equalizer per physical pair in ADC units
     pairs = []
@@ -297,6 +310,10 @@ def build_case(options):
         timing = {"pair": 0, "lock": lock, "start": start, "rho": TIMING_RHO,
                   "balance": [round(float(value), 6) for value in balance]}
 
+    if options.agc_hold:
+        level = np.mean([pair["mean_abs_adc"] for pair in pairs])
+        options.agc_target = int(round(level))
+
     write_regs(out / "regs.txt", options, variant, phase, codes, mapping, invert, skew_reg, pairs, timing)
 
     plusargs = [f"+case={out}", f"+seed={options.seed}", f"+noise_volts={noise_sigma:.9e}",
@@ -311,6 +328,8 @@ def build_case(options):
     if options.echo:
         plusargs += ["+echo=1", "+next=1", f"+echo_lag={options.echo_lag}",
                      f"+echo_taps={jj_cable.ECHO_TAPS}", f"+next_taps={jj_cable.NEXT_TAPS}"]
+    if burst_sigma is not None:
+        plusargs.append(f"+impulse_sigma={burst_sigma * options.burst_scale:.9e}")
 
     meta = {
         "variant": variant,
@@ -331,6 +350,10 @@ def build_case(options):
         "echo": bool(options.echo),
         "auto": bool(options.auto),
         "timing": timing,
+        "burst_snr_db": options.burst_snr,
+        "burst_scale": options.burst_scale,
+        "burst_sigma_volts": burst_sigma,
+        "agc_target": options.agc_target,
         "pairs": pairs,
         "plusargs": plusargs,
         "notes": "coefficients designed from the cable responses at the chosen phase, "
@@ -362,6 +385,8 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
     # sampling phase and gains first, so the phase walk ends before the path starts
     if options.preset:
         write(REG_PHASE_OVR, (1 << 8) | phase, "phase override, gain from the AGC")
+    elif options.agc_hold:
+        write(REG_PHASE_OVR, (1 << 8) | phase, f"phase override, AGC settled at code {GAIN_START}")
     else:
         write(REG_PHASE_OVR, (1 << 8) | phase, "phase and gain overrides")
         write(REG_GAIN_OVR, (1 << 31) | sum(code << (8 * pair) for pair, code in enumerate(codes)))
@@ -425,7 +450,8 @@ def start_control(options):
     if options.ctrl is not None:
         control = options.ctrl
     else:
-        control = CTRL_TRELLIS | CTRL_LOC_OK | (CTRL_AGC if options.agc_target_db is not None else 0)
+        control = CTRL_TRELLIS | CTRL_LOC_OK
+        control |= CTRL_AGC if options.agc_target_db is not None or options.agc_hold else 0
         control |= CTRL_DC if options.dc_en else 0
     if options.timing_start is not None:
         control |= CTRL_TIMING
@@ -535,6 +561,11 @@ def main(argv=None):
                         help="IRQ_MASK of an automatic-mode run")
     parser.add_argument("--timing-start", type=int,
                         help="test mode with CTRL.timing_en, the code started this far from the lock point")
+    parser.add_argument("--pga-code", type=int, help="gain code of every pair instead of the largest that fits")
+    parser.add_argument("--agc-hold", type=int, default=0,
+                        help="1 leaves the gain to the AGC, its target at the mean level of the start code")
+    parser.add_argument("--burst-snr", type=float, help="noise burst power in dB below the far-end power")
+    parser.add_argument("--burst-scale", type=float, default=1.0, help="factor on the burst amplitude")
     parser.add_argument("--out", required=True)
     options = parser.parse_args(argv)
     meta = build_case(options)
