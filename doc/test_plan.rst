@@ -53,6 +53,30 @@ File                                            Coverage
                                                 read, held configuration, phase code through resets, irq,
                                                 startup failures, retrain and their events in automatic
                                                 mode without a far end
+``dv/tests/test_monitor_top.py``                Monitor cases in test mode, one row each below
+``test_impulse_recovery``                       64-symbol burst at 0 dB SNR on every pair, EDGE at 100 m
+                                                and REACH at 150 m, from a loaded equalizer adapting in
+                                                decision data mode with the AGC settled. Error-free
+                                                decisions within 512 symbols of the burst end, one
+                                                impulse, no link fail, no gain step, flag and hold
+                                                within their bounds. The measured recovery is printed
+``test_impulse_on_trellis_enable``              The same burst in the first clock in which
+                                                ``CTRL.trellis_en`` acts, the far end sending coded data
+                                                from 32 clocks before. Same recovery bound, no link fail,
+                                                no gain step
+``test_clipping_burst``                         The burst eight times larger, so it clips the ADC. No gain
+                                                step, ``OVL_EVENTS`` unchanged, recovery as above
+``test_lasting_disturbance``                    0 dB from one clock on. The first flag ends at its bound,
+                                                the MSE of every pair rises above
+                                                ``SEQ_THRESH1.retrain`` and link fails are counted within
+                                                the bound of section 13.4 of the interface specification
+``test_cable_cut``                              The far end falls silent. ``MON_STATUS.los`` within two
+                                                windows and link fails within five windows of the cut
+``test_saturation_short_cable``                 1 m with echo and NEXT at gain code 0, the ADC clipping now
+                                                and then, decoded without error
+``test_burst_holds_mse_and_timing``             Slave with the timing loop in test mode. MSE results after
+                                                a burst carry no burst energy beyond the clocks before the
+                                                flag, ``TIMING_STATUS`` holds through the hold
 ``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
                                                 model's own arithmetic against direct implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
@@ -63,6 +87,10 @@ File                                            Coverage
                                                 spread bounds, legal output path
 ==============================================  ==========================================================
 
+Every case of ``test_monitor_top.py`` runs in test mode and compares every traced clock and every
+register read with the bit-exact model, into which a reference of the monitor rules feeds the hold as a
+freeze of every class. The trace must also pass the model's own replay.
+
 The long link runs are marked ``link_long``. ``make test`` leaves them out and ``make link`` runs them
 two at a time. They cover the other offsets, 1 m and 50 m, the phase-code wrap, the latency at three
 link-ups, a retrain of the master alone and the overload failure at gain code 0.
@@ -70,8 +98,7 @@ link-ups, a retrain of the master alone and the overload failure at gain code 0.
 3 Planned Tests
 ===============
 
-The tests below wait for the monitor, which is not built yet, or for a first link-up. Each is written
-when its unit lands.
+The test below waits for a first link-up.
 
 =============================================  =============================================================
 Case                                           Test
@@ -79,13 +106,6 @@ Case                                           Test
 Slave phase hold                               Slave in data mode for a long run started 10 phase steps off
                                                its converged phase, with FFE taps 0 and 1 held on the timing
                                                pair. The phase must return and stay, with no rise in SER.
-Impulse burst                                  64-symbol burst at 0 dB SNR in data mode, error-free within
-                                               512 symbols, no retrain, MSE and timing frozen for the flag
-Clipping burst                                 The same burst large enough to clip the ADC. The gain code
-                                               must not change and no gain step may be counted.
-Lasting disturbance                            SNR falls to 0 dB and stays there. The impulse flag must end
-                                               after its limit and the link must retrain on high MSE.
-Impulse on trellis enable                      Burst timed to the trellis-enable clock
 =============================================  =============================================================
 
 4 Observation Points
