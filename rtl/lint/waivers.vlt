@@ -19,3 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fir/jj_canceller.sv" -match "*adapt_cmd*
 
 // the sequencer takes the whole sequencer struct, whose window size and AGC target serve the estimator and front end
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/jj_seq.sv" -match "*'cfg'*"
+
+// the monitor takes the whole sequencer struct and reads its window size, retrain count and thresholds
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mon/jj_monitor.sv" -match "*'seq_cfg'*"

@@ -1,0 +1,60 @@
+// =============================================================================
+// jj_monitor_lint.sv
+// Variant wrapper for monitor lint
+// =============================================================================
+
+module jj_monitor_lint
+  import jj_pkg::*;
+#(
+    parameter int VARIANT = VariantEdge
+) (
+    input  logic                                                      clk,
+    input  logic                                                      rst_n,
+    input  logic                                                      run,
+    input  logic                                                      armed,
+    input  logic                                                      trellis,
+    input  mon_cfg_t                                                  cfg,
+    input  seq_cfg_t                                                  seq_cfg,
+    input  logic                                                      window_restart,
+    input  logic                                                      count_clear,
+    input  logic        [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
+    input  logic        [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] slicer_input,
+    input  logic        [NumPairs-1:0][                     SymW-1:0] tent_logical,
+    input  logic        [NumPairs-1:0][                     SymW-1:0] rx_symbol,
+    input  logic                                                      rx_valid,
+    input  logic                                                      path_break,
+    output logic        [NumPairs-1:0][                     MseW-1:0] mse,
+    output logic        [NumPairs-1:0][                     MseW-1:0] sig,
+    output logic                                                      est_done,
+    output logic                                                      hold,
+    output logic                                                      link_fail,
+    output mon_status_t                                               status
+);
+
+  jj_monitor #(
+      .CFG(variant_cfg(VARIANT))
+  ) u_monitor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (run),
+      .armed         (armed),
+      .trellis       (trellis),
+      .cfg           (cfg),
+      .seq_cfg       (seq_cfg),
+      .window_restart(window_restart),
+      .count_clear   (count_clear),
+      .error         (error),
+      .slicer_input  (slicer_input),
+      .tent_logical  (tent_logical),
+      .rx_symbol     (rx_symbol),
+      .rx_valid      (rx_valid),
+      .path_break    (path_break),
+      .mse           (mse),
+      .sig           (sig),
+      .est_done      (est_done),
+      .hold          (hold),
+      .link_fail     (link_fail),
+      .status        (status)
+  );
+
+endmodule
