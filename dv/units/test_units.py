@@ -69,6 +69,9 @@ UNITS = {
     "err_est": ("tb_jj_err_est",
                 lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
                 "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
+    "monitor": ("tb_jj_monitor",
+                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
+                "PASS tb_jj_monitor", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
