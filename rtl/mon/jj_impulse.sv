@@ -129,15 +129,15 @@ module jj_impulse
     end
   end
 
-  // A detector that does not work rearms, also in the clock that ends a flag.
+  // Rearm only while the hold is 0, so a new flag never extends a running tail.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rearm_q <= 1'b1;
-    end else if (!enable) begin
+    end else if (!run) begin
       rearm_q <= 1'b1;
     end else if (finish) begin
       rearm_q <= 1'b0;
-    end else if (window_done && !hold) begin
+    end else if (!hold && (!enable || window_done)) begin
       rearm_q <= 1'b1;
     end
   end
@@ -176,6 +176,9 @@ module jj_impulse
 
   tail_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) tail_q <= TailW'(ImpTail));
+
+  rearmed_without_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) run && rearm_q && !flag_q |-> tail_q == '0);
 
   no_raise_unarmed :
   assert property (@(posedge clk) disable iff (!rst_n) !rearm_q |-> !raise);

@@ -141,7 +141,6 @@ module tb_jj_monitor;
   int seen_rearm_off = 0;
   int seen_blocked = 0;
   int seen_los = 0;
-  int seen_tail_raise = 0;
   int seen_bad_max = 0;
 
   function automatic int signed_word(logic [EqW-1:0] word);
@@ -348,7 +347,6 @@ module tb_jj_monitor;
     if (!out_flag && works && !out_rearm && history_sum >= at_least_one(int'(cfg.imp_count))) begin
       seen_blocked++;
     end
-    if (raise && out_tail != 0) seen_tail_raise++;
     if (finish) begin
       if (!works) seen_end_off++;
       else if (history_sum == 0) seen_end_quiet++;
@@ -366,12 +364,12 @@ module tb_jj_monitor;
     end
     if (finish) tail_state = TailClocks;
     else if (!out_flag && out_tail != 0) tail_state = out_tail - 1;
-    if (!works) begin
+    if (finish) begin
+      rearm_state = 0;
+    end else if (!out_hold && !works) begin
       if (!out_rearm) seen_rearm_off++;
       rearm_state = 1;
-    end else if (finish) begin
-      rearm_state = 0;
-    end else if (out_done && !out_hold) begin
+    end else if (!out_hold && out_done) begin
       if (!out_rearm) seen_rearm_window++;
       rearm_state = 1;
     end
@@ -590,7 +588,8 @@ module tb_jj_monitor;
   endtask
 
   initial begin
-    static int seed = Seed;
+    // each variant draws its own sequence
+    static int seed = Seed + 1000 * VARIANT;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     $display("seed %0d variant %0d", seed, VARIANT);
@@ -660,10 +659,9 @@ module tb_jj_monitor;
       $display("%s: %0d events, saturated %0d", counter_name[index], seen_event[index],
                seen_saturated[index]);
     end
-    $display(
-        "flag ends: length %0d quiet %0d off %0d, rearms: window %0d off %0d, blocked %0d, raise in tail %0d",
-        seen_end_length, seen_end_quiet, seen_end_off, seen_rearm_window, seen_rearm_off,
-        seen_blocked, seen_tail_raise);
+    $display("flag ends: length %0d quiet %0d off %0d, rearms: window %0d off %0d, blocked %0d",
+             seen_end_length, seen_end_quiet, seen_end_off, seen_rearm_window, seen_rearm_off,
+             seen_blocked);
     $display("loss of signal %0d, bad count at 15 %0d, clears with an event %0d", seen_los,
              seen_bad_max, seen_clear_event);
 
