@@ -21,6 +21,7 @@ JOBS = [
     ("lane", "lane.sby", ["signed_leak", "signed_noleak", "shifted_leak", "shifted_noleak",
                           "unsigned_leak", "unsigned_noleak", "cover_signed", "cover_unsigned"]),
     ("seq", "seq.sby", ["prove", "cover"]),
+    ("monitor", "monitor.sby", ["prove", "cover"]),
 ]
 
 CASES = [(folder, sby, task) for folder, sby, tasks in JOBS for task in tasks]
