@@ -1292,7 +1292,9 @@ the error and signal estimator of section 6.13, flags impulses and holds adaptat
 counts error propagation and path breaks, detects loss of signal and decides link fail. Every rule below
 is evaluated in clock c on the values held in clock c, and the move it causes takes effect at the edge
 that ends clock c. While the path is stopped every state of the monitor except its counters and
-``MON_STATUS.los`` and ``mse_alarm`` is at its reset value, and no event is raised.
+``MON_STATUS.los`` and ``mse_alarm`` is at its reset value, and a stopped clock causes no event. An
+event that a running clock causes for the next clock is raised in that clock even when the path has
+stopped in it, because a retrain stops the path in the clock after the link-fail request.
 
 13.1 Arming
 -----------
@@ -1318,8 +1320,9 @@ rearm bit R, with F = 0, T = 0, H = 0 and R = 1 at reset and while the path is s
   (0 acts as 1), F becomes 0, H becomes 16 (``ImpTail``) and R becomes 0. Otherwise, while F = 1, T
   increments.
 * **Tail.** When F = 0 and H is not 0, H decrements.
-* **Rearm.** R becomes 1 when the detector does not work, or when the estimator's done flag is 1 in a
-  clock in which the hold is 0, that is when a full window has been measured after the hold.
+* **Rearm.** R becomes 1 in a clock in which the hold is 0 and either the detector does not work or
+  the estimator's done flag is 1, that is when a full window has been measured after the hold. A flag
+  therefore never rises while a tail runs.
 
 The impulse hold is 1 in every clock in which F = 1 or H is not 0. So a flag lasts at most
 ``MON_CFG.imp_length`` clocks (default 96, slightly longer than a 64-symbol burst), and the hold at most
@@ -1333,13 +1336,14 @@ eight-clock detection window and the error age of the adaptation command. While 
   the last window measured before the impulse;
 * overload windows that count a sample in such a clock end without an overload (section 6.1).
 
-After the flag ends, no new flag can be raised until a full estimator window has been measured. A lasting
-disturbance therefore releases every hold within ``MON_CFG.imp_length`` + 16 clocks, after which its
-windows raise the MSE and the link-fail rule retrains the link. The clocks of a burst that come before
-the flag rises (at most eight with the defaults at 0 dB) are not held.
+After the flag ends, no new flag can be raised until the tail has run out and then either a full
+estimator window has been measured or the detector has been off. A lasting disturbance therefore
+releases every hold within ``MON_CFG.imp_length`` + 16 clocks, after which its windows raise the MSE and
+the link-fail rule retrains the link. The clocks of a burst that come before the flag rises (at most
+eight with the defaults at 0 dB) are not held.
 
-The impulse event is raised in the first clock with F = 1. It increments ``MON_EVENTS.impulses`` and sets
-``IRQ_STATUS.impulse``.
+The impulse event is raised in the clock after a raise, which is the first clock with F = 1 unless the
+path has stopped. It increments ``MON_EVENTS.impulses`` and sets ``IRQ_STATUS.impulse``.
 
 13.3 Error propagation and path breaks
 --------------------------------------
@@ -1353,9 +1357,10 @@ index k.
 A mismatch is a clock in which ``rx_valid`` is 1 and ``rx_symbol`` differs from the delayed tent_l on some
 pair. The run count is 0 at reset and while the path is stopped, becomes 0 after every clock without a
 mismatch, and increments with every mismatch, saturating at 15. A propagation event is raised in the
-clock after the one in which the run count reaches ``MON_CFG.prop_run`` (0 acts as 1). It increments
-``MON_EVENTS.prop_runs`` and sets ``IRQ_STATUS.propagation``. Isolated mismatches are the decoder
-correcting the tail slicer and are not counted.
+clock after the mismatch that brings the run count to ``MON_CFG.prop_run`` (0 acts as 1), so a run of
+mismatches raises at most one event. It increments ``MON_EVENTS.prop_runs`` and sets
+``IRQ_STATUS.propagation``. Isolated mismatches are the decoder correcting the tail slicer and are not
+counted.
 
 A path break of the decoder (section 6.7) in a clock with ``rx_valid`` = 1 is an event of that clock. It
 increments ``PATH_BREAKS`` at the edge that ends the clock and sets ``IRQ_STATUS.path_break``.
@@ -1376,10 +1381,10 @@ A done counts for link fail when the trellis state is 1 in its clock and in the 
 window that ended before the trellis state began belongs to an earlier phase. The bad-window count
 (``MON_STATUS.bad_windows``) is 0 at reset and in every clock whose trellis state is 0, and at a counted
 done it increments (saturating at 15) when the window is bad and becomes 0 otherwise. Link fail is
-requested in the clock of a counted bad done whose count, including that window, reaches
+requested in the clock of a counted bad done whose count, including that window, is at least
 ``SEQ_CFG.retrain_windows`` (0 acts as 1). The request reaches the sequencer in the same clock (section
 12.4). The link-fail event is raised in the next clock and increments ``MON_ALARMS.link_fails``. In test
-mode the request is counted but retrains nothing.
+mode the request is counted but retrains nothing, and every further bad window requests it again.
 
 13.5 Counters
 -------------
@@ -1387,3 +1392,10 @@ mode the request is counted but retrains nothing.
 Every counter of the monitor is 16 bits wide, saturates at 65535, is cleared by the core reset and by
 ``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. An event in the clock of a
 clear is counted after the clear.
+
+13.6 Proof
+----------
+
+A SymbiYosys proof of the impulse detector at full widths shows, for every input sequence with a
+constant ``MON_CFG.imp_length``, that a flag lasts at most ``MON_CFG.imp_length`` clocks (0 acts as 1),
+that the hold lasts at most 16 clocks longer and that no flag rises in the clock after one with R = 0.
