@@ -23,8 +23,8 @@ File                                            Coverage
                                                 pair map, alignment FIFO, reset synchronizer, phase stage,
                                                 register block, adaptation engine, reference generator,
                                                 timing loop (also closed on a sampled pulse at +-200 ppm),
-                                                deskew search, sequencer and estimator, each against its
-                                                own reference
+                                                deskew search, sequencer, estimator and monitor, each
+                                                against its own reference
 ``dv/units/decoder/test_decoder_unit.py``       Decoder on clean, noisy, saturated and restarted input,
                                                 trellis enable in mid-stream, against the decoder model
 ``dv/units/decoder/test_decoder_relock.py``     Output stage rejoining the survivors after a noise burst
@@ -58,7 +58,7 @@ File                                            Coverage
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
 ``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity, update
                                                 lane range, sequencer bound (link-up, hold-off or idle
-                                                within the attempt limit)
+                                                within the attempt limit), impulse flag and hold bounds
 ``dv/formal/decoder/test_formal_decoder.py``    Lookahead metrics equal the direct form, candidate and
                                                 spread bounds, legal output path
 ==============================================  ==========================================================
