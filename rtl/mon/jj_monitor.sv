@@ -1,6 +1,6 @@
 // =============================================================================
 // jj_monitor.sv
-// Link monitor: impulses, propagation, signal and link fail
+// Impulse hold, propagation, loss of signal and link fail
 // =============================================================================
 
 module jj_monitor
