@@ -68,8 +68,11 @@ The features below are built and covered by the tests of `make test`.
   persistence rule, and retrain on high MSE, loss of signal or a register request. It drives the error
   modes, class enables, step schedule restarts, slicer levels, trellis enable and `loc_rcvr_ok`. In test
   mode (`CTRL.auto` = 0) the same controls come from registers.
-- Error and signal estimator with a programmable window, per pair, for the sequencer's exits and
-  link-fail rule.
+- Monitor with the error and signal estimator (a programmable window per pair, for the sequencer's
+  exits), an impulse detector whose hold freezes adaptation, DC restore, the timing loop, the estimator
+  and overload counting for at most `imp_length` + 16 clocks, a count of error-propagation runs against
+  the delayed tentative decisions, the path-break count, loss of signal, a per-pair MSE alarm and the
+  link-fail request on consecutive bad windows in the trellis phase.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
@@ -88,10 +91,6 @@ The features below are built and covered by the tests of `make test`.
 - Every block output is driven straight from a flip-flop, and `make elab` checks this.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
-
-The monitor (impulse detection, error-propagation count and the freezes during an impulse) is not built
-yet, so its freeze and link-fail inputs are tied to 0. The sequencer's own link-fail rule (high MSE or
-loss of signal over several estimator windows) runs.
 
 ## 4 Build and Test
 
@@ -196,11 +195,10 @@ but a release needs none.
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | The link does not come up at 1 m, so decoding under saturation is not run. Overload at gain code 0 is reported with failure code 8 (`make link`). |
 | Coverage target (`make coverage`) | Not built yet. |
-| Mutant share of later units | The table holds 29 of the 30 rows. The last row is drawn when the monitor lands. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 67 min). The proofs now run beside the tests (19 min), but the test stage takes 48 min: two back-to-back link-ups run to their watchdog because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 14 min. |
-| Synthesis of the new units | The timing loop, deskew search, sequencer and estimator have not been synthesized at ASAP7, so the `make synth` figures above predate them. The deskew correlators hold about 3,100 flip-flops. |
+| Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor have not been synthesized at ASAP7, so the `make synth` figures above predate them. The deskew correlators hold about 3,100 flip-flops. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
