@@ -361,23 +361,23 @@ package jj_pkg;
 
   // monitor state, one-clock events and saturating counts
   typedef struct packed {
-    logic                        imp_flag;
-    logic                        hold;
-    logic                        rearmed;
-    logic                        armed;
-    logic                        los;
-    logic [NumPairs-1:0]         mse_alarm;
-    logic [BadWindowW-1:0]       bad_windows;
-    logic                        impulse_event;
-    logic                        prop_event;
-    logic                        mse_alarm_event;
-    logic                        link_fail_event;
-    logic                        path_break_event;
-    logic [CounterW-1:0]         impulses;
-    logic [CounterW-1:0]         prop_runs;
-    logic [CounterW-1:0]         link_fails;
-    logic [CounterW-1:0]         mse_alarms;
-    logic [CounterW-1:0]         path_breaks;
+    logic                  imp_flag;
+    logic                  hold;
+    logic                  rearmed;
+    logic                  armed;
+    logic                  los;
+    logic [NumPairs-1:0]   mse_alarm;
+    logic [BadWindowW-1:0] bad_windows;
+    logic                  impulse_event;
+    logic                  prop_event;
+    logic                  mse_alarm_event;
+    logic                  link_fail_event;
+    logic                  path_break_event;
+    logic [CounterW-1:0]   impulses;
+    logic [CounterW-1:0]   prop_runs;
+    logic [CounterW-1:0]   link_fails;
+    logic [CounterW-1:0]   mse_alarms;
+    logic [CounterW-1:0]   path_breaks;
   } mon_status_t;
 
   typedef struct packed {

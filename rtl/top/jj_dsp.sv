@@ -142,37 +142,37 @@ module jj_dsp
   // Startup sequencer and effective controls
   // ---------------------------------------------------------------------------
 
-  logic                                      run;
-  logic                                      run_next;
-  logic                                      seq_enable;
-  logic                                      seq_run_next;
-  logic                                      seq_trellis_next;
-  seq_ctrl_t                                 seq_ctrl;
-  seq_pulse_t                                seq_pulse;
-  seq_phase_e                                seq_phase;
-  logic                                      seq_fail;
-  logic       [ NumPairs-1:0][     MseW-1:0] est_mse;
-  logic       [ NumPairs-1:0][     MseW-1:0] est_sig;
-  logic                                      est_done;
-  logic                                      ref_locked;
-  logic                                      search_done;
-  logic                                      search_valid;
-  logic       [ NumPairs-1:0][      EqW-1:0] slicer_input;
-  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_codes;
-  logic                                      overload_event;
-  logic       [ NumPairs-1:0]                ovl_flags;
-  logic                                      mon_hold;
-  logic                                      mon_link_fail;
-  mon_status_t                               mon_status;
+  logic                                       run;
+  logic                                       run_next;
+  logic                                       seq_enable;
+  logic                                       seq_run_next;
+  logic                                       seq_trellis_next;
+  seq_ctrl_t                                  seq_ctrl;
+  seq_pulse_t                                 seq_pulse;
+  seq_phase_e                                 seq_phase;
+  logic                                       seq_fail;
+  logic        [ NumPairs-1:0][     MseW-1:0] est_mse;
+  logic        [ NumPairs-1:0][     MseW-1:0] est_sig;
+  logic                                       est_done;
+  logic                                       ref_locked;
+  logic                                       search_done;
+  logic                                       search_valid;
+  logic        [ NumPairs-1:0][      EqW-1:0] slicer_input;
+  logic        [ NumPairs-1:0][GainCodeW-1:0] gain_codes;
+  logic                                       overload_event;
+  logic        [ NumPairs-1:0]                ovl_flags;
+  logic                                       mon_hold;
+  logic                                       mon_link_fail;
+  mon_status_t                                mon_status;
 
-  logic       [FailCodeW-1:0]                seq_fail_code;
-  logic       [          7:0]                seq_attempts;
-  logic       [ CounterW-1:0]                seq_fail_count;
-  logic       [ CounterW-1:0]                seq_retrain_count;
-  logic       [         31:0]                seq_link_time;
-  logic                                      seq_link_up;
-  logic                                      seq_link_down;
-  logic                                      seq_fail_event;
+  logic        [FailCodeW-1:0]                seq_fail_code;
+  logic        [          7:0]                seq_attempts;
+  logic        [ CounterW-1:0]                seq_fail_count;
+  logic        [ CounterW-1:0]                seq_retrain_count;
+  logic        [         31:0]                seq_link_time;
+  logic                                       seq_link_up;
+  logic                                       seq_link_down;
+  logic                                       seq_fail_event;
 
   assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
 
