@@ -34,6 +34,7 @@ module jj_regs
     output logic                                       trellis_en_next,
     output logic                                       cfg_hold,
     output logic                                       retrain_req,
+    output logic                                       count_clear,
     // the path run flag reaches rx_status through loc_rcvr_ok
     // verilator lint_off UNUSEDSIGNAL
     input  jj_status_t                                 status,
@@ -93,6 +94,8 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrSeqThresh1 = 16'h0118;
   localparam logic [ApbAddrW-1:0] AddrSeqAgc = 16'h011C;
   localparam logic [ApbAddrW-1:0] AddrDeskewCfg = 16'h0120;
+  localparam logic [ApbAddrW-1:0] AddrMonCfg = 16'h0124;
+  localparam logic [ApbAddrW-1:0] AddrMonThresh = 16'h0128;
   localparam logic [ApbAddrW-1:0] AddrSeqStatus = 16'h0140;
   localparam logic [ApbAddrW-1:0] AddrSeqCount = 16'h0144;
   localparam logic [ApbAddrW-1:0] AddrLinkTime = 16'h0148;
@@ -101,11 +104,14 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrMse23 = 16'h0154;
   localparam logic [ApbAddrW-1:0] AddrDeskewMap = 16'h0158;
   localparam logic [ApbAddrW-1:0] AddrDeskewSkew = 16'h015C;
+  localparam logic [ApbAddrW-1:0] AddrMonStatus = 16'h0160;
+  localparam logic [ApbAddrW-1:0] AddrMonEvents = 16'h0164;
+  localparam logic [ApbAddrW-1:0] AddrMonAlarms = 16'h0168;
 
   localparam logic [15:0] IdCode = 16'h4A4A;
   localparam logic [7:0] IdVersion = 8'h01;
 
-  localparam int NumEvents = 5;
+  localparam int NumEvents = 8;
 
   typedef enum logic [5:0] {
     SelNone,
@@ -149,6 +155,8 @@ module jj_regs
     SelSeqThresh1,
     SelSeqAgc,
     SelDeskewCfg,
+    SelMonCfg,
+    SelMonThresh,
     SelSeqStatus,
     SelSeqCount,
     SelLinkTime,
@@ -156,7 +164,10 @@ module jj_regs
     SelMse01,
     SelMse23,
     SelDeskewMap,
-    SelDeskewSkew
+    SelDeskewSkew,
+    SelMonStatus,
+    SelMonEvents,
+    SelMonAlarms
   } reg_sel_e;
 
   // ---------------------------------------------------------------------------
@@ -215,6 +226,8 @@ module jj_regs
       AddrSeqThresh1:  select = SelSeqThresh1;
       AddrSeqAgc:      select = SelSeqAgc;
       AddrDeskewCfg:   select = SelDeskewCfg;
+      AddrMonCfg:      select = SelMonCfg;
+      AddrMonThresh:   select = SelMonThresh;
       AddrSeqStatus:   select = SelSeqStatus;
       AddrSeqCount:    select = SelSeqCount;
       AddrLinkTime:    select = SelLinkTime;
@@ -223,6 +236,9 @@ module jj_regs
       AddrMse23:       select = SelMse23;
       AddrDeskewMap:   select = SelDeskewMap;
       AddrDeskewSkew:  select = SelDeskewSkew;
+      AddrMonStatus:   select = SelMonStatus;
+      AddrMonEvents:   select = SelMonEvents;
+      AddrMonAlarms:   select = SelMonAlarms;
       default:         select = SelNone;
     endcase
   end
@@ -240,6 +256,10 @@ module jj_regs
       end
       SelSeqStatus, SelSeqCount, SelLinkTime, SelTimingFreq, SelMse01, SelMse23, SelDeskewMap,
           SelDeskewSkew: begin
+        read_only   = 1'b1;
+        core_backed = 1'b1;
+      end
+      SelMonStatus, SelMonEvents, SelMonAlarms: begin
         read_only   = 1'b1;
         core_backed = 1'b1;
       end
@@ -326,8 +346,9 @@ module jj_regs
   assign commit_write = write_to(SelCommit, write_select, write_complete) && write_mask[0];
   assign commit = commit_write && pwdata[0];
 
-  // Like a commit, a retrain request is held back while the APB reset is due.
+  // Like a commit, retrain and clear requests are held back while the APB reset is due.
   assign retrain_req = commit_write && pwdata[1] && !apb_rst_warn;
+  assign count_clear = commit_write && pwdata[2] && !apb_rst_warn;
 
   // ---------------------------------------------------------------------------
   // Shadow and active configuration
@@ -356,6 +377,8 @@ module jj_regs
   logic [       ApbDataW-1:0]               thresh1_word;
   logic [       ApbDataW-1:0]               seq_agc_word;
   logic [       ApbDataW-1:0]               deskew_cfg_word;
+  logic [       ApbDataW-1:0]               mon_cfg_word;
+  logic [       ApbDataW-1:0]               mon_thresh_word;
   logic [NumAdaptClasses-1:0]               write_step;
   logic                                     uncommitted;
   logic                                     hold_status;
@@ -398,6 +421,8 @@ module jj_regs
       .write_thresh1   (write_to(SelSeqThresh1, write_select, write_complete)),
       .write_seq_agc   (write_to(SelSeqAgc, write_select, write_complete)),
       .write_deskew_cfg(write_to(SelDeskewCfg, write_select, write_complete)),
+      .write_mon_cfg   (write_to(SelMonCfg, write_select, write_complete)),
+      .write_mon_thresh(write_to(SelMonThresh, write_select, write_complete)),
       .commit          (commit),
       .ctrl_word       (ctrl_word),
       .align_word      (align_word),
@@ -422,6 +447,8 @@ module jj_regs
       .thresh1_word    (thresh1_word),
       .seq_agc_word    (seq_agc_word),
       .deskew_cfg_word (deskew_cfg_word),
+      .mon_cfg_word    (mon_cfg_word),
+      .mon_thresh_word (mon_thresh_word),
       .uncommitted     (uncommitted),
       .shadow_loaded   (shadow_loaded),
       .hold_status     (hold_status),
@@ -440,10 +467,13 @@ module jj_regs
   logic [NumEvents-1:0] irq_enable;
 
   assign events = {
+    status.mon.mse_alarm_event,
+    status.mon.prop_event,
+    status.mon.impulse_event,
     status.fail_event,
     status.link_down_event,
     status.link_up_event,
-    status.path_break,
+    status.mon.path_break_event,
     status.overload_event
   };
 
@@ -555,7 +585,7 @@ module jj_regs
         end
       end
       SelPhaseCode:   read_data[PhaseW-1:0] = phase_code;
-      SelPathBreaks:  read_data[CounterW-1:0] = status.path_breaks;
+      SelPathBreaks:  read_data[CounterW-1:0] = status.mon.path_breaks;
       SelAdaptStatus: begin
         read_data[1:0] = status.adapt_stage;
         read_data[2]   = status.ref_locked;
@@ -569,6 +599,8 @@ module jj_regs
       SelSeqThresh1:  read_data = thresh1_word;
       SelSeqAgc:      read_data = seq_agc_word;
       SelDeskewCfg:   read_data = deskew_cfg_word;
+      SelMonCfg:      read_data = mon_cfg_word;
+      SelMonThresh:   read_data = mon_thresh_word;
       SelSeqStatus: begin
         read_data[SeqPhaseW-1:0] = status.seq_phase;
         read_data[3]             = status.loc_rcvr_ok;
@@ -606,6 +638,23 @@ module jj_regs
           read_data[4*pair+:SkewW] = status.deskew_skew[pair];
         end
       end
+      SelMonStatus: begin
+        read_data[0]     = status.mon.imp_flag;
+        read_data[1]     = status.mon.hold;
+        read_data[2]     = status.mon.rearmed;
+        read_data[3]     = status.mon.armed;
+        read_data[4]     = status.mon.los;
+        read_data[11:8]  = status.mon.mse_alarm;
+        read_data[15:12] = status.mon.bad_windows;
+      end
+      SelMonEvents: begin
+        read_data[15:0]  = status.mon.impulses;
+        read_data[31:16] = status.mon.prop_runs;
+      end
+      SelMonAlarms: begin
+        read_data[15:0]  = status.mon.link_fails;
+        read_data[31:16] = status.mon.mse_alarms;
+      end
       default:        read_data = '0;
     endcase
   end
@@ -633,6 +682,13 @@ module jj_regs
   retrain_only_on_commit_word :
   assert property (@(posedge clk) disable iff (!apb_rst_n)
       retrain_req |-> write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[1]);
+
+  clear_only_on_commit_word :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+      count_clear |-> write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[2]);
+
+  clear_blocked_at_apb_reset :
+  assert property (@(posedge clk) disable iff (!apb_rst_n) apb_rst_warn |-> !count_clear);
 `endif
 
 endmodule

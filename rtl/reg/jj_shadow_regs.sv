@@ -37,6 +37,8 @@ module jj_shadow_regs
     input  logic                                         write_thresh1,
     input  logic                                         write_seq_agc,
     input  logic                                         write_deskew_cfg,
+    input  logic                                         write_mon_cfg,
+    input  logic                                         write_mon_thresh,
     input  logic                                         commit,
     // register images of the shadows
     output logic     [       ApbDataW-1:0]               ctrl_word,
@@ -62,6 +64,8 @@ module jj_shadow_regs
     output logic     [       ApbDataW-1:0]               thresh1_word,
     output logic     [       ApbDataW-1:0]               seq_agc_word,
     output logic     [       ApbDataW-1:0]               deskew_cfg_word,
+    output logic     [       ApbDataW-1:0]               mon_cfg_word,
+    output logic     [       ApbDataW-1:0]               mon_thresh_word,
     output logic                                         uncommitted,
     output logic                                         shadow_loaded,
     output logic                                         hold_status,
@@ -141,7 +145,15 @@ module jj_shadow_regs
           signal_level      : 16'd1638,
           agc_master_target : 10'd64
       },
-      deskew       : '{win_log2 : 4'd8, min_corr : 8'd64}
+      deskew       : '{win_log2 : 4'd8, min_corr : 8'd64},
+      mon          : '{
+          imp_en     : 1'b1,
+          imp_level  : 8'd48,
+          imp_count  : 6'd8,
+          imp_length : 8'd96,
+          prop_run   : 4'd8,
+          mse_alarm  : 16'd2048
+      }
   };
 
   // ---------------------------------------------------------------------------
@@ -174,6 +186,8 @@ module jj_shadow_regs
     thresh1_word           = '0;
     seq_agc_word           = '0;
     deskew_cfg_word        = '0;
+    mon_cfg_word           = '0;
+    mon_thresh_word        = '0;
 
     ctrl_word[0]           = shadow.run;
     ctrl_word[1]           = shadow.trellis_en;
@@ -263,6 +277,14 @@ module jj_shadow_regs
 
     deskew_cfg_word[3:0]   = shadow.deskew.win_log2;
     deskew_cfg_word[15:8]  = shadow.deskew.min_corr;
+
+    mon_cfg_word[7:0]      = shadow.mon.imp_level;
+    mon_cfg_word[13:8]     = shadow.mon.imp_count;
+    mon_cfg_word[23:16]    = shadow.mon.imp_length;
+    mon_cfg_word[27:24]    = shadow.mon.prop_run;
+    mon_cfg_word[28]       = shadow.mon.imp_en;
+
+    mon_thresh_word[15:0]  = shadow.mon.mse_alarm;
   end
 
   // ---------------------------------------------------------------------------
@@ -299,6 +321,8 @@ module jj_shadow_regs
   logic [ApbDataW-1:0] thresh1_next;
   logic [ApbDataW-1:0] seq_agc_next;
   logic [ApbDataW-1:0] deskew_cfg_next;
+  logic [ApbDataW-1:0] mon_cfg_next;
+  logic [ApbDataW-1:0] mon_thresh_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl_next       = merge(ctrl_word, write_data, write_mask);
@@ -324,6 +348,8 @@ module jj_shadow_regs
   assign thresh1_next    = merge(thresh1_word, write_data, write_mask);
   assign seq_agc_next    = merge(seq_agc_word, write_data, write_mask);
   assign deskew_cfg_next = merge(deskew_cfg_word, write_data, write_mask);
+  assign mon_cfg_next    = merge(mon_cfg_word, write_data, write_mask);
+  assign mon_thresh_next = merge(mon_thresh_word, write_data, write_mask);
 
   for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step_next
     assign step_next[adapt_class] = merge(step_word[adapt_class], write_data, write_mask);
@@ -337,7 +363,7 @@ module jj_shadow_regs
       write_dc_cfg || write_adapt_ctrl || write_step_time || (|write_step) || write_leak ||
       write_timing_cfg || write_seq_cfg || write_timeout0 || write_timeout1 ||
       write_seq_dwell || write_thresh0 || write_thresh1 || write_seq_agc ||
-      write_deskew_cfg;
+      write_deskew_cfg || write_mon_cfg || write_mon_thresh;
 
   // Nothing crosses from the shadows while the APB reset is due, so the core
   // never captures a flip-flop that is being reset at the same edge.
@@ -494,6 +520,18 @@ module jj_shadow_regs
       if (write_deskew_cfg) begin
         shadow.deskew.win_log2 <= deskew_cfg_next[3:0];
         shadow.deskew.min_corr <= deskew_cfg_next[15:8];
+      end
+
+      if (write_mon_cfg) begin
+        shadow.mon.imp_level  <= mon_cfg_next[7:0];
+        shadow.mon.imp_count  <= mon_cfg_next[13:8];
+        shadow.mon.imp_length <= mon_cfg_next[23:16];
+        shadow.mon.prop_run   <= mon_cfg_next[27:24];
+        shadow.mon.imp_en     <= mon_cfg_next[28];
+      end
+
+      if (write_mon_thresh) begin
+        shadow.mon.mse_alarm <= mon_thresh_next[15:0];
       end
 
       if (shadow_write) begin
