@@ -32,6 +32,12 @@ UNNAMED = {
     ("TIMING_STATUS", "frequency integrator f"): "FREQ",
     ("DESKEW_MAP", "applied map in the PAIR_MAP layout"): "MAP",
     ("DESKEW_SKEW", "applied skews in the SKEW layout"): "SKEW",
+    ("MON_STATUS", "impulse flag"): "IMP_FLAG",
+    ("MON_STATUS", "mse_alarm per pair"): "MSE_ALARM",
+    ("MON_STATUS", "bad windows"): "BAD_WINDOWS",
+    ("MON_EVENTS", "propagation runs"): "PROP_RUNS",
+    ("MON_ALARMS", "link fails"): "LINK_FAILS",
+    ("MON_ALARMS", "MSE alarms"): "MSE_ALARMS",
 }
 
 # Wording between the fields of a row, with the constant each one defines, if any
@@ -44,6 +50,8 @@ WORDING = {
     ("ADAPT_STATUS", r"(\d+) in data mode"): "STAGE_DATA",
     ("SEQ_COUNT", r"saturating"): None,
     ("TIMING_STATUS", r"sign extended"): None,
+    ("MON_EVENTS", r"saturating"): None,
+    ("MON_ALARMS", r"saturating"): None,
 }
 
 NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
@@ -388,7 +396,24 @@ def test_link_rows_parsed():
                 "IRQ_STATUS_STARTUP_FAIL_MASK", "SEQ_TIMEOUT1_ATTEMPT_MASK", "TIMING_STATUS_FREQ_MASK"):
         assert key in expected, f"{key} not parsed"
     assert expected["CTRL_RESET"] == 1 << expected["CTRL_AUTO_SHIFT"]
-    assert expected["IRQ_MASK_ENABLE_MASK"] == (1 << 5) - 1
+    assert expected["IRQ_MASK_ENABLE_MASK"] == (1 << 8) - 1
+
+
+def test_monitor_rows_parsed():
+    registers = {register["name"]: register for register in spec_registers()}
+    expected = register_expectations()
+    for name in ("MON_CFG", "MON_THRESH"):
+        assert registers[name]["access"] == "RW" and registers[name]["domain"] == "shadow", name
+        assert f"{name}_RESET" in expected, f"{name}: no reset value parsed"
+    for name in ("MON_STATUS", "MON_EVENTS", "MON_ALARMS"):
+        assert registers[name]["access"] == "RO" and registers[name]["domain"] == "core", name
+    for key in ("COMMIT_CLEAR_MASK", "IRQ_STATUS_IMPULSE_MASK", "IRQ_STATUS_PROPAGATION_MASK",
+                "IRQ_STATUS_MSE_ALARM_MASK", "MON_CFG_IMP_EN_MASK", "MON_STATUS_BAD_WINDOWS_MASK",
+                "MON_EVENTS_PROP_RUNS_MASK", "MON_ALARMS_MSE_ALARMS_MASK"):
+        assert key in expected, f"{key} not parsed"
+    fields = dict(imp_level=48, imp_count=8, imp_length=96, prop_run=8, imp_en=1)
+    assert expected["MON_CFG_RESET"] == sum(
+        value << expected[f"MON_CFG_{name.upper()}_SHIFT"] for name, value in fields.items())
 
 
 def test_sequencer_phases_match_package(tmp_path):
