@@ -886,9 +886,14 @@ automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit,
 PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
 ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
 ``PATH_BREAKS``, ``SEQ_COUNT``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its access clock.
-An event in that clock is counted after the clear, so its counter then reads 1. ``DESKEW_MAP.found`` is 1 once a valid
-search result has been applied since the last clear request. The step tables and leak shifts are read by
-the engine as the active configuration, so they change only with a commit.
+An event in that clock is counted after the clear, so its counter then reads 1. The bits of one COMMIT
+write act together in its access clock, and each follows its own rule. A write of 7 therefore commits the
+shadows, requests a retrain and clears the counters at one edge. The retrain is decided on the mode held
+in the access clock, before the commit takes effect, and a retrain it causes is counted in
+``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result has been
+applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear`` leaves it
+unchanged. The step tables and leak shifts are read by the engine as the active configuration, so they
+change only with a commit.
 
 9.4 Coefficient window
 ----------------------
