@@ -40,8 +40,8 @@ module tb_jj_regs;
     logic [31:0]     reset;
   } reg_info_t;
 
-  localparam int NumRegs = 48;
-  localparam int NumShadow = 28;
+  localparam int NumRegs = 53;
+  localparam int NumShadow = 30;
 
   reg_info_t regs[NumRegs];
 
@@ -58,8 +58,8 @@ module tb_jj_regs;
     regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_007F, 32'h0000_0020};
     regs[2] = '{16'h008, "COMMIT", AccessWo, 1, -1, 32'h0, 32'h0};
     regs[3] = '{16'h00C, "STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
-    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_001F, 32'h0};
-    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_001F, 32'h0};
+    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_00FF, 32'h0};
+    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_00FF, 32'h0};
     regs[6] = '{16'h018, "SHADOW_STATE", AccessRo, 0, -1, 32'h0, 32'h0};
     regs[7] = '{16'h020, "ALIGN", AccessRw, 0, 1, 32'h0000_0007, 32'h0};
     regs[8] = '{16'h024, "PAIR_MAP", AccessRw, 0, 2, 32'h0000_0FFF, 32'h0000_00E4};
@@ -102,6 +102,11 @@ module tb_jj_regs;
     regs[45] = '{16'h154, "MSE_23", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[46] = '{16'h158, "DESKEW_MAP", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[47] = '{16'h15C, "DESKEW_SKEW", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[48] = '{16'h124, "MON_CFG", AccessRw, 0, 28, 32'h1FFF_3FFF, 32'h1860_0830};
+    regs[49] = '{16'h128, "MON_THRESH", AccessRw, 0, 29, 32'h0000_FFFF, 32'h0000_0800};
+    regs[50] = '{16'h160, "MON_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[51] = '{16'h164, "MON_EVENTS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[52] = '{16'h168, "MON_ALARMS", AccessRo, 1, -1, 32'h0, 32'h0};
   end
 
   localparam int RegAdaptCtrl = 21;
@@ -119,7 +124,12 @@ module tb_jj_regs;
   localparam int RegMse23 = 45;
   localparam int RegDeskewMap = 46;
   localparam int RegDeskewSkew = 47;
-  localparam int NumEvents = 5;
+  localparam int RegMonCfg = 48;
+  localparam int RegMonThresh = 49;
+  localparam int RegMonStatus = 50;
+  localparam int RegMonEvents = 51;
+  localparam int RegMonAlarms = 52;
+  localparam int NumEvents = 8;
 
   localparam int RegCommit = 2;
   localparam int RegStatus = 3;
@@ -236,6 +246,7 @@ module tb_jj_regs;
   logic                                       trellis_en_next;
   logic                                       cfg_hold;
   logic                                       retrain_req;
+  logic                                       count_clear;
   jj_status_t                                 status = '0;
   logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain = '0;
   logic       [    PhaseW-1:0]                phase_code = '0;
@@ -272,6 +283,7 @@ module tb_jj_regs;
       .trellis_en_next   (trellis_en_next),
       .cfg_hold          (cfg_hold),
       .retrain_req       (retrain_req),
+      .count_clear       (count_clear),
       .status            (status),
       .pga_gain          (pga_gain),
       .phase_code        (phase_code),
@@ -359,17 +371,42 @@ module tb_jj_regs;
   bit force_link_up = 1'b0;
   bit force_link_down = 1'b0;
   bit force_fail = 1'b0;
+  bit force_impulse = 1'b0;
+  bit force_propagation = 1'b0;
+  bit force_mse_alarm = 1'b0;
+
+  // monitor state held at a chosen pattern instead of random values
+  bit mon_directed = 1'b0;
+  mon_status_t mon_pattern = '0;
 
   always @(posedge clk) begin
-    status.overload_event  <= force_overload || ($urandom % 100 < event_percent);
-    status.path_break      <= force_path_break || ($urandom % 100 < event_percent);
-    status.link_up_event   <= force_link_up || ($urandom % 100 < event_percent);
-    status.link_down_event <= force_link_down || ($urandom % 100 < event_percent);
-    status.fail_event      <= force_fail || ($urandom % 100 < event_percent);
+    if (mon_directed) status.mon <= mon_pattern;
+    status.overload_event       <= force_overload || ($urandom % 100 < event_percent);
+    status.mon.path_break_event <= force_path_break || ($urandom % 100 < event_percent);
+    status.link_up_event        <= force_link_up || ($urandom % 100 < event_percent);
+    status.link_down_event      <= force_link_down || ($urandom % 100 < event_percent);
+    status.fail_event           <= force_fail || ($urandom % 100 < event_percent);
+    status.mon.impulse_event    <= force_impulse || ($urandom % 100 < event_percent);
+    status.mon.prop_event       <= force_propagation || ($urandom % 100 < event_percent);
+    status.mon.mse_alarm_event  <= force_mse_alarm || ($urandom % 100 < event_percent);
+    status.mon.link_fail_event  <= ($urandom % 100 < event_percent);
     if ($urandom % 8 == 0) begin
+      if (!mon_directed) begin
+        status.mon.imp_flag    <= 1'($urandom);
+        status.mon.hold        <= 1'($urandom);
+        status.mon.rearmed     <= 1'($urandom);
+        status.mon.armed       <= 1'($urandom);
+        status.mon.los         <= 1'($urandom);
+        status.mon.mse_alarm   <= NumPairs'($urandom);
+        status.mon.bad_windows <= BadWindowW'($urandom);
+        status.mon.impulses    <= CounterW'($urandom);
+        status.mon.prop_runs   <= CounterW'($urandom);
+        status.mon.link_fails  <= CounterW'($urandom);
+        status.mon.mse_alarms  <= CounterW'($urandom);
+        status.mon.path_breaks <= CounterW'($urandom);
+      end
       status.ovl_flags     <= NumPairs'($urandom);
       status.ovl_events    <= CounterW'($urandom);
-      status.path_breaks   <= CounterW'($urandom);
       status.rx_valid      <= 1'($urandom);
       status.run           <= 1'($urandom);
       status.master        <= 1'($urandom);
@@ -405,8 +442,8 @@ module tb_jj_regs;
     KindCoefWrite
   } kind_e;
 
-  logic  [         31:0] m_shadow                  [NumShadow];
-  logic  [         31:0] m_active                  [NumShadow];
+  logic  [         31:0] m_shadow                     [NumShadow];
+  logic  [         31:0] m_active                     [NumShadow];
   bit                    m_uncommitted;
   bit                    m_shadow_loaded;
   bit                    m_active_loaded;
@@ -415,7 +452,7 @@ module tb_jj_regs;
   logic  [NumEvents-1:0] m_irq_mask;
   bit                    m_irq;
   logic  [RxStatusW-1:0] m_rx_status;
-  logic  [         31:0] m_coef                    [        8] [NumPairs][256];
+  logic  [         31:0] m_coef                       [        8] [NumPairs][256];
 
   // transfer in flight
   bit                    t_busy;
@@ -442,6 +479,12 @@ module tb_jj_regs;
   int                    cover_retrain = 0;
   int                    cover_retrain_refused = 0;
   int                    cover_link_collision = 0;
+  int                    cover_monitor_collision = 0;
+  int                    cover_clear = 0;
+  int                    cover_clear_refused = 0;
+  int                    cover_clear_blocked = 0;
+  int                    cover_clear_with_commit = 0;
+  int                    cover_clear_with_retrain = 0;
 
   function automatic logic [31:0] reset_image(int shadow);
     for (int index = 0; index < NumRegs; index++) begin
@@ -531,6 +574,14 @@ module tb_jj_regs;
       25: word = {value.seq.signal_level, value.seq.mse_retrain};
       26: word[9:0] = value.seq.agc_master_target;
       27: word = {16'b0, value.deskew.min_corr, 4'b0, value.deskew.win_log2};
+      28: begin
+        word[7:0]   = value.mon.imp_level;
+        word[13:8]  = value.mon.imp_count;
+        word[23:16] = value.mon.imp_length;
+        word[27:24] = value.mon.prop_run;
+        word[28]    = value.mon.imp_en;
+      end
+      29: word[15:0] = value.mon.mse_alarm;
       default: word = '0;
     endcase
     return word;
@@ -556,7 +607,7 @@ module tb_jj_regs;
       17: word[15:0] = status.ovl_events;
       18: for (int pair = 0; pair < NumPairs; pair++) word[8*pair+:5] = pga_gain[pair];
       19: word[6:0] = phase_code;
-      20: word[15:0] = status.path_breaks;
+      20: word[15:0] = status.mon.path_breaks;
       RegAdaptStatus: word[2:0] = {status.ref_locked, status.adapt_stage};
       RegSeqStatus: begin
         word[2:0]   = status.seq_phase;
@@ -582,6 +633,17 @@ module tb_jj_regs;
       end
       RegDeskewSkew:
       for (int pair = 0; pair < NumPairs; pair++) word[4*pair+:3] = status.deskew_skew[pair];
+      RegMonStatus: begin
+        word[0]     = status.mon.imp_flag;
+        word[1]     = status.mon.hold;
+        word[2]     = status.mon.rearmed;
+        word[3]     = status.mon.armed;
+        word[4]     = status.mon.los;
+        word[11:8]  = status.mon.mse_alarm;
+        word[15:12] = status.mon.bad_windows;
+      end
+      RegMonEvents: word = {status.mon.prop_runs, status.mon.impulses};
+      RegMonAlarms: word = {status.mon.mse_alarms, status.mon.link_fails};
       default: word = '0;
     endcase
     return word;
@@ -592,6 +654,7 @@ module tb_jj_regs;
   logic model_good_write;
   logic model_commit;
   logic model_retrain;
+  logic model_clear;
   logic model_coef_write;
   logic [NumEvents-1:0] model_events;
 
@@ -603,11 +666,16 @@ module tb_jj_regs;
       pstrb[0] && pwdata[0] && !apb_rst_warn;
   assign model_retrain = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
       pstrb[0] && pwdata[1] && !apb_rst_warn;
+  assign model_clear = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
+      pstrb[0] && pwdata[2] && !apb_rst_warn;
   assign model_events = {
+    status.mon.mse_alarm_event,
+    status.mon.prop_event,
+    status.mon.impulse_event,
     status.fail_event,
     status.link_down_event,
     status.link_up_event,
-    status.path_break,
+    status.mon.path_break_event,
     status.overload_event
   };
   // the units store a write at the end of its first access clock unless a reset is due
@@ -699,7 +767,8 @@ module tb_jj_regs;
       // events win over a clear in the same clock
       if (!core_rst_warn && (clear & model_events) != 0) begin
         cover_w1c_collision++;
-        if ((clear & model_events & 5'b11100) != 0) cover_link_collision++;
+        if ((clear & model_events & 8'b1111_1100) != 0) cover_link_collision++;
+        if ((clear & model_events & 8'b1110_0000) != 0) cover_monitor_collision++;
       end
       m_irq_status <= (m_irq_status & ~clear) | (core_rst_warn ? '0 : model_events);
       m_irq <= |(m_irq_status & m_irq_mask);
@@ -804,6 +873,24 @@ module tb_jj_regs;
     if (retrain_req) begin
       retrain_cycles.push_back(cycle);
       cover_retrain++;
+    end
+  end
+
+  // counter clear requests against the model, in the access clock of the write
+  longint clear_cycles[$];
+
+  always @(posedge clk) begin
+    if (apb_rst_n) begin
+      check(count_clear == model_clear, $sformatf(
+            "count_clear %0d, expected %0d", count_clear, model_clear));
+    end else begin
+      check(!count_clear, "count_clear during the APB reset");
+    end
+    if (count_clear) begin
+      clear_cycles.push_back(cycle);
+      cover_clear++;
+      if (model_commit) cover_clear_with_commit++;
+      if (retrain_req) cover_clear_with_retrain++;
     end
   end
 
@@ -1040,7 +1127,7 @@ module tb_jj_regs;
     event_percent = 0;
     repeat (3) tick();
     write_reg(16'h014, mask, result);
-    write_reg(16'h010, 32'h1F, result);
+    write_reg(16'h010, 32'hFF, result);
     expect_read(16'h010, 32'h0, "cleared status");
   endtask
 
@@ -1086,7 +1173,7 @@ module tb_jj_regs;
     tick();
     penable = 1'b1;
     force_path_break = 1'b0;
-    check(pready && status.path_break, "clear did not meet the path break");
+    check(pready && status.mon.path_break_event, "clear did not meet the path break");
     tick();
     end_transfer();
     tick();
@@ -1284,6 +1371,15 @@ module tb_jj_regs;
     end else if (access == 7) begin
       write_reg(16'h008, 32'h2, result);
       check(result.error, "retrain in the first clock after rst_n rises");
+    end else if (access == 10) begin
+      longint start;
+      start = cycle;
+      write_reg(16'h008, 32'h4, result);
+      check(result.error, "clear in the first clock after rst_n rises");
+      check(clears_since(start) == 0, "clear in the first clock after rst_n rises requested");
+    end else if (access == 12) begin
+      read_reg(16'h160, result);
+      check(result.error && result.rdata == 0, "MON_STATUS in the first clock after rst_n rises");
     end else begin
       tick();
       check(core_rst_n && !core_rst_warn, "core not released where expected");
@@ -1311,6 +1407,18 @@ module tb_jj_regs;
           expect_ok(result, "retrain in the first released clock");
           tick();
           check(retrains_since(start) == 1, "retrain in the first released clock not requested");
+        end
+        11: begin
+          longint start;
+          start = cycle;
+          write_reg(16'h008, 32'h4, result);
+          expect_ok(result, "clear in the first released clock");
+          tick();
+          check(clears_since(start) == 1, "clear in the first released clock not requested");
+        end
+        13: begin
+          read_reg(16'h164, result);
+          check(!result.error, "MON_EVENTS in the first released clock");
         end
         default: begin
           write_reg(16'h008, 32'h1, result);
@@ -1416,6 +1524,14 @@ module tb_jj_regs;
         check(!result.error && result.waits > 0, "retrain presented at presetn release");
         tick();
         check(retrains_since(start) == 1, "retrain presented at presetn release not requested");
+      end
+      6: begin
+        longint start;
+        start = cycle;
+        write_reg(16'h008, 32'h4, result);
+        check(!result.error && result.waits > 0, "clear presented at presetn release");
+        tick();
+        check(clears_since(start) == 1, "clear presented at presetn release not requested");
       end
       default: begin
         read_reg(coef_addr(3, 1, 64 + 7), result);
@@ -1554,12 +1670,15 @@ module tb_jj_regs;
     expect_ok(result, "commit of the CTRL reset value");
   endtask
 
-  // new event bits of IRQ_STATUS with masks and the event-over-clear rule
+  // link and monitor bits of IRQ_STATUS with masks and the event-over-clear rule
   task automatic force_link_event(int index, bit value);
     case (index)
       2: force_link_up = value;
       3: force_link_down = value;
-      default: force_fail = value;
+      4: force_fail = value;
+      5: force_impulse = value;
+      6: force_propagation = value;
+      default: force_mse_alarm = value;
     endcase
   endtask
 
@@ -1583,14 +1702,14 @@ module tb_jj_regs;
       write_reg(16'h014, 32'(~(1 << index)), result);
       repeat (2) tick();
       check(irq == 1'b0, $sformatf("irq with event %0d masked again", index));
-      write_reg(16'h014, 32'h1F, result);
+      write_reg(16'h014, 32'hFF, result);
 
       // clear in the access clock of a new event of the same bit
       psel    = 1'b1;
       penable = 1'b0;
       pwrite  = 1'b1;
       paddr   = 16'h010;
-      pwdata  = 32'h1F;
+      pwdata  = 32'hFF;
       pstrb   = 4'hF;
       force_link_event(index, 1'b1);
       tick();
@@ -1604,7 +1723,7 @@ module tb_jj_regs;
       check(irq == 1'b1, $sformatf("irq dropped after event %0d met its clear", index));
 
       // clear with pstrb[0] low keeps the bit
-      apb(1, 16'h010, 32'h1F, 4'hE, result);
+      apb(1, 16'h010, 32'hFF, 4'hE, result);
       expect_ok(result, "clear without pstrb[0]");
       expect_read(16'h010, 32'(1 << index), "clear without pstrb[0]");
       write_reg(16'h010, 32'(1 << index), result);
@@ -1619,13 +1738,159 @@ module tb_jj_regs;
   // every interrupt source is blocked while the core reset is due or asserted
   task automatic test_irq_blocked_at_core_reset();
     result_t result;
-    quiet_irq(32'h1F);
+    quiet_irq(32'hFF);
     pulse_core(4);
     settle();
     expect_read(16'h010, 32'h0, "interrupt status after a core reset alone");
     check(irq == 1'b0, "irq after a core reset alone");
     write_reg(16'h014, 32'h0, result);
     event_percent = 5;
+  endtask
+
+  // counter clear requests seen since a given clock
+  function automatic int clears_since(longint from);
+    int count;
+    count = 0;
+    foreach (clear_cycles[index]) if (clear_cycles[index] >= from) count++;
+    return count;
+  endfunction
+
+  // a COMMIT write whose access clock is the clock before the APB reset asserts
+  task automatic commit_at_apb_warn(input logic [31:0] data, output result_t result);
+    result = '{rdata: '0, error: 0, aborted: 0, waits: 0, done_cycle: 0};
+    @(negedge clk);
+    presetn_in = 1'b0;
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h008;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    tick();
+    penable = 1'b1;
+    check(apb_rst_warn && apb_rst_n, "APB warning clock not where expected");
+    result.error      = pslverr;
+    result.done_cycle = cycle;
+    check(pready, "COMMIT write not answered in the APB warning clock");
+    tick();
+    end_transfer();
+    repeat (2) @(negedge clk);
+    presetn_in = 1'b1;
+  endtask
+
+  // COMMIT.clear pulse, its strobe rule, its meeting with commit and retrain, its refusals
+  task automatic test_clear();
+    result_t        result;
+    longint         start;
+    logic    [31:0] dc_active;
+    settle();
+    dc_active = active_image(ctrl, regs[15].shadow);
+
+    // alone, in the access clock, shadows left uncommitted
+    write_reg(16'h040, 32'h55, result);
+    start = cycle;
+    write_reg(16'h008, 32'h4, result);
+    expect_ok(result, "clear write");
+    tick();
+    check(clears_since(start) == 1, $sformatf(
+          "%0d clear requests for one write", clears_since(start)));
+    if (clears_since(start) == 1) begin
+      check(clear_cycles[$] == result.done_cycle, $sformatf(
+            "clear request in clock %0d, access clock %0d", clear_cycles[$], result.done_cycle));
+    end
+    check(retrains_since(start) == 0, "clear raised a retrain request");
+    expect_read(16'h018, 32'h1, "clear leaves the shadows uncommitted");
+    expect_active(15, dc_active, "clear commits nothing");
+
+    // strobe and data rules
+    start = cycle;
+    apb(1, 16'h008, 32'h4, 4'hE, result);
+    expect_ok(result, "clear write without pstrb[0]");
+    apb(1, 16'h008, 32'hFFFF_FFFB, 4'hE, result);
+    expect_ok(result, "clear write without pstrb[0]");
+    write_reg(16'h008, 32'h2, result);
+    write_reg(16'h008, 32'h0, result);
+    write_reg(16'h008, 32'hFFFF_FFF8, result);
+    tick();
+    check(clears_since(start) == 0, "clear request without a write of 1 to bit 2 with pstrb[0]");
+
+    // with a commit, with a retrain and with both, all in one access clock
+    for (int data = 5; data <= 7; data++) begin
+      write_reg(16'h040, 32'(data), result);
+      start = cycle;
+      write_reg(16'h008, 32'(data), result);
+      expect_ok(result, $sformatf("COMMIT write of %0d", data));
+      tick();
+      check(clears_since(start) == 1 && clear_cycles[$] == result.done_cycle, $sformatf(
+            "COMMIT write of %0d: clear not in its access clock", data));
+      if (data[1]) begin
+        check(retrains_since(start) == 1 && retrain_cycles[$] == result.done_cycle, $sformatf(
+              "COMMIT write of %0d: retrain not in its access clock", data));
+      end else begin
+        check(retrains_since(start) == 0, $sformatf("COMMIT write of %0d: retrain", data));
+      end
+      expect_active(15, data[0] ? 32'(data) : 32'h5, $sformatf("COMMIT write of %0d", data));
+      expect_read(16'h018, data[0] ? 32'h0 : 32'h1, $sformatf("COMMIT write of %0d", data));
+    end
+
+    // test mode as automatic mode
+    write_reg(16'h004, 32'h0000_0000, result);
+    write_reg(16'h008, 32'h1, result);
+    tick();
+    check(ctrl.auto_mode == 1'b0, "test mode not committed");
+    start = cycle;
+    write_reg(16'h008, 32'h4, result);
+    expect_ok(result, "clear in test mode");
+    tick();
+    check(clears_since(start) == 1, "no clear request in test mode");
+    write_reg(16'h004, 32'h0000_0020, result);
+    write_reg(16'h040, 32'h10, result);
+    write_reg(16'h008, 32'h1, result);
+    tick();
+    check(ctrl.auto_mode == 1'b1, "automatic mode not committed");
+
+    // refused in the warning clock, in the core reset and in the clock after rst_n rises
+    start = cycle;
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    tick();
+    tick();
+    check(core_rst_warn && core_rst_n, "warning clock not where expected");
+    write_reg(16'h008, 32'h4, result);
+    check(result.error, "clear accepted while the core reset was due");
+    cover_clear_refused += result.error;
+    write_reg(16'h008, 32'h7, result);
+    check(result.error && !core_rst_n, "clear accepted in the core reset");
+    cover_clear_refused += result.error;
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    tick();
+    write_reg(16'h008, 32'h4, result);
+    check(result.error, "clear in the first clock after rst_n rises accepted");
+    cover_clear_refused += result.error;
+    check(clears_since(start) == 0, "clear request from a refused write");
+    check(retrains_since(start) == 0, "retrain request from a refused write");
+    tick();
+    check(core_rst_n && !core_rst_warn, "core not released where expected");
+    start = cycle;
+    write_reg(16'h008, 32'h4, result);
+    expect_ok(result, "clear after the release");
+    tick();
+    check(clears_since(start) == 1, "no clear request after the release");
+
+    // blocked in the clock before the APB reset asserts, the transfer still completes
+    write_reg(16'h040, 32'h66, result);
+    start = cycle;
+    commit_at_apb_warn(32'h7, result);
+    check(!result.error, "COMMIT write in the APB warning clock answered with an error");
+    settle();
+    check(clears_since(start) == 0, "clear request while the APB reset was due");
+    check(retrains_since(start) == 0, "retrain request while the APB reset was due");
+    expect_active(15, 32'h10, "commit while the APB reset was due");
+    expect_read(16'h040, 32'h10, "shadow reloaded after the blocked commit");
+    cover_clear_blocked++;
   endtask
 
   // new configuration under every strobe pattern, committed, then the reset values
@@ -1680,6 +1945,126 @@ module tb_jj_regs;
     expect_active(1, regs[1].reset, "after the new registers");
   endtask
 
+  // monitor configuration and status words
+  task automatic test_monitor_registers();
+    result_t result;
+    int      targets[$];
+    settle();
+    targets = '{RegMonCfg, RegMonThresh};
+    foreach (targets[target]) begin
+      int index;
+      index = targets[target];
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        logic [31:0] previous;
+        logic [31:0] data;
+        logic [31:0] mask;
+        previous = m_shadow[regs[index].shadow];
+        data = $urandom;
+        mask = byte_mask(4'(strobe)) & regs[index].writable;
+        apb(1, regs[index].offset | 16'($urandom % 4), data, 4'(strobe), result);
+        expect_ok(result, $sformatf("%s write with strobes %h", regs[index].name, strobe));
+        expect_read(regs[index].offset, (previous & ~mask) | (data & mask), "strobed write");
+        expect_read(16'h018, 32'h1, "uncommitted after a strobed write");
+      end
+      apb(1, regs[index].offset, 32'hFFFF_FFFF, 4'hF, result);
+      expect_read(regs[index].offset, regs[index].writable, "reserved bits read 0");
+      expect_active(index, regs[index].reset, "active before commit");
+    end
+
+    // one field at a time through the active set
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      logic [31:0] single;
+      single = 32'(1) << bit_index;
+      write_reg(regs[RegMonCfg].offset, single, result);
+      write_reg(regs[RegMonThresh].offset, single, result);
+      write_reg(16'h008, 32'h1, result);
+      expect_ok(result, "commit of one monitor bit");
+      tick();
+      expect_active(RegMonCfg, single & regs[RegMonCfg].writable, "one bit committed");
+      expect_active(RegMonThresh, single & regs[RegMonThresh].writable, "one bit committed");
+    end
+    check(ctrl.mon.mse_alarm == 16'h0 && ctrl.mon.imp_en == 1'b0, "last single-bit commit");
+
+    // status words are read-only and core-backed
+    for (int index = RegMonStatus; index <= RegMonAlarms; index++) begin
+      apb(1, regs[index].offset, $urandom, 4'hF, result);
+      check(result.error, $sformatf("write to %s accepted", regs[index].name));
+      apb(1, regs[index].offset, $urandom, 4'h0, result);
+      check(result.error, $sformatf("write without strobes to %s accepted", regs[index].name));
+    end
+
+    // a walking one through the monitor status, every field read at its place
+    mon_directed = 1'b1;
+    for (int bit_index = 0; bit_index <= $bits(mon_status_t); bit_index++) begin
+      logic [$bits(mon_status_t)-1:0] walk;
+      walk = '0;
+      if (bit_index < $bits(mon_status_t)) walk[bit_index] = 1'b1;
+      else walk = '1;
+      mon_pattern = mon_status_t'(walk);
+      repeat (2) tick();
+      read_reg(regs[RegMonStatus].offset, result);
+      read_reg(regs[RegMonEvents].offset, result);
+      read_reg(regs[RegMonAlarms].offset, result);
+      read_reg(regs[20].offset, result);
+    end
+
+    // spot values against the table, independent of the model
+    mon_pattern = '0;
+    mon_pattern.imp_flag = 1'b1;
+    mon_pattern.los = 1'b1;
+    mon_pattern.mse_alarm = 4'b1001;
+    mon_pattern.bad_windows = 4'd13;
+    mon_pattern.impulses = 16'h1234;
+    mon_pattern.prop_runs = 16'hFEDC;
+    mon_pattern.link_fails = 16'h0007;
+    mon_pattern.mse_alarms = 16'h8001;
+    mon_pattern.path_breaks = 16'h4321;
+    repeat (2) tick();
+    expect_read(regs[RegMonStatus].offset, 32'h0000_D911, "MON_STATUS spot value");
+    expect_read(regs[RegMonEvents].offset, 32'hFEDC_1234, "MON_EVENTS spot value");
+    expect_read(regs[RegMonAlarms].offset, 32'h8001_0007, "MON_ALARMS spot value");
+    expect_read(regs[20].offset, 32'h0000_4321, "PATH_BREAKS spot value");
+    mon_pattern = '0;
+    mon_pattern.hold = 1'b1;
+    mon_pattern.rearmed = 1'b1;
+    mon_pattern.armed = 1'b1;
+    repeat (2) tick();
+    expect_read(regs[RegMonStatus].offset, 32'h0000_000E, "MON_STATUS spot value");
+    mon_directed = 1'b0;
+
+    // status refused while the core reset is asserted, configuration kept and loaded at release
+    write_reg(regs[RegMonCfg].offset, 32'h1A5B_2C3D, result);
+    write_reg(regs[RegMonThresh].offset, 32'h0000_BEEF, result);
+    write_reg(16'h008, 32'h1, result);
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    repeat (4) tick();
+    for (int index = RegMonStatus; index <= RegMonAlarms; index++) begin
+      read_reg(regs[index].offset, result);
+      check(result.error && result.rdata == 0, $sformatf("%s during core reset", regs[index].name));
+    end
+    expect_read(regs[RegMonCfg].offset, 32'h1A5B_2C3D, "MON_CFG shadow during core reset");
+    expect_read(regs[RegMonThresh].offset, 32'h0000_BEEF, "MON_THRESH shadow during core reset");
+    expect_active(RegMonCfg, regs[RegMonCfg].reset, "MON_CFG in the core reset");
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    settle();
+    expect_active(RegMonCfg, 32'h1A5B_2C3D, "loaded at release");
+    expect_active(RegMonThresh, 32'h0000_BEEF, "loaded at release");
+    check(
+        ctrl.mon.imp_level == 8'h3D && ctrl.mon.imp_count == 6'h2C &&
+              ctrl.mon.imp_length == 8'h5B && ctrl.mon.prop_run == 4'hA && ctrl.mon.imp_en,
+        "MON_CFG fields in the active set");
+
+    write_reg(regs[RegMonCfg].offset, regs[RegMonCfg].reset, result);
+    write_reg(regs[RegMonThresh].offset, regs[RegMonThresh].reset, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the monitor reset values");
+    tick();
+    expect_active(RegMonCfg, 32'h1860_0830, "monitor reset values");
+    expect_active(RegMonThresh, 32'h0000_0800, "monitor reset values");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic with resets of each domain alone
   // ---------------------------------------------------------------------------
@@ -1727,16 +2112,18 @@ module tb_jj_regs;
     end else if (op < 38) begin
       addr  = 16'h0008;
       write = ($urandom % 8 != 0);
-      case ($urandom % 8)
+      case ($urandom % 10)
         0: data = 32'($urandom);
         1: data = 32'h2;
         2: data = 32'h3;
+        3: data = 32'h4;
+        4: data = 32'h7;
         default: data = 32'h1;
       endcase
     end else if (op < 44) begin
       addr  = 16'h0010;
       write = 1;
-      data  = 32'($urandom % 32);
+      data  = 32'($urandom % 256);
     end else begin
       int kind, pair, tap;
       kind = ($urandom % 8 == 0) ? 5 + $urandom % 3 : $urandom % 5;
@@ -1840,16 +2227,18 @@ module tb_jj_regs;
     test_uncommitted();
     test_adapt_registers();
     test_link_registers();
+    test_monitor_registers();
     test_link_irq();
     test_irq_blocked_at_core_reset();
     test_retrain();
+    test_clear();
     for (int delay = 0; delay < 7; delay++) begin
       test_core_abort(0, delay);
       test_core_abort(1, delay);
     end
     for (int delay = 0; delay < 5; delay++) test_apb_abort(delay);
-    for (int access = 0; access < 10; access ++) test_first_after_core(access);
-    for (int access = 0; access < 6; access ++) test_first_after_apb(access);
+    for (int access = 0; access < 14; access ++) test_first_after_core(access);
+    for (int access = 0; access < 7; access ++) test_first_after_apb(access);
     test_commit_at_warn();
     random_traffic(NumRandom);
     compare_storage();
@@ -1864,11 +2253,17 @@ module tb_jj_regs;
              cover_auto_change);
     $display("coverage: retrain requests %0d, refused %0d, link event collisions %0d",
              cover_retrain, cover_retrain_refused, cover_link_collision);
+    $display("coverage: clear requests %0d, refused %0d, blocked %0d, with commit %0d",
+             cover_clear, cover_clear_refused, cover_clear_blocked, cover_clear_with_commit);
+    $display("coverage: clear with retrain %0d, monitor event collisions %0d",
+             cover_clear_with_retrain, cover_monitor_collision);
     check(
         cover_w1c_collision > 0 && cover_core_abort > 0 && cover_apb_abort > 0 &&
           cover_hold > 0 && u_ffe_model.rogues > 0 && core_pulses > 0 && apb_pulses > 0 &&
           cover_trellis_change > 0 && cover_auto_change > 0 && cover_retrain > 0 &&
-          cover_retrain_refused > 0 && cover_link_collision > 0,
+          cover_retrain_refused > 0 && cover_link_collision > 0 && cover_clear > 0 &&
+          cover_clear_refused > 0 && cover_clear_blocked > 0 && cover_clear_with_commit > 0 &&
+          cover_clear_with_retrain > 0 && cover_monitor_collision > 0,
         "a required case was never reached");
     if (errors != 0) $fatal(1, "FAIL: %0d errors in %0d checks", errors, checks);
     $display("PASS: %0d checks, %0d clocks", checks, cycle);
