@@ -228,8 +228,8 @@ rx_symbol for index k                       c0 + k + L
 ==========================================  =================
 
 L is 30 (EDGE) or 38 (REACH). Status words and counters (``OVL_FLAGS`` and every counter of section
-9.3) are cleared by the core reset, and the counters also by ``COMMIT.clear`` (section 9.3), so a stop
-leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
+9.3) are cleared by the core reset, and the counters that section 9.3 lists for ``COMMIT.clear`` also by
+that write, so a stop leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
 and 16 otherwise. The configuration must not change while the path runs if a bit-exact
 comparison is made, with the one exception of the phase override.
 
