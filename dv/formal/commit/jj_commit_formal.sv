@@ -11,11 +11,11 @@ module jj_commit_formal
     input logic                apb_request,
     input logic [ApbDataW-1:0] write_data,
     input logic [ApbDataW-1:0] write_mask,
-    input logic [        27:0] write_select,
+    input logic [        29:0] write_select,
     input logic                commit
 );
 
-  localparam int NumShadow = 28;
+  localparam int NumShadow = 30;
 
   // ---------------------------------------------------------------------------
   // Reset inputs and synchronizer model
@@ -75,7 +75,7 @@ module jj_commit_formal
   logic                                         trellis_en_next;
   logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
   logic                                         cfg_hold;
-  logic     [               27:0]               write_enable;
+  logic     [               29:0]               write_enable;
 
   assign write_enable = shadow_loaded ? write_select : '0;
 
@@ -110,6 +110,8 @@ module jj_commit_formal
       .write_thresh1   (write_enable[25]),
       .write_seq_agc   (write_enable[26]),
       .write_deskew_cfg(write_enable[27]),
+      .write_mon_cfg   (write_enable[28]),
+      .write_mon_thresh(write_enable[29]),
       .commit          (commit && shadow_loaded),
       .ctrl_word       (shadow_word[0]),
       .align_word      (shadow_word[1]),
@@ -134,6 +136,8 @@ module jj_commit_formal
       .thresh1_word    (shadow_word[25]),
       .seq_agc_word    (shadow_word[26]),
       .deskew_cfg_word (shadow_word[27]),
+      .mon_cfg_word    (shadow_word[28]),
+      .mon_thresh_word (shadow_word[29]),
       .uncommitted     (uncommitted),
       .shadow_loaded   (shadow_loaded),
       .hold_status     (hold_status),
@@ -216,6 +220,15 @@ module jj_commit_formal
     active_word[25] = {ctrl.seq.signal_level, ctrl.seq.mse_retrain};
     active_word[26][9:0] = ctrl.seq.agc_master_target;
     active_word[27][15:0] = {ctrl.deskew.min_corr, 4'b0, ctrl.deskew.win_log2};
+    active_word[28][28:0] = {
+      ctrl.mon.imp_en,
+      ctrl.mon.prop_run,
+      ctrl.mon.imp_length,
+      2'b0,
+      ctrl.mon.imp_count,
+      ctrl.mon.imp_level
+    };
+    active_word[29][15:0] = ctrl.mon.mse_alarm;
   end
 
   function automatic logic [ApbDataW-1:0] reset_word(int index);
@@ -243,6 +256,8 @@ module jj_commit_formal
       25:      return 32'h0666_1000;
       26:      return 32'h0000_0040;
       27:      return 32'h0000_4008;
+      28:      return 32'h1860_0830;
+      29:      return 32'h0000_0800;
       default: return 32'h0;
     endcase
   endfunction
