@@ -17,5 +17,5 @@ lint_off -rule SYNCASYNCNET -file "*rtl/wrap/jj_reset_sync.sv"
 // the adaptation command carries the fields of every class, and the cancellers use their own
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fir/jj_canceller.sv" -match "*adapt_cmd*"
 
-// the sequencer takes the whole sequencer struct, whose window size and AGC target serve the estimator and front end
+// the sequencer takes the whole sequencer struct, whose window size, AGC target and link-fail fields serve the monitor and front end
 lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/jj_seq.sv" -match "*'cfg'*"

@@ -16,6 +16,7 @@ module jj_seq
     input  seq_cfg_t                                  cfg,
     input  logic                                      retrain_req,
     input  logic                                      link_fail,
+    input  logic                                      count_clear,
     input  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code,
     input  logic                                      overload_event,
     input  logic       [ NumPairs-1:0]                ovl_flags,
@@ -155,26 +156,20 @@ module jj_seq
   logic est_shown;
   logic est_valid;
   logic sig_present;
-  logic sig_lost;
   logic mse_timing_ok;
   logic mse_reference_ok;
-  logic mse_high;
 
   assign est_new   = est_done && phase_count != '0;
   assign est_valid = est_shown || est_new;
 
   always_comb begin
     sig_present      = 1'b1;
-    sig_lost         = 1'b1;
     mse_timing_ok    = 1'b1;
     mse_reference_ok = 1'b1;
-    mse_high         = 1'b0;
     for (int pair = 0; pair < NumPairs; pair++) begin
       sig_present      = sig_present && sig[pair] >= cfg.signal_level;
-      sig_lost         = sig_lost && sig[pair] < cfg.signal_level;
       mse_timing_ok    = mse_timing_ok && mse[pair] < cfg.mse_timing;
       mse_reference_ok = mse_reference_ok && mse[pair] < cfg.mse_reference;
-      mse_high         = mse_high || mse[pair] > cfg.mse_retrain;
     end
   end
 
@@ -318,31 +313,6 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Link fail in the trellis phase
-  // ---------------------------------------------------------------------------
-
-  logic [PersistW-1:0] bad_count;
-  logic [PersistW-1:0] bad_total;
-  logic [PersistW-1:0] bad_needed;
-  logic                window_bad;
-  logic                link_fail_rule;
-
-  assign window_bad = mse_high || sig_lost;
-  assign bad_total = bad_count + 1'b1;
-  assign bad_needed = (cfg.retrain_windows == '0) ? PersistW'(1) : PersistW'(cfg.retrain_windows);
-  assign link_fail_rule = state == StateTrellis && est_new && window_bad && bad_total >= bad_needed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bad_count <= '0;
-    end else if (phase_move) begin
-      bad_count <= '0;
-    end else if (est_new) begin
-      bad_count <= window_bad ? bad_total : '0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Phase exits and next state
   // ---------------------------------------------------------------------------
 
@@ -356,8 +326,7 @@ module jj_seq
 
   assign stop_request = !enable || master != master_start;
   assign fail_now = attempt_expired || phase_expired || ovl_fail_floor || ovl_fail_steps;
-  assign retrain_now = running
-      && (retrain_req || (state == StateTrellis && (link_fail || link_fail_rule)));
+  assign retrain_now = running && (retrain_req || (state == StateTrellis && link_fail));
   assign dwell_done = cfg.echo_dwell == '0 || phase_count >= unit_last(cfg.echo_dwell);
 
   always_comb begin
@@ -509,6 +478,12 @@ module jj_seq
       if (fail_move && fail_count != '1) fail_count <= fail_count + 1'b1;
       if (retrain_move && retrain_count != '1) retrain_count <= retrain_count + 1'b1;
 
+      // a clear counts the move of its own clock
+      if (count_clear) begin
+        fail_count    <= CounterW'(fail_move);
+        retrain_count <= CounterW'(retrain_move);
+      end
+
       if (attempt_start && state == StateIdle) begin
         attempts <= 8'd1;
       end else if (attempt_start && attempts != '1) begin
@@ -623,6 +598,10 @@ module jj_seq
 
   fail_only_in_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == StateHoldoff);
+
+  clear_leaves_one_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_clear |=> fail_count <= CounterW'(1) && retrain_count <= CounterW'(1));
 
   trellis_only_from_decision :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -50,6 +50,7 @@ module tb_jj_seq;
   seq_cfg_t                                  cfg;
   logic                                      retrain_req = 1'b0;
   logic                                      link_fail = 1'b0;
+  logic                                      count_clear = 1'b0;
   logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code;
   logic                                      overload_event = 1'b0;
   logic       [ NumPairs-1:0]                ovl_flags = '0;
@@ -86,6 +87,7 @@ module tb_jj_seq;
       .cfg           (cfg),
       .retrain_req   (retrain_req),
       .link_fail     (link_fail),
+      .count_clear   (count_clear),
       .gain_code     (gain_code),
       .overload_event(overload_event),
       .ovl_flags     (ovl_flags),
@@ -147,7 +149,6 @@ module tb_jj_seq;
   int     ref_persist;
   int     ref_steps;
   longint ref_ovl_settle;
-  int     ref_bad_windows;
   bit     ref_fail;
   int     ref_fail_code;
   int     ref_attempts;
@@ -188,7 +189,6 @@ module tb_jj_seq;
     ref_persist       = 0;
     ref_steps         = 0;
     ref_ovl_settle    = 0;
-    ref_bad_windows   = 0;
     ref_fail          = 0;
     ref_fail_code     = 0;
     ref_attempts      = 0;
@@ -214,10 +214,8 @@ module tb_jj_seq;
     bit         window_new;
     bit         est_shown;
     bit         all_sig;
-    bit         no_sig;
     bit         timing_ok;
     bit         reference_ok;
-    bit         high_mse;
     bit         codes_changed = 0;
     bit         hit = 0;
     bit         exit_phase = 0;
@@ -232,16 +230,12 @@ module tb_jj_seq;
     window_new = est_done && ref_n >= 1;
     est_shown = ref_est_seen || window_new;
     all_sig = 1;
-    no_sig = 1;
     timing_ok = 1;
     reference_ok = 1;
-    high_mse = 0;
     for (int pair = 0; pair < NumPairs; pair++) begin
       if (int'(sig[pair]) < SignalLevel) all_sig = 0;
-      if (int'(sig[pair]) >= SignalLevel) no_sig = 0;
       if (int'(mse[pair]) >= MseTiming) timing_ok = 0;
       if (int'(mse[pair]) >= MseReference) reference_ok = 0;
-      if (int'(mse[pair]) > MseRetrain) high_mse = 1;
       if (int'(gain_code[pair]) != ref_gain_prev[pair]) codes_changed = 1;
       if (int'($signed(slicer_input[pair])) >= DataLevel) hit = 1;
       if (int'($signed(slicer_input[pair])) <= -DataLevel) hit = 1;
@@ -281,12 +275,6 @@ module tb_jj_seq;
       if (code == 0) begin
         retrain = retrain_req;
         if (ref_state == Trellis && link_fail) retrain = 1;
-        if (ref_state == Trellis && window_new && (high_mse || no_sig)
-            && ref_bad_windows + 1 >= one_if_zero(
-                cfg.retrain_windows
-            )) begin
-          retrain = 1;
-        end
       end
       case (ref_state)
         Gain: begin
@@ -374,6 +362,10 @@ module tb_jj_seq;
     ref_link_up = next == Trellis && ref_state != Trellis;
     ref_link_down = ref_state == Trellis && next != Trellis;
     ref_fail_event = in_phase && code != 0 && !to_idle;
+    if (count_clear) begin
+      ref_fail_count = 0;
+      ref_retrain_count = 0;
+    end
     if (ref_fail_event) begin
       ref_fail = 1;
       ref_fail_code = code;
@@ -396,10 +388,6 @@ module tb_jj_seq;
     ref_settle = settle_now;
     ref_data   = data_now;
     for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = int'(gain_code[pair]);
-
-    if (ref_state == Trellis && window_new) begin
-      ref_bad_windows = (high_mse || no_sig) ? ref_bad_windows + 1 : 0;
-    end
 
     // overload persistence counts only outside the gain phase and the settle
     if (ref_state >= Echo && ref_state <= Trellis && ref_ovl_settle == 0) begin
@@ -428,7 +416,6 @@ module tb_jj_seq;
       ref_n = 0;
       ref_est_seen = 0;
       ref_applied = 0;
-      ref_bad_windows = 0;
       ref_data = 0;
     end else begin
       ref_n++;
@@ -700,6 +687,7 @@ module tb_jj_seq;
     enable = 1'b0;
     retrain_req = 1'b0;
     link_fail = 1'b0;
+    count_clear = 1'b0;
     reference_reset();
     environment_reset();
     default_knobs();
@@ -743,6 +731,12 @@ module tb_jj_seq;
         return;
       end
     end
+  endtask
+
+  task automatic pulse_clear();
+    count_clear = 1'b1;
+    next_clock();
+    count_clear = 1'b0;
   endtask
 
   task automatic pulse_retrain();
@@ -809,31 +803,14 @@ module tb_jj_seq;
     walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
     expect_equal("slave timing hold", seq_ctrl.timing_hold, 1);
 
-    // link fail by high MSE after retrain_windows windows
+    // bad windows alone never retrain, the monitor decides link fail
     retrains = int'(retrain_count);
-    env_trellis_mode = 1;
-    phase_length(length);
-    expect_equal("retrain on MSE", retrain_count, retrains + 1);
-    if (length < (cfg.retrain_windows - 1) * (EstWindow + 1) || length > (cfg.retrain_windows + 1)
-        * (EstWindow + 1)) begin
-      report("trellis time before the MSE retrain", length, cfg.retrain_windows * (EstWindow + 1));
+    for (int mode = 1; mode <= 3; mode++) begin
+      env_trellis_mode = mode;
+      clocks(3 * cfg.retrain_windows * (EstWindow + 1));
+      expect_equal($sformatf("trellis kept in window mode %0d", mode), phase, Trellis);
     end
-    env_trellis_mode = 0;
-    wait_phase(Trellis, limit_clocks);
-
-    // loss of signal on every pair
-    retrains = int'(retrain_count);
-    env_trellis_mode = 2;
-    phase_length(length);
-    expect_equal("retrain on loss of signal", retrain_count, retrains + 1);
-    env_trellis_mode = 0;
-    wait_phase(Trellis, limit_clocks);
-
-    // windows that alternate never make two in a row
-    retrains = int'(retrain_count);
-    env_trellis_mode = 3;
-    clocks(12 * EstWindow);
-    expect_equal("alternating windows keep the link", phase, Trellis);
+    expect_equal("no retrain on bad windows", retrain_count, retrains);
     env_trellis_mode = 0;
 
     // monitor link fail
@@ -1026,6 +1003,45 @@ module tb_jj_seq;
     base_config();
   endtask
 
+  // a clear empties both counts, and a move of the same clock counts after it
+  task automatic counter_clears();
+    int guard;
+    if (fail_count == '0 || retrain_count == '0) report("counts to clear", 0, 1);
+    pulse_clear();
+    expect_equal("failures after clear", fail_count, 0);
+    expect_equal("retrains after clear", retrain_count, 0);
+
+    // retrain request and clear in one clock
+    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    retrain_req = 1'b1;
+    count_clear = 1'b1;
+    next_clock();
+    retrain_req = 1'b0;
+    count_clear = 1'b0;
+    expect_equal("retrain counted after its clear", retrain_count, 1);
+    expect_equal("failures cleared with it", fail_count, 0);
+    go_idle();
+
+    // clear held through a gain timeout, the failure reads 1 for one clock
+    cfg.timeout_gain = 8'd2;
+    env_gain_moves = -1;
+    master = 1'b0;
+    enable = 1'b1;
+    count_clear = 1'b1;
+    guard = 0;
+    while (!fail_event && guard < 8 * Unit) begin
+      next_clock();
+      guard++;
+    end
+    expect_equal("failure event under a clear", fail_event, 1);
+    expect_equal("failure counted after its clear", fail_count, 1);
+    next_clock();
+    expect_equal("failure cleared in the next clock", fail_count, 0);
+    count_clear = 1'b0;
+    go_idle();
+    base_config();
+  endtask
+
   // fast failing attempts until the attempt count saturates
   task automatic attempt_saturation();
     cfg.attempt_limit = 16'd1;
@@ -1068,7 +1084,8 @@ module tb_jj_seq;
       if ($urandom_range(0, 999) == 0) master = !master;
       if ($urandom_range(0, 299) == 0) retrain_req = 1'b1;
       else retrain_req = 1'b0;
-      link_fail = $urandom_range(0, 499) == 0;
+      link_fail   = $urandom_range(0, 499) == 0;
+      count_clear = $urandom_range(0, 399) == 0;
       if ($urandom_range(0, 99) == 0) env_ovl_windows = $urandom_range(0, 4);
       if ($urandom_range(0, 99) == 0) env_ovl_pairs = 4'($urandom_range(0, 15));
       if ($urandom_range(0, 99) == 0) env_good[$urandom_range(1, 7)] = $urandom_range(0, 3) != 0;
@@ -1082,6 +1099,7 @@ module tb_jj_seq;
     end
     retrain_req = 1'b0;
     link_fail   = 1'b0;
+    count_clear = 1'b0;
     go_idle();
   endtask
 
@@ -1106,6 +1124,7 @@ module tb_jj_seq;
     timeouts();
     overload_cases();
     stops_and_restarts();
+    counter_clears();
     attempt_saturation();
 
     // every failure code and event must have been seen
