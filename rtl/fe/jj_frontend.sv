@@ -11,6 +11,8 @@ module jj_frontend
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   run,
+    input  logic                                   hold,
+    input  logic                                   count_clear,
     // verilator lint_off UNUSEDSIGNAL
     input  jj_ctrl_t                               ctrl,
     // verilator lint_on UNUSEDSIGNAL
@@ -95,6 +97,7 @@ module jj_frontend
   // Per-pair loops
   // ---------------------------------------------------------------------------
 
+  logic [NumPairs-1:0] over_count;
   logic [NumPairs-1:0] over;
   logic [NumPairs-1:0] overload_hit;
 
@@ -123,7 +126,7 @@ module jj_frontend
         .thresh    (ctrl.ovl_thresh),
         .sample    (sample_q[pair]),
         .window_end(ovl_window_end),
-        .over      (over[pair])
+        .over      (over_count[pair])
     );
 
     jj_agc #(
@@ -149,6 +152,27 @@ module jj_frontend
         .overload  (overload_hit[pair]),
         .gain_code (pga_gain[pair])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Impulse hold over an overload window
+  // ---------------------------------------------------------------------------
+
+  // set by a hold in any clock that counts a sample of the window
+  logic ovl_held;
+  logic ovl_held_now;
+
+  assign ovl_held_now = ovl_held || (sample_valid && hold);
+  assign over         = ovl_held_now ? '0 : over_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovl_held <= 1'b0;
+    end else if (!run || ovl_window_end) begin
+      ovl_held <= 1'b0;
+    end else begin
+      ovl_held <= ovl_held_now;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -182,6 +206,11 @@ module jj_frontend
       if (any_over && ovl_events != '1) begin
         ovl_events <= ovl_events + 1'b1;
       end
+
+      // a clear counts the event of its own clock
+      if (count_clear) begin
+        ovl_events <= CounterW'(any_over);
+      end
     end
   end
 
@@ -194,14 +223,24 @@ module jj_frontend
   assert property (@(posedge clk) disable iff (!rst_n) overload_event |=> !overload_event);
 
   events_never_decrease :
-  assert property (@(posedge clk) disable iff (!rst_n) ovl_events >= $past(ovl_events));
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      count_clear
+  ) |-> ovl_events >= $past(
+      ovl_events
+  ));
 
   event_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) overload_event && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) overload_event && !$past(
+      count_clear
+  ) && $past(
       ovl_events
   ) != '1 |-> ovl_events == $past(
       ovl_events
   ) + 1'b1);
+
+  held_window_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ovl_window_end && ovl_held_now |=> !overload_event && ovl_flags == '0);
 
   stopped_output_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(run) |-> x == '0);

@@ -23,6 +23,8 @@ module tb_frontend;
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'b0;
   logic                                   run = 1'b0;
+  logic                                   hold = 1'b0;
+  logic                                   count_clear = 1'b0;
   jj_ctrl_t                               ctrl = '0;
   dc_cmd_t                                dc_cmd = '0;
   logic     [NumPairs-1:0]                gain_down = '0;
@@ -40,6 +42,8 @@ module tb_frontend;
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
+      .hold          (hold),
+      .count_clear   (count_clear),
       .ctrl          (ctrl),
       .dc_cmd        (dc_cmd),
       .gain_down     (gain_down),
@@ -94,6 +98,8 @@ module tb_frontend;
 
   typedef struct {
     bit                                run;
+    bit                                hold;
+    bit                                count_clear;
     longint                            start;
     jj_ctrl_t                          ctrl;
     dc_cmd_t                           dc_cmd;
@@ -114,6 +120,7 @@ module tb_frontend;
   bit            model_flags                 [    NumPairs];
   longint        model_events;
   bit            window_over                 [    NumPairs];
+  bit            model_held;
   bit            ovl_end_now;
   longint        x_now                       [    NumPairs];
 
@@ -138,6 +145,10 @@ module tb_frontend;
   int            seen_gain_down_floor = 0;
   int            seen_gain_down_override = 0;
   int            seen_gain_down_stopped = 0;
+  int            seen_held_over = 0;
+  int            seen_held_end = 0;
+  int            seen_clear = 0;
+  int            seen_clear_event = 0;
 
   task automatic model_reset_all();
     for (int p = 0; p < NumPairs; p++) begin
@@ -149,6 +160,7 @@ module tb_frontend;
       expect_gain[p] = 16;
     end
     model_events = 0;
+    model_held   = 1'b0;
   endtask
 
   // One step per clock. Sample k = c - start - 2 is finished in this clock:
@@ -160,7 +172,14 @@ module tb_frontend;
     ovl_end_now = 1'b0;
     k = -1;
 
+    // the counter of this clock was cleared at the edge that ended the clock before
+    if (prev1.count_clear) begin
+      model_events = 0;
+      seen_clear++;
+    end
+
     if (!prev1.run) begin
+      model_held = 1'b0;
       for (int p = 0; p < NumPairs; p++) begin
         model_dc[p]    = 0;
         model_count[p] = 0;
@@ -177,6 +196,8 @@ module tb_frontend;
       if (k >= 0) begin
         any_over = 1'b0;
         ovl_end_now = window_ends(k, int'(prev1.ctrl.ovl_win_log2));
+        // sample k was counted in the clock before
+        if (prev1.hold) model_held = 1'b1;
         for (int p = 0; p < NumPairs; p++) begin
           longint a = adc_value(prev2.adc[p]);
           longint error = longint'($signed(prev2.error[p]));
@@ -201,14 +222,23 @@ module tb_frontend;
           if (ovl_end_now) begin
             window_over[p] = prev1.ctrl.ovl_thresh != 0
                 && model_count[p] >= longint'(prev1.ctrl.ovl_thresh);
+            if (window_over[p] && model_held) begin
+              window_over[p] = 1'b0;
+              seen_held_over++;
+            end
             model_flags[p] = window_over[p];
             model_count[p] = 0;
             if (window_over[p]) any_over = 1'b1;
           end
         end
+        if (ovl_end_now) begin
+          if (model_held) seen_held_end++;
+          model_held = 1'b0;
+        end
         if (any_over) begin
           expect_event = 1'b1;
           seen_event++;
+          if (prev1.count_clear) seen_clear_event++;
           if (model_events < 65535) model_events++;
         end
       end
@@ -310,6 +340,10 @@ module tb_frontend;
   int dc_enable_rate = 75;
   int dc_shift_max = 0;
   int gain_down_rate = 0;
+  int hold_rate = 0;
+  int hold_length = 0;
+  int hold_left = 0;
+  int clear_rate = 0;
 
   function automatic jj_ctrl_t random_config();
     jj_ctrl_t config_word;
@@ -364,12 +398,21 @@ module tb_frontend;
     for (int p = 0; p < NumPairs; p++) begin
       gain_down[p] = !ctrl.agc_en && $urandom_range(0, 99) < gain_down_rate;
     end
+    // impulse holds come in bursts of up to hold_length clocks
+    if (hold_left == 0 && hold_rate != 0 && $urandom_range(0, 999) < hold_rate) begin
+      hold_left = $urandom_range(1, hold_length);
+    end
+    hold = hold_left != 0;
+    if (hold_left != 0) hold_left--;
+    count_clear = clear_rate != 0 && $urandom_range(0, 999) < clear_rate;
     for (int p = 0; p < NumPairs; p++) begin
       adc_sample[p] = random_sample();
       if (run && cycle - segment_start < 9 && !random_inputs) dc_error[p] = '0;
       else dc_error[p] = random_error();
     end
     now.run = run;
+    now.hold = hold;
+    now.count_clear = count_clear;
     now.start = segment_start;
     now.ctrl = ctrl;
     now.dc_cmd = dc_cmd;
@@ -398,9 +441,19 @@ module tb_frontend;
     clock_record_t idle;
     @(negedge clk);
     rst_n = 1'b0;
-    run   = 1'b0;
-    ctrl  = '0;
-    idle  = '{run: 1'b0, start: -1, ctrl: '0, dc_cmd: '0, gain_down: '0, adc: '0, error: '0};
+    run = 1'b0;
+    ctrl = '0;
+    idle = '{
+        run: 1'b0,
+        hold: 1'b0,
+        count_clear: 1'b0,
+        start: -1,
+        ctrl: '0,
+        dc_cmd: '0,
+        gain_down: '0,
+        adc: '0,
+        error: '0
+    };
     for (int i = 0; i < HistoryDepth; i++) history[i] = idle;
     model_reset_all();
     repeat (3) @(posedge clk);
@@ -429,11 +482,25 @@ module tb_frontend;
       dc_enable_rate = ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(50, 100);
       dc_shift_max = ($urandom_range(0, 2) == 0) ? 0 : 15;
       gain_down_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 5);
+      hold_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 20);
+      hold_length = ($urandom_range(0, 1) == 0) ? 4 : 112;
+      clear_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 10);
       run_segment($urandom_range(1, 2500), config_word, $urandom_range(1, 12));
       if (segment == 60) core_reset();
     end
 
+    // an event in every window and frequent clears, so clears meet events
+    config_word              = random_config();
+    config_word.ovl_thresh   = 16'd1;
+    config_word.ovl_win_log2 = 4'd0;
+    clip_rate                = 100;
+    hold_rate                = 0;
+    clear_rate               = 200;
+    run_segment(4000, config_word, 5);
+
     // DC estimate driven into saturation, x clips
+    hold_rate               = 0;
+    clear_rate              = 0;
     config_word             = random_config();
     config_word.dc_en       = 1'b1;
     config_word.dc_step     = 8'd255;
@@ -463,10 +530,13 @@ module tb_frontend;
              seen_dc_hold);
     $display("coverage: gain down %0d at 0 %0d, under override %0d, while stopped %0d",
              seen_gain_down, seen_gain_down_floor, seen_gain_down_override, seen_gain_down_stopped);
+    $display("coverage: held windows %0d, flags held %0d, clears %0d, clears with event %0d",
+             seen_held_end, seen_held_over, seen_clear, seen_clear_event);
     if (seen_attack == 0 || seen_step_down == 0 || seen_step_up == 0 || seen_event == 0
         || seen_x_clip == 0 || seen_dc_clip == 0 || seen_dc_shift == 0 || seen_dc_hold == 0 || seen_override == 0 || seen_release == 0
         || ovl_events != 16'hFFFF || seen_gain_down == 0 || seen_gain_down_floor == 0
-        || seen_gain_down_override == 0 || seen_gain_down_stopped == 0) begin
+        || seen_gain_down_override == 0 || seen_gain_down_stopped == 0 || seen_held_end == 0
+        || seen_held_over == 0 || seen_clear == 0 || seen_clear_event == 0) begin
       $display("FAIL: stimulus missed a case");
       errors++;
     end
