@@ -12,6 +12,7 @@ module jj_adapt
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  logic                                             run,
+    input  logic                                             hold,
     // verilator lint_off UNUSEDSIGNAL
     input  jj_ctrl_t                                         ctrl,
     // verilator lint_on UNUSEDSIGNAL
@@ -137,7 +138,7 @@ module jj_adapt
 
     for (int c = 0; c < NumLaneClasses; c++) begin
       command_next.enable[c] = active_next && ctrl.adapt_en[c] && !ctrl.freeze[FreezeOfClass[c]]
-                               && reference_ready;
+                               && !hold && reference_ready;
       command_next.step[c] = ctrl.step_sched[c][stage];
       command_next.leak[c] = ctrl.leak[c];
     end
@@ -160,7 +161,7 @@ module jj_adapt
   // DC restore, controls of this clock
   // ---------------------------------------------------------------------------
 
-  assign dc_cmd.enable = run && ctrl.dc_en && !ctrl.freeze[FreezeDc] && reference_ready;
+  assign dc_cmd.enable = run && ctrl.dc_en && !ctrl.freeze[FreezeDc] && !hold && reference_ready;
   assign dc_cmd.shift = ctrl.step_sched[AdaptDc][stage];
 
   // ---------------------------------------------------------------------------
@@ -205,6 +206,12 @@ module jj_adapt
 
   dwell_restarted :
   assert property (@(posedge clk) disable iff (!rst_n) dwell_restart |=> dwell == '0);
+
+  held_command_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=> adapt_cmd.enable == '0);
+
+  held_dc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !dc_cmd.enable);
 
   never_presets :
   assert property (@(posedge clk) disable iff (!rst_n) !adapt_cmd.preset);

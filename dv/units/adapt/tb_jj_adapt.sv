@@ -33,6 +33,7 @@ module tb_jj_adapt;
   logic                               clk = 1'b0;
   logic                               rst_n = 1'b0;
   logic                               run = 1'b0;
+  logic                               hold = 1'b0;
   jj_ctrl_t                           ctrl;
   logic                               dwell_restart = 1'b0;
   logic                               ref_locked = 1'b0;
@@ -48,6 +49,7 @@ module tb_jj_adapt;
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (run),
+      .hold         (hold),
       .ctrl         (ctrl),
       .dwell_restart(dwell_restart),
       .ref_locked   (ref_locked),
@@ -66,6 +68,7 @@ module tb_jj_adapt;
   jj_ctrl_t previous_ctrl;
   logic     previous_locked = 1'b0;
   logic     previous_run = 1'b0;
+  logic     previous_hold = 1'b0;
   logic     previous_restart = 1'b0;
   int       previous_stage = 0;
   int       previous_dwell = 0;
@@ -106,6 +109,8 @@ module tb_jj_adapt;
   int seen_dc_lock_gate = 0;
   int seen_stop_after_run = 0;
   int seen_dwell_restart = 0;
+  int seen_hold_gate = 0;
+  int seen_dc_hold_gate = 0;
 
   task automatic mismatch(string what, longint got, longint expected);
     errors++;
@@ -170,7 +175,8 @@ module tb_jj_adapt;
       end
       for (int c = 0; c < Classes; c++) begin
         bit frozen = previous_ctrl.freeze[FreezeBit[c]];
-        bit expected_enable = active && previous_ctrl.adapt_en[c] && !frozen && reference_ok;
+        bit expected_enable = active && previous_ctrl.adapt_en[c] && !frozen && !previous_hold
+            && reference_ok;
         int expected_step = int'(previous_ctrl.step_sched[c][previous_stage]);
         if (adapt_cmd.enable[c] != expected_enable) begin
           mismatch($sformatf("enable of class %0d", c), adapt_cmd.enable[c], expected_enable);
@@ -184,23 +190,30 @@ module tb_jj_adapt;
         if (active && previous_ctrl.adapt_en[c] && frozen) seen_freeze_gate++;
         if (active && previous_ctrl.adapt_en[c] && !frozen && !reference_ok) seen_lock_gate++;
         if (active && !previous_ctrl.adapt_en[c]) seen_class_off++;
+        if (active && previous_ctrl.adapt_en[c] && !frozen && reference_ok && previous_hold) begin
+          seen_hold_gate++;
+        end
       end
     end
 
     // DC restore of this clock
     begin
       bit dc_reference_ok = ctrl.adapt_mode != ModeReference || ref_locked;
-      bit expected_dc = run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && dc_reference_ok;
+      bit expected_dc = run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && !hold && dc_reference_ok;
       int expected_shift = int'(ctrl.step_sched[DcClass][model_stage]);
       if (dc_cmd.enable != expected_dc) mismatch("DC enable", dc_cmd.enable, expected_dc);
       if (int'(dc_cmd.shift) != expected_shift) mismatch("DC shift", dc_cmd.shift, expected_shift);
       if (expected_dc) seen_dc_on++;
       if (run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && !dc_reference_ok) seen_dc_lock_gate++;
+      if (run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && dc_reference_ok && hold) begin
+        seen_dc_hold_gate++;
+      end
     end
 
     previous_ctrl   = ctrl;
     previous_locked = ref_locked;
     previous_run    = run;
+    previous_hold   = hold;
     previous_restart = dwell_restart;
     previous_stage  = model_stage;
     previous_dwell  = model_dwell;
@@ -214,6 +227,8 @@ module tb_jj_adapt;
   jj_ctrl_t ctrl_next;
   logic     locked_next = 1'b0;
   int       restart_rate = 0;
+  int       hold_rate = 0;
+  int       hold_left = 0;
 
   function automatic logic [EqW-1:0] random_error();
     int pick = $urandom_range(0, 9);
@@ -248,6 +263,10 @@ module tb_jj_adapt;
     ctrl = ctrl_next;
     ref_locked = locked_next;
     dwell_restart = $urandom_range(1, 1000) <= restart_rate;
+    // impulse holds come in bursts, also across a stop
+    if (hold_left == 0 && $urandom_range(1, 1000) <= hold_rate) hold_left = $urandom_range(1, 40);
+    hold = hold_left != 0;
+    if (hold_left != 0) hold_left--;
     for (int p = 0; p < NumPairs; p++) begin
       error[p] = '0;
       if (run_next && error_sample >= 0) begin
@@ -380,18 +399,22 @@ module tb_jj_adapt;
       ctrl_next = random_ctrl(ctrl_next);
       locked_next = 1'($urandom);
       restart_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 20);
+      hold_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 30);
       run_segment($urandom_range(1, 600), $urandom_range(0, 30), $urandom_range(0, 50));
       stop($urandom_range(1, 5));
     end
 
     restart_rate = 0;
+    hold_rate = 0;
+    hold_left = 0;
     dwell_saturation();
 
     $display("checks %0d stages %0d %0d %0d %0d", checks, seen_stage[0], seen_stage[1],
              seen_stage[2], seen_stage[3]);
     $display("gated by freeze %0d lock %0d class %0d, data-mode idle %0d, mode restarts %0d",
              seen_freeze_gate, seen_lock_gate, seen_class_off, seen_data_idle, seen_mode_restart);
-    $display("dwell restarts by request %0d", seen_dwell_restart);
+    $display("dwell restarts by request %0d, gated by hold %0d, DC gated by hold %0d",
+             seen_dwell_restart, seen_hold_gate, seen_dc_hold_gate);
     $display("holds %0d %0d %0d %0d, signs %0d %0d %0d, DC on %0d lock gate %0d, stops %0d",
              seen_hold[0], seen_hold[1], seen_hold[2], seen_hold[3], seen_sign[0], seen_sign[1],
              seen_sign[2], seen_dc_on, seen_dc_lock_gate, seen_stop_after_run);
@@ -400,7 +423,8 @@ module tb_jj_adapt;
     for (int i = 0; i < 3; i++) if (seen_sign[i] == 0) errors++;
     if (seen_freeze_gate == 0 || seen_lock_gate == 0 || seen_class_off == 0 || seen_data_idle == 0
         || seen_mode_restart == 0 || seen_dc_on == 0 || seen_dc_lock_gate == 0
-        || seen_stop_after_run == 0 || seen_dwell_restart == 0) begin
+        || seen_stop_after_run == 0 || seen_dwell_restart == 0 || seen_hold_gate == 0
+        || seen_dc_hold_gate == 0) begin
       errors++;
       $display("a rule was not exercised");
     end
