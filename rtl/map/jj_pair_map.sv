@@ -15,8 +15,10 @@ module jj_pair_map
     input  logic [NumPairs-1:0][    PairIdxW-1:0]                     map_phys,
     input  logic [NumPairs-1:0]                                       map_invert,
     input  logic [NumPairs-1:0][    CFG.eq_w-1:0]                     y,
+    input  logic [NumPairs-1:0][        SymW-1:0]                     tentative,
     input  logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post,
     output logic [NumPairs-1:0][    CFG.eq_w-1:0]                     y_logical,
+    output logic [NumPairs-1:0][        SymW-1:0]                     tent_logical,
     output logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_logical
 );
 
@@ -26,6 +28,12 @@ module jj_pair_map
 
   typedef logic [EqW-1:0] eq_t;
   typedef logic [CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_t;
+
+  // the tentative decision travels with its y
+  typedef struct packed {
+    eq_t  y;
+    sym_t tentative;
+  } lane_t;
 
   localparam eq_t EqMin = {1'b1, {(EqW - 1) {1'b0}}};
   localparam eq_t EqMax = {1'b0, {(EqW - 1) {1'b1}}};
@@ -38,16 +46,17 @@ module jj_pair_map
   // Deskew FIFOs
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][     SkewW-1:0] skew_q;
-  logic [NumPairs-1:0]                 restart;
-  logic [NumPairs-1:0]                 fifo_clear;
-  logic [NumPairs-1:0]                 fifo_push;
-  logic [NumPairs-1:0]                 fifo_pop;
-  eq_t  [NumPairs-1:0]                 fifo_head;
-  logic [NumPairs-1:0][FifoCountW-1:0] fifo_count;
-  logic [NumPairs-1:0]                 fifo_full;
-  logic [NumPairs-1:0]                 fifo_empty;
-  eq_t  [NumPairs-1:0]                 deskewed;
+  logic  [NumPairs-1:0][     SkewW-1:0] skew_q;
+  logic  [NumPairs-1:0]                 restart;
+  logic  [NumPairs-1:0]                 fifo_clear;
+  logic  [NumPairs-1:0]                 fifo_push;
+  logic  [NumPairs-1:0]                 fifo_pop;
+  lane_t [NumPairs-1:0]                 lane_in;
+  lane_t [NumPairs-1:0]                 fifo_head;
+  logic  [NumPairs-1:0][FifoCountW-1:0] fifo_count;
+  logic  [NumPairs-1:0]                 fifo_full;
+  logic  [NumPairs-1:0]                 fifo_empty;
+  lane_t [NumPairs-1:0]                 deskewed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,6 +67,8 @@ module jj_pair_map
   end
 
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_deskew
+    assign lane_in[pair] = '{y: y[pair], tentative: sym_t'(tentative[pair])};
+
     // A skew change restarts the FIFO in the clock it is first seen, so only
     // samples pushed from that clock on are delayed by the new skew.
     assign restart[pair] = skew[pair] != skew_q[pair];
@@ -67,14 +78,14 @@ module jj_pair_map
                               && fifo_count[pair] == FifoCountW'(skew[pair]);
 
     jj_align_fifo #(
-        .T    (eq_t),
+        .T    (lane_t),
         .Depth(FifoDepth)
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
         .clear    (fifo_clear[pair]),
         .push     (fifo_push[pair]),
-        .push_data(y[pair]),
+        .push_data(lane_in[pair]),
         .pop      (fifo_pop[pair]),
         .pop_data (fifo_head[pair]),
         .count    (fifo_count[pair]),
@@ -85,7 +96,7 @@ module jj_pair_map
     // zero until the FIFO holds the full skew
     always_comb begin
       if (skew[pair] == '0) begin
-        deskewed[pair] = y[pair];
+        deskewed[pair] = lane_in[pair];
       end else if (fifo_pop[pair]) begin
         deskewed[pair] = fifo_head[pair];
       end else begin
@@ -99,13 +110,17 @@ module jj_pair_map
   // ---------------------------------------------------------------------------
 
   eq_t   [NumPairs-1:0] mapped;
+  sym_t  [NumPairs-1:0] tent_mapped;
   post_t [NumPairs-1:0] post_mapped;
 
+  // symbols stay within +-2, so their negation never saturates
   always_comb begin
     for (int logical = 0; logical < NumPairs; logical++) begin
-      mapped[logical] = deskewed[map_phys[logical]];
+      mapped[logical] = deskewed[map_phys[logical]].y;
+      tent_mapped[logical] = deskewed[map_phys[logical]].tentative;
       if (map_invert[logical]) begin
         mapped[logical] = negate_sat(mapped[logical]);
+        tent_mapped[logical] = -tent_mapped[logical];
       end
       post_mapped[logical] = dec_post[map_phys[logical]];
     end
@@ -113,11 +128,14 @@ module jj_pair_map
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      y_logical <= '0;
+      y_logical    <= '0;
+      tent_logical <= '0;
     end else if (!run) begin
-      y_logical <= '0;
+      y_logical    <= '0;
+      tent_logical <= '0;
     end else begin
-      y_logical <= mapped;
+      y_logical    <= mapped;
+      tent_logical <= tent_mapped;
     end
   end
 
@@ -151,7 +169,9 @@ module jj_pair_map
   end
 
   stopped_output_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(run) |-> y_logical == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      run
+  ) |-> y_logical == '0 && tent_logical == '0);
 `endif
 
 endmodule

@@ -30,8 +30,10 @@ module tb_pair_map;
   logic  [NumPairs-1:0][PairIdxW-1:0] map_phys = '0;
   logic  [NumPairs-1:0]               map_invert = '0;
   logic  [NumPairs-1:0][     EqW-1:0] y = '0;
+  logic  [NumPairs-1:0][    SymW-1:0] tentative = '0;
   post_t [NumPairs-1:0]               dec_post = '0;
   logic  [NumPairs-1:0][     EqW-1:0] y_logical;
+  logic  [NumPairs-1:0][    SymW-1:0] tent_logical;
   post_t [NumPairs-1:0]               post_logical;
 
   jj_pair_map #(
@@ -44,8 +46,10 @@ module tb_pair_map;
       .map_phys    (map_phys),
       .map_invert  (map_invert),
       .y           (y),
+      .tentative   (tentative),
       .dec_post    (dec_post),
       .y_logical   (y_logical),
+      .tent_logical(tent_logical),
       .post_logical(post_logical)
   );
 
@@ -56,21 +60,24 @@ module tb_pair_map;
   // ---------------------------------------------------------------------------
 
   // y_l[k] = sat(u_l * y_m[k - skew_m]), zero before the run started and
-  // before the last skew change of pair m
+  // before the last skew change of pair m, and the tentative decision alike
   longint cycle = 0;
   longint segment_start = 0;
-  longint skew_changed      [NumPairs];
-  int     previous_skew     [NumPairs];
-  longint y_history         [NumPairs] [HistoryDepth];
+  longint skew_changed         [NumPairs];
+  int     previous_skew        [NumPairs];
+  longint y_history            [NumPairs] [HistoryDepth];
+  int     tent_history         [NumPairs] [HistoryDepth];
 
-  longint expect_y          [NumPairs];
-  post_t  expect_post       [NumPairs];
+  longint expect_y             [NumPairs];
+  int     expect_tent          [NumPairs];
+  post_t  expect_post          [NumPairs];
 
   int     errors = 0;
   int     checks = 0;
   int     seen_restart = 0;
   int     seen_saturate = 0;
-  int     seen_delay        [       8];
+  int     seen_tent_invert = 0;
+  int     seen_delay           [       8];
 
   function automatic int slot(longint clock_number);
     return int'(clock_number % longint'(HistoryDepth));
@@ -79,6 +86,19 @@ module tb_pair_map;
   task automatic check_outputs();
     for (int l = 0; l < NumPairs; l++) begin
       checks++;
+      if (int'($signed(tent_logical[l])) != expect_tent[l]) begin
+        errors++;
+        if (errors < 20)
+          $display(
+              "%0d: logical %0d tentative %0d expected %0d",
+              cycle,
+              l,
+              $signed(
+                  tent_logical[l]
+              ),
+              expect_tent[l]
+          );
+      end
       if (longint'($signed(y_logical[l])) != expect_y[l] || post_logical[l] != expect_post[l]) begin
         errors++;
         if (errors < 20)
@@ -105,6 +125,7 @@ module tb_pair_map;
       end
       previous_skew[p] = int'(skew[p]);
       y_history[p][slot(cycle)] = longint'($signed(y[p]));
+      tent_history[p][slot(cycle)] = int'($signed(tentative[p]));
     end
 
     for (int l = 0; l < NumPairs; l++) begin
@@ -112,11 +133,15 @@ module tb_pair_map;
       int     delay = int'(skew[phys]);
       longint source = cycle - longint'(delay);
       longint value = 0;
+      int     tent = 0;
       if (run && source >= segment_start && source >= skew_changed[phys]) begin
         value = y_history[phys][slot(source)];
+        tent  = tent_history[phys][slot(source)];
         seen_delay[delay]++;
       end
       if (map_invert[l]) begin
+        tent = -tent;
+        if (tent != 0) seen_tent_invert++;
         value = -value;
         if (value > 2 ** (EqW - 1) - 1) begin
           value = 2 ** (EqW - 1) - 1;
@@ -124,6 +149,7 @@ module tb_pair_map;
         end
       end
       expect_y[l]    = run ? value : 0;
+      expect_tent[l] = run ? tent : 0;
       expect_post[l] = dec_post[phys];
     end
   endtask
@@ -153,6 +179,7 @@ module tb_pair_map;
     for (int p = 0; p < NumPairs; p++) begin
       if ($urandom_range(1, 1000) <= skew_rate) skew[p] = SkewW'($urandom);
       y[p] = random_y();
+      tentative[p] = SymW'($urandom_range(0, 4) - 2);
       if ($urandom_range(0, 9) == 0) dec_post[p] = post_t'({$urandom, $urandom});
     end
     if ($urandom_range(1, 1000) <= map_rate) begin
@@ -178,8 +205,12 @@ module tb_pair_map;
       skew_changed[p]  = 0;
       previous_skew[p] = 0;
       expect_y[p]      = 0;
+      expect_tent[p]   = 0;
       expect_post[p]   = '0;
-      for (int i = 0; i < HistoryDepth; i++) y_history[p][i] = 0;
+      for (int i = 0; i < HistoryDepth; i++) begin
+        y_history[p][i]    = 0;
+        tent_history[p][i] = 0;
+      end
     end
     for (int i = 0; i < 8; i++) seen_delay[i] = 0;
     repeat (3) @(posedge clk);
@@ -196,13 +227,13 @@ module tb_pair_map;
     end
     clock_step(1'b0, 0, 0, 1'b0);
 
-    $display("checks %0d errors %0d restarts %0d saturations %0d", checks, errors, seen_restart,
-             seen_saturate);
+    $display("checks %0d errors %0d restarts %0d saturations %0d inverted decisions %0d", checks,
+             errors, seen_restart, seen_saturate, seen_tent_invert);
     for (int i = 0; i < 8; i++) begin
       $display("delay %0d delivered %0d", i, seen_delay[i]);
       if (seen_delay[i] == 0) errors++;
     end
-    if (seen_restart == 0 || seen_saturate == 0) errors++;
+    if (seen_restart == 0 || seen_saturate == 0 || seen_tent_invert == 0) errors++;
     if (errors != 0) $fatal(1, "FAIL tb_pair_map: %0d errors", errors);
     $display("PASS tb_pair_map");
     $finish;
