@@ -592,8 +592,9 @@ state at the edge that ends clock c:
 
 Kp and Ki are ``TIMING_CFG.kp_acq`` and ``TIMING_CFG.ki_acq`` while the gear count is below 1024 x
 ``TIMING_CFG.gear_time``, and ``TIMING_CFG.kp_trk`` and ``TIMING_CFG.ki_trk`` after that. The gear count
-is 0 in the first clock in which the loop is engaged after a clock in which it was not, and it increments
-in every following clock in which the loop runs, saturating at 2^21 - 1. In a clock in which the loop is
+is 0 in the first clock in which the loop is engaged after a clock in which it was not. In every later
+clock it is the count of the clock before, plus one when the loop ran in the clock before, saturating at
+2^21 - 1. In a clock in which the loop is
 not engaged, theta is loaded with the phase code held in that clock in its integer bits and zero
 fraction, and f holds. While the path is stopped f reads 0 in every clock. While the loop is engaged and
 the freeze input is 1, the detector term is left out (``theta' = (theta + f) mod 2^31``), and f and the
@@ -886,7 +887,9 @@ automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit,
 PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
 ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
 ``PATH_BREAKS``, ``SEQ_COUNT``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its access clock.
-An event in that clock is counted after the clear, so its counter then reads 1. ``DESKEW_MAP.found`` is 1 once a valid
+A count taken at the same edge is kept, so its counter then reads 1. The sequencer takes a failure or
+retrain at the edge that ends the clock of the move, and ``OVL_EVENTS`` takes an overload window at the
+edge that ends clock c0 + k + 1 of its last sample k, in both cases one clock before the event is raised. ``DESKEW_MAP.found`` is 1 once a valid
 search result has been applied since the last clear request. The step tables and leak shifts are read by
 the engine as the active configuration, so they change only with a commit.
 
