@@ -243,7 +243,7 @@ def monitor_reference(result, trace, config, variant):
             next_flag, next_tail, next_rearm = 0, IMP_TAIL, 0
         else:
             next_length = length + 1
-        if not works or (done and not hold):
+        if not hold and (not works or done):
             next_rearm = 1
         flag, length, tail, rearm = next_flag, next_length, next_tail, next_rearm
 
