@@ -10,7 +10,7 @@ import time
 import numpy as np
 import pytest
 
-from test_adapt_top import Schedule, model_text, run_tb, tb_values
+from test_adapt_top import Schedule, model_text, run_tb
 from test_top import REPO, VARIANTS, make_case, run_model, testbench  # noqa: F401
 
 sys.path.insert(0, str(REPO / "dv" / "model"))
@@ -71,6 +71,7 @@ SIGNAL_THRESH   = 1638
 COUNT_MAX       = 0xFFFF
 RUN_MAX         = 15
 ERROR_LIMIT     = (1 << 11) - 1
+SLICER_VISIBLE  = 9        # e and d of sample k are first visible in clock c0 + k + 9
 HOLD_PASSES     = 12
 
 # registers the testbench reference does not yet hold are read outside it
@@ -82,9 +83,10 @@ MONITOR_READS   = (REG_MON_STATUS, REG_MON_EVENTS, REG_MON_ALARMS)
 # -----------------------------------------------------------------------------
 def monitor_case(name, variant, length, seed, *extra, agc=True):
     """Loaded coefficients, AGC settled at the start code (or the code held), decision data mode."""
-    gain = ["--agc-hold", "1", "--agc-win", "10", "--agc-hyst", str(AGC_HYSTERESIS), "--agc-attack", "2"] if agc else []
+    gain = ["--agc-hold", "1", "--agc-win", "10", "--agc-hyst", str(AGC_HYSTERESIS), "--agc-attack", "2"]
     return make_case(name, variant, "--length", str(length), "--snr", str(SNR_DB[variant]), "--seed", str(seed),
-                     "--pga-code", str(START_CODE), *gain, "--dc-en", "1", "--burst-snr", str(BURST_SNR_DB),
+                     *(gain if agc else []),
+                     "--pga-code", str(START_CODE), "--dc-en", "1", "--burst-snr", str(BURST_SNR_DB),
                      "--reg", f"0x{REG_IRQ_MASK:X}=0xFF",
                      "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | DATA_MODE | EN_ALL}",
                      "--reg", f"0x{REG_LEAK:X}=0", *extra)
@@ -147,15 +149,15 @@ def tentative_logical(b, config):
     return tent
 
 
-def monitor_reference(result, trace, config, variant):
+def monitor_reference(result, trace, config):
     """Every state, count and register word of the monitor per clock from c0."""
     n = trace.shape[0]
     latency = result["latency"]
     ctrl = trace[:, model.COL_CTRL]
     armed = ((ctrl >> 4) & 1).astype(bool)
     trellis = ((ctrl >> 1) & 1).astype(bool)
-    e_vis = visible(result["e"], 9)
-    d_vis = visible(result["d"], 9)
+    e_vis = visible(result["e"], SLICER_VISIBLE)
+    d_vis = visible(result["d"], SLICER_VISIBLE)
     big = (np.abs(e_vis) >= IMP_LEVEL).sum(axis=1)
 
     tent = tentative_logical(result["b"], config)
@@ -353,7 +355,7 @@ def replay(variant, folder):
         result = model.simulate(trace[:, model.COL_ADC], trace[:, model.COL_TX], config, coefficients, variant,
                                 phase_initial=int(trace[0, model.COL_PHASE]), writes=writes, master=master,
                                 use_engine=True)
-        monitor = monitor_reference(result, trace, config, variant)
+        monitor = monitor_reference(result, trace, config)
         if np.array_equal(monitor["hold"], hold):
             break
         hold = monitor["hold"]
