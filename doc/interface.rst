@@ -963,7 +963,7 @@ Overload attack and AGC level step                  Attack applies, level step s
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
 Gain override and sequencer gain-down request       Override wins
-Counter clear and an event of that counter          Counter reads 1
+Counter clear and a count at the same edge          Counter reads 1
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and retrain                              Retrain
 ==================================================  ==============================================
