@@ -1398,7 +1398,8 @@ mode the request is counted but retrains nothing, and every further bad window r
 -------------
 
 Every counter of the monitor is 16 bits wide, saturates at 65535, is cleared by the core reset and by
-``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. An event in the clock of a
+``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. Each counter takes its event at the
+edge that ends the clock in which the event is raised (the event clock), so an event in the clock of a
 clear is counted after the clear.
 
 13.6 Proof
