@@ -963,7 +963,7 @@ Overload attack and AGC level step                  Attack applies, level step s
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
 Gain override and sequencer gain-down request       Override wins
-Counter clear and an event of that counter          Counter reads 1
+Counter clear and a count at the same edge          Counter reads 1
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and retrain                              Retrain
 ==================================================  ==============================================
@@ -1398,7 +1398,8 @@ mode the request is counted but retrains nothing, and every further bad window r
 -------------
 
 Every counter of the monitor is 16 bits wide, saturates at 65535, is cleared by the core reset and by
-``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. An event in the clock of a
+``COMMIT.clear`` (section 9.3) and keeps its value while the path is stopped. Each counter takes its event at the
+edge that ends the clock in which the event is raised (the event clock), so an event in the clock of a
 clear is counted after the clear.
 
 13.6 Proof
