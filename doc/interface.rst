@@ -258,8 +258,8 @@ sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` 
 one overload event is raised, the 16-bit saturating counter ``OVL_EVENTS`` increments and
 ``IRQ_STATUS.overload`` is set. The counts then restart. Sample k is counted in clock c0 + k + 1. When
 the impulse hold of the monitor (section 13.2) is 1 in any clock in which a sample of the window is
-counted, over_p is 0 for every pair at the end of that window, so an impulse changes neither the flags,
-the event count nor the gain.
+counted, over_p is 0 for every pair at the end of that window, so an impulse changes neither the flags
+nor the event count.
 
 The AGC measures the mean absolute value of x_p over its own window of 2^Wa samples, where Wa is
 ``AGC_CFG.win_log2`` (values below 4 act as 4) and a window ends with sample k when the low Wa bits of k
@@ -277,6 +277,11 @@ path runs, whatever ``CTRL.agc_en`` and ``GAIN_OVR.enable``. Overload detection,
 ``OVL_EVENTS`` do not depend on ``GAIN_OVR.enable``. While ``GAIN_OVR.enable`` is 1, the code of every
 pair is loaded with its override field in every clock, so the AGC continues from the override value when
 it is released. ``pga_gain`` presents the codes.
+
+The clocks of an AGC window run from the one after its previous end through the one in which its end
+acts (from the first clock in which the path runs, for the first window). When the impulse hold is 1 in
+any of them, the AGC leaves every code unchanged at the end of that
+window (neither the level rule nor the attack applies), so a burst never moves the gain.
 
 In automatic mode the target T is ``SEQ_AGC.master_target`` on a master (synchronized ``master_select``
 = 1) and ``AGC_CFG.target`` on a slave. A gain-down request of the sequencer for pair p in clock c lowers
@@ -1307,11 +1312,12 @@ stopped in it, because a retrain stops the path in the clock after the link-fail
 13.1 Arming
 -----------
 
-The monitor is armed in clock c when the path runs and ``CTRL.loc_ok`` acts as 1 in that clock (the
-decision and trellis phases in automatic mode, section 12.1). The impulse detector works only while the
-monitor is armed and ``MON_CFG.imp_en`` is 1, because before the decision phase the slicer error is large
-by nature. The trellis state of clock c is ``CTRL.trellis_en`` as it acts in clock c, with the path
-running.
+The trellis state of clock c is ``CTRL.trellis_en`` as it acts in clock c, with the path running (the
+trellis phase in automatic mode, section 12.1). The monitor is armed in every clock whose trellis state is
+1, and the impulse detector works while the monitor is armed and ``MON_CFG.imp_en`` is 1. Before the
+trellis phase the slicer error is large by nature, also in the decision phase, where the far end's coded
+data meets the three-level slicer. A detector armed there would spend its flag and leave the first window
+of the trellis phase unprotected.
 
 13.2 Impulse detector and hold
 ------------------------------

@@ -94,6 +94,29 @@ module jj_frontend
   end
 
   // ---------------------------------------------------------------------------
+  // Impulse hold over an AGC window
+  // ---------------------------------------------------------------------------
+
+  // A held window ends without a level step or an attack, so a burst never
+  // moves the gain.
+  logic agc_held;
+  logic agc_held_now;
+  logic agc_enable;
+
+  assign agc_held_now = agc_held || hold;
+  assign agc_enable   = ctrl.agc_en && !(agc_window_end_q && agc_held_now);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_held <= 1'b0;
+    end else if (!run || agc_window_end_q) begin
+      agc_held <= 1'b0;
+    end else begin
+      agc_held <= agc_held_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Per-pair loops
   // ---------------------------------------------------------------------------
 
@@ -139,7 +162,7 @@ module jj_frontend
         .clk       (clk),
         .rst_n     (rst_n),
         .run       (run),
-        .agc_en    (ctrl.agc_en),
+        .agc_en    (agc_enable),
         .target    (ctrl.agc_target),
         .hyst      (ctrl.agc_hyst),
         .win_log2  (ctrl.agc_win_log2),

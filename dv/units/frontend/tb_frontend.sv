@@ -121,6 +121,7 @@ module tb_frontend;
   longint        model_events;
   bit            window_over                 [    NumPairs];
   bit            model_held;
+  bit            model_agc_held;
   bit            ovl_end_now;
   longint        x_now                       [    NumPairs];
 
@@ -147,6 +148,7 @@ module tb_frontend;
   int            seen_gain_down_stopped = 0;
   int            seen_held_over = 0;
   int            seen_held_end = 0;
+  int            seen_agc_held = 0;
   int            seen_clear = 0;
   int            seen_clear_event = 0;
 
@@ -159,8 +161,9 @@ module tb_frontend;
       model_flags[p] = 1'b0;
       expect_gain[p] = 16;
     end
-    model_events = 0;
-    model_held   = 1'b0;
+    model_events   = 0;
+    model_held     = 1'b0;
+    model_agc_held = 1'b0;
   endtask
 
   // One step per clock. Sample k = c - start - 2 is finished in this clock:
@@ -168,6 +171,9 @@ module tb_frontend;
   task automatic model_step(clock_record_t now, clock_record_t prev1, clock_record_t prev2);
     longint k;
     bit any_over;
+    bit agc_end_now;
+    bit agc_held_now;
+    bit agc_enabled;
     expect_event = 1'b0;
     ovl_end_now = 1'b0;
     k = -1;
@@ -244,6 +250,13 @@ module tb_frontend;
       end
     end
 
+    // an AGC window that saw a hold in any of its clocks ends without a step
+    agc_end_now  = now.run && k >= 0 && window_ends(k, int'(now.ctrl.agc_win_log2));
+    agc_held_now = model_agc_held || now.hold;
+    agc_enabled  = now.ctrl.agc_en && !(agc_end_now && agc_held_now);
+    if (now.ctrl.agc_en && agc_end_now && agc_held_now) seen_agc_held++;
+    model_agc_held = (!now.run || agc_end_now) ? 1'b0 : agc_held_now;
+
     // gain code, registered at the end of this clock
     for (int p = 0; p < NumPairs; p++) begin
       int     win = (now.ctrl.agc_win_log2 < 4) ? 4 : int'(now.ctrl.agc_win_log2);
@@ -273,11 +286,11 @@ module tb_frontend;
         seen_gain_down++;
       end else if (k >= 0) begin
         if (prev1.ctrl.gain_ovr_en && p == 0) seen_release++;
-        if (now.ctrl.agc_en && ovl_end_now && window_over[p]) begin
+        if (agc_enabled && ovl_end_now && window_over[p]) begin
           model_code[p] = model_code[p] - longint'(now.ctrl.agc_attack);
           if (model_code[p] < 0) model_code[p] = 0;
           seen_attack++;
-        end else if (now.ctrl.agc_en && level_end) begin
+        end else if (agc_enabled && level_end) begin
           if (mean > target + hyst) begin
             if (model_code[p] > 0) model_code[p]--;
             seen_step_down++;
@@ -532,11 +545,12 @@ module tb_frontend;
              seen_gain_down, seen_gain_down_floor, seen_gain_down_override, seen_gain_down_stopped);
     $display("coverage: held windows %0d, flags held %0d, clears %0d, clears with event %0d",
              seen_held_end, seen_held_over, seen_clear, seen_clear_event);
+    $display("coverage: AGC window ends held %0d", seen_agc_held);
     if (seen_attack == 0 || seen_step_down == 0 || seen_step_up == 0 || seen_event == 0
         || seen_x_clip == 0 || seen_dc_clip == 0 || seen_dc_shift == 0 || seen_dc_hold == 0 || seen_override == 0 || seen_release == 0
         || ovl_events != 16'hFFFF || seen_gain_down == 0 || seen_gain_down_floor == 0
         || seen_gain_down_override == 0 || seen_gain_down_stopped == 0 || seen_held_end == 0
-        || seen_held_over == 0 || seen_clear == 0 || seen_clear_event == 0) begin
+        || seen_held_over == 0 || seen_clear == 0 || seen_clear_event == 0 || seen_agc_held == 0) begin
       $display("FAIL: stimulus missed a case");
       errors++;
     end
