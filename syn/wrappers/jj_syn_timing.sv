@@ -1,0 +1,63 @@
+// =============================================================================
+// jj_syn_timing.sv
+// Synthesis top for timing recovery and phase output
+// =============================================================================
+
+module jj_syn_timing
+  import jj_pkg::*;
+#(
+    parameter  int      VARIANT = VariantEdge,
+    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        por_rst_n,
+    input  logic                                        run,
+    input  logic                                        master,
+    input  logic                                        enable,
+    input  logic                                        freeze,
+    input  logic                                        ovr_en,
+    input  logic        [     PhaseW-1:0]               ovr_value,
+    input  logic        [   PairIdxW-1:0]               timing_pair,
+    input  timing_cfg_t                                 cfg,
+    input  logic        [   NumPairs-1:0][CFG.eq_w-1:0] slicer_input,
+    input  logic        [   NumPairs-1:0][    SymW-1:0] feedback,
+    output logic        [     PhaseW-1:0]               phase_code,
+    output logic signed [TimingFreqW-1:0]               freq
+);
+
+  logic              loop_active;
+  logic [PhaseW-1:0] loop_target;
+
+  // phase code loop closed as in the top
+  jj_timing #(
+      .CFG(CFG)
+  ) u_timing (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run         (run),
+      .master      (master),
+      .enable      (enable),
+      .freeze      (freeze),
+      .ovr_en      (ovr_en),
+      .timing_pair (timing_pair),
+      .cfg         (cfg),
+      .slicer_input(slicer_input),
+      .feedback    (feedback),
+      .phase_code  (phase_code),
+      .active      (loop_active),
+      .target      (loop_target),
+      .freq        (freq)
+  );
+
+  jj_phase_out u_phase_out (
+      .clk        (clk),
+      .rst_n      (por_rst_n),
+      .ovr_en     (ovr_en),
+      .ovr_value  (ovr_value),
+      .loop_active(loop_active),
+      .loop_target(loop_target),
+      .phase_code (phase_code)
+  );
+
+endmodule
