@@ -8,7 +8,8 @@ set -euo pipefail
 
 usage() {
   echo "usage: $0 UNIT VARIANT BUILD_DIR [synth|floorplan]" >&2
-  echo "  UNIT     decoder, tail_dfe, ffe_sum, regs, canceller or dsp" >&2
+  echo "  UNIT     decoder, tail_dfe, ffe_sum, regs, canceller, timing, deskew, seq," >&2
+  echo "           err_est, monitor or dsp" >&2
   echo "  VARIANT  edge or reach" >&2
   exit 2
 }
@@ -21,7 +22,7 @@ build=$3
 stage=${4:-floorplan}
 
 case $unit in
-  decoder | tail_dfe | ffe_sum | regs | canceller | dsp) ;;
+  decoder | tail_dfe | ffe_sum | regs | canceller | timing | deskew | seq | err_est | monitor | dsp) ;;
   *) usage ;;
 esac
 
@@ -49,10 +50,13 @@ root=$(realpath -m "${JJ_ROOT:-$repo}")
 
 build=$(realpath -m "$build")
 
+# A folder inside the repository is accepted only when git ignores it.
 case $build/ in
   "$repo"/*)
-    echo "error: build folder $build is inside the repository" >&2
-    exit 2
+    if ! git -C "$repo" check-ignore -q "$build/"; then
+      echo "error: build folder $build is inside the repository and not ignored" >&2
+      exit 2
+    fi
     ;;
 esac
 
@@ -98,8 +102,8 @@ elapsed=$(($(date +%s) - start))
 # WC timing
 # -----------------------------------------------------------------------------
 
-timing_tcl=$log_dir/jj_timing.tcl
-timing_log=$log_dir/jj_timing.log
+timing_tcl=$log_dir/jj_timing_$stage.tcl
+timing_log=$log_dir/jj_timing_$stage.log
 
 # Recovery and removal checks are switched off because the reset nets have no
 # buffers before placement. Only data pins are timed.
@@ -193,9 +197,17 @@ startpoint=$(field worst_start)
 endpoint=$(field worst_end)
 depth=$(field worst_depth)
 internal=$(field internal_slack)
+internal_depth=$(field internal_depth)
 cells=$(sed -nE 's/^ *([0-9]+)( +[0-9.eE+-]+)? +cells$/\1/p' "$stat" 2> /dev/null | tail -n 1)
+area=$(sed -nE "s/^ *Chip area for (top )?module '.*': ([0-9.]+)$/\2/p" "$stat" 2> /dev/null | tail -n 1)
 
-for value in slack startpoint endpoint depth internal cells; do
+# standard-cell area after the floorplan's repair, tie cells included
+fp_area=-
+if [ "$stage" = floorplan ]; then
+  fp_area=$(sed -nE 's/^Design area ([0-9.]+) um\^2.*/\1/p' "$log_dir/2_1_floorplan.log" 2> /dev/null | tail -n 1)
+fi
+
+for value in slack startpoint endpoint depth internal internal_depth cells area fp_area; do
   if [ -z "${!value}" ] || [ "${!value}" = none ]; then
     echo "error: $value missing from the reports" >&2
     exit 1
@@ -214,10 +226,13 @@ printf '%-15s %s\n' \
   setup "$verdict" \
   wns_wc_ps "$slack" \
   reg2reg_wc_ps "$internal" \
+  reg2reg_depth "$internal_depth" \
   startpoint "$startpoint" \
   endpoint "$endpoint" \
   logic_depth "$depth" \
   cells "$cells" \
+  area_um2 "$area" \
+  fp_area_um2 "$fp_area" \
   flow_s "$elapsed"
 
 # unit, worst slack of the paths ending in it, start, end
