@@ -38,7 +38,7 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # Resets only reach asynchronous clear pins and the reset synchronizer. Their
 # release is timed as recovery from the synchronizer flops at the top, once the
 # reset tree is buffered, so the ports themselves carry no timing.
-set reset_ports [get_ports -quiet {rst_n presetn core_rst_n apb_rst_n}]
+set reset_ports [get_ports -quiet {rst_n presetn core_rst_n apb_rst_n por_rst_n}]
 if { [llength $reset_ports] > 0 } {
   set_false_path -from $reset_ports
 }
