@@ -132,7 +132,7 @@ SYN_BUILD ?= $(abspath ..)/jj_dsp_syn
 synth-units:
 	@for u in decoder tail_dfe ffe_sum regs; do for v in edge reach; do \
 	  syn/run_synth.sh $$u $$v $(SYN_BUILD) || exit 1; done; done
-	@for u in timing deskew seq err_est; do \
+	@for u in timing deskew seq err_est monitor; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
 # whole-block synthesis and timing at the slow corner, one variant after the other
