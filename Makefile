@@ -130,9 +130,9 @@ ser-leak:
 SYN_BUILD ?= $(abspath ..)/jj_dsp_syn
 # The units of the second loop read no field that differs between the variants.
 synth-units:
-	@for u in decoder tail_dfe ffe_sum regs; do for v in edge reach; do \
+	@for u in decoder tail_dfe ffe_sum regs monitor; do for v in edge reach; do \
 	  syn/run_synth.sh $$u $$v $(SYN_BUILD) || exit 1; done; done
-	@for u in timing deskew seq err_est monitor; do \
+	@for u in timing deskew seq err_est; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
 # whole-block synthesis and timing at the slow corner, one variant after the other
