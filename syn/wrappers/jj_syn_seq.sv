@@ -16,6 +16,7 @@ module jj_syn_seq
     input  seq_cfg_t                                  cfg,
     input  logic                                      retrain_req,
     input  logic                                      link_fail,
+    input  logic                                      count_clear,
     input  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code,
     input  logic                                      overload_event,
     input  logic       [ NumPairs-1:0]                ovl_flags,
