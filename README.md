@@ -154,7 +154,7 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
-| Worst setup slack after synthesis and after floorplan, timing loop, deskew search, sequencer, estimator | 3.77, 3.39, 3.11, 3.78 ns (2,325, 28,651, 2,721, 14,229 cells), equal for EDGE and REACH | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
+| Worst setup slack after synthesis and after floorplan, timing loop, deskew search, sequencer, estimator | 3.77, 3.39, 3.20, 3.78 ns (2,325, 28,651, 2,473, 14,229 cells), equal for EDGE and REACH | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis and after floorplan, monitor EDGE and REACH | 3.13 and 3.15 ns (15,916 and 15,839 cells) | positive at 8 ns | `syn/run_synth.sh monitor edge DIR` (and `reach`) |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, equivalence check control) | 28 passed, 1 skipped (full-width REACH metric proof, see known issues); 27 of them in the CI run (1,152 s with 3 jobs beside the tests), the commit proof after its harness was extended to the new registers (`pytest dv/formal/test_formal.py -k commit`, 2 passed) | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 26 killed, 2 proved equivalent, 1 waived (row 33), of 29. In the CI run row 16 survived, because no register test raised a core reset with the interrupt status clear; the check added afterwards kills it (`run_mutants.py --unit regs`, 5 of 5 killed) | at most 2 waived | `make mutants` |
@@ -202,5 +202,5 @@ but a release needs none.
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 67 min). The proofs now run beside the tests (19 min), but the test stage takes 48 min: two back-to-back link-ups run to their watchdog because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 14 min. |
-| Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The sequencer figures predate its `count_clear` port. The deskew search holds 3,520 flip-flops. |
+| Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
