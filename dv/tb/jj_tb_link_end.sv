@@ -411,10 +411,10 @@ module jj_tb_link_end
                 symbol_value(rx_symbol[0]), symbol_value(rx_symbol[1]), symbol_value(rx_symbol[2]),
                 symbol_value(rx_symbol[3]), int'(pga_gain[0]), int'(pga_gain[1]),
                 int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-        $fwrite(trace_handle, " %0d %0d %0d -1 0 %0d %0d %0d %0d %0d %0d %0d %0d\n", active_ctrl,
-                active_adapt, active_freeze, checksum[CoefFfe], checksum[CoefGain],
+        $fwrite(trace_handle, " %0d %0d %0d -1 0 %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                active_ctrl, active_adapt, active_freeze, checksum[CoefFfe], checksum[CoefGain],
                 checksum[CoefEcho], checksum[CoefNext], checksum[CoefDfe], int'(link_enable),
-                int'(master_select), int'(rx_status));
+                int'(master_select), int'(rx_status), int'(irq));
         trace_lines++;
         if (trace_lines == trace_clocks) begin
           $fclose(trace_handle);

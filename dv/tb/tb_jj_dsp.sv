@@ -1432,11 +1432,11 @@ module tb_jj_dsp
                 int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
                 signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
                 int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-        $fwrite(trace_handle, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", held_ctrl[cycle%16],
-                held_adapt[cycle%16], held_freeze[cycle%16],
+        $fwrite(trace_handle, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                held_ctrl[cycle%16], held_adapt[cycle%16], held_freeze[cycle%16],
                 (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
                 checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
-                checksum[CoefDfe]);
+                checksum[CoefDfe], int'(irq));
       end else if (trace_handle != 0) begin
         $fclose(trace_handle);
         trace_handle = 0;
@@ -1458,7 +1458,7 @@ module tb_jj_dsp
   int         trellis_since = -1;
   int         phase_lines = 0;
 
-  // one line per clock from auto_start, three columns after the test-mode set
+  // one line per clock from auto_start, four columns after the test-mode set
   function automatic void write_auto_trace();
     if (auto_start < 0 || cycle < auto_start || trace_name[0] == "") return;
     if (cycle == auto_start) begin
@@ -1474,11 +1474,11 @@ module tb_jj_dsp
             ), int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
             signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
             int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-    $fwrite(auto_trace, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+    $fwrite(auto_trace, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
             held_ctrl[cycle%16], held_adapt[cycle%16], held_freeze[cycle%16],
             (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
             checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
-            checksum[CoefDfe], int'(link_enable), int'(master_select), int'(rx_status));
+            checksum[CoefDfe], int'(link_enable), int'(master_select), int'(rx_status), int'(irq));
   endfunction
 
   // rx_status in clock n shows the phase of clock n - 1, so a trellis segment
