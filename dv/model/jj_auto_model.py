@@ -31,12 +31,13 @@ Trace replay::
     report = replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None)
     report, result = replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10)
 
-replay() takes a 32-column automatic-mode trace (or a 29-column test-mode
+replay() takes a 33-column automatic-mode trace (or a 30-column test-mode
 one, passed on to jj_rx_model.replay_test()) and its regs.txt. It replays
 columns 1 to 8, 29 and 30 and the coefficient writes of columns 22 and 23,
 and compares rx_valid, rx_symbol while valid, pga_gain, phase_code (from
-clock 1), rx_status, the CTRL, ADAPT_CTRL and FREEZE words and the checksums
-in every clock. report holds "passed", "compared" and "mismatches" per
+clock 1), rx_status, the CTRL, ADAPT_CTRL and FREEZE words, the checksums
+and irq in every clock. IRQ_MASK is the value regs.txt leaves, and
+IRQ_STATUS is taken as 0 in the first clock. report holds "passed", "compared" and "mismatches" per
 signal, "first" (the first mismatching clocks as (clock, signal, text)),
 "first_by_signal" and "attempts". From the command line::
 
@@ -53,6 +54,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_decoder_model as decoder  # noqa: E402
 import jj_deskew_model as deskew  # noqa: E402
+import jj_monitor_model as mon  # noqa: E402
 import jj_rx_model as rm  # noqa: E402
 import jj_seq_model as seq  # noqa: E402
 import jj_timing_model as timing  # noqa: E402
@@ -124,6 +126,7 @@ class Path:
         self.tail_acc = np.zeros(shape, dtype=np.int64)
         self.head_acc = np.zeros(shape, dtype=np.int64)
         self.y_log = np.zeros((length, rm.NUM_PAIRS), dtype=np.int64)
+        self.tent_log = np.zeros((length, rm.NUM_PAIRS), dtype=np.int64)
         self.fd = np.zeros((length, rm.NUM_PAIRS, self.post), dtype=np.int64)
         self.trellis = np.zeros(length, dtype=bool)
         self.dc = np.zeros(rm.NUM_PAIRS, dtype=np.int64)
@@ -131,7 +134,9 @@ class Path:
 
         # front-end windows
         self.ovl_count = [0] * rm.NUM_PAIRS
+        self.ovl_held = False
         self.agc_sum = [0] * rm.NUM_PAIRS
+        self.hold_before = 0
 
         # reference generator, timing detector and deskew FIFO clears
         self.generator = rm.ReferenceGenerator(master)
@@ -143,13 +148,14 @@ class Path:
         self.ctl_before = None
         self.lock_before = 0
 
-    # -- overload window of sample r - 2, visible in clock r
+    # -- overload window of sample r - 2, visible in clock r; the sample was counted in clock r - 1
     def overload(self, r):
         block = self.block
         sample = r - 2
         if sample < 0:
             return False, False, None
         adc = block.adc[block.c0 + sample]
+        self.ovl_held = self.ovl_held or bool(self.hold_before)
         for pair in range(rm.NUM_PAIRS):
             value = int(adc[pair])
             if value == -512 or value == 511:
@@ -159,8 +165,9 @@ class Path:
         if sample & mask != mask:
             return False, False, None
         threshold = block.config["ovl_thresh"]
-        flags = [int(threshold != 0 and count >= threshold) for count in self.ovl_count]
+        flags = [int(threshold != 0 and count >= threshold and not self.ovl_held) for count in self.ovl_count]
         self.ovl_count = [0] * rm.NUM_PAIRS
+        self.ovl_held = False
         return True, any(flags), flags
 
     # -- AGC step of sample r - 2 at the end of clock r
@@ -204,8 +211,8 @@ class Path:
                                int(self.phi[row - 1, pair]), rho)
 
     # -- one clock of the path
-    def clock(self, r, ctl, current, schedule_restart):
-        """Clock c0 + r with the controls and map held in it.
+    def clock(self, r, ctl, current, schedule_restart, impulse_hold=0):
+        """Clock c0 + r with the controls, map and impulse hold held in it.
 
         The stage of the clock, the dwell count and the command use the
         controls of the clock before, which the path keeps itself.
@@ -236,7 +243,7 @@ class Path:
 
         # DC restore and input register
         lag = r - rm.DC_DELAY
-        if (lag >= 0 and ctl["dc_en"] and not (block.freeze >> rm.FREEZE_BIT["dc"]) & 1
+        if (lag >= 0 and ctl["dc_en"] and not (block.freeze >> rm.FREEZE_BIT["dc"]) & 1 and not impulse_hold
                 and (mode != rm.MODE_REFERENCE or locked)):
             self.dc = _clip(self.dc + np.sign(self.e[pad + lag]) * (block.dc_step >> block.steps["dc"][stage]),
                             block.dc_low, block.dc_high)
@@ -284,11 +291,15 @@ class Path:
                 delay = current["skew"][physical]
                 if sample - delay < 0 or r - delay < self.cleared[physical]:
                     value = 0
+                    tentative = 0
                 else:
                     value = int(self.y[pad + sample - delay, physical])
+                    tentative = int(self.b[pad + sample - delay, physical])
                     if current["invert"][logical]:
                         value = -value
+                        tentative = -tentative
                 self.y_log[sample, logical] = min(hi_eq, max(lo_eq, value))
+                self.tent_log[sample, logical] = tentative
                 self.fd[sample, logical] = dfe_coef[physical, 1:self.post + 1]
 
         # slicer of sample r - 8
@@ -322,7 +333,7 @@ class Path:
 
         # command of this clock, built from the controls of the clock before
         changed = False
-        if ctl_before is not None and ctl_before["run"]:
+        if ctl_before is not None and ctl_before["run"] and not self.hold_before:
             enables = ctl_before["adapt_en"]
             if (enables and (not ctl_before["data_mode"] or r % rm.PHASE_COUNT < rm.DATA_ACTIVE)
                     and (ctl_before["mode"] != rm.MODE_REFERENCE or self.lock_before)):
@@ -350,6 +361,7 @@ class Path:
         self.stage_before = stage
         self.lock_before = locked
         self.map_before = current
+        self.hold_before = impulse_hold
         self.dwell = 0 if schedule_restart else min(self.dwell + 1, rm.DWELL_MAX)
         return changed, stage
 
@@ -357,25 +369,32 @@ class Path:
         self.generator = rm.ReferenceGenerator(self.master)
 
     def decode(self, variant):
-        """(rx [R, 4], valid [R]) by path clock for the R clocks the path ran."""
+        """(rx [R, 4], valid [R], path break [R], tent [R, 4]) by path clock for the R clocks the path ran.
+
+        tent is the tentative quartet delayed to the clock that presents rx_symbol of its index.
+        """
         runs = self.r + 1
         latency = decoder.lat_total(variant)
         rx = np.zeros((runs, rm.NUM_PAIRS), dtype=np.int64)
         valid = np.zeros(runs, dtype=bool)
+        broken = np.zeros(runs, dtype=bool)
+        tent = np.zeros((runs, rm.NUM_PAIRS), dtype=np.int64)
         count = max(0, runs - latency)
+        tent[latency:latency + count] = self.tent_log[:count]
         emission = self.trellis[latency:latency + count]
         if count == 0 or not emission.any():
-            return rx, valid
+            return rx, valid, broken, tent
         depth = decoder.variant_figures(variant)["depth"]
         last = int(np.flatnonzero(emission)[-1])
         size = min(last + depth + 1, runs - SEARCH_AGE)
         enable = np.zeros(size, dtype=bool)
         enable[:min(size, count)] = emission[:min(size, count)]
-        rx_index, valid_index, _ = decoder.decode(self.y_log[:size], self.fd[:size], enable, variant)
+        rx_index, valid_index, break_index = decoder.decode(self.y_log[:size], self.fd[:size], enable, variant)
         shown = min(size, count)
         rx[latency:latency + shown] = rx_index[:shown]
         valid[latency:latency + shown] = valid_index[:shown]
-        return rx, valid
+        broken[latency:latency + shown] = break_index[:shown]
+        return rx, valid, broken, tent
 
 
 # -----------------------------------------------------------------------------
@@ -431,10 +450,11 @@ class Block:
 
 
 def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", writes=None, retrains=(),
-             coefficients=None, phase_initial=0, keep_words=False):
+             coefficients=None, phase_initial=0, keep_words=False, clears=()):
     """Run a whole automatic-mode trace (see the module docstring).
 
-    keep_words adds the y [R, 4] and y_log [R, 4] words by sample of each attempt to its entry.
+    keep_words adds the y [R, 4] and y_log [R, 4] words by sample of each attempt to its entry. clears
+    lists the clocks of COMMIT.clear writes.
     """
     block = Block(adc, tx, registers, variant, coefficients)
     n = block.n
@@ -460,7 +480,9 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     map_ovr = block.seq_fields["map_ovr"]
 
     sequencer = seq.Sequencer(block.seq_fields)
-    estimator = seq.Estimator(block.seq_fields["mse_win_log2"])
+    watch = mon.Monitor(config["monitor"])
+    estimator = watch.estimator
+    clear_clocks = {int(clock) for clock in clears}
     loop = timing.TimingLoop(block.timing_fields, phase_initial)
     search = deskew.DeskewSearch(0, block.deskew_fields)
     stopped_codes = override_codes if override_en else [rm.GAIN_RESET] * rm.NUM_PAIRS
@@ -477,15 +499,22 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_sums = np.zeros((n, len(rm.CHECKSUM_ORDER)), dtype=np.int64)
     out_seq = np.zeros(n, dtype=np.int64)
     out_running = np.zeros(n, dtype=bool)
+    out_hold = np.zeros(n, dtype=np.int64)
+    out_link_fail = np.zeros(n, dtype=np.int64)
+    out_tent = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    out_break = np.zeros(n, dtype=bool)
+    events = np.zeros((n + 1, mon.IRQ_BITS), dtype=np.int64)
     attempts = []
     path = None
     zero_words = [0] * rm.NUM_PAIRS
 
     def finish(path, search):
-        rx, valid = path.decode(variant)
+        rx, valid, broken, tent = path.decode(variant)
         runs = path.r + 1
         out_rx[block.c0:block.c0 + runs] = rx
         out_valid[block.c0:block.c0 + runs] = valid
+        out_break[block.c0:block.c0 + runs] = broken
+        out_tent[block.c0:block.c0 + runs] = tent
         attempts[-1].update(clocks=runs, map=dict(search.applied), found=search.found)
         if keep_words:
             attempts[-1].update(y=path.y[SAMPLE_PAD:SAMPLE_PAD + runs].copy(), y_log=path.y_log[:runs].copy())
@@ -501,6 +530,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         reported = sequencer.phase
         fail_held = sequencer.fail_flag
         ctl = seq.controls(state, ms_sync, sequencer.settling)
+        hold = watch.hold
+        out_hold[clock] = hold
         out_pga[clock] = codes
         out_phase[clock] = loop.code
         out_status[clock] = status
@@ -535,20 +566,28 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         search_done, search_valid = search.status()
         if search_done:
             attempts[-1]["searches"].append((clock, bool(search_valid)))
+        seen = watch.evaluate(running, ctl["loc_ok"], ctl["trellis_en"], e_vis, d_vis, clock in clear_clocks)
+        out_link_fail[clock] = seen["link_fail"]
+        events[clock, mon.IRQ_IMPULSE] = seen["impulse"]
+        events[clock, mon.IRQ_MSE_ALARM] = seen["mse_alarm"]
+        events[clock, mon.IRQ_OVERLOAD] = int(bool(window_end and event))
         requests = sequencer.clock({
             "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
             "window_end": window_end, "event": event, "flags": flags or zero_words,
             "mse": estimator.mse, "sig": estimator.sig, "done": estimator.done, "locked": locked,
             "search_done": search_done, "search_valid": search_valid, "data_hit": data_hit,
-            "retrain": clock in retrain_clocks and running,
+            "retrain": clock in retrain_clocks and running, "link_fail": seen["link_fail"],
         })
         if requests["startup_fail"] and attempts:
             attempts[-1]["failure"] = sequencer.fail_code
+        events[clock + 1, mon.IRQ_LINK_UP] = requests["link_up"]
+        events[clock + 1, mon.IRQ_LINK_DOWN] = requests["link_down"]
+        events[clock + 1, mon.IRQ_STARTUP_FAIL] = requests["startup_fail"]
 
         # path and the units around it
         changed = False
         if running:
-            changed, _ = path.clock(r, ctl, current, requests["schedule_restart"])
+            changed, _ = path.clock(r, ctl, current, requests["schedule_restart"], hold)
             next_codes = path.agc(r, ctl, flags if window_end else None, codes)
             for pair in range(rm.NUM_PAIRS):
                 if requests["gain_down"][pair]:
@@ -557,7 +596,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
                 next_codes = list(override_codes)
             u = path.detector(r, block.timing_pair, rho) if r >= DETECTOR_AGE else 0
             loop_runs = bool(ctl["timing_en"]) and not ms_sync and not phase_ovr_en
-            estimator.clock(True, requests["window_restart"], e_vis, d_vis)
+            watch.advance(requests["window_restart"])
             search.clock(True, requests["search_start"], b_vis)
             if search_done and search_valid:
                 path.restart_generator()
@@ -565,9 +604,9 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             next_codes = list(stopped_codes)
             u = 0
             loop_runs = False
-            estimator.clock(False, 0, zero_words, zero_words)
+            watch.advance(0)
             search.clock(False, 0, zero_words)
-        loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr)
+        loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr, hold)
         if requests["map_clear"]:
             search.clear_map()
         previous_codes = codes
@@ -587,23 +626,36 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
 
     if path is not None:
         finish(path, search)
+
+    # decoder-side monitor rules and the interrupt line
+    prop_count, prop_event = mon.propagation(out_running, out_valid, out_rx, out_tent,
+                                             config["monitor"]["prop_run"])
+    events = events[:n]
+    events[:, mon.IRQ_PATH_BREAK] = mon.path_break_events(out_valid, out_break)
+    events[:, mon.IRQ_PROPAGATION] = prop_event
+    irq, irq_status = mon.irq_line(events, int(block.registers.get(rm.REG_IRQ_MASK, 0)))
+    path_breaks = mon.counter_series(events[:, mon.IRQ_PATH_BREAK], clears)
+    prop_runs = mon.counter_series(prop_event, clears)
     return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
             "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
-            "sequencer": sequencer}
+            "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
+            "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
+            "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs}
 
 
 # -----------------------------------------------------------------------------
 # Trace replay
 # -----------------------------------------------------------------------------
-AUTO_COLUMNS    = 32
+AUTO_COLUMNS    = 33
 COL_LINK_ENABLE = 29
 COL_MASTER      = 30
 COL_RX_STATUS   = 31
+COL_IRQ         = 32
 CONTROL_COLUMNS = ((rm.COL_CTRL, rm.REG_CTRL), (rm.COL_ADAPT_CTRL, rm.REG_ADAPT_CTRL), (rm.COL_FREEZE, rm.REG_FREEZE))
 
 
 def read_auto_trace(path):
-    """A 32-column automatic-mode trace as an int array [n, 32]."""
+    """A 33-column automatic-mode trace as an int array [n, 33]."""
     trace = rm.read_trace(path, AUTO_COLUMNS)
     ports = trace[:, COL_LINK_ENABLE:COL_MASTER + 1]
     if np.any((ports != 0) & (ports != 1)):
@@ -614,7 +666,7 @@ def read_auto_trace(path):
 
 
 def compare_auto(trace, result, registers, limit=10):
-    """Compare a trace [n, 32] with run_auto() results, as rm.compare_trace() does."""
+    """Compare a trace [n, 33] with run_auto() results, as rm.compare_trace() does."""
     n = trace.shape[0]
     clocks = np.arange(n)
     expected_words = np.array([registers[offset] for _, offset in CONTROL_COLUMNS], dtype=np.int64)
@@ -626,6 +678,7 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": result["rx_status"],
         "config":    np.tile(expected_words, (n, 1)),
         "coef":      result["checksums"],
+        "irq":       result["irq"],
     }
     traced = {
         "rx_valid":  trace[:, rm.COL_VALID],
@@ -635,6 +688,7 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": trace[:, COL_RX_STATUS],
         "config":    trace[:, rm.COL_CTRL:rm.COL_FREEZE + 1],
         "coef":      trace[:, rm.COL_CHECKSUMS],
+        "irq":       trace[:, COL_IRQ],
     }
     masks = {
         "rx_valid":  np.ones(n, dtype=bool),
@@ -644,6 +698,7 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": np.ones(n, dtype=bool),
         "config":    np.ones(n, dtype=bool),
         "coef":      np.ones(n, dtype=bool),
+        "irq":       np.ones(n, dtype=bool),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "first_by_signal": {}, "problems": []}
     for signal in model:
@@ -665,7 +720,7 @@ def compare_auto(trace, result, registers, limit=10):
 
 
 def replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10):
-    """Replay an automatic-mode trace array [n, 32] with the active words and coefficients of its start."""
+    """Replay an automatic-mode trace array [n, 33] with the active words and coefficients of its start."""
     trace = np.asarray(trace, dtype=np.int64)
     writes = rm.trace_writes(trace, variant)
     result = run_auto(trace[:, rm.COL_ADC], trace[:, rm.COL_TX], trace[:, COL_LINK_ENABLE], trace[:, COL_MASTER],
@@ -680,7 +735,7 @@ def replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit
 def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, check=False):
     """Replay a trace file against its regs.txt and return the report.
 
-    A 32-column trace is replayed in automatic mode, a 29-column one in test
+    A 33-column trace is replayed in automatic mode, a 30-column one in test
     mode (master gives master_select there, as in jj_rx_model.run_case()).
     """
     columns = rm.trace_columns(trace_path)
@@ -723,7 +778,7 @@ def print_auto_report(report, stream=sys.stdout):
 def main(argv=None):
     import argparse
     parser = argparse.ArgumentParser(prog="jj_rx_model.py replay",
-                                     description="Replay a 29- or 32-column trace against the bit-exact model.")
+                                     description="Replay a 30- or 33-column trace against the bit-exact model.")
     parser.add_argument("trace")
     parser.add_argument("regs")
     parser.add_argument("--variant", required=True, choices=sorted(rm.FIGURES))

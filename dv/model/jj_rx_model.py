@@ -44,6 +44,7 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_decoder_model as decoder  # noqa: E402
+import jj_monitor_model as monitor_model  # noqa: E402
 import jj_timing_model as timing  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -162,6 +163,8 @@ REG_SEQ_THRESH0  = 0x114
 REG_SEQ_THRESH1  = 0x118
 REG_SEQ_AGC      = 0x11C
 REG_DESKEW_CFG   = 0x120
+REG_MON_CFG      = 0x124
+REG_MON_THRESH   = 0x128
 REG_SEQ_STATUS   = 0x140
 REG_SEQ_COUNT    = 0x144
 REG_LINK_TIME    = 0x148
@@ -170,6 +173,9 @@ REG_MSE_01       = 0x150
 REG_MSE_23       = 0x154
 REG_DESKEW_MAP   = 0x158
 REG_DESKEW_SKEW  = 0x15C
+REG_MON_STATUS   = 0x160
+REG_MON_EVENTS   = 0x164
+REG_MON_ALARMS   = 0x168
 
 COEF_BASE        = 0x8000
 
@@ -203,6 +209,8 @@ SHADOW = {
     REG_SEQ_THRESH1:  (0xFFFF_FFFF, 0x0666_1000),
     REG_SEQ_AGC:      (0x0000_03FF, 0x0000_0040),
     REG_DESKEW_CFG:   (0x0000_FF0F, 0x0000_4008),
+    REG_MON_CFG:      (0x1FFF_3FFF, monitor_model.MON_CFG_RESET),
+    REG_MON_THRESH:   (0x0000_FFFF, monitor_model.MON_THRESH_RESET),
 }
 
 # registers that the trace gives per clock
@@ -210,11 +218,16 @@ PER_CLOCK_WORDS = (REG_CTRL, REG_ADAPT_CTRL, REG_FREEZE)
 
 READ_ONLY = {REG_ID, REG_STATUS, REG_SHADOW_STATE, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE,
              REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS, REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME,
-             REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23, REG_DESKEW_MAP, REG_DESKEW_SKEW}
+             REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23, REG_DESKEW_MAP, REG_DESKEW_SKEW, REG_MON_STATUS,
+             REG_MON_EVENTS, REG_MON_ALARMS}
 
 # live registers of the sequencer and its units, which regs.txt cannot place in time
 LIVE_AUTO = (REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME, REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23,
              REG_DESKEW_MAP, REG_DESKEW_SKEW)
+
+# monitor words before the path has run, with the detector's rearm bit at its reset value
+MON_STATUS_STOPPED = 0x0000_0004
+IRQ_MASK_BITS      = 0xFF
 
 CLASSES = ("ffe", "gain", "echo", "next", "dfe")
 
@@ -310,8 +323,16 @@ def decode_config(registers):
         "steps":        {name: [(registers[offset] >> (4 * stage)) & 0xF for stage in range(4)]
                          for name, offset in STEP_REGISTERS.items()},
         "leak":         {name: (leak >> (4 * index)) & 0xF for index, name in enumerate(CLASSES)},
+        "monitor":      monitor_model.monitor_fields(_scalar_words(registers)),
     })
     return config
+
+
+def _scalar_words(registers):
+    """Register words with reset values where missing, per-clock words left out."""
+    words = {offset: reset for offset, (_, reset) in SHADOW.items()}
+    words.update({offset: int(value) for offset, value in registers.items() if np.ndim(value) == 0})
+    return words
 
 
 def reset_config():
@@ -396,7 +417,7 @@ class RegisterFile:
         if address == REG_IRQ_STATUS:
             return True
         if address == REG_IRQ_MASK:
-            self.irq_mask = data & 0x1F
+            self.irq_mask = data & IRQ_MASK_BITS
             return True
         return False
 
@@ -430,7 +451,8 @@ class RegisterFile:
             return True, False, self.irq_mask
         if address in (REG_STATUS, REG_PHASE_CODE, REG_ADAPT_STATUS) + LIVE_AUTO:
             return False, False, 0
-        if address in (REG_IRQ_STATUS, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE, REG_PATH_BREAKS):
+        if address in (REG_IRQ_STATUS, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE, REG_PATH_BREAKS, REG_MON_STATUS,
+                       REG_MON_EVENTS, REG_MON_ALARMS):
             # live words hold their stopped values until the path runs
             if self.running:
                 return False, False, 0
@@ -438,6 +460,8 @@ class RegisterFile:
                 config = decode_config(self.active)
                 codes = config["gain_ovr"] if config["gain_ovr_en"] else [GAIN_RESET] * NUM_PAIRS
                 return True, False, sum(code << (8 * pair) for pair, code in enumerate(codes))
+            if address == REG_MON_STATUS:
+                return True, False, MON_STATUS_STOPPED
             return True, False, 0
         return True, True, 0
 
@@ -487,7 +511,9 @@ def replay_regs(path, variant):
         elif kind == "R":
             _check_read(registers, report, number, address, data)
     coefficients = {name: value.copy() for name, value in registers.coefficients.items()}
-    return dict(registers.active), coefficients, report
+    active = dict(registers.active)
+    active[REG_IRQ_MASK] = registers.irq_mask
+    return active, coefficients, report
 
 
 def replay_test_regs(path, variant):
@@ -507,6 +533,9 @@ def replay_test_regs(path, variant):
         if kind == "W":
             if started and (address & 0xFFFC) >= COEF_BASE:
                 continue
+            if started and (address & 0xFFFC) in (REG_IRQ_MASK, REG_IRQ_STATUS):
+                raise ValueError(f"{path}:{number}: an interrupt write while the path runs, which the model "
+                                 "cannot place in time")
             registers.write(address, data)
             if (address & 0xFFFC) != REG_COMMIT or not data & 1:
                 continue
@@ -514,6 +543,7 @@ def replay_test_regs(path, variant):
                 started = True
                 registers.running = True
                 start_active = dict(registers.active)
+                start_active[REG_IRQ_MASK] = registers.irq_mask
                 start_coefficients = {name: value.copy() for name, value in registers.coefficients.items()}
             elif started:
                 changed = [f"0x{offset:03X}" for offset in SHADOW
@@ -535,7 +565,9 @@ def parse_regs(path, variant):
     replay_test_regs()).
     """
     active, coefficients, report = replay_test_regs(path, variant)
-    return decode_config(active), coefficients, report
+    config = decode_config(active)
+    config["irq_mask"] = active.get(REG_IRQ_MASK, 0)
+    return config, coefficients, report
 
 
 # -----------------------------------------------------------------------------
@@ -684,9 +716,16 @@ def _window_totals(values, log2):
     return values[:windows * size].reshape(windows, size, NUM_PAIRS).sum(axis=1, dtype=np.int64)
 
 
-def gain_control(adc, x, config):
-    """Gain code after every sample and the overload window results."""
+def gain_control(adc, x, config, hold=None):
+    """Gain code after every sample and the overload window results.
+
+    hold is the impulse hold of clocks c0 .. c0 + n (sample k is counted in
+    clock c0 + k + 1), none when None.
+    """
     n = adc.shape[0]
+    held = np.zeros(n + 1, dtype=np.int64)
+    if hold is not None:
+        held[1:] = np.cumsum(np.asarray(hold, dtype=np.int64)[1:n + 1] != 0)
     ovl_log2 = max(MIN_WIN_LOG2, int(config["ovl_win_log2"]))
     agc_log2 = max(MIN_WIN_LOG2, int(config["agc_win_log2"]))
     full_scale = (adc == -(1 << (ADC_W - 1))) | (adc == (1 << (ADC_W - 1)) - 1)
@@ -727,6 +766,8 @@ def gain_control(adc, x, config):
         if ovl_end:
             window = (sample + 1) // ovl_size - 1
             over = [threshold != 0 and int(counts[window, pair]) >= threshold for pair in range(NUM_PAIRS)]
+            if held[sample + 1] != held[sample + 1 - ovl_size]:
+                over = [False] * NUM_PAIRS
             current_flags = over
             if any(over):
                 overload_event[sample] = True
@@ -795,15 +836,18 @@ def phase_codes(n, initial, config):
     return codes
 
 
-def path_phase_codes(n, initial, config, words, master):
-    """Phase code per clock, from the timing loop where CTRL.timing_en runs it on a slave."""
+def path_phase_codes(n, initial, config, words, master, freeze=None):
+    """Phase code per clock, from the timing loop where CTRL.timing_en runs it on a slave.
+
+    freeze is the impulse hold of every clock, the loop's freeze input.
+    """
     loop_en = per_clock(config.get("timing_en", 0), n)
     if master or config["phase_ovr_en"] or not np.any(loop_en):
         return phase_codes(n, initial, config)
     fields = config.get("timing_fields") or timing.timing_fields(SHADOW[REG_TIMING_CFG][1])
     pair = int(np.asarray(config["timing_pair"]).reshape(-1)[0])
     codes = timing.phase_trace(n, initial, 0, 0, loop_en, words["d"][:, pair], words["phi"][:, pair], fields,
-                               master)
+                               master, freeze)
     return np.array(codes, dtype=np.int64)
 
 
@@ -825,6 +869,7 @@ DWELL_UNIT     = 16
 STAGE_DATA     = 3
 DFE_FEEDBACK   = 9
 DECODER_FD_LAG = 9
+OVERLOAD_VISIBLE = 2
 
 FREEZE_BIT = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4, "dc": 5}
 ENABLE_BIT = {name: index for index, name in enumerate(CLASSES)}
@@ -848,6 +893,9 @@ REF_WINDOW     = 256
 REF_LOSS       = 64
 FAR_END_TAP    = {1: 20, 0: 13}          # far end's recursion tap by master_select
 REF_PAIR_TAPS  = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
+
+# per-clock outputs of the monitor kept by the engine
+MONITOR_EVENTS = ("hold", "link_fail", "impulse", "mse_alarm", "link_fail_event")
 
 CONTROL_FIELDS = ("run", "trellis_en", "agc_en", "dc_en", "loc_ok", "freeze", "mode", "data_mode", "adapt_en",
                   "timing_hold", "timing_pair")
@@ -1157,6 +1205,9 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
     sums = np.zeros((n, len(CHECKSUM_ORDER)), dtype=np.int64)
     fd_clock = np.zeros((total, NUM_PAIRS, post), dtype=np.int64)
     locks = np.zeros(total + 1, dtype=np.int64)
+    holds = np.zeros(total + 1, dtype=np.int64)
+    watch = monitor_model.Monitor(config["monitor"])
+    watch_events = {name: np.zeros(total, dtype=np.int64) for name in MONITOR_EVENTS}
 
     # per-clock controls, index c + 1 for clock c, extended past the trace
     def extend(values):
@@ -1206,6 +1257,8 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
         now = clock + 1
         locked = generator.locked
         locks[now] = locked
+        hold = watch.hold
+        holds[now] = hold
         mode = ctl["mode"][now]
 
         if clock < n:
@@ -1214,7 +1267,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
 
         # DC restore and input register
         lag = clock - DC_DELAY
-        if (lag >= 0 and ctl["dc_en"][now] and not (ctl["freeze"][now] >> FREEZE_BIT["dc"]) & 1
+        if (lag >= 0 and ctl["dc_en"][now] and not (ctl["freeze"][now] >> FREEZE_BIT["dc"]) & 1 and not hold
                 and (mode != MODE_REFERENCE or locked)):
             dc = _clip(dc + np.sign(we[pad + lag]) * (dc_step >> steps["dc"][stage_list[now]]), dc_low, dc_high)
         wdc[pad + clock] = dc
@@ -1277,6 +1330,12 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
         if sample >= 0:
             generator.observe(sample + lead_skew, lead_sign * int(wb[pad + sample, lead_phys]))
 
+        # monitor on the words of sample clock - 9
+        row = pad + clock - DFE_FEEDBACK
+        seen = watch.clock(True, ctl["loc_ok"][now], ctl["trellis_en"][now], we[row], wd[row])
+        for name in MONITOR_EVENTS:
+            watch_events[name][clock] = seen[name]
+
         # Commands and writes stop with the trace, so the final coefficients are
         # those held in clock c0 + n. The extra clocks only flush the slicer.
         if clock >= n:
@@ -1286,7 +1345,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
         before = now - 1
         enables = ctl["adapt_en"][before]
         changed = False
-        if (enables and (not ctl["data_mode"][before] or clock % PHASE_COUNT < DATA_ACTIVE)
+        if (enables and not holds[before] and (not ctl["data_mode"][before] or clock % PHASE_COUNT < DATA_ACTIVE)
                 and (ctl["mode"][before] != MODE_REFERENCE or locks[before])):
             frozen = ctl["freeze"][before]
             enabled = tuple(name for name in CLASSES
@@ -1318,6 +1377,8 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
     result["checksums"] = sums
     result["fd_clock"] = fd_clock
     result["lock"] = locks[1:n + 1].astype(bool)
+    result["hold"] = holds[1:].copy()
+    result["monitor"] = {name: values[:n].copy() for name, values in watch_events.items()}
     result["stage"] = np.array(stage_list[1:n + 1], dtype=np.int64)
     result["coefficients"] = {name: coef[name].copy() for name in CLASSES}
     return result
@@ -1334,6 +1395,33 @@ def adaptation_possible(controls):
         if np.any(enabled & (1 - frozen)):
             return True
     return False
+
+
+def detector_possible(config, controls):
+    """True when the impulse detector could work in some clock."""
+    return bool(config["monitor"]["imp_en"]) and bool(np.any(controls["loc_ok"][1:]))
+
+
+def watch_fixed_path(words, controls, config, clocks):
+    """Monitor over a run whose words do not depend on the hold (no adaptation, DC restore or reference)."""
+    e = np.asarray(words["e"], dtype=np.int64)
+    d = np.asarray(words["d"], dtype=np.int64)
+    n = e.shape[0]
+    visible_e = np.zeros((clocks, NUM_PAIRS), dtype=np.int64)
+    visible_d = np.zeros((clocks, NUM_PAIRS), dtype=np.int64)
+    count = max(0, min(n, clocks - DFE_FEEDBACK))
+    visible_e[DFE_FEEDBACK:DFE_FEEDBACK + count] = e[:count]
+    visible_d[DFE_FEEDBACK:DFE_FEEDBACK + count] = d[:count]
+
+    def lasting(values):
+        values = np.asarray(values[1:], dtype=np.int64)
+        return np.concatenate([values, np.full(clocks - values.size, values[-1])])
+
+    watch = monitor_model.run_monitor(config["monitor"], np.ones(clocks, dtype=bool), lasting(controls["loc_ok"]),
+                                      lasting(controls["trellis_en"]), visible_e, visible_d)
+    watch.pop("monitor")
+    hold = watch.pop("hold")
+    return {"hold": hold, "monitor": dict(watch, hold=hold)}
 
 
 def merge_inputs(config, coefficients, variant):
@@ -1374,7 +1462,8 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     writes = writes or {}
     controls = clock_controls(config, n)
     if use_engine is None:
-        use_engine = bool(writes) or adaptation_possible(controls) or bool(np.any(controls["mode"] == MODE_REFERENCE))
+        use_engine = (bool(writes) or adaptation_possible(controls) or bool(np.any(controls["mode"] == MODE_REFERENCE))
+                      or (bool(np.any(controls["dc_en"])) and detector_possible(config, controls)))
 
     latency = decoder.lat_total(variant)
     post_count = decoder.variant_figures(variant)["post"]
@@ -1397,7 +1486,10 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         final = {name: value.copy() for name, value in coefficients.items()}
         words["checksums"] = np.tile(checksums(coefficients, variant), (n, 1))
         y_log, post = pair_map(words["y"], coefficients["dfe"], config, variant)
-    gains = gain_control(adc, words["x"], config)
+        words.update(watch_fixed_path(words, controls, config, n + DFE_LEVEL_LAG))
+    hold = words.pop("hold")
+    watch = words.pop("monitor")
+    gains = gain_control(adc, words["x"], config, hold)
 
     # decoder
     trellis_en = per_clock(config["trellis_en"], n).astype(bool)
@@ -1415,6 +1507,21 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         path_break[latency:] = break_index[:n - latency]
     path_breaks = np.minimum(np.cumsum(path_break & valid), COUNTER_MAX)
 
+    # monitor rules on the decoder output, and the interrupt line
+    tent_log, _ = pair_map(words["b"], reset_coefficients(variant)["dfe"], config, variant)
+    tent = np.zeros((n, NUM_PAIRS), dtype=np.int64)
+    if n > latency:
+        tent[latency:] = tent_log[:n - latency]
+    running = np.ones(n, dtype=bool)
+    prop_count, prop_event = monitor_model.propagation(running, valid, rx, tent, config["monitor"]["prop_run"])
+    events = np.zeros((n, monitor_model.IRQ_BITS), dtype=np.int64)
+    events[OVERLOAD_VISIBLE:, monitor_model.IRQ_OVERLOAD] = gains["overload_event"][:max(0, n - OVERLOAD_VISIBLE)]
+    events[:, monitor_model.IRQ_PATH_BREAK] = monitor_model.path_break_events(valid, path_break)
+    events[:, monitor_model.IRQ_IMPULSE] = watch["impulse"][:n]
+    events[:, monitor_model.IRQ_PROPAGATION] = prop_event
+    events[:, monitor_model.IRQ_MSE_ALARM] = watch["mse_alarm"][:n]
+    irq, irq_status = monitor_model.irq_line(events, int(config.get("irq_mask", 0)))
+
     pga = np.empty((n, NUM_PAIRS), dtype=np.int64)
     pga[:min(n, PGA_DELAY)] = gains["initial"]
     if n > PGA_DELAY:
@@ -1427,8 +1534,10 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         "gain_code": gains["codes"], "overload_event": gains["overload_event"],
         "ovl_flags": gains["ovl_flags"], "ovl_events": gains["ovl_events"],
         "rx": rx, "valid": valid, "path_break": path_break, "path_breaks": path_breaks,
-        "pga": pga, "phase": path_phase_codes(n, phase_initial, config, words, master), "latency": latency,
-        "coefficients": final, "engine": use_engine,
+        "pga": pga, "phase": path_phase_codes(n, phase_initial, config, words, master, hold[:n]),
+        "latency": latency, "coefficients": final, "engine": use_engine,
+        "hold": hold[:n], "tent": tent, "prop_count": prop_count, "events": events, "irq": irq,
+        "irq_status": irq_status, "monitor": {name: values[:n] for name, values in watch.items()},
     })
     return result
 
@@ -1533,7 +1642,7 @@ def slicer_mse(e, start=0, stop=None):
 # -----------------------------------------------------------------------------
 # Trace comparison
 # -----------------------------------------------------------------------------
-TRACE_COLUMNS  = 29
+TRACE_COLUMNS  = 30
 COL_ADC        = slice(1, 5)
 COL_TX         = slice(5, 9)
 COL_VALID      = 9
@@ -1546,6 +1655,7 @@ COL_FREEZE     = 21
 COL_WRITE_WORD = 22
 COL_WRITE_DATA = 23
 COL_CHECKSUMS  = slice(24, 29)
+COL_IRQ        = 29
 NO_WRITE       = -1
 CTRL_AUTO      = 5
 CTRL_TIMING_EN = 6
@@ -1627,7 +1737,7 @@ def trace_config(trace, config):
 
 
 def compare_trace(trace, result, config, limit=10):
-    """Compare a trace [n, 29] with simulate() results."""
+    """Compare a trace [n, 30] with simulate() results."""
     n = trace.shape[0]
     clocks = np.arange(n)
     trace_valid = trace[:, COL_VALID].astype(bool)
@@ -1635,6 +1745,7 @@ def compare_trace(trace, result, config, limit=10):
     trace_pga = trace[:, COL_PGA]
     trace_phase = trace[:, COL_PHASE]
     trace_sums = trace[:, COL_CHECKSUMS]
+    trace_irq = trace[:, COL_IRQ]
 
     checks = {
         "rx_valid": (np.ones(n, dtype=bool), trace_valid != result["valid"]),
@@ -1642,6 +1753,7 @@ def compare_trace(trace, result, config, limit=10):
         "pga":      (np.ones(n, dtype=bool), np.any(trace_pga != result["pga"], axis=1)),
         "phase":    (clocks >= 1, trace_phase != result["phase"]),
         "coef":     (np.ones(n, dtype=bool), np.any(trace_sums != result["checksums"], axis=1)),
+        "irq":      (np.ones(n, dtype=bool), trace_irq != result["irq"]),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": []}
     for signal, (mask, differs) in checks.items():
@@ -1660,6 +1772,8 @@ def compare_trace(trace, result, config, limit=10):
                                    f"model {int(result['checksums'][clock, column])}"
                                    for column, name in enumerate(CHECKSUM_ORDER)
                                    if trace_sums[clock, column] != result["checksums"][clock, column])
+            elif signal == "irq":
+                detail = f"trace {int(trace_irq[clock])} model {int(result['irq'][clock])}"
             else:
                 detail = f"trace {int(trace_phase[clock])} model {int(result['phase'][clock])}"
             report["first"].append((int(clock), signal, detail))
@@ -1703,9 +1817,10 @@ def run_case(case_dir, variant, limit=10, check=False, master=None):
 
 
 def replay_test(trace_path, regs_path, variant, limit=10, check=False, master=None):
-    """Replay a 29-column test-mode trace against its regs.txt and return the report."""
+    """Replay a 30-column test-mode trace against its regs.txt and return the report."""
     active, coefficients, regs = replay_test_regs(regs_path, variant)
     config = decode_config(active)
+    config["irq_mask"] = active.get(REG_IRQ_MASK, 0)
     config["timing_fields"] = timing.timing_fields(active[REG_TIMING_CFG])
     trace = read_trace(trace_path)
     config = trace_config(trace, config)

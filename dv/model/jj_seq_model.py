@@ -149,7 +149,7 @@ def controls(phase, master, settle):
 
 
 class Sequencer:
-    """Phases, timers, overload handling, link fail and status of the startup sequencer."""
+    """Phases, timers, overload handling and status of the startup sequencer."""
 
     def __init__(self, fields, unit=UNIT):
         self.fields = dict(fields)
@@ -186,7 +186,6 @@ class Sequencer:
         self.phase_count = 0
         self.gain_settle = 0
         self.shown = False
-        self.bad_windows = 0
         self.data_hits = 0
         self.applied = False
 
@@ -221,7 +220,8 @@ class Sequencer:
         visible in this clock), flags (OVL_FLAGS of this clock), mse, sig and
         done (estimator held in this clock), locked, search_done,
         search_valid, data_hit (some pair with abs(d) >= 192 in this clock),
-        retrain (COMMIT.retrain in this clock).
+        retrain (COMMIT.retrain in this clock) and link_fail (the monitor's
+        request of this clock).
         Returns the requests of this clock.
         """
         fields = self.fields
@@ -290,13 +290,8 @@ class Sequencer:
                     else:
                         gain_down = [int(flag) for flag in flagged]
 
-        # link fail in the trellis phase
-        link_fail = False
-        if phase == TRELLIS and inputs["done"] and n > 0:
-            bad = (any(value > fields["thresh_retrain"] for value in inputs["mse"])
-                   or all(value < fields["thresh_signal"] for value in inputs["sig"]))
-            self.bad_windows = self.bad_windows + 1 if bad else 0
-            link_fail = self.bad_windows >= at_least_one(fields["retrain_windows"])
+        # link fail of the monitor in the trellis phase
+        link_fail = phase == TRELLIS and bool(inputs["link_fail"])
 
         # exit of the phase
         shown = self.shown

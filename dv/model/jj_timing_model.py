@@ -113,12 +113,13 @@ def detector_series(d, a, rho):
     return out
 
 
-def phase_trace(n, initial, override_en, override, loop_en, d, a, fields, master):
+def phase_trace(n, initial, override_en, override, loop_en, d, a, fields, master, freeze=None):
     """Phase code of clocks c0 .. c0 + n - 1 in test mode, the path running in every clock.
 
     override_en and override are PHASE_OVR, loop_en is CTRL.timing_en per
     clock, d and a are the slicer input and feedback symbol of the timing
-    pair by sample, master the synchronized master_select.
+    pair by sample, master the synchronized master_select and freeze the
+    loop's freeze input per clock (0 when None).
     """
     u = detector_series(d, a, fields["rho"])
     loop = TimingLoop(fields, initial)
@@ -127,5 +128,6 @@ def phase_trace(n, initial, override_en, override, loop_en, d, a, fields, master
         runs = bool(loop_en[clock]) and not master and not override_en
         sample = clock - DETECTOR_AGE
         value = u[sample] if 0 <= sample < len(u) else 0
-        codes.append(loop.clock(True, runs, value, override_en, override))
+        held = 0 if freeze is None else int(freeze[clock])
+        codes.append(loop.clock(True, runs, value, override_en, override, held))
     return codes

@@ -766,11 +766,16 @@ def test_register_fields(tmp_path):
         "W 0x001C 0x00000001",
         "W 0x0004 0xFFFFFFF5",
         "R 0x0004 0x00000075",
+        "W 0x0124 0xF7403F25",
+        "W 0x0128 0xABCD1234",
+        "W 0x0014 0xFFFFFFA5",
+        "R 0x0124 0x17403F25",
+        "R 0x0014 0x000000A5",
         "W 0x0008 0x00000001",
         "R 0x0018 0x00000000",
     ]
     config, _, report = rm.parse_regs(write_regs(tmp_path, lines), "reach")
-    assert report["mismatches"] == [] and report["checked"] == 8
+    assert report["mismatches"] == [] and report["checked"] == 10
     expected = {
         "run": 1, "trellis_en": 0, "agc_en": 1, "dc_en": 0, "loc_ok": 1, "align_delay": 5,
         "map_phys": [1, 2, 0, 3], "map_invert": [0, 1, 1, 0], "skew": [5, 1, 7, 3],
@@ -782,6 +787,10 @@ def test_register_fields(tmp_path):
         "steps": {"ffe": [1, 2, 3, 4], "gain": [0xF, 0xE, 0xD, 0xC], "echo": [0, 0, 0, 0], "next": [9, 0, 0, 7],
                   "dfe": [5, 6, 7, 8], "dc": [3, 2, 1, 0]},
         "leak": {"ffe": 1, "gain": 2, "echo": 3, "next": 4, "dfe": 5},
+        "monitor": {"imp_level": 0x25, "imp_count": 0x3F, "imp_length": 0x40, "prop_run": 7, "imp_en": 1,
+                    "mse_alarm": 0x1234, "mse_win_log2": 10, "retrain_windows": 4, "thresh_retrain": 4096,
+                    "thresh_signal": 1638},
+        "irq_mask": 0xA5,
     }
     assert config == expected
 
@@ -877,7 +886,7 @@ def make_case(folder, variant, n, rng):
     result = rm.simulate(adc, tx, config, coefficients, variant, phase_initial=3)
     table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
                              result["phase"], np.full(n, 7), np.full(n, 2), np.zeros(n, dtype=np.int64),
-                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"]])
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"]])
     return table, result
 
 
@@ -898,7 +907,7 @@ def test_case_comparison(tmp_path, variant):
     assert report["compared"]["pga"] == 1500 and report["compared"]["phase"] == 1499
     assert report["compared"]["coef"] == 1500 and not report["engine"]
 
-    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40), (24, 5), (26, 1300), (28, 0)):
+    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40), (24, 5), (26, 1300), (28, 0), (29, 800)):
         corrupted = table.copy()
         corrupted[clock, column] = corrupted[clock, column] + 1 if column != 9 else 1
         write_trace(tmp_path, corrupted)
@@ -911,7 +920,7 @@ def test_case_comparison(tmp_path, variant):
     with pytest.raises(ValueError):
         rm.run_case(tmp_path, variant)
     write_trace(tmp_path, table[:, :19])
-    with pytest.raises(ValueError, match="19 columns, 29 expected"):
+    with pytest.raises(ValueError, match="19 columns, 30 expected"):
         rm.run_case(tmp_path, variant)
     assert rm.main(["--variant", variant, "--case", str(tmp_path)]) != 0
 
@@ -1250,6 +1259,9 @@ def adapt_registers(pair_map=True):
         regs[0x028] = sum(s << (4 * p) for p, s in enumerate(ADAPT_SKEW))
     regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0x890A, 0x050: 0xA8FC, 0x054: 0xFDEF,
                  0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x2F0C0})
+    # The detector would hold this unconverged start, so it is off here and the hold is covered in
+    # test_model_monitor.py.
+    regs[0x124] = rm.SHADOW[0x124][1] & ~(1 << 28)
     return regs
 
 
@@ -1745,7 +1757,8 @@ def adaptive_case(folder, variant, n, rng, master=1):
     writes = {200: [("dfe", 2, 5, -77)], 333: [("next", 1, (2, 17), 1000)]}
     result = rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master)
     table = np.column_stack([clocks, adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
-                             result["phase"], ctrl, adapt, freeze, write_index, write_data, result["checksums"]])
+                             result["phase"], ctrl, adapt, freeze, write_index, write_data, result["checksums"],
+                             result["irq"]])
     (pathlib.Path(folder) / "meta.json").write_text(f'{{"variant": "{variant}", "master": {master}}}\n')
     return table, result
 

@@ -113,11 +113,7 @@ def reference_sequencer(fields, unit, stream):
                             overload = ("fail", 9)
                         else:
                             overload = ("down", None)
-            link_fail = False
-            if phase == 7 and inp["done"] and n > 0:
-                bad = max(inp["mse"]) > fields["thresh_retrain"] or max(inp["sig"]) < fields["thresh_signal"]
-                memory["bad"] = memory["bad"] + 1 if bad else 0
-                link_fail = memory["bad"] >= one(fields["retrain_windows"])
+            link_fail = phase == 7 and bool(inp["link_fail"])
 
             table = [
                 (phase <= 6 and memory["a"] == unit * one(fields["attempt"]) - 1, ("fail", 7)),
@@ -201,7 +197,7 @@ def random_stream(rng, n):
             "mse": [int(v) for v in rng.integers(0, 1000, 4)], "sig": [int(v) for v in rng.integers(200, 1000, 4)],
             "done": bool(rng.random() < 0.05), "locked": locked, "search_done": bool(rng.random() < 0.02),
             "search_valid": bool(rng.random() < 0.5), "data_hit": bool(rng.random() < 0.3),
-            "retrain": bool(rng.random() < 0.001),
+            "retrain": bool(rng.random() < 0.001), "link_fail": bool(rng.random() < 0.002),
         })
     return stream
 
@@ -244,7 +240,7 @@ def test_sequencer_walks_every_phase():
         stream.append({"enabled": True, "master": 1, "codes": [16] * 4, "window_end": False, "event": False,
                        "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "done": clock % 10 == 0,
                        "locked": 1, "search_done": False, "search_valid": False, "data_hit": True,
-                       "retrain": False})
+                       "retrain": False, "link_fail": False})
     got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
     assert got == reference_sequencer(fields, SMALL_UNIT, stream)
     order = [got[0]["state"]]
@@ -257,7 +253,8 @@ def test_sequencer_walks_every_phase():
 def quiet_stream(n, master=0):
     return [{"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
              "flags": [0] * 4, "mse": [9999] * 4, "sig": [0] * 4, "done": False, "locked": 0,
-             "search_done": False, "search_valid": False, "data_hit": False, "retrain": False}
+             "search_done": False, "search_valid": False, "data_hit": False, "retrain": False,
+             "link_fail": False}
             for _ in range(n)]
 
 
@@ -909,7 +906,7 @@ def test_link_up_decodes_far_end_data(master):
 
 
 # -----------------------------------------------------------------------------
-# Replay of a 32-column trace
+# Replay of a 33-column trace
 # -----------------------------------------------------------------------------
 def write_auto_case(folder, registers, result, adc, tx, link, master):
     n = adc.shape[0]
@@ -929,10 +926,13 @@ def write_auto_case(folder, registers, result, adc, tx, link, master):
     rows[:, am.COL_LINK_ENABLE] = link
     rows[:, am.COL_MASTER] = master
     rows[:, am.COL_RX_STATUS] = result["rx_status"]
+    rows[:, am.COL_IRQ] = result["irq"]
     folder = pathlib.Path(folder)
     (folder / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in rows) + "\n")
     lines = [f"W 0x{offset:04X} 0x{value:08X}" for offset, value in registers.items()
-             if value != rm.SHADOW[offset][1]]
+             if offset in rm.SHADOW and value != rm.SHADOW[offset][1]]
+    if rm.REG_IRQ_MASK in registers:
+        lines.append(f"W 0x{rm.REG_IRQ_MASK:04X} 0x{registers[rm.REG_IRQ_MASK]:08X}")
     lines += ["W 0x0008 0x00000001", f"R 0x0004 0x{registers[rm.REG_CTRL]:08X}"]
     (folder / "regs.txt").write_text("\n".join(lines) + "\n")
     return rows
@@ -942,12 +942,14 @@ def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
     n = 7000
     adc, tx, _ = training_stimulus(n, 0, n)
     registers = auto_registers({rm.REG_SEQ_TIMEOUT0: 0x1080_FF03, rm.REG_SEQ_DWELL: 0x0108_0402})
+    registers[rm.REG_IRQ_MASK] = 0xFF
     link = np.ones(n, dtype=np.int64)
     link[6000:] = 0
     result = am.run_auto(adc, tx, link, np.zeros(n, dtype=np.int64), registers, "edge", phase_initial=3)
+    assert result["irq"].any() and not result["irq"][:3].any()
     rows = write_auto_case(tmp_path, registers, result, adc, tx, link, 0)
     report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
-    assert report["passed"] and report["compared"]["regs"] == 1
+    assert report["passed"] and report["compared"]["regs"] == 1 and report["compared"]["irq"] == n
     assert report["compared"]["rx_status"] == n and report["mismatches"]["pga"] == 0
     assert not result["running"][6003:].any() and result["running"][5000]
     assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 0
@@ -964,13 +966,13 @@ def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
 
 def test_replay_refuses_broken_traces(tmp_path):
     (tmp_path / "regs.txt").write_text("W 0x0008 0x00000001\n")
-    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 32) + "\n")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 33) + "\n")
     with pytest.raises(ValueError, match="link_enable"):
         am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
-    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 31) + "\n")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 32) + "\n")
     with pytest.raises(ValueError, match="columns"):
         am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
-    row = ["0"] * 32
+    row = ["0"] * 33
     row[am.COL_LINK_ENABLE] = "1"
     (tmp_path / "trace.txt").write_text(" ".join(row) + "\n")
     (tmp_path / "regs.txt").write_text("W 0x0004 0x00000001\nW 0x0008 0x00000001\n")
@@ -998,7 +1000,7 @@ def test_test_mode_replay_with_the_timing_loop(tmp_path):
 
     table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
                              result["phase"], np.full(n, ctrl), np.full(n, 2), np.zeros(n, dtype=np.int64),
-                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"]])
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"]])
     (tmp_path / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in table) + "\n")
     report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge", master=0)
     assert report["passed"] and report["mode"] == "test" and report["compared"]["phase"] == n - 1
