@@ -1043,13 +1043,13 @@ def field(word, shift, bits):
     return (int(word) >> shift) & ((1 << bits) - 1)
 
 
-def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master):
+def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=None):
     """Whole path with adaptation, one clock and one coefficient at a time.
 
     words holds the CTRL, ADAPT_CTRL and FREEZE words of clocks -1 .. n-1
     (index c + 1), regs the fixed register words. Coefficients are kept as a
     full copy per clock, and every product reads the copy of the clock named
-    for it.
+    for it. hold gives the impulse hold of clocks 0 .. n-1 (none when None).
     """
     n = len(adc)
     taps = 128 if variant == "edge" else 192
@@ -1124,7 +1124,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 u = x_done
                 mode_u = field(adapt[u + 1], 0, 2)
                 if (u >= 9 and field(ctrl[u + 1], 3, 1) and not field(freeze[u + 1], 5, 1)
-                        and (mode_u != 1 or locks[u])):
+                        and (mode_u != 1 or locks[u]) and not (hold is not None and hold[u])):
                     for p in range(4):
                         dc[p] = max(-2 ** 23, min(2 ** 23 - 1, dc[p] + sign(out["e"][u - 9][p])
                                                   * (dc_step // 2 ** steps["dc"][stage[u + 1]])))
@@ -1171,6 +1171,8 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
         enables = field(adapt[before], 4, 5)
         active = not field(adapt[before], 2, 1) or c % 16 < 4
         reference_ok = field(adapt[before], 0, 2) != 1 or (c >= 1 and locks[c - 1])
+        if hold is not None and c >= 1 and hold[c - 1]:
+            reference_ok = False
         slot = c % 4
         k = c - 10
         new = copy.deepcopy(state)

@@ -434,8 +434,11 @@ def test_estimator_window_end_with_restart():
 # -----------------------------------------------------------------------------
 # Timing loop
 # -----------------------------------------------------------------------------
-def reference_loop(fields, code, path, runs, u, override_en, override):
-    """Phase code per clock by the recursion of sections 6.8 and 6.11."""
+def reference_loop(fields, code, path, runs, u, override_en, override, freeze=None):
+    """Phase code per clock by the recursion of sections 6.8 and 6.11.
+
+    runs is the engaged condition and freeze the freeze input of each clock.
+    """
     theta = code * 2 ** 24
     f = 0
     gear = None
@@ -447,7 +450,11 @@ def reference_loop(fields, code, path, runs, u, override_en, override):
             target = theta // 2 ** 24
         else:
             target = code
-        if runs[clock]:
+        frozen = freeze is not None and freeze[clock]
+        if runs[clock] and frozen:
+            gear = 0 if gear is None else gear
+            theta = (theta + f) % 2 ** 31
+        elif runs[clock]:
             gear = 0 if gear is None else min(gear + 1, 2 ** 21 - 1)
             acquire = gear < 1024 * fields["gear_time"]
             kp = fields["kp_acq"] if acquire else fields["kp_trk"]
@@ -483,6 +490,26 @@ def test_timing_loop_matches_recursion(seed):
     loop = tm.TimingLoop(fields, code)
     codes = [loop.code] + [loop.clock(bool(path[c]), bool(runs[c]), u[c], override_en, 17) for c in range(n)]
     assert codes == reference_loop(fields, code, path, runs, u, override_en, 17)
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_timing_loop_freeze_input(seed):
+    # impulse holds of 1 to 120 clocks while the loop is engaged, with short gear times so
+    # that a held gear count changes the gains
+    rng = np.random.default_rng(260 + seed)
+    fields = dict(kp_acq=3, ki_acq=2, kp_trk=1, ki_trk=0, rho=0, gear_time=int(rng.integers(1, 3)))
+    n = 6000
+    path = np.ones(n, dtype=bool)
+    runs = rng.random(n) > 0.002
+    freeze = np.zeros(n, dtype=bool)
+    for start in rng.integers(0, n, 25):
+        freeze[start:start + int(rng.integers(1, 121))] = True
+    u = [int(v) for v in rng.integers(-9000, 9000, n)]
+    code = int(rng.integers(0, 128))
+    loop = tm.TimingLoop(fields, code)
+    codes = [loop.code] + [loop.clock(True, bool(runs[c]), u[c], 0, 0, int(freeze[c])) for c in range(n)]
+    assert codes == reference_loop(fields, code, path, runs, u, 0, 0, freeze)
+    assert codes != reference_loop(fields, code, path, runs, u, 0, 0)
 
 
 def test_detector_formula():

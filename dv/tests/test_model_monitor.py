@@ -1,0 +1,331 @@
+# =============================================================================
+# test_model_monitor.py
+# Monitor model against a direct reading of its rules
+# =============================================================================
+import pathlib
+import sys
+
+import numpy as np
+import pytest
+
+REPO = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "tests"))
+import jj_monitor_model as mon  # noqa: E402
+import jj_rx_model as rm  # noqa: E402
+import test_model_rx as trx  # noqa: E402
+
+
+# -----------------------------------------------------------------------------
+# Reference, written from the rules as intervals and event clocks
+# -----------------------------------------------------------------------------
+WINDOW = 8
+TAIL   = 16
+
+
+def one(value):
+    return value if value else 1
+
+
+def reference_monitor(fields, stream):
+    """Per-clock records of sections 6.13 and 13.1 to 13.5 for a list of clock inputs.
+
+    The flag is kept as the first clock with F = 1, the tail as the clock whose
+    edge ended the last flag, and the estimator window as its first clock, so
+    the counts T and H and the window count are never stored.
+    """
+    n = len(stream)
+    log2 = min(14, max(4, fields["mse_win_log2"]))
+    size = 1 << log2
+    running = [bool(item["running"]) for item in stream]
+    armed = [running[c] and bool(stream[c]["loc_ok"]) for c in range(n)]
+    trellis = [running[c] and bool(stream[c]["trellis"]) for c in range(n)]
+    big = [sum(abs(int(v)) >= fields["imp_level"] for v in item["e"]) if running[c] else 0
+           for c, item in enumerate(stream)]
+
+    flag_since = None
+    last_end = None
+    rearmed = True
+    run_start = None
+    window_start = None
+    results = ([0] * 4, [0] * 4)
+    done_in = set()
+    los = 0
+    alarm = [0] * 4
+    bad = 0
+    due = {"mse_alarm": set(), "link_fail_event": set()}
+    counts = {"impulses": 0, "prop_runs": 0, "link_fails": 0, "mse_alarms": 0}
+    records = []
+    for c in range(n):
+        flag = flag_since is not None and flag_since <= c
+        tail = last_end is not None and last_end < c <= last_end + TAIL
+        hold = int(flag or tail)
+        record = {"hold": hold, "link_fail": 0, "impulse": 0, "mse_alarm": 0, "link_fail_event": 0}
+        if running[c]:
+            record["impulse"] = int(flag_since == c)
+            record["mse_alarm"] = int(c in due["mse_alarm"])
+            record["link_fail_event"] = int(c in due["link_fail_event"])
+        clear = bool(stream[c].get("clear"))
+        for name, event in (("impulses", "impulse"), ("mse_alarms", "mse_alarm"), ("link_fails", "link_fail_event")):
+            counts[name] = min(0xFFFF, (0 if clear else counts[name]) + record[event])
+        if clear:
+            counts["prop_runs"] = 0
+
+        # window results of this clock
+        done = running[c] and c in done_in
+        if done:
+            mse, sig = results
+            los = int(all(value < fields["thresh_signal"] for value in sig))
+            bad_window = los or max(mse) > fields["thresh_retrain"]
+            if armed[c]:
+                alarm = [int(value > fields["mse_alarm"]) for value in mse]
+                if any(alarm):
+                    due["mse_alarm"].add(c + 1)
+            if trellis[c] and c > 0 and trellis[c - 1] and running[c - 1]:
+                bad = min(15, bad + 1) if bad_window else 0
+                if bad_window and bad >= one(fields["retrain_windows"]):
+                    record["link_fail"] = 1
+                    due["link_fail_event"].add(c + 1)
+        if not trellis[c]:
+            bad = 0
+
+        if not running[c]:
+            flag_since = last_end = run_start = window_start = None
+            rearmed = True
+            results = ([0] * 4, [0] * 4)
+        else:
+            if run_start is None:
+                run_start = c
+                window_start = c
+            works = armed[c] and fields["imp_en"]
+            recent = sum(big[max(run_start, c - WINDOW):c])
+            if not flag:
+                if works and rearmed and recent >= one(fields["imp_count"]):
+                    flag_since = c + 1
+            elif not works or recent == 0 or c - flag_since == one(fields["imp_length"]) - 1:
+                flag_since = None
+                last_end = c
+                rearmed = False
+            if not works or (done and not hold):
+                rearmed = True
+
+            # the window that ends here is measured over its own clocks
+            if c - window_start == size - 1:
+                terms = range(window_start, c + 1)
+                mse = [min(65535, sum(int(stream[t]["e"][p]) ** 2 for t in terms) >> log2) for p in range(4)]
+                sig = [min(65535, sum(int(stream[t]["d"][p]) ** 2 for t in terms) >> log2) for p in range(4)]
+                results = (mse, sig)
+                done_in.add(c + 1)
+                window_start = c + 1
+            if hold or stream[c].get("restart"):
+                window_start = c + 1
+
+        record.update(los=los, alarm=list(alarm), bad=bad, counts=dict(counts))
+        records.append(record)
+    return records
+
+
+def model_monitor(fields, stream):
+    watch = mon.Monitor(fields)
+    records = []
+    for item in stream:
+        out = watch.clock(item["running"], item["loc_ok"], item["trellis"], item["e"], item["d"],
+                          item.get("restart", 0), bool(item.get("clear")))
+        record = dict(out)
+        record.update(los=watch.los, alarm=list(watch.mse_alarm), bad=watch.bad_windows,
+                      counts=dict(watch.counters))
+        records.append(record)
+    return records
+
+
+def random_fields(rng):
+    fields = dict(rm.reset_config()["monitor"])
+    fields.update(imp_level=int(rng.integers(20, 60)), imp_count=int(rng.integers(0, 10)),
+                  imp_length=int(rng.integers(0, 40)), imp_en=int(rng.random() > 0.15),
+                  mse_alarm=int(rng.integers(200, 900)), mse_win_log2=int(rng.integers(0, 6)),
+                  retrain_windows=int(rng.integers(0, 4)), thresh_retrain=int(rng.integers(300, 1200)),
+                  thresh_signal=int(rng.integers(100, 2000)))
+    return fields
+
+
+def random_stream(rng, n):
+    """Clock inputs with bursts of large errors, silent stretches, stops and control changes."""
+    running = loc_ok = trellis = True
+    burst = silent = 0
+    stream = []
+    for _ in range(n):
+        if rng.random() < 0.003:
+            running = not running
+        if rng.random() < 0.004:
+            loc_ok = not loc_ok
+        if rng.random() < 0.004:
+            trellis = not trellis
+        if burst == 0 and rng.random() < 0.01:
+            burst = int(rng.integers(1, 120))
+        if silent == 0 and rng.random() < 0.003:
+            silent = int(rng.integers(50, 400))
+        spread = 70 if burst else 18
+        e = [int(v) for v in rng.integers(-spread, spread + 1, 4)]
+        d = [0] * 4 if silent else [int(v) for v in rng.integers(-300, 301, 4)]
+        burst = max(0, burst - 1)
+        silent = max(0, silent - 1)
+        stream.append({"running": running, "loc_ok": loc_ok, "trellis": trellis, "e": e, "d": d,
+                       "restart": int(rng.random() < 0.002), "clear": rng.random() < 0.002})
+    return stream
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@pytest.mark.parametrize("seed", range(10))
+def test_monitor_matches_interval_reference(seed):
+    rng = np.random.default_rng(500 + seed)
+    fields = random_fields(rng)
+    stream = random_stream(rng, 6000)
+    got = model_monitor(fields, stream)
+    expected = reference_monitor(fields, stream)
+    for clock, (mine, theirs) in enumerate(zip(got, expected)):
+        assert mine == theirs, f"clock {clock}: model {mine} reference {theirs}"
+
+
+def test_random_streams_reach_every_rule():
+    seen = {"hold": 0, "impulse": 0, "mse_alarm": 0, "link_fail": 0, "link_fail_event": 0}
+    for seed in range(10):
+        rng = np.random.default_rng(500 + seed)
+        fields = random_fields(rng)
+        for record in model_monitor(fields, random_stream(rng, 6000)):
+            for name in seen:
+                seen[name] += record[name]
+    assert all(count > 5 for count in seen.values()), seen
+
+
+def test_flag_length_tail_and_rearm():
+    # a lasting disturbance: one flag of imp_length clocks, a 16-clock tail, no new flag before a done
+    fields = dict(rm.reset_config()["monitor"])
+    fields.update(imp_length=20, mse_win_log2=4, imp_count=8)
+    stream = [{"running": True, "loc_ok": True, "trellis": True, "e": [100] * 4, "d": [0] * 4}
+              for _ in range(200)]
+    got = model_monitor(fields, stream)
+    hold = [record["hold"] for record in got]
+    first = hold.index(1)
+    # two clocks of four big errors reach the count of 8, the flag rises at the next edge
+    assert first == 3 and got[first]["impulse"] == 1
+    assert hold[first:first + 20 + 16] == [1] * 36 and hold[first + 36] == 0
+    second = hold.index(1, first + 36)
+    # the estimator needs a full window of 16 clocks after the hold, and its done comes one clock later
+    assert second == first + 36 + 16 + 2
+    assert got == reference_monitor(fields, stream)
+
+
+def test_propagation_against_runs():
+    rng = np.random.default_rng(40)
+    n = 5000
+    running = rng.random(n) > 0.001
+    running[1000:1010] = False
+    valid = running & (rng.random(n) > 0.05)
+    rx = rng.integers(-2, 3, (n, 4))
+    tent = rx.copy()
+    for start in rng.integers(0, n - 30, 120):
+        tent[start:start + int(rng.integers(1, 20)), int(rng.integers(0, 4))] += 1
+    for target in (0, 1, 5, 15):
+        counts, events = mon.propagation(running, valid, rx, tent, target)
+        mismatch = valid & np.any(rx != tent, axis=1)
+        expected = np.zeros(n, dtype=np.int64)
+        start = None
+        for clock in range(n + 1):
+            inside = clock < n and mismatch[clock] and running[clock]
+            if inside and start is None:
+                start = clock
+            if not inside and start is not None:
+                length = clock - start
+                fire = start + one(target)
+                if length >= one(target) and fire < n and running[fire] and all(running[start:fire]):
+                    expected[fire] = 1
+                start = None
+        assert np.array_equal(events, expected), target
+        assert events.sum() > 3 or target == 15
+        assert counts.max() <= 15
+
+
+def test_irq_follows_masked_status_two_clocks_after_the_event():
+    rng = np.random.default_rng(41)
+    n = 400
+    events = (rng.random((n, mon.IRQ_BITS)) < 0.01).astype(np.int64)
+    for mask in (0x00, 0x01, 0x80, 0x5A, 0xFF):
+        irq, status = mon.irq_line(events, mask)
+        masked = np.flatnonzero((events * ((mask >> np.arange(mon.IRQ_BITS)) & 1)).any(axis=1))
+        first = masked[0] if masked.size else n
+        assert irq.tolist() == [int(clock >= first + 2) for clock in range(n)]
+        assert status[0] == 0 and status[-1] == int(np.bitwise_or.reduce(
+            (events[:-1] != 0).astype(np.int64) << np.arange(mon.IRQ_BITS), axis=None))
+
+
+def test_counter_clear_counts_an_event_of_the_same_clock():
+    events = [1, 0, 1, 1, 0, 1, 1]
+    assert mon.counter_series(events, clears=[3]).tolist() == [0, 1, 1, 2, 1, 1, 2]
+
+
+def test_overload_window_with_a_held_clock_ends_without_overload():
+    # full-scale samples on pair 1 in every window, the hold covers one clock of the second window
+    n = 64
+    adc = np.zeros((n, 4), dtype=np.int64)
+    adc[::2, 1] = 511
+    config = rm.reset_config()
+    config.update(ovl_win_log2=4, ovl_thresh=3, agc_en=1, gain_ovr_en=0)
+    hold = np.zeros(n + 1, dtype=np.int64)
+    hold[16 + 5 + 1] = 1
+    gains = rm.gain_control(adc, np.zeros((n, 4), dtype=np.int64), config, hold)
+    ends = np.flatnonzero(gains["overload_event"])
+    assert ends.tolist() == [15, 47, 63]
+    assert gains["ovl_flags"][31].tolist() == [False] * 4
+    # the hold of the clock that counts the window's last sample, c0 + 31 + 1, also counts
+    hold[:] = 0
+    hold[32] = 1
+    assert np.flatnonzero(rm.gain_control(adc, np.zeros((n, 4), dtype=np.int64), config, hold)
+                          ["overload_event"]).tolist() == [15, 47, 63]
+    hold[:] = 0
+    hold[33] = 1
+    assert np.flatnonzero(rm.gain_control(adc, np.zeros((n, 4), dtype=np.int64), config, hold)
+                          ["overload_event"]).tolist() == [15, 31, 63]
+
+
+@pytest.mark.parametrize("variant,master", [("edge", 1), ("reach", 0)])
+def test_engine_hold_matches_slow_reference(variant, master):
+    # with the detector on, the unconverged start raises impulses; the slow reference, given the
+    # model's hold, must produce the same path, and the hold must follow from its errors
+    rng = np.random.default_rng(70 + master)
+    n = 420
+    adc, _ = trx.training_adc(rng, n, master, noise=40)
+    tx = rng.integers(-2, 3, (n, 4))
+    regs = trx.adapt_registers()
+    regs[0x124] = rm.SHADOW[0x124][1] | (1 << 28)
+    regs[0x124] = (regs[0x124] & ~0xFF00FF) | 40 | (30 << 16)
+    words = trx.adapt_words(n)
+    words = (words[0] | 0x10, words[1], words[2])
+    coefficients = trx.adapt_coefficients(rng, variant)
+    writes = trx.adapt_writes(rng, variant, n)
+    result = trx.run_engine(adc, tx, words, regs, coefficients, variant, writes, master)
+    hold = result["hold"]
+    assert result["engine"] and 20 < hold[:n].sum() < n - 100, hold[:n].sum()
+    expected = trx.reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=hold)
+    settled = n - 9
+    for name in ("x", "y", "d", "b", "phi", "e"):
+        differs = np.flatnonzero((result[name][:settled] != expected[name][:settled]).any(axis=1))
+        assert differs.size == 0, f"{name} differs from sample {differs[:5]}"
+    assert np.array_equal(result["checksums"], expected["checksums"])
+
+    # the hold of the reference's own errors
+    fields = rm.decode_config(regs)["monitor"]
+    e = np.asarray(expected["e"])
+    d = np.asarray(expected["d"])
+    stream = []
+    for clock in range(n):
+        sample = clock - 9
+        stream.append({"running": True, "loc_ok": (words[0][clock + 1] >> 4) & 1,
+                       "trellis": (words[0][clock + 1] >> 1) & 1,
+                       "e": e[sample].tolist() if sample >= 0 else [0] * 4,
+                       "d": d[sample].tolist() if sample >= 0 else [0] * 4})
+    reference = [record["hold"] for record in reference_monitor(fields, stream)]
+    assert reference == hold[:n].tolist()
+    unheld = trx.reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master)
+    assert not np.array_equal(unheld["checksums"], expected["checksums"])
