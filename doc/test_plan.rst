@@ -53,8 +53,9 @@ File                                            Coverage
                                                 read, held configuration, phase code through resets, irq,
                                                 startup failures, retrain and their events in automatic
                                                 mode without a far end
-``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
-                                                model's own arithmetic against direct implementations
+``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model, monitor
+                                                and the model's own arithmetic against direct
+                                                implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
 ``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity, update
                                                 lane range, sequencer bound (link-up, hold-off or idle

@@ -135,11 +135,11 @@ class Monitor:
         hold = self.hold
         out = {"hold": hold, "link_fail": 0, "impulse": 0, "mse_alarm": 0, "link_fail_event": 0}
 
-        # events of this clock
-        if running:
-            out["impulse"] = int(self.flag == 1 and self.flag_before == 0)
-            out["mse_alarm"] = self.alarm_due
-            out["link_fail_event"] = self.link_fail_due
+        # Events decided in the last clock of a run are still raised in the first stopped clock,
+        # because a link fail stops the path at the edge that ends its request clock.
+        out["impulse"] = int(self.flag == 1 and self.flag_before == 0)
+        out["mse_alarm"] = self.alarm_due
+        out["link_fail_event"] = self.link_fail_due
         counters = self.counters
         counters["impulses"] = saturate(counters["impulses"], out["impulse"], clear)
         counters["mse_alarms"] = saturate(counters["mse_alarms"], out["mse_alarm"], clear)
@@ -238,12 +238,12 @@ def propagation(running, valid, rx, tent, prop_run):
     run = 0
     due = 0
     for clock in range(n):
+        events[clock] = due
         if not running[clock]:
             run = 0
             due = 0
             runs[clock] = 0
             continue
-        events[clock] = due
         runs[clock] = run
         new = min(RUN_MAX, run + 1) if mismatch[clock] else 0
         due = int(run < target <= new)

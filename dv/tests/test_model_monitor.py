@@ -61,10 +61,9 @@ def reference_monitor(fields, stream):
         tail = last_end is not None and last_end < c <= last_end + TAIL
         hold = int(flag or tail)
         record = {"hold": hold, "link_fail": 0, "impulse": 0, "mse_alarm": 0, "link_fail_event": 0}
-        if running[c]:
-            record["impulse"] = int(flag_since == c)
-            record["mse_alarm"] = int(c in due["mse_alarm"])
-            record["link_fail_event"] = int(c in due["link_fail_event"])
+        record["impulse"] = int(flag_since == c)
+        record["mse_alarm"] = int(c in due["mse_alarm"])
+        record["link_fail_event"] = int(c in due["link_fail_event"])
         clear = bool(stream[c].get("clear"))
         for name, event in (("impulses", "impulse"), ("mse_alarms", "mse_alarm"), ("link_fails", "link_fail_event")):
             counts[name] = min(0xFFFF, (0 if clear else counts[name]) + record[event])
@@ -239,7 +238,7 @@ def test_propagation_against_runs():
             if not inside and start is not None:
                 length = clock - start
                 fire = start + one(target)
-                if length >= one(target) and fire < n and running[fire] and all(running[start:fire]):
+                if length >= one(target) and fire < n and all(running[start:fire]):
                     expected[fire] = 1
                 start = None
         assert np.array_equal(events, expected), target
@@ -329,3 +328,44 @@ def test_engine_hold_matches_slow_reference(variant, master):
     assert reference == hold[:n].tolist()
     unheld = trx.reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master)
     assert not np.array_equal(unheld["checksums"], expected["checksums"])
+
+
+def test_link_rides_a_burst_and_retrains_on_loss_of_signal():
+    # slave link-up, a 64-symbol burst in the trellis phase, then the far end falls silent
+    import jj_auto_model as am
+    import jj_seq_model as sq
+    import test_model_seq as tsq
+
+    n = 47000
+    burst, silence = 36000, 41000
+    adc, tx, _ = tsq.training_stimulus(n, 0, 28000)
+    tx[:] = 0
+    rng = np.random.default_rng(9)
+    adc[burst:burst + 64] = np.clip(adc[burst:burst + 64] + rng.normal(0, 200, (64, 4)).astype(np.int64), -512, 511)
+    adc[silence:] = rng.integers(-3, 4, (n - silence, 4))
+    registers = tsq.auto_registers()
+    registers[rm.REG_IRQ_MASK] = 0xFF
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge")
+    phase = result["seq_phase"]
+    events = result["events"]
+    assert np.all(phase[burst - 2000:silence + 1000] == sq.TRELLIS)
+
+    # one flag, raised within the detection latency, and every hold released within 96 + 16 clocks
+    impulses = np.flatnonzero(events[burst:silence, mon.IRQ_IMPULSE]) + burst
+    assert impulses.size == 1 and burst + 9 < impulses[0] <= burst + 9 + 8
+    held = np.flatnonzero(result["hold"][burst:silence]) + burst
+    assert held[0] == impulses[0] and held[-1] - held[0] + 1 <= 96 + 16
+    assert held.size == held[-1] - held[0] + 1
+    # the burst neither moves a gain, nor raises an MSE alarm or a bad window
+    assert np.all(result["pga"][burst:silence] == result["pga"][burst - 1])
+    assert not events[burst:silence, mon.IRQ_MSE_ALARM].any() and not result["link_fail"][burst:silence].any()
+
+    # loss of signal: the fourth or fifth window after the silence requests link fail, and the
+    # sequencer holds off from the next clock with a link-down event and the count of the monitor
+    request = np.flatnonzero(result["link_fail"])
+    assert request.size == 1 and silence + 3 * 1024 < request[0] <= silence + 5 * 1024 + 20
+    assert phase[request[0]] == sq.TRELLIS and phase[request[0] + 1] == sq.HOLDOFF
+    assert events[request[0] + 1, mon.IRQ_LINK_DOWN] == 1
+    assert result["sequencer"].retrains == 1 and result["sequencer"].failures == 0
+    assert result["monitor"].counters["link_fails"] == 1 and result["monitor"].los == 1
+    assert result["irq"][request[0] + 3] == 1 and result["irq_status"][-1] & (1 << mon.IRQ_IMPULSE)
