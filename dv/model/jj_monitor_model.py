@@ -186,8 +186,7 @@ class Monitor:
             flag, tail, rearmed = 0, IMP_TAIL, 0
         else:
             length = self.length + 1
-        # a detector that stops working rearms, also in the clock that ends a flag
-        if not works or (done and not hold):
+        if not hold and (not works or done):
             rearmed = 1
         big = sum(1 for value in e if abs(int(value)) >= self.level)
         self.history = self.history[1:] + [big]

@@ -105,7 +105,7 @@ def reference_monitor(fields, stream):
                 flag_since = None
                 last_end = c
                 rearmed = False
-            if not works or (done and not hold):
+            if not hold and (not works or done):
                 rearmed = True
 
             # the window that ends here is measured over its own clocks
