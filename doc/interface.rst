@@ -228,8 +228,8 @@ rx_symbol for index k                       c0 + k + L
 ==========================================  =================
 
 L is 30 (EDGE) or 38 (REACH). Status words and counters (``OVL_FLAGS`` and every counter of section
-9.3) are cleared by the core reset, and the counters also by ``COMMIT.clear`` (section 9.3), so a stop
-leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
+9.3) are cleared by the core reset, and the counters that section 9.3 lists for ``COMMIT.clear`` also by
+that write, so a stop leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
 and 16 otherwise. The configuration must not change while the path runs if a bit-exact
 comparison is made, with the one exception of the phase override.
 
@@ -886,9 +886,14 @@ automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit,
 PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
 ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
 ``PATH_BREAKS``, ``SEQ_COUNT``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its access clock.
-An event in that clock is counted after the clear, so its counter then reads 1. ``DESKEW_MAP.found`` is 1 once a valid
-search result has been applied since the last clear request. The step tables and leak shifts are read by
-the engine as the active configuration, so they change only with a commit.
+An event in that clock is counted after the clear, so its counter then reads 1. The bits of one COMMIT
+write act together in its access clock, and each follows its own rule. A write of 7 therefore commits the
+shadows, requests a retrain and clears the counters at one edge. The retrain is decided on the mode held
+in the access clock, before the commit takes effect, and a retrain it causes is counted in
+``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result has been
+applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear`` leaves it
+unchanged. The step tables and leak shifts are read by the engine as the active configuration, so they
+change only with a commit.
 
 9.4 Coefficient window
 ----------------------
