@@ -58,6 +58,7 @@ class TimingLoop:
         self.f = 0
         self.gear = 0
         self.ran = False
+        self.unfrozen = False
 
     def gains(self):
         """(Kp, Ki) for the gear count of the current clock."""
@@ -82,7 +83,7 @@ class TimingLoop:
         if loop_runs:
             if not self.ran:
                 self.gear = 0
-            elif not freeze:
+            elif self.unfrozen:
                 self.gear = min(self.gear + 1, GEAR_MAX)
             kp, ki = self.gains()
             old_f = self.f
@@ -96,6 +97,7 @@ class TimingLoop:
             if not path_runs:
                 self.f = 0
         self.ran = bool(loop_runs)
+        self.unfrozen = bool(loop_runs) and not freeze
         self.code = phase_step(self.code, target)
         return self.code
 

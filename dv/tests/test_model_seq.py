@@ -442,6 +442,7 @@ def reference_loop(fields, code, path, runs, u, override_en, override, freeze=No
     theta = code * 2 ** 24
     f = 0
     gear = None
+    ran_before = False
     codes = [code]
     for clock in range(len(runs)):
         if override_en:
@@ -451,11 +452,13 @@ def reference_loop(fields, code, path, runs, u, override_en, override, freeze=No
         else:
             target = code
         frozen = freeze is not None and freeze[clock]
+        if runs[clock]:
+            # the gear count of this clock counts the clocks before it in which the loop ran
+            gear = 0 if gear is None else min(gear + int(ran_before), 2 ** 21 - 1)
+        ran_before = bool(runs[clock]) and not frozen
         if runs[clock] and frozen:
-            gear = 0 if gear is None else gear
             theta = (theta + f) % 2 ** 31
         elif runs[clock]:
-            gear = 0 if gear is None else min(gear + 1, 2 ** 21 - 1)
             acquire = gear < 1024 * fields["gear_time"]
             kp = fields["kp_acq"] if acquire else fields["kp_trk"]
             ki = fields["ki_acq"] if acquire else fields["ki_trk"]
