@@ -105,7 +105,7 @@ def latencies(output):
 
 def load_trace(folder):
     trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
-    assert trace.shape[1] == 32, f"automatic-mode trace has {trace.shape[1]} columns, 32 expected"
+    assert trace.shape[1] == 33, f"automatic-mode trace has {trace.shape[1]} columns, 33 expected"
     return trace
 
 
@@ -113,7 +113,7 @@ def load_trace(folder):
 # Model comparison
 # -----------------------------------------------------------------------------
 def run_auto_model(variant, folder, output=""):
-    """The model must replay the 32-column trace and agree with every clock."""
+    """The model must replay the 33-column trace and agree with every clock."""
     if not MODEL.exists():
         return False, f"bit-exact model {MODEL} is missing"
     command = [sys.executable, str(MODEL), "replay", str(folder / "trace.txt"), str(folder / "regs.txt"),
