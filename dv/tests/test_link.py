@@ -481,7 +481,7 @@ def test_channel_replay():
         lines = paths[side].read_text().splitlines()
         assert len(lines) == clocks, f"{side} trace holds {len(lines)} lines, {clocks} asked"
         columns = {len(line.split()) for line in lines}
-        assert columns == {32}, f"{side} trace lines hold {columns} columns"
+        assert columns == {33}, f"{side} trace lines hold {columns} columns"
         first = [int(value) for value in lines[0].split()]
         assert first[0] == 0 and first[29] == 1 and first[30] == (side == "master"), lines[0]
     start = max(enable.values()) + 400
