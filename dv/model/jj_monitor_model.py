@@ -82,6 +82,7 @@ class Monitor:
         self.counters = {"impulses": 0, "prop_runs": 0, "link_fails": 0, "mse_alarms": 0}
         self.los = 0
         self.mse_alarm = [0] * NUM_PAIRS
+        self._estimator_inputs = (False, 0, [0] * NUM_PAIRS, [0] * NUM_PAIRS)
         self._reset()
 
     def _reset(self):

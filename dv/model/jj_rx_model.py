@@ -1450,8 +1450,9 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     (use_engine forces the choice).
     Words x to y_log and the decoder results rx_index, valid_index and
     path_break_index are indexed by sample k. rx, valid, pga, phase,
-    path_break, path_breaks, checksums, lock and stage are indexed by clock
-    c0 + k, as in trace.txt.
+    path_break, path_breaks, checksums, lock, stage, hold, tent, events
+    ([n, 8] in IRQ_STATUS bit order) and irq are indexed by clock c0 + k, as
+    in trace.txt. config["irq_mask"] is IRQ_MASK, and IRQ_STATUS starts at 0.
     """
     config, coefficients = merge_inputs(config, coefficients, variant)
     adc = np.asarray(adc, dtype=np.int64)
