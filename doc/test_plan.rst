@@ -81,8 +81,9 @@ File                                            Coverage
 ``test_burst_holds_mse_and_timing``             Slave with the timing loop in test mode. MSE results after
                                                 a burst carry no burst energy beyond the clocks before the
                                                 flag, ``TIMING_STATUS`` holds through the hold
-``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
-                                                model's own arithmetic against direct implementations
+``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model, monitor
+                                                and the model's own arithmetic against direct
+                                                implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
 ``dv/formal/test_formal.py``                    Alignment FIFO order and count, commit atomicity, update
                                                 lane range, sequencer bound (link-up, hold-off or idle
