@@ -49,6 +49,8 @@ package jj_tb_pkg;
   localparam logic [15:0] RegSeqThresh1 = 16'h118;
   localparam logic [15:0] RegSeqAgc = 16'h11C;
   localparam logic [15:0] RegDeskewCfg = 16'h120;
+  localparam logic [15:0] RegMonCfg = 16'h124;
+  localparam logic [15:0] RegMonThresh = 16'h128;
   localparam logic [15:0] RegSeqStatus = 16'h140;
   localparam logic [15:0] RegSeqCount = 16'h144;
   localparam logic [15:0] RegLinkTime = 16'h148;
@@ -57,9 +59,13 @@ package jj_tb_pkg;
   localparam logic [15:0] RegMse23 = 16'h154;
   localparam logic [15:0] RegDeskewMap = 16'h158;
   localparam logic [15:0] RegDeskewSkew = 16'h15C;
+  localparam logic [15:0] RegMonStatus = 16'h160;
+  localparam logic [15:0] RegMonEvents = 16'h164;
+  localparam logic [15:0] RegMonAlarms = 16'h168;
   localparam logic [15:0] CoefBase = 16'h8000;
 
-  localparam int NumShadow = 28;
+  localparam int NumShadow = 30;
+  localparam int NumIrq = 8;
 
   // registers read by the link testbench at the end of a run
   localparam int LinkReportWords = 12;
@@ -92,7 +98,9 @@ package jj_tb_pkg;
       RegSeqThresh0,
       RegSeqThresh1,
       RegSeqAgc,
-      RegDeskewCfg
+      RegDeskewCfg,
+      RegMonCfg,
+      RegMonThresh
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
@@ -123,7 +131,9 @@ package jj_tb_pkg;
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
       32'h0000_03FF,
-      32'h0000_FF0F
+      32'h0000_FF0F,
+      32'h1FFF_3FFF,
+      32'h0000_FFFF
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
@@ -154,7 +164,9 @@ package jj_tb_pkg;
       32'h028F_0666,
       32'h0666_1000,
       32'h0000_0040,
-      32'h0000_4008
+      32'h0000_4008,
+      32'h1860_0830,
+      32'h0000_0800
   };
 
   localparam int CoefFfe = 0;
@@ -355,16 +367,16 @@ package jj_tb_pkg;
   // ---------------------------------------------------------------------------
 
   class jj_tb_regmodel;
-    int          variant;
-    logic [31:0] shadow      [NumShadow];
-    logic [31:0] active      [NumShadow];
-    logic [31:0] coef[int];
-    bit          uncommitted;
-    bit          cfg_hold;
-    logic [ 4:0] irq_mask;
-    logic [ 4:0] irq_status;
-    bit          master;
-    bit          link_enable;
+    int                variant;
+    logic [      31:0] shadow      [NumShadow];
+    logic [      31:0] active      [NumShadow];
+    logic [      31:0] coef[int];
+    bit                uncommitted;
+    bit                cfg_hold;
+    logic [NumIrq-1:0] irq_mask;
+    logic [NumIrq-1:0] irq_status;
+    bit                master;
+    bit                link_enable;
 
     function new(int variant_index);
       variant = variant_index;
@@ -531,16 +543,16 @@ package jj_tb_pkg;
         end
         RegIrqStatus: begin
           if (write) begin
-            if (strb[0]) irq_status &= ~wdata[4:0];
+            if (strb[0]) irq_status &= ~wdata[NumIrq-1:0];
           end else begin
-            rdata = {27'd0, irq_status};
+            rdata = 32'(irq_status);
             check_data = link_quiet();
           end
         end
         RegIrqMask: begin
           if (write) begin
-            if (strb[0]) irq_mask = wdata[4:0];
-          end else rdata = {27'd0, irq_mask};
+            if (strb[0]) irq_mask = wdata[NumIrq-1:0];
+          end else rdata = 32'(irq_mask);
         end
         RegShadowState: begin
           if (write) error = 1;
@@ -558,7 +570,7 @@ package jj_tb_pkg;
           end
         end
         RegSeqStatus, RegSeqCount, RegLinkTime, RegTimingStatus, RegMse01, RegMse23,
-            RegDeskewMap, RegDeskewSkew: begin
+            RegDeskewMap, RegDeskewSkew, RegMonStatus, RegMonEvents, RegMonAlarms: begin
           if (write || core_blocked) error = 1;
           else check_data = 0;
         end

@@ -53,6 +53,8 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrSeqThresh1 = 16'h0118;
   localparam logic [15:0] AddrSeqAgc = 16'h011C;
   localparam logic [15:0] AddrDeskewCfg = 16'h0120;
+  localparam logic [15:0] AddrMonCfg = 16'h0124;
+  localparam logic [15:0] AddrMonThresh = 16'h0128;
   localparam logic [15:0] AddrSeqStatus = 16'h0140;
   localparam logic [15:0] AddrSeqCount = 16'h0144;
   localparam logic [15:0] AddrLinkTime = 16'h0148;
@@ -61,12 +63,15 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrMse23 = 16'h0154;
   localparam logic [15:0] AddrDeskewMap = 16'h0158;
   localparam logic [15:0] AddrDeskewSkew = 16'h015C;
+  localparam logic [15:0] AddrMonStatus = 16'h0160;
+  localparam logic [15:0] AddrMonEvents = 16'h0164;
+  localparam logic [15:0] AddrMonAlarms = 16'h0168;
 
   localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
-  localparam int NumShadows = 28;
-  localparam int NumEvents = 5;
+  localparam int NumShadows = 30;
+  localparam int NumEvents = 8;
 
   typedef enum int {
     ShCtrl      = 0,
@@ -96,7 +101,9 @@ package jj_tb_regs_model;
     ShThresh0   = 24,
     ShThresh1   = 25,
     ShSeqAgc    = 26,
-    ShDeskewCfg = 27
+    ShDeskewCfg = 27,
+    ShMonCfg    = 28,
+    ShMonThresh = 29
   } shadow_e;
 
   localparam logic [15:0] ShadowAddr[NumShadows] = '{
@@ -127,7 +134,9 @@ package jj_tb_regs_model;
       AddrSeqThresh0,
       AddrSeqThresh1,
       AddrSeqAgc,
-      AddrDeskewCfg
+      AddrDeskewCfg,
+      AddrMonCfg,
+      AddrMonThresh
   };
 
   localparam logic [31:0] ShadowMask[NumShadows] = '{
@@ -158,7 +167,9 @@ package jj_tb_regs_model;
       32'hFFFF_FFFF,  // SEQ_THRESH0
       32'hFFFF_FFFF,  // SEQ_THRESH1
       32'h0000_03FF,  // SEQ_AGC
-      32'h0000_FF0F  // DESKEW_CFG
+      32'h0000_FF0F,  // DESKEW_CFG
+      32'h1FFF_3FFF,  // MON_CFG
+      32'h0000_FFFF  // MON_THRESH
   };
 
   localparam logic [31:0] ShadowReset[NumShadows] = '{
@@ -189,7 +200,9 @@ package jj_tb_regs_model;
       32'h028F_0666,  // timing 1638, reference 655
       32'h0666_1000,  // retrain 4096, signal 1638
       32'h0000_0040,
-      32'h0000_4008  // window 8, minimum correlation 64
+      32'h0000_4008,  // window 8, minimum correlation 64
+      32'h1860_0830,  // level 48, count 8, length 96, run 8, detector on
+      32'h0000_0800  // MSE alarm 2048
   };
 
   // CTRL fields
@@ -200,6 +213,21 @@ package jj_tb_regs_model;
   localparam int CtrlLocOk = 4;
   localparam int CtrlAuto = 5;
   localparam int CtrlTimingEn = 6;
+
+  // COMMIT fields
+  localparam int CommitCommit = 0;
+  localparam int CommitRetrain = 1;
+  localparam int CommitClear = 2;
+
+  // IRQ_STATUS bits
+  localparam int IrqOverload = 0;
+  localparam int IrqPathBreak = 1;
+  localparam int IrqLinkUp = 2;
+  localparam int IrqLinkDown = 3;
+  localparam int IrqStartupFail = 4;
+  localparam int IrqImpulse = 5;
+  localparam int IrqPropagation = 6;
+  localparam int IrqMseAlarm = 7;
 
   // ---------------------------------------------------------------------------
   // Seeded generator
@@ -412,7 +440,7 @@ package jj_tb_regs_model;
         AddrId, AddrStatus, AddrShadowState, AddrOvlFlags, AddrOvlEvents,
         AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus,
         AddrSeqCount, AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
-        AddrDeskewSkew:
+        AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms:
         return KindReadOnly;
         default: return KindUnmapped;
       endcase
@@ -425,7 +453,7 @@ package jj_tb_regs_model;
       return word inside {AddrCommit, AddrStatus, AddrOvlFlags, AddrOvlEvents, AddrGainCode,
                           AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus, AddrSeqCount,
                           AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
-                          AddrDeskewSkew};
+                          AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms};
     endfunction
 
     function logic [31:0] id_value();
@@ -446,7 +474,7 @@ package jj_tb_regs_model;
     endfunction
 
     function bit commit_requested(logic [31:0] data, logic [3:0] strb);
-      return strb[0] && data[0];
+      return strb[0] && data[CommitCommit];
     endfunction
 
     function void commit();
@@ -456,7 +484,11 @@ package jj_tb_regs_model;
     endfunction
 
     function bit retrain_requested(logic [31:0] data, logic [3:0] strb);
-      return strb[0] && data[1];
+      return strb[0] && data[CommitRetrain];
+    endfunction
+
+    function bit clear_requested(logic [31:0] data, logic [3:0] strb);
+      return strb[0] && data[CommitClear];
     endfunction
 
     function void write_irq_status(logic [31:0] data, logic [3:0] strb);

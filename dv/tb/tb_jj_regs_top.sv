@@ -168,23 +168,40 @@ module tb_jj_regs_top
   // Model state and histories
   // ---------------------------------------------------------------------------
 
+  typedef enum int {
+    CntPathBreaks = 0,
+    CntImpulses   = 1,
+    CntPropRuns   = 2,
+    CntLinkFails  = 3,
+    CntMseAlarms  = 4
+  } counter_e;
+
+  localparam int NumCounters = 5;
+  localparam string CounterName[NumCounters] = '{
+      "PATH_BREAKS",
+      "MON_EVENTS.impulses",
+      "MON_EVENTS.prop_runs",
+      "MON_ALARMS.link_fails",
+      "MON_ALARMS.mse_alarms"
+  };
+
   jj_regs_model                                model;
   jj_rng                                       rng;
 
-  tri_e                                        hist_status              [  HistSize] [NumEvents];
-  logic         [NumEvents-1:0]                hist_mask                [  HistSize];
-  logic         [RxStatusW-1:0]                hist_rx_status           [  HistSize];
-  bit                                          hist_cfg_hold            [  HistSize];
-  logic         [ NumPairs-1:0][GainCodeW-1:0] hist_gain                [  HistSize];
-  logic         [          6:0]                hist_phase               [  HistSize];
-  bit                                          hist_rx_valid            [  HistSize];
-  bit                                          hist_loc_ok              [  HistSize];
-  bit                                          hist_running             [  HistSize];
-  int                                          hist_ovl_events          [  HistSize];
-  int                                          hist_ovl_flags           [  HistSize];
+  tri_e                                        hist_status            [   HistSize] [NumEvents];
+  logic         [NumEvents-1:0]                hist_mask              [   HistSize];
+  logic         [RxStatusW-1:0]                hist_rx_status         [   HistSize];
+  bit                                          hist_cfg_hold          [   HistSize];
+  logic         [ NumPairs-1:0][GainCodeW-1:0] hist_gain              [   HistSize];
+  logic         [          6:0]                hist_phase             [   HistSize];
+  bit                                          hist_rx_valid          [   HistSize];
+  bit                                          hist_loc_ok            [   HistSize];
+  bit                                          hist_running           [   HistSize];
+  int                                          hist_ovl_events        [   HistSize];
+  int                                          hist_ovl_flags         [   HistSize];
 
-  logic         [         31:0]                last_shadow              [NumShadows];
-  logic         [         31:0]                last_active              [NumShadows];
+  logic         [         31:0]                last_shadow            [ NumShadows];
+  logic         [         31:0]                last_active            [ NumShadows];
   bit                                          last_uncommitted;
 
   // running path
@@ -199,8 +216,8 @@ module tb_jj_regs_top
   int                                          loc_change = 0;
 
   // gain codes
-  bit                                          gain_known               [  NumPairs];
-  logic         [          4:0]                gain_value               [  NumPairs];
+  bit                                          gain_known             [   NumPairs];
+  logic         [          4:0]                gain_value             [   NumPairs];
   int                                          gain_change = 0;
   logic         [         39:0]                gain_inputs_last = '0;
 
@@ -208,16 +225,19 @@ module tb_jj_regs_top
   logic         [          7:0]                phase_target_last = '0;
   int                                          phase_change = 0;
 
-  // path breaks
-  int                                          path_breaks_low = 0;
-  bit                                          path_breaks_known = 1'b1;
+  // saturating counts, a lower bound that is exact while nothing can have counted
+  int                                          count_low              [NumCounters];
+  bit                                          count_known            [NumCounters];
+  // MON_STATUS.los and mse_alarm stay 0 until a window ends on a running path
+  bit                                          mon_levels_zero = 1'b1;
+  int                                          n_clears = 0;
 
   // overload prediction, in sample index of the running path
   bit                                          ovl_predict = 1'b0;
   int                                          ovl_latency = -1;
-  int                                          ovl_count                [  NumPairs];
-  int                                          ovl_ends_q               [         $];
-  int                                          ovl_over_q               [         $];
+  int                                          ovl_count              [   NumPairs];
+  int                                          ovl_ends_q             [          $];
+  int                                          ovl_over_q             [          $];
   int                                          ovl_events_model = 0;
   int                                          ovl_flags_model = 0;
   bit                                          ovl_unknown = 1'b0;
@@ -268,10 +288,13 @@ module tb_jj_regs_top
     // resets that took effect at edge n
     if (n == core_fall + 3) begin
       model.core_reset_assert();
-      ovl_events_model  = 0;
-      ovl_flags_model   = 0;
-      path_breaks_low   = 0;
-      path_breaks_known = 1'b1;
+      ovl_events_model = 0;
+      ovl_flags_model  = 0;
+      for (int c = 0; c < NumCounters; c++) begin
+        count_low[c]   = 0;
+        count_known[c] = 1'b1;
+      end
+      mon_levels_zero = 1'b1;
       ovl_ends_q.delete();
       ovl_over_q.delete();
       for (int p = 0; p < NumPairs; p++) ovl_count[p] = 0;
@@ -305,11 +328,33 @@ module tb_jj_regs_top
       for (int d = 1; d <= 4; d++) event_possible |= hist_rx_valid[hist_index(n-d)];
       if (event_possible && model.irq_status[1] != Bit1) model.irq_status[1] = BitX;
       // No test lets an attempt reach the trellis phase, so link-up and link-down stay clear.
-      if (seq_ran && model.irq_status[4] != Bit1) model.irq_status[4] = BitX;
+      if (seq_ran && model.irq_status[IrqStartupFail] != Bit1)
+        model.irq_status[IrqStartupFail] = BitX;
+      if (monitor_active(n - 1)) begin
+        for (int b = IrqImpulse; b <= IrqMseAlarm; b++)
+        if (model.irq_status[b] != Bit1) model.irq_status[b] = BitX;
+      end
     end
     if (apb_in_reset(n)) model.apb_reset_assert();
 
-    for (int d = 1; d <= 4; d++) if (hist_rx_valid[hist_index(n-d)]) path_breaks_known = 1'b0;
+    for (int d = 1; d <= 4; d++)
+    if (hist_rx_valid[hist_index(n-d)]) count_known[CntPathBreaks] = 1'b0;
+    if (monitor_active(n - 1)) begin
+      for (int c = CntImpulses; c < NumCounters; c++) count_known[c] = 1'b0;
+    end
+    if (hist_running[hist_index(n-1)]) mon_levels_zero = 1'b0;
+  endfunction
+
+  // The monitor may raise an event or count in a clock shortly after the path ran.
+  function automatic bit monitor_active(int n);
+    for (int d = 0; d < 8; d++) if (hist_running[hist_index(n-d)]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // path stopped, test mode, over the clocks up to n
+  function automatic bit path_quiet(int n, int clocks);
+    for (int d = 0; d < clocks; d++) if (hist_running[hist_index(n-d)]) return 1'b0;
+    return !seq_ran;
   endfunction
 
   function automatic void monitor_snapshot(int n);
@@ -344,7 +389,7 @@ module tb_jj_regs_top
       seq_ran = 1'b1;
     end
     if ((seq_ran || model.ctrl_bit(CtrlTimingEn)) && !master_select) timing_may_run = 1'b1;
-    if (seq_ran) path_breaks_known = 1'b0;
+    if (seq_ran) count_known[CntPathBreaks] = 1'b0;
 
     // the path runs from the second clock after a commit that sets run
     running_next = run_now_last;
@@ -774,15 +819,17 @@ module tb_jj_regs_top
       end
       AddrPathBreaks: begin
         if (t.rdata[31:16] !== '0) fail($sformatf("%s, PATH_BREAKS above 16 bits", describe(t)));
-        if (path_breaks_known && t.rdata !== 32'(path_breaks_low))
-          fail($sformatf("%s, expected PATH_BREAKS %0d", describe(t), path_breaks_low));
-        else if (!path_breaks_known && int'(t.rdata) < path_breaks_low)
-          fail($sformatf("%s, PATH_BREAKS fell below %0d", describe(t), path_breaks_low));
-        path_breaks_low   = int'(t.rdata);
-        path_breaks_known = 1'b1;
-        for (int d = 0; d < 5; d++)
-        if (hist_rx_valid[hist_index(t.done-d)]) path_breaks_known = 1'b0;
+        check_counter(t, CntPathBreaks, t.rdata[15:0]);
       end
+      AddrMonEvents: begin
+        check_counter(t, CntImpulses, t.rdata[15:0]);
+        check_counter(t, CntPropRuns, t.rdata[31:16]);
+      end
+      AddrMonAlarms: begin
+        check_counter(t, CntLinkFails, t.rdata[15:0]);
+        check_counter(t, CntMseAlarms, t.rdata[31:16]);
+      end
+      AddrMonStatus: check_mon_status(t);
       default: begin
         int index;
         index = model.shadow_index(word);
@@ -791,6 +838,75 @@ module tb_jj_regs_top
           fail($sformatf("%s, expected shadow 0x%08x", describe(t), model.shadow[index]));
       end
     endcase
+  endfunction
+
+  function automatic void check_counter(xfer_t t, counter_e index, logic [15:0] value);
+    bit quiet;
+    if (count_known[index] && int'(value) != count_low[index])
+      fail($sformatf("%s, expected %s %0d", describe(t), CounterName[index], count_low[index]));
+    else if (!count_known[index] && int'(value) < count_low[index])
+      fail($sformatf("%s, %s fell below %0d", describe(t), CounterName[index], count_low[index]));
+    count_low[index] = int'(value);
+    if (index == CntPathBreaks) begin
+      quiet = 1'b1;
+      for (int d = 0; d < 5; d++) if (hist_rx_valid[hist_index(t.done-d)]) quiet = 1'b0;
+    end else begin
+      quiet = !monitor_active(t.done);
+    end
+    count_known[index] = quiet;
+  endfunction
+
+  // The detector states are at their reset values (flag, hold and armed 0,
+  // rearmed 1) while the path is stopped or the monitor is not armed.
+  function automatic void check_mon_status(xfer_t t);
+    logic [3:0] detector;
+    detector = t.rdata[3:0];
+    if ((t.rdata & 32'hFFFF_00E0) !== '0)
+      fail($sformatf("%s, MON_STATUS reserved bits set", describe(t)));
+    if (path_quiet(t.done, 8)) begin
+      if (detector !== 4'b0100)
+        fail($sformatf(
+             "%s, MON_STATUS flag/hold/rearmed/armed %b with the path stopped, expected 0100",
+             describe(
+                 t
+             ),
+             detector
+             ));
+      if (t.rdata[15:12] !== '0)
+        fail($sformatf("%s, MON_STATUS.bad_windows not 0 with the path stopped", describe(t)));
+      if (mon_levels_zero && t.rdata[11:4] !== '0)
+        fail(
+            $sformatf(
+            "%s, MON_STATUS.los or mse_alarm set without a window since the core reset", describe(t)
+            ));
+    end else if (!seq_ran && running && t.done >= loc_change + 24 && t.done >= run_start_high + 24)
+    begin
+      if (loc_expect_last && detector[3] !== 1'b1)
+        fail($sformatf("%s, MON_STATUS.armed 0 on a running path with loc_ok", describe(t)));
+      if (!loc_expect_last && detector !== 4'b0100)
+        fail($sformatf(
+             "%s, MON_STATUS flag/hold/rearmed/armed %b without loc_ok, expected 0100",
+             describe(
+                 t
+             ),
+             detector
+             ));
+      if (!trellis_last && t.done >= trellis_change + 8 && t.rdata[15:12] !== '0)
+        fail($sformatf("%s, MON_STATUS.bad_windows not 0 without trellis", describe(t)));
+    end
+  endfunction
+
+  // COMMIT.clear at the edge that ends its access clock; events of that clock count after it
+  function automatic void apply_clear(xfer_t t);
+    n_clears++;
+    if (!ovl_unknown && !seq_ran) ovl_events_model = 0;
+    for (int c = 0; c < NumCounters; c++) begin
+      count_low[c] = 0;
+    end
+    count_known[CntPathBreaks] = 1'b1;
+    for (int d = 0; d < 5; d++)
+    if (hist_rx_valid[hist_index(t.done-d)]) count_known[CntPathBreaks] = 1'b0;
+    for (int c = CntImpulses; c < NumCounters; c++) count_known[c] = !monitor_active(t.done);
   endfunction
 
   function automatic void check_xfer(xfer_t t);
@@ -878,6 +994,7 @@ module tb_jj_regs_top
           expect_response(t, 1'b0, "COMMIT access");
           if (!t.err) begin
             if (t.write && model.commit_requested(t.wdata, t.strb)) model.commit();
+            if (t.write && model.clear_requested(t.wdata, t.strb)) apply_clear(t);
             if (!t.write) register_read = 1'b1;
           end
         end
@@ -1014,7 +1131,7 @@ module tb_jj_regs_top
   // Random traffic
   // ---------------------------------------------------------------------------
 
-  localparam int NumReadOnly = 17;
+  localparam int NumReadOnly = 20;
 
   localparam logic [15:0] ReadOnlyAddr[NumReadOnly] = '{
       AddrId,
@@ -1033,7 +1150,10 @@ module tb_jj_regs_top
       AddrMse01,
       AddrMse23,
       AddrDeskewMap,
-      AddrDeskewSkew
+      AddrDeskewSkew,
+      AddrMonStatus,
+      AddrMonEvents,
+      AddrMonAlarms
   };
 
   function automatic logic [15:0] random_coef_addr(bit mapped_only);
@@ -1077,7 +1197,7 @@ module tb_jj_regs_top
       0: return 16'h001C;
       1: return 16'(rng.range(16'h068, 16'h07F));
       2:
-      return rng.chance(80) ? 16'(rng.range(16'h160, 16'h7FFF)) : 16'(rng.range(16'h124, 16'h13F));
+      return rng.chance(80) ? 16'(rng.range(16'h16C, 16'h7FFF)) : 16'(rng.range(16'h12C, 16'h13F));
       default: return 16'(rng.range(16'h098, 16'h0FF));
     endcase
   endfunction
@@ -1311,7 +1431,7 @@ module tb_jj_regs_top
     int refused_before;
     refused_before = n_core_refused;
     schedule_core_reset(cyc + 8, cyc + 8 + length);
-    core_probe(core_fall + 2, !probe_coef, probe_coef ? status_addr : AddrCommit, 32'h1,
+    core_probe(core_fall + 2, !probe_coef, probe_coef ? status_addr : AddrCommit, 32'h5,
                "in the clock before the core reset asserts");
     while (cyc + 1 + 16 < core_rise) random_op(shadow_writes);
     core_probe(core_rise, 1'b0, probe_coef ? coef_addr(0, 1, 2) : status_addr, '0,
@@ -1384,6 +1504,20 @@ module tb_jj_regs_top
     for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
     read_all_shadows();
     random_traffic(100);
+
+    // monitor registers around the reset
+    core_reset_in_traffic(12, 1'b1, 1'b0, AddrMonStatus);
+    wait_core_release();
+    read_all_shadows();
+    random_traffic(100);
+    core_reset_in_traffic(14, 1'b1, 1'b1, AddrMonEvents);
+    wait_core_release();
+    random_traffic(100);
+    core_reset_in_traffic(12, 1'b0, 1'b0, AddrMonAlarms);
+    wait_core_release();
+    for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
+    read_all_shadows();
+    random_traffic(100);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1445,6 +1579,15 @@ module tb_jj_regs_top
     read_all_shadows();
     random_traffic(100);
     apb_reset_with_probe(4, AddrDeskewMap);
+    random_traffic(100);
+    apb_reset_with_probe(3, AddrMonCfg);
+    read_all_shadows();
+    random_traffic(100);
+    apb_reset_with_probe(4, AddrMonThresh);
+    random_traffic(100);
+    apb_reset_with_probe(3, AddrMonAlarms);
+    random_traffic(100);
+    apb_reset_with_probe(5, AddrMonStatus);
     random_traffic(100);
     commit();
     read_all_shadows();
@@ -1716,6 +1859,22 @@ module tb_jj_regs_top
     idle(20);
     read_check(AddrOvlFlags);
 
+    // COMMIT.clear one clock before, in and one clock after an overload event
+    for (int d = -1; d <= 1; d++) begin
+      event_cycle = next_event_at(cyc + 8);
+      clear_counters_at(event_cycle + d);
+      idle_until(event_cycle + 6);
+      read_reg(AddrOvlEvents, data);
+      if (data !== ((d <= 0) ? 32'd1 : 32'd0))
+        fail($sformatf(
+             "OVL_EVENTS %0d after COMMIT.clear %0d clocks from an overload event, expected %0d",
+             data,
+             d,
+             (d <= 0) ? 1 : 0
+             ));
+      read_check(AddrOvlEvents);
+    end
+
     // quiet again
     full_scale = 1'b0;
     idle(40);
@@ -1774,6 +1933,18 @@ module tb_jj_regs_top
            ));
   endfunction
 
+  task automatic clear_counters_at(int access_cycle);
+    xfer_t t;
+    idle_until(access_cycle - 1);
+    t       = '{default: '0};
+    t.write = 1'b1;
+    t.addr  = AddrCommit;
+    t.wdata = 32'h4;
+    t.strb  = 4'hF;
+    transfer(t);
+    if (t.done != access_cycle) fail("COMMIT.clear access not aligned");
+  endtask
+
   task automatic clear_at(int access_cycle, logic [31:0] data);
     xfer_t t;
     idle_until(access_cycle - 1);
@@ -1805,8 +1976,8 @@ module tb_jj_regs_top
     // automatic mode with an attempt limit and a hold-off of one unit each
     write_reg(AddrSeqTimeout1, 32'h0001_8080);
     write_reg(AddrSeqDwell, 32'h0108_0410);
-    write_reg(AddrIrqMask, 32'h1C);
-    write_reg(AddrIrqStatus, 32'h1F);
+    write_reg(AddrIrqMask, 32'hFC);
+    write_reg(AddrIrqStatus, 32'hFF);
     write_reg(AddrCtrl, 32'h20);
     access (1'b1, AddrCommit, 32'h1, 4'hF, t);
     enable_cycle = t.done + 1;
@@ -1824,7 +1995,7 @@ module tb_jj_regs_top
     idle(4);
     if (rx_status[4:0] !== 5'b1_000_0)
       fail($sformatf("rx_status 0x%02x in the hold-off after a failure", rx_status));
-    expect_word(AddrIrqStatus, 32'h1F, 32'h10, "startup failure");
+    expect_word(AddrIrqStatus, 32'hFF, 32'h10, "startup failure");
     expect_word(AddrSeqStatus, SeqStatusFields, 32'h0001_0710, "hold-off after the attempt limit");
     expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h1, "one failure");
     expect_word(AddrLinkTime, 32'hFFFF_FFFF, 32'h0, "no link-up");
@@ -1854,6 +2025,22 @@ module tb_jj_regs_top
     end
     expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h5, "five failures");
 
+    // COMMIT.clear empties the counts and leaves the attempt count alone
+    begin
+      logic [31:0] status_before;
+      logic [31:0] status_after;
+      read_reg(AddrSeqStatus, status_before);
+      write_reg(AddrCommit, 32'h4);
+      expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "after COMMIT.clear");
+      read_reg(AddrSeqStatus, status_after);
+      if (status_after[23:16] !== status_before[23:16])
+        fail($sformatf(
+             "SEQ_STATUS.attempts %0d changed to %0d by COMMIT.clear",
+             status_before[23:16],
+             status_after[23:16]
+             ));
+    end
+
     // retrain in the gain phase, ignored without pstrb[0]
     idle_until(events[$] + Unit + 200);
     if (rx_status[3:1] !== 3'd1)
@@ -1865,9 +2052,9 @@ module tb_jj_regs_top
     idle(4);
     if (rx_status[4:0] !== 5'b0_000_0)
       fail($sformatf("rx_status 0x%02x in the hold-off after a retrain", rx_status));
-    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0001_0005, "retrain counted");
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0001_0000, "retrain counted after the clear");
     expect_word(AddrSeqStatus, 32'h0000_0F1F, 32'h0000_0700, "hold-off after a retrain");
-    expect_word(AddrIrqStatus, 32'h1F, 32'h0, "retrain is not a failure");
+    expect_word(AddrIrqStatus, 32'hFF, 32'h0, "retrain is not a failure");
     wait_fail_event(2 * Unit + 100, event_cycle);
     expect_event_after(event_cycle, retrain_cycle, 2 * Unit, "attempt after the retrain");
     $display("startup failure event %0d clocks after the retrain clock",
@@ -1889,8 +2076,154 @@ module tb_jj_regs_top
     write_reg(AddrIrqMask, 32'h10);
     wait_fail_event(Unit + 100, event_cycle);
     expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h1, "failure after the APB reset");
-    expect_word(AddrIrqStatus, 32'h1F, 32'h10, "failure after the APB reset");
+    expect_word(AddrIrqStatus, 32'hFF, 32'h10, "failure after the APB reset");
     random_traffic(100, 1'b0);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: counters and COMMIT.clear
+  // ---------------------------------------------------------------------------
+
+  localparam int NumCounterWords = 4;
+  localparam logic [15:0] CounterAddr[NumCounterWords] = '{
+      AddrOvlEvents,
+      AddrPathBreaks,
+      AddrMonEvents,
+      AddrMonAlarms
+  };
+  localparam string CounterWordName[NumCounterWords] = '{
+      "OVL_EVENTS",
+      "PATH_BREAKS",
+      "MON_EVENTS",
+      "MON_ALARMS"
+  };
+
+  task automatic read_counters(output logic [31:0] words[NumCounterWords]);
+    for (int i = 0; i < NumCounterWords; i++) read_reg(CounterAddr[i], words[i]);
+  endtask
+
+  // every 16-bit count of the four words, in the order of the counter names above
+  function automatic int count_field(logic [31:0] words[NumCounterWords], int field);
+    case (field)
+      0: return int'(words[0][15:0]);
+      1: return int'(words[1][15:0]);
+      2: return int'(words[2][15:0]);
+      3: return int'(words[2][31:16]);
+      4: return int'(words[3][15:0]);
+      default: return int'(words[3][31:16]);
+    endcase
+  endfunction
+
+  localparam string CountFieldName[6] = '{
+      "OVL_EVENTS",
+      "PATH_BREAKS",
+      "MON_EVENTS.impulses",
+      "MON_EVENTS.prop_runs",
+      "MON_ALARMS.link_fails",
+      "MON_ALARMS.mse_alarms"
+  };
+
+  task automatic test_counters();
+    xfer_t        t;
+    logic  [31:0] counts_before [NumCounterWords];
+    logic  [31:0] counts_after  [NumCounterWords];
+    logic  [31:0] status_before;
+    logic  [31:0] status_after;
+
+    // Random samples on a running trellis path with loc_ok give large errors, so
+    // every counter moves. Windows of 64 clocks let the link-fail rule act.
+    write_reg(AddrSeqCfg, 32'h0010_4436);
+    write_reg(AddrOvlCfg, 32'h0004_0002);
+    ovl_unknown = 1'b1;
+    start_link(32'h13, 32'h1010_1010, 32'h0);
+    full_scale = 1'b1;
+    idle(300);
+    full_scale = 1'b0;
+    random_traffic(40, 1'b0);
+    idle(3000);
+    read_check(AddrMonStatus);
+
+    // stopped path, counts frozen
+    write_reg(AddrCtrl, 32'h12);
+    commit();
+    idle(40);
+    read_counters(counts_before);
+    for (int f = 0; f < 6; f++) begin
+      $display("%s before the clear: %0d", CountFieldName[f], count_field(counts_before, f));
+      if (count_field(counts_before, f) == 0)
+        fail($sformatf(
+             "%s did not count on a noisy trellis path, so its clear is not exercised",
+             CountFieldName[f]
+             ));
+    end
+    read_reg(AddrMonStatus, status_before);
+    read_check(AddrMonStatus);
+
+    // without pstrb[0] nothing is cleared
+    access (1'b1, AddrCommit, 32'h4, 4'hE, t);
+    idle(2);
+    read_counters(counts_after);
+    for (int f = 0; f < 6; f++)
+      if (count_field(counts_after, f) != count_field(counts_before, f))
+        fail($sformatf(
+             "%s moved from %0d to %0d after COMMIT.clear without pstrb[0]",
+             CountFieldName[f],
+             count_field(
+                 counts_before, f
+             ),
+             count_field(
+                 counts_after, f
+             )
+             ));
+
+    // a clear with a pending shadow write leaves it uncommitted
+    write_reg(AddrGainOvr, 32'h8406_0708);
+    access (1'b1, AddrCommit, 32'h4, 4'h1, t);
+    read_counters(counts_after);
+    for (int f = 0; f < 6; f++)
+      if (count_field(counts_after, f) != 0)
+        fail($sformatf(
+             "%s reads %0d after COMMIT.clear, expected 0",
+             CountFieldName[f],
+             count_field(
+                 counts_after, f
+             )
+             ));
+    for (int i = 0; i < NumCounterWords; i++) read_check(CounterAddr[i]);
+    read_check(AddrShadowState);
+    read_check(AddrSeqCount);
+    read_reg(AddrMonStatus, status_after);
+    if (status_after[11:4] !== status_before[11:4])
+      fail($sformatf(
+           "MON_STATUS los/mse_alarm 0x%02x changed to 0x%02x by COMMIT.clear",
+           status_before[11:4],
+           status_after[11:4]
+           ));
+    for (int p = 0; p < NumPairs; p++)
+      if (pga_gain[p] !== 5'd16) fail("COMMIT.clear committed the pending GAIN_OVR write");
+    commit();
+    idle(8);
+
+    // running again, then a clear refused in the warning clock and after rst_n rises
+    write_reg(AddrCtrl, 32'h13);
+    commit();
+    idle(600);
+    schedule_core_reset(cyc + 8, cyc + 16);
+    core_probe(core_fall + 2, 1'b1, AddrCommit, 32'h4, "COMMIT.clear in the warning clock");
+    core_probe(core_rise, 1'b1, AddrCommit, 32'h4,
+               "COMMIT.clear in the first clock after rst_n rises");
+    core_probe(core_rise + 2, 1'b0, AddrMonAlarms, '0, "in the first clock after the release");
+    core_probe(core_rise + 4, 1'b0, AddrMonEvents, '0, "with its setup clock after the release");
+    read_check(AddrMonStatus);
+    read_check(AddrPathBreaks);
+    random_traffic(200);
+    write_reg(AddrCtrl, 32'h0);
+    commit();
+    idle(40);
+    read_counters(counts_after);
+    access (1'b1, AddrCommit, 32'h7, 4'hF, t);
+    for (int i = 0; i < NumCounterWords; i++) read_check(CounterAddr[i]);
+    read_all_shadows();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1921,6 +2254,11 @@ module tb_jj_regs_top
       hist_rx_status[i] = '0;
       hist_mask[i] = '0;
       hist_rx_valid[i] = 1'b0;
+      hist_running[i] = 1'b0;
+    end
+    for (int c = 0; c < NumCounters; c++) begin
+      count_low[c]   = 0;
+      count_known[c] = 1'b1;
     end
 
     fork
@@ -1951,14 +2289,15 @@ module tb_jj_regs_top
       "phase":      test_phase();
       "irq":        test_irq();
       "startup":    test_startup();
+      "counters":   test_counters();
       default:      $fatal(1, "unknown test %s", test_name);
     endcase
     idle(20);
 
     $display("cycles %0d, reads checked %0d, coefficient ok %0d, coefficient errors %0d", cyc,
              n_reads_checked, n_coef_ok, n_coef_error);
-    $display("core-backed refused %0d, interrupted by core reset %0d, irq checks %0d",
-             n_core_refused, n_interrupted, n_irq_checked);
+    $display("core-backed refused %0d, interrupted by core reset %0d, irq checks %0d, clears %0d",
+             n_core_refused, n_interrupted, n_irq_checked, n_clears);
     if (n_reads_checked + n_coef_ok == 0) fail("no read was checked");
     if (errors + u_sva.failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d checks, %0d assertions", errors, u_sva.failures);
