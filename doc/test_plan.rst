@@ -42,6 +42,11 @@ File                                            Coverage
                                                 with crossed, inverted and skewed pairs, error-free data,
                                                 latency, applied map and skew, no overload at 150 m, and
                                                 the channel against a replay of its own traces
+``dv/tests/test_link.py`` (``link_long``)       Monitor cases of a linked master and slave: a 64-symbol
+                                                burst at 0 dB SNR (EDGE 100 m, REACH 150 m) and one
+                                                timed to the trellis phase, a lasting fall to 0 dB, a
+                                                cable cut and its return, ADC saturation at 1 m, and a
+                                                retrain of the slave alone
 ``dv/tests/test_seq_top.py``                    Automatic mode of the single block: open cable with each
                                                 phase timeout and the attempt limit, link-up at 1 m as
                                                 slave and as master with a crossed, inverted and skewed
@@ -52,7 +57,9 @@ File                                            Coverage
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq,
                                                 startup failures, retrain and their events in automatic
-                                                mode without a far end
+                                                mode without a far end, the monitor registers and
+                                                interrupt bits, ``COMMIT.clear`` of every counter, also
+                                                in the clock of an event and refused in a core reset
 ``dv/tests/test_model_*.py``                    Trellis tables, training sequence, cable model and the
                                                 model's own arithmetic against direct implementations
 ``dv/tests/test_ser_fixed.py``                  Error counter of the bit-exact SER measurement
@@ -70,8 +77,7 @@ link-ups, a retrain of the master alone and the overload failure at gain code 0.
 3 Planned Tests
 ===============
 
-The tests below wait for the monitor, which is not built yet, or for a first link-up. Each is written
-when its unit lands.
+The tests below wait for a first link-up. Each is written when the link comes up.
 
 =============================================  =============================================================
 Case                                           Test
@@ -79,13 +85,10 @@ Case                                           Test
 Slave phase hold                               Slave in data mode for a long run started 10 phase steps off
                                                its converged phase, with FFE taps 0 and 1 held on the timing
                                                pair. The phase must return and stay, with no rise in SER.
-Impulse burst                                  64-symbol burst at 0 dB SNR in data mode, error-free within
-                                               512 symbols, no retrain, MSE and timing frozen for the flag
-Clipping burst                                 The same burst large enough to clip the ADC. The gain code
-                                               must not change and no gain step may be counted.
-Lasting disturbance                            SNR falls to 0 dB and stays there. The impulse flag must end
-                                               after its limit and the link must retrain on high MSE.
-Impulse on trellis enable                      Burst timed to the trellis-enable clock
+Clipping burst                                 A 64-symbol burst in data mode large enough to clip the ADC.
+                                               The gain code must not change and no gain step may be counted.
+MSE and timing frozen by a burst               Estimator results and the slave's frequency integrator
+                                               unchanged through the impulse hold of a burst in data mode
 =============================================  =============================================================
 
 4 Observation Points
@@ -173,8 +176,16 @@ PGA and ADC follow sections 10.5 and 10.7 of the interface specification.
 PHY control follows section 11 of the interface specification, and an end whose ``loc_rcvr_ok`` falls or
 whose fail bit rises stays silent for 8192 clocks. The main cursor of a symbol is the far-end tap of
 largest magnitude at its delay on the latest cable pair. The sample that carries it marks the symbol, and
-the decision alignment found after link-up is the sample-to-decision latency. The testbench settings are
-listed below.
+the decision alignment found after link-up is the sample-to-decision latency. A run ends when an end
+misses its link-up limit.
+
+A burst or a lasting disturbance adds Gaussian noise of the given SNR to the receive pairs of the chosen
+ends, from a generator of its own, so the line noise stays the same as in a run without it. Errors of a
+burst end are allowed from its first sample for ``burst_window`` symbols plus the latency, and its gain
+codes must not move from the first burst sample to the end of the run. Under a lasting disturbance each
+end must drop ``rx_valid`` within ``drop_limit`` clocks and keep it low. A cable cut removes the far-end
+signal in both directions and leaves the echo and NEXT of each end. The testbench settings are listed
+below.
 
 ===================================================  ========================================================================
 Plusarg                                              Meaning
@@ -185,8 +196,18 @@ Plusarg                                              Meaning
 ``skew<q>``                                          Skew of cable pair q in symbols
 ``line_gain_db``                                     Gain ahead of both PGAs
 ``quartets``                                         Quartets compared per end after each link-up
-``link_ups``                                         Link-ups per run, a ``COMMIT.retrain`` on ``retrain_end`` between them
+``link_ups``                                         Link-ups per run, a ``COMMIT.retrain`` on ``retrain_end`` or a cut between
 ``max_clocks``                                       Watchdog in master clocks, an expiry is a failure
+``link_limit``                                       Clocks from enable, retrain or cut within which each end must link up
+``event_after``                                      Quartets compared by the master before the burst starts
+``event_at_trellis``                                 1 starts the burst with the first sample after ``rx_status`` shows trellis
+``event_end``                                        End of the burst or disturbance, 0 master, 1 slave, 2 both
+``event_snr_db``                                     SNR of the burst or the lasting disturbance in dB
+``burst_len``, ``burst_window``                      Burst length, and the symbols from its start in which errors are allowed
+``disturb_clocks``                                   Lasting disturbance after the data check, and its length in master clocks
+``cut_clocks``                                       Cable cut after every data check but the last, and its length
+``drop_limit``                                       Clocks from a disturbance or cut within which ``rx_valid`` must fall
+``poll_clocks``                                      Period of the ``MON_STATUS``, ``MSE_01`` and ``MSE_23`` reads of each end
 ``regs_master``, ``regs_slave``                      Register file, one address and value in hexadecimal per line
 ``trace_master``, ``trace_slave``, ``trace_clocks``  Trace files of section 5 and their clock limit
 ===================================================  ========================================================================

@@ -58,7 +58,10 @@ module jj_tb_link_end
       RegMse01,
       RegMse23,
       RegTimingStatus,
-      RegPhaseCode
+      RegPhaseCode,
+      RegMonStatus,
+      RegMonEvents,
+      RegMonAlarms
   };
 
   localparam string ReportName[LinkReportWords] = '{
@@ -73,7 +76,10 @@ module jj_tb_link_end
       "MSE_01",
       "MSE_23",
       "TIMING_STATUS",
-      "PHASE_CODE"
+      "PHASE_CODE",
+      "MON_STATUS",
+      "MON_EVENTS",
+      "MON_ALARMS"
   };
 
   // ---------------------------------------------------------------------------
@@ -210,7 +216,7 @@ module jj_tb_link_end
     logic  [31:0] addr;
     logic  [31:0] data;
     apb_write(RegCtrl, shadow_ctrl);
-    apb_write(RegIrqMask, 32'h1F);
+    apb_write(RegIrqMask, 32'hFF);
     if ($value$plusargs({"regs_", Role, "=%s"}, name)) begin
       handle = $fopen(name, "r");
       if (handle == 0) fail($sformatf("cannot open register file %s", name));
@@ -246,6 +252,8 @@ module jj_tb_link_end
   bit fail_seen_pending = 0;
   int fail_rise_clock = -1;
   bit fail_before = 0;
+  int poll_clocks;
+  int next_poll = 0;
 
   initial begin
     logic [31:0] rdata;
@@ -263,6 +271,7 @@ module jj_tb_link_end
     enable_clock   = -1;
     fail_code_seen = -1;
     foreach (report_word[index]) report_word[index] = '0;
+    if (!$value$plusargs("poll_clocks=%d", poll_clocks)) poll_clocks = 0;
 
     // both resets fall after time 0, so that every asynchronous reset sees an edge
     rst_n   = 1'b1;
@@ -300,9 +309,24 @@ module jj_tb_link_end
         $display("TB FAIL_CODE %s clock=%0d code=%0d attempts=%0d irq=%0d", Role, fail_rise_clock,
                  rdata[11:8], rdata[23:16], irq);
         fail_seen_pending = 0;
+      end else if (poll_clocks > 0 && cycle >= next_poll) begin
+        poll_monitor();
+        next_poll = cycle + poll_clocks;
       end
     end
   end
+
+  // monitor state and estimator results, for the disturbance cases
+  task automatic poll_monitor();
+    logic [31:0] status;
+    logic [31:0] mse_low;
+    logic [31:0] mse_high;
+    apb_read(RegMonStatus, status);
+    apb_read(RegMse01, mse_low);
+    apb_read(RegMse23, mse_high);
+    $display("TB MON %s clock=%0d status=0x%08x mse01=0x%08x mse23=0x%08x rx_status=0x%02x", Role,
+             cycle, status, mse_low, mse_high, rx_status);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Startup failures

@@ -68,7 +68,7 @@ package jj_tb_pkg;
   localparam int NumIrq = 8;
 
   // registers read by the link testbench at the end of a run
-  localparam int LinkReportWords = 12;
+  localparam int LinkReportWords = 15;
 
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
       RegCtrl,

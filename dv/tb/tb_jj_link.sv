@@ -42,6 +42,10 @@ module tb_jj_link
   localparam int CheckSettle = 2;
   localparam int CheckCount = 3;
   localparam int CheckDone = 4;
+  localparam int CheckQuiet = 5;
+
+  // ends that receive a disturbance
+  localparam int EndsBoth = 2;
 
   localparam int Master = 0;
   localparam int Slave = 1;
@@ -71,6 +75,15 @@ module tb_jj_link
   int    after_fail_clocks;
   int    run_clocks;
   int    tx_force;
+  int    event_after;
+  int    event_at_trellis;
+  int    event_end;
+  real   event_snr_db;
+  int    burst_len;
+  int    burst_window;
+  int    cut_clocks;
+  int    disturb_clocks;
+  int    drop_limit;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -103,6 +116,15 @@ module tb_jj_link
     after_fail_clocks = arg_int("after_fail_clocks", 20 * 1024);
     run_clocks        = arg_int("run_clocks", 0);
     tx_force          = arg_int("tx_force", 0);
+    event_after       = arg_int("event_after", 0);
+    event_at_trellis  = arg_int("event_at_trellis", 0);
+    event_end         = arg_int("event_end", EndsBoth);
+    event_snr_db      = arg_real("event_snr_db", 0.0);
+    burst_len         = arg_int("burst_len", 64);
+    burst_window      = arg_int("burst_window", 512);
+    cut_clocks        = arg_int("cut_clocks", 0);
+    disturb_clocks    = arg_int("disturb_clocks", 0);
+    drop_limit        = arg_int("drop_limit", 0);
     used              = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
       wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
@@ -128,6 +150,7 @@ module tb_jj_link
   logic [31:0] table_words [Phases * EchoTaps];
   int          far_start;
   real         noise_volts;
+  real         event_volts;
   real         line_gain;
   int          latest_wire;
 
@@ -198,6 +221,7 @@ module tb_jj_link
     end
     power = power / real'(Phases) * 11.0 / 6.0;
     noise_volts = $sqrt(power / (10.0 ** (snr_db / 10.0)));
+    event_volts = $sqrt(power / (10.0 ** (event_snr_db / 10.0)));
     line_gain = 10.0 ** (line_gain_db / 20.0);
     latest_wire = 0;
     for (int cable_pair = 1; cable_pair < 4; cable_pair++) begin
@@ -334,8 +358,10 @@ module tb_jj_link
 
   jj_tb_random   random_data  [2];
   jj_tb_random   noise_source [2];
+  jj_tb_random   event_source [2];
   jj_tb_encoder  encoder      [2];
   jj_tb_training training     [2];
+
 
   function automatic real next_edge_time(int side, int clock);
     if (side == Master) return real'(clock) * PeriodPs;
@@ -393,6 +419,18 @@ module tb_jj_link
   // Channel
   // ---------------------------------------------------------------------------
 
+  // disturbances
+  bit          limit_missed;
+  bit          cable_cut;
+  bit          event_fired;
+  int          burst_start  [2];
+  int          burst_errors [2];
+  int          burst_last   [2];
+  int          disturb_start[2];
+  int          drop_clocks  [2];
+  bit          gain_watch   [2];
+  logic [19:0] gain_at_event[2];
+
   // Line voltage at the receive pairs of one end for the sample taken at the
   // edge of its clock. Every far-end symbol uses the phase of its own exact
   // delay, and the tap of largest magnitude on the latest cable_pair marks the
@@ -425,8 +463,8 @@ module tb_jj_link
     cursor_weight = -1.0;
     cursor_of[side][clock%Ring] = -1;
     first = far_pointer[side] - (far_start + FarTaps + MaxSkew + 1);
-    if (first < 0) first = 0;
-    for (int index = far_pointer[side]; index >= first; index--) begin
+    if (first < 0 || cable_cut) first = 0;
+    for (int index = cable_cut ? -1 : far_pointer[side]; index >= first; index--) begin
       slot = index % Ring;
       delay_steps = longint'($floor((sample_time - edge_time[far_side][slot]) / StepPs));
       for (wire_index = 0; wire_index < 4; wire_index++) begin
@@ -478,6 +516,25 @@ module tb_jj_link
     for (int pair = 0; pair < 4; pair++) begin
       volts[pair] = (volts[pair] + noise_volts * noise_source[side].gauss()) * line_gain;
     end
+
+    // burst or lasting disturbance, from its own generator so the line noise is unchanged
+    if (event_noise(side, clock)) begin
+      for (int pair = 0; pair < 4; pair++) begin
+        volts[pair] += event_volts * event_source[side].gauss() * line_gain;
+      end
+    end
+  endfunction
+
+  function automatic bit event_noise(int side, int clock);
+    if (burst_start[side] >= 0 && clock >= burst_start[side] &&
+        clock < burst_start[side] + burst_len) begin
+      return 1;
+    end
+    return disturb_start[side] >= 0 && clock >= disturb_start[side];
+  endfunction
+
+  function automatic bit event_side(int side);
+    return event_end == EndsBoth || event_end == side;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -495,6 +552,7 @@ module tb_jj_link
   int errors          [2] [MaxEpochs];
   int counted         [2] [MaxEpochs];
   int error_reports   [2];
+
 
   function automatic bit quartet_matches(int side, int clock, int lag);
     int index;
@@ -535,7 +593,21 @@ module tb_jj_link
     for (int pair = 0; pair < 4; pair++)
     rx_history[side][slot][pair] = int'(signed'(rx_symbol[side][pair]));
     case (check_state[side])
-      CheckWaitDrop: if (!rx_valid[side]) check_state[side] = CheckWaitValid;
+      CheckWaitDrop: begin
+        if (!rx_valid[side]) begin
+          drop_clocks[side] = clock - epoch_start[side];
+          $display("TB DROP %s epoch=%0d clocks=%0d", role(side), epoch, drop_clocks[side]);
+          check_state[side] = (disturb_start[side] >= 0) ? CheckQuiet : CheckWaitValid;
+        end else if (drop_limit > 0 && clock - epoch_start[side] == drop_limit) begin
+          fail(side, $sformatf("rx_valid still high %0d clocks after the disturbance", drop_limit));
+        end
+      end
+      CheckQuiet: begin
+        if (rx_valid[side]) begin
+          fail(side, "rx_valid rose again under the lasting disturbance");
+          check_state[side] = CheckDone;
+        end
+      end
       CheckWaitValid: begin
         if (rx_valid[side]) begin
           first_valid[side] = clock;
@@ -555,6 +627,7 @@ module tb_jj_link
         end else if (clock - epoch_start[side] >= link_limit && link_time[side][epoch] == -1) begin
           link_time[side][epoch] = -2;
           fail(side, $sformatf("no link-up within %0d clocks", link_limit));
+          limit_missed = 1;
         end
       end
       CheckSettle: begin
@@ -572,7 +645,14 @@ module tb_jj_link
           check_state[side] = CheckDone;
         end else begin
           counted[side][epoch]++;
-          if (!quartet_matches(side, clock, latency[side][epoch])) begin
+          if (!quartet_matches(
+                  side, clock, latency[side][epoch]
+              ) && in_burst_window(
+                  side, clock
+              )) begin
+            burst_errors[side]++;
+            burst_last[side] = clock - burst_start[side];
+          end else if (!quartet_matches(side, clock, latency[side][epoch])) begin
             errors[side][epoch]++;
             if (error_reports[side] < MaxReports) begin
               error_reports[side]++;
@@ -589,6 +669,49 @@ module tb_jj_link
       end
       default: ;
     endcase
+  endfunction
+
+  // Errors are tolerated from the first burst sample until burst_window
+  // symbols later, plus the latency of the decisions.
+  function automatic bit in_burst_window(int side, int clock);
+    if (burst_start[side] < 0 || clock < burst_start[side]) return 0;
+    return clock < burst_start[side] + burst_window + latency[side][epoch];
+  endfunction
+
+  function automatic void start_burst(int side, int clock);
+    burst_start[side] = clock;
+    $display("TB BURST_START %s clock=%0d phase=%0d", role(side), clock, rx_status[side][3:1]);
+  endfunction
+
+  // Bursts start in mid-data after event_after quartets, or with event_at_trellis
+  // in the first ADC sample after rx_status shows the trellis phase. The gain
+  // code must not move from the burst on.
+  function automatic void watch_events(int side, int clock);
+    if (event_after > 0 && !event_fired && side == Master && epoch == 0 &&
+        check_state[Master] == CheckCount && counted[Master][0] >= event_after) begin
+      event_fired = 1;
+      for (int other = 0; other < 2; other++) begin
+        if (event_side(other))
+          start_burst(other, (other == side) ? clock + 1 : end_cycle[other] + 1);
+      end
+    end
+    if (event_at_trellis != 0 && event_side(
+            side
+        ) && burst_start[side] < 0 && reset_done[side] && rx_status[side][3:1] == 3'd7) begin
+      start_burst(side, clock);
+    end
+    if (burst_start[side] >= 0 && clock == burst_start[side]) begin
+      gain_watch[side]    = 1;
+      gain_at_event[side] = pga_gain[side];
+    end
+    if (gain_watch[side] && pga_gain[side] !== gain_at_event[side]) begin
+      fail(side, $sformatf(
+           "gain code moved from 0x%05x to 0x%05x after the burst",
+           gain_at_event[side],
+           pga_gain[side]
+           ));
+      gain_watch[side] = 0;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -650,6 +773,7 @@ module tb_jj_link
       clk[side] = 1'b0;
 
       follow_phase(side);
+      watch_events(side, clock);
       time_next = next_edge_time(side, clock + 1);
       emit(side, clock + 1, time_next);
       channel_sample(side, clock, volts);
@@ -659,6 +783,13 @@ module tb_jj_link
       end
       check_receive(side, clock);
       if (side == Master && clock >= max_clocks) watchdog();
+      // nothing is left to check once an end has missed its link-up limit
+      if (limit_missed) begin
+        limit_missed = 0;
+        fork
+          finish_run();
+        join_none
+      end
       if (side == Master && clock % 65536 == 0) begin
         $display("TB PROGRESS clock=%0d phase master=%0d slave=%0d tx master=%0d slave=%0d", clock,
                  rx_status[Master][3:1], rx_status[Slave][3:1], tx_mode[Master], tx_mode[Slave]);
@@ -675,6 +806,13 @@ module tb_jj_link
     for (int side = 0; side < 2; side++) begin
       random_data[side]     = new(32'(seed * 4 + side + 1));
       noise_source[side]    = new(32'(seed * 4 + side + 3));
+      event_source[side]    = new(32'(seed * 4 + side + 101));
+      burst_start[side]     = -1;
+      burst_errors[side]    = 0;
+      burst_last[side]      = -1;
+      disturb_start[side]   = -1;
+      drop_clocks[side]     = -1;
+      gain_watch[side]      = 0;
       encoder[side]         = new(random_data[side]);
       training[side]        = new(side == Master);
       emitted[side]         = 0;
@@ -705,6 +843,9 @@ module tb_jj_link
       tx_symbol[side] = '0;
     end
     report_request = 1'b0;
+    cable_cut = 0;
+    event_fired = 0;
+    limit_missed = 0;
     epoch = 0;
     $display("TB TIMING slave_period_ps=%.9f slave_offset_ps=%.6f step_ps=%.3f", slave_period,
              slave_offset_ps, StepPs);
@@ -728,6 +869,7 @@ module tb_jj_link
 
   task automatic run_sequence();
     int fail_clock;
+    int disturb_end;
     wait (link_enable[Master] && link_enable[Slave]);
     epoch_start[Master] = enable_clock[Master];
     epoch_start[Slave]  = enable_clock[Slave];
@@ -752,7 +894,23 @@ module tb_jj_link
 
     for (epoch = 0; epoch < link_ups; epoch++) begin
       wait (check_state[Master] == CheckDone && check_state[Slave] == CheckDone);
-      if (epoch + 1 < link_ups) begin
+      if (epoch + 1 < link_ups && cut_clocks > 0) begin
+        // both directions open, the local echo and NEXT stay
+        cable_cut = 1;
+        $display("TB CUT clock master=%0d slave=%0d", end_cycle[Master], end_cycle[Slave]);
+        for (int side = 0; side < 2; side++) begin
+          epoch_start[side] = end_cycle[side];
+          check_state[side] = CheckWaitDrop;
+        end
+        fork
+          begin
+            wait (end_cycle[Master] >= epoch_start[Master] + cut_clocks);
+            cable_cut = 0;
+            $display("TB RECONNECT clock master=%0d slave=%0d", end_cycle[Master],
+                     end_cycle[Slave]);
+          end
+        join_none
+      end else if (epoch + 1 < link_ups) begin
         $display("TB RETRAIN_REQUEST %s epoch=%0d", role(retrain_end), epoch + 1);
         retrain_request[retrain_end] = 1'b1;
         #100000;
@@ -764,6 +922,21 @@ module tb_jj_link
       end
     end
     epoch = link_ups - 1;
+
+    // lasting disturbance after the data check: every disturbed end must drop
+    // rx_valid within drop_limit and keep it low
+    if (disturb_clocks > 0) begin
+      for (int side = 0; side < 2; side++) begin
+        if (!event_side(side)) continue;
+        disturb_start[side] = end_cycle[side] + 1;
+        epoch_start[side]   = disturb_start[side];
+        check_state[side]   = CheckWaitDrop;
+        $display("TB DISTURB %s clock=%0d snr_db=%.1f", role(side), disturb_start[side],
+                 event_snr_db);
+      end
+      disturb_end = end_cycle[Master] + disturb_clocks;
+      wait (end_cycle[Master] >= disturb_end);
+    end
     finish_run();
   endtask
 
@@ -840,13 +1013,19 @@ module tb_jj_link
                  ));
         end
       end
-      if (expect_fail == 0 && run_clocks == 0 && check_state[side] != CheckDone) begin
+      if (burst_start[side] >= 0) begin
+        $display("TB BURST %s start=%0d errors=%0d last=%0d", role(side), burst_start[side],
+                 burst_errors[side], burst_last[side]);
+      end
+      if (disturb_start[side] >= 0) begin
+        if (drop_clocks[side] < 0) fail(side, "rx_valid never fell under the lasting disturbance");
+      end else if (expect_fail == 0 && run_clocks == 0 && check_state[side] != CheckDone) begin
         if (check_state[side] == CheckWaitDrop) state_name = "waiting for rx_valid to fall";
         else if (check_state[side] == CheckWaitValid) state_name = "waiting for the link-up";
         else state_name = "comparing decisions";
         fail(side, $sformatf("epoch %0d ended while %s", epoch, state_name));
       end
-      if (expect_fail == 0 && run_clocks == 0 && report_done[side]) begin
+      if (expect_fail == 0 && run_clocks == 0 && report_done[side] && disturb_start[side] < 0) begin
         // SEQ_STATUS and DESKEW words are the first, fourth and fifth reads
         if (int'(words[side][0][2:0]) != 7 || !words[side][0][3]) begin
           fail(side, $sformatf(

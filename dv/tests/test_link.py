@@ -173,12 +173,20 @@ LINE_PATTERNS = {
     "attempt_fail": re.compile(r"TB ATTEMPT_FAIL (\w+) clock=(\d+) since_enable=(\d+)"),
     "enable": re.compile(r"TB ENABLE (\w+) clock=(\d+)"),
     "after_fail": re.compile(r"TB AFTER_FAIL master phase=(\d+) slave phase=(\d+)"),
+    "phase": re.compile(r"TB PHASE (\w+) clock=(\d+) phase=(\d+) fail=(\d+)"),
+    "burst": re.compile(r"TB BURST (\w+) start=(-?\d+) errors=(\d+) last=(-?\d+)"),
+    "drop": re.compile(r"TB DROP (\w+) epoch=(\d+) clocks=(\d+)"),
+    "disturb": re.compile(r"TB DISTURB (\w+) clock=(\d+)"),
+    "cut": re.compile(r"TB CUT clock master=(\d+) slave=(\d+)"),
+    "monitor": re.compile(r"TB MON (\w+) clock=(\d+) status=0x([0-9a-fA-F]{8}) mse01=0x([0-9a-fA-F]{8}) "
+                          r"mse23=0x([0-9a-fA-F]{8}) rx_status=0x([0-9a-fA-F]{2})"),
 }
 
 
 def parse(output):
     report = {"results": {}, "summary": {}, "registers": {}, "fail_codes": {}, "failures": [],
-              "passed": False}
+              "passed": False, "max_phase": {}, "bursts": {}, "drops": {}, "disturb": {},
+              "cut": None, "monitor": {}}
     for line in output.splitlines():
         if "TB FAIL " in line or "%Error" in line or "Assertion failed" in line:
             report["failures"].append(line)
@@ -213,11 +221,39 @@ def parse(output):
         match = LINE_PATTERNS["after_fail"].search(line)
         if match:
             report["after_fail"] = (int(match.group(1)), int(match.group(2)))
+        match = LINE_PATTERNS["phase"].search(line)
+        if match:
+            side, phase = match.group(1), int(match.group(3))
+            report["max_phase"][side] = max(report["max_phase"].get(side, 0), phase)
+        match = LINE_PATTERNS["burst"].search(line)
+        if match:
+            report["bursts"][match.group(1)] = {"start": int(match.group(2)),
+                                                "errors": int(match.group(3)),
+                                                "last": int(match.group(4))}
+        match = LINE_PATTERNS["drop"].search(line)
+        if match:
+            report["drops"].setdefault(match.group(1), []).append(int(match.group(3)))
+        match = LINE_PATTERNS["disturb"].search(line)
+        if match:
+            report["disturb"][match.group(1)] = int(match.group(2))
+        match = LINE_PATTERNS["cut"].search(line)
+        if match:
+            report["cut"] = {"master": int(match.group(1)), "slave": int(match.group(2))}
+        match = LINE_PATTERNS["monitor"].search(line)
+        if match:
+            report["monitor"].setdefault(match.group(1), []).append(
+                {"clock": int(match.group(2)), "status": int(match.group(3), 16),
+                 "mse01": int(match.group(4), 16), "mse23": int(match.group(5), 16),
+                 "rx_status": int(match.group(6), 16)})
     return report
 
 
 def describe(report):
-    lines = [f"wall {report['seconds']:.0f} s, {report['speed']:.0f} clocks/s"]
+    lines = [f"wall {report['seconds']:.0f} s, {report['speed']:.0f} clocks/s, "
+             f"highest phase {report['max_phase']}"]
+    for key in ("bursts", "drops", "disturb", "cut"):
+        if report[key]:
+            lines.append(f"{key}: {report[key]}")
     for side, epochs in report["results"].items():
         for epoch, figures in epochs.items():
             lines.append(f"{side} epoch {epoch}: {figures}")
@@ -353,6 +389,182 @@ def test_overload_at_minimum_gain():
     slave = report["registers"]["slave"]
     assert slave["IRQ_STATUS"] & 0x10 and slave["IRQ_STATUS"] & 0x1, text
     assert (slave["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
+
+
+# -----------------------------------------------------------------------------
+# Monitor cases: impulse, lasting disturbance, cable cut, saturation, slave retrain
+# -----------------------------------------------------------------------------
+# Defaults of MON_CFG, SEQ_CFG and the package constants ImpTail and ImpWindow
+IMP_LENGTH      = 96
+IMP_TAIL        = 16
+IMP_WINDOW      = 8
+MSE_WINDOW      = 1 << 10
+RETRAIN_WINDOWS = 4
+RETRAIN_MSE     = 4096               # SEQ_THRESH1.retrain
+MON_FLAG, MON_HOLD, MON_LOS = 0x1, 0x2, 0x10
+
+# After a disturbance starts, each flag lasts at most IMP_LENGTH clocks and its
+# hold IMP_TAIL more, then one full window is measured before the next flag.
+# The link-fail rule needs RETRAIN_WINDOWS bad windows. Two more cycles and 256
+# clocks cover a window already under way, the sequencer move and the decoder.
+DROP_LIMIT = (RETRAIN_WINDOWS + 2) * (MSE_WINDOW + IMP_LENGTH + IMP_TAIL + IMP_WINDOW) + 256
+
+BURST_AFTER   = 2000                 # quartets of data before the burst
+BURST_WINDOW  = 512                  # symbols from the burst start within which errors may fall
+CUT_CLOCKS    = 2 * DROP_LIMIT
+DISTURB_CLOCKS = DROP_LIMIT + 32768
+POLL_CLOCKS   = 64
+
+BURST_ISSUE = pytest.mark.xfail(
+    reason="known issue: the burst is applied to a linked pair, and no case links up from the "
+           "preset coefficients yet", strict=False)
+TRELLIS_ISSUE = pytest.mark.xfail(
+    reason="known issue: the burst is timed to the trellis phase, which no link reaches yet",
+    strict=False)
+DISTURB_ISSUE = pytest.mark.xfail(
+    reason="known issue: the disturbance starts after error-free data, and no case links up yet",
+    strict=False)
+CUT_ISSUE = pytest.mark.xfail(
+    reason="known issue: the cut needs a link-up before and after it, and no case links up yet",
+    strict=False)
+SATURATION_ISSUE = pytest.mark.xfail(
+    reason="known issue: no link-up at 1 m, the master's gain is set on its own echo and the far "
+           "end overloads it", strict=False)
+SLAVE_RETRAIN_ISSUE = pytest.mark.xfail(
+    reason="known issue: the slave retrain needs a first link-up, and no case links up yet",
+    strict=False)
+
+
+def counts(report, side):
+    words = report["registers"][side]
+    return {"retrains": words["SEQ_COUNT"] >> 16, "impulses": words["MON_EVENTS"] & 0xFFFF,
+            "link_fails": words["MON_ALARMS"] & 0xFFFF}
+
+
+def polls_after(report, side, start):
+    return [poll for poll in report["monitor"].get(side, []) if poll["clock"] >= start]
+
+
+BURST_CASES = [
+    pytest.param("edge", 100, 200, id="edge-100m"),
+    pytest.param("reach", 150, -200, id="reach-150m"),
+]
+
+
+@BURST_ISSUE
+@pytest.mark.link_long
+@pytest.mark.parametrize("variant,length,ppm", BURST_CASES)
+def test_impulse_burst(variant, length, ppm):
+    """A 64-symbol burst at 0 dB SNR on both ends of a running link.
+
+    Every error falls within 512 symbols of the burst, the link does not
+    retrain, no gain code moves and each end counts the impulse.
+    """
+    report = run_link(f"burst_{variant}_{length}", variant, length, ppm,
+                      plusargs=[f"event_after={BURST_AFTER}", "event_snr_db=0", "burst_len=64",
+                                f"burst_window={BURST_WINDOW}", f"poll_clocks={POLL_CLOCKS}"])
+    check_link(report, variant)
+    text = describe(report)
+    for side in ("master", "slave"):
+        assert report["bursts"].get(side, {}).get("start", -1) >= 0, text
+        figures = counts(report, side)
+        assert figures["retrains"] == 0 and figures["link_fails"] == 0, text + f"\n{side} {figures}"
+        assert figures["impulses"] >= 1, text + f"\n{side} {figures}"
+
+
+@TRELLIS_ISSUE
+@pytest.mark.link_long
+def test_impulse_on_trellis_enable():
+    """The burst starts with the first sample after each end enters the trellis phase.
+
+    The decoder starts under the burst, and the link must still deliver
+    error-free data after the burst window without a retrain.
+    """
+    report = run_link("burst_trellis", "edge", 100, 200,
+                      plusargs=["event_at_trellis=1", "event_snr_db=0", "burst_len=64",
+                                f"burst_window={BURST_WINDOW}", f"poll_clocks={POLL_CLOCKS}"])
+    check_link(report, "edge")
+    text = describe(report)
+    for side in ("master", "slave"):
+        assert report["bursts"].get(side, {}).get("start", -1) >= 0, text
+        figures = counts(report, side)
+        assert figures["retrains"] == 0 and figures["link_fails"] == 0, text + f"\n{side} {figures}"
+        assert figures["impulses"] >= 1, text + f"\n{side} {figures}"
+
+
+@DISTURB_ISSUE
+@pytest.mark.link_long
+def test_lasting_disturbance():
+    """The SNR falls to 0 dB and stays there after error-free data.
+
+    The impulse flag ends while the link is still up, the MSE rises above the
+    retrain threshold, and both ends drop rx_valid within DROP_LIMIT clocks and
+    keep it low, so no wrong data is delivered as valid for long.
+    """
+    report = run_link("disturb_edge_100", "edge", 100, 200,
+                      plusargs=[f"disturb_clocks={DISTURB_CLOCKS}", f"drop_limit={DROP_LIMIT}",
+                                f"max_clocks={WATCHDOG + DISTURB_CLOCKS}",
+                                "event_snr_db=0", f"poll_clocks={POLL_CLOCKS}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    for side in ("master", "slave"):
+        epoch = report["results"].get(side, {}).get(0, {})
+        assert epoch.get("quartets", 0) >= QUARTETS and epoch.get("errors", 1) == 0, text
+        assert side in report["disturb"] and report["drops"].get(side), text
+        assert report["drops"][side][-1] <= DROP_LIMIT, text
+        figures = counts(report, side)
+        assert figures["link_fails"] >= 1 and figures["retrains"] >= 1, text + f"\n{side} {figures}"
+        polls = polls_after(report, side, report["disturb"][side])
+        in_trellis = [poll for poll in polls if (poll["rx_status"] >> 1) & 0x7 == 7]
+        flagged = [index for index, poll in enumerate(in_trellis) if poll["status"] & MON_FLAG]
+        assert flagged, text + f"\n{side}: no poll in the trellis phase saw the impulse flag"
+        assert any(not poll["status"] & (MON_FLAG | MON_HOLD) for poll in in_trellis[flagged[0]:]), \
+            text + f"\n{side}: the impulse flag and hold never ended in the trellis phase"
+        highest = max(max(poll[word] & 0xFFFF, poll[word] >> 16)
+                      for poll in polls for word in ("mse01", "mse23"))
+        assert highest > RETRAIN_MSE, text + f"\n{side}: highest MSE {highest}"
+
+
+@CUT_ISSUE
+@pytest.mark.link_long
+def test_cable_cut():
+    """The cable opens in mid-link and returns after CUT_CLOCKS.
+
+    Both ends show loss of signal, drop rx_valid within DROP_LIMIT clocks,
+    retrain, and link up again with error-free data.
+    """
+    report = run_link("cut_edge_100", "edge", 100, 200,
+                      plusargs=["link_ups=2", f"cut_clocks={CUT_CLOCKS}", f"drop_limit={DROP_LIMIT}",
+                                f"max_clocks={WATCHDOG + LINK_LIMIT + CUT_CLOCKS}",
+                                f"poll_clocks={POLL_CLOCKS}"])
+    check_link(report, "edge", link_ups=2)
+    text = describe(report)
+    assert report["cut"] is not None, text
+    for side in ("master", "slave"):
+        assert report["drops"].get(side) and report["drops"][side][0] <= DROP_LIMIT, text
+        assert counts(report, side)["retrains"] >= 1, text
+        polls = polls_after(report, side, report["cut"][side])
+        assert any(poll["status"] & MON_LOS for poll in polls), \
+            text + f"\n{side}: no poll showed MON_STATUS.los after the cut"
+
+
+@SATURATION_ISSUE
+@pytest.mark.link_long
+def test_saturation_1m():
+    """A 1 m cable clips the ADC, and the link still comes up and decodes without error."""
+    report = run_link("saturation_1m", "edge", 1, 200)
+    check_link(report, "edge")
+    assert any(report["registers"][side]["OVL_EVENTS"] & 0xFFFF for side in ("master", "slave")), \
+        describe(report) + "\nno overload window at either end, so the ADC never clipped"
+
+
+@SLAVE_RETRAIN_ISSUE
+@pytest.mark.link_long
+def test_slave_retrain_alone():
+    """COMMIT.retrain on the slave alone, and both ends come back up."""
+    report = run_link("retrain_slave", "edge", 100, 200, plusargs=["link_ups=2", "retrain_end=1"])
+    check_link(report, "edge", link_ups=2)
+    assert counts(report, "slave")["retrains"] >= 1, describe(report)
 
 
 # -----------------------------------------------------------------------------
