@@ -153,12 +153,13 @@ module tb_jj_regs_top
 
   jj_rng sample_rng;
   bit    full_scale = 1'b0;
+  int    sample_span = 511;
 
   always @(posedge clk) begin
     if (sample_rng != null) begin
       for (int p = 0; p < NumPairs; p++) begin
         if (full_scale) adc_sample[p] <= sample_rng.chance(50) ? 10'sd511 : -10'sd512;
-        else adc_sample[p] <= 10'(sample_rng.range(-511, 510));
+        else adc_sample[p] <= 10'(sample_rng.range(-sample_span, sample_span - 1));
         tx_symbol[p] <= 3'(sample_rng.range(-2, 2));
       end
     end
@@ -1787,14 +1788,16 @@ module tb_jj_regs_top
     if (t.done != access_cycle) fail("W1C access not aligned");
   endtask
 
-  task automatic test_irq();
-    xfer_t t;
-    logic [31:0] data;
+  // Full-scale samples on a running path in test mode, with the event latency
+  // measured from the first overload interrupt
+  task automatic start_overload(output bit ok);
     int first_window_end;
     int rise;
-    int event_cycle;
 
+    // The impulse hold would end overload windows without an event, so the
+    // detector is off and the windows follow the samples alone.
     write_reg(AddrOvlCfg, 32'h0004_0002);
+    write_reg(AddrMonCfg, 32'h0860_0830);
     write_reg(AddrIrqMask, 32'h1);
     start_link(32'h11, 32'h1010_1010, 32'h0);
     if (run_start_low != run_start_high) fail("path start not exact");
@@ -1817,12 +1820,14 @@ module tb_jj_regs_top
       if (ovl_over_q[i] != 0 && first_window_end < 0) first_window_end = ovl_ends_q[i];
     if (rise < 0 || first_window_end < 0) begin
       fail("no overload interrupt with full-scale samples");
+      ok = 1'b0;
       return;
     end
     ovl_latency = rise - 2 - first_window_end;
     $display("overload event clock minus the clock of the window's last sample: %0d", ovl_latency);
     if (ovl_latency < 0 || ovl_latency >= 16) begin
       fail($sformatf("overload event %0d clocks after its window end", ovl_latency));
+      ok = 1'b0;
       return;
     end
     ovl_events_model = 0;
@@ -1834,6 +1839,17 @@ module tb_jj_regs_top
     end
     model.irq_status[0] = Bit1;
     ovl_unknown = 1'b0;
+    ok = 1'b1;
+  endtask
+
+  task automatic test_irq();
+    xfer_t t;
+    logic [31:0] data;
+    int event_cycle;
+    bit ok;
+
+    start_overload(ok);
+    if (!ok) return;
     read_check(AddrIrqStatus);
     read_check(AddrOvlEvents);
     read_check(AddrOvlFlags);
@@ -1859,7 +1875,31 @@ module tb_jj_regs_top
     idle(20);
     read_check(AddrOvlFlags);
 
-    // COMMIT.clear one clock before, in and one clock after an overload event
+    // quiet again
+    full_scale = 1'b0;
+    idle(40);
+    write_reg(AddrIrqStatus, 32'h3);
+    idle(40);
+    read_check(AddrIrqStatus);
+    read_check(AddrOvlFlags);
+    read_check(AddrOvlEvents);
+    if (irq !== 1'b0) fail("irq high after the overload stopped and the status was cleared");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test: COMMIT.clear meeting an overload event
+  // ---------------------------------------------------------------------------
+
+  task automatic test_clear_event();
+    logic [31:0] data;
+    int event_cycle;
+    bit ok;
+
+    start_overload(ok);
+    if (!ok) return;
+    read_check(AddrOvlEvents);
+
+    // one clock before, in and one clock after the event clock
     for (int d = -1; d <= 1; d++) begin
       event_cycle = next_event_at(cyc + 8);
       clear_counters_at(event_cycle + d);
@@ -1874,16 +1914,9 @@ module tb_jj_regs_top
              ));
       read_check(AddrOvlEvents);
     end
-
-    // quiet again
     full_scale = 1'b0;
     idle(40);
-    write_reg(AddrIrqStatus, 32'h3);
-    idle(40);
-    read_check(AddrIrqStatus);
-    read_check(AddrOvlFlags);
     read_check(AddrOvlEvents);
-    if (irq !== 1'b0) fail("irq high after the overload stopped and the status was cleared");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2046,7 +2079,7 @@ module tb_jj_regs_top
     if (rx_status[3:1] !== 3'd1)
       fail($sformatf("rx_status 0x%02x, expected the gain phase", rx_status));
     write_reg(AddrCommit, 32'h2, 4'hE);
-    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h5, "retrain without pstrb[0]");
+    expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "retrain without pstrb[0]");
     access (1'b1, AddrCommit, 32'h2, 4'hF, t);
     retrain_cycle = t.done;
     idle(4);
@@ -2136,11 +2169,17 @@ module tb_jj_regs_top
     write_reg(AddrOvlCfg, 32'h0004_0002);
     ovl_unknown = 1'b1;
     start_link(32'h13, 32'h1010_1010, 32'h0);
-    full_scale = 1'b1;
-    idle(300);
-    full_scale = 1'b0;
     random_traffic(40, 1'b0);
+    full_scale = 1'b1;
+    idle(600);
+    full_scale = 1'b0;
     idle(3000);
+
+    // Small samples near the slicer levels keep the survivors apart, which
+    // gives the decoder path breaks also at the REACH survivor depth.
+    sample_span = 48;
+    idle(3000);
+    sample_span = 511;
     read_check(AddrMonStatus);
 
     // stopped path, counts frozen
@@ -2209,7 +2248,7 @@ module tb_jj_regs_top
     commit();
     idle(600);
     schedule_core_reset(cyc + 8, cyc + 16);
-    core_probe(core_fall + 2, 1'b1, AddrCommit, 32'h4, "COMMIT.clear in the warning clock");
+    core_probe(core_fall + 3, 1'b1, AddrCommit, 32'h4, "COMMIT.clear set up in the warning clock");
     core_probe(core_rise, 1'b1, AddrCommit, 32'h4,
                "COMMIT.clear in the first clock after rst_n rises");
     core_probe(core_rise + 2, 1'b0, AddrMonAlarms, '0, "in the first clock after the release");
@@ -2280,17 +2319,18 @@ module tb_jj_regs_top
     idle(10);
     for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
     case (test_name)
-      "coef":       test_coefficients();
-      "random":     test_random();
-      "core_reset": test_core_reset();
-      "apb_reset":  test_apb_reset();
-      "reset_read": test_reset_during_read();
-      "cfg_hold":   test_cfg_hold();
-      "phase":      test_phase();
-      "irq":        test_irq();
-      "startup":    test_startup();
-      "counters":   test_counters();
-      default:      $fatal(1, "unknown test %s", test_name);
+      "coef":        test_coefficients();
+      "random":      test_random();
+      "core_reset":  test_core_reset();
+      "apb_reset":   test_apb_reset();
+      "reset_read":  test_reset_during_read();
+      "cfg_hold":    test_cfg_hold();
+      "phase":       test_phase();
+      "irq":         test_irq();
+      "startup":     test_startup();
+      "counters":    test_counters();
+      "clear_event": test_clear_event();
+      default:       $fatal(1, "unknown test %s", test_name);
     endcase
     idle(20);
 

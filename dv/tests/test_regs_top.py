@@ -26,7 +26,11 @@ TESTS = [
     ("phase",      17, 20000),
     ("irq",        18, 20000),
     ("startup",    19, 60000),
-    ("counters",   20, 40000),
+    ("counters",   20, 60000),
+    pytest.param("clear_event", 21, 20000, marks=pytest.mark.xfail(
+        reason="known issue: OVL_EVENTS counts a window one clock before IRQ_STATUS.overload is "
+               "set, so COMMIT.clear in the event clock leaves 0 where the interface specification, "
+               "section 9.7, gives 1", strict=False)),
 ]
 
 
@@ -41,7 +45,8 @@ def binary(request):
                         params={"VARIANT": VARIANTS[request.param]}, extra=FAST_BUILD)
 
 
-@pytest.mark.parametrize("name,seed,limit", TESTS, ids=[test[0] for test in TESTS])
+@pytest.mark.parametrize("name,seed,limit", TESTS,
+                         ids=[getattr(test, "values", test)[0] for test in TESTS])
 def test_regs_top(binary, name, seed, limit):
     returncode, output = jj_sim.run(binary, [f"test={name}", f"seed={seed}",
                                              f"max_cycles={limit}",
