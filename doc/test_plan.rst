@@ -72,7 +72,8 @@ File                                            Coverage
 
 The long link runs are marked ``link_long``. ``make test`` leaves them out and ``make link`` runs them
 two at a time. They cover the other offsets, 1 m and 50 m, the phase-code wrap, the latency at three
-link-ups, a retrain of the master alone and the overload failure at gain code 0.
+link-ups, a retrain of the master or the slave alone, the overload failure at gain code 0 and the
+monitor cases.
 
 3 Planned Tests
 ===============
