@@ -1899,18 +1899,19 @@ module tb_jj_regs_top
     if (!ok) return;
     read_check(AddrOvlEvents);
 
-    // one clock before, in and one clock after the event clock
+    // one clock before, in and one clock after the event clock; the count is taken at
+    // the edge that ends the clock before the event clock, so only the first clear keeps it
     for (int d = -1; d <= 1; d++) begin
       event_cycle = next_event_at(cyc + 8);
       clear_counters_at(event_cycle + d);
       idle_until(event_cycle + 6);
       read_reg(AddrOvlEvents, data);
-      if (data !== ((d <= 0) ? 32'd1 : 32'd0))
+      if (data !== ((d < 0) ? 32'd1 : 32'd0))
         fail($sformatf(
              "OVL_EVENTS %0d after COMMIT.clear %0d clocks from an overload event, expected %0d",
              data,
              d,
-             (d <= 0) ? 1 : 0
+             (d < 0) ? 1 : 0
              ));
       read_check(AddrOvlEvents);
     end

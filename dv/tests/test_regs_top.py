@@ -27,10 +27,7 @@ TESTS = [
     ("irq",        18, 20000),
     ("startup",    19, 60000),
     ("counters",   20, 60000),
-    pytest.param("clear_event", 21, 20000, marks=pytest.mark.xfail(
-        reason="known issue: OVL_EVENTS counts a window one clock before IRQ_STATUS.overload is "
-               "set, so COMMIT.clear in the event clock leaves 0 where the interface specification, "
-               "section 9.7, gives 1", strict=False)),
+    ("clear_event", 21, 20000),
 ]
 
 
