@@ -428,8 +428,9 @@ CUT_ISSUE = pytest.mark.xfail(
     reason="known issue: the cut needs a link-up before and after it, and no case links up yet",
     strict=False)
 SATURATION_ISSUE = pytest.mark.xfail(
-    reason="known issue: no link-up at 1 m, the master's gain is set on its own echo and the far "
-           "end overloads it", strict=False)
+    reason="known issue: no link-up at 1 m (master times out in echo, slave in timing), and at the "
+           "default line gain the ADC did not clip in the last run, so the case also needs a line "
+           "gain that clips once the link comes up", strict=False)
 SLAVE_RETRAIN_ISSUE = pytest.mark.xfail(
     reason="known issue: the slave retrain needs a first link-up, and no case links up yet",
     strict=False)
