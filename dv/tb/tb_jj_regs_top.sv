@@ -240,6 +240,7 @@ module tb_jj_regs_top
   int                                          ovl_ends_q             [          $];
   int                                          ovl_over_q             [          $];
   int                                          ovl_events_model = 0;
+  int                                          last_clear_done = -1;
   int                                          ovl_flags_model = 0;
   bit                                          ovl_unknown = 1'b0;
 
@@ -319,7 +320,9 @@ module tb_jj_regs_top
           ovl_flags_model = ovl_over_q[0];
           if (ovl_over_q[0] != 0) begin
             model.irq_status[0] = Bit1;
-            if (ovl_events_model < 65535) ovl_events_model++;
+            // the count was taken at the edge before the event clock, so a clear in
+            // the event clock removes it
+            if (ovl_events_model < 65535 && last_clear_done != n - 1) ovl_events_model++;
           end
           void'(ovl_ends_q.pop_front());
           void'(ovl_over_q.pop_front());
@@ -858,7 +861,7 @@ module tb_jj_regs_top
   endfunction
 
   // The detector states are at their reset values (flag, hold and armed 0,
-  // rearmed 1) while the path is stopped or the monitor is not armed.
+  // rearmed 1) while the path is stopped or the trellis state is 0.
   function automatic void check_mon_status(xfer_t t);
     logic [3:0] detector;
     detector = t.rdata[3:0];
@@ -880,13 +883,13 @@ module tb_jj_regs_top
             $sformatf(
             "%s, MON_STATUS.los or mse_alarm set without a window since the core reset", describe(t)
             ));
-    end else if (!seq_ran && running && t.done >= loc_change + 24 && t.done >= run_start_high + 24)
+    end else if (!seq_ran && running && t.done >= trellis_change + 24 && t.done >= run_start_high + 24)
     begin
-      if (loc_expect_last && detector[3] !== 1'b1)
-        fail($sformatf("%s, MON_STATUS.armed 0 on a running path with loc_ok", describe(t)));
-      if (!loc_expect_last && detector !== 4'b0100)
+      if (trellis_last && detector[3] !== 1'b1)
+        fail($sformatf("%s, MON_STATUS.armed 0 on a running trellis path", describe(t)));
+      if (!trellis_last && detector !== 4'b0100)
         fail($sformatf(
-             "%s, MON_STATUS flag/hold/rearmed/armed %b without loc_ok, expected 0100",
+             "%s, MON_STATUS flag/hold/rearmed/armed %b without trellis, expected 0100",
              describe(
                  t
              ),
@@ -900,6 +903,7 @@ module tb_jj_regs_top
   // COMMIT.clear at the edge that ends its access clock; events of that clock count after it
   function automatic void apply_clear(xfer_t t);
     n_clears++;
+    last_clear_done = t.done;
     if (!ovl_unknown && !seq_ran) ovl_events_model = 0;
     for (int c = 0; c < NumCounters; c++) begin
       count_low[c] = 0;
