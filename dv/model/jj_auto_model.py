@@ -136,6 +136,7 @@ class Path:
         self.ovl_count = [0] * rm.NUM_PAIRS
         self.ovl_held = False
         self.agc_sum = [0] * rm.NUM_PAIRS
+        self.agc_held = False
         self.hold_before = 0
 
         # reference generator, timing detector and deskew FIFO clears
@@ -171,14 +172,18 @@ class Path:
         return True, any(flags), flags
 
     # -- AGC step of sample r - 2 at the end of clock r
-    def agc(self, r, ctl, over, codes):
+    def agc(self, r, ctl, over, codes, impulse_hold=0):
         block = self.block
         sample = r - 2
+        self.agc_held = self.agc_held or bool(impulse_hold)
         if sample < 0:
             return codes
         mask = block.agc_mask
         agc_end = sample & mask == mask
-        if not ctl["agc_en"]:
+        blocked = agc_end and self.agc_held
+        if agc_end:
+            self.agc_held = False
+        if not ctl["agc_en"] or blocked:
             if agc_end:
                 self.agc_sum = [0] * rm.NUM_PAIRS
             return codes
@@ -566,7 +571,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         search_done, search_valid = search.status()
         if search_done:
             attempts[-1]["searches"].append((clock, bool(search_valid)))
-        seen = watch.evaluate(running, ctl["loc_ok"], ctl["trellis_en"], e_vis, d_vis, clock in clear_clocks)
+        seen = watch.evaluate(running, ctl["trellis_en"], e_vis, d_vis, clock in clear_clocks)
         out_link_fail[clock] = seen["link_fail"]
         events[clock, mon.IRQ_IMPULSE] = seen["impulse"]
         events[clock, mon.IRQ_MSE_ALARM] = seen["mse_alarm"]
@@ -588,7 +593,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         changed = False
         if running:
             changed, _ = path.clock(r, ctl, current, requests["schedule_restart"], hold)
-            next_codes = path.agc(r, ctl, flags if window_end else None, codes)
+            next_codes = path.agc(r, ctl, flags if window_end else None, codes, hold)
             for pair in range(rm.NUM_PAIRS):
                 if requests["gain_down"][pair]:
                     next_codes[pair] = max(0, next_codes[pair] - 1)

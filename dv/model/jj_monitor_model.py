@@ -108,9 +108,9 @@ class Monitor:
         word |= sum(bit << (8 + pair) for pair, bit in enumerate(self.mse_alarm))
         return word | (self.bad_windows << 12)
 
-    def clock(self, running, loc_ok, trellis, e, d, seq_restart=0, clear=False):
+    def clock(self, running, trellis, e, d, seq_restart=0, clear=False):
         """evaluate() and advance() of one clock."""
-        out = self.evaluate(running, loc_ok, trellis, e, d, clear)
+        out = self.evaluate(running, trellis, e, d, clear)
         self.advance(seq_restart)
         return out
 
@@ -122,14 +122,14 @@ class Monitor:
         else:
             self.estimator.clock(False, 0, [0] * NUM_PAIRS, [0] * NUM_PAIRS)
 
-    def evaluate(self, running, loc_ok, trellis, e, d, clear=False):
+    def evaluate(self, running, trellis, e, d, clear=False):
         """Evaluate one clock and move every state but the estimator's.
 
-        running, loc_ok and trellis are the run state and the acting CTRL
-        fields of the clock, e and d the slicer error and input visible in
-        it, and clear a COMMIT.clear in its access clock. Returns the hold,
-        the link-fail request and the events of this clock. advance() must
-        follow in the same clock.
+        running and trellis are the run state and the acting CTRL.trellis_en
+        of the clock, e and d the slicer error and input visible in it, and
+        clear a COMMIT.clear in its access clock. Returns the hold, the
+        link-fail request and the events of this clock. advance() must follow
+        in the same clock.
         """
         fields = self.fields
         estimator = self.estimator
@@ -149,8 +149,8 @@ class Monitor:
 
         # estimator results held in this clock
         done = estimator.done if running else 0
-        armed = int(bool(running and loc_ok))
         trellis_now = int(bool(running and trellis))
+        armed = trellis_now
         alarm_due = 0
         link_fail = 0
         if done:
@@ -201,7 +201,7 @@ class Monitor:
         return out
 
 
-def run_monitor(fields, running, loc_ok, trellis, e_visible, d_visible, seq_restart=None, clears=()):
+def run_monitor(fields, running, trellis, e_visible, d_visible, seq_restart=None, clears=()):
     """Monitor over whole arrays of clocks, for a path whose words do not depend on the hold.
 
     Returns per clock: hold, link_fail, the impulse, mse_alarm and link_fail
@@ -213,7 +213,7 @@ def run_monitor(fields, running, loc_ok, trellis, e_visible, d_visible, seq_rest
     out = {name: np.zeros(n, dtype=np.int64) for name in ("hold", "link_fail", "impulse", "mse_alarm",
                                                           "link_fail_event")}
     for clock in range(n):
-        result = monitor.clock(running[clock], loc_ok[clock], trellis[clock], e_visible[clock], d_visible[clock],
+        result = monitor.clock(running[clock], trellis[clock], e_visible[clock], d_visible[clock],
                                0 if seq_restart is None else seq_restart[clock], clock in clear_clocks)
         for name in out:
             out[name][clock] = result[name]

@@ -719,13 +719,19 @@ def _window_totals(values, log2):
 def gain_control(adc, x, config, hold=None):
     """Gain code after every sample and the overload window results.
 
-    hold is the impulse hold of clocks c0 .. c0 + n (sample k is counted in
-    clock c0 + k + 1), none when None.
+    hold is the impulse hold of clocks c0 .. c0 + n + 1 (sample k is counted
+    in clock c0 + k + 1 and an AGC window ending with it acts in c0 + k + 2),
+    none when None.
     """
     n = adc.shape[0]
     held = np.zeros(n + 1, dtype=np.int64)
+    agc_held = np.zeros(n + 3, dtype=np.int64)
     if hold is not None:
-        held[1:] = np.cumsum(np.asarray(hold, dtype=np.int64)[1:n + 1] != 0)
+        hold = np.asarray(hold, dtype=np.int64) != 0
+        if hold.size < n + 2:
+            raise ValueError("the impulse hold must cover clocks c0 .. c0 + n + 1")
+        held[1:] = np.cumsum(hold[1:n + 1])
+        agc_held[1:] = np.cumsum(hold[:n + 2])
     ovl_log2 = max(MIN_WIN_LOG2, int(config["ovl_win_log2"]))
     agc_log2 = max(MIN_WIN_LOG2, int(config["agc_win_log2"]))
     full_scale = (adc == -(1 << (ADC_W - 1))) | (adc == (1 << (ADC_W - 1)) - 1)
@@ -773,10 +779,14 @@ def gain_control(adc, x, config, hold=None):
                 overload_event[sample] = True
                 event_count = min(COUNTER_MAX, event_count + 1)
 
+        # An AGC window whose clocks saw the hold takes no step, not even an attack.
+        agc_first = 0 if sample + 1 == agc_size else sample + 3 - agc_size
+        agc_blocked = agc_end and agc_held[sample + 3] != agc_held[agc_first]
+
         for pair in range(NUM_PAIRS):
             if override:
                 code[pair] = override_codes[pair]
-            elif not agc_en[sample]:
+            elif not agc_en[sample] or agc_blocked:
                 continue
             elif over[pair]:
                 code[pair] = max(0, code[pair] - attack)
@@ -1332,7 +1342,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
 
         # monitor on the words of sample clock - 9
         row = pad + clock - DFE_FEEDBACK
-        seen = watch.clock(True, ctl["loc_ok"][now], ctl["trellis_en"][now], we[row], wd[row])
+        seen = watch.clock(True, ctl["trellis_en"][now], we[row], wd[row])
         for name in MONITOR_EVENTS:
             watch_events[name][clock] = seen[name]
 
@@ -1399,7 +1409,7 @@ def adaptation_possible(controls):
 
 def detector_possible(config, controls):
     """True when the impulse detector could work in some clock."""
-    return bool(config["monitor"]["imp_en"]) and bool(np.any(controls["loc_ok"][1:]))
+    return bool(config["monitor"]["imp_en"]) and bool(np.any(controls["trellis_en"][1:]))
 
 
 def watch_fixed_path(words, controls, config, clocks):
@@ -1417,8 +1427,8 @@ def watch_fixed_path(words, controls, config, clocks):
         values = np.asarray(values[1:], dtype=np.int64)
         return np.concatenate([values, np.full(clocks - values.size, values[-1])])
 
-    watch = monitor_model.run_monitor(config["monitor"], np.ones(clocks, dtype=bool), lasting(controls["loc_ok"]),
-                                      lasting(controls["trellis_en"]), visible_e, visible_d)
+    watch = monitor_model.run_monitor(config["monitor"], np.ones(clocks, dtype=bool), lasting(controls["trellis_en"]),
+                                      visible_e, visible_d)
     watch.pop("monitor")
     hold = watch.pop("hold")
     return {"hold": hold, "monitor": dict(watch, hold=hold)}

@@ -38,8 +38,8 @@ def reference_monitor(fields, stream):
     log2 = min(14, max(4, fields["mse_win_log2"]))
     size = 1 << log2
     running = [bool(item["running"]) for item in stream]
-    armed = [running[c] and bool(stream[c]["loc_ok"]) for c in range(n)]
     trellis = [running[c] and bool(stream[c]["trellis"]) for c in range(n)]
+    armed = trellis
     big = [sum(abs(int(v)) >= fields["imp_level"] for v in item["e"]) if running[c] else 0
            for c, item in enumerate(stream)]
 
@@ -128,7 +128,7 @@ def model_monitor(fields, stream):
     watch = mon.Monitor(fields)
     records = []
     for item in stream:
-        out = watch.clock(item["running"], item["loc_ok"], item["trellis"], item["e"], item["d"],
+        out = watch.clock(item["running"], item["trellis"], item["e"], item["d"],
                           item.get("restart", 0), bool(item.get("clear")))
         record = dict(out)
         record.update(los=watch.los, alarm=list(watch.mse_alarm), bad=watch.bad_windows,
@@ -149,14 +149,12 @@ def random_fields(rng):
 
 def random_stream(rng, n):
     """Clock inputs with bursts of large errors, silent stretches, stops and control changes."""
-    running = loc_ok = trellis = True
+    running = trellis = True
     burst = silent = 0
     stream = []
     for _ in range(n):
         if rng.random() < 0.003:
             running = not running
-        if rng.random() < 0.004:
-            loc_ok = not loc_ok
         if rng.random() < 0.004:
             trellis = not trellis
         if burst == 0 and rng.random() < 0.01:
@@ -168,7 +166,7 @@ def random_stream(rng, n):
         d = [0] * 4 if silent else [int(v) for v in rng.integers(-300, 301, 4)]
         burst = max(0, burst - 1)
         silent = max(0, silent - 1)
-        stream.append({"running": running, "loc_ok": loc_ok, "trellis": trellis, "e": e, "d": d,
+        stream.append({"running": running, "trellis": trellis, "e": e, "d": d,
                        "restart": int(rng.random() < 0.002), "clear": rng.random() < 0.002})
     return stream
 
@@ -202,7 +200,7 @@ def test_flag_length_tail_and_rearm():
     # a lasting disturbance: one flag of imp_length clocks, a 16-clock tail, no new flag before a done
     fields = dict(rm.reset_config()["monitor"])
     fields.update(imp_length=20, mse_win_log2=4, imp_count=8)
-    stream = [{"running": True, "loc_ok": True, "trellis": True, "e": [100] * 4, "d": [0] * 4}
+    stream = [{"running": True, "trellis": True, "e": [100] * 4, "d": [0] * 4}
               for _ in range(200)]
     got = model_monitor(fields, stream)
     hold = [record["hold"] for record in got]
@@ -271,7 +269,7 @@ def test_overload_window_with_a_held_clock_ends_without_overload():
     adc[::2, 1] = 511
     config = rm.reset_config()
     config.update(ovl_win_log2=4, ovl_thresh=3, agc_en=1, gain_ovr_en=0)
-    hold = np.zeros(n + 1, dtype=np.int64)
+    hold = np.zeros(n + 2, dtype=np.int64)
     hold[16 + 5 + 1] = 1
     gains = rm.gain_control(adc, np.zeros((n, 4), dtype=np.int64), config, hold)
     ends = np.flatnonzero(gains["overload_event"])
@@ -288,10 +286,49 @@ def test_overload_window_with_a_held_clock_ends_without_overload():
                           ["overload_event"]).tolist() == [15, 31, 63]
 
 
+
+def agc_codes(config, adc, x, hold_clocks):
+    hold = np.zeros(adc.shape[0] + 2, dtype=np.int64)
+    hold[list(hold_clocks)] = 1
+    return rm.gain_control(adc, x, config, hold)
+
+
+def test_agc_window_with_a_held_clock_takes_no_step():
+    # every free window lowers the gain by one; the window ending with sample k acts in clock
+    # c0 + k + 2 and its clocks start after the previous one acted (at c0 for the first window)
+    n = 64
+    adc = np.zeros((n, 4), dtype=np.int64)
+    x = np.full((n, 4), 300, dtype=np.int64)
+    config = rm.reset_config()
+    config.update(agc_win_log2=4, agc_target=100, agc_hyst=4, agc_attack=2, ovl_win_log2=4, ovl_thresh=0,
+                  agc_en=1, gain_ovr_en=0)
+    ends = [15, 31, 47, 63]
+
+    def steps(codes):
+        return [int(codes[end, 0]) for end in ends]
+
+    assert steps(agc_codes(config, adc, x, [])["codes"]) == [15, 14, 13, 12]
+    for clock in (0, 17):
+        assert steps(agc_codes(config, adc, x, [clock])["codes"]) == [16, 15, 14, 13], clock
+    for clock in (18, 33):
+        assert steps(agc_codes(config, adc, x, [clock])["codes"]) == [15, 15, 14, 13], clock
+    assert steps(agc_codes(config, adc, x, [34, 65])["codes"]) == [15, 14, 14, 14]
+
+    # the overload window ending with sample 31 counts clocks c0 + 17 .. c0 + 32, so a hold in
+    # c0 + 33 leaves its event but still blocks the attack of that clock; the hold falls in the
+    # next overload window, which ends without overload, so pair 1 takes the level rule there
+    adc[::2, 1] = 511
+    config.update(ovl_thresh=3)
+    gains = agc_codes(config, adc, x, [33])
+    assert np.flatnonzero(gains["overload_event"]).tolist() == [15, 31, 63]
+    assert [int(gains["codes"][end, 1]) for end in ends] == [14, 14, 13, 11]
+    assert steps(gains["codes"]) == [15, 15, 14, 13]
+
+
 @pytest.mark.parametrize("variant,master", [("edge", 1), ("reach", 0)])
 def test_engine_hold_matches_slow_reference(variant, master):
-    # with the detector on, the unconverged start raises impulses; the slow reference, given the
-    # model's hold, must produce the same path, and the hold must follow from its errors
+    # with the trellis state armed throughout, the unconverged start raises impulses; the slow
+    # reference, given the model's hold, must produce the same path, and the hold must follow from its errors
     rng = np.random.default_rng(70 + master)
     n = 420
     adc, _ = trx.training_adc(rng, n, master, noise=40)
@@ -300,7 +337,7 @@ def test_engine_hold_matches_slow_reference(variant, master):
     regs[0x124] = rm.SHADOW[0x124][1] | (1 << 28)
     regs[0x124] = (regs[0x124] & ~0xFF00FF) | 40 | (30 << 16)
     words = trx.adapt_words(n)
-    words = (words[0] | 0x10, words[1], words[2])
+    words = (words[0] | 0x2, words[1], words[2])
     coefficients = trx.adapt_coefficients(rng, variant)
     writes = trx.adapt_writes(rng, variant, n)
     result = trx.run_engine(adc, tx, words, regs, coefficients, variant, writes, master)
@@ -320,8 +357,7 @@ def test_engine_hold_matches_slow_reference(variant, master):
     stream = []
     for clock in range(n):
         sample = clock - 9
-        stream.append({"running": True, "loc_ok": (words[0][clock + 1] >> 4) & 1,
-                       "trellis": (words[0][clock + 1] >> 1) & 1,
+        stream.append({"running": True, "trellis": (words[0][clock + 1] >> 1) & 1,
                        "e": e[sample].tolist() if sample >= 0 else [0] * 4,
                        "d": d[sample].tolist() if sample >= 0 else [0] * 4})
     reference = [record["hold"] for record in reference_monitor(fields, stream)]

@@ -1640,8 +1640,9 @@ def test_freeze_and_timing_hold():
 
 
 def test_apb_write_discards_lane_result():
-    # e = -56 throughout, so every FFE lane adds rnd_4(100) = 6 in its slot (taps 0, 1, 3 in clocks 12, 16, ...)
-    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0004}
+    # e = -56 throughout, so every FFE lane adds rnd_4(100) = 6 in its slot (taps 0, 1, 3 in clocks 12, 16, ...).
+    # The trellis state arms the detector, which would hold on these errors, so it is off.
+    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0004, 0x124: rm.SHADOW[0x124][1] & ~(1 << 28)}
     writes = {16: [("ffe", 1, 0, -50)], 17: [("ffe", 1, 1, 40)]}
     adc = np.full((30, 4), 100)
     tx = np.zeros_like(adc)
@@ -1670,6 +1671,8 @@ def test_engine_without_adaptation_equals_fixed_path():
         config = dict(rm.reset_config(), dc_en=1, trellis_en=trellis_en, dc_step=200, align_delay=3, mode=mode,
                       skew=[1, 0, 3, 2], map_phys=[1, 0, 3, 2], adapt_en=0x1F, freeze=0x1F, step_t1=3)
         config["steps"] = dict(config["steps"], dc=[0, 3, 1, 2])
+        # the fixed path has no hold for DC restore, so the detector is off
+        config["monitor"] = dict(config["monitor"], imp_en=0)
         fixed = rm.simulate(adc, tx, config, coefficients, variant, use_engine=False)
         assert not rm.adaptation_possible(rm.clock_controls(config, n))
         clocked = rm.simulate(adc, tx, config, coefficients, variant, use_engine=True)

@@ -154,8 +154,8 @@ def monitor_reference(result, trace, config):
     n = trace.shape[0]
     latency = result["latency"]
     ctrl = trace[:, model.COL_CTRL]
-    armed = ((ctrl >> 4) & 1).astype(bool)
     trellis = ((ctrl >> 1) & 1).astype(bool)
+    armed = trellis
     e_vis = visible(result["e"], SLICER_VISIBLE)
     d_vis = visible(result["d"], SLICER_VISIBLE)
     big = (np.abs(e_vis) >= IMP_LEVEL).sum(axis=1)
@@ -260,7 +260,12 @@ def monitor_reference(result, trace, config):
 
 
 def gain_reference(adc, x, config, hold):
-    """Gain codes and OVL_EVENTS by sample, overload windows voided by the hold (section 6.1)."""
+    """Gain codes and OVL_EVENTS by sample, overload and AGC windows voided by the hold (section 6.1).
+
+    Sample k is counted in clock c0 + k + 1 and the window ending with it acts
+    in clock c0 + k + 2. An AGC window holds the clocks after the one in which
+    the previous window acted, from c0 for the first.
+    """
     n = adc.shape[0]
     ovl_size = 1 << max(4, int(config["ovl_win_log2"]))
     agc_size = 1 << max(4, int(config["agc_win_log2"]))
@@ -274,12 +279,14 @@ def gain_reference(adc, x, config, hold):
     count = [0] * 4
     total = [0] * 4
     voided = False
+    agc_voided = bool(np.any(hold[:2]))
     event_count = 0
     for sample in range(n):
         for pair in range(4):
             count[pair] += int(full_scale[sample, pair])
             total[pair] += abs(int(x[sample, pair]))
         voided = voided or bool(hold[sample + 1] if sample + 1 < n else 0)
+        agc_voided = agc_voided or bool(hold[sample + 2] if sample + 2 < n else 0)
         ovl_end = (sample + 1) % ovl_size == 0
         agc_end = (sample + 1) % agc_size == 0
         over = [False] * 4
@@ -293,7 +300,7 @@ def gain_reference(adc, x, config, hold):
         for pair in range(4):
             if override:
                 code[pair] = int(config["gain_ovr"][pair])
-            elif not agc_en:
+            elif not agc_en or (agc_end and agc_voided):
                 continue
             elif over[pair]:
                 code[pair] = max(0, code[pair] - int(config["agc_attack"]))
@@ -305,6 +312,7 @@ def gain_reference(adc, x, config, hold):
                     code[pair] = min(31, code[pair] + 1)
         if agc_end:
             total = [0] * 4
+            agc_voided = False
         codes[sample] = code
         events[sample] = event_count
     pga = np.zeros((n, 4), dtype=np.int64)
