@@ -177,6 +177,9 @@ Column   Contents
 The back-to-back testbench writes one such trace for each of its two blocks, so the model replays the
 slave's recorded ADC samples with the phase codes that the slave produced.
 
+The irq column is compared with ``IRQ_STATUS`` taken as 0 in the first line of the trace, in both modes.
+No interrupt register (``IRQ_STATUS`` or ``IRQ_MASK``) is written while a trace is recorded.
+
 6 Link Testbench
 ================
 
