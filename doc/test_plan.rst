@@ -66,10 +66,7 @@ File                                            Coverage
                                                 from 32 clocks before and the gain code held. Same
                                                 recovery bound, no link fail
 ``test_clipping_burst``                         The burst eight times larger, so it clips the ADC. No gain
-                                                step, ``OVL_EVENTS`` unchanged, recovery as above. Known
-                                                issue, marked as an expected failure: the AGC level rule
-                                                is not held, so the window holding the burst lowers
-                                                every gain code by one
+                                                step, ``OVL_EVENTS`` unchanged, recovery as above
 ``test_lasting_disturbance``                    0 dB from one clock on. The first flag ends at its bound,
                                                 the MSE of every pair rises above
                                                 ``SEQ_THRESH1.retrain`` and link fails are counted within

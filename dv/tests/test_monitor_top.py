@@ -605,11 +605,6 @@ def test_impulse_on_trellis_enable(testbench, variant):
 # -----------------------------------------------------------------------------
 # Clipping burst
 # -----------------------------------------------------------------------------
-# Known issue: section 6.1 voids the overload flags of a window that meets the hold, but the AGC
-# level rule still sees the clipped samples, so the window that holds the burst lowers every gain
-# code by one. The test keeps the requirement and runs in every make test.
-@pytest.mark.xfail(reason="known issue: the AGC level rule is not held, a clipping burst lowers the gain code",
-                   strict=False)
 @pytest.mark.parametrize("variant", ["edge"])
 def test_clipping_burst(testbench, variant):
     """The burst clips the ADC: no gain step, no overload event, recovery as for a burst."""
