@@ -281,7 +281,8 @@ it is released. ``pga_gain`` presents the codes.
 The clocks of an AGC window run from the one after its previous end through the one in which its end
 acts (from the first clock in which the path runs, for the first window). When the impulse hold is 1 in
 any of them, the AGC leaves every code unchanged at the end of that
-window (neither the level rule nor the attack applies), so a burst never moves the gain.
+window (neither the level rule nor the attack applies), so a burst never moves the gain. An overload
+window that ends before the AGC window and counted no sample in a hold clock attacks as usual.
 
 In automatic mode the target T is ``SEQ_AGC.master_target`` on a master (synchronized ``master_select``
 = 1) and ``AGC_CFG.target`` on a slave. A gain-down request of the sequencer for pair p in clock c lowers

@@ -38,6 +38,9 @@ CROSS_SKEW    = "0,6,3,1"
 CROSS_MAP     = "2,0,3,1"
 CROSS_INVERT  = "1,0,1,0"
 
+# MON_CFG at its reset value with imp_en (bit 28) cleared
+MON_CFG_DETECTOR_OFF = 0x1860_0830 & ~(1 << 28)
+
 
 # -----------------------------------------------------------------------------
 # Build and run
@@ -278,8 +281,11 @@ def test_phase_override_walk(testbench, variant):
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_gain_override_and_agc(testbench, variant):
     binary = testbench(variant)
+    # The testbench's own gain reference does not model the impulse hold, so the detector is off
+    # here. The hold's effect on the AGC is covered by test_monitor_top.py and the model.
     folder, meta = make_case(f"{variant}_gain", variant, "--length", "100", "--snr", str(SNR_DB), "--seed", "13",
-                             "--agc-target-db", "-1.5", "--agc-win", "6", "--agc-hyst", "4")
+                             "--agc-target-db", "-1.5", "--agc-win", "6", "--agc-hyst", "4",
+                             "--reg", f"0x124={MON_CFG_DETECTOR_OFF:#x}")
     code, output = simulate(binary, variant, meta["plusargs"] + ["+test=gain", "+agc_check=1", "+cycles=2500",
                                                                  "+level_step_at=600", "+level_step_db=1.5"],
                             log=folder / "tb.log")
