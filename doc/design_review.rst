@@ -139,9 +139,14 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - A 0 dB burst leaves energy in the averaged MSE after the flag drops and kicks the timing
        integrator.
      - Minor
-     - Freezes for the flagged interval plus the detection latency, retrain held until the MSE window
-       refills.
-     - Not built yet (monitor).
+     - Freezes for the flagged interval plus a 16-clock tail, the estimator window restarted in every
+       held clock and no new flag until a full window has been measured (Interface Specification,
+       section 13.2).
+     - ``tests/test_monitor_top.py::test_burst_holds_mse_and_timing`` (MSE results equal to the last
+       clean window, ``TIMING_STATUS`` unchanged through the hold), ``test_impulse_recovery`` (EDGE
+       100 m and REACH 150 m) and ``test_impulse_on_trellis_enable``. The hold bounds are proved
+       (``formal/test_formal.py``, task monitor). The same cases on a linked pair
+       (``tests/test_link.py``) are expected failures until the link comes up.
    * - 17
      - The REACH decoder alone exceeds the 40,000-cell layout limit.
      - Minor
@@ -182,8 +187,11 @@ design as it stands.
        follow within 512 symbols, and later bursts exhaust the gain steps.
      - Serious
      - Overload ignored while an impulse is flagged, persistence over several windows after the gain
-       phase (Interface Specification, section 12).
-     - Not built yet (monitor and sequencer). A clipping burst in data mode is planned (Test Plan, section 3).
+       phase (Interface Specification, section 12). An overload or AGC window that saw a held clock
+       ends without a flag, event or gain step (section 6.1).
+     - ``tests/test_monitor_top.py::test_clipping_burst``: a burst eight times the 0 dB level clips
+       the ADC, and neither the gain code nor ``OVL_EVENTS`` changes. The held windows are also
+       checked in the front-end unit testbench.
    * - 4
      - A reset of one domain asserting asynchronously corrupts flip-flops of the other domain that are
        capturing signals from it, which simulation and default timing do not show.
@@ -196,8 +204,11 @@ design as it stands.
      - A lasting disturbance keeps the impulse flag set, freezes the MSE and blocks retraining forever.
      - Serious
      - The flagged interval is limited, then every freeze is released and no flag is raised until a
-       full MSE window (Interface Specification, section 12).
-     - Not built yet (monitor). A lasting 0 dB disturbance is planned (Test Plan, section 3).
+       full MSE window (Interface Specification, section 13.2).
+     - ``tests/test_monitor_top.py::test_lasting_disturbance`` (the flag ends at 96 clocks, the MSE of
+       every pair rises above the retrain threshold and link fail is requested within the bound) and
+       the monitor proof (flag and hold lengths). The retrain that follows on a linked pair
+       (``tests/test_link.py``) is an expected failure until the link comes up.
    * - 6
      - A core reset between two related shadow writes starts the link on a mixture that was never
        committed.

@@ -17,7 +17,8 @@ The interface specification is `doc/interface.rst`, and the review of the plan i
                                       |                 +--> b --> reference generator --> r (reference mode)
                                       |                 +--> b --> deskew search ------+
                                       |                 +--> d, phi --> timing loop --> phase-code output --> phase_code
-                                      |                 +--> e, d --> error and signal estimator
+                                      |                 +--> e, d --> monitor: estimator, impulse hold, link fail
+                                      |                       b (logical) + rx_symbol --> error-propagation count
  tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
  link_enable --> startup sequencer: phases, timeouts, attempt limit, retrain --> controls of every unit, rx_status
  APB4 <--> registers: shadowed configuration, commit, coefficient window, status, interrupt
@@ -65,14 +66,16 @@ The features below are built and covered by the tests of `make test`.
 - Startup sequencer with the phases gain, echo (master), timing, align, reference, decision and
   trellis, a timeout per phase, one attempt timer that is never restarted, failure codes with an
   interrupt, a hold-off, coefficient preset at every attempt, overload handled within the phase by a
-  persistence rule, and retrain on high MSE, loss of signal or a register request. It drives the error
+  persistence rule, and retrain on the monitor's link-fail request or a register request. It drives the error
   modes, class enables, step schedule restarts, slicer levels, trellis enable and `loc_rcvr_ok`. In test
   mode (`CTRL.auto` = 0) the same controls come from registers.
-- Monitor with the error and signal estimator (a programmable window per pair, for the sequencer's
-  exits), an impulse detector whose hold freezes adaptation, DC restore, the timing loop, the estimator
-  and overload counting for at most `imp_length` + 16 clocks, a count of error-propagation runs against
-  the delayed tentative decisions, the path-break count, loss of signal, a per-pair MSE alarm and the
-  link-fail request on consecutive bad windows in the trellis phase.
+- Monitor, armed in the trellis state, with the error and signal estimator (a programmable window per
+  pair, for the sequencer's exits), an impulse detector whose hold freezes adaptation, DC restore, the
+  timing loop's integrator, the estimator, overload windows and AGC steps for at most `imp_length` + 16
+  clocks, a count of error-propagation runs against the delayed tentative decisions, the path-break
+  count, loss of signal, a per-pair MSE alarm and the link-fail request on consecutive bad windows
+  (high MSE or loss of signal) that retrains the link. Its counters saturate and clear with
+  `COMMIT.clear`, and impulse, propagation and MSE alarm have interrupt bits of their own.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
@@ -189,13 +192,15 @@ but a release needs none.
 | Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
 | Echo exit with an open cable | The master's own uncancelled echo can pass the far-end energy check of the echo phase when the cable is open. The attempt then fails later in the timing phase, so it is reported, but the echo exit does not tell echo from far end. |
+| Impulse detector at trellis entry | The burst count S sums the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase can raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). Counting only armed clocks is the proposed fix, not made. |
+| Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
-| ADC saturation on a 1 m cable | The link does not come up at 1 m, so decoding under saturation (`test_link.py::test_saturation_1m`) is an expected failure. Overload at gain code 0 is reported with failure code 8 (`make link`). |
+| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
@@ -203,4 +208,7 @@ but a release needs none.
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 67 min). The proofs now run beside the tests (19 min), but the test stage takes 48 min: two back-to-back link-ups run to their watchdog because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 14 min. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
+| Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
+| `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
+| AGC test with the detector off | `test_top.py::test_gain_override_and_agc` runs with `MON_CFG.imp_en` = 0, because the testbench's own gain reference does not model the impulse hold. The hold's effect on the AGC is checked by `test_monitor_top.py` and the front-end unit testbench. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
