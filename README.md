@@ -122,21 +122,25 @@ make ci
 ## 5 Measured Results
 
 The figures below were measured on this machine (8 cores, 24 GB) with the commands named in the last
-column. The CI run time was measured while a second mutant run with three jobs shared the machine, and
-the synthesis runs while its load was 15 to 20.
+column. The CI run time was measured with nothing else running, and the synthesis runs on a machine
+shared with other builds.
 Each run is described in full in the section of the specification or the test it names.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
-| Unit, model and top-level tests | 316 passed, 8 expected failures (the convergence and link-up cases, see known issues), 48 min with 5 jobs beside the proofs | all pass | `make test` |
+| Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
 | Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
+| Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
+| Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
+| Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
+| Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m saturation and slave retrain on a linked pair | not reached, each needs a link-up first | pass | `make link` |
 | Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
 | Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matches | exact | `make test` (`test_seq_top.py`) |
 | Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass (EDGE master and slave, REACH slave), at least three failed attempts in 40 units per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
@@ -159,9 +163,9 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
 | Worst setup slack after synthesis and after floorplan, timing loop, deskew search, sequencer, estimator | 3.77, 3.39, 3.20, 3.78 ns (2,325, 28,651, 2,473, 14,229 cells), equal for EDGE and REACH | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis and after floorplan, monitor EDGE and REACH | 3.13 and 3.15 ns (15,916 and 15,839 cells) | positive at 8 ns | `syn/run_synth.sh monitor edge DIR` (and `reach`) |
-| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, equivalence check control) | 28 passed, 1 skipped (full-width REACH metric proof, see known issues); 27 of them in the CI run (1,152 s with 3 jobs beside the tests), the commit proof after its harness was extended to the new registers (`pytest dv/formal/test_formal.py -k commit`, 2 passed) | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv` | 26 killed, 2 proved equivalent, 1 waived (row 33), of 29. In the CI run row 16 survived, because no register test raised a core reset with the interrupt status clear; the check added afterwards kills it (`run_mutants.py --unit regs`, 5 of 5 killed) | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone | about 67 min, missed. That run failed on the commit proof and on mutant 16, both mended afterwards as described above; the full run was not repeated | 30 min | `bash .ci/run` |
+| Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | 30 passed, 1 skipped (full-width REACH metric proof, see known issues), 18 min with 3 jobs beside the tests | all pass | `make formal` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 27 killed, 2 proved equivalent, 1 waived (row 33), of 30 | at most 2 waived | `make mutants` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
 
 Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
 (110,944, 5.44 ns), decoder (54,508, 5.46 ns), tail DFE (34,337, 6.07 ns), front end (5,925), registers
@@ -206,7 +210,7 @@ but a release needs none.
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
-| CI run time | The 30-minute aim is missed (about 67 min). The proofs now run beside the tests (19 min), but the test stage takes 48 min: two back-to-back link-ups run to their watchdog because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 14 min. |
+| CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
 | `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
