@@ -11,7 +11,6 @@ module jj_monitor
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     run,
-    input  logic                                     armed,
     input  logic                                     trellis,
     input  mon_cfg_t                                 cfg,
     input  seq_cfg_t                                 seq_cfg,
@@ -35,13 +34,12 @@ module jj_monitor
   // Arming
   // ---------------------------------------------------------------------------
 
-  logic armed_now;
+  // the monitor is armed in the trellis state
   logic trellis_now;
   logic detector_on;
 
-  assign armed_now   = run && armed;
   assign trellis_now = run && trellis;
-  assign detector_on = armed_now && cfg.imp_en;
+  assign detector_on = trellis_now && cfg.imp_en;
 
   // ---------------------------------------------------------------------------
   // Estimator
@@ -140,7 +138,7 @@ module jj_monitor
   logic                alarm_now;
   logic                mse_alarm_event;
 
-  assign alarm_now = est_done && armed_now && |alarm_window;
+  assign alarm_now = est_done && trellis_now && |alarm_window;
 
   // both status bits survive a stop, only the core reset clears them
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,7 +150,7 @@ module jj_monitor
         los <= los_window;
       end
 
-      if (est_done && armed_now) begin
+      if (est_done && trellis_now) begin
         mse_alarm <= alarm_window;
       end
     end
@@ -257,7 +255,7 @@ module jj_monitor
     status.imp_flag         = imp_flag;
     status.hold             = hold;
     status.rearmed          = rearmed;
-    status.armed            = armed_now;
+    status.armed            = trellis_now;
     status.los              = los;
     status.mse_alarm        = mse_alarm;
     status.bad_windows      = trellis_now ? bad_count : '0;

@@ -492,7 +492,6 @@ module jj_dsp
       .clk           (clk),
       .rst_n         (core_rst_n),
       .run           (run),
-      .armed         (ctrl_eff.trellis_en),
       .trellis       (ctrl_eff.trellis_en),
       .cfg           (ctrl.mon),
       .seq_cfg       (ctrl.seq),

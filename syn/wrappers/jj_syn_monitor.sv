@@ -12,7 +12,6 @@ module jj_syn_monitor
     input  logic                                     clk,
     input  logic                                     rst_n,
     input  logic                                     run,
-    input  logic                                     armed,
     input  logic                                     trellis,
     input  mon_cfg_t                                 cfg,
     input  seq_cfg_t                                 seq_cfg,

@@ -28,7 +28,6 @@ module tb_jj_monitor;
   logic                                 clk = 1'b0;
   logic                                 rst_n = 1'b0;
   logic                                 run = 1'b0;
-  logic                                 armed = 1'b0;
   logic                                 trellis = 1'b0;
   mon_cfg_t                             cfg;
   seq_cfg_t                             seq_cfg;
@@ -53,7 +52,6 @@ module tb_jj_monitor;
       .clk           (clk),
       .rst_n         (rst_n),
       .run           (run),
-      .armed         (armed),
       .trellis       (trellis),
       .cfg           (cfg),
       .seq_cfg       (seq_cfg),
@@ -210,9 +208,8 @@ module tb_jj_monitor;
 
   task automatic reference_step();
     bit running = rst_n && run;
-    bit armed_now = running && armed;
     bit trellis_now = running && trellis;
-    bit works = armed_now && cfg.imp_en;
+    bit works = trellis_now && cfg.imp_en;
 
     int out_mse[NumPairs];
     int out_sig[NumPairs];
@@ -293,7 +290,7 @@ module tb_jj_monitor;
     expect_equal("imp_flag", status.imp_flag, out_flag);
     expect_equal("status hold", status.hold, out_hold);
     expect_equal("rearmed", status.rearmed, out_rearm);
-    expect_equal("armed", status.armed, armed_now);
+    expect_equal("armed", status.armed, trellis_now);
     expect_equal("los", status.los, los_state);
     expect_equal("bad_windows", status.bad_windows, bad_now);
     expect_equal("impulse_event", status.impulse_event, events[0]);
@@ -326,10 +323,10 @@ module tb_jj_monitor;
       los_state = los_window;
       if (los_window) seen_los++;
     end
-    if (out_done && armed_now) begin
+    if (out_done && trellis_now) begin
       foreach (alarm_state[pair]) alarm_state[pair] = alarm_window[pair];
     end
-    alarm_pending = out_done && armed_now && any_alarm;
+    alarm_pending = out_done && trellis_now && any_alarm;
     link_fail_pending = out_link_fail;
     if (!trellis_now) bad_state = 0;
     else if (counted) bad_state = bad_window ? bad_total : 0;
@@ -514,7 +511,6 @@ module tb_jj_monitor;
     window_restart = $urandom_range(0, restart_rate - 1) == 0;
     count_clear    = clears_on && $urandom_range(0, clear_rate - 1) == 0;
     if (toggle_controls) begin
-      if ($urandom_range(0, 400) == 0) armed = !armed;
       if ($urandom_range(0, 500) == 0) trellis = !trellis;
       if ($urandom_range(0, 900) == 0) cfg.imp_en = !cfg.imp_en;
     end
@@ -604,7 +600,6 @@ module tb_jj_monitor;
     clocks(3);
 
     // defaults in data mode: bursts, then a lasting disturbance
-    armed = 1'b1;
     trellis = 1'b1;
     run_request = 1'b1;
     toggle_controls = 1'b0;
@@ -623,7 +618,6 @@ module tb_jj_monitor;
       if ($urandom_range(0, 40) == 0) core_reset();
       stop_and_configure($urandom_range(0, 2) != 0);
       if ($urandom_range(0, 3) == 0) begin
-        armed   = $urandom_range(0, 1);
         trellis = $urandom_range(0, 1);
       end
       case ($urandom_range(
@@ -641,7 +635,6 @@ module tb_jj_monitor;
     default_config();
     cfg.prop_run = 4'd1;
     stop_and_configure(1'b0);
-    armed = 1'b1;
     trellis = 1'b1;
     toggle_controls = 1'b0;
     scene = Quiet;
