@@ -156,6 +156,9 @@ package jj_pkg;
   localparam int ImpLengthW = 8;
   localparam int PropRunW = 4;
   localparam int BadWindowW = 4;
+  localparam int NumBins = 8;
+  localparam int BinW = 3;
+  localparam int BinLevelW = 8;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
@@ -461,6 +464,7 @@ package jj_pkg;
     logic                window_restart;
     logic                search_start;
     logic                map_clear;
+    logic [NumPairs-1:0] bin_load;
   } seq_pulse_t;
 
   // ---------------------------------------------------------------------------
@@ -475,6 +479,8 @@ package jj_pkg;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;
     logic [NumPairs-1:0]                  hold_timing;
     logic                                 preset;
+    logic [NumPairs-1:0]                  bin_load;
+    logic [NumPairs-1:0][BinW-1:0]        bin;
   } adapt_cmd_t;
 
   // DC restore runs every clock on the error as it leaves the tail DFE

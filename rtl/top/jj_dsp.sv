@@ -295,8 +295,10 @@ module jj_dsp
 
   // the preset reaches the lanes in the clock of the request, while the path is stopped
   always_comb begin
-    adapt_cmd        = engine_cmd;
-    adapt_cmd.preset = seq_pulse.preset;
+    adapt_cmd          = engine_cmd;
+    adapt_cmd.preset   = seq_pulse.preset;
+    adapt_cmd.bin_load = '0;
+    adapt_cmd.bin      = '0;
   end
 
   jj_canceller #(
