@@ -6,30 +6,26 @@
 """Cable-length preset table of the move into the timing phase.
 
 Each entry holds the 16 DFE postcursors and the slicer gain (at PGA code 16)
-that put the cursor at slicer level 1.0 and cancel the postcursor ISI of the
-far-end channel behind an FFE at its flat preset. The entry of bin k is the
-least-squares solution for the slicer error d - a, averaged with equal weight
-over every sampling phase (128 steps) and over a grid of lengths that covers
-the bin and LENGTH_MARGIN meters on each side, with white symbols of mean
-square 0.5 (the three-level training of logical pairs 1 to 3) and white
-noise at DESIGN_SNR_DB by the cable model's SNR definition. The phase margin
-covers the phase spread of the level that picks the bin, because a pair near
-a bin edge can read the neighbouring bin.
+for the far-end channel behind an FFE at its flat preset. The entry of bin k
+is designed over every sampling phase (128 steps) and over the lengths of the
+bin widened by LENGTH_MARGIN meters on each side, because a pair near a bin
+edge reads the neighbouring bin at some phases and codes. The channel leaves
+out the transformer high-pass, which the DC restore stands for.
 
-Which sample is the cursor changes with the phase. For every entry the cursor
-is the sample that falls in a one-symbol window starting at the peak of the
-far-end response plus an offset, and the offset is chosen from a 1/16-symbol
-grid to give the smallest averaged error. With the cursor fixed, the error is
-quadratic in the gain g and the postcursors f_n, so f_n = g mean(h_n), and g
-is mean(h_0) over the mean cursor power plus the postcursor variance, the
-precursor and far tail power and the noise. The far-end response leaves out
-the transformer high-pass, which the DC restore stands for.
+The cursor is the sample that falls in a one-symbol window starting at the
+peak of the far-end response plus an offset, so it moves to the next sample
+as the phase passes the window edge. For a given offset the slicer error
+d - a, averaged over the grid with white symbols of mean square 0.5 (the
+training of logical pairs 1 to 3) and noise at DESIGN_SNR_DB, is quadratic in
+the gain g and the postcursors f_n. The offset with the smallest least-squares
+error is kept. The least-squares gain leaves the mean cursor below 1.0, so g
+is then set to put the mean cursor at CURSOR_TARGET, and f_n = g mean(h_n),
+which is the least-squares postcursor for that gain.
 
-The two variants hold the same entries, because until the trellis phase the
-tail DFE of both cancels all 16 postcursors at the three-level slicer. The
-thresholds are the line levels of 20, 40, ..., 140 m for the training of
-logical pairs 1 to 3, averaged over the phases. Logical pair 0 never sends
-zero, so its mean square is 1 and it reads 12 codes (3 dB) higher.
+Both variants hold the same entries, because until the trellis phase the tail
+DFE of either cancels all 16 postcursors at the three-level slicer. The
+thresholds are the line levels of 20, 40, ..., 140 m at code 16, for the
+training of logical pairs 1 to 3 and the level averaged over the phases.
 
 Commands:
     python3 dv/model/jj_preset_gen.py            write rtl/pkg/jj_preset_pkg.sv
@@ -64,7 +60,8 @@ DESIGN_SNR_DB    = 30.0
 LENGTH_STEP      = 2             # m, design grid
 LENGTH_MARGIN    = 10            # m, design range beyond each bin edge
 MIN_LENGTH       = 1             # m, shortest cable of the design and the tables
-OFFSETS          = np.arange(-16, 9) / 16.0     # cursor window start, symbols from the peak
+OFFSETS          = np.arange(-24, 9) / 16.0     # cursor window start, symbols from the peak
+CURSOR_TARGET    = 1.0           # mean cursor at the slicer
 TRAINING_POWER   = 0.5           # mean square of logical pairs 1 to 3
 PAIR0_POWER      = 1.0           # logical pair 0 never sends zero
 TRELLIS_POWER    = 11.0 / 6.0    # symbol power of the SNR definition
@@ -76,14 +73,14 @@ SCALE_W          = 16
 LINE_OFFSET      = 32            # line level = qdb(level) + 32 - code
 LEVEL_MAX        = 65535
 QDB_TABLE        = (0, 1, 2, 3, 4, 5, 6, 6, 7, 8, 8, 9, 10, 10, 11, 11)
-RESET_GAIN       = 8192
-EQ_FRAC          = 7
+RESET_GAIN       = 8192          # slicer gain at reset
 
 # AGC defaults of the register map
 AGC_TARGET_SLAVE  = 72
 AGC_TARGET_MASTER = 64
 AGC_HYSTERESIS    = 8
 AGC_WINDOW        = 1024
+TIMING_RHO        = 16            # TIMING_CFG.rho, residual precursor at lock in 1/128 symbol
 
 # report
 REPORT_CASES     = ((0, 1), (0, 50), (0, 100), (1, 150))
@@ -136,7 +133,7 @@ def num_codes():
 
 
 def gain_per_lsb():
-    """Slicer gain LSB in symbol per ADC LSB at a flat FFE: z = x g / 2^(gain_shift + eq_frac - 4)."""
+    """Slicer gain LSB in symbol per ADC LSB, from s = x 2^sum_frac at the flat FFE preset."""
     c = cfg()
     sum_scale = 1 << c["sum_frac"]
     return sum_scale / float(1 << (c["gain_shift"] + c["eq_frac"]))
@@ -216,7 +213,7 @@ def far_levels(length, code, symbol_power=TRAINING_POWER, snr_db=None):
     power = symbol_power * ((taps * scale) ** 2).sum(axis=1) + 1.0 / 12.0
     if snr_db is not None:
         power = power + noise_variance_lsb(length, snr_db, code)
-    reset_scale = RESET_GAIN * gain_per_lsb() * (1 << EQ_FRAC)
+    reset_scale = RESET_GAIN * gain_per_lsb() * (1 << cfg()["eq_frac"])
     return reset_scale ** 2 * power
 
 
@@ -345,9 +342,12 @@ def solve(lengths, offset, snr_db=DESIGN_SNR_DB):
 
     spread = post.var(axis=0).sum()
     denominator = (cursor ** 2).mean() + spread + residual.mean() + noise.mean() / TRAINING_POWER
-    gain = cursor.mean() / denominator
-    postcursors = gain * post.mean(axis=0)
     cost = TRAINING_POWER * (1.0 - cursor.mean() ** 2 / denominator)
+
+    # The least-squares gain leaves the mean cursor at 1 - cost / 0.5, so it is
+    # raised to put the mean cursor at 1.0, and the postcursors follow it.
+    gain = CURSOR_TARGET / cursor.mean()
+    postcursors = gain * post.mean(axis=0)
     return gain, postcursors, cost
 
 
@@ -452,7 +452,7 @@ def package_text():
     lines += [SECTION, "  // Bin thresholds in line-level codes", SECTION, "",
               "  localparam logic [BinLevelW-1:0] PresetThresh[2][NumBins-1] = '{"]
     for variant in range(2):
-        words = ", ".join(f"8'd{value}" for value in table["thresh"][variant])
+        words = ", ".join(f"{formats()['BinLevelW']}'d{value}" for value in table["thresh"][variant])
         last = "," if variant == 0 else ""
         lines.append(f"      '{{{words}}}{last}")
     lines += ["  };", "", "endpackage", ""]
@@ -480,15 +480,51 @@ def bin_table_lines():
 # -----------------------------------------------------------------------------
 # Floating-point check
 # -----------------------------------------------------------------------------
-def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, phases=REPORT_PHASES,
-             symbols=REPORT_SYMBOLS, seed=1, forced_bin=None):
+def lock_phase(length):
+    """Phase (file numbering) at which a slave's timing loop settles, precursor over cursor = rho / 128."""
+    response = cable.far_response(length, highpass=False)
+    start = cable.far_start(cable.far_response(length))
+    peak = int(np.argmax(response))
+    samples = np.arange(peak - cable.OVERSAMPLE, peak + cable.OVERSAMPLE)
+    ratio = response[samples - cable.OVERSAMPLE] / response[samples]
+    crossing = samples[int(np.argmax(ratio >= TIMING_RHO / 128.0))]
+    return int((crossing - start * cable.OVERSAMPLE) % cable.OVERSAMPLE)
+
+
+def phase_entry(length, phase, code, snr_db=REPORT_SNR_DB):
+    """Gain and postcursors designed for one length and phase alone, the bound of any table.
+
+    The cursor is the sample with the smallest least-squares error, and the
+    gain puts it at 1.0. Values are floating point, gain in symbol per ADC LSB.
+    """
+    taps, _ = far_channel(length, False)
+    response = taps[phase] * pga_linear(code) / lsb_volts()
+    noise = noise_variance_lsb(length, snr_db, code) / TRAINING_POWER
+    best = None
+    for cursor in range(CHANNEL_TAPS - POSTCURSORS - 1):
+        peak = response[cursor]
+        rest = (response ** 2).sum() - (response[cursor:cursor + POSTCURSORS + 1] ** 2).sum()
+        cost = 1.0 - peak ** 2 / (peak ** 2 + rest + noise)
+        if peak > 0 and (best is None or cost < best[0]):
+            best = (cost, cursor)
+    cursor = best[1]
+    gain = 1.0 / response[cursor]
+    return gain, gain * response[cursor + 1:cursor + 1 + POSTCURSORS]
+
+
+def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pair=None,
+             phases=REPORT_PHASES, symbols=REPORT_SYMBOLS, seed=1, bound=False):
     """Three-level slicer with the preset loaded at the expected bin of every phase.
 
     The ADC rounds and clips at the role's code, the slicer gain is the loaded
     integer gain and the postcursors are the table's integers, and the rest is
     floating point. The DFE history at the load holds the decisions of the
-    reset gain with zero postcursors. Returns per-phase arrays.
+    reset gain with zero postcursors. The bin is the one read by the level of
+    logical pair bin_pair (default logical_pair) at the same phase, each pair
+    at its own settled code. With bound set, every phase gets its own entry
+    from phase_entry instead. Returns per-phase arrays.
     """
+    bin_pair = logical_pair if bin_pair is None else bin_pair
     table = build_table()
     far_role = "slave" if role == "master" else "master"
     lead = CHANNEL_TAPS
@@ -500,10 +536,11 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, phases
     rows = []
     for phase in phases:
         code = settled_code(length, role, 0 if logical_pair == 0 else 1, int(phase))
-        index = forced_bin if forced_bin is not None else \
-            expected_bin(length, role, code, int(phase), logical_pair, snr_db)
+        index = expected_bin(length, role, None, int(phase), bin_pair, snr_db)
         gain = loaded_gain(table["gain"][variant][index], code) * gain_per_lsb()
         post = np.array(table["dfe"][variant][index]) * dfe_scale
+        if bound:
+            gain, post = phase_entry(length, int(phase), code, snr_db)
         scale = pga_linear(code) / lsb_volts()
         line = np.convolve(sent, taps[phase] * scale)[:sent.size]
         line += rng.normal(0.0, np.sqrt(noise_variance_lsb(length, snr_db, code)), line.size)
@@ -547,21 +584,40 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, phases
 
 
 def report_lines():
-    lines = [f"SNR {REPORT_SNR_DB} dB, {len(REPORT_PHASES)} phases, {REPORT_SYMBOLS} symbols per phase, "
-             f"SER against the far end's training symbols at the best delay",
-             f"{'variant':7}  {'m':>3}  {'role':6}  {'pair':>4}  {'bins':>5}  {'SER mean':>9}  {'SER worst':>9}  "
-             f"{'phase':>5}  {'first':>7}  {'>1e-2':>5}  {'MSE mean':>8}  {'MSE worst':>9}"]
+    phases = len(REPORT_PHASES)
+    lines = [f"SNR {REPORT_SNR_DB} dB, {phases} phases, {REPORT_SYMBOLS} symbols per phase, SER against the "
+             f"far end's training symbols at the best delay",
+             "'bin from' names the logical pair whose level picks the bin, 'phase' is the worst phase, "
+             f"'first' the worst SER of the first {REPORT_FIRST} symbols, 'good' the phases with SER at most 1e-2",
+             "'own phase' rows give every phase an entry designed for it alone (the bound of any table)",
+             "'lock n' rows run the slave at the phase where its loop settles (residual precursor rho / 128), "
+             "bin from pair n",
+             f"{'variant':7}  {'m':>3}  {'role':6}  {'pair':>4}  {'bin from':>9}  {'bins':>4}  {'SER mean':>8}  "
+             f"{'SER worst':>9}  {'phase':>5}  {'first':>8}  {'good':>5}  {'MSE mean':>8}  {'MSE worst':>9}"]
+    rows = ((1, 1, False), (0, 0, False), (0, 1, False), (1, 1, True))
     for variant, length in REPORT_CASES:
         for role in ("master", "slave"):
-            for logical_pair in (1, 0):
-                result = simulate(length, role, variant, logical_pair=logical_pair)
+            for logical_pair, bin_pair, bound in rows:
+                result = simulate(length, role, variant, logical_pair=logical_pair, bin_pair=bin_pair, bound=bound)
                 worst = int(np.argmax(result["ser"]))
-                bins = f"{result['bin'].min()}-{result['bin'].max()}"
+                source = "own phase" if bound else f"pair {bin_pair}"
+                bins = "-" if bound else f"{result['bin'].min()}-{result['bin'].max()}"
+                good = int((result["ser"] <= 1e-2).sum())
                 lines.append(
-                    f"{VARIANT_NAMES[variant]:7}  {length:>3}  {role:6}  {logical_pair:>4}  {bins:>5}  "
-                    f"{result['ser'].mean():9.2e}  {result['ser'][worst]:9.2e}  {result['phase'][worst]:>5}  "
-                    f"{result['first'].max():7.2e}  {int((result['ser'] > 1e-2).sum()):>5}  "
+                    f"{VARIANT_NAMES[variant]:7}  {length:>3}  {role:6}  {logical_pair:>4}  {source:>9}  "
+                    f"{bins:>4}  {result['ser'].mean():8.2e}  {result['ser'][worst]:9.2e}  "
+                    f"{result['phase'][worst]:>5}  {result['first'].max():8.2e}  {good:>2}/{phases:<2}  "
                     f"{result['mse'].mean():8.4f}  {result['mse'].max():9.4f}")
+        phase = lock_phase(length)
+        for logical_pair, bin_pair, _ in rows[:3]:
+            result = simulate(length, "slave", variant, logical_pair=logical_pair, bin_pair=bin_pair,
+                              phases=[phase])
+            lines.append(
+                f"{VARIANT_NAMES[variant]:7}  {length:>3}  {'slave':6}  {logical_pair:>4}  "
+                f"{'lock ' + str(bin_pair):>9}  "
+                f"{result['bin'][0]:>4}  {result['ser'][0]:8.2e}  {result['ser'][0]:9.2e}  {phase:>5}  "
+                f"{result['first'][0]:8.2e}  {int(result['ser'][0] <= 1e-2):>2}/1   "
+                f"{result['mse'][0]:8.4f}  {result['mse'][0]:9.4f}")
     return lines
 
 
@@ -584,12 +640,12 @@ def main():
         print("\n".join(report_lines()))
         return 0
 
-    text = package_text()
     path = arguments.package
+    if arguments.check and not path.is_file():
+        print(f"missing {path}")
+        return 1
+    text = package_text()
     if arguments.check:
-        if not path.is_file():
-            print(f"missing {path}")
-            return 1
         if path.read_text() != text:
             print(f"{path} differs from the generator output")
             return 1

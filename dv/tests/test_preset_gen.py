@@ -82,11 +82,46 @@ def test_mid_bin_length_reads_its_bin(index):
 
 
 @pytest.mark.parametrize("index", range(8))
-def test_entry_puts_cursor_near_slicer_level(index):
+def test_entry_puts_mean_cursor_at_slicer_level(index):
     table = preset.build_table()
     entry = table["entries"][index]
     lengths = preset.bin_lengths(index)
     gain = table["gain"][0][index] * preset.gain_per_lsb()
     cursors = np.concatenate([preset.cursor_split(length, entry["offset"])[0] for length in lengths])
-    assert 0.8 < gain * cursors.mean() <= 1.0
+    assert abs(gain * cursors.mean() - preset.CURSOR_TARGET) < 0.01
     assert all(abs(value) < 1 << 13 for value in table["dfe"][0][index])
+
+
+# -----------------------------------------------------------------------------
+# Decisions with the preset loaded
+# -----------------------------------------------------------------------------
+CASES = [(0, 1), (0, 50), (0, 100), (1, 150)]
+CASE_IDS = ["edge_1m", "edge_50m", "edge_100m", "reach_150m"]
+
+
+@pytest.mark.parametrize("variant, length", CASES, ids=CASE_IDS)
+@pytest.mark.parametrize("logical_pair", [1, 0], ids=["pair1", "pair0"])
+def test_slave_decisions_at_lock_phase(variant, length, logical_pair):
+    phase = preset.lock_phase(length)
+    result = preset.simulate(length, "slave", variant, logical_pair=logical_pair, bin_pair=1,
+                             phases=[phase], symbols=4096)
+    assert result["ser"][0] <= 1e-2, result
+
+
+@pytest.mark.xfail(reason="a single entry per bin leaves 10 to 40 % wrong decisions at about half of the "
+                          "phases, which a master keeps for the whole timing phase", strict=False)
+@pytest.mark.parametrize("variant, length", CASES, ids=CASE_IDS)
+def test_master_decisions_at_every_phase(variant, length):
+    result = preset.simulate(length, "master", variant, logical_pair=1, phases=range(0, 128, 8), symbols=4096)
+    assert (result["ser"] <= 1e-2).all(), result["ser"]
+
+
+@pytest.mark.xfail(reason="logical pair 0 sends no zeros, reads 12 level codes high and takes a bin two "
+                          "to three bins short when each pair picks its bin from its own level",
+                   strict=False)
+@pytest.mark.parametrize("variant, length", CASES[1:], ids=CASE_IDS[1:])
+def test_pair0_own_level_at_lock_phase(variant, length):
+    phase = preset.lock_phase(length)
+    result = preset.simulate(length, "slave", variant, logical_pair=0, bin_pair=0, phases=[phase],
+                             symbols=4096)
+    assert result["ser"][0] <= 1e-2, result
