@@ -583,41 +583,71 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pa
     return result
 
 
+def _phase_ranges(phases, failed):
+    """Failed phases as ranges of the simulated grid, for example '8-36 120'."""
+    step = int(phases[1] - phases[0]) if len(phases) > 1 else 1
+    ranges = []
+    for phase, bad in zip(phases, failed):
+        if not bad:
+            continue
+        if ranges and phase - ranges[-1][1] == step:
+            ranges[-1][1] = phase
+        else:
+            ranges.append([phase, phase])
+    return " ".join(f"{low}" if low == high else f"{low}-{high}" for low, high in ranges) or "none"
+
+
+def design_lines():
+    table = build_table()
+    lines = [f"{'bin':>3}  {'lengths':>9}  {'offset':>7}  {'LS error':>8}  {'gain':>5}  {'f1':>5}  {'f2':>5}  "
+             f"{'threshold':>9}"]
+    for index, entry in enumerate(table["entries"]):
+        lengths = bin_lengths(index)
+        threshold = table["thresh"][0][index] if index < num_bins() - 1 else "-"
+        lines.append(f"{index:>3}  {lengths[0]:>4}-{lengths[-1]:<4}  {entry['offset']:7.4f}  {entry['cost']:8.4f}  "
+                     f"{table['gain'][0][index]:>5}  {table['dfe'][0][index][0]:>5}  {table['dfe'][0][index][1]:>5}  "
+                     f"{threshold:>9}")
+    return lines
+
+
+def _result_line(variant, length, role, logical_pair, source, bins, result, count):
+    worst = int(np.argmax(result["ser"]))
+    good = int((result["ser"] <= 1e-2).sum())
+    failed = _phase_ranges(list(result["phase"]), result["ser"] > 1e-2)
+    return (f"{VARIANT_NAMES[variant]:7}  {length:>3}  {role:6}  {logical_pair:>4}  {source:>9}  {bins:>4}  "
+            f"{result['ser'].mean():8.2e}  {result['ser'][worst]:9.2e}  {result['phase'][worst]:>5}  "
+            f"{result['first'].max():8.2e}  {good:>2}/{count:<2}  {result['mse'].mean():8.4f}  "
+            f"{result['mse'].max():9.4f}  {failed}")
+
+
 def report_lines():
-    phases = len(REPORT_PHASES)
-    lines = [f"SNR {REPORT_SNR_DB} dB, {phases} phases, {REPORT_SYMBOLS} symbols per phase, SER against the "
-             f"far end's training symbols at the best delay",
-             "'bin from' names the logical pair whose level picks the bin, 'phase' is the worst phase, "
-             f"'first' the worst SER of the first {REPORT_FIRST} symbols, 'good' the phases with SER at most 1e-2",
-             "'own phase' rows give every phase an entry designed for it alone (the bound of any table)",
-             "'lock n' rows run the slave at the phase where its loop settles (residual precursor rho / 128), "
-             "bin from pair n",
-             f"{'variant':7}  {'m':>3}  {'role':6}  {'pair':>4}  {'bin from':>9}  {'bins':>4}  {'SER mean':>8}  "
-             f"{'SER worst':>9}  {'phase':>5}  {'first':>8}  {'good':>5}  {'MSE mean':>8}  {'MSE worst':>9}"]
+    count = len(REPORT_PHASES)
+    lines = design_lines() + [
+        "",
+        f"SNR {REPORT_SNR_DB} dB, {count} phases, {REPORT_SYMBOLS} symbols per phase, SER against the "
+        f"far end's training symbols at the best delay",
+        "'bin from' names the logical pair whose level picks the bin, 'phase' is the worst phase, "
+        f"'first' the worst SER of the first {REPORT_FIRST} symbols, 'good' the phases with SER at most 1e-2,",
+        "'failed' the phases above it",
+        "'own phase' rows give every phase an entry designed for it alone (the bound of any table)",
+        "'lock n' rows run the slave at the phase where its loop settles (residual precursor rho / 128), "
+        "bin from pair n",
+        f"{'variant':7}  {'m':>3}  {'role':6}  {'pair':>4}  {'bin from':>9}  {'bins':>4}  {'SER mean':>8}  "
+        f"{'SER worst':>9}  {'phase':>5}  {'first':>8}  {'good':>5}  {'MSE mean':>8}  {'MSE worst':>9}  failed"]
     rows = ((1, 1, False), (0, 0, False), (0, 1, False), (1, 1, True))
     for variant, length in REPORT_CASES:
         for role in ("master", "slave"):
             for logical_pair, bin_pair, bound in rows:
                 result = simulate(length, role, variant, logical_pair=logical_pair, bin_pair=bin_pair, bound=bound)
-                worst = int(np.argmax(result["ser"]))
                 source = "own phase" if bound else f"pair {bin_pair}"
                 bins = "-" if bound else f"{result['bin'].min()}-{result['bin'].max()}"
-                good = int((result["ser"] <= 1e-2).sum())
-                lines.append(
-                    f"{VARIANT_NAMES[variant]:7}  {length:>3}  {role:6}  {logical_pair:>4}  {source:>9}  "
-                    f"{bins:>4}  {result['ser'].mean():8.2e}  {result['ser'][worst]:9.2e}  "
-                    f"{result['phase'][worst]:>5}  {result['first'].max():8.2e}  {good:>2}/{phases:<2}  "
-                    f"{result['mse'].mean():8.4f}  {result['mse'].max():9.4f}")
+                lines.append(_result_line(variant, length, role, logical_pair, source, bins, result, count))
         phase = lock_phase(length)
         for logical_pair, bin_pair, _ in rows[:3]:
             result = simulate(length, "slave", variant, logical_pair=logical_pair, bin_pair=bin_pair,
                               phases=[phase])
-            lines.append(
-                f"{VARIANT_NAMES[variant]:7}  {length:>3}  {'slave':6}  {logical_pair:>4}  "
-                f"{'lock ' + str(bin_pair):>9}  "
-                f"{result['bin'][0]:>4}  {result['ser'][0]:8.2e}  {result['ser'][0]:9.2e}  {phase:>5}  "
-                f"{result['first'][0]:8.2e}  {int(result['ser'][0] <= 1e-2):>2}/1   "
-                f"{result['mse'][0]:8.4f}  {result['mse'][0]:9.4f}")
+            lines.append(_result_line(variant, length, "slave", logical_pair, f"lock {bin_pair}",
+                                      str(result["bin"][0]), result, 1))
     return lines
 
 
