@@ -512,6 +512,26 @@ def phase_entry(length, phase, code, snr_db=REPORT_SNR_DB):
     return gain, gain * response[cursor + 1:cursor + 1 + POSTCURSORS]
 
 
+def slicer_run(adc, gain, post, history):
+    """Flat FFE, slicer gain and the 16-tap DFE on three-level decisions, per row.
+
+    adc [rows, n] in ADC LSB, gain [rows] in symbol per LSB, post [rows, 16]
+    in symbol and history [rows, 16] the decisions before the first sample,
+    newest first. Returns the slicer input d and the decisions, [rows, n].
+    """
+    history = np.array(history, dtype=np.float64)
+    slicer = np.empty(adc.shape)
+    decision = np.empty(adc.shape)
+    for k in range(adc.shape[1]):
+        value = adc[:, k] * gain - (post * history).sum(axis=1)
+        choice = np.clip(np.floor(value + 0.5), -1, 1)
+        slicer[:, k] = value
+        decision[:, k] = choice
+        history = np.roll(history, 1, axis=1)
+        history[:, 0] = choice
+    return slicer, decision
+
+
 def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pair=None,
              phases=REPORT_PHASES, symbols=REPORT_SYMBOLS, seed=1, bound=False):
     """Three-level slicer with the preset loaded at the expected bin of every phase.
@@ -547,25 +567,17 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pa
         adc = np.clip(np.round(line), -512, 511)
         rows.append((adc, gain, post, index, code))
 
-    count = len(rows)
     adc = np.array([row[0] for row in rows])
     gain = np.array([row[1] for row in rows])
     post = np.array([row[2] for row in rows])
     history = np.clip(np.floor(adc[:, lead - POSTCURSORS:lead] * RESET_GAIN * gain_per_lsb() + 0.5), -1, 1)
-    history = history[:, ::-1]
-    slicer = np.empty((count, symbols))
-    decision = np.empty((count, symbols))
-    for k in range(symbols):
-        value = adc[:, lead + k] * gain - (post * history).sum(axis=1)
-        choice = np.clip(np.floor(value + 0.5), -1, 1)
-        slicer[:, k] = value
-        decision[:, k] = choice
-        history = np.roll(history, 1, axis=1)
-        history[:, 0] = choice
+    slicer, decision = slicer_run(adc[:, lead:lead + symbols], gain, post, history[:, ::-1])
+    count = len(rows)
 
     target = sent[lead - CHANNEL_TAPS:lead + symbols]
     result = {"phase": np.asarray(phases), "bin": np.array([row[3] for row in rows]),
-              "code": np.array([row[4] for row in rows])}
+              "code": np.array([row[4] for row in rows]), "adc": adc[:, lead:lead + symbols].astype(np.int64),
+              "decision": decision}
     ser, first, mse, dd = [], [], [], []
     for row in range(count):
         best = None

@@ -125,3 +125,25 @@ def test_pair0_own_level_at_lock_phase(variant, length):
     result = preset.simulate(length, "slave", variant, logical_pair=0, bin_pair=0, phases=[phase],
                              symbols=4096)
     assert result["ser"][0] <= 1e-2, result
+
+
+@pytest.mark.parametrize("variant, length", CASES, ids=CASE_IDS)
+def test_bit_exact_path_decides_like_float_check(variant, length):
+    import jj_rx_model as rx
+
+    name = ("edge", "reach")[variant]
+    result = preset.simulate(length, "slave", variant, logical_pair=1, bin_pair=1,
+                             phases=[preset.lock_phase(length)], symbols=4096)
+    table = preset.build_table()
+    index, code = int(result["bin"][0]), int(result["code"][0])
+    coefficients = rx.reset_coefficients(name)
+    coefficients["gain"][:] = preset.loaded_gain(table["gain"][variant][index], code)
+    coefficients["dfe"][:, 1:] = table["dfe"][variant][index]
+    config = rx.reset_config()
+    config.update(dc_en=0, trellis_en=0, mode=rx.MODE_DECISION)
+    adc = np.repeat(result["adc"][0][:, None], 4, axis=1)
+    silent = np.zeros_like(adc)
+    words = rx.equalize(adc, silent, silent, config, coefficients, name)
+    mismatch = (words["b"][:, 0] != result["decision"][0]).mean()
+    assert result["ser"][0] <= 1e-2
+    assert mismatch <= 1e-3, mismatch
