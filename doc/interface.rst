@@ -173,18 +173,24 @@ Word                Field (width, frac)        Bits    LSB weight
 ==================  =========================  ======  ===================================================
 ADC sample a, x     adc_w                      10      1 ADC LSB
 FFE coefficient     ffe_coef_w, ffe_coef_frac  16      2^-13 (1.0 = 8192)
+FFE held value      ffe_coef_w + ffe_guard_w   31      2^-28
 Sum point s, v      sum_w, sum_frac            16      2^-4 ADC LSB (v is exact, up to 22 bits)
 Canceller coef.     can_coef_w, can_coef_frac  18      2^-8 ADC LSB per symbol unit
 Replica             rep_w                      20      2^-4 ADC LSB (sum point scale)
 Slicer gain g       gain_w, gain_shift         16      unsigned, z = v * g / 2^16
+Gain held value     gain_w + gain_guard_w      22      unsigned, 2^-6 of one LSB of g
 Equalized z, y, d   eq_w, eq_frac              12      2^-7 symbol (symbol 1.0 = 128)
 Slicer error e      eq_w, eq_frac              12      2^-7 symbol
 DFE coefficient     dfe_coef_w, dfe_coef_frac  14      2^-11 symbol (1.0 = 2048)
+DFE held value      dfe_coef_w + dfe_guard_w   23      2^-20 symbol
 1D metric error     bm_err_w, bm_err_frac      6       unsigned, 2^-5 symbol
 1D branch metric    2 * bm_err_w               12      unsigned, 2^-10 symbol squared
 4D branch metric    2 * bm_err_w + 2           14      unsigned
 Path metric         pm_w                       17      unsigned modulo 2^17
 ==================  =========================  ======  ===================================================
+
+The held values are the full-precision coefficients that the update lanes work on. The FFE, the slicer
+gain and the tail DFE use the top bits of their held values (section 6.10).
 
 The following operators are used in this specification, for integers v and k >= 1.
 
@@ -499,48 +505,93 @@ coefficients of a filter with N taps (per pair, and per path for NEXT) are serve
 i serves taps i, i + N/4, i + N/2 and i + 3N/4, and the slot s selects tap i + s N/4. The slicer gain
 of each pair has one lane that updates in slot 0 only. Tail DFE postcursor n is tap n - 1.
 
+**Held value and guard bits.** Each coefficient is held as an integer C with G guard bits below the
+bits that its filter uses. The filters, the decoder postcursors and the coefficient window (section 9.4)
+use the value u = floor(C / 2^G), so the guard bits never reach the signal path. The coefficients of
+sections 6.2 to 6.6 are these used values. Lanes update and leak C, so a step or a leak finer than one
+LSB of u accumulates in the guard bits. The guard widths are fields of ``jj_cfg_t`` and take the values
+below.
+
+==============  ==============  ====  ==========  ==============================
+Class           Guard field     G     Bits of C   Range of C
+==============  ==============  ====  ==========  ==============================
+FFE             ffe_guard_w     15    31          -2^30 to 2^30 - 1
+Slicer gain     gain_guard_w    6     22          0 to 2^22 - 1
+Echo, NEXT      none            0     18          -2^17 to 2^17 - 1
+Tail DFE        dfe_guard_w     9     23          -2^22 to 2^22 - 1
+==============  ==============  ====  ==========  ==============================
+
+Each G is the smallest width that meets two rules. P + G is at least 15, so the smallest nonzero
+regressor moves C at every step shift. A coefficient at 1 % of its largest used magnitude (327 for the
+FFE, 655 for the gain, 82 for the DFE, in LSBs of u) still leaks by at least 1 at Lk = 15. The
+cancellers take no leak and their finest training step is one LSB, so they have no guard bits. The
+DC restore is not a lane class. Its estimate already holds 14 bits below the ADC LSB (section 6.1).
+
 **Modes.** ``ADAPT_CTRL.mode`` selects zero mode (0), reference mode (1) or decision mode (2). The
 value 3 acts as 2.
 
 **Command.** In every clock in which the path runs, the engine broadcasts one command to every lane.
-The command of clock c0 + k + 10 carries the error sign sgn(e_p[k]) of every pair (so the error age is
-10 clocks), the slot, and per class an enable, a step shift S and a leak shift Lk. Let the phase
-counter be (c - c0) mod 16 in clock c. The slot is the phase counter mod 4. A command is active when
-the phase counter is 0 to 3 in data mode (``ADAPT_CTRL.data_mode`` = 1) and in every clock otherwise,
-so every coefficient is refreshed once in each 4 clocks in training and once in each 16 in data mode.
-The class enable of a command is 1 when the command is active, the class enable bit of ``ADAPT_CTRL``
-is 1, its ``FREEZE`` bit is 0, the impulse hold of the monitor (section 13.2) is 0, and, in reference
-mode, the reference is locked. The enable bits, the freeze bits, the hold, the mode, the lock flag and
-the schedule stage that build the command of clock c are those held in clock c - 1. Commands are active from clock c0. Commands of clocks c0 to c0 + 9 carry the error of negative sample
-indices, which is zero, so only the leak acts in them. While the path is stopped no command is active,
-whatever was held in the clock before.
+The command of clock c0 + k + 10 carries, for every pair, the error sign sgn(e_p[k]) and the target
+sign sgn(tau_p[k]) of section 6.5 (so both have an error age of 10 clocks), the slot, and per class an
+enable, a step shift S and a leak shift Lk. Let the phase counter be (c - c0) mod 16 in clock c. The
+slot is the phase counter mod 4. A command is active when the phase counter is 0 to 3 in data mode
+(``ADAPT_CTRL.data_mode`` = 1) and in every clock otherwise, so every coefficient is refreshed once in
+each 4 clocks in training and once in each 16 in data mode. The class enable of a command is 1 when the
+command is active, the class enable bit of ``ADAPT_CTRL`` is 1, its ``FREEZE`` bit is 0, the impulse
+hold of the monitor (section 13.2) is 0, and, in reference mode, the reference is locked. The enable
+bits, the freeze bits, the hold, the mode, the lock flag, the schedule stage and the leak fields that
+build the command of clock c are those held in clock c - 1. Commands are active from clock c0.
+Commands of clocks c0 to c0 + 9 carry the error and target of negative sample indices, which are zero,
+so only the leak acts in them. While the path is stopped no command is active, whatever was held in the
+clock before.
 
-**Update.** An enabled lane replaces coefficient c by
+**Update.** An enabled lane replaces the held value C by
 
-* ``c' = sat(c + dir * sgn(e_p[k]) * rnd_S(reg * 2^P) - lk(c))``
+* ``C' = sat(C + dir * sgn(e_p[k]) * rnd_S(reg * 2^(P + G)) - lk(C))``
+* ``lk(C) = sgn(C) * floor(abs(C) / 2^Lk)`` for Lk = 1 to 15, and lk(C) = 0 for Lk = 0
 
-where reg is the regressor of the coefficient for sample k, P and dir are fixed per class, sat clamps
-to the coefficient's range (section 9.4), rnd_0(v) is v, and lk(c) = floor(c / 2^Lk) when Lk is 1 to 15
-and 0 when Lk is 0. The new value is held from the next clock on. A held coefficient keeps its value.
+where reg is the regressor of the coefficient for sample k, P and dir are fixed per class, G is the
+guard width of the class, sat clamps to the range of C in the table above and rnd_0(v) is v. The leak
+rounds towards zero, so positive and negative coefficients drain alike and a coefficient with
+abs(C) < 2^Lk keeps its value. Because P + G >= 15 wherever G is not 0, the step term of the FFE, gain
+and DFE classes is the exact product reg * 2^(P + G - S). In the cancellers a step shift of 15 rounds
+(rnd_15(t * 2^14) is 1 for t = 1 and 0 for t = -1). The new value is held from the next clock on. A
+held coefficient keeps C, guard bits included.
 
-==============  ===========================================  ====  ===  ==========================
-Class           Regressor for sample k                       P     dir  Leak applies to
-==============  ===========================================  ====  ===  ==========================
-FFE tap i       x_p[k + 2 - i]                               0     -1   every tap
-Slicer gain     v_p[k], exact                                0     -1   the gain
-Echo tap j      t_p[k + 2 - A - j]                           14    +1   every tap
-NEXT path q,j   t_((p+1+q) mod 4)[k + 2 - A - j]             14    +1   every tap
-DFE f_n         phi_p[k - n]                                 10    +1   n = F to 16 only
-==============  ===========================================  ====  ===  ==========================
+======================  ===========================================  ====  ===  =========================
+Class                   Regressor reg for sample k                   P     dir  Leak shift Lk
+======================  ===========================================  ====  ===  =========================
+FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.ffe``
+Slicer gain             sgn(tau_p[k])                                10    -1   ``LEAK.gain``
+Echo tap j              t_p[k + 2 - A - j]                           14    +1   0
+NEXT path q, tap j      t_((p+1+q) mod 4)[k + 2 - A - j]             14    +1   0
+DFE f_n, n = 1 to F-1   phi_p[k - n]                                 10    +1   0
+DFE f_n, n = F to 16    phi_p[k - n]                                 10    +1   tail leak (below)
+======================  ===========================================  ====  ===  =========================
 
 The signs follow from the direction of each coefficient's gradient. The FFE and the gain scale the
 signal towards the slicer, while the replicas and the DFE feedback are subtracted from it.
 
+**Slicer gain.** The regressor of the gain lane is the sign of the target tau_p[k], which is the
+tentative decision in decision mode and the reference symbol in reference mode. A command whose target
+sign is 0 leaves the gain unchanged, with neither step nor leak, and this covers every command in zero
+mode. The sign of v is not used, because the noise around a zero symbol would lower the gain at every
+zero decision and drive it towards 0 in decision mode.
+
+**Tail leak.** The leak shift of the tail taps f_F to f_16 follows the DFE step shift S of the same
+command, ``Lk = min(S + O, 15)`` for O = 1 to 15, where O is ``LEAK.dfe_offset``. O = 0 turns the tail
+leak off. The fixed point of a leaky sign-error update is set by the ratio of leak to step, so the tail
+keeps one ratio in every schedule stage and in data mode until S + O reaches 15. The decoder
+postcursors f_1 to f_(F-1) never leak. So the FFE, the slicer gain and the tail taps of the DFE are the
+only coefficients that leak. The cancellers never leak, because the echo path is fixed and
+uncorrelated with the far end, and the echo and NEXT fields of ``LEAK`` are reserved. O is a fixed
+register value. Whether it should also follow the error level of the estimator (section 6.13) is
+decided by the floating-point study of the adaptive loop, which also sets the default of O.
+
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
 are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
 timing phase on (section 12.1). The timing detector measures the residual precursor at the slicer
-input, so these taps must not remove it. The decoder postcursors (f_1 to f_(F-1)) adapt with the tail taps but
-never leak.
+input, so these taps must not remove it.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
 stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
@@ -551,19 +602,34 @@ is also 0 in the clock after a schedule restart request of the sequencer (sectio
 stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
 and while the path is stopped the stage of a dwell count of 0.
 A command uses the stage of the clock before it, as it does every other control, and the DC restore
-uses the stage of the clock in which it updates. Each class also has a leak shift in ``LEAK``. The leak
-of the DFE class applies to the tail taps only.
+uses the stage of the clock in which it updates.
 
-**Requests that meet.** A coefficient read returns the value held in the clock after its first access
-clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update of the
-same coefficient in the same clock store the APB value, and the lane result is discarded. The lane update discarded is that of
-the clock that stores the write, its first access clock (section 9.1). A freeze holds every
-coefficient of its class bit for bit. Stopping the path holds every coefficient.
+**Requests that meet.** A coefficient read returns the used value held in the clock after its first
+access clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update
+of the same coefficient in the same clock store the APB value with its guard bits cleared, and the lane
+result is discarded. The lane update discarded is that of the clock that stores the write, its first
+access clock (section 9.1). A freeze holds every coefficient of its class bit for bit. Stopping the path
+holds every coefficient.
 
 **Preset.** A preset request of the sequencer in clock c loads every coefficient with its reset value
-(section 9.4) at the edge that ends clock c, whether or not the path runs. It wins over an APB write
-stored at the same edge and over a lane update of the same clock. The sequencer raises it only while the
-path is stopped.
+(section 9.4) and clears its guard bits at the edge that ends clock c, whether or not the path runs. It
+wins over an APB write stored at the same edge, over a length preset and over a lane update of the same
+clock. The sequencer raises it only while the path is stopped.
+
+**Length preset.** A length preset for pair p in clock c (``bin_load[p]`` of the adaptation command,
+raised by the sequencer with the cable-length bin b = ``bin[p]``, section 12) loads, at the edge that
+ends clock c and whether or not the path runs, the coefficients of pair p below, with their guard bits
+cleared.
+
+* ``f_n = PresetDfe[V][b][n - 1]`` for n = 1 to 16
+* ``g = min(rnd_15(PresetGain[V][b] * PresetCodeScale[q_p]), 65535)``
+
+V is 0 for EDGE and 1 for REACH, and q_p is the gain code of pair p presented on ``pga_gain`` in clock c.
+The tables are constants of the generated package ``jj_preset_pkg``. PresetDfe is in used DFE units
+(section 4), PresetGain in slicer gain units and PresetCodeScale in units of 2^-15, with one entry per
+gain code. The FFE, the cancellers and the other pairs keep their values. A preset request in the same
+clock wins over the length preset. The length preset wins over an APB write to a coefficient it loads,
+which still completes, and over a lane update of the same clock.
 
 6.11 Timing recovery
 --------------------
@@ -845,8 +911,8 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xECA8)
 0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xA975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
-0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, [11:8] echo, [15:12] NEXT, [19:16] DFE
-                                        tail (0x0001_0000), 0 for no leak
+0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, [19:16] dfe_offset (0x0001_0000), 0 for
+                                        no leak
 0x080    OVL_FLAGS      RO      core    [3:0] last-window flag per pair
 0x084    OVL_EVENTS     RO      core    [15:0] overload windows, saturating
 0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
@@ -901,17 +967,21 @@ therefore commits the shadows, requests a retrain and clears the counters at one
 decided on the mode held in the access clock, before the commit takes effect, and a retrain it causes is
 counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
-leaves it unchanged. The step tables and leak shifts are read by the engine as the active configuration,
-so they change only with a commit.
+leaves it unchanged. The step tables and leak fields are read by the engine as the active configuration,
+so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
+and ``LEAK.dfe_offset`` is the offset of the tail leak from the DFE step shift (section 6.10). Bits
+[15:8] of ``LEAK`` are reserved, because the cancellers never leak.
 
 9.4 Coefficient window
 ----------------------
 
 Coefficients are reached through a direct-mapped window from 0x8000 to 0xFFFF. The word index
-w = paddr[14:2] selects class w[12:10], physical pair w[9:8] and tap w[7:0]. Reads return the value sign
-extended (zero extended for the slicer gain). The write data is a 32-bit two's complement value for
-signed classes and an unsigned value for the slicer gain, and it must lie in the coefficient's range
-without truncation.
+w = paddr[14:2] selects class w[12:10], physical pair w[9:8] and tap w[7:0]. The window reads and
+writes the used value u of section 6.10, never the guard bits. Reads return u sign extended (zero
+extended for the slicer gain). The write data is a 32-bit two's complement value for signed classes and
+an unsigned value for the slicer gain, and it must lie in the coefficient's range without truncation. A
+write of w stores the held value C = w * 2^G, so it clears the guard bits. The widths below are those of
+u, and the reset values are values of u with the guard bits clear.
 
 =======  ============  ==============================  ==========  ===========  =================
 Class    Filter        Tap field                       Width       Signed       Reset
@@ -968,6 +1038,9 @@ Gain override and AGC step                          Override wins
 Overload attack and AGC level step                  Attack applies, level step skipped
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
+Preset request and length preset                    Preset value is stored
+Length preset and APB write, same coefficient       Length preset value is stored, write completes
+Length preset and lane update                       Length preset value is stored
 Gain override and sequencer gain-down request       Override wins
 Counter clear and a count at the same edge          Counter reads 1
 Phase exit and phase timeout or attempt limit       Failure
