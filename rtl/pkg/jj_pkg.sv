@@ -43,6 +43,10 @@ package jj_pkg;
     int eq_frac;
     int dfe_coef_w;
     int dfe_coef_frac;
+    // guard bits below the used bits of the adaptive coefficients
+    int ffe_guard_w;
+    int gain_guard_w;
+    int dfe_guard_w;
     int bm_err_w;
     int bm_err_frac;
     int pm_w;
@@ -75,6 +79,9 @@ package jj_pkg;
       eq_frac       : 7,
       dfe_coef_w    : 14,
       dfe_coef_frac : 11,
+      ffe_guard_w   : 15,
+      gain_guard_w  : 6,
+      dfe_guard_w   : 9,
       bm_err_w      : 6,
       bm_err_frac   : 5,
       pm_w          : 17
@@ -107,6 +114,9 @@ package jj_pkg;
       eq_frac       : 7,
       dfe_coef_w    : 14,
       dfe_coef_frac : 11,
+      ffe_guard_w   : 15,
+      gain_guard_w  : 6,
+      dfe_guard_w   : 9,
       bm_err_w      : 6,
       bm_err_frac   : 5,
       pm_w          : 17
@@ -474,6 +484,7 @@ package jj_pkg;
   typedef struct packed {
     logic [SlotW-1:0]                     slot;
     err_sign_t [NumPairs-1:0]             err_sign;
+    err_sign_t [NumPairs-1:0]             target_sign;
     logic [NumLaneClasses-1:0]            enable;
     logic [NumLaneClasses-1:0][StepW-1:0] step;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;

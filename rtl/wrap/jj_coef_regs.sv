@@ -6,38 +6,48 @@
 module jj_coef_regs
   import jj_pkg::*;
 #(
-    parameter type         coef_req_t = jj_pkg::coef_req_t,
-    parameter coef_class_e Class      = CoefFfe,
-    parameter int          NumTaps    = 16,
-    parameter int          FirstTap   = 0,
-    parameter int          CoefW      = 16,
-    parameter bit          Signed     = 1'b1,
-    parameter int          ResetTap   = 0,
-    parameter int          ResetValue = 0
+    parameter  type         coef_req_t = jj_pkg::coef_req_t,
+    parameter  coef_class_e Class      = CoefFfe,
+    parameter  int          NumTaps    = 16,
+    parameter  int          FirstTap   = 0,
+    parameter  int          CoefW      = 16,
+    parameter  int          GuardW     = 0,
+    parameter  bit          Signed     = 1'b1,
+    parameter  int          ResetTap   = 0,
+    parameter  int          ResetValue = 0,
+    localparam int          HeldW      = CoefW + GuardW
 ) (
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  logic                                             preset,
+    input  logic      [NumPairs-1:0]                         load,
+    input  logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] load_value,
     input  coef_req_t                                        coef_req,
     input  logic      [NumPairs-1:0][NumTaps-1:0]            update_en,
-    input  logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] update_value,
+    input  logic      [NumPairs-1:0][NumTaps-1:0][HeldW-1:0] update_value,
+    output logic      [NumPairs-1:0][NumTaps-1:0][HeldW-1:0] held,
     output logic      [NumPairs-1:0][NumTaps-1:0][CoefW-1:0] coef,
     output logic                                             read_valid,
     output logic      [CoefTagW-1:0]                         read_tag,
     output logic      [ApbDataW-1:0]                         read_data
 );
 
-  localparam logic [CoefW-1:0] ResetCoef = CoefW'(ResetValue);
+  localparam logic [HeldW-1:0] ResetCoef = HeldW'(ResetValue) << GuardW;
 
-  function automatic logic [NumTaps-1:0][CoefW-1:0] reset_taps();
-    logic [NumTaps-1:0][CoefW-1:0] taps;
+  function automatic logic [NumTaps-1:0][HeldW-1:0] reset_taps();
+    logic [NumTaps-1:0][HeldW-1:0] taps;
     for (int t = 0; t < NumTaps; t++) begin
       taps[t] = (t == ResetTap) ? ResetCoef : '0;
     end
     return taps;
   endfunction
 
-  localparam logic [NumTaps-1:0][CoefW-1:0] ResetTaps = reset_taps();
+  localparam logic [NumTaps-1:0][HeldW-1:0] ResetTaps = reset_taps();
+
+  // APB and length preset values enter with their guard bits clear
+  function automatic logic [HeldW-1:0] widen(logic [CoefW-1:0] value);
+    return {value, {GuardW{1'b0}}};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Request decode
@@ -72,21 +82,33 @@ module jj_coef_regs
     end
   end
 
-  // A preset wins over an APB write, and an APB write over a lane update.
+  // A preset wins over a length preset, which wins over an APB write, and an
+  // APB write wins over a lane update.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      coef <= {NumPairs{ResetTaps}};
+      held <= {NumPairs{ResetTaps}};
     end else if (preset) begin
-      coef <= {NumPairs{ResetTaps}};
+      held <= {NumPairs{ResetTaps}};
     end else begin
       for (int p = 0; p < NumPairs; p++) begin
         for (int t = 0; t < NumTaps; t++) begin
-          if (write_select[p][t]) begin
-            coef[p][t] <= coef_req.wdata[CoefW-1:0];
+          if (load[p]) begin
+            held[p][t] <= widen(load_value[p][t]);
+          end else if (write_select[p][t]) begin
+            held[p][t] <= widen(coef_req.wdata[CoefW-1:0]);
           end else if (update_en[p][t]) begin
-            coef[p][t] <= update_value[p][t];
+            held[p][t] <= update_value[p][t];
           end
         end
+      end
+    end
+  end
+
+  // the filters and the window use the bits above the guard bits
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int t = 0; t < NumTaps; t++) begin
+        coef[p][t] = held[p][t][HeldW-1:GuardW];
       end
     end
   end
@@ -178,20 +200,26 @@ module jj_coef_regs
     for (genvar t = 0; t < NumTaps; t++) begin : g_check_tap
       write_beats_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
-        write_select[p][t] && !preset |=> coef[p][t] == $past(
-          coef_req.wdata[CoefW-1:0]
+        write_select[p][t] && !preset && !load[p] |=> held[p][t] == widen(
+          $past(coef_req.wdata[CoefW-1:0])
       ));
 
       lane_value_stored :
       assert property (@(posedge clk) disable iff (!rst_n)
-        update_en[p][t] && !write_select[p][t] && !preset |=> coef[p][t] == $past(
+        update_en[p][t] && !write_select[p][t] && !preset && !load[p] |=> held[p][t] == $past(
           update_value[p][t]
+      ));
+
+      load_clears_guard :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        load[p] && !preset |=> held[p][t] == widen(
+          $past(load_value[p][t])
       ));
     end
   end
 
   preset_loads_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) preset |=> coef == {NumPairs{ResetTaps}});
+  assert property (@(posedge clk) disable iff (!rst_n) preset |=> held == {NumPairs{ResetTaps}});
 
   read_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,13 +6,16 @@
 module jj_update_bank
   import jj_pkg::*;
 #(
-    parameter int NumTaps  = 16,
-    parameter int NumLanes = 4,
-    parameter int CoefW    = 16,
-    parameter int RegW     = 10,
-    parameter int PreShift = 0,
-    parameter bit Unsigned = 1'b0,
-    parameter bit Negate   = 1'b0
+    parameter  int NumTaps  = 16,
+    parameter  int NumLanes = 4,
+    parameter  int CoefW    = 16,
+    parameter  int GuardW   = 0,
+    parameter  int RegW     = 10,
+    parameter  int PreShift = 0,
+    parameter  bit Unsigned = 1'b0,
+    parameter  bit Negate   = 1'b0,
+    parameter  bit Leak     = 1'b1,
+    localparam int HeldW    = CoefW + GuardW
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -24,9 +27,9 @@ module jj_update_bank
     input  logic      [NumTaps-1:0]            tap_hold,
     input  logic      [NumTaps-1:0]            tap_leak,
     input  logic      [NumTaps-1:0][ RegW-1:0] regressor,
-    input  logic      [NumTaps-1:0][CoefW-1:0] coef,
+    input  logic      [NumTaps-1:0][HeldW-1:0] coef,
     output logic      [NumTaps-1:0]            update_en,
-    output logic      [NumTaps-1:0][CoefW-1:0] update_value
+    output logic      [NumTaps-1:0][HeldW-1:0] update_value
 );
 
   localparam int Slots = NumTaps / NumLanes;
@@ -39,8 +42,8 @@ module jj_update_bank
     logic             lane_enable;
     logic [LeakW-1:0] lane_leak;
     logic [ RegW-1:0] lane_regressor;
-    logic [CoefW-1:0] lane_coef;
-    logic [CoefW-1:0] lane_next;
+    logic [HeldW-1:0] lane_coef;
+    logic [HeldW-1:0] lane_next;
 
     // slot read mux
     always_comb begin
@@ -60,10 +63,12 @@ module jj_update_bank
 
     jj_update_lane #(
         .CoefW   (CoefW),
+        .GuardW  (GuardW),
         .RegW    (RegW),
         .PreShift(PreShift),
         .Unsigned(Unsigned),
-        .Negate  (Negate)
+        .Negate  (Negate),
+        .Leak    (Leak)
     ) u_lane (
         .clk      (clk),
         .rst_n    (rst_n),
