@@ -241,7 +241,6 @@ module jj_canceller
         .slot       (adapt_cmd.slot),
         .err_sign   (adapt_cmd.err_sign[p]),
         .step       (adapt_cmd.step[AdaptEcho]),
-        .leak       (adapt_cmd.leak[AdaptEcho]),
         .regressor  (line[p][EchoTaps+LaneLead-1:LaneLead]),
         .line       (line[p][EchoTaps-2:0]),
         .replica    (echo_replica[p])
@@ -268,7 +267,6 @@ module jj_canceller
         .slot       (adapt_cmd.slot),
         .err_sign   (adapt_cmd.err_sign[p]),
         .step       (adapt_cmd.step[AdaptNext]),
-        .leak       (adapt_cmd.leak[AdaptNext]),
         .regressor  (next_regressor),
         .line       (next_line),
         .replica    (next_replica[p])

@@ -25,7 +25,6 @@ module jj_echo
     input  logic      [         SlotW-1:0]           slot,
     input  err_sign_t                                err_sign,
     input  logic      [         StepW-1:0]           step,
-    input  logic      [         LeakW-1:0]           leak,
     input  logic      [ CFG.echo_taps-1:0][SymW-1:0] regressor,
     // symbols and replica
     input  logic      [ CFG.echo_taps-2:0][SymW-1:0] line,
@@ -42,41 +41,28 @@ module jj_echo
   // Coefficients
   // ---------------------------------------------------------------------------
 
-  logic [         Taps-1:0][CoefW-1:0] coef;
-  logic [         Taps-1:0]            lane_load;
-  logic [Taps/NumSlots-1:0][CoefW-1:0] lane_coef;
+  logic [ Taps-1:0][CoefW-1:0] coef;
+  logic [CoefW-1:0]            read_value;
 
-  jj_can_lanes #(
+  jj_can_coef #(
       .Taps (Taps),
       .CoefW(CoefW)
-  ) u_lanes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .enable   (lane_enable),
-      .slot     (slot),
-      .err_sign (err_sign),
-      .step     (step),
-      .leak     (leak),
-      .coef     (coef),
-      .regressor(regressor),
-      .load     (lane_load),
-      .lane_coef(lane_coef)
+  ) u_coef (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .preset     (preset),
+      .write_en   (write_en),
+      .write_tap  (write_tap),
+      .write_data (write_data),
+      .read_tap   (read_tap[IndexW-1:0]),
+      .read_value (read_value),
+      .lane_enable(lane_enable),
+      .slot       (slot),
+      .err_sign   (err_sign),
+      .step       (step),
+      .regressor  (regressor),
+      .coef       (coef)
   );
-
-  // a preset wins over an APB write, and an APB write over a lane update of the same tap
-  for (genvar j = 0; j < Taps; j++) begin : g_coef
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        coef[j] <= '0;
-      end else if (preset) begin
-        coef[j] <= '0;
-      end else if (write_en && write_tap == CoefTapW'(j)) begin
-        coef[j] <= write_data;
-      end else if (lane_load[j]) begin
-        coef[j] <= lane_coef[j%(Taps/NumSlots)];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Readback
@@ -87,7 +73,7 @@ module jj_echo
       read_data <= '0;
     end else if (read_en) begin
       if (int'(read_tap) < Taps) begin
-        read_data <= coef[read_tap[IndexW-1:0]];
+        read_data <= read_value;
       end else begin
         read_data <= '0;
       end
@@ -135,33 +121,10 @@ module jj_echo
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic              written_q;
-  logic [IndexW-1:0] written_tap_q;
-  logic [ CoefW-1:0] written_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_q      <= 1'b0;
-      written_tap_q  <= '0;
-      written_data_q <= '0;
-    end else begin
-      written_q      <= write_en && int'(write_tap) < Taps && !preset;
-      written_tap_q  <= write_tap[IndexW-1:0];
-      written_data_q <= write_data;
-    end
-  end
-
   initial begin
     assert (Taps <= (1 << CoefTapW))
     else $fatal(1, "%0d echo taps exceed the tap field", Taps);
   end
-
-  coefficient_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    written_q |-> coef[written_tap_q] == written_data_q);
-
-  preset_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) preset |=> coef == '0);
 `endif
 
 endmodule

@@ -28,7 +28,6 @@ module jj_next
     input  logic      [                SlotW-1:0]                              slot,
     input  err_sign_t                                                          err_sign,
     input  logic      [                StepW-1:0]                              step,
-    input  logic      [                LeakW-1:0]                              leak,
     input  logic      [       CFG.next_paths-1:0][CFG.next_taps-1:0][SymW-1:0] regressor,
     // symbols of the three disturbing pairs and replica
     input  logic      [       CFG.next_paths-1:0][CFG.next_taps-2:0][SymW-1:0] line,
@@ -50,45 +49,27 @@ module jj_next
   logic [Paths-1:0][CoefW-1:0] path_read;
 
   for (genvar q = 0; q < Paths; q++) begin : g_path
-    logic [         Taps-1:0][CoefW-1:0] coef;
-    logic [         Taps-1:0]            lane_load;
-    logic [Taps/NumSlots-1:0][CoefW-1:0] lane_coef;
+    logic [Taps-1:0][CoefW-1:0] coef;
 
-    jj_can_lanes #(
+    jj_can_coef #(
         .Taps (Taps),
         .CoefW(CoefW)
-    ) u_lanes (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .enable   (lane_enable),
-        .slot     (slot),
-        .err_sign (err_sign),
-        .step     (step),
-        .leak     (leak),
-        .coef     (coef),
-        .regressor(regressor[q]),
-        .load     (lane_load),
-        .lane_coef(lane_coef)
+    ) u_coef (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .preset     (preset),
+        .write_en   (write_en && write_path == PathIdxW'(q)),
+        .write_tap  (write_tap),
+        .write_data (write_data),
+        .read_tap   (read_tap),
+        .read_value (path_read[q]),
+        .lane_enable(lane_enable),
+        .slot       (slot),
+        .err_sign   (err_sign),
+        .step       (step),
+        .regressor  (regressor[q]),
+        .coef       (coef)
     );
-
-    // a preset wins over an APB write, and an APB write over a lane update of the same tap
-    for (genvar j = 0; j < Taps; j++) begin : g_coef
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          coef[j] <= '0;
-        end else if (preset) begin
-          coef[j] <= '0;
-        end else if (write_en && write_path == PathIdxW'(q) && write_tap == CoefTapW'(j)) begin
-          coef[j] <= write_data;
-        end else if (lane_load[j]) begin
-          coef[j] <= lane_coef[j%(Taps/NumSlots)];
-        end
-      end
-    end
-
-    always_comb begin
-      path_read[q] = coef[read_tap];
-    end
 
     jj_sym_fir #(
         .Taps (Taps),
@@ -154,11 +135,6 @@ module jj_next
   initial begin
     assert (Paths <= (1 << PathIdxW))
     else $fatal(1, "%0d NEXT paths exceed the path field", Paths);
-  end
-
-  for (genvar q = 0; q < Paths; q++) begin : g_check_path
-    preset_clears :
-    assert property (@(posedge clk) disable iff (!rst_n) preset |=> g_path[q].coef == '0);
   end
 `endif
 
