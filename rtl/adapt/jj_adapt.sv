@@ -19,6 +19,7 @@ module jj_adapt
     input  logic                                             dwell_restart,
     input  logic                                             ref_locked,
     input  logic       [         NumPairs-1:0][CFG.eq_w-1:0] error,
+    input  logic       [         NumPairs-1:0][    SymW-1:0] error_target,
     output adapt_cmd_t                                       adapt_cmd,
     output dc_cmd_t                                          dc_cmd,
     output logic       [$clog2(NumStages)-1:0]               stage
@@ -47,10 +48,27 @@ module jj_adapt
       FreezeDfe
   };
 
+  localparam logic [LeakW-1:0] LeakMax = '1;
+
   function automatic err_sign_t error_sign(logic [EqW-1:0] value);
     if (value[EqW-1]) return -2'sd1;
     if (value != '0) return 2'sd1;
     return 2'sd0;
+  endfunction
+
+  function automatic err_sign_t symbol_sign(logic [SymW-1:0] value);
+    if (value[SymW-1]) return -2'sd1;
+    if (value != '0) return 2'sd1;
+    return 2'sd0;
+  endfunction
+
+  // tail leak shift: DFE step plus the offset, saturating, 0 when the offset is 0
+  function automatic logic [LeakW-1:0] tail_leak(logic [StepW-1:0] step, logic [LeakW-1:0] offset);
+    logic [LeakW:0] sum;
+    sum = (LeakW + 1)'(step) + (LeakW + 1)'(offset);
+    if (offset == '0) return '0;
+    if (sum > (LeakW + 1)'(LeakMax)) return LeakMax;
+    return sum[LeakW-1:0];
   endfunction
 
   logic reference_ready;
@@ -133,6 +151,7 @@ module jj_adapt
 
     for (int p = 0; p < NumPairs; p++) begin
       command_next.err_sign[p]    = run ? error_sign(error[p]) : 2'sd0;
+      command_next.target_sign[p] = run ? symbol_sign(error_target[p]) : 2'sd0;
       command_next.hold_timing[p] = ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p);
     end
 
@@ -140,8 +159,12 @@ module jj_adapt
       command_next.enable[c] = active_next && ctrl.adapt_en[c] && !ctrl.freeze[FreezeOfClass[c]]
                                && !hold && reference_ready;
       command_next.step[c] = ctrl.step_sched[c][stage];
-      command_next.leak[c] = ctrl.leak[c];
     end
+
+    // the cancellers never leak
+    command_next.leak[AdaptFfe]  = ctrl.leak[AdaptFfe];
+    command_next.leak[AdaptGain] = ctrl.leak[AdaptGain];
+    command_next.leak[AdaptDfe]  = tail_leak(ctrl.step_sched[AdaptDfe][stage], ctrl.leak[AdaptDfe]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,6 +241,15 @@ module jj_adapt
 
   data_stage :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl.data_mode |-> stage == StageData);
+
+  cancellers_never_leak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    adapt_cmd.leak[AdaptEcho] == '0 && adapt_cmd.leak[AdaptNext] == '0);
+
+  tail_leak_follows_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run && adapt_cmd.leak[AdaptDfe] != '0 |-> adapt_cmd.leak[AdaptDfe] > adapt_cmd.step[AdaptDfe] ||
+      adapt_cmd.leak[AdaptDfe] == LeakMax);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module jj_dfe_pair
     output logic      [      SymW-1:0]                     tentative,
     output logic      [      SymW-1:0]                     feedback,
     output logic      [  CFG.eq_w-1:0]                     error,
+    output logic      [      SymW-1:0]                     error_target,
     output logic      [CFG.dfe_taps:1][          SymW-1:0] regressor
 );
 
@@ -205,16 +206,19 @@ module jj_dfe_pair
       slicer_input <= '0;
       tentative    <= '0;
       error        <= '0;
+      error_target <= '0;
     end else if (!run) begin
       y            <= '0;
       slicer_input <= '0;
       tentative    <= '0;
       error        <= '0;
+      error_target <= '0;
     end else begin
       y            <= y_q;
       slicer_input <= d_next;
       tentative    <= b_next;
       error        <= e_next;
+      error_target <= target;
     end
   end
 
@@ -288,13 +292,7 @@ module jj_dfe_pair
   logic signed [SymW-1:0] target_q;
   logic signed [   EqW:0] decided_full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_q <= '0;
-    end else begin
-      target_q <= run ? target : '0;
-    end
-  end
+  assign target_q = error_target;
 
   assign decided_full = (EqW + 1)'(decided_input) - ((EqW + 1)'(target_q) <<< EqFrac);
 

@@ -5,6 +5,7 @@
 
 module jj_tail_dfe
   import jj_pkg::*;
+  import jj_preset_pkg::*;
 #(
     parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
     parameter type     coef_req_t  = jj_pkg::coef_req_t,
@@ -30,11 +31,14 @@ module jj_tail_dfe
     output logic       [NumPairs-1:0][        SymW-1:0]                     tentative,
     output logic       [NumPairs-1:0][        SymW-1:0]                     feedback,
     output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
+    output logic       [NumPairs-1:0][        SymW-1:0]                     error_target,
     output logic       [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
 );
 
   localparam int Taps = CFG.dfe_taps;
   localparam int CoefW = CFG.dfe_coef_w;
+  localparam int GuardW = CFG.dfe_guard_w;
+  localparam int HeldW = CoefW + GuardW;
   localparam int DecPost = CFG.dec_post;
   localparam int LanePreShift = 10;
 
@@ -44,11 +48,22 @@ module jj_tail_dfe
 
   // indexed by postcursor number, as on the coefficient bus
   logic [NumPairs-1:0][Taps:1][CoefW-1:0] coef;
+  logic [NumPairs-1:0][Taps:1][HeldW-1:0] held;
   logic [NumPairs-1:0][Taps:1]            update_en;
-  logic [NumPairs-1:0][Taps:1][CoefW-1:0] update_value;
+  logic [NumPairs-1:0][Taps:1][HeldW-1:0] update_value;
+  logic [NumPairs-1:0][Taps:1][CoefW-1:0] preset_value;
   logic                                   read_valid;
   logic [CoefTagW-1:0]                    read_tag;
   logic [ApbDataW-1:0]                    read_data;
+
+  // length preset, one table row per pair
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int n = 1; n <= Taps; n++) begin
+        preset_value[p][n] = CoefW'(PresetDfe[CFG.variant][adapt_cmd.bin[p]][n-1]);
+      end
+    end
+  end
 
   jj_coef_regs #(
       .coef_req_t(coef_req_t),
@@ -56,6 +71,7 @@ module jj_tail_dfe
       .NumTaps   (Taps),
       .FirstTap  (1),
       .CoefW     (CoefW),
+      .GuardW    (GuardW),
       .Signed    (1'b1),
       .ResetTap  (0),
       .ResetValue(0)
@@ -63,9 +79,12 @@ module jj_tail_dfe
       .clk         (clk),
       .rst_n       (rst_n),
       .preset      (adapt_cmd.preset),
+      .load        (adapt_cmd.bin_load),
+      .load_value  (preset_value),
       .coef_req    (coef_req),
       .update_en   (update_en),
       .update_value(update_value),
+      .held        (held),
       .coef        (coef),
       .read_valid  (read_valid),
       .read_tag    (read_tag),
@@ -96,7 +115,8 @@ module jj_tail_dfe
   // Pairs
   // ---------------------------------------------------------------------------
 
-  // decoder postcursors adapt but never leak
+  // Decoder postcursors adapt but never leak. The engine ties the tail leak
+  // shift to the DFE step.
   localparam logic [Taps:1] TapLeak = {{(Taps - DecPost) {1'b1}}, {DecPost{1'b0}}};
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
@@ -119,6 +139,7 @@ module jj_tail_dfe
         .tentative   (tentative[p]),
         .feedback    (feedback[p]),
         .error       (error[p]),
+        .error_target(error_target[p]),
         .regressor   (regressor)
     );
 
@@ -126,10 +147,12 @@ module jj_tail_dfe
         .NumTaps (Taps),
         .NumLanes(Taps / NumSlots),
         .CoefW   (CoefW),
+        .GuardW  (GuardW),
         .RegW    (SymW),
         .PreShift(LanePreShift),
         .Unsigned(1'b0),
-        .Negate  (1'b0)
+        .Negate  (1'b0),
+        .Leak    (1'b1)
     ) u_lanes (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -141,7 +164,7 @@ module jj_tail_dfe
         .tap_hold    ('0),
         .tap_leak    (TapLeak),
         .regressor   (regressor),
-        .coef        (coef[p]),
+        .coef        (held[p]),
         .update_en   (update_en[p]),
         .update_value(update_value[p])
     );

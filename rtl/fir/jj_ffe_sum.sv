@@ -5,6 +5,7 @@
 
 module jj_ffe_sum
   import jj_pkg::*;
+  import jj_preset_pkg::*;
 #(
     parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
     parameter type     coef_req_t  = jj_pkg::coef_req_t,
@@ -17,6 +18,7 @@ module jj_ffe_sum
     input  logic       [NumPairs-1:0][CFG.adc_w-1:0] x,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
+    input  logic       [NumPairs-1:0][GainCodeW-1:0] gain_code,
     input  coef_req_t                                coef_req,
     output coef_rsp_t                                coef_rsp,
     input  adapt_cmd_t                               adapt_cmd,
@@ -25,30 +27,42 @@ module jj_ffe_sum
 
   localparam int FfeTaps = CFG.ffe_taps;
   localparam int FfeCoefW = CFG.ffe_coef_w;
+  localparam int FfeGuardW = CFG.ffe_guard_w;
+  localparam int FfeHeldW = FfeCoefW + FfeGuardW;
   localparam int GainW = CFG.gain_w;
+  localparam int GainGuardW = CFG.gain_guard_w;
+  localparam int GainHeldW = GainW + GainGuardW;
+  localparam int GainPreShift = 10;
   localparam int SumW = CFG.sum_w;
   localparam int UnityFfe = 1 << CFG.ffe_coef_frac;
   localparam int GainReset = 8192;
-  localparam int DifferenceW = ((CFG.sum_w > CFG.rep_w) ? CFG.sum_w : CFG.rep_w) + 2;
   localparam int TimingTaps = 2;
+
+  // length preset tables, gain code scale in units of 2^-15
+  localparam int PresetScaleFrac = 15;
+  localparam int PresetProductW = $bits(PresetGain[0][0]) + $bits(PresetCodeScale[0]) + 1;
+  localparam logic [GainW-1:0] GainMax = '1;
 
   // ---------------------------------------------------------------------------
   // Coefficients
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][FfeTaps-1:0][FfeCoefW-1:0] ffe_coef;
-  logic [NumPairs-1:0][        0:0][   GainW-1:0] gain_coef;
-  logic [NumPairs-1:0][FfeTaps-1:0]               ffe_update_en;
-  logic [NumPairs-1:0][FfeTaps-1:0][FfeCoefW-1:0] ffe_update_value;
-  logic [NumPairs-1:0][        0:0]               gain_update_en;
-  logic [NumPairs-1:0][        0:0][   GainW-1:0] gain_update_value;
+  logic [NumPairs-1:0][FfeTaps-1:0][ FfeCoefW-1:0] ffe_coef;
+  logic [NumPairs-1:0][FfeTaps-1:0][ FfeHeldW-1:0] ffe_held;
+  logic [NumPairs-1:0][        0:0][    GainW-1:0] gain_coef;
+  logic [NumPairs-1:0][        0:0][GainHeldW-1:0] gain_held;
+  logic [NumPairs-1:0][FfeTaps-1:0]                ffe_update_en;
+  logic [NumPairs-1:0][FfeTaps-1:0][ FfeHeldW-1:0] ffe_update_value;
+  logic [NumPairs-1:0][        0:0]                gain_update_en;
+  logic [NumPairs-1:0][        0:0][GainHeldW-1:0] gain_update_value;
+  logic [NumPairs-1:0][        0:0][    GainW-1:0] gain_preset;
 
-  logic                                           ffe_read_valid;
-  logic [CoefTagW-1:0]                            ffe_read_tag;
-  logic [ApbDataW-1:0]                            ffe_read_data;
-  logic                                           gain_read_valid;
-  logic [CoefTagW-1:0]                            gain_read_tag;
-  logic [ApbDataW-1:0]                            gain_read_data;
+  logic                                            ffe_read_valid;
+  logic [CoefTagW-1:0]                             ffe_read_tag;
+  logic [ApbDataW-1:0]                             ffe_read_data;
+  logic                                            gain_read_valid;
+  logic [CoefTagW-1:0]                             gain_read_tag;
+  logic [ApbDataW-1:0]                             gain_read_data;
 
   jj_coef_regs #(
       .coef_req_t(coef_req_t),
@@ -56,6 +70,7 @@ module jj_ffe_sum
       .NumTaps   (FfeTaps),
       .FirstTap  (0),
       .CoefW     (FfeCoefW),
+      .GuardW    (FfeGuardW),
       .Signed    (1'b1),
       .ResetTap  (CFG.ffe_cursor),
       .ResetValue(UnityFfe)
@@ -63,9 +78,12 @@ module jj_ffe_sum
       .clk         (clk),
       .rst_n       (rst_n),
       .preset      (adapt_cmd.preset),
+      .load        ('0),
+      .load_value  ('0),
       .coef_req    (coef_req),
       .update_en   (ffe_update_en),
       .update_value(ffe_update_value),
+      .held        (ffe_held),
       .coef        (ffe_coef),
       .read_valid  (ffe_read_valid),
       .read_tag    (ffe_read_tag),
@@ -78,6 +96,7 @@ module jj_ffe_sum
       .NumTaps   (1),
       .FirstTap  (0),
       .CoefW     (GainW),
+      .GuardW    (GainGuardW),
       .Signed    (1'b0),
       .ResetTap  (0),
       .ResetValue(GainReset)
@@ -85,9 +104,12 @@ module jj_ffe_sum
       .clk         (clk),
       .rst_n       (rst_n),
       .preset      (adapt_cmd.preset),
+      .load        (adapt_cmd.bin_load),
+      .load_value  (gain_preset),
       .coef_req    (coef_req),
       .update_en   (gain_update_en),
       .update_value(gain_update_value),
+      .held        (gain_held),
       .coef        (gain_coef),
       .read_valid  (gain_read_valid),
       .read_tag    (gain_read_tag),
@@ -135,10 +157,9 @@ module jj_ffe_sum
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [       SumW-1:0]                sum_point;
-    logic [    FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
-    logic [DifferenceW-1:0]                v_regressor;
-    logic [    FfeTaps-1:0]                ffe_hold;
+    logic [   SumW-1:0]                sum_point;
+    logic [FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
+    logic [FfeTaps-1:0]                ffe_hold;
 
     jj_ffe #(
         .CFG(CFG)
@@ -163,8 +184,7 @@ module jj_ffe_sum
         .echo_replica(echo_replica[p]),
         .next_replica(next_replica[p]),
         .gain        (gain_coef[p][0]),
-        .z           (z[p]),
-        .v_late      (v_regressor)
+        .z           (z[p])
     );
 
     // FFE lanes
@@ -182,10 +202,12 @@ module jj_ffe_sum
         .NumTaps (FfeTaps),
         .NumLanes(FfeTaps / NumSlots),
         .CoefW   (FfeCoefW),
+        .GuardW  (FfeGuardW),
         .RegW    (CFG.adc_w),
         .PreShift(0),
         .Unsigned(1'b0),
-        .Negate  (1'b1)
+        .Negate  (1'b1),
+        .Leak    (1'b1)
     ) u_ffe_lanes (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -197,20 +219,23 @@ module jj_ffe_sum
         .tap_hold    (ffe_hold),
         .tap_leak    ('1),
         .regressor   (x_regressor),
-        .coef        (ffe_coef[p]),
+        .coef        (ffe_held[p]),
         .update_en   (ffe_update_en[p]),
         .update_value(ffe_update_value[p])
     );
 
-    // gain lane, slot 0 only
+    // Gain lane, slot 0 only. Its regressor is the target sign, and a zero
+    // target holds the gain, leak included.
     jj_update_bank #(
         .NumTaps (1),
         .NumLanes(1),
         .CoefW   (GainW),
-        .RegW    (DifferenceW),
-        .PreShift(0),
+        .GuardW  (GainGuardW),
+        .RegW    ($bits(err_sign_t)),
+        .PreShift(GainPreShift),
         .Unsigned(1'b1),
-        .Negate  (1'b1)
+        .Negate  (1'b1),
+        .Leak    (1'b1)
     ) u_gain_lane (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -219,13 +244,29 @@ module jj_ffe_sum
         .slot        (adapt_cmd.slot),
         .step        (adapt_cmd.step[AdaptGain]),
         .leak        (adapt_cmd.leak[AdaptGain]),
-        .tap_hold    (1'b0),
+        .tap_hold    (adapt_cmd.target_sign[p] == '0),
         .tap_leak    (1'b1),
-        .regressor   (v_regressor),
-        .coef        (gain_coef[p]),
+        .regressor   (adapt_cmd.target_sign[p]),
+        .coef        (gain_held[p]),
         .update_en   (gain_update_en[p]),
         .update_value(gain_update_value[p])
     );
+
+    // length preset of the gain, scaled to the pair's gain code
+    logic [PresetProductW-1:0] preset_product;
+    logic [PresetProductW-1:0] preset_rounded;
+
+    always_comb begin
+      preset_product = PresetProductW'(PresetGain[CFG.variant][adapt_cmd.bin[p]]) *
+          PresetProductW'(PresetCodeScale[gain_code[p]]);
+      preset_rounded = (preset_product + PresetProductW'(1 << (PresetScaleFrac - 1))) >>
+          PresetScaleFrac;
+      if (preset_rounded > PresetProductW'(GainMax)) begin
+        gain_preset[p][0] = GainMax;
+      end else begin
+        gain_preset[p][0] = preset_rounded[GainW-1:0];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

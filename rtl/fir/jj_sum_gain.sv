@@ -17,8 +17,7 @@ module jj_sum_gain
     input  logic [ CFG.rep_w-1:0] echo_replica,
     input  logic [ CFG.rep_w-1:0] next_replica,
     input  logic [CFG.gain_w-1:0] gain,
-    output logic [  CFG.eq_w-1:0] z,
-    output logic [        VW-1:0] v_late
+    output logic [  CFG.eq_w-1:0] z
 );
 
   localparam int GainW = CFG.gain_w;
@@ -81,30 +80,6 @@ module jj_sum_gain
       z <= z_next;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Gain regressor
-  // ---------------------------------------------------------------------------
-
-  // v of a negative sample index reads zero, as the update lanes expect
-  localparam int RegressorDelay = AdaptAge - (LatFrontEnd + LatFfe - 1);
-
-  logic [RegressorDelay-1:0][VW-1:0] v_line;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      v_line <= '0;
-    end else if (!run) begin
-      v_line <= '0;
-    end else begin
-      v_line[0] <= live ? difference_q : '0;
-      for (int i = 1; i < RegressorDelay; i++) begin
-        v_line[i] <= v_line[i-1];
-      end
-    end
-  end
-
-  assign v_late = v_line[RegressorDelay-1];
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -331,6 +331,7 @@ module jj_dsp
       .x           (x),
       .echo_replica(echo_replica),
       .next_replica(next_replica),
+      .gain_code   (gain_codes),
       .coef_req    (coef_req),
       .coef_rsp    (ffe_coef_rsp),
       .adapt_cmd   (adapt_cmd),
@@ -346,6 +347,7 @@ module jj_dsp
   logic      [NumPairs-1:0][   SymW-1:0]               feedback;
   logic      [NumPairs-1:0][DecPost-1:0][DfeCoefW-1:0] dec_post;
   logic      [NumPairs-1:0][   SymW-1:0]               ref_symbol;
+  logic      [NumPairs-1:0][   SymW-1:0]               error_target;
   dfe_mode_t                                           dfe_mode;
 
   assign dfe_mode.mode      = ctrl_eff.adapt_mode;
@@ -372,6 +374,7 @@ module jj_dsp
       .tentative   (tentative),
       .feedback    (feedback),
       .error       (slicer_error),
+      .error_target(error_target),
       .dec_post    (dec_post)
   );
 
@@ -409,6 +412,7 @@ module jj_dsp
       .hold         (mon_hold),
       .ref_locked   (ref_locked),
       .error        (slicer_error),
+      .error_target (error_target),
       .adapt_cmd    (engine_cmd),
       .dc_cmd       (dc_cmd),
       .stage        (adapt_stage)
