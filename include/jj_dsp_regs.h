@@ -333,12 +333,8 @@
 #define JJ_DSP_LEAK_FFE_MASK              0x0000000Fu
 #define JJ_DSP_LEAK_GAIN_SHIFT            4u
 #define JJ_DSP_LEAK_GAIN_MASK             0x000000F0u
-#define JJ_DSP_LEAK_ECHO_SHIFT            8u
-#define JJ_DSP_LEAK_ECHO_MASK             0x00000F00u
-#define JJ_DSP_LEAK_NEXT_SHIFT            12u
-#define JJ_DSP_LEAK_NEXT_MASK             0x0000F000u
-#define JJ_DSP_LEAK_DFE_SHIFT             16u
-#define JJ_DSP_LEAK_DFE_MASK              0x000F0000u
+#define JJ_DSP_LEAK_DFE_OFFSET_SHIFT      16u
+#define JJ_DSP_LEAK_DFE_OFFSET_MASK       0x000F0000u
 
 /* -----------------------------------------------------------------------------
  * Live status

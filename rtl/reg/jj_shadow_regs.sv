@@ -461,7 +461,10 @@ module jj_shadow_regs
 
       if (write_leak) begin
         for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
-          shadow.leak[lane_class] <= leak_next[LeakW*lane_class+:LeakW];
+          // the canceller fields are reserved
+          if (lane_class != AdaptEcho && lane_class != AdaptNext) begin
+            shadow.leak[lane_class] <= leak_next[LeakW*lane_class+:LeakW];
+          end
         end
       end
 
