@@ -8,7 +8,8 @@ import pytest
 import jj_sim
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
-COEF_BANK = ["rtl/wrap/jj_coef_regs.sv", "rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
+LANES = ["rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
+COEF_BANK = ["rtl/wrap/jj_coef_regs.sv"] + LANES
 
 
 def unit_list(name):
@@ -25,7 +26,7 @@ UNITS = {
                  + ["dv/units/tail_dfe/tb_tail_dfe.sv"],
                  "tb_tail_dfe PASSED", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "canceller": ("tb_jj_canceller",
-                  lambda: unit_list("rtl/fir/canceller.f")
+                  lambda: LANES + unit_list("rtl/fir/canceller.f")
                   + ["dv/units/canceller/tb_jj_canceller.sv"],
                   "PASS", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "regs": ("tb_jj_regs",

@@ -17,6 +17,7 @@ module jj_engine_lint
     input logic dwell_restart,
     input jj_ctrl_t ctrl,
     input logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
+    input logic [NumPairs-1:0][SymW-1:0] error_target,
     input logic [NumPairs-1:0][SymW-1:0] tentative,
     output adapt_cmd_t adapt_cmd,
     output dc_cmd_t dc_cmd,
@@ -53,6 +54,7 @@ module jj_engine_lint
       .dwell_restart(dwell_restart),
       .ref_locked   (locked),
       .error        (error),
+      .error_target (error_target),
       .adapt_cmd    (adapt_cmd),
       .dc_cmd       (dc_cmd),
       .stage        (stage)

@@ -30,17 +30,18 @@ module tb_jj_adapt;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                               clk = 1'b0;
-  logic                               rst_n = 1'b0;
-  logic                               run = 1'b0;
-  logic                               hold = 1'b0;
-  jj_ctrl_t                           ctrl;
-  logic                               dwell_restart = 1'b0;
-  logic                               ref_locked = 1'b0;
-  logic       [NumPairs-1:0][EqW-1:0] error = '0;
-  adapt_cmd_t                         adapt_cmd;
-  dc_cmd_t                            dc_cmd;
-  logic       [         1:0]          stage;
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b0;
+  logic                                run = 1'b0;
+  logic                                hold = 1'b0;
+  jj_ctrl_t                            ctrl;
+  logic                                dwell_restart = 1'b0;
+  logic                                ref_locked = 1'b0;
+  logic       [NumPairs-1:0][ EqW-1:0] error = '0;
+  logic       [NumPairs-1:0][SymW-1:0] error_target = '0;
+  adapt_cmd_t                          adapt_cmd;
+  dc_cmd_t                             dc_cmd;
+  logic       [         1:0]           stage;
 
   jj_adapt #(
       .CFG        (CFG),
@@ -54,6 +55,7 @@ module tb_jj_adapt;
       .dwell_restart(dwell_restart),
       .ref_locked   (ref_locked),
       .error        (error),
+      .error_target (error_target),
       .adapt_cmd    (adapt_cmd),
       .dc_cmd       (dc_cmd),
       .stage        (stage)
@@ -76,6 +78,7 @@ module tb_jj_adapt;
   int       model_dwell = 0;
   int       model_stage = 0;
   int       sample_errors           [ErrorBuffer][NumPairs];
+  int       sample_targets          [ErrorBuffer][NumPairs];
 
   function automatic int sign_of(int value);
     return (value > 0) ? 1 : (value < 0) ? -1 : 0;
@@ -93,24 +96,48 @@ module tb_jj_adapt;
     return (k < 0) ? 0 : sample_errors[k%ErrorBuffer][p];
   endfunction
 
+  function automatic int sample_target(int k, int p);
+    return (k < 0) ? 0 : sample_targets[k%ErrorBuffer][p];
+  endfunction
+
+  // Lk = min(S + O, 15) for the tail, 0 for the cancellers, the field itself otherwise
+  function automatic int expected_leak(int lane_class, jj_ctrl_t control, int stage_used);
+    int offset;
+    case (lane_class)
+      AdaptEcho, AdaptNext: return 0;
+      AdaptDfe: begin
+        offset = int'(control.leak[AdaptDfe]);
+        if (offset == 0) return 0;
+        return (int'(control.step_sched[AdaptDfe][stage_used]) + offset > 15) ? 15 :
+            int'(control.step_sched[AdaptDfe][stage_used]) + offset;
+      end
+      default: return int'(control.leak[lane_class]);
+    endcase
+  endfunction
+
   int errors = 0;
   int checks = 0;
 
   // coverage of the rules
-  int seen_stage              [       4];
+  int seen_stage               [       4];
   int seen_freeze_gate = 0;
   int seen_lock_gate = 0;
   int seen_class_off = 0;
   int seen_data_idle = 0;
   int seen_mode_restart = 0;
-  int seen_hold               [NumPairs];
-  int seen_sign               [       3];
+  int seen_hold                [NumPairs];
+  int seen_sign                [       3];
   int seen_dc_on = 0;
   int seen_dc_lock_gate = 0;
   int seen_stop_after_run = 0;
   int seen_dwell_restart = 0;
   int seen_hold_gate = 0;
   int seen_dc_hold_gate = 0;
+  int seen_target_sign         [       3];
+  int seen_tail_tied = 0;
+  int seen_tail_saturated = 0;
+  int seen_tail_off = 0;
+  int seen_canceller_field = 0;
 
   task automatic mismatch(string what, longint got, longint expected);
     errors++;
@@ -167,6 +194,14 @@ module tb_jj_adapt;
           mismatch($sformatf("error sign of pair %0d", p), adapt_cmd.err_sign[p], expected_sign);
         end
         seen_sign[expected_sign+1]++;
+        begin
+          int expected_target = sign_of(sample_target(clock_index - ErrorAge, p));
+          if (int'(adapt_cmd.target_sign[p]) != expected_target) begin
+            mismatch($sformatf("target sign of pair %0d", p), adapt_cmd.target_sign[p],
+                     expected_target);
+          end
+          seen_target_sign[expected_target+1]++;
+        end
         if (adapt_cmd.hold_timing[p] != expected_hold) begin
           mismatch($sformatf("timing hold of pair %0d", p), adapt_cmd.hold_timing[p],
                    expected_hold);
@@ -184,9 +219,17 @@ module tb_jj_adapt;
         if (int'(adapt_cmd.step[c]) != expected_step) begin
           mismatch($sformatf("step of class %0d", c), adapt_cmd.step[c], expected_step);
         end
-        if (adapt_cmd.leak[c] != previous_ctrl.leak[c]) begin
-          mismatch($sformatf("leak of class %0d", c), adapt_cmd.leak[c], previous_ctrl.leak[c]);
+        if (int'(adapt_cmd.leak[c]) != expected_leak(c, previous_ctrl, previous_stage)) begin
+          mismatch($sformatf("leak of class %0d", c), adapt_cmd.leak[c], expected_leak(
+                   c, previous_ctrl, previous_stage));
         end
+        if (c == AdaptDfe) begin
+          if (previous_ctrl.leak[c] == '0) seen_tail_off++;
+          else if (expected_leak(c, previous_ctrl, previous_stage) == 15) seen_tail_saturated++;
+          else seen_tail_tied++;
+        end
+        if ((c == AdaptEcho || c == AdaptNext) && previous_ctrl.leak[c] != '0)
+          seen_canceller_field++;
         if (active && previous_ctrl.adapt_en[c] && frozen) seen_freeze_gate++;
         if (active && previous_ctrl.adapt_en[c] && !frozen && !reference_ok) seen_lock_gate++;
         if (active && !previous_ctrl.adapt_en[c]) seen_class_off++;
@@ -269,9 +312,12 @@ module tb_jj_adapt;
     if (hold_left != 0) hold_left--;
     for (int p = 0; p < NumPairs; p++) begin
       error[p] = '0;
+      error_target[p] = '0;
       if (run_next && error_sample >= 0) begin
         error[p] = random_error();
+        error_target[p] = SymW'($urandom_range(0, 4) - 2);
         sample_errors[error_sample%ErrorBuffer][p] = int'($signed(error[p]));
+        sample_targets[error_sample%ErrorBuffer][p] = int'($signed(error_target[p]));
       end
     end
     #1;
@@ -427,6 +473,16 @@ module tb_jj_adapt;
         || seen_dc_hold_gate == 0) begin
       errors++;
       $display("a rule was not exercised");
+    end
+    $display("target signs -/0/+ %0d/%0d/%0d, tail leak tied %0d saturated %0d off %0d",
+             seen_target_sign[0], seen_target_sign[1], seen_target_sign[2], seen_tail_tied,
+             seen_tail_saturated, seen_tail_off);
+    $display("canceller leak fields ignored %0d", seen_canceller_field);
+    if (seen_target_sign[0] == 0 || seen_target_sign[1] == 0 || seen_target_sign[2] == 0 ||
+        seen_tail_tied == 0 || seen_tail_saturated == 0 || seen_tail_off == 0 ||
+        seen_canceller_field == 0) begin
+      errors++;
+      $display("a target sign or tail leak case was not exercised");
     end
     if (errors != 0) $fatal(1, "FAIL tb_jj_adapt: %0d errors", errors);
     $display("PASS tb_jj_adapt");

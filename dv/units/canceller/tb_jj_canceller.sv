@@ -197,23 +197,21 @@ module tb_jj_canceller;
     return sat(rnd(sum, Shift), 1);
   endfunction
 
-  // c' = sat(c + sgn(e) * rnd_S(reg * 2^14) - lk(c)), rnd_0(v) = v, lk(c) = floor(c / 2^Lk)
+  // c' = sat(c + sgn(e) * rnd_S(reg * 2^14)), rnd_0(v) = v; the cancellers never leak, whatever
+  // leak shift the command carries
   function automatic longint lane_formula(longint value, int sign, int symbol, int step,
                                           int leak_shift);
     longint scaled;
     longint delta;
-    longint leaked;
     longint total;
     scaled = longint'(symbol) * (longint'(1) << RegShift);
     delta  = scaled;
     if (step > 0) delta = floor_div(scaled + (longint'(1) << (step - 1)), longint'(1) << step);
-    leaked = 0;
-    if (leak_shift > 0) leaked = floor_div(value, longint'(1) << leak_shift);
-    total = value + longint'(sign) * delta - leaked;
+    total = value + longint'(sign) * delta;
     lane_updates++;
     step_used[step]++;
     if (step > RegShift && symbol % 2 != 0 && sign != 0) step_rounded++;
-    if (leaked != 0) leak_used++;
+    if (leak_shift > 0 && value / (longint'(1) << leak_shift) != 0) leak_used++;
     if (total > CoefMax) begin
       limit_reached[0]++;
       if (value == CoefMax) limit_held[0]++;
@@ -1000,7 +998,7 @@ module tb_jj_canceller;
     $display("  coefficient clocks checked %0d, lane updates %0d, stopped commands %0d",
              coef_checks, lane_updates, stopped_commands);
     $display(
-        "  limits held +%0d -%0d of reached +%0d -%0d, rounded steps %0d, leaking updates %0d",
+        "  limits held +%0d -%0d of reached +%0d -%0d, rounded steps %0d, leak shifts ignored %0d",
         limit_held[0], limit_held[1], limit_reached[0], limit_reached[1], step_rounded, leak_used);
     $display("  frozen checks echo %0d NEXT %0d, writes meeting lanes %0d, split signs %0d",
              frozen_checks[0], frozen_checks[1], write_meets, sign_split);

@@ -5,6 +5,7 @@
 
 module tb_ffe_sum;
   import jj_pkg::*;
+  import jj_preset_pkg::*;
 
   parameter int VARIANT = VariantEdge;
   parameter int Cycles = 40000;
@@ -17,29 +18,34 @@ module tb_ffe_sum;
   localparam int EqW = CFG.eq_w;
   localparam int FfeCoefW = CFG.ffe_coef_w;
   localparam int GainW = CFG.gain_w;
+  localparam int FfeGuard = CFG.ffe_guard_w;
+  localparam int GainGuard = CFG.gain_guard_w;
+  localparam int GainPreShift = 10;
   localparam int SumShift = CFG.ffe_coef_frac - CFG.sum_frac;
   localparam int MaxErrors = 20;
   localparam int Cursor = CFG.ffe_cursor;
   localparam int Lanes = Taps / NumSlots;
   localparam int CommandAge = 10;
-  localparam longint FfeMax = (64'sd1 <<< (FfeCoefW - 1)) - 1;
-  localparam longint FfeMin = -(64'sd1 <<< (FfeCoefW - 1));
-  localparam longint GainMax = (64'sd1 <<< GainW) - 1;
+  // limits of the held values, guard bits included
+  localparam longint FfeMax = (64'sd1 <<< (FfeCoefW + FfeGuard - 1)) - 1;
+  localparam longint FfeMin = -(64'sd1 <<< (FfeCoefW + FfeGuard - 1));
+  localparam longint GainMax = (64'sd1 <<< (GainW + GainGuard)) - 1;
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                                clk;
-  logic                                rst_n;
-  logic                                run;
-  logic       [NumPairs-1:0][AdcW-1:0] x;
-  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
-  logic       [NumPairs-1:0][RepW-1:0] next_replica;
-  coef_req_t                           coef_req;
-  coef_rsp_t                           coef_rsp;
-  adapt_cmd_t                          adapt_cmd;
-  logic       [NumPairs-1:0][ EqW-1:0] z;
+  logic                                     clk;
+  logic                                     rst_n;
+  logic                                     run;
+  logic       [NumPairs-1:0][     AdcW-1:0] x;
+  logic       [NumPairs-1:0][     RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][     RepW-1:0] next_replica;
+  logic       [NumPairs-1:0][GainCodeW-1:0] gain_code;
+  coef_req_t                                coef_req;
+  coef_rsp_t                                coef_rsp;
+  adapt_cmd_t                               adapt_cmd;
+  logic       [NumPairs-1:0][      EqW-1:0] z;
 
   jj_ffe_sum #(
       .CFG       (CFG),
@@ -52,6 +58,7 @@ module tb_ffe_sum;
       .x           (x),
       .echo_replica(echo_replica),
       .next_replica(next_replica),
+      .gain_code   (gain_code),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
       .adapt_cmd   (adapt_cmd),
@@ -93,45 +100,48 @@ module tb_ffe_sum;
   // ---------------------------------------------------------------------------
 
   // inputs and coefficients as seen in each clock
-  int x_in           [  Cycles] [NumPairs];
-  int echo_in        [  Cycles] [NumPairs];
-  int next_in        [  Cycles] [NumPairs];
-  bit active         [  Cycles];
-  int run_start      [  Cycles];
-  int ffe_at         [  Cycles] [NumPairs] [Taps];
-  int gain_at        [  Cycles] [NumPairs];
+  int     x_in           [  Cycles] [NumPairs];
+  int     echo_in        [  Cycles] [NumPairs];
+  int     next_in        [  Cycles] [NumPairs];
+  bit     active         [  Cycles];
+  int     run_start      [  Cycles];
+  int     ffe_at         [  Cycles] [NumPairs] [Taps];
+  int     gain_at        [  Cycles] [NumPairs];
+  longint ffe_held_at    [  Cycles] [NumPairs] [Taps];
+  longint gain_held_at   [  Cycles] [NumPairs];
 
-  int ffe_model      [NumPairs] [    Taps];
-  int gain_model     [NumPairs];
+  // held values, guard bits included
+  longint ffe_model      [NumPairs] [    Taps];
+  longint gain_model     [NumPairs];
 
   // pending read responses
-  int due_clock      [       $];
-  int due_tag        [       $];
-  int due_pair       [       $];
-  int due_tap        [       $];
+  int     due_clock      [       $];
+  int     due_tag        [       $];
+  int     due_pair       [       $];
+  int     due_tap        [       $];
 
-  int errors;
-  int z_checks;
-  int rsp_checks;
-  int reads;
-  int writes;
-  int foreign;
-  int s_high;
-  int s_low;
-  int z_high;
-  int z_low;
-  int z_inside;
-  int s_ties;
-  int z_ties;
-  int stopped_checks;
-  int mode;
+  int     errors;
+  int     z_checks;
+  int     rsp_checks;
+  int     reads;
+  int     writes;
+  int     foreign;
+  int     s_high;
+  int     s_low;
+  int     z_high;
+  int     z_low;
+  int     z_inside;
+  int     s_ties;
+  int     z_ties;
+  int     stopped_checks;
+  int     mode;
 
   task automatic reset_coefficients();
     for (int p = 0; p < NumPairs; p++) begin
       for (int i = 0; i < Taps; i++) begin
-        ffe_model[p][i] = (i == CFG.ffe_cursor) ? (1 << CFG.ffe_coef_frac) : 0;
+        ffe_model[p][i] = (i == CFG.ffe_cursor) ? (64'sd1 <<< (CFG.ffe_coef_frac + FfeGuard)) : 0;
       end
-      gain_model[p] = 8192;
+      gain_model[p] = 64'sd8192 <<< GainGuard;
     end
   endtask
 
@@ -208,12 +218,22 @@ module tb_ffe_sum;
   // Update lanes
   // ---------------------------------------------------------------------------
 
-  // c' = clamp(c + dir * sgn * rnd_S(reg * 2^P) - lk(c))
-  function automatic longint lane_total(longint coef, longint regressor, int sign, int dir,
-                                        int step, int leak);
-    longint rounded = (step == 0) ? regressor : rnd(regressor, step);
-    longint leaked = (leak == 0) ? 0 : floor_div(coef, 64'sd1 <<< leak);
-    return coef + longint'(dir * sign) * rounded - leaked;
+  // C' = clamp(C + dir * sgn * rnd_S(reg * 2^(P + G)) - lk(C)), lk rounding towards zero
+  function automatic longint leak_of(longint held, int leak);
+    if (leak == 0) return 0;
+    if (held >= 0) return held / (64'sd1 <<< leak);
+    return -((-held) / (64'sd1 <<< leak));
+  endfunction
+
+  function automatic longint lane_total(longint held, longint regressor, int sign, int dir,
+                                        int step, int leak, int shift);
+    longint scaled = regressor * (64'sd1 <<< shift);
+    longint rounded = (step == 0) ? scaled : rnd(scaled, step);
+    return held + longint'(dir * sign) * rounded - leak_of(held, leak);
+  endfunction
+
+  function automatic int used_value(longint held, int guard);
+    return int'(floor_div(held, 64'sd1 <<< guard));
   endfunction
 
   function automatic longint clamp(longint value, longint lo, longint hi);
@@ -223,14 +243,16 @@ module tb_ffe_sum;
   endfunction
 
   int lane_slot_sign[NumSlots][2];
-  int lane_ties;
+  int lane_fine;
   int lane_leaks;
+  int lane_negative_leaks;
   int ffe_at_max;
   int ffe_at_min;
   int gain_at_max;
   int gain_at_zero;
   int gain_updates;
   int gain_leaks;
+  int gain_zero_targets;
   int frozen_clocks;
   int cursor_checks;
   int timing_checks;
@@ -278,36 +300,52 @@ module tb_ffe_sum;
           continue;
         end
         regressor = x_at(start + (k + 2 - tap) + 2, start, p);
-        total = lane_total(ffe_at[clock][p][tap], regressor, sign, -1, step, leak);
+        total = lane_total(ffe_held_at[clock][p][tap], regressor, sign, -1, step, leak, FfeGuard);
         next = clamp(total, FfeMin, FfeMax);
-        ffe_model[p][tap] = int'(next);
+        ffe_model[p][tap] = next;
         lane_touched[p][tap] = 1'b1;
         if (sign != 0 && regressor != 0) lane_slot_sign[slot][sign>0]++;
-        if (sign != 0 && step > 0 && is_tie(regressor, step)) lane_ties++;
-        if (leak > 0 && floor_div(ffe_at[clock][p][tap], 64'sd1 <<< leak) != 0) lane_leaks++;
-        if (ffe_at[clock][p][tap] == FfeMax && total > FfeMax) ffe_at_max++;
-        if (ffe_at[clock][p][tap] == FfeMin && total < FfeMin) ffe_at_min++;
+        // a step below one used LSB that lands in the guard bits alone
+        if (sign != 0 && regressor != 0 && next != ffe_held_at[clock][p][tap] && used_value(
+                next, FfeGuard
+            ) == ffe_at[clock][p][tap])
+          lane_fine++;
+        if (leak_of(ffe_held_at[clock][p][tap], leak) != 0) lane_leaks++;
+        if (ffe_held_at[clock][p][tap] < 0 && leak_of(
+                ffe_held_at[clock][p][tap], leak
+            ) != 0 && leak_of(
+                ffe_held_at[clock][p][tap], leak
+            ) != floor_div(
+                ffe_held_at[clock][p][tap], 64'sd1 <<< leak
+            ))
+          lane_negative_leaks++;
+        if (ffe_held_at[clock][p][tap] == FfeMax && total > FfeMax) ffe_at_max++;
+        if (ffe_held_at[clock][p][tap] == FfeMin && total < FfeMin) ffe_at_min++;
       end
 
-      // gain, slot 0 only, v[k] exact
+      // gain, slot 0 only, on the sign of the target; a zero target holds it
       if (adapt_cmd.enable[AdaptGain] && slot == 0) begin
-        regressor = expected_v(start, k, p, 1'b0);
-        total = lane_total(
-            gain_at[clock][p],
-            regressor,
-            sign,
-            -1,
-            int'(adapt_cmd.step[AdaptGain]),
-            int'(adapt_cmd.leak[AdaptGain])
-        );
-        next = clamp(total, 0, GainMax);
-        gain_model[p] = int'(next);
-        lane_touched[p][Taps] = 1'b1;
-        if (sign != 0 && regressor != 0) gain_updates++;
-        if (adapt_cmd.leak[AdaptGain] != 0 && (gain_at[clock][p] >> adapt_cmd.leak[AdaptGain]) != 0)
-          gain_leaks++;
-        if (gain_at[clock][p] == GainMax && total > GainMax) gain_at_max++;
-        if (gain_at[clock][p] == 0 && total < 0) gain_at_zero++;
+        regressor = longint'(adapt_cmd.target_sign[p]);
+        if (regressor == 0) begin
+          gain_zero_targets++;
+        end else begin
+          total = lane_total(
+              gain_held_at[clock][p],
+              regressor,
+              sign,
+              -1,
+              int'(adapt_cmd.step[AdaptGain]),
+              int'(adapt_cmd.leak[AdaptGain]),
+              GainPreShift + GainGuard
+          );
+          next = clamp(total, 0, GainMax);
+          gain_model[p] = next;
+          lane_touched[p][Taps] = 1'b1;
+          if (sign != 0) gain_updates++;
+          if (leak_of(gain_held_at[clock][p], int'(adapt_cmd.leak[AdaptGain])) != 0) gain_leaks++;
+          if (gain_held_at[clock][p] == GainMax && total > GainMax) gain_at_max++;
+          if (gain_held_at[clock][p] == 0 && total < 0) gain_at_zero++;
+        end
       end
     end
   endtask
@@ -340,6 +378,47 @@ module tb_ffe_sum;
     if (coef_req.valid && coef_req.write && (coef_req.cls == CoefFfe || coef_req.cls == CoefGain))
       preset_write_meets++;
     reset_coefficients();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Length presets
+  // ---------------------------------------------------------------------------
+
+  int loads_running;
+  int loads_stopped;
+  int load_write_meets;
+  int load_lane_meets;
+  int load_preset_meets;
+  int load_clipped;
+
+  // gain of a length preset: min(rnd_15(PresetGain * PresetCodeScale[code]), 65535)
+  function automatic longint length_gain(int bin, int code);
+    longint product = longint'(PresetGain[VARIANT][bin]) * longint'(PresetCodeScale[code]);
+    longint value = rnd(product, 15);
+    if (value > (64'sd1 <<< GainW) - 1) begin
+      load_clipped++;
+      return (64'sd1 <<< GainW) - 1;
+    end
+    return value;
+  endfunction
+
+  // The drawn loads overwrite a write or lane result of the same clock; the
+  // caller then applies a preset over them.
+  task automatic drive_length_preset(int clock);
+    adapt_cmd.bin_load = '0;
+    adapt_cmd.bin      = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      adapt_cmd.bin[p] = BinW'($urandom_range(NumBins - 1));
+      if (rst_n && preset_draw(run ? 150 : 8)) begin
+        adapt_cmd.bin_load[p] = 1'b1;
+        if (active[clock]) loads_running++;
+        else loads_stopped++;
+        if (lane_touched[p][Taps]) load_lane_meets++;
+        if (coef_req.valid && coef_req.write && coef_req.cls == CoefGain && coef_req.pair == PairIdxW'(p))
+          load_write_meets++;
+        gain_model[p] = length_gain(int'(adapt_cmd.bin[p]), int'(gain_code[p])) <<< GainGuard;
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -416,7 +495,10 @@ module tb_ffe_sum;
     if (adapt_off > 0) return;
 
     adapt_cmd.slot = ($urandom_range(9) == 0) ? SlotW'($urandom) : SlotW'(clock);
-    for (int p = 0; p < NumPairs; p++) adapt_cmd.err_sign[p] = pick_sign();
+    for (int p = 0; p < NumPairs; p++) begin
+      adapt_cmd.err_sign[p]    = pick_sign();
+      adapt_cmd.target_sign[p] = pick_sign();
+    end
     for (int c = 0; c < NumLaneClasses; c++) begin
       adapt_cmd.enable[c] = 1'($urandom_range(3) != 0);
       adapt_cmd.step[c]   = StepW'($urandom);
@@ -486,10 +568,10 @@ module tb_ffe_sum;
     // the APB value overrides a lane update of the same clock
     if (coef_req.write && coef_req.cls == CoefFfe) begin
       if (lane_touched[coef_req.pair][int'(coef_req.tap)]) meets++;
-      ffe_model[coef_req.pair][int'(coef_req.tap)] = int'($signed(coef_req.wdata));
+      ffe_model[coef_req.pair][int'(coef_req.tap)] = longint'($signed(coef_req.wdata)) <<< FfeGuard;
     end else if (coef_req.write && coef_req.cls == CoefGain) begin
       if (lane_touched[coef_req.pair][Taps]) meets++;
-      gain_model[coef_req.pair] = int'(coef_req.wdata);
+      gain_model[coef_req.pair] = longint'(coef_req.wdata) <<< GainGuard;
     end else if (!coef_req.write && coef_req.cls == CoefFfe) begin
       due_clock.push_back(clock + CoefRspLat);
       due_tag.push_back(int'(coef_req.tag));
@@ -508,34 +590,52 @@ module tb_ffe_sum;
   // ---------------------------------------------------------------------------
 
   // observation points against the lane model
-  logic [NumPairs-1:0][Taps-1:0][FfeCoefW-1:0] ffe_seen;
-  logic [NumPairs-1:0][     0:0][   GainW-1:0] gain_seen;
+  logic [NumPairs-1:0][Taps-1:0][         FfeCoefW-1:0] ffe_seen;
+  logic [NumPairs-1:0][     0:0][            GainW-1:0] gain_seen;
+  logic [NumPairs-1:0][Taps-1:0][FfeCoefW+FfeGuard-1:0] ffe_held_seen;
+  logic [NumPairs-1:0][     0:0][  GainW+GainGuard-1:0] gain_held_seen;
 
-  assign ffe_seen  = u_dut.ffe_coef;
-  assign gain_seen = u_dut.gain_coef;
+  assign ffe_seen       = u_dut.ffe_coef;
+  assign gain_seen      = u_dut.gain_coef;
+  assign ffe_held_seen  = u_dut.ffe_held;
+  assign gain_held_seen = u_dut.gain_held;
 
   task automatic check_coefficients(int clock);
-    logic signed [FfeCoefW-1:0] ffe_value;
-    logic        [   GainW-1:0] gain_value;
+    logic signed [         FfeCoefW-1:0] ffe_value;
+    logic signed [FfeCoefW+FfeGuard-1:0] ffe_held;
+    logic        [            GainW-1:0] gain_value;
+    logic        [  GainW+GainGuard-1:0] gain_held;
     for (int p = 0; p < NumPairs; p++) begin
       for (int i = 0; i < Taps; i++) begin
         ffe_value = ffe_seen[p][i];
-        if (int'(ffe_value) != ffe_at[clock][p][i]) begin
+        ffe_held  = ffe_held_seen[p][i];
+        if (int'(ffe_value) != ffe_at[clock][p][i] ||
+            longint'(ffe_held) != ffe_held_at[clock][p][i]) begin
           report_error($sformatf(
-                       "clock %0d pair %0d FFE tap %0d %0d expected %0d",
+                       "clock %0d pair %0d FFE tap %0d %0d (held %0d) expected %0d (held %0d)",
                        clock,
                        p,
                        i,
                        ffe_value,
-                       ffe_at[clock][p][i]
+                       ffe_held,
+                       ffe_at[clock][p][i],
+                       ffe_held_at[clock][p][i]
                        ));
         end
       end
       gain_value = gain_seen[p][0];
-      if (int'(gain_value) != gain_at[clock][p]) begin
-        report_error(
-            $sformatf(
-            "clock %0d pair %0d gain %0d expected %0d", clock, p, gain_value, gain_at[clock][p]));
+      gain_held  = gain_held_seen[p][0];
+      if (int'(gain_value) != gain_at[clock][p] || longint'(gain_held) != gain_held_at[clock][p])
+      begin
+        report_error($sformatf(
+                     "clock %0d pair %0d gain %0d (held %0d) expected %0d (held %0d)",
+                     clock,
+                     p,
+                     gain_value,
+                     gain_held,
+                     gain_at[clock][p],
+                     gain_held_at[clock][p]
+                     ));
       end
     end
   endtask
@@ -594,6 +694,7 @@ module tb_ffe_sum;
     x            = '0;
     echo_replica = '0;
     next_replica = '0;
+    gain_code    = '0;
     coef_req     = '0;
     adapt_cmd    = '0;
     adapt_off    = 0;
@@ -617,8 +718,12 @@ module tb_ffe_sum;
       adapt_off = (t % 5000 < 1500) ? 1 : 0;
 
       for (int p = 0; p < NumPairs; p++) begin
-        for (int i = 0; i < Taps; i++) ffe_at[t][p][i] = ffe_model[p][i];
-        gain_at[t][p] = gain_model[p];
+        for (int i = 0; i < Taps; i++) begin
+          ffe_held_at[t][p][i] = ffe_model[p][i];
+          ffe_at[t][p][i]      = used_value(ffe_model[p][i], FfeGuard);
+        end
+        gain_held_at[t][p] = gain_model[p];
+        gain_at[t][p]      = used_value(gain_model[p], GainGuard);
       end
 
       check_outputs(t);
@@ -652,6 +757,7 @@ module tb_ffe_sum;
         echo_in[t][p]   = pick_replica();
         next_in[t][p]   = pick_replica();
         x[p]            = AdcW'(x_in[t][p]);
+        gain_code[p]    = GainCodeW'($urandom);
         echo_replica[p] = RepW'(echo_in[t][p]);
         next_replica[p] = RepW'(next_in[t][p]);
       end
@@ -666,8 +772,12 @@ module tb_ffe_sum;
       if (rst_n) drive_request(t);
       else coef_req = '0;
 
+      drive_length_preset(t);
       adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
-      if (adapt_cmd.preset) apply_preset(t);
+      if (adapt_cmd.preset) begin
+        if (adapt_cmd.bin_load != '0) load_preset_meets++;
+        apply_preset(t);
+      end
     end
 
     $display(
@@ -681,10 +791,13 @@ module tb_ffe_sum;
              lane_slot_sign[0][0], lane_slot_sign[0][1], lane_slot_sign[1][0],
              lane_slot_sign[1][1], lane_slot_sign[2][0], lane_slot_sign[2][1],
              lane_slot_sign[3][0], lane_slot_sign[3][1]);
-    $display("  lanes: ties %0d, leaks %0d, FFE held at +max %0d -max %0d, gain updates %0d",
-             lane_ties, lane_leaks, ffe_at_max, ffe_at_min, gain_updates);
-    $display("  gain held at max %0d at zero %0d, gain leaks %0d", gain_at_max, gain_at_zero,
-             gain_leaks);
+    $display("  lanes: guard-bit steps %0d, leaks %0d (negative %0d), FFE at +max %0d -max %0d",
+             lane_fine, lane_leaks, lane_negative_leaks, ffe_at_max, ffe_at_min);
+    $display("  gain: updates %0d, zero targets %0d, at max %0d, at zero %0d, leaks %0d",
+             gain_updates, gain_zero_targets, gain_at_max, gain_at_zero, gain_leaks);
+    $display(
+        "  length presets: running %0d, stopped %0d, meeting a write %0d, a lane %0d, a preset %0d",
+        loads_running, loads_stopped, load_write_meets, load_lane_meets, load_preset_meets);
     $display("  frozen clocks %0d, cursor %0d, timing hold %0d, APB meets lane %0d", frozen_clocks,
              cursor_checks, timing_checks, meets);
     $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
@@ -695,14 +808,19 @@ module tb_ffe_sum;
         report_error($sformatf("slot %0d never updated with both error signs", s));
       end
     end
-    if (lane_ties == 0 || lane_leaks == 0 || ffe_at_max == 0 || ffe_at_min == 0 ||
-        gain_updates == 0 || gain_at_max == 0 || gain_at_zero == 0 || gain_leaks == 0 ||
+    if (lane_fine == 0 || lane_leaks == 0 || lane_negative_leaks == 0 || ffe_at_max == 0 ||
+        ffe_at_min == 0 || gain_updates == 0 || gain_zero_targets == 0 || gain_at_max == 0 ||
+        gain_at_zero == 0 || gain_leaks == 0 ||
         frozen_clocks == 0 || cursor_checks == 0 || timing_checks == 0 || meets == 0) begin
       report_error("a lane case was never exercised");
     end
     if (presets_running == 0 || presets_stopped == 0 || preset_write_meets == 0 ||
         preset_lane_meets == 0) begin
       report_error("a preset case was never exercised");
+    end
+    if (loads_running == 0 || loads_stopped == 0 || load_write_meets == 0 ||
+        load_lane_meets == 0 || load_preset_meets == 0) begin
+      report_error("a length preset case was never exercised");
     end
 
     if (s_high == 0 || s_low == 0 || s_ties == 0 || z_ties == 0 || z_high == 0 || z_low == 0 || z_inside == 0 || reads == 0 ||

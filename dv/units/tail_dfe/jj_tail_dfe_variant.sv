@@ -23,6 +23,7 @@ module jj_tail_dfe_variant
     output logic [NumPairs-1:0][SymW-1:0] tentative,
     output logic [NumPairs-1:0][SymW-1:0] feedback,
     output logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
+    output logic [NumPairs-1:0][SymW-1:0] error_target,
     output logic [NumPairs-1:0][variant_cfg(
 VARIANT
 ).dec_post-1:0][variant_cfg(
@@ -50,6 +51,7 @@ VARIANT
       .tentative   (tentative),
       .feedback    (feedback),
       .error       (error),
+      .error_target(error_target),
       .dec_post    (dec_post)
   );
 

@@ -5,6 +5,7 @@
 
 module tb_tail_dfe;
   import jj_pkg::*;
+  import jj_preset_pkg::*;
 
   parameter int VARIANT = VariantEdge;
   parameter int Cycles = 40000;
@@ -20,8 +21,11 @@ module tb_tail_dfe;
   localparam int Lanes = Taps / NumSlots;
   localparam int CommandAge = 10;
   localparam int LanePreShift = 10;
-  localparam longint CoefMax = (64'sd1 <<< (CoefW - 1)) - 1;
-  localparam longint CoefMin = -(64'sd1 <<< (CoefW - 1));
+  localparam int Guard = CFG.dfe_guard_w;
+  localparam int HeldW = CoefW + Guard;
+  // limits of the held values, guard bits included
+  localparam longint CoefMax = (64'sd1 <<< (HeldW - 1)) - 1;
+  localparam longint CoefMin = -(64'sd1 <<< (HeldW - 1));
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -42,6 +46,7 @@ module tb_tail_dfe;
   logic       [NumPairs-1:0][   SymW-1:0]            tentative;
   logic       [NumPairs-1:0][   SymW-1:0]            phi;
   logic       [NumPairs-1:0][    EqW-1:0]            error;
+  logic       [NumPairs-1:0][   SymW-1:0]            error_target;
   logic       [NumPairs-1:0][DecPost-1:0][CoefW-1:0] dec_post;
 
   jj_tail_dfe #(
@@ -64,6 +69,7 @@ module tb_tail_dfe;
       .tentative   (tentative),
       .feedback    (phi),
       .error       (error),
+      .error_target(error_target),
       .dec_post    (dec_post)
   );
 
@@ -104,6 +110,7 @@ module tb_tail_dfe;
   bit     active         [  Cycles];
   int     run_start      [  Cycles];
   int     dfe_at         [  Cycles] [NumPairs] [Taps+1];
+  longint dfe_held_at    [  Cycles] [NumPairs] [Taps+1];
 
   // model outputs, indexed by the clock in which they are visible
   longint y_model        [  Cycles] [NumPairs];
@@ -111,8 +118,10 @@ module tb_tail_dfe;
   longint b_model        [  Cycles] [NumPairs];
   longint phi_model      [  Cycles] [NumPairs];
   longint e_model        [  Cycles] [NumPairs];
+  longint target_model   [  Cycles] [NumPairs];
 
-  int     dfe_coef       [NumPairs] [  Taps+1];
+  // held values, guard bits included
+  longint dfe_coef       [NumPairs] [  Taps+1];
 
   int     due_clock      [       $];
   int     due_tag        [       $];
@@ -178,11 +187,12 @@ module tb_tail_dfe;
     longint target;
 
     for (int p = 0; p < NumPairs; p++) begin
-      y_model[clock][p]   = 0;
-      d_model[clock][p]   = 0;
-      b_model[clock][p]   = 0;
+      y_model[clock][p] = 0;
+      d_model[clock][p] = 0;
+      b_model[clock][p] = 0;
       phi_model[clock][p] = 0;
-      e_model[clock][p]   = 0;
+      e_model[clock][p] = 0;
+      target_model[clock][p] = 0;
     end
     if (clock < 1 || !active[clock-1]) return;
 
@@ -216,8 +226,9 @@ module tb_tail_dfe;
         if (zero_in[clock-1] && b_k != 0) zero_differs++;
       end
       phi_model[clock][p] = phi_k;
+      target_model[clock][p] = target;
       // e is clipped to the port width, which keeps its sign
-      e_model[clock][p]   = sat(d_k - 128 * target, EqW);
+      e_model[clock][p] = sat(d_k - 128 * target, EqW);
       if (e_model[clock][p] != d_k - 128 * target) error_clipped++;
 
       if (y_k == 2047) y_high++;
@@ -236,8 +247,9 @@ module tb_tail_dfe;
   int zero_differs;
   int error_clipped;
   int lane_slot_sign[NumSlots][2];
-  int lane_ties;
+  int lane_fine;
   int tail_leaks;
+  int negative_leaks;
   int head_unleaked;
   int at_max;
   int at_min;
@@ -245,7 +257,14 @@ module tb_tail_dfe;
   int meets;
   bit lane_touched[NumPairs][Taps+1];
 
-  // f_n' = sat_14(f_n + sgn * rnd_S(phi[k - n] * 2^10) - lk(f_n)), leak for n >= F only
+  // lk(C) = sgn(C) * floor(abs(C) / 2^Lk)
+  function automatic longint leak_of(longint held, int leak);
+    if (leak == 0) return 0;
+    if (held >= 0) return held / (64'sd1 <<< leak);
+    return -((-held) / (64'sd1 <<< leak));
+  endfunction
+
+  // C_n' = sat(C_n + sgn * rnd_S(phi[k - n] * 2^(10 + G)) - lk(C_n)), leak for n >= F only
   task automatic update_lanes(int clock);
     int     start;
     int     k;
@@ -259,6 +278,7 @@ module tb_tail_dfe;
     longint rounded;
     longint leaked;
     longint total;
+    longint next;
 
     for (int p = 0; p < NumPairs; p++) begin
       for (int n = 0; n <= Taps; n++) lane_touched[p][n] = 1'b0;
@@ -280,27 +300,27 @@ module tb_tail_dfe;
         int n = lane + slot * Lanes + 1;
         // phi[k - n] is visible in clock c0 + k - n + 9
         source = start + k - n + 9;
-        scaled = (source >= start) ? feedback_at(source, start, p) * (64'sd1 <<< LanePreShift) : 0;
+        scaled = (source >= start) ?
+            feedback_at(source, start, p) * (64'sd1 <<< (LanePreShift + Guard)) : 0;
         rounded = (step == 0) ? scaled : rnd(scaled, step);
-        coef = longint'(dfe_at[clock][p][n]);
-        leaked = (leak == 0 || n < TailFirst) ? 0 : floor_div(coef, 64'sd1 <<< leak);
+        coef = dfe_held_at[clock][p][n];
+        leaked = (n < TailFirst) ? 0 : leak_of(coef, leak);
         total = coef + longint'(sign) * rounded - leaked;
-        dfe_coef[p][n] = int'(sat(total, CoefW));
+        next = total > CoefMax ? CoefMax : (total < CoefMin ? CoefMin : total);
+        dfe_coef[p][n] = next;
         lane_touched[p][n] = 1'b1;
 
         if (sign != 0 && scaled != 0) lane_slot_sign[slot][sign>0]++;
-        if (sign != 0 && step > 0 && scaled != 0 && is_tie(scaled, step)) lane_ties++;
+        if (next != coef && floor_div(next, 64'sd1 <<< Guard) == floor_div(coef, 64'sd1 <<< Guard))
+          lane_fine++;
         if (leaked != 0) tail_leaks++;
-        if (n < TailFirst && leak != 0 && floor_div(coef, 64'sd1 <<< leak) != 0) head_unleaked++;
+        if (leaked != 0 && coef < 0 && leaked != floor_div(coef, 64'sd1 <<< leak)) negative_leaks++;
+        if (n < TailFirst && leak_of(coef, leak) != 0) head_unleaked++;
         if (coef == CoefMax && total > CoefMax) at_max++;
         if (coef == CoefMin && total < CoefMin) at_min++;
       end
     end
   endtask
-
-  function automatic bit is_tie(longint value, int shift);
-    return (value & ((64'sd1 <<< shift) - 1)) == (64'sd1 <<< (shift - 1));
-  endfunction
 
   function automatic err_sign_t pick_sign();
     case ($urandom_range(
@@ -351,19 +371,29 @@ module tb_tail_dfe;
 
   // observation points against the lane model
   logic [NumPairs-1:0][Taps:1][CoefW-1:0] coef_seen;
+  logic [NumPairs-1:0][Taps:1][HeldW-1:0] held_seen;
 
   assign coef_seen = u_dut.coef;
+  assign held_seen = u_dut.held;
 
   task automatic check_coefficients(int clock);
     logic signed [CoefW-1:0] value;
+    logic signed [HeldW-1:0] held;
     for (int p = 0; p < NumPairs; p++) begin
       for (int n = 1; n <= Taps; n++) begin
         value = coef_seen[p][n];
-        if (int'(value) != dfe_at[clock][p][n]) begin
-          report_error(
-              $sformatf(
-              "clock %0d pair %0d f_%0d %0d expected %0d", clock, p, n, value, dfe_at[clock][p][n]
-              ));
+        held  = held_seen[p][n];
+        if (int'(value) != dfe_at[clock][p][n] || longint'(held) != dfe_held_at[clock][p][n]) begin
+          report_error($sformatf(
+                       "clock %0d pair %0d f_%0d %0d (held %0d) expected %0d (held %0d)",
+                       clock,
+                       p,
+                       n,
+                       value,
+                       held,
+                       dfe_at[clock][p][n],
+                       dfe_held_at[clock][p][n]
+                       ));
         end
       end
     end
@@ -396,6 +426,36 @@ module tb_tail_dfe;
     if (touched) preset_lane_meets++;
     if (coef_req.valid && coef_req.write && coef_req.cls == CoefDfe) preset_write_meets++;
     reset_coefficients();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Length presets
+  // ---------------------------------------------------------------------------
+
+  int loads_running;
+  int loads_stopped;
+  int load_write_meets;
+  int load_lane_meets;
+  int load_preset_meets;
+
+  // f_n = PresetDfe[V][b][n - 1] with the guard bits clear, over a write or lane update
+  task automatic drive_length_preset(int clock);
+    adapt_cmd.bin_load = '0;
+    adapt_cmd.bin      = '0;
+    for (int p = 0; p < NumPairs; p++) begin
+      adapt_cmd.bin[p] = BinW'($urandom_range(NumBins - 1));
+      if (rst_n && preset_draw(run ? 150 : 8)) begin
+        adapt_cmd.bin_load[p] = 1'b1;
+        if (active[clock]) loads_running++;
+        else loads_stopped++;
+        for (int n = 1; n <= Taps; n++) if (lane_touched[p][n]) load_lane_meets++;
+        if (coef_req.valid && coef_req.write && coef_req.cls == CoefDfe && coef_req.pair == PairIdxW'(p))
+          load_write_meets++;
+        for (int n = 1; n <= Taps; n++) begin
+          dfe_coef[p][n] = longint'(PresetDfe[VARIANT][int'(adapt_cmd.bin[p])][n-1]) <<< Guard;
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -446,7 +506,7 @@ module tb_tail_dfe;
       coef_req.tap   = CoefTapW'(pick_range(1, Taps));
       coef_req.wdata = ApbDataW'(pick_coef());
       if (lane_touched[coef_req.pair][int'(coef_req.tap)]) meets++;
-      dfe_coef[coef_req.pair][int'(coef_req.tap)] = int'($signed(coef_req.wdata));
+      dfe_coef[coef_req.pair][int'(coef_req.tap)] = longint'($signed(coef_req.wdata)) <<< Guard;
       writes++;
     end else if (choice < 22) begin
       coef_req.write = 1'b0;
@@ -493,7 +553,9 @@ module tb_tail_dfe;
               error[p]
           )) != e_model[clock][p] || longint'($signed(
               phi[p]
-          )) != phi_model[clock][p]) begin
+          )) != phi_model[clock][p] || longint'($signed(
+              error_target[p]
+          )) != target_model[clock][p]) begin
         report_error($sformatf(
                      "clock %0d pair %0d y %0d d %0d b %0d e %0d phi %0d expected %0d %0d %0d %0d %0d",
                      clock,
@@ -597,7 +659,10 @@ module tb_tail_dfe;
       adapt_off = (t % 4000 < 1000) ? 1 : 0;
 
       for (int p = 0; p < NumPairs; p++) begin
-        for (int i = 0; i <= Taps; i++) dfe_at[t][p][i] = dfe_coef[p][i];
+        for (int i = 0; i <= Taps; i++) begin
+          dfe_held_at[t][p][i] = dfe_coef[p][i];
+          dfe_at[t][p][i]      = int'(floor_div(dfe_coef[p][i], 64'sd1 <<< Guard));
+        end
       end
 
       compute_model(t);
@@ -649,8 +714,12 @@ module tb_tail_dfe;
       if (rst_n) drive_request(t);
       else coef_req = '0;
 
+      drive_length_preset(t);
       adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
-      if (adapt_cmd.preset) apply_preset(t);
+      if (adapt_cmd.preset) begin
+        if (adapt_cmd.bin_load != '0) load_preset_meets++;
+        apply_preset(t);
+      end
     end
 
     $display("tb_tail_dfe variant %0d: %0d clocks, %0d output checks (%0d while stopped)", VARIANT,
@@ -668,8 +737,12 @@ module tb_tail_dfe;
              lane_slot_sign[0][0], lane_slot_sign[0][1], lane_slot_sign[1][0],
              lane_slot_sign[1][1], lane_slot_sign[2][0], lane_slot_sign[2][1],
              lane_slot_sign[3][0], lane_slot_sign[3][1]);
-    $display("  lanes: ties %0d, tail leaks %0d, head without leak %0d, at +max %0d, at -max %0d",
-             lane_ties, tail_leaks, head_unleaked, at_max, at_min);
+    $display("  lanes: guard-bit steps %0d, tail leaks %0d (negative %0d), head without leak %0d",
+             lane_fine, tail_leaks, negative_leaks, head_unleaked);
+    $display("  lanes: at +max %0d, at -max %0d", at_max, at_min);
+    $display(
+        "  length presets: running %0d, stopped %0d, meeting a write %0d, a lane %0d, a preset %0d",
+        loads_running, loads_stopped, load_write_meets, load_lane_meets, load_preset_meets);
     $display("  frozen clocks %0d, APB meets lane %0d", frozen_clocks, meets);
     $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
              presets_running, presets_stopped, preset_write_meets, preset_lane_meets);
@@ -678,7 +751,12 @@ module tb_tail_dfe;
         report_error($sformatf("slot %0d never updated with both error signs", s));
       end
     end
-    if (reference_differs == 0 || zero_differs == 0 || lane_ties == 0 || tail_leaks == 0 ||
+    if (loads_running == 0 || loads_stopped == 0 || load_write_meets == 0 ||
+        load_lane_meets == 0 || load_preset_meets == 0) begin
+      report_error("a length preset case was never exercised");
+    end
+    if (reference_differs == 0 || zero_differs == 0 || lane_fine == 0 || tail_leaks == 0 ||
+        negative_leaks == 0 ||
         head_unleaked == 0 || at_max == 0 || at_min == 0 || frozen_clocks == 0 || meets == 0) begin
       report_error("a lane or feedback case was never exercised");
     end
