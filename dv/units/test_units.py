@@ -7,7 +7,7 @@ import pytest
 
 import jj_sim
 
-PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
+PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
 LANES = ["rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
 COEF_BANK = ["rtl/wrap/jj_coef_regs.sv"] + LANES
 

@@ -12,10 +12,11 @@ cover: depth 60
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS jj_pkg.sv jj_seq.sv jj_seq_formal.sv --top jj_seq_formal
+read_slang -D SYNTHESIS jj_pkg.sv jj_preset_pkg.sv jj_seq.sv jj_seq_formal.sv --top jj_seq_formal
 prep -top jj_seq_formal
 
 [files]
 ../../../rtl/pkg/jj_pkg.sv
+../../../rtl/pkg/jj_preset_pkg.sv
 ../../../rtl/seq/jj_seq.sv
 jj_seq_formal.sv

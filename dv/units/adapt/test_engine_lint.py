@@ -12,8 +12,8 @@ import pytest
 REPO = Path(__file__).resolve().parents[3]
 
 # the top does not instantiate these units yet, so make lint does not reach them
-SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/adapt/jj_adapt.sv",
-           "rtl/map/jj_ref_gen.sv", "dv/units/adapt/jj_engine_lint.sv"]
+SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv",
+           "rtl/adapt/jj_adapt.sv", "rtl/map/jj_ref_gen.sv", "dv/units/adapt/jj_engine_lint.sv"]
 TOP = "jj_engine_lint"
 
 

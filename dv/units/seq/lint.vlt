@@ -6,6 +6,7 @@
 `verilator_config
 // The shared packages carry constants and helpers that no single unit uses in full.
 lint_off -rule UNUSEDPARAM -file "*/jj_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/jj_preset_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/jj_trellis_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/jj_trellis_pkg.sv"
 lint_off -rule WIDTHEXPAND -file "*/jj_trellis_pkg.sv"

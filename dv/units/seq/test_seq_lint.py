@@ -12,8 +12,8 @@ import pytest
 REPO = Path(__file__).resolve().parents[3]
 
 # make lint reaches these units only once the whole top elaborates
-SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/mon/jj_err_est.sv",
-           "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"]
+SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv",
+           "rtl/mon/jj_err_est.sv", "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"]
 TOP = "jj_seq_lint"
 
 
