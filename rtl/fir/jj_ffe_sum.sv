@@ -38,8 +38,7 @@ module jj_ffe_sum
   localparam int GainReset = 8192;
   localparam int TimingTaps = 2;
 
-  // length preset tables, gain code scale in units of 2^-15
-  localparam int PresetScaleFrac = 15;
+  // length preset of the gain, code scale in units of 2^-PresetScaleFrac
   localparam int PresetProductW = $bits(PresetGain[0][0]) + $bits(PresetCodeScale[0]) + 1;
   localparam logic [GainW-1:0] GainMax = '1;
 
