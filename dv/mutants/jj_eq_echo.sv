@@ -24,7 +24,6 @@ module jj_eq_echo
     input  logic      [         SlotW-1:0]           slot,
     input  err_sign_t                                err_sign,
     input  logic      [         StepW-1:0]           step,
-    input  logic      [         LeakW-1:0]           leak,
     input  logic      [ CFG.echo_taps-1:0][SymW-1:0] regressor,
     input  logic      [ CFG.echo_taps-2:0][SymW-1:0] line,
     output logic      [     CFG.rep_w-1:0]           replica
@@ -62,7 +61,6 @@ module jj_eq_echo
       .slot       (slot),
       .err_sign   (err_sign),
       .step       (step),
-      .leak       (leak),
       .regressor  (regressor),
       .line       (line),
       .replica    (replica)

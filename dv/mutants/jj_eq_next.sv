@@ -27,7 +27,6 @@ module jj_eq_next
     input  logic      [                SlotW-1:0]                              slot,
     input  err_sign_t                                                          err_sign,
     input  logic      [                StepW-1:0]                              step,
-    input  logic      [                LeakW-1:0]                              leak,
     input  logic      [       CFG.next_paths-1:0][CFG.next_taps-1:0][SymW-1:0] regressor,
     input  logic      [       CFG.next_paths-1:0][CFG.next_taps-2:0][SymW-1:0] line,
     output logic      [            CFG.rep_w-1:0]                              replica
@@ -68,7 +67,6 @@ module jj_eq_next
       .slot       (slot),
       .err_sign   (err_sign),
       .step       (step),
-      .leak       (leak),
       .regressor  (regressor),
       .line       (line),
       .replica    (replica)
