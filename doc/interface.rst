@@ -542,7 +542,7 @@ hold of the monitor (section 13.2) is 0, and, in reference mode, the reference i
 bits, the freeze bits, the hold, the mode, the lock flag, the schedule stage and the leak fields that
 build the command of clock c are those held in clock c - 1. Commands are active from clock c0.
 Commands of clocks c0 to c0 + 9 carry the error and target of negative sample indices, which are zero,
-so only the leak acts in them. While the path is stopped no command is active, whatever was held in the
+so only the leak of the FFE and the tail taps acts in them and the gain holds. While the path is stopped no command is active, whatever was held in the
 clock before.
 
 **Update.** An enabled lane replaces the held value C by
