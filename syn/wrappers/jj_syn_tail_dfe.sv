@@ -24,6 +24,7 @@ module jj_syn_tail_dfe
     output logic       [NumPairs-1:0][        SymW-1:0]                     tentative,
     output logic       [NumPairs-1:0][        SymW-1:0]                     feedback,
     output logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     error,
+    output logic       [NumPairs-1:0][        SymW-1:0]                     error_target,
     output logic       [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] dec_post
 );
 

@@ -80,14 +80,21 @@ The features below are built and covered by the tests of `make test`.
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
 - Adaptation engine for time-shared sign-error LMS on the one error point at the tail DFE slicer
-  input, with an error age of 10 clocks. It has zero, reference and decision error modes, a class enable,
-  freeze and leak shift for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), and a
+  input, with an error age of 10 clocks. It has zero, reference and decision error modes, a class enable
+  and freeze for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), a leak shift for
+  the FFE and the slicer gain, a tail DFE leak tied to the DFE step shift by a programmed offset, and a
   step schedule of three training stages and a data-mode step. Every coefficient is refreshed every 4
   periods in training and every 16 in data mode.
-- Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units. Their
-  arithmetic saturates. An APB write to a coefficient wins over a lane update of the same coefficient in
-  the same clock. The FFE cursor never adapts. Taps 0 and 1 of the timing pair can be held. The decoder
-  postcursors adapt without leakage.
+- Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units, all
+  built from one lane module. The FFE, slicer gain and tail DFE coefficients hold 15, 6 and 9 guard bits
+  below the bits their filters use, so every step shift and the leak of a small tap move them. The leak
+  rounds towards zero on both signs. The lane arithmetic saturates on the full-precision value. The
+  slicer gain adapts on the sign of the target symbol and holds on a zero target. The cancellers and the
+  decoder postcursors never leak. An APB write to a coefficient wins over a lane update of the same
+  coefficient in the same clock and clears its guard bits. The FFE cursor never adapts. Taps 0 and 1 of
+  the timing pair can be held.
+- Length preset: one request per pair loads the 16 DFE postcursors and the slicer gain from the
+  generated cable-length table `rtl/pkg/jj_preset_pkg.sv`, with the gain scaled to the pair's gain code.
 - Reference generator that locks to the far end's training sequence from the tentative decisions. It
   detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
   of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
@@ -201,8 +208,11 @@ but a release needs none.
 | Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
-| Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
-| Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
+| Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0). The default tables do not use it. The FFE, gain and DFE steps are exact at every shift. |
+| Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. |
+| Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
+| Tail leak offset | The default offset of 1 in `LEAK.dfe_offset` is provisional. The floating-point study of the adaptive loop sets it and decides whether the offset also follows the error level. |
+| Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
 | Coverage target (`make coverage`) | Not built yet. |
