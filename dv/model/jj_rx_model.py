@@ -7,7 +7,7 @@
 
 Adaptation study::
 
-    result = adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None)
+    result = adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None)
 
 adc [n, 4] and tx [n, 4] are the ADC samples and local transmit symbols of
 clocks c0 .. c0 + n - 1 (tx all zero for a far-end-only channel). registers
@@ -20,11 +20,14 @@ and tap field w[7:0] of the word index, unmapped entries zero) or as a dict by
 class name as from reset_coefficients(). It defaults to the reset values.
 master is the synchronized master_select. writes maps a clock to APB
 coefficient writes stored in it, [(class name, pair, index, value)].
+Coefficients and writes carry the used bits, as the APB port does. full,
+when given, holds the full-precision start values by class name, guard bits
+included, and replaces coefficients.
 
-The result holds "window" (final coefficients, [5, 4, 256]), "coefficients"
-(the same by class name), "e" and "d" (slicer error e_p[k] and slicer input
+The result holds "window" (final used bits, [5, 4, 256]), "coefficients"
+(the same by class name), "full" (final full-precision values), "e" and "d" (slicer error e_p[k] and slicer input
 d_p[k] per sample, [n, 4], 2^-7 symbol), "lock" and "stage" per clock,
-"checksums" per clock [n, 5] and "words" (every word of the path).
+"checksums" of the full-precision values per clock [n, 5] and "words" (every word of the path).
 The last ten samples see the coefficients held from clock c0 + n on.
 slicer_mse(e, start, stop) gives the MSE per pair in symbol units. The
 decoder is not run, so simulate() with the final coefficients gives the
@@ -199,7 +202,7 @@ SHADOW = {
     REG_STEP_NEXT:  (0x0000_FFFF, 0x0000_ECA8),
     REG_STEP_DFE:   (0x0000_FFFF, 0x0000_A975),
     REG_STEP_DC:    (0x0000_FFFF, 0x0000_0000),
-    REG_LEAK:       (0x000F_FFFF, 0x0001_0000),
+    REG_LEAK:       (0x000F_00FF, 0x0001_0000),
     REG_TIMING_CFG:   (0xFFFF_FFFF, 0x1010_2759),
     REG_SEQ_CFG:      (0x01FF_FFFF, 0x0010_443A),
     REG_SEQ_TIMEOUT0: (0xFFFF_FFFF, 0x1080_FF20),
@@ -322,7 +325,8 @@ def decode_config(registers):
         "step_t2":      (step_time >> 16) & 0xFFFF,
         "steps":        {name: [(registers[offset] >> (4 * stage)) & 0xF for stage in range(4)]
                          for name, offset in STEP_REGISTERS.items()},
-        "leak":         {name: (leak >> (4 * index)) & 0xF for index, name in enumerate(CLASSES)},
+        "leak":         {"ffe": leak & 0xF, "gain": (leak >> 4) & 0xF, "echo": 0, "next": 0,
+                         "dfe": (leak >> 16) & 0xF},
         "monitor":      monitor_model.monitor_fields(_scalar_words(registers)),
     })
     return config
@@ -885,7 +889,7 @@ FREEZE_BIT = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4, "dc": 5}
 ENABLE_BIT = {name: index for index, name in enumerate(CLASSES)}
 
 # regressor shift P and direction of each class
-REGRESSOR_SHIFT = {"ffe": 0, "gain": 0, "echo": 14, "next": 14, "dfe": 10}
+REGRESSOR_SHIFT = {"ffe": 0, "gain": 10, "echo": 14, "next": 14, "dfe": 10}
 DIRECTION       = {"ffe": -1, "gain": -1, "echo": 1, "next": 1, "dfe": 1}
 COEF_RANGE = {
     "ffe":  (-(1 << (FFE_COEF_W - 1)), (1 << (FFE_COEF_W - 1)) - 1),
@@ -894,6 +898,14 @@ COEF_RANGE = {
     "next": (-(1 << (CAN_COEF_W - 1)), (1 << (CAN_COEF_W - 1)) - 1),
     "dfe":  (-(1 << (DFE_COEF_W - 1)), (1 << (DFE_COEF_W - 1)) - 1),
 }
+
+# guard bits below the used bits of each class
+GUARD_BITS = {"ffe": 15, "gain": 6, "echo": 0, "next": 0, "dfe": 9}
+LEAK_MAX   = 15
+
+# range of the full-precision value, guard bits included
+FULL_RANGE = {name: (low << GUARD_BITS[name], ((high + 1) << GUARD_BITS[name]) - 1)
+              for name, (low, high) in COEF_RANGE.items()}
 
 # reference generator
 REF_BITS       = 33
@@ -918,30 +930,45 @@ def lane_constants(names, steps, leaks):
     """Per-lane constants of the update for arrays of class names, step shifts S and leak shifts Lk."""
     steps = np.asarray(steps, dtype=np.int64)
     leaks = np.asarray(leaks, dtype=np.int64)
+    gated = np.array([name == "gain" for name in names], dtype=bool)
     return {
-        "scale":     np.array([1 << REGRESSOR_SHIFT[name] for name in names], dtype=np.int64),
+        "scale":     np.array([1 << (REGRESSOR_SHIFT[name] + GUARD_BITS[name]) for name in names], dtype=np.int64),
         "direction": np.array([DIRECTION[name] for name in names], dtype=np.int64),
         "half":      np.where(steps > 0, np.left_shift(1, np.maximum(steps - 1, 0)), 0),
         "shift":     steps,
         "leak":      leaks,
         "drain":     (leaks > 0).astype(np.int64),
         "leaky":     bool(np.any(leaks > 0)),
-        "low":       np.array([COEF_RANGE[name][0] for name in names], dtype=np.int64),
-        "high":      np.array([COEF_RANGE[name][1] for name in names], dtype=np.int64),
+        "gated":     gated,
+        "gating":    bool(np.any(gated)),
+        "low":       np.array([FULL_RANGE[name][0] for name in names], dtype=np.int64),
+        "high":      np.array([FULL_RANGE[name][1] for name in names], dtype=np.int64),
     }
 
 
 def apply_lanes(coef, sign, regressor, lanes):
-    """c' = sat(c + dir * sgn(e) * rnd_S(reg * 2^P) - lk(c)), with rnd_0(v) = v and no leak for Lk = 0."""
+    """C' = sat(C + dir * sgn(e) * rnd_S(reg * 2^(P + G)) - lk(C)) on full-precision values.
+
+    lk(C) = sgn(C) * floor(abs(C) / 2^Lk), 0 for Lk = 0. A gain lane whose
+    regressor (the target sign) is 0 keeps its value, leak included.
+    """
     change = (regressor * lanes["scale"] + lanes["half"]) >> lanes["shift"]
     new = coef + (sign * lanes["direction"]) * change
     if lanes["leaky"]:
-        new = new - (coef >> lanes["leak"]) * lanes["drain"]
-    return _clip(new, lanes["low"], lanes["high"])
+        new = new - np.sign(coef) * (np.abs(coef) >> lanes["leak"]) * lanes["drain"]
+    new = _clip(new, lanes["low"], lanes["high"])
+    if lanes["gating"]:
+        new = np.where(lanes["gated"] & (regressor == 0), coef, new)
+    return new
+
+
+def tail_leak(step, offset):
+    """Leak shift of the tail taps for the DFE step shift S and LEAK.dfe_offset O."""
+    return min(int(step) + int(offset), LEAK_MAX) if offset else 0
 
 
 def lane_update(name, coef, sign, regressor, step, leak):
-    """apply_lanes() for one class over arrays of equal shape."""
+    """apply_lanes() for one class over arrays of equal shape, full-precision values, leak shift Lk."""
     coef = np.asarray(coef, dtype=np.int64)
     size = coef.size
     lanes = lane_constants([name] * size, np.full(size, step), np.full(size, leak))
@@ -1124,9 +1151,26 @@ def coefficient_bank(coefficients, variant):
     return bank, views, starts
 
 
-# regressor source columns per sample row: x, v, t and phi of the four pairs
-SOURCE_X, SOURCE_V, SOURCE_T, SOURCE_PHI = 0, 4, 8, 12
-SOURCE_COLUMNS = 16
+def full_coefficients(coefficients):
+    """Used values by class name as full-precision values with the guard bits cleared."""
+    return {name: np.asarray(value, dtype=np.int64) << GUARD_BITS[name] for name, value in coefficients.items()}
+
+
+def used_coefficients(full):
+    """The bits the filters multiply with, from full-precision values by class name."""
+    return {name: np.asarray(value, dtype=np.int64) >> GUARD_BITS[name] for name, value in full.items()}
+
+
+def guard_bank(variant):
+    """Guard bits of every position of coefficient_bank()."""
+    shifts = {name: np.full(np.shape(value), GUARD_BITS[name], dtype=np.int64)
+              for name, value in reset_coefficients(variant).items()}
+    return coefficient_bank(shifts, variant)[0]
+
+
+# regressor source columns per sample row: x, v, t, phi and sgn(tau) of the four pairs
+SOURCE_X, SOURCE_V, SOURCE_T, SOURCE_PHI, SOURCE_TAU = 0, 4, 8, 12, 16
+SOURCE_COLUMNS = 20
 
 
 def lane_table(variant, align, starts):
@@ -1141,7 +1185,7 @@ def lane_table(variant, align, starts):
     for pair in range(NUM_PAIRS):
         for tap in range(FFE_TAPS):
             add("ffe", pair * FFE_TAPS + tap, pair, FFE_TAPS // SLOTS, tap, FFE_CURSOR - tap, SOURCE_X + pair)
-        entries.append((CLASS_ORDER["gain"], starts["gain"] + pair, pair, 0, SOURCE_V + pair, 0))
+        entries.append((CLASS_ORDER["gain"], starts["gain"] + pair, pair, 0, SOURCE_TAU + pair, 0))
         for tap in range(taps):
             add("echo", pair * taps + tap, pair, taps // SLOTS, tap, ECHO_LEAD - align - tap, SOURCE_T + pair)
         for path in range(NEXT_PATHS):
@@ -1165,14 +1209,17 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
     if hold is not None:
         chosen &= ~(ffe & (table["pair"] == hold) & (table["tap"] < FFE_CURSOR))
     names = [CLASSES[value] for value in klass[chosen]]
-    tail = np.array([name != "dfe" or tap + 1 >= first for name, tap in zip(names, table["tap"][chosen])])
+    shifts = {"ffe": leaks["ffe"], "gain": leaks["gain"], "echo": 0, "next": 0,
+              "dfe": tail_leak(steps["dfe"][stage], leaks["dfe"])}
+    tail = np.array([name != "dfe" or tap + 1 >= first for name, tap in zip(names, table["tap"][chosen])],
+                    dtype=bool)
     plan = lane_constants(names, [steps[name][stage] for name in names],
-                          np.where(tail, [leaks[name] for name in names], 0))
+                          np.where(tail, [shifts[name] for name in names], 0))
     plan.update({"flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen]})
     return plan
 
 
-def engine(adc, tx, config, controls, coefficients, variant, writes, master):
+def engine(adc, tx, config, controls, coefficients, variant, writes, master, full=None):
     """Front end, cancellers, FFE, tail DFE, reference and adaptation, one clock at a time.
 
     Clock c (from c0) presents sample c at the input, forms the replicas of
@@ -1192,7 +1239,12 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
     pad = 256
     rows = pad + total + DFE_TAPS + 4
 
-    bank, coef, starts = coefficient_bank(coefficients, variant)
+    # The bank holds the full-precision values, which the lanes update and the
+    # checksums cover. The filters read the used bits from a second bank.
+    start = full_coefficients(coefficients) if full is None else full
+    bank, full_views, starts = coefficient_bank(start, variant)
+    guard = guard_bank(variant)
+    used_bank, coef, _ = coefficient_bank(used_coefficients(start), variant)
     weights = checksum_weights(variant)
     weight_bank, _, _ = coefficient_bank(weights, variant)
     class_starts = [starts[name] for name in CHECKSUM_ORDER]
@@ -1210,6 +1262,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
              for name in ("s", "r_echo", "r_next", "z", "y", "d", "b", "e", "r", "dc")}
     words["v"] = source[:, SOURCE_V:SOURCE_V + NUM_PAIRS]
     words["phi"] = source[:, SOURCE_PHI:SOURCE_PHI + NUM_PAIRS]
+    words["tau_sign"] = source[:, SOURCE_TAU:SOURCE_TAU + NUM_PAIRS]
     tail_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
     head_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
     sums = np.zeros((n, len(CHECKSUM_ORDER)), dtype=np.int64)
@@ -1248,7 +1301,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
         for name, pair, index, value in items:
             place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
             flat = starts[name] + int(np.ravel_multi_index(place, coef[name].shape))
-            write_plan.setdefault(int(clock), []).append((flat, int(value)))
+            write_plan.setdefault(int(clock), []).append((flat, int(value) << GUARD_BITS[name]))
 
     dc_low, dc_high = -(1 << (DC_W - 1)), (1 << (DC_W - 1)) - 1
     eq_low, eq_high = -(1 << (EQ_W - 1)), (1 << (EQ_W - 1)) - 1
@@ -1261,6 +1314,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
     zero_sign = np.zeros(NUM_PAIRS, dtype=np.int64)
     ws, wv, wre, wrn, wz = words["s"], words["v"], words["r_echo"], words["r_next"], words["z"]
     wy, wd, wb, we, wphi, wr, wdc = (words[name] for name in ("y", "d", "b", "e", "phi", "r", "dc"))
+    wtau = words["tau_sign"]
     ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in CLASSES)
 
     for clock in range(total):
@@ -1330,7 +1384,11 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
             use_reference = locked and mode == MODE_REFERENCE
             target = wr[row] if use_reference else b_word
             wphi[row] = target
-            we[row] = d_word if mode == MODE_ZERO else sat(d_word - EQ_ONE * target, EQ_W)
+            if mode == MODE_ZERO:
+                we[row] = d_word
+            else:
+                we[row] = sat(d_word - EQ_ONE * target, EQ_W)
+                wtau[row] = np.sign(target)
             wy[row] = y_word
             wd[row] = d_word
             wb[row] = b_word
@@ -1381,6 +1439,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
             changed = True
         if changed:
             running = np.add.reduceat(weight_bank * bank, class_starts)
+            np.right_shift(bank, guard, out=used_bank)
 
     result = {name: value[pad:pad + n].copy() for name, value in words.items()}
     result["x"] = x[pad:pad + n].copy()
@@ -1391,6 +1450,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master):
     result["monitor"] = {name: values[:n].copy() for name, values in watch_events.items()}
     result["stage"] = np.array(stage_list[1:n + 1], dtype=np.int64)
     result["coefficients"] = {name: coef[name].copy() for name in CLASSES}
+    result["full"] = {name: full_views[name].copy() for name in CLASSES}
     return result
 
 
@@ -1445,7 +1505,7 @@ def merge_inputs(config, coefficients, variant):
 
 
 def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=False, writes=None, master=1,
-             use_engine=None):
+             use_engine=None, full=None):
     """Run the path from c0 on adc [n, 4] and tx [n, 4].
 
     The CTRL, ADAPT_CTRL and FREEZE fields of config may be arrays over clocks
@@ -1453,7 +1513,9 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     The other fields must stay constant. writes maps a clock to the APB
     coefficient writes stored in it, as (class name, pair, index, value).
     master is the synchronized master_select, which picks the far end's
-    polynomial for the reference generator.
+    polynomial for the reference generator. coefficients holds the used bits
+    of every coefficient, and full, when given, the full-precision start
+    values with their guard bits, which then take the place of coefficients.
 
     The clock-by-clock engine runs whenever a coefficient can change or
     reference mode is used, otherwise the faster fixed-coefficient path runs
@@ -1464,7 +1526,11 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     ([n, 8] in IRQ_STATUS bit order) and irq are indexed by clock c0 + k, as
     in trace.txt. config["irq_mask"] is IRQ_MASK, and IRQ_STATUS starts at 0.
     """
+    if full is not None:
+        coefficients = used_coefficients(full)
     config, coefficients = merge_inputs(config, coefficients, variant)
+    if full is None:
+        full = full_coefficients(coefficients)
     adc = np.asarray(adc, dtype=np.int64)
     tx = np.asarray(tx, dtype=np.int64)
     n = adc.shape[0]
@@ -1479,8 +1545,9 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     latency = decoder.lat_total(variant)
     post_count = decoder.variant_figures(variant)["post"]
     if use_engine:
-        words = engine(adc, tx, config, controls, coefficients, variant, writes, master)
+        words = engine(adc, tx, config, controls, coefficients, variant, writes, master, full)
         final = words.pop("coefficients")
+        final_full = words.pop("full")
         fd_clock = words.pop("fd_clock")
         clocks = np.minimum(np.arange(n) + DECODER_FD_LAG, fd_clock.shape[0] - 1)
         phys = [int(value) for value in config["map_phys"]]
@@ -1495,7 +1562,8 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         words["r_next"] = r_next
         words["phi"] = words["b"]
         final = {name: value.copy() for name, value in coefficients.items()}
-        words["checksums"] = np.tile(checksums(coefficients, variant), (n, 1))
+        final_full = {name: np.asarray(value, dtype=np.int64).copy() for name, value in full.items()}
+        words["checksums"] = np.tile(checksums(final_full, variant), (n, 1))
         y_log, post = pair_map(words["y"], coefficients["dfe"], config, variant)
         words.update(watch_fixed_path(words, controls, config, n + DFE_LEVEL_LAG))
     hold = words.pop("hold")
@@ -1546,7 +1614,7 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         "ovl_flags": gains["ovl_flags"], "ovl_events": gains["ovl_events"],
         "rx": rx, "valid": valid, "path_break": path_break, "path_breaks": path_breaks,
         "pga": pga, "phase": path_phase_codes(n, phase_initial, config, words, master, hold[:n]),
-        "latency": latency, "coefficients": final, "engine": use_engine,
+        "latency": latency, "coefficients": final, "full": final_full, "engine": use_engine,
         "hold": hold[:n], "tent": tent, "prop_count": prop_count, "events": events, "irq": irq,
         "irq_status": irq_status, "monitor": {name: values[:n] for name, values in watch.items()},
     })
@@ -1612,7 +1680,7 @@ def study_config(registers, n):
     return decode_config(words)
 
 
-def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None):
+def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None):
     """Adapt the coefficients with the bit-exact path (see the module docstring)."""
     adc = np.asarray(adc, dtype=np.int64)
     tx = np.asarray(tx, dtype=np.int64)
@@ -1626,13 +1694,16 @@ def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, 
         initial = coefficients
     else:
         initial = coefficients_from_window(coefficients, variant)
+    if full is not None:
+        initial = used_coefficients(full)
     config, initial = merge_inputs(config, initial, variant)
     controls = clock_controls(config, n)
-    words = engine(adc, tx, config, controls, initial, variant, writes or {}, master)
+    words = engine(adc, tx, config, controls, initial, variant, writes or {}, master, full)
     final = words["coefficients"]
     return {
         "window": window_from_coefficients(final, variant),
         "coefficients": final,
+        "full": words["full"],
         "e": words["e"],
         "d": words["d"],
         "lock": words["lock"],

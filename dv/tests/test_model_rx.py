@@ -757,7 +757,7 @@ def test_register_fields(tmp_path):
         "W 0x0060 0x00000123",
         "W 0x0064 0xFFF54321",
         "R 0x0044 0x00005155",
-        "R 0x0064 0x00054321",
+        "R 0x0064 0x00050021",
         "R 0x0024 0x000006C9",
         "R 0x0030 0x8B150C1F",
         "R 0x0018 0x00000001",
@@ -786,7 +786,7 @@ def test_register_fields(tmp_path):
         "step_t1": 0x5678, "step_t2": 0x1234,
         "steps": {"ffe": [1, 2, 3, 4], "gain": [0xF, 0xE, 0xD, 0xC], "echo": [0, 0, 0, 0], "next": [9, 0, 0, 7],
                   "dfe": [5, 6, 7, 8], "dc": [3, 2, 1, 0]},
-        "leak": {"ffe": 1, "gain": 2, "echo": 3, "next": 4, "dfe": 5},
+        "leak": {"ffe": 1, "gain": 2, "echo": 0, "next": 0, "dfe": 5},
         "monitor": {"imp_level": 0x25, "imp_count": 0x3F, "imp_length": 0x40, "prop_run": 7, "imp_en": 1,
                     "mse_alarm": 0x1234, "mse_win_log2": 10, "retrain_windows": 4, "thresh_retrain": 4096,
                     "thresh_signal": 1638},
@@ -1043,13 +1043,24 @@ def field(word, shift, bits):
     return (int(word) >> shift) & ((1 << bits) - 1)
 
 
-def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=None):
+# guard bits G and the range of the held value C of each class
+HELD = {"ffe": (15, -2 ** 30, 2 ** 30 - 1), "gain": (6, 0, 2 ** 22 - 1), "echo": (0, -2 ** 17, 2 ** 17 - 1),
+        "next": (0, -2 ** 17, 2 ** 17 - 1), "dfe": (9, -2 ** 22, 2 ** 22 - 1)}
+
+
+def used(value, name):
+    return value // 2 ** HELD[name][0]
+
+
+def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=None, held=None):
     """Whole path with adaptation, one clock and one coefficient at a time.
 
     words holds the CTRL, ADAPT_CTRL and FREEZE words of clocks -1 .. n-1
-    (index c + 1), regs the fixed register words. Coefficients are kept as a
-    full copy per clock, and every product reads the copy of the clock named
-    for it. hold gives the impulse hold of clocks 0 .. n-1 (none when None).
+    (index c + 1), regs the fixed register words. Coefficients are kept as
+    held values C, a full copy per clock, and every product reads floor(C / 2^G)
+    of the copy of the clock named for it. coefficients and writes carry used
+    values, and held, when given, the held start values instead. hold gives
+    the impulse hold of clocks 0 .. n-1 (none when None).
     """
     n = len(adc)
     taps = 128 if variant == "edge" else 192
@@ -1063,10 +1074,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     steps = {name: [field(regs[offset], 4 * stage, 4) for stage in range(4)]
              for name, offset in (("ffe", 0x4C), ("gain", 0x50), ("echo", 0x54), ("next", 0x58), ("dfe", 0x5C),
                                   ("dc", 0x60))}
-    leak = {name: field(regs[0x064], 4 * index, 4) for index, name in enumerate(("ffe", "gain", "echo", "next",
-                                                                                  "dfe"))}
-    ranges = {"ffe": (-2 ** 15, 2 ** 15 - 1), "gain": (0, 2 ** 16 - 1), "echo": (-2 ** 17, 2 ** 17 - 1),
-              "next": (-2 ** 17, 2 ** 17 - 1), "dfe": (-2 ** 13, 2 ** 13 - 1)}
+    leak_ffe, leak_gain, offset = field(regs[0x064], 0, 4), field(regs[0x064], 4, 4), field(regs[0x064], 16, 4)
     ctrl, adapt, freeze = words
 
     # dwell count and stage of every clock, index c + 1
@@ -1086,18 +1094,27 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     def tsym(k, p):
         return int(tx[k][p]) if 0 <= k < n else 0
 
-    state = {name: np.array(value, dtype=np.int64).tolist() for name, value in coefficients.items()}
+    if held is None:
+        held = {name: np.array(value, dtype=np.int64) * 2 ** HELD[name][0] for name, value in coefficients.items()}
+    state = {name: np.array(value, dtype=np.int64).tolist() for name, value in held.items()}
     history = []
     out = {name: [[0] * 4 for _ in range(n)] for name in ("x", "s", "v", "z", "y", "d", "b", "e", "r", "phi",
-                                                          "r_echo", "r_next")}
+                                                          "r_echo", "r_next", "tau")}
     sums, locks = [], []
     clamped = [0]
+    counts = {"gain_skips": 0, "tail_drains": 0}
     dc = [0] * 4
     x_done = 0
     gen = DirectGenerator(master)
 
-    def held(clock):
+    def copy_of(clock):
         return history[max(clock, 0)]
+
+    def tap(clock, name, p, *index):
+        value = copy_of(clock)[name][p]
+        for item in index:
+            value = value[item]
+        return used(value, name)
 
     def x_of(j, p):
         return out["x"][j][p] if 0 <= j < x_done else 0
@@ -1135,17 +1152,14 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
             level = 2 if field(ctrl[c + 1], 1, 1) else 1
             mode = field(adapt[c + 1], 0, 2)
             for p in range(4):
-                ffe = held(k + 4)["ffe"][p]
-                s_word = sat(rnd(sum(ffe[i] * x_of(k + 2 - i, p) for i in range(16)), 9), 16)
-                echo = held(k + 2)["echo"][p]
-                near = held(k + 2)["next"][p]
-                r_echo = sat(rnd(sum(echo[j] * tsym(k + 2 - align - j, p) for j in range(taps)), 4), 20)
-                r_next = sat(rnd(sum(near[q][j] * tsym(k + 2 - align - j, (p + 1 + q) % 4)
+                s_word = sat(rnd(sum(tap(k + 4, "ffe", p, i) * x_of(k + 2 - i, p) for i in range(16)), 9), 16)
+                r_echo = sat(rnd(sum(tap(k + 2, "echo", p, j) * tsym(k + 2 - align - j, p) for j in range(taps)), 4), 20)
+                r_next = sat(rnd(sum(tap(k + 2, "next", p, q, j) * tsym(k + 2 - align - j, (p + 1 + q) % 4)
                                      for q in range(3) for j in range(64)), 4), 20)
                 v = s_word - r_echo - r_next
-                z = sat(rnd(v * held(k + 6)["gain"][p], 16), 12)
-                tail = sum(held(k - i + 9)["dfe"][p][i] * out["phi"][k - i][p] for i in range(first, 17) if k >= i)
-                head = sum(held(k - i + 9)["dfe"][p][i] * out["phi"][k - i][p] for i in range(1, first) if k >= i)
+                z = sat(rnd(v * tap(k + 6, "gain", p), 16), 12)
+                tail = sum(tap(k - i + 9, "dfe", p, i) * out["phi"][k - i][p] for i in range(first, 17) if k >= i)
+                head = sum(tap(k - i + 9, "dfe", p, i) * out["phi"][k - i][p] for i in range(1, first) if k >= i)
                 y = sat(z - rnd(tail, 4), 12)
                 d = sat(rnd(16 * y - head, 4), 12)
                 b = max(-level, min(level, (d + 64) // 128))
@@ -1158,7 +1172,8 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 phi = r if reference_on else b
                 tau = 0 if mode == 0 else (r if reference_on else b)
                 for name, value in (("s", s_word), ("v", v), ("z", z), ("y", y), ("d", d), ("b", b), ("r", r),
-                                    ("phi", phi), ("e", sat(d - 128 * tau, 12)), ("r_echo", r_echo), ("r_next", r_next)):
+                                    ("phi", phi), ("e", sat(d - 128 * tau, 12)), ("r_echo", r_echo), ("r_next", r_next),
+                                    ("tau", tau)):
                     out[name][k][p] = value
 
         # reference observation
@@ -1182,15 +1197,16 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 if not (enables >> index) & 1 or field(freeze[before], freeze_bit, 1):
                     continue
                 step = steps[name][stage[before]]
-                low, high = ranges[name]
+                guard, low, high = HELD[name]
+                tail_shift = min(step + offset, 15) if offset else 0
                 for p in range(4):
                     error = sign(out["e"][k][p]) if k >= 0 else 0
 
-                    def lane(value, regressor, shift, direction, leaky=True):
-                        moved = regressor * 2 ** shift
+                    def lane(value, regressor, shift, direction, leak):
+                        moved = regressor * 2 ** (shift + guard)
                         if step:
                             moved = (moved + 2 ** (step - 1)) // 2 ** step
-                        drain = value // 2 ** leak[name] if leak[name] and leaky else 0
+                        drain = sign(value) * (abs(value) // 2 ** leak) if leak else 0
                         unclamped = value + direction * error * moved - drain
                         clamped[0] += not low <= unclamped <= high
                         return max(low, min(high, unclamped))
@@ -1200,23 +1216,30 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                             held_tap = i == 2 or (field(adapt[before], 12, 1) and p == field(adapt[before], 13, 2)
                                                   and i < 2)
                             if not held_tap:
-                                new["ffe"][p][i] = lane(state["ffe"][p][i], x_of(k + 2 - i, p), 0, -1)
+                                new["ffe"][p][i] = lane(state["ffe"][p][i], x_of(k + 2 - i, p), 0, -1, leak_ffe)
                     elif name == "gain" and slot == 0:
-                        new["gain"][p] = lane(state["gain"][p], out["v"][k][p] if k >= 0 else 0, 0, -1)
+                        target = sign(out["tau"][k][p]) if k >= 0 else 0
+                        if target:
+                            new["gain"][p] = lane(state["gain"][p], target, 10, -1, leak_gain)
+                        else:
+                            counts["gain_skips"] += 1
                     elif name == "echo":
                         for t in range(slot * taps // 4, (slot + 1) * taps // 4):
-                            new["echo"][p][t] = lane(state["echo"][p][t], tsym(k + 2 - align - t, p), 14, 1)
+                            new["echo"][p][t] = lane(state["echo"][p][t], tsym(k + 2 - align - t, p), 14, 1, 0)
                     elif name == "next":
                         for q in range(3):
                             for t in range(16 * slot, 16 * slot + 16):
                                 new["next"][p][q][t] = lane(state["next"][p][q][t],
-                                                            tsym(k + 2 - align - t, (p + 1 + q) % 4), 14, 1)
+                                                            tsym(k + 2 - align - t, (p + 1 + q) % 4), 14, 1, 0)
                     elif name == "dfe":
                         for post in range(4 * slot + 1, 4 * slot + 5):
                             phi = out["phi"][k - post][p] if k - post >= 0 else 0
-                            new["dfe"][p][post] = lane(state["dfe"][p][post], phi, 10, 1, leaky=post >= first)
+                            shift = tail_shift if post >= first else 0
+                            new["dfe"][p][post] = lane(state["dfe"][p][post], phi, 10, 1, shift)
+                            counts["tail_drains"] += bool(shift and abs(state["dfe"][p][post]) >= 2 ** shift)
 
         for name, p, index, value in writes.get(c, ()):
+            value *= 2 ** HELD[name][0]
             if name == "gain":
                 new["gain"][p] = value
             elif name == "next":
@@ -1230,6 +1253,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     result["lock"] = np.array(locks)
     result["final"] = state
     result["clamped"] = clamped[0]
+    result.update(counts)
     return result
 
 
@@ -1260,7 +1284,7 @@ def adapt_registers(pair_map=True):
             i << (8 + l) for l, i in enumerate(ADAPT_INVERT))
         regs[0x028] = sum(s << (4 * p) for p, s in enumerate(ADAPT_SKEW))
     regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0x890A, 0x050: 0xA8FC, 0x054: 0xFDEF,
-                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x2F0C0})
+                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x2F0B9})
     # The detector would hold this unconverged start, so it is off here and the hold is covered in
     # test_model_monitor.py.
     regs[0x124] = rm.SHADOW[0x124][1] & ~(1 << 28)
@@ -1328,11 +1352,17 @@ def adapt_writes(rng, variant, n):
     return writes
 
 
-def run_engine(adc, tx, words, regs, coefficients, variant, writes, master):
+def held_start(rng, coefficients):
+    """Held values of the used start values with random guard bits below them."""
+    return {name: np.asarray(value, dtype=np.int64) * 2 ** HELD[name][0]
+            + rng.integers(0, 2 ** HELD[name][0], np.shape(value)) for name, value in coefficients.items()}
+
+
+def run_engine(adc, tx, words, regs, coefficients, variant, writes, master, full=None):
     config = rm.decode_config({**regs, 0x004: words[0][1:], 0x044: words[1][1:], 0x034: words[2][1:]})
     config["before"] = {name: value for name, value in rm.decode_words(words[0][0], words[1][0],
                                                                         words[2][0]).items()}
-    return rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master)
+    return rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master, full=full)
 
 
 # -----------------------------------------------------------------------------
@@ -1347,10 +1377,11 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     regs = adapt_registers()
     words = adapt_words(n)
     coefficients = adapt_coefficients(rng, variant)
+    held = held_start(rng, coefficients)
     writes = adapt_writes(rng, variant, n)
 
-    result = run_engine(adc, tx, words, regs, coefficients, variant, writes, master)
-    expected = reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master)
+    result = run_engine(adc, tx, words, regs, None, variant, writes, master, full=held)
+    expected = reference_adaptive(adc, tx, words, regs, None, variant, writes, master, held=held)
     assert result["engine"]
     changed = np.diff(expected["checksums"], axis=0) != 0
     changed[[clock for clock in writes if clock < n - 1]] = False
@@ -1362,7 +1393,9 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     differs = np.flatnonzero((result["checksums"] != expected["checksums"]).any(axis=1))
     assert differs.size == 0, f"checksums differ from clock {differs[:5]}"
     for name in rm.CLASSES:
-        assert np.array_equal(result["coefficients"][name], np.array(expected["final"][name])), name
+        final = np.array(expected["final"][name], dtype=np.int64)
+        assert np.array_equal(result["full"][name], final), name
+        assert np.array_equal(result["coefficients"][name], final // 2 ** HELD[name][0]), name
 
     # the run must reach what it claims to cover
     assert 100 < np.argmax(expected["lock"]) < 150 and expected["lock"][150:].all()
@@ -1370,8 +1403,10 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     assert np.any(expected["phi"][160:290] != expected["b"][160:290])
     assert changed.any(axis=0).all()
     assert not changed[121:141].any(), "a full freeze must hold every class"
-    assert (np.array(expected["final"]["ffe"])[:, 2] == 8192).all()
+    cursor = np.array(expected["final"]["ffe"])[:, 2]
+    assert ((cursor == held["ffe"][:, 2]) | (cursor == 8192 * 2 ** 15)).all(), "the cursor moved other than by a write"
     assert expected["clamped"] > 0
+    assert expected["gain_skips"] > 0 and expected["tail_drains"] > 0
 
 
 def test_reference_generator_matches_direct_walk():
@@ -1484,25 +1519,47 @@ def test_reference_of_unmapped_pair_is_zero():
 @pytest.mark.parametrize("name", rm.CLASSES)
 def test_lane_update_matches_scalar_formula(name):
     rng = np.random.default_rng(75)
-    low, high = rm.COEF_RANGE[name]
+    guard, low, high = HELD[name]
     size = 3000
     coef = rng.integers(low, high + 1, size)
     coef[:50] = low
     coef[50:100] = high
+    coef[100:200] = rng.integers(-2 ** 16, 2 ** 16, 100) if low < 0 else rng.integers(0, 2 ** 16, 100)
     sign_value = rng.integers(-1, 2, size)
-    regressor = rng.integers(-2 ** 21, 2 ** 21, size) if name in ("gain", "ffe") else rng.integers(-512, 512, size)
+    if name == "gain":
+        regressor = rng.integers(-1, 2, size)
+    elif name == "ffe":
+        regressor = rng.integers(-512, 512, size)
+    else:
+        regressor = rng.integers(-2, 3, size)
+    direction = -1 if name in ("ffe", "gain") else 1
+    shift = {"ffe": 0, "gain": 10, "echo": 14, "next": 14, "dfe": 10}[name]
     for step in (0, 1, 7, 15):
         for leak in (0, 1, 9, 15):
             got = rm.lane_update(name, coef, sign_value, regressor, step, leak)
-            direction = -1 if name in ("ffe", "gain") else 1
-            shift = {"ffe": 0, "gain": 0, "echo": 14, "next": 14, "dfe": 10}[name]
             for index in range(0, size, 7):
-                moved = int(regressor[index]) * 2 ** shift
+                value = int(coef[index])
+                if name == "gain" and regressor[index] == 0:
+                    assert got[index] == value, (index, step, leak)
+                    continue
+                moved = int(regressor[index]) * 2 ** (shift + guard)
                 if step:
                     moved = (moved + 2 ** (step - 1)) // 2 ** step
-                drain = int(coef[index]) // 2 ** leak if leak else 0
-                value = int(coef[index]) + direction * int(sign_value[index]) * moved - drain
+                drain = sign(value) * (abs(value) // 2 ** leak) if leak else 0
+                value = value + direction * int(sign_value[index]) * moved - drain
                 assert got[index] == max(low, min(high, value)), (index, step, leak)
+
+
+def test_leak_is_symmetric():
+    values = np.array([-40, -33, -32, -31, -1, 0, 1, 31, 32, 33, 40], dtype=np.int64)
+    drained = rm.lane_update("ffe", values, 0, 0, 0, 5)
+    assert drained.tolist() == [-39, -32, -31, -31, -1, 0, 1, 31, 31, 32, 39]
+    assert np.array_equal(drained, -rm.lane_update("ffe", -values, 0, 0, 0, 5))
+
+
+def test_tail_leak_follows_the_step():
+    assert [rm.tail_leak(step, 2) for step in (0, 5, 13, 14, 15)] == [2, 7, 15, 15, 15]
+    assert [rm.tail_leak(step, 0) for step in (0, 5, 15)] == [0, 0, 0]
 
 
 # -----------------------------------------------------------------------------
@@ -1535,30 +1592,40 @@ def test_lane_saturates_at_its_limit():
     assert out["coefficients"]["ffe"][1, :2].tolist() == [-32768, 32600]
 
 
-def test_leak_floor_on_negative_values():
-    # zero input gives e = 0, so enabled DFE lanes only leak, and f_1 never leaks
+def test_tail_leak_drains_both_signs():
+    # Zero input gives e = 0, so enabled DFE lanes only leak. LEAK.dfe_offset = 1 and the stage-0 DFE
+    # step S = 5 give Lk = 6 on the tail, and f_1 never leaks. Slot 3 (postcursors 13 to 16) updates in
+    # clocks 3, 7, 11, ..., and C = -5 x 2^9 = -2560 moves by 40, 39, 38, ...
     coefficients = rm.reset_coefficients("edge")
     coefficients["dfe"][0, 16] = -5
     coefficients["dfe"][1, 16] = 5
     coefficients["dfe"][2, 1] = -5
     coefficients["dfe"][3, 13] = -1
     regs = {0x004: 0x1, 0x044: 0x102, 0x064: 0x10000}
-    dfe = []
-    for clocks in (4, 8, 12, 16, 40):
-        dfe.append(hand_run(clocks, 0, regs, coefficients)["coefficients"]["dfe"])
-    # slot 3 (postcursors 13 to 16) updates in clocks 3, 7, 11, ...
-    assert [int(value[0, 16]) for value in dfe] == [-2, -1, 0, 0, 0]
-    assert [int(value[1, 16]) for value in dfe] == [3, 2, 1, 1, 1]
-    assert [int(value[3, 13]) for value in dfe] == [0, 0, 0, 0, 0]
-    assert all(int(value[2, 1]) == -5 for value in dfe)
+    runs = [hand_run(clocks, 0, regs, coefficients) for clocks in (4, 8, 12, 1600)]
+    held = [run["full"]["dfe"] for run in runs]
+    assert [int(value[0, 16]) for value in held[:3]] == [-2520, -2481, -2443]
+    assert all(int(value[1, 16]) == -int(value[0, 16]) for value in held)
+    assert all(int(value[2, 1]) == -2560 for value in held)
+
+    # a held value below 2^Lk keeps its value, so -512 settles at -63 and its used value at -1
+    assert int(held[-1][3, 13]) == -63 and int(held[-1][0, 16]) == -63 and int(held[-1][1, 16]) == 63
+    assert runs[-1]["coefficients"]["dfe"][:, 16].tolist()[:2] == [-1, 0]
+
+    # O = 0 turns the tail leak off
+    regs[0x064] = 0
+    assert np.array_equal(hand_run(40, 0, regs, coefficients)["coefficients"]["dfe"], coefficients["dfe"])
 
 
 def test_step_rounds_half_up():
     # rnd_15(t * 2^14): t = -1 gives 0, +1 gives 1, -2 gives -1, +2 gives 1
     zero = np.zeros(6, dtype=np.int64)
     assert rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 15, 0).tolist() == [0, 1, -1, 1]
-    assert rm.lane_update("ffe", zero, -1, [-3, -2, -1, 1, 2, 3], 1, 0).tolist() == [-1, -1, 0, 1, 1, 2]
-    assert rm.lane_update("ffe", zero[:2], -1, [-7, 7], 0, 0).tolist() == [-7, 7]
+    # with 15 guard bits the FFE step reg x 2^(15 - S) is exact
+    moved = rm.lane_update("ffe", zero, -1, [-3, -2, -1, 1, 2, 3], 1, 0)
+    assert moved.tolist() == [-49152, -32768, -16384, 16384, 32768, 49152]
+    assert rm.used_coefficients({"ffe": moved})["ffe"].tolist() == [-2, -1, -1, 0, 1, 1]
+    assert rm.lane_update("ffe", zero[:2], -1, [-7, 7], 0, 0).tolist() == [-7 * 2 ** 15, 7 * 2 ** 15]
 
     # x = 100 with three levels gives b = 1 and e = +72, so echo taps move by rnd_15(t * 2^14)
     n = 14
@@ -1570,6 +1637,47 @@ def test_step_rounds_half_up():
     assert out["coefficients"]["echo"][:, 0].tolist() == [0, 1, -1, 1]
     assert out["coefficients"]["echo"][:, 1].tolist() == [0, 1, -1, 1]
     assert out["coefficients"]["echo"][:, 32].tolist() == [0, 0, 0, 0]
+
+
+def test_gain_takes_no_update_on_a_zero_target():
+    rng = np.random.default_rng(78)
+    n = 400
+    # small input gives z within +-40, so every decision is 0 while e = d is not: neither step nor leak
+    adc = rng.integers(-20, 21, (n, 4))
+    regs = {0x004: 0x1, 0x044: 0x22, 0x050: 0x0000, 0x064: 0x30}
+    out = rm.adapt(adc, np.zeros_like(adc), regs, None, "edge")
+    assert np.count_nonzero(out["e"]) > n and not out["words"]["b"].any()
+    assert out["full"]["gain"].tolist() == [8192 * 64] * 4
+
+    # zero mode has a zero target whatever the decision
+    regs[0x044] = 0x20
+    out = hand_run(n, 100, regs)
+    assert (out["words"]["b"][:n - 10] == 1).all()
+    assert out["full"]["gain"].tolist() == [8192 * 64] * 4
+
+    # in decision mode only clocks with a nonzero decision move the gain, each by 2^(16 - S) less the leak
+    regs[0x044] = 0x22
+    adc = np.tile(np.array([[100], [0], [-100], [0], [0], [100], [0], [0]]), (n // 8, 4))
+    out = rm.adapt(adc, np.zeros_like(adc), regs, None, "edge")
+    moved = np.flatnonzero(np.diff(out["checksums"][:, 1]) != 0)
+    tau = out["words"]["tau_sign"][:, 0]
+    assert moved.size and moved.tolist() == [c for c in range(10, n - 1) if c % 4 == 0 and tau[c - 10] != 0]
+
+
+def test_gain_settles_in_decision_mode():
+    # three-level training at 64 ADC LSB puts a symbol at 128 for g = 8192; from g = 6000 the gain
+    # must rise to that level and stay, although a third of the symbols on pairs 1 to 3 are zero
+    rng = np.random.default_rng(79)
+    n = 6000
+    adc, _ = training_adc(rng, n, 1, noise=4, offset=0)
+    coefficients = rm.reset_coefficients("edge")
+    coefficients["gain"][:] = 6000
+    regs = {0x004: 0x1, 0x044: 0x22, 0x050: 0x8888, 0x064: 0}
+    out = rm.adapt(adc, np.zeros_like(adc), regs, coefficients, "edge")
+    gain = out["coefficients"]["gain"]
+    assert np.all(np.abs(gain - 8192) < 8192 * 0.03), gain.tolist()
+    history = out["checksums"][:, 1]
+    assert np.all(np.diff(history[:200]) >= 0)
 
 
 def test_data_mode_activity_four_of_sixteen():
@@ -1609,13 +1717,15 @@ def test_stage_boundaries():
 
     # gain steps S = 6, 8, 10 over stages 0 to 2 with t1 = 1 and t2 = 2 (clocks 16 and 32).
     # A command uses the stage of the clock before it, so clock 16 still takes stage 0.
-    # x = 100, z = 200, b = 1, e = +72, v = 1600: the gain falls by 25, 6 (6.25), then 2 (1.5625)
+    # x = 100, z = 200, b = 1, e = +72: the held gain falls by 2^(16 - S), 1024, 256, then 64
     regs = {0x004: 0x1, 0x044: 0x22, 0x048: (2 << 16) | 1, 0x050: 0x0A86}
     out = hand_run(45, 100, regs)
     gain = out["checksums"][:, 1] // 10
     moved = {clock: int(gain[clock] - gain[clock + 1]) for clock in range(44) if gain[clock] != gain[clock + 1]}
     assert out["stage"][[15, 16, 31, 32]].tolist() == [0, 1, 1, 2]
-    assert moved == {12: 25, 16: 25, 20: 6, 24: 6, 28: 6, 32: 6, 36: 2, 40: 2}
+    assert moved == {12: 1024, 16: 1024, 20: 256, 24: 256, 28: 256, 32: 256, 36: 64, 40: 64}
+    # clock 44 takes a third stage-2 update, so the gain ends 51 LSBs below its reset value
+    assert out["coefficients"]["gain"].tolist() == [8192 - 16 * 2 - 4 * 4 - 3] * 4
 
 
 def test_dc_restore_uses_stage_of_its_clock():
@@ -1640,7 +1750,8 @@ def test_freeze_and_timing_hold():
 
 
 def test_apb_write_discards_lane_result():
-    # e = -56 throughout, so every FFE lane adds rnd_4(100) = 6 in its slot (taps 0, 1, 3 in clocks 12, 16, ...).
+    # e = -56 throughout, so every FFE lane adds 100 x 2^11 = 204800 to C, 6.25 LSBs of u, in its slot
+    # (taps 0, 1, 3 in clocks 12, 16, ...).
     # The trellis state arms the detector, which would hold on these errors, so it is off.
     regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0004, 0x124: rm.SHADOW[0x124][1] & ~(1 << 28)}
     writes = {16: [("ffe", 1, 0, -50)], 17: [("ffe", 1, 1, 40)]}
@@ -1651,9 +1762,11 @@ def test_apb_write_discards_lane_result():
     assert held[0, :4].tolist() == [12, 12, 8192, 12]
     out = rm.adapt(adc, tx, regs, None, "edge", writes=writes)
     assert out["e"][:20].max() < 0
-    assert out["coefficients"]["ffe"][1, :2].tolist() == [-50 + 3 * 6, 40 + 3 * 6]
+    # the writes clear the guard bits, then three updates follow: -50 + 18.75 and 40 + 18.75, floored
+    assert out["full"]["ffe"][1, :2].tolist() == [-50 * 2 ** 15 + 3 * 204800, 40 * 2 ** 15 + 3 * 204800]
+    assert out["coefficients"]["ffe"][1, :2].tolist() == [-32, 58]
     assert out["checksums"][17, 0] - out["checksums"][16, 0] == sum(
-        (p * 16 + i + 1) * 6 for p in range(4) for i in (0, 1, 3)) + 17 * (-50 - 12)
+        (p * 16 + i + 1) * 204800 for p in range(4) for i in (0, 1, 3)) + 17 * (-50 * 2 ** 15 - 2 * 204800)
 
 
 def test_engine_without_adaptation_equals_fixed_path():
