@@ -39,8 +39,10 @@ Trace replay of either mode (automatic mode in jj_auto_model.py)::
     python3 dv/model/jj_rx_model.py --variant edge --case DIR
 """
 import argparse
+import functools
 import json
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -1166,6 +1168,57 @@ def guard_bank(variant):
     shifts = {name: np.full(np.shape(value), GUARD_BITS[name], dtype=np.int64)
               for name, value in reset_coefficients(variant).items()}
     return coefficient_bank(shifts, variant)[0]
+
+
+# -----------------------------------------------------------------------------
+# Cable-length preset
+# -----------------------------------------------------------------------------
+PRESET_PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "jj_preset_pkg.sv"
+PRESET_BINS    = 8
+PRESET_CODES   = 32
+PRESET_FRAC    = 15
+VARIANT_INDEX  = {"edge": 0, "reach": 1}
+
+
+def _package_array(text, name, count):
+    """Values of one localparam array of the package, in declaration order."""
+    match = re.search(rf"\b{name}\b\s*\[[^=]*=\s*'\{{(.*?)\}};", text, re.S)
+    if match is None:
+        raise ValueError(f"{PRESET_PACKAGE.name}: {name} not found")
+    body = re.sub(r"//[^\n]*", "", match.group(1))
+    values = [(-1 if sign else 1) * int(digits)
+              for sign, digits in re.findall(r"(-?)\s*\d+'s?d(\d+)", body)]
+    if len(values) != count:
+        raise ValueError(f"{PRESET_PACKAGE.name}: {name} holds {len(values)} values, {count} expected")
+    return np.array(values, dtype=np.int64)
+
+
+@functools.lru_cache(maxsize=1)
+def preset_tables():
+    """PresetDfe [2, bins, 16], PresetGain [2, bins] and PresetCodeScale [32] of jj_preset_pkg."""
+    text = PRESET_PACKAGE.read_text()
+    return {
+        "dfe":   _package_array(text, "PresetDfe", 2 * PRESET_BINS * DFE_TAPS).reshape(2, PRESET_BINS, DFE_TAPS),
+        "gain":  _package_array(text, "PresetGain", 2 * PRESET_BINS).reshape(2, PRESET_BINS),
+        "scale": _package_array(text, "PresetCodeScale", PRESET_CODES),
+    }
+
+
+def preset_values(variant, length_bin, code):
+    """(f_1 .. f_16, g) that a length preset of bin b loads at PGA code q, as used values."""
+    tables = preset_tables()
+    index = VARIANT_INDEX[variant]
+    gain = int(tables["gain"][index, length_bin]) * int(tables["scale"][code])
+    gain = min((gain + (1 << (PRESET_FRAC - 1))) >> PRESET_FRAC, COEF_RANGE["gain"][1])
+    return tables["dfe"][index, length_bin].copy(), gain
+
+
+def length_preset(full, pair, length_bin, code, variant):
+    """Load one pair's DFE postcursors and slicer gain in held values {name: array}, guard bits clear."""
+    dfe, gain = preset_values(variant, int(length_bin), int(code))
+    full["dfe"][pair, 1:DFE_TAPS + 1] = dfe << GUARD_BITS["dfe"]
+    full["gain"][pair] = gain << GUARD_BITS["gain"]
+    return full
 
 
 # regressor source columns per sample row: x, v, t, phi and sgn(tau) of the four pairs

@@ -1796,6 +1796,52 @@ def test_engine_without_adaptation_equals_fixed_path():
 
 
 # -----------------------------------------------------------------------------
+# Length preset
+# -----------------------------------------------------------------------------
+def test_preset_tables_match_the_generator():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+    import jj_preset_gen as generator
+    table = generator.build_table()
+    tables = rm.preset_tables()
+    assert tables["dfe"].tolist() == [list(map(list, rows)) for rows in table["dfe"]]
+    assert tables["gain"].tolist() == [list(rows) for rows in table["gain"]]
+    assert tables["scale"].tolist() == list(table["scale"])
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_length_preset_loads_one_pair(variant):
+    tables = rm.preset_tables()
+    index = VARIANTS.index(variant)
+    rng = np.random.default_rng(81)
+    start = held_start(rng, adapt_coefficients(rng, variant))
+    for length_bin in range(8):
+        for code in (0, 7, 16, 31):
+            pair = (length_bin + code) % 4
+            full = {name: value.copy() for name, value in start.items()}
+            rm.length_preset(full, pair, length_bin, code, variant)
+            gain = min((int(tables["gain"][index][length_bin]) * int(tables["scale"][code]) + 2 ** 14) // 2 ** 15,
+                       65535)
+            assert full["gain"][pair] == gain * 2 ** 6
+            assert full["dfe"][pair, 1:].tolist() == [int(value) * 2 ** 9 for value in tables["dfe"][index][length_bin]]
+            for name in rm.CLASSES:
+                others = [other for other in range(4) if other != pair or name not in ("gain", "dfe")]
+                assert np.array_equal(full[name][others], start[name][others]), (name, pair)
+            assert full["dfe"][pair, 0] == start["dfe"][pair, 0]
+
+    # hand-worked: bin 0 at the reference code keeps the table gain, code 0 raises it by 51934 / 32768
+    assert rm.preset_values("edge", 0, 16)[1] == int(tables["gain"][0][0])
+    assert rm.preset_values("edge", 0, 0)[1] == (int(tables["gain"][0][0]) * 51934 + 16384) // 32768
+
+
+def test_length_preset_gain_saturates(monkeypatch):
+    tables = {name: value.copy() for name, value in rm.preset_tables().items()}
+    tables["gain"][0, 3] = 65000
+    monkeypatch.setattr(rm, "preset_tables", lambda: tables)
+    assert rm.preset_values("edge", 3, 0)[1] == 65535
+    assert rm.preset_values("edge", 3, 31)[1] == (65000 * int(tables["scale"][31]) + 16384) // 32768
+
+
+# -----------------------------------------------------------------------------
 # Study interface
 # -----------------------------------------------------------------------------
 def test_window_layout_round_trip():
