@@ -158,7 +158,7 @@ package jj_tb_regs_model;
       32'h0000_FFFF,  // STEP_NEXT
       32'h0000_FFFF,  // STEP_DFE
       32'h0000_FFFF,  // STEP_DC
-      32'h000F_FFFF,  // LEAK
+      32'h000F_00FF,  // LEAK
       32'hFFFF_FFFF,  // TIMING_CFG
       32'h01FF_FFFF,  // SEQ_CFG
       32'hFFFF_FFFF,  // SEQ_TIMEOUT0

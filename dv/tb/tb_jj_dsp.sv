@@ -42,6 +42,15 @@ module tb_jj_dsp
   localparam int DfeBase = NextBase + 4 * NextPaths * NextTaps;
   localparam int NumCoefs = DfeBase + 4 * DfeTaps;
 
+  // guard bits below the used bits, and the width of the held value
+  localparam int FfeGuard = 15;
+  localparam int GainGuard = 6;
+  localparam int DfeGuard = 9;
+  localparam int FfeHeldW = 16 + FfeGuard;
+  localparam int GainHeldW = 16 + GainGuard;
+  localparam int DfeHeldW = 14 + DfeGuard;
+  localparam int DfeFirst = (VARIANT == 1) ? 3 : 2;
+
   // transmitter modes
   localparam int TxSilent = 0;
   localparam int TxTraining = 1;
@@ -969,17 +978,19 @@ module tb_jj_dsp
     return int'(signed'(value));
   endfunction
 
-  function automatic int observed(int id);
-    logic [15:0] wide;
-    logic [13:0] narrow;
-    int          local_id;
+  // held value of a bank position, guard bits included
+  function automatic int held_observed(int id);
+    logic [FfeHeldW-1:0] ffe_value;
+    logic [GainHeldW-1:0] gain_value;
+    logic [DfeHeldW-1:0] dfe_value;
+    int local_id;
     if (id < GainBase) begin
-      wide = dut.u_ffe_sum.ffe_coef[id/FfeTaps][id%FfeTaps];
-      return int'(signed'(wide));
+      ffe_value = dut.u_ffe_sum.ffe_coef[id/FfeTaps][id%FfeTaps];
+      return int'(signed'(ffe_value));
     end
     if (id < EchoBase) begin
-      wide = dut.u_ffe_sum.gain_coef[id-GainBase][0];
-      return int'(wide);
+      gain_value = dut.u_ffe_sum.gain_coef[id-GainBase][0];
+      return int'(gain_value);
     end
     if (id < NextBase) return echo_observed((id - EchoBase) / EchoTaps, (id - EchoBase) % EchoTaps);
     if (id < DfeBase) begin
@@ -988,8 +999,20 @@ module tb_jj_dsp
           local_id / (NextPaths * NextTaps), (local_id / NextTaps) % NextPaths, local_id % NextTaps
       );
     end
-    narrow = dut.u_tail_dfe.coef[(id-DfeBase)/DfeTaps][(id-DfeBase)%DfeTaps+1];
-    return int'(signed'(narrow));
+    dfe_value = dut.u_tail_dfe.coef[(id-DfeBase)/DfeTaps][(id-DfeBase)%DfeTaps+1];
+    return int'(signed'(dfe_value));
+  endfunction
+
+  function automatic int guard_bits(int id);
+    if (id < GainBase) return FfeGuard;
+    if (id < EchoBase) return GainGuard;
+    if (id < DfeBase) return 0;
+    return DfeGuard;
+  endfunction
+
+  // used value, the one the APB window reads
+  function automatic int observed(int id);
+    return held_observed(id) >>> guard_bits(id);
   endfunction
 
   // bank position of a window word, or -1
@@ -1052,16 +1075,17 @@ module tb_jj_dsp
     endcase
   endfunction
 
-  // LEAK field of each class
-  function automatic int leak_shift(int cls);
+  // A coefficient may move without an error only through its leak. The gain
+  // takes no leak on a zero target, and the first commands carry zero targets.
+  function automatic bit leaks_alone(int id);
     logic [31:0] leak;
     leak = regs.active_value(RegLeak);
-    case (cls)
-      CoefFfe:  return int'(leak[3:0]);
-      CoefGain: return int'(leak[7:4]);
-      CoefEcho: return int'(leak[11:8]);
-      CoefNext: return int'(leak[15:12]);
-      default:  return int'(leak[19:16]);
+    case (id_class(
+        id
+    ))
+      CoefFfe:  return leak[3:0] != 0;
+      CoefDfe:  return leak[19:16] != 0 && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
+      default:  return 0;
     endcase
   endfunction
 
@@ -1156,13 +1180,11 @@ module tb_jj_dsp
     logic [17:0] wide;
     for (int pair = 0; pair < 4; pair++) begin
       for (int tap = 0; tap < FfeTaps; tap++) begin
-        wide = 18'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
-        coef_now[pair*FfeTaps+tap] = int'(signed'(wide));
+        coef_now[pair*FfeTaps+tap] = int'(signed'(FfeHeldW'(dut.u_ffe_sum.ffe_coef[pair][tap])));
       end
-      coef_now[GainBase+pair] = int'(16'(dut.u_ffe_sum.gain_coef[pair][0]));
+      coef_now[GainBase+pair] = int'(GainHeldW'(dut.u_ffe_sum.gain_coef[pair][0]));
       for (int tap = 1; tap <= DfeTaps; tap++) begin
-        wide = 18'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
-        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(wide));
+        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(DfeHeldW'(dut.u_tail_dfe.coef[pair][tap])));
       end
     end
     for (int tap = 0; tap < EchoTaps; tap++) begin
@@ -1248,7 +1270,7 @@ module tb_jj_dsp
                  coef_before[id],
                  coef_now[id]
                  ));
-    end else if (update < segment_c0[segment] + 10 && leak_shift(cls) == 0) begin
+    end else if (update < segment_c0[segment] + 10 && !leaks_alone(id)) begin
       coef_fault($sformatf("coefficient %0d moved before the first command with an error", id));
     end else if (!adapt[enable_bit(cls)] || freeze[freeze_bit(cls)]) begin
       coef_fault($sformatf(
@@ -1306,7 +1328,7 @@ module tb_jj_dsp
 
       for (int id = 0; id < NumCoefs; id++) begin
         if (store_clock == update && store_id == id) begin
-          if (coef_now[id] != store_data) begin
+          if (coef_now[id] != (store_data <<< guard_bits(id))) begin
             coef_fault(
                 $sformatf(
                 "coefficient %0d holds %0d after an APB write of %0d", id, coef_now[id], store_data
