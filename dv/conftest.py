@@ -13,3 +13,4 @@ for folder in ("common", "model", "tests"):
 
 def pytest_configure(config):
     config.addinivalue_line("markers", "link_long: back-to-back link runs left to make link")
+    config.addinivalue_line("markers", "regress: long top-level runs left to make regress")

@@ -163,6 +163,7 @@ module tb_jj_dsp
   int    far_mode;
   int    local_mode;
   int    watch_id;
+  int    load_log;
   string schedule_name;
   string miss_name;
   real   noise_volts;
@@ -231,6 +232,7 @@ module tb_jj_dsp
     far_mode        = arg_int("far_mode", TxData);
     local_mode      = arg_int("local_mode", TxData);
     watch_id        = arg_int("watch", -1);
+    load_log        = arg_int("load_log", 0);
     miss_name       = arg_string("misses", "");
     schedule_name   = arg_string("schedule", (case_dir == "") ? "" : {case_dir, "/schedule.txt"});
     noise_volts     = arg_real("noise_volts", 0.0);
@@ -1295,6 +1297,29 @@ module tb_jj_dsp
     end
   endfunction
 
+  // Slicer gain and DFE held values of every pair after a clock that changed
+  // one of them, with the gain codes presented in that clock.
+  int pga_before[4];
+
+  function automatic void log_loads(int clock);
+    string text;
+    bit    moved;
+    moved = 0;
+    for (int id = GainBase; id < EchoBase; id++) moved |= coef_now[id] != coef_before[id];
+    for (int id = DfeBase; id < NumCoefs; id++) moved |= coef_now[id] != coef_before[id];
+    if (moved) begin
+      text = $sformatf("TB LOAD clock=%0d pga=%0d,%0d,%0d,%0d gain=", clock - 1 - auto_start,
+                       pga_before[0], pga_before[1], pga_before[2], pga_before[3]);
+      for (int pair = 0; pair < 4; pair++)
+        text = {text, $sformatf("%0d%s", coef_now[GainBase+pair], (pair < 3) ? "," : "")};
+      text = {text, " dfe="};
+      for (int id = DfeBase; id < NumCoefs; id++)
+        text = {text, $sformatf("%0d%s", coef_now[id], (id < NumCoefs - 1) ? "," : "")};
+      $display("%s", text);
+    end
+    for (int pair = 0; pair < 4; pair++) pga_before[pair] = int'(pga_gain[pair]);
+  endfunction
+
   // Runs at the edge that ends clock n. A change from clock n - 1 to n comes
   // from the update of clock n - 1, whose command uses the words held in n - 2.
   function automatic void observe_coefficients(int clock);
@@ -1306,6 +1331,7 @@ module tb_jj_dsp
     logic [31:0] adapt;
     logic [31:0] freeze;
     read_bank();
+    if (load_log != 0 && coef_seen) log_loads(clock);
     for (int index = 0; index < 5; index++) checksum[index] = 0;
     for (int id = 0; id < NumCoefs; id++) begin
       checksum[class_table[id]] += weight_table[id] * longint'(coef_now[id]);

@@ -383,7 +383,10 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
         return
 
     # sampling phase and gains first, so the phase walk ends before the path starts
-    if options.preset:
+    if options.preset and options.gain_ovr:
+        write(REG_PHASE_OVR, (1 << 8) | phase, "phase and gain overrides")
+        write(REG_GAIN_OVR, (1 << 31) | sum(code << (8 * pair) for pair, code in enumerate(codes)))
+    elif options.preset:
         write(REG_PHASE_OVR, (1 << 8) | phase, "phase override, gain from the AGC")
     elif options.agc_hold:
         write(REG_PHASE_OVR, (1 << 8) | phase, f"phase override, AGC settled at code {GAIN_START}")
@@ -552,6 +555,7 @@ def main(argv=None):
     parser.add_argument("--agc-target", type=int, help="AGC_CFG target in ADC LSB, enables the AGC fields")
     parser.add_argument("--preset", type=int, default=0,
                         help="1 leaves every coefficient at its reset value and the gain to the AGC")
+    parser.add_argument("--gain-ovr", type=int, default=0, help="1 holds the chosen gain codes with --preset 1")
     parser.add_argument("--ctrl", type=lambda text: int(text, 0), help="CTRL word of the start, run bit added")
     parser.add_argument("--reg", action="append", default=[], help="ADDR=VALUE written before the start")
     parser.add_argument("--auto", type=int, default=0,

@@ -55,9 +55,7 @@ CLASS_INDEX    = {"ffe": 0, "gain": 1, "echo": 2, "next": 3, "dfe": 4}
 
 SILENT, TRAINING, DATA = 0, 1, 2
 
-# far-end preset tables and AGC of the adaptation cases
-AGC_TARGET     = 48
-AGC_WINDOW     = 8
+# step schedule of the directed cases
 STEP_TIME      = (256 << 16) | 64   # stage 1 after 1024 clocks, stage 2 after 4096
 
 
@@ -186,20 +184,31 @@ def float_mse(meta, codes):
 # -----------------------------------------------------------------------------
 # Convergence from reset coefficients
 # -----------------------------------------------------------------------------
-# Phases in clocks from c0. In decision mode the slicer gain shrinks whenever the
-# slicer decides 0, and on the three-level training signal with a partly open eye it
-# collapses to 0, so it is held during decision-directed acquisition. Holding it in
-# the data phase as well was tried and left the slicer MSE 22 to 29 dB above the
-# float design, against 6 to 9 dB with it adapting.
-AGC_CLOCKS     = 6144
-ECHO_CLOCKS    = 24576
+# Test mode follows the startup phases of each role with fixed dwell times, the sampling phase and the
+# gain codes held by overrides. The length preset that the sequencer loads at the move into timing is
+# written over APB from the generated table, for the bin of the cable length and the held codes. The
+# slave's own echo phase needs the flywheel of the reference generator, which acts in automatic mode
+# only, so here the slave's cancellers train in zero mode while the far end pauses, and the line
+# relocks in decision mode before the reference phase.
+ECHO_CLOCKS    = 32768
 ACQUIRE        = 32768
-REFERENCE      = 49152
+REFERENCE      = 65536
+RELOCK         = 16384
 TRELLIS_CLOCKS = 8192
-LINE_HELD_GAIN = EN_FFE | EN_ECHO | EN_NEXT | EN_DFE
-DATA_SETTLE    = 32768
+DATA_SETTLE    = 65536
+PRESET_LEAD    = 512
+LINE           = EN_FFE | EN_GAIN | EN_DFE
+CANCEL         = EN_ECHO | EN_NEXT
+ROLES          = {"master": 1, "slave": 0}
 
-CONVERGE_CASES = [("edge", 1), ("edge", 50), ("edge", 100), ("reach", 150)]
+CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master"),
+                  pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),
+                  pytest.param("edge", 50, "master", id="edge-50m-master", marks=pytest.mark.regress),
+                  pytest.param("reach", 150, "master", id="reach-150m-master", marks=pytest.mark.regress),
+                  pytest.param("edge", 1, "slave", id="edge-1m-slave", marks=pytest.mark.regress),
+                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=pytest.mark.regress),
+                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=pytest.mark.regress),
+                  pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=pytest.mark.regress)]
 
 
 def converged_period(e, reference, stop, window=1024):
@@ -217,66 +226,116 @@ def converged_period(e, reference, stop, window=1024):
     return settled
 
 
-def converge_plan():
-    plan = {"agc_end": AGC_CLOCKS}
-    plan["echo_end"] = plan["agc_end"] + ECHO_CLOCKS
-    plan["acquire_end"] = plan["echo_end"] + ACQUIRE
-    plan["reference_end"] = plan["acquire_end"] + REFERENCE
-    plan["decision_end"] = plan["reference_end"]
-    plan["data_mode"] = plan["decision_end"] + TRELLIS_CLOCKS
+def converge_plan(role):
+    plan = {"role": role}
+    if role == "master":
+        plan["echo_end"] = ECHO_CLOCKS
+        plan["preset"] = plan["echo_end"] - PRESET_LEAD
+        plan["acquire_end"] = plan["echo_end"] + ACQUIRE
+        plan["reference_end"] = plan["acquire_end"] + REFERENCE
+    else:
+        plan["preset"] = 16
+        plan["line_start"] = PRESET_LEAD
+        plan["acquire_end"] = plan["line_start"] + ACQUIRE
+        plan["line_end"] = plan["acquire_end"] + REFERENCE
+        plan["echo_end"] = plan["line_end"] + ECHO_CLOCKS
+        plan["relock_end"] = plan["echo_end"] + RELOCK
+        plan["reference_end"] = plan["relock_end"] + REFERENCE // 2
+    plan["data_mode"] = plan["reference_end"] + TRELLIS_CLOCKS
     plan["score_from"] = plan["data_mode"] + DATA_SETTLE
     plan["end"] = plan["score_from"] + DATA_COUNT + 64
     return plan
 
 
-def converge_schedule(plan):
+def length_preset_writes(steps, clock, variant, length_bin, codes):
+    """APB writes of the table entry of one bin, the gain scaled by each pair's held code."""
+    tables = model.preset_tables()
+    index = 0 if variant == "edge" else 1
+    for pair in range(4):
+        gain = min((int(tables["gain"][index, length_bin]) * int(tables["scale"][codes[pair]]) + (1 << 14)) >> 15,
+                   65535)
+        steps.coef(clock, coef_address(1, pair, 0), gain)
+        clock += 4
+        for tap in range(1, 17):
+            steps.coef(clock, coef_address(4, pair, tap), int(tables["dfe"][index, length_bin, tap - 1]))
+            clock += 4
+    return clock
+
+
+def converge_schedule(plan, variant, length_bin, codes):
     steps = Schedule()
-    base = DC
+    base = DC | RUN
+    if plan["role"] == "master":
+        # cancellers against a zero target with the far end silent, then the length preset
+        steps.far(0, SILENT)
+        steps.local(0, TRAINING)
+        length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
 
-    # gain set on both training signals, then echo and NEXT against a zero target with the far end silent
-    steps.far(plan["agc_end"] - 16, SILENT)
-    steps.commit(plan["agc_end"], (REG_CTRL, base | RUN), (REG_ADAPT_CTRL, MODE_ZERO | EN_ECHO | EN_NEXT))
+        # timing: FFE, gain and DFE on three-level decisions, the cancellers still training
+        steps.far(plan["echo_end"], TRAINING)
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
+        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = range(plan["acquire_end"] + 2048, plan["reference_end"], 4096)
+    else:
+        # line first on the far end's training, the own transmitter silent
+        steps.far(0, TRAINING)
+        steps.local(0, SILENT)
+        length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
+        steps.commit(plan["line_start"], (REG_ADAPT_CTRL, MODE_DECISION | LINE))
+        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
+        reads = range(plan["acquire_end"] + 2048, plan["line_end"], 4096)
 
-    # far end trains, decisions open the eye with the gain held, then every class adapts
-    # once the reference is locked
-    steps.far(plan["echo_end"], TRAINING)
-    steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE_HELD_GAIN))
-    steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | EN_ALL))
-    for clock in range(plan["acquire_end"] + 2048, plan["reference_end"], 4096):
+        # own transmitter on, cancellers alone while the far end pauses, then relock and train all
+        steps.far(plan["line_end"], SILENT)
+        steps.local(plan["line_end"], TRAINING)
+        steps.commit(plan["line_end"] + 64, (REG_ADAPT_CTRL, MODE_ZERO | CANCEL))
+        steps.far(plan["echo_end"], TRAINING)
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
+        steps.commit(plan["relock_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = list(reads) + list(range(plan["relock_end"] + 2048, plan["reference_end"], 4096))
+    for clock in reads:
         steps.read(clock, REG_ADAPT_STAT)
 
     # coded data, trellis and decision mode together, then data-mode steps
-    steps.far(plan["decision_end"], DATA)
-    steps.local(plan["decision_end"], DATA)
-    steps.commit(plan["decision_end"] + 32, (REG_CTRL, base | RUN | TRELLIS | LOC_OK),
-                 (REG_ADAPT_CTRL, MODE_DECISION | EN_ALL))
-    steps.commit(plan["data_mode"], (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | EN_ALL))
+    steps.far(plan["reference_end"], DATA)
+    steps.local(plan["reference_end"], DATA)
+    steps.commit(plan["reference_end"] + 32, (REG_CTRL, base | TRELLIS | LOC_OK),
+                 (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
+    steps.commit(plan["data_mode"], (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | LINE | CANCEL))
     steps.read(plan["data_mode"] + 1024, REG_ADAPT_STAT)
     return steps
 
 
-# Known issue, listed in the README: beyond 1 m the reference generator does not lock from the
-# decisions of the preset equalizer, and at 1 m the slicer gain collapses in decision mode. The
-# test keeps its targets and runs in every make test, and its failure is reported as expected.
-@pytest.mark.xfail(reason="known issue: acquisition from reset coefficients does not converge", strict=False)
-@pytest.mark.parametrize("variant,length", CONVERGE_CASES)
-def test_converge_from_reset(testbench, variant, length):
+def length_bin_of(variant, length, role, codes):
+    """Bin that the sequencer is expected to read for this cable, from the table's generator."""
+    sys.path.insert(0, str(REPO / "dv" / "model"))
+    import jj_preset_gen
+    return int(jj_preset_gen.expected_bin(length, role, code=int(codes[1])))
+
+
+@pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
+def test_converge_from_reset(testbench, variant, length, role):
     binary = testbench(variant)
-    plan = converge_plan()
+    plan = converge_plan(role)
     assert plan["score_from"] <= LINK_BUDGET, "the plan does not fit the link-up budget"
-    folder, meta = make_case(f"adapt_{variant}_converge_{length}m", variant, "--length", str(length),
+    first_mode = MODE_ZERO | CANCEL if role == "master" else MODE_DECISION
+    folder, meta = make_case(f"adapt_{variant}_converge_{length}m_{role}", variant, "--length", str(length),
                              "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
-                             "--preset", "1", "--agc-target", str(AGC_TARGET), "--agc-win", str(AGC_WINDOW),
-                             "--ctrl", str(AGC | DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_ZERO}")
-    converge_schedule(plan).write(folder)
+                             "--master", str(ROLES[role]), "--preset", "1", "--gain-ovr", "1",
+                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}")
+    codes = [pair["pga_code"] for pair in meta["pairs"]]
+    length_bin = length_bin_of(variant, length, role, codes)
+    converge_schedule(plan, variant, length_bin, codes).write(folder)
     budget = plan["end"] + CYCLE_MARGIN + 8192
+    first_far = SILENT if role == "master" else TRAINING
+    first_local = TRAINING if role == "master" else SILENT
     ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
         "+test=adapt", f"+cycles={plan['end']}", "+max_errors=0", f"+score_from={plan['score_from']}",
-        f"+far_mode={TRAINING}", f"+local_mode={TRAINING}"], budget)
+        f"+far_mode={first_far}", f"+local_mode={first_local}"], budget)
 
     # the reference generator must lock during reference-directed training
-    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT)
-             if plan["acquire_end"] < clock < plan["reference_end"]]
+    lock_end = plan["reference_end"] if role == "master" else plan["line_end"]
+    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT) if plan["acquire_end"] < clock < lock_end]
     problems = [] if ok else ["testbench:\n" + text]
     if not locks or not any(value & 4 for value in locks):
         problems.append(f"ADAPT_STATUS.ref_locked never read 1 in reference mode: {locks}")
@@ -287,7 +346,6 @@ def test_converge_from_reset(testbench, variant, length):
     model_seconds = time.monotonic() - start
     if not report["passed"]:
         problems.append("bit-exact model:\n" + model_text(report))
-    codes = trace[-1, model.COL_PGA]
     reference = float_mse(meta, codes)
     measured = model.slicer_mse(result["e"], plan["score_from"], plan["end"] - 16)
     excess_db = 10.0 * np.log10(np.maximum(measured, 1e-12) / reference)
@@ -304,10 +362,10 @@ def test_converge_from_reset(testbench, variant, length):
     compared = int(segment.get("compared", 0)) if segment else 0
     if compared < DATA_COUNT:
         problems.append(f"{compared} quartets compared, {DATA_COUNT} required")
-    report_line(f"converge {variant} {length} m", plan["end"], seconds + model_seconds, not problems,
-                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, MSE settled at period {converged}, "
-                f"scored from period "
-                f"{plan['score_from']}, gain codes {codes.tolist()}, MSE excess dB {np.round(excess_db, 2).tolist()})")
+    report_line(f"converge {variant} {length} m {role}", plan["end"], seconds + model_seconds, not problems,
+                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, bin {length_bin}, MSE settled at period "
+                f"{converged}, scored from period {plan['score_from']}, gain codes {codes}, "
+                f"MSE excess dB {np.round(excess_db, 2).tolist()})")
     assert not problems, "\n".join(problems)
 
 
@@ -354,15 +412,19 @@ def test_coefficient_at_limit(testbench, variant):
     problems, output, result, trace, seconds = directed_run(
         binary, variant, folder, meta, steps, cycles, f"+far_mode={SILENT}", f"+local_mode={SILENT}",
         "+adc_offset=200.0", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}")
+    # the decoder postcursors never leak, so they saturate at the top of the held range
+    top = HELD_RANGE[4][1]
     final = result["coefficients"]["dfe"][0]
+    held = result["full"]["dfe"][0]
     for tap in range(1, post + 1):
-        if final[tap] != (1 << 13) - 1:
-            problems.append(f"f{tap} of pair 0 ends at {final[tap]}, not at the limit 8191")
+        if final[tap] != (1 << 13) - 1 or held[tap] != top:
+            problems.append(f"f{tap} of pair 0 ends at {final[tap]} (held {held[tap]}), not at the limit 8191 "
+                            f"(held {top})")
     watches = [line for line in output.splitlines() if line.startswith("TB WATCH")]
     values = [int(line.split("value=")[1]) for line in watches]
-    if not values or values[-1] != (1 << 13) - 1:
+    if not values or values[-1] != top:
         problems.append(f"f1 changes seen at the observation point: {watches[-5:]}")
-    elif any(value != (1 << 13) - 1 for value in values[values.index((1 << 13) - 1):]):
+    elif any(value != top for value in values[values.index(top):]):
         problems.append(f"f1 left the limit after reaching it: {watches}")
     limit_clock = int(watches[-1].split("clock=")[1].split()[0]) if watches else -1
     report_line(f"limit {variant}", cycles, seconds, not problems, f"(f1 at the limit from clock {limit_clock})")
@@ -523,8 +585,9 @@ def test_data_mode_rate(testbench, variant):
     if windows is None or int(windows["total"]) < 150:
         problems.append(f"too few whole data-mode cycles checked: {windows}")
 
-    # a coefficient that kept its value must have had a zero update: error sign or regressor zero
-    unexplained = explain_misses(variant, misses, result, trace)
+    # a coefficient that kept its value must have had an update that leaves it unchanged
+    config, _, _ = model.parse_regs(folder / "regs.txt", variant)
+    unexplained = explain_misses(variant, misses, result, trace, config)
     if unexplained:
         problems.append(f"{len(unexplained)} cycles without an update not explained by a zero error sign or "
                         f"regressor, first {unexplained[:10]}")
@@ -532,8 +595,12 @@ def test_data_mode_rate(testbench, variant):
     assert not problems, "\n".join(problems)
 
 
-LIMITS = {0: (-(1 << 15), (1 << 15) - 1), 1: (0, (1 << 16) - 1), 2: (-(1 << 17), (1 << 17) - 1),
-          3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 13), (1 << 13) - 1)}
+# guard bits G, regressor shift P and direction of each class, and the range of its held value
+GUARD      = {0: 15, 1: 6, 2: 0, 3: 0, 4: 9}
+SHIFT      = {0: 0, 1: 10, 2: 14, 3: 14, 4: 10}
+DIRECTION  = {0: -1, 1: -1, 2: 1, 3: 1, 4: 1}
+HELD_RANGE = {0: (-(1 << 30), (1 << 30) - 1), 1: (0, (1 << 22) - 1), 2: (-(1 << 17), (1 << 17) - 1),
+              3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 22), (1 << 22) - 1)}
 
 
 def class_of(variant, bank):
@@ -550,55 +617,178 @@ def lane_would_move(variant, result, cls, pair, tap, clock):
     if result["e"][sample, pair] == 0:
         return False
     if cls == 1:
-        return result["v"][sample, pair] != 0
+        return result["tau_sign"][sample, pair] != 0
     return result["phi"][sample - tap, pair] != 0
 
 
-def explain_misses(variant, misses, result, trace):
-    """(cycle start, bank id) of every miss whose update in its slot clock was not zero."""
+def sign(value):
+    return (value > 0) - (value < 0)
+
+
+def lane_result(held, cls, error, regressor, step, leak):
+    """C' of the update rule for one held value C."""
+    moved = regressor << (SHIFT[cls] + GUARD[cls])
+    if step:
+        moved = (moved + (1 << (step - 1))) >> step
+    drain = sign(held) * (abs(held) >> leak) if leak else 0
+    low, high = HELD_RANGE[cls]
+    return min(high, max(low, held + DIRECTION[cls] * error * moved - drain))
+
+
+def explain_misses(variant, misses, result, trace, config):
+    """(cycle start, bank id, value) of every coefficient that kept its value in a data-mode cycle
+    although the update of its slot clock, worked out from the error, the regressor, the data-mode
+    step and the leak, would have moved it. A coefficient at a limit is explained only when its update
+    points beyond that limit."""
     taps = 192 if variant == "reach" else 128
-    align = 0
+    first = 2 if variant == "edge" else 3
+    align = int(config["align_delay"])
+    steps = {cls: int(config["steps"][name][3]) for cls, name in enumerate(("ffe", "gain", "echo", "next", "dfe"))}
+    leak_ffe, leak_gain, offset = (int(config["leak"][name]) for name in ("ffe", "gain", "dfe"))
     e = result["e"]
-    x = result.get("x")
+    x = result["x"]
+    phi = result["phi"]
+    tau = result["tau_sign"]
     tx = trace[:, model.COL_TX]
+    n = e.shape[0]
+
+    def at(array, index, pair):
+        return int(array[index, pair]) if 0 <= index < n else 0
+
     unexplained = []
     for line in misses.read_text().splitlines():
         start, bank, value = (int(item) for item in line.split())
-        if bank < 64:
-            pair, tap, slot = bank // 16, bank % 16, (bank % 16) // 4
-        elif bank < 68:
+        cls = class_of(variant, bank)
+        leak = 0
+        if cls == 0:
+            pair, tap = divmod(bank, 16)
+            slot = tap // 4
+            leak = leak_ffe
+        elif cls == 1:
             pair, tap, slot = bank - 64, 0, 0
-        elif bank < 68 + 4 * taps:
+            leak = leak_gain
+        elif cls == 2:
             pair, tap = divmod(bank - 68, taps)
             slot = tap // (taps // 4)
-        elif bank < 68 + 4 * taps + 768:
+        elif cls == 3:
             pair, tap = divmod(bank - 68 - 4 * taps, 192)
             slot = (tap % 64) // 16
         else:
             pair, tap = divmod(bank - 68 - 4 * taps - 768, 16)
             slot = tap // 4
-        clock = start + slot
-        sample = clock - 10
-        if value in LIMITS[class_of(variant, bank)]:
-            continue
-        if sample < 0 or e[sample, pair] == 0:
-            continue
-        if 68 <= bank < 68 + 4 * taps + 768:
-            source = pair if bank < 68 + 4 * taps else (pair + 1 + tap // 64) % 4
-            index = sample + 2 - align - (tap % 64 if bank >= 68 + 4 * taps else tap)
-            if index < 0 or tx[index, source] == 0:
+            if tap + 1 >= first and offset:
+                leak = min(steps[4] + offset, 15)
+        sample = start + slot - 10
+        error = sign(at(e, sample, pair))
+        if cls == 0:
+            regressor = at(x, sample + 2 - tap, pair)
+        elif cls == 1:
+            regressor = at(tau, sample, pair)
+            if regressor == 0:
                 continue
-        if bank < 64 and x is not None:
-            index = sample + 2 - tap
-            if index < 0 or x[index, pair] == 0:
-                continue
-        if bank >= 68 + 4 * taps + 768:
-            phi = result.get("phi")
-            index = sample - (tap + 1)
-            if phi is not None and (index < 0 or phi[index, pair] == 0):
-                continue
-        unexplained.append((start, bank, value))
+        elif cls == 2:
+            regressor = at(tx, sample + 2 - align - tap, pair)
+        elif cls == 3:
+            regressor = at(tx, sample + 2 - align - tap % 64, (pair + 1 + tap // 64) % 4)
+        else:
+            regressor = at(phi, sample - (tap + 1), pair)
+        if lane_result(value, cls, error, regressor, steps[cls], leak) != value:
+            unexplained.append((start, bank, value))
     return unexplained
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_gain_rule(testbench, variant):
+    """The slicer gain moves only on a nonzero target and holds its level in decision mode.
+
+    The far end sends three-level training, whose pairs 1 to 3 carry many zero symbols, and only the gain
+    adapts, with a leak that would act at every update if a zero target did not stop it.
+    """
+    binary = testbench(variant)
+    folder, meta = loaded_case(f"adapt_{variant}_gain_rule", variant,
+                               "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN}",
+                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={6 << 4}")
+    cycles = 6000
+    pair = 1
+    problems, output, result, trace, seconds = directed_run(
+        binary, variant, folder, meta, Schedule(), cycles, f"+far_mode={TRAINING}", f"+local_mode={SILENT}",
+        f"+watch={watch_bank_id(variant, 'gain', pair, 0)}")
+    _, loaded, _ = model.parse_regs(folder / "regs.txt", variant)
+    start = int(loaded["gain"][pair])
+
+    # every change of the watched gain comes from an update whose target was not zero
+    changes = [int(line.split("clock=")[1].split()[0]) for line in output.splitlines()
+               if line.startswith("TB WATCH")]
+    tau = result["tau_sign"][:, pair]
+    slot_clocks = [clock for clock in range(10, cycles - 1) if clock % 4 == 0]
+    zero_targets = [clock for clock in slot_clocks if tau[clock - 10] == 0]
+    wrong = [clock for clock in changes if tau[clock - 1 - 10] == 0]
+    if wrong:
+        problems.append(f"gain of pair {pair} changed after updates with a zero target in clocks {wrong[:10]}")
+    if len(zero_targets) < len(slot_clocks) // 8 or len(changes) < len(slot_clocks) // 4:
+        problems.append(f"{len(zero_targets)} zero targets and {len(changes)} gain changes in {len(slot_clocks)} "
+                        "slot clocks, too few to test the rule")
+
+    # no collapse towards 0: the gain stays near its designed value
+    gains = result["coefficients"]["gain"]
+    low = min(int(value) for value in gains)
+    if np.any(np.abs(gains - loaded["gain"]) > 0.2 * loaded["gain"]):
+        problems.append(f"gains {gains.tolist()} moved more than 20 % from the design {loaded['gain'].tolist()}")
+    report_line(f"gain rule {variant}", cycles, seconds, not problems,
+                f"(pair {pair}: {len(changes)} changes, {len(zero_targets)} zero targets, gain {start} to "
+                f"{int(gains[pair])}, lowest final gain {low})")
+    assert not problems, "\n".join(problems)
+
+
+# BIN_THRESH1 with the default thresholds 4 to 6, and the forced bin
+REG_BIN_THRESH1 = 0x134
+REG_SEQ_DWELL   = 0x110
+REG_AGC_CFG     = 0x038
+BIN_DEFAULTS    = 174 << 16 | 179 << 8 | 183
+FORCE_BIN       = {"edge": 5, "reach": 6}
+LOAD_UNITS      = 48
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_bin_load(testbench, variant):
+    """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
+
+    A slave in automatic mode with a forced bin, the gain and DFE classes frozen so that the loaded values
+    stay, and every change of those held values logged with the gain codes of its clock.
+    """
+    binary = testbench(variant)
+    length_bin = FORCE_BIN[variant]
+    folder, meta = make_case(f"adapt_{variant}_bin_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
+                             "--master", "0", "--snr", "40", "--seed", "73",
+                             "--reg", f"0x{REG_AGC_CFG:X}=0x{48 | (8 << 12) | (8 << 16) | (2 << 24):X}",
+                             "--reg", f"0x{REG_FREEZE:X}={FREEZE_BITS['gain'] | FREEZE_BITS['dfe']}",
+                             "--reg", f"0x{REG_BIN_THRESH1:X}=0x{BIN_DEFAULTS | length_bin << 24 | 1 << 28:X}")
+    cycles = LOAD_UNITS * 1024
+    ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
+        "+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=-1", "+load_log=1"], cycles + 20000)
+    problems = [] if ok else ["testbench:\n" + text]
+
+    loads = []
+    for line in output.splitlines():
+        if line.startswith("TB LOAD "):
+            fields = dict(re.findall(r"(\w+)=(\S+)", line))
+            loads.append((int(fields["clock"]), [int(value) for value in fields["pga"].split(",")],
+                          [int(value) for value in fields["gain"].split(",")],
+                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16)))
+    tables = model.preset_tables()
+    index = 0 if variant == "edge" else 1
+    matched = []
+    for clock, codes, gains, dfe in loads:
+        expected_gain = [min((int(tables["gain"][index, length_bin]) * int(tables["scale"][code]) + (1 << 14)) >> 15,
+                             65535) << GUARD[1] for code in codes]
+        expected_dfe = np.array(tables["dfe"][index, length_bin]) << GUARD[4]
+        if gains == expected_gain and np.all(dfe == expected_dfe[None, :]):
+            matched.append((clock, codes))
+    if not matched:
+        problems.append(f"no clock loaded bin {length_bin}: {[(clock, codes, gains) for clock, codes, gains, _ in loads]}")
+    report_line(f"bin load {variant}", cycles, seconds, not problems,
+                f"(bin {length_bin}, loads at {[clock for clock, _ in matched]}, codes {[codes for _, codes in matched]})")
+    assert not problems, "\n".join(problems)
 
 
 @pytest.mark.parametrize("variant", VARIANTS)
