@@ -121,19 +121,19 @@ Slave phase hold                               Slave in data mode for a long run
 4 Observation Points
 ====================
 
-The top-level testbench observes the held value of every coefficient, guard bits included, at the
-hierarchical names below, which the RTL keeps. The used value is the held value shifted right by the
-guard width of its class. Every other check uses the ports and the registers.
+The top-level testbench observes the used value of every coefficient at the hierarchical names below,
+which the RTL keeps. The guard bits of the held values (interface specification, section 6.10) have no
+observation point, so the top-level checks see them only through the used bits they carry into. Every
+other check uses the ports and the registers.
 
 =====================================================  ========================================================
 Name under ``jj_dsp``                                  Contents
 =====================================================  ========================================================
-``u_ffe_sum.ffe_coef[p][i]``                           FFE tap i of physical pair p, held, 31 bits, signed
-``u_ffe_sum.gain_coef[p][0]``                          Slicer gain of pair p, held, 22 bits, unsigned
+``u_ffe_sum.ffe_coef[p][i]``                           FFE tap i of physical pair p, 16 bits, signed
+``u_ffe_sum.gain_coef[p][0]``                          Slicer gain of pair p, 16 bits, unsigned
 ``u_canceller.g_pair[p].u_echo.coef[j]``               Echo tap j of pair p, 18 bits, signed
 ``u_canceller.g_pair[p].u_next.g_path[q].coef[j]``     NEXT path q, tap j, of pair p, 18 bits, signed
-``u_tail_dfe.coef[p][n]``                              Tail DFE postcursor n (1 to 16) of pair p, held, 23
-                                                       bits, signed
+``u_tail_dfe.coef[p][n]``                              Tail DFE postcursor n (1 to 16) of pair p, 14 bits
 =====================================================  ========================================================
 
 5 Trace Format
@@ -157,12 +157,12 @@ Column   Contents
 21       Active FREEZE word held in this clock
 22       Coefficient word index (paddr[14:2]) stored by an APB write in this clock, or -1
 23       Data of that write, or 0
-24-28    Checksums of the FFE, gain, echo, NEXT and DFE held values in this clock
+24-28    Checksums of the FFE, gain, echo, NEXT and DFE used values in this clock
 29       irq
 =======  ==================================================================================
 
-A checksum is the sum over every coefficient of its class of (index + 1) times its held value, guard
-bits included, with the value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
+A checksum is the sum over every coefficient of its class of (index + 1) times its used value, with the
+value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
 p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE).
 
 A trace in automatic mode (``CTRL.auto`` = 1) has columns 0 to 28 above and then the four below. Its first line is the

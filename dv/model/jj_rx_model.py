@@ -27,7 +27,8 @@ included, and replaces coefficients.
 The result holds "window" (final used bits, [5, 4, 256]), "coefficients"
 (the same by class name), "full" (final full-precision values), "e" and "d" (slicer error e_p[k] and slicer input
 d_p[k] per sample, [n, 4], 2^-7 symbol), "lock" and "stage" per clock,
-"checksums" of the full-precision values per clock [n, 5] and "words" (every word of the path).
+"checksums" of the used values and "held_checksums" of the full-precision
+values per clock [n, 5], and "words" (every word of the path).
 The last ten samples see the coefficients held from clock c0 + n on.
 slicer_mse(e, start, stop) gives the MSE per pair in symbol units. The
 decoder is not run, so simulate() with the final coefficients gives the
@@ -1319,6 +1320,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     tail_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
     head_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
     sums = np.zeros((n, len(CHECKSUM_ORDER)), dtype=np.int64)
+    held_sums = np.zeros((n, len(CHECKSUM_ORDER)), dtype=np.int64)
     fd_clock = np.zeros((total, NUM_PAIRS, post), dtype=np.int64)
     locks = np.zeros(total + 1, dtype=np.int64)
     holds = np.zeros(total + 1, dtype=np.int64)
@@ -1362,7 +1364,10 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     rep_low, rep_high = -(1 << (REP_W - 1)), (1 << (REP_W - 1)) - 1
     adc_low, adc_high = -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1
 
-    running = np.add.reduceat(weight_bank * bank, class_starts)
+    # The trace checksums cover the used values, the only ones the RTL shows. The
+    # held checksums cover the guard bits as well, for the model's own checks.
+    running = np.add.reduceat(weight_bank * used_bank, class_starts)
+    running_held = np.add.reduceat(weight_bank * bank, class_starts)
     dc = np.zeros(NUM_PAIRS, dtype=np.int64)
     zero_sign = np.zeros(NUM_PAIRS, dtype=np.int64)
     ws, wv, wre, wrn, wz = words["s"], words["v"], words["r_echo"], words["r_next"], words["z"]
@@ -1380,6 +1385,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
 
         if clock < n:
             sums[clock] = running
+            held_sums[clock] = running_held
         fd_clock[clock] = dfe_coef[:, 1:post + 1]
 
         # DC restore and input register
@@ -1491,12 +1497,14 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
             bank[flat] = value
             changed = True
         if changed:
-            running = np.add.reduceat(weight_bank * bank, class_starts)
             np.right_shift(bank, guard, out=used_bank)
+            running = np.add.reduceat(weight_bank * used_bank, class_starts)
+            running_held = np.add.reduceat(weight_bank * bank, class_starts)
 
     result = {name: value[pad:pad + n].copy() for name, value in words.items()}
     result["x"] = x[pad:pad + n].copy()
     result["checksums"] = sums
+    result["held_checksums"] = held_sums
     result["fd_clock"] = fd_clock
     result["lock"] = locks[1:n + 1].astype(bool)
     result["hold"] = holds[1:].copy()
@@ -1616,7 +1624,8 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
         words["phi"] = words["b"]
         final = {name: value.copy() for name, value in coefficients.items()}
         final_full = {name: np.asarray(value, dtype=np.int64).copy() for name, value in full.items()}
-        words["checksums"] = np.tile(checksums(final_full, variant), (n, 1))
+        words["checksums"] = np.tile(checksums(final, variant), (n, 1))
+        words["held_checksums"] = np.tile(checksums(final_full, variant), (n, 1))
         y_log, post = pair_map(words["y"], coefficients["dfe"], config, variant)
         words.update(watch_fixed_path(words, controls, config, n + DFE_LEVEL_LAG))
     hold = words.pop("hold")
@@ -1762,6 +1771,7 @@ def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, 
         "lock": words["lock"],
         "stage": words["stage"],
         "checksums": words["checksums"],
+        "held_checksums": words["held_checksums"],
         "words": words,
     }
 

@@ -43,9 +43,6 @@ module jj_tb_link_end
   localparam logic [15:0] RegDeskewSkew = 16'h15C;
 
   localparam int EchoTaps = (VARIANT == 1) ? 192 : 128;
-  localparam int FfeHeldW = 31;
-  localparam int GainHeldW = 22;
-  localparam int DfeHeldW = 23;
   localparam int NextTaps = 64;
   localparam string Role = MASTER ? "master" : "slave";
 
@@ -364,18 +361,18 @@ module jj_tb_link_end
     return int'(signed'(value));
   endfunction
 
-  // sum of (index + 1) times held value per class, guard bits included
+  // sum of (index + 1) times value per class, as held in this clock
   function automatic void sum_coefficients();
     for (int index = 0; index < 5; index++) checksum[index] = 0;
     for (int pair = 0; pair < 4; pair++) begin
       for (int tap = 0; tap < 16; tap++) begin
         checksum[CoefFfe] += longint'(pair * 16 + tap + 1) *
-            longint'(signed'(FfeHeldW'(dut.u_ffe_sum.ffe_coef[pair][tap])));
+            longint'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
       end
-      checksum[CoefGain] += longint'(pair + 1) * longint'(GainHeldW'(dut.u_ffe_sum.gain_coef[pair][0]));
+      checksum[CoefGain] += longint'(pair + 1) * longint'(16'(dut.u_ffe_sum.gain_coef[pair][0]));
       for (int tap = 1; tap <= 16; tap++) begin
         checksum[CoefDfe] += longint'(pair * 16 + tap) *
-            longint'(signed'(DfeHeldW'(dut.u_tail_dfe.coef[pair][tap])));
+            longint'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
       end
     end
     for (int tap = 0; tap < EchoTaps; tap++) begin

@@ -41,14 +41,6 @@ module tb_jj_dsp
   localparam int NextBase = EchoBase + 4 * EchoTaps;
   localparam int DfeBase = NextBase + 4 * NextPaths * NextTaps;
   localparam int NumCoefs = DfeBase + 4 * DfeTaps;
-
-  // guard bits below the used bits, and the width of the held value
-  localparam int FfeGuard = 15;
-  localparam int GainGuard = 6;
-  localparam int DfeGuard = 9;
-  localparam int FfeHeldW = 16 + FfeGuard;
-  localparam int GainHeldW = 16 + GainGuard;
-  localparam int DfeHeldW = 14 + DfeGuard;
   localparam int DfeFirst = (VARIANT == 1) ? 3 : 2;
 
   // transmitter modes
@@ -980,19 +972,18 @@ module tb_jj_dsp
     return int'(signed'(value));
   endfunction
 
-  // held value of a bank position, guard bits included
-  function automatic int held_observed(int id);
-    logic [FfeHeldW-1:0] ffe_value;
-    logic [GainHeldW-1:0] gain_value;
-    logic [DfeHeldW-1:0] dfe_value;
-    int local_id;
+  // used value of a bank position, the one the filters and the APB window see
+  function automatic int observed(int id);
+    logic [15:0] wide;
+    logic [13:0] narrow;
+    int          local_id;
     if (id < GainBase) begin
-      ffe_value = dut.u_ffe_sum.ffe_coef[id/FfeTaps][id%FfeTaps];
-      return int'(signed'(ffe_value));
+      wide = dut.u_ffe_sum.ffe_coef[id/FfeTaps][id%FfeTaps];
+      return int'(signed'(wide));
     end
     if (id < EchoBase) begin
-      gain_value = dut.u_ffe_sum.gain_coef[id-GainBase][0];
-      return int'(gain_value);
+      wide = dut.u_ffe_sum.gain_coef[id-GainBase][0];
+      return int'(wide);
     end
     if (id < NextBase) return echo_observed((id - EchoBase) / EchoTaps, (id - EchoBase) % EchoTaps);
     if (id < DfeBase) begin
@@ -1001,20 +992,8 @@ module tb_jj_dsp
           local_id / (NextPaths * NextTaps), (local_id / NextTaps) % NextPaths, local_id % NextTaps
       );
     end
-    dfe_value = dut.u_tail_dfe.coef[(id-DfeBase)/DfeTaps][(id-DfeBase)%DfeTaps+1];
-    return int'(signed'(dfe_value));
-  endfunction
-
-  function automatic int guard_bits(int id);
-    if (id < GainBase) return FfeGuard;
-    if (id < EchoBase) return GainGuard;
-    if (id < DfeBase) return 0;
-    return DfeGuard;
-  endfunction
-
-  // used value, the one the APB window reads
-  function automatic int observed(int id);
-    return held_observed(id) >>> guard_bits(id);
+    narrow = dut.u_tail_dfe.coef[(id-DfeBase)/DfeTaps][(id-DfeBase)%DfeTaps+1];
+    return int'(signed'(narrow));
   endfunction
 
   // bank position of a window word, or -1
@@ -1182,11 +1161,11 @@ module tb_jj_dsp
     logic [17:0] wide;
     for (int pair = 0; pair < 4; pair++) begin
       for (int tap = 0; tap < FfeTaps; tap++) begin
-        coef_now[pair*FfeTaps+tap] = int'(signed'(FfeHeldW'(dut.u_ffe_sum.ffe_coef[pair][tap])));
+        coef_now[pair*FfeTaps+tap] = int'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
       end
-      coef_now[GainBase+pair] = int'(GainHeldW'(dut.u_ffe_sum.gain_coef[pair][0]));
+      coef_now[GainBase+pair] = int'(16'(dut.u_ffe_sum.gain_coef[pair][0]));
       for (int tap = 1; tap <= DfeTaps; tap++) begin
-        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(DfeHeldW'(dut.u_tail_dfe.coef[pair][tap])));
+        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
       end
     end
     for (int tap = 0; tap < EchoTaps; tap++) begin
@@ -1297,7 +1276,7 @@ module tb_jj_dsp
     end
   endfunction
 
-  // Slicer gain and DFE held values of every pair after a clock that changed
+  // Slicer gain and DFE used values of every pair after a clock that changed
   // one of them, with the gain codes presented in that clock.
   int pga_before[4];
 
@@ -1354,7 +1333,7 @@ module tb_jj_dsp
 
       for (int id = 0; id < NumCoefs; id++) begin
         if (store_clock == update && store_id == id) begin
-          if (coef_now[id] != (store_data <<< guard_bits(id))) begin
+          if (coef_now[id] != store_data) begin
             coef_fault(
                 $sformatf(
                 "coefficient %0d holds %0d after an APB write of %0d", id, coef_now[id], store_data

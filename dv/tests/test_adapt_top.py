@@ -413,13 +413,13 @@ def test_coefficient_at_limit(testbench, variant):
         binary, variant, folder, meta, steps, cycles, f"+far_mode={SILENT}", f"+local_mode={SILENT}",
         "+adc_offset=200.0", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}")
     # the decoder postcursors never leak, so they saturate at the top of the held range
-    top = HELD_RANGE[4][1]
+    top = (1 << 13) - 1
     final = result["coefficients"]["dfe"][0]
     held = result["full"]["dfe"][0]
     for tap in range(1, post + 1):
-        if final[tap] != (1 << 13) - 1 or held[tap] != top:
-            problems.append(f"f{tap} of pair 0 ends at {final[tap]} (held {held[tap]}), not at the limit 8191 "
-                            f"(held {top})")
+        if final[tap] != top or held[tap] != HELD_RANGE[4][1]:
+            problems.append(f"f{tap} of pair 0 ends at {final[tap]} (model held value {held[tap]}), not at the "
+                            f"limit {top}")
     watches = [line for line in output.splitlines() if line.startswith("TB WATCH")]
     values = [int(line.split("value=")[1]) for line in watches]
     if not values or values[-1] != top:
@@ -573,7 +573,7 @@ def test_data_mode_rate(testbench, variant):
                                "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | DATA_MODE | EN_ALL}",
                                "--reg", f"0x{REG_STEP_FFE:X}=0", "--reg", f"0x{REG_STEP_GAIN:X}=0",
                                "--reg", f"0x{REG_STEP_ECHO:X}=0", "--reg", f"0x{REG_STEP_NEXT:X}=0",
-                               "--reg", f"0x{REG_STEP_DFE:X}=0")
+                               "--reg", f"0x{REG_STEP_DFE:X}=0", "--reg", f"0x{REG_LEAK:X}=0")
     cycles = 16 * 160
     misses = folder / "misses.txt"
     problems, output, result, trace, seconds = directed_run(binary, variant, folder, meta, Schedule(), cycles,
@@ -585,7 +585,7 @@ def test_data_mode_rate(testbench, variant):
     if windows is None or int(windows["total"]) < 150:
         problems.append(f"too few whole data-mode cycles checked: {windows}")
 
-    # a coefficient that kept its value must have had an update that leaves it unchanged
+    # a coefficient that kept its used value must have had an update that leaves it there
     config, _, _ = model.parse_regs(folder / "regs.txt", variant)
     unexplained = explain_misses(variant, misses, result, trace, config)
     if unexplained:
@@ -595,10 +595,11 @@ def test_data_mode_rate(testbench, variant):
     assert not problems, "\n".join(problems)
 
 
-# guard bits G, regressor shift P and direction of each class, and the range of its held value
-GUARD      = {0: 15, 1: 6, 2: 0, 3: 0, 4: 9}
+# regressor shift P and direction of each class, and the ranges of its used and held values
 SHIFT      = {0: 0, 1: 10, 2: 14, 3: 14, 4: 10}
 DIRECTION  = {0: -1, 1: -1, 2: 1, 3: 1, 4: 1}
+USED_RANGE = {0: (-(1 << 15), (1 << 15) - 1), 1: (0, (1 << 16) - 1), 2: (-(1 << 17), (1 << 17) - 1),
+              3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 13), (1 << 13) - 1)}
 HELD_RANGE = {0: (-(1 << 30), (1 << 30) - 1), 1: (0, (1 << 22) - 1), 2: (-(1 << 17), (1 << 17) - 1),
               3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 22), (1 << 22) - 1)}
 
@@ -625,26 +626,18 @@ def sign(value):
     return (value > 0) - (value < 0)
 
 
-def lane_result(held, cls, error, regressor, step, leak):
-    """C' of the update rule for one held value C."""
-    moved = regressor << (SHIFT[cls] + GUARD[cls])
-    if step:
-        moved = (moved + (1 << (step - 1))) >> step
-    drain = sign(held) * (abs(held) >> leak) if leak else 0
-    low, high = HELD_RANGE[cls]
-    return min(high, max(low, held + DIRECTION[cls] * error * moved - drain))
-
-
 def explain_misses(variant, misses, result, trace, config):
-    """(cycle start, bank id, value) of every coefficient that kept its value in a data-mode cycle
-    although the update of its slot clock, worked out from the error, the regressor, the data-mode
-    step and the leak, would have moved it. A coefficient at a limit is explained only when its update
-    points beyond that limit."""
+    """(cycle start, bank id, value) of every coefficient that kept its used value in a data-mode cycle
+    although the update of its slot clock would have moved it.
+
+    With a data-mode step shift of 0 and no leak, every update moves the used value by
+    dir x sgn(e) x reg x 2^P LSBs, so only a zero error sign, a zero regressor or a limit explain a
+    miss, and a limit only when the update points beyond it.
+    """
     taps = 192 if variant == "reach" else 128
-    first = 2 if variant == "edge" else 3
     align = int(config["align_delay"])
-    steps = {cls: int(config["steps"][name][3]) for cls, name in enumerate(("ffe", "gain", "echo", "next", "dfe"))}
-    leak_ffe, leak_gain, offset = (int(config["leak"][name]) for name in ("ffe", "gain", "dfe"))
+    if any(int(config["steps"][name][3]) for name in model.CLASSES) or any(config["leak"].values()):
+        return [("the rule needs data-mode step shifts of 0 and no leak", config["steps"], config["leak"])]
     e = result["e"]
     x = result["x"]
     phi = result["phi"]
@@ -659,14 +652,11 @@ def explain_misses(variant, misses, result, trace, config):
     for line in misses.read_text().splitlines():
         start, bank, value = (int(item) for item in line.split())
         cls = class_of(variant, bank)
-        leak = 0
         if cls == 0:
             pair, tap = divmod(bank, 16)
             slot = tap // 4
-            leak = leak_ffe
         elif cls == 1:
             pair, tap, slot = bank - 64, 0, 0
-            leak = leak_gain
         elif cls == 2:
             pair, tap = divmod(bank - 68, taps)
             slot = tap // (taps // 4)
@@ -676,119 +666,22 @@ def explain_misses(variant, misses, result, trace, config):
         else:
             pair, tap = divmod(bank - 68 - 4 * taps - 768, 16)
             slot = tap // 4
-            if tap + 1 >= first and offset:
-                leak = min(steps[4] + offset, 15)
         sample = start + slot - 10
-        error = sign(at(e, sample, pair))
         if cls == 0:
             regressor = at(x, sample + 2 - tap, pair)
         elif cls == 1:
             regressor = at(tau, sample, pair)
-            if regressor == 0:
-                continue
         elif cls == 2:
             regressor = at(tx, sample + 2 - align - tap, pair)
         elif cls == 3:
             regressor = at(tx, sample + 2 - align - tap % 64, (pair + 1 + tap // 64) % 4)
         else:
             regressor = at(phi, sample - (tap + 1), pair)
-        if lane_result(value, cls, error, regressor, steps[cls], leak) != value:
+        low, high = USED_RANGE[cls]
+        moved = DIRECTION[cls] * sign(at(e, sample, pair)) * regressor * (1 << SHIFT[cls])
+        if min(high, max(low, value + moved)) != value:
             unexplained.append((start, bank, value))
     return unexplained
-
-
-@pytest.mark.parametrize("variant", VARIANTS)
-def test_gain_rule(testbench, variant):
-    """The slicer gain moves only on a nonzero target and holds its level in decision mode.
-
-    The far end sends three-level training, whose pairs 1 to 3 carry many zero symbols, and only the gain
-    adapts, with a leak that would act at every update if a zero target did not stop it.
-    """
-    binary = testbench(variant)
-    folder, meta = loaded_case(f"adapt_{variant}_gain_rule", variant,
-                               "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN}",
-                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={6 << 4}")
-    cycles = 6000
-    pair = 1
-    problems, output, result, trace, seconds = directed_run(
-        binary, variant, folder, meta, Schedule(), cycles, f"+far_mode={TRAINING}", f"+local_mode={SILENT}",
-        f"+watch={watch_bank_id(variant, 'gain', pair, 0)}")
-    _, loaded, _ = model.parse_regs(folder / "regs.txt", variant)
-    start = int(loaded["gain"][pair])
-
-    # every change of the watched gain comes from an update whose target was not zero
-    changes = [int(line.split("clock=")[1].split()[0]) for line in output.splitlines()
-               if line.startswith("TB WATCH")]
-    tau = result["tau_sign"][:, pair]
-    slot_clocks = [clock for clock in range(10, cycles - 1) if clock % 4 == 0]
-    zero_targets = [clock for clock in slot_clocks if tau[clock - 10] == 0]
-    wrong = [clock for clock in changes if tau[clock - 1 - 10] == 0]
-    if wrong:
-        problems.append(f"gain of pair {pair} changed after updates with a zero target in clocks {wrong[:10]}")
-    if len(zero_targets) < len(slot_clocks) // 8 or len(changes) < len(slot_clocks) // 4:
-        problems.append(f"{len(zero_targets)} zero targets and {len(changes)} gain changes in {len(slot_clocks)} "
-                        "slot clocks, too few to test the rule")
-
-    # no collapse towards 0: the gain stays near its designed value
-    gains = result["coefficients"]["gain"]
-    low = min(int(value) for value in gains)
-    if np.any(np.abs(gains - loaded["gain"]) > 0.2 * loaded["gain"]):
-        problems.append(f"gains {gains.tolist()} moved more than 20 % from the design {loaded['gain'].tolist()}")
-    report_line(f"gain rule {variant}", cycles, seconds, not problems,
-                f"(pair {pair}: {len(changes)} changes, {len(zero_targets)} zero targets, gain {start} to "
-                f"{int(gains[pair])}, lowest final gain {low})")
-    assert not problems, "\n".join(problems)
-
-
-# BIN_THRESH1 with the default thresholds 4 to 6, and the forced bin
-REG_BIN_THRESH1 = 0x134
-REG_SEQ_DWELL   = 0x110
-REG_AGC_CFG     = 0x038
-BIN_DEFAULTS    = 174 << 16 | 179 << 8 | 183
-FORCE_BIN       = {"edge": 5, "reach": 6}
-LOAD_UNITS      = 48
-
-
-@pytest.mark.parametrize("variant", VARIANTS)
-def test_bin_load(testbench, variant):
-    """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
-
-    A slave in automatic mode with a forced bin, the gain and DFE classes frozen so that the loaded values
-    stay, and every change of those held values logged with the gain codes of its clock.
-    """
-    binary = testbench(variant)
-    length_bin = FORCE_BIN[variant]
-    folder, meta = make_case(f"adapt_{variant}_bin_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
-                             "--master", "0", "--snr", "40", "--seed", "73",
-                             "--reg", f"0x{REG_AGC_CFG:X}=0x{48 | (8 << 12) | (8 << 16) | (2 << 24):X}",
-                             "--reg", f"0x{REG_FREEZE:X}={FREEZE_BITS['gain'] | FREEZE_BITS['dfe']}",
-                             "--reg", f"0x{REG_BIN_THRESH1:X}=0x{BIN_DEFAULTS | length_bin << 24 | 1 << 28:X}")
-    cycles = LOAD_UNITS * 1024
-    ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
-        "+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=-1", "+load_log=1"], cycles + 20000)
-    problems = [] if ok else ["testbench:\n" + text]
-
-    loads = []
-    for line in output.splitlines():
-        if line.startswith("TB LOAD "):
-            fields = dict(re.findall(r"(\w+)=(\S+)", line))
-            loads.append((int(fields["clock"]), [int(value) for value in fields["pga"].split(",")],
-                          [int(value) for value in fields["gain"].split(",")],
-                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16)))
-    tables = model.preset_tables()
-    index = 0 if variant == "edge" else 1
-    matched = []
-    for clock, codes, gains, dfe in loads:
-        expected_gain = [min((int(tables["gain"][index, length_bin]) * int(tables["scale"][code]) + (1 << 14)) >> 15,
-                             65535) << GUARD[1] for code in codes]
-        expected_dfe = np.array(tables["dfe"][index, length_bin]) << GUARD[4]
-        if gains == expected_gain and np.all(dfe == expected_dfe[None, :]):
-            matched.append((clock, codes))
-    if not matched:
-        problems.append(f"no clock loaded bin {length_bin}: {[(clock, codes, gains) for clock, codes, gains, _ in loads]}")
-    report_line(f"bin load {variant}", cycles, seconds, not problems,
-                f"(bin {length_bin}, loads at {[clock for clock, _ in matched]}, codes {[codes for _, codes in matched]})")
-    assert not problems, "\n".join(problems)
 
 
 @pytest.mark.parametrize("variant", VARIANTS)

@@ -1100,7 +1100,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     history = []
     out = {name: [[0] * 4 for _ in range(n)] for name in ("x", "s", "v", "z", "y", "d", "b", "e", "r", "phi",
                                                           "r_echo", "r_next", "tau")}
-    sums, locks = [], []
+    sums, held_sums, locks = [], [], []
     clamped = [0]
     counts = {"gain_skips": 0, "tail_drains": 0}
     dc = [0] * 4
@@ -1124,15 +1124,17 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
         locked = gen.mode == "locked"
         locks.append(locked)
 
-        # checksums by the test plan's index rule
-        total = [0] * 5
-        for p in range(4):
-            total[0] += sum((p * 16 + i + 1) * state["ffe"][p][i] for i in range(16))
-            total[1] += (p + 1) * state["gain"][p]
-            total[2] += sum((p * taps + j + 1) * state["echo"][p][j] for j in range(taps))
-            total[3] += sum((p * 192 + 64 * q + j + 1) * state["next"][p][q][j] for q in range(3) for j in range(64))
-            total[4] += sum((p * 16 + post) * state["dfe"][p][post] for post in range(1, 17))
-        sums.append(total)
+        # checksums by the test plan's index rule, of the used and of the held values
+        for view, out_sums in ((lambda value, name: used(value, name), sums), (lambda value, name: value, held_sums)):
+            total = [0] * 5
+            for p in range(4):
+                total[0] += sum((p * 16 + i + 1) * view(state["ffe"][p][i], "ffe") for i in range(16))
+                total[1] += (p + 1) * view(state["gain"][p], "gain")
+                total[2] += sum((p * taps + j + 1) * view(state["echo"][p][j], "echo") for j in range(taps))
+                total[3] += sum((p * 192 + 64 * q + j + 1) * view(state["next"][p][q][j], "next")
+                                for q in range(3) for j in range(64))
+                total[4] += sum((p * 16 + post) * view(state["dfe"][p][post], "dfe") for post in range(1, 17))
+            out_sums.append(total)
 
         # sample c - 8, with x produced as far as it needs
         k = c - 8
@@ -1250,6 +1252,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
 
     result = {name: np.array(value) for name, value in out.items()}
     result["checksums"] = np.array(sums)
+    result["held_checksums"] = np.array(held_sums)
     result["lock"] = np.array(locks)
     result["final"] = state
     result["clamped"] = clamped[0]
@@ -1383,15 +1386,16 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     result = run_engine(adc, tx, words, regs, None, variant, writes, master, full=held)
     expected = reference_adaptive(adc, tx, words, regs, None, variant, writes, master, held=held)
     assert result["engine"]
-    changed = np.diff(expected["checksums"], axis=0) != 0
+    changed = np.diff(expected["held_checksums"], axis=0) != 0
     changed[[clock for clock in writes if clock < n - 1]] = False
     settled = n - 9
     for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "r", "phi", "e"):
         differs = np.flatnonzero((result[name][:settled] != expected[name][:settled]).any(axis=1))
         assert differs.size == 0, f"{name} differs from sample {differs[:5]}"
     assert np.array_equal(result["lock"], expected["lock"])
-    differs = np.flatnonzero((result["checksums"] != expected["checksums"]).any(axis=1))
-    assert differs.size == 0, f"checksums differ from clock {differs[:5]}"
+    for name in ("checksums", "held_checksums"):
+        differs = np.flatnonzero((result[name] != expected[name]).any(axis=1))
+        assert differs.size == 0, f"{name} differ from clock {differs[:5]}"
     for name in rm.CLASSES:
         final = np.array(expected["final"][name], dtype=np.int64)
         assert np.array_equal(result["full"][name], final), name
@@ -1659,7 +1663,7 @@ def test_gain_takes_no_update_on_a_zero_target():
     regs[0x044] = 0x22
     adc = np.tile(np.array([[100], [0], [-100], [0], [0], [100], [0], [0]]), (n // 8, 4))
     out = rm.adapt(adc, np.zeros_like(adc), regs, None, "edge")
-    moved = np.flatnonzero(np.diff(out["checksums"][:, 1]) != 0)
+    moved = np.flatnonzero(np.diff(out["held_checksums"][:, 1]) != 0)
     tau = out["words"]["tau_sign"][:, 0]
     assert moved.size and moved.tolist() == [c for c in range(10, n - 1) if c % 4 == 0 and tau[c - 10] != 0]
 
@@ -1676,7 +1680,7 @@ def test_gain_settles_in_decision_mode():
     out = rm.adapt(adc, np.zeros_like(adc), regs, coefficients, "edge")
     gain = out["coefficients"]["gain"]
     assert np.all(np.abs(gain - 8192) < 8192 * 0.03), gain.tolist()
-    history = out["checksums"][:, 1]
+    history = out["held_checksums"][:, 1]
     assert np.all(np.diff(history[:200]) >= 0)
 
 
@@ -1720,7 +1724,7 @@ def test_stage_boundaries():
     # x = 100, z = 200, b = 1, e = +72: the held gain falls by 2^(16 - S), 1024, 256, then 64
     regs = {0x004: 0x1, 0x044: 0x22, 0x048: (2 << 16) | 1, 0x050: 0x0A86}
     out = hand_run(45, 100, regs)
-    gain = out["checksums"][:, 1] // 10
+    gain = out["held_checksums"][:, 1] // 10
     moved = {clock: int(gain[clock] - gain[clock + 1]) for clock in range(44) if gain[clock] != gain[clock + 1]}
     assert out["stage"][[15, 16, 31, 32]].tolist() == [0, 1, 1, 2]
     assert moved == {12: 1024, 16: 1024, 20: 256, 24: 256, 28: 256, 32: 256, 36: 64, 40: 64}
@@ -1765,7 +1769,7 @@ def test_apb_write_discards_lane_result():
     # the writes clear the guard bits, then three updates follow: -50 + 18.75 and 40 + 18.75, floored
     assert out["full"]["ffe"][1, :2].tolist() == [-50 * 2 ** 15 + 3 * 204800, 40 * 2 ** 15 + 3 * 204800]
     assert out["coefficients"]["ffe"][1, :2].tolist() == [-32, 58]
-    assert out["checksums"][17, 0] - out["checksums"][16, 0] == sum(
+    assert out["held_checksums"][17, 0] - out["held_checksums"][16, 0] == sum(
         (p * 16 + i + 1) * 204800 for p in range(4) for i in (0, 1, 3)) + 17 * (-50 * 2 ** 15 - 2 * 204800)
 
 
