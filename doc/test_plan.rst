@@ -121,8 +121,10 @@ Slave phase hold                               Slave in data mode for a long run
 4 Observation Points
 ====================
 
-The top-level testbench observes the coefficients at the hierarchical names below, which the RTL keeps.
-Every other check uses the ports and the registers.
+The top-level testbench observes the used value of every coefficient at the hierarchical names below,
+which the RTL keeps. The guard bits of the held values (interface specification, section 6.10) have no
+observation point, so the top-level checks see them only through the used bits they carry into. Every
+other check uses the ports and the registers.
 
 =====================================================  ========================================================
 Name under ``jj_dsp``                                  Contents
@@ -155,11 +157,11 @@ Column   Contents
 21       Active FREEZE word held in this clock
 22       Coefficient word index (paddr[14:2]) stored by an APB write in this clock, or -1
 23       Data of that write, or 0
-24-28    Checksums of the FFE, gain, echo, NEXT and DFE coefficients held in this clock
+24-28    Checksums of the FFE, gain, echo, NEXT and DFE used values in this clock
 29       irq
 =======  ==================================================================================
 
-A checksum is the sum over every coefficient of its class of (index + 1) times its value, with the
+A checksum is the sum over every coefficient of its class of (index + 1) times its used value, with the
 value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
 p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE).
 

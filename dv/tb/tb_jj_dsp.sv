@@ -41,6 +41,7 @@ module tb_jj_dsp
   localparam int NextBase = EchoBase + 4 * EchoTaps;
   localparam int DfeBase = NextBase + 4 * NextPaths * NextTaps;
   localparam int NumCoefs = DfeBase + 4 * DfeTaps;
+  localparam int DfeFirst = (VARIANT == 1) ? 3 : 2;
 
   // transmitter modes
   localparam int TxSilent = 0;
@@ -154,6 +155,7 @@ module tb_jj_dsp
   int    far_mode;
   int    local_mode;
   int    watch_id;
+  int    load_log;
   string schedule_name;
   string miss_name;
   real   noise_volts;
@@ -222,6 +224,7 @@ module tb_jj_dsp
     far_mode        = arg_int("far_mode", TxData);
     local_mode      = arg_int("local_mode", TxData);
     watch_id        = arg_int("watch", -1);
+    load_log        = arg_int("load_log", 0);
     miss_name       = arg_string("misses", "");
     schedule_name   = arg_string("schedule", (case_dir == "") ? "" : {case_dir, "/schedule.txt"});
     noise_volts     = arg_real("noise_volts", 0.0);
@@ -969,6 +972,7 @@ module tb_jj_dsp
     return int'(signed'(value));
   endfunction
 
+  // used value of a bank position, the one the filters and the APB window see
   function automatic int observed(int id);
     logic [15:0] wide;
     logic [13:0] narrow;
@@ -1052,16 +1056,17 @@ module tb_jj_dsp
     endcase
   endfunction
 
-  // LEAK field of each class
-  function automatic int leak_shift(int cls);
+  // A coefficient may move without an error only through its leak. The gain
+  // takes no leak on a zero target, and the first commands carry zero targets.
+  function automatic bit leaks_alone(int id);
     logic [31:0] leak;
     leak = regs.active_value(RegLeak);
-    case (cls)
-      CoefFfe:  return int'(leak[3:0]);
-      CoefGain: return int'(leak[7:4]);
-      CoefEcho: return int'(leak[11:8]);
-      CoefNext: return int'(leak[15:12]);
-      default:  return int'(leak[19:16]);
+    case (id_class(
+        id
+    ))
+      CoefFfe:  return leak[3:0] != 0;
+      CoefDfe:  return leak[19:16] != 0 && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
+      default:  return 0;
     endcase
   endfunction
 
@@ -1156,13 +1161,11 @@ module tb_jj_dsp
     logic [17:0] wide;
     for (int pair = 0; pair < 4; pair++) begin
       for (int tap = 0; tap < FfeTaps; tap++) begin
-        wide = 18'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
-        coef_now[pair*FfeTaps+tap] = int'(signed'(wide));
+        coef_now[pair*FfeTaps+tap] = int'(signed'(16'(dut.u_ffe_sum.ffe_coef[pair][tap])));
       end
       coef_now[GainBase+pair] = int'(16'(dut.u_ffe_sum.gain_coef[pair][0]));
       for (int tap = 1; tap <= DfeTaps; tap++) begin
-        wide = 18'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
-        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(wide));
+        coef_now[DfeBase+pair*DfeTaps+tap-1] = int'(signed'(14'(dut.u_tail_dfe.coef[pair][tap])));
       end
     end
     for (int tap = 0; tap < EchoTaps; tap++) begin
@@ -1248,7 +1251,7 @@ module tb_jj_dsp
                  coef_before[id],
                  coef_now[id]
                  ));
-    end else if (update < segment_c0[segment] + 10 && leak_shift(cls) == 0) begin
+    end else if (update < segment_c0[segment] + 10 && !leaks_alone(id)) begin
       coef_fault($sformatf("coefficient %0d moved before the first command with an error", id));
     end else if (!adapt[enable_bit(cls)] || freeze[freeze_bit(cls)]) begin
       coef_fault($sformatf(
@@ -1273,6 +1276,29 @@ module tb_jj_dsp
     end
   endfunction
 
+  // Slicer gain and DFE used values of every pair after a clock that changed
+  // one of them, with the gain codes presented in that clock.
+  int pga_before[4];
+
+  function automatic void log_loads(int clock);
+    string text;
+    bit    moved;
+    moved = 0;
+    for (int id = GainBase; id < EchoBase; id++) moved |= coef_now[id] != coef_before[id];
+    for (int id = DfeBase; id < NumCoefs; id++) moved |= coef_now[id] != coef_before[id];
+    if (moved) begin
+      text = $sformatf("TB LOAD clock=%0d pga=%0d,%0d,%0d,%0d gain=", clock - 1 - auto_start,
+                       pga_before[0], pga_before[1], pga_before[2], pga_before[3]);
+      for (int pair = 0; pair < 4; pair++)
+        text = {text, $sformatf("%0d%s", coef_now[GainBase+pair], (pair < 3) ? "," : "")};
+      text = {text, " dfe="};
+      for (int id = DfeBase; id < NumCoefs; id++)
+        text = {text, $sformatf("%0d%s", coef_now[id], (id < NumCoefs - 1) ? "," : "")};
+      $display("%s", text);
+    end
+    for (int pair = 0; pair < 4; pair++) pga_before[pair] = int'(pga_gain[pair]);
+  endfunction
+
   // Runs at the edge that ends clock n. A change from clock n - 1 to n comes
   // from the update of clock n - 1, whose command uses the words held in n - 2.
   function automatic void observe_coefficients(int clock);
@@ -1284,6 +1310,7 @@ module tb_jj_dsp
     logic [31:0] adapt;
     logic [31:0] freeze;
     read_bank();
+    if (load_log != 0 && coef_seen) log_loads(clock);
     for (int index = 0; index < 5; index++) checksum[index] = 0;
     for (int id = 0; id < NumCoefs; id++) begin
       checksum[class_table[id]] += weight_table[id] * longint'(coef_now[id]);
