@@ -1154,25 +1154,28 @@ Constant             Shape                  Format                      Content
 
 The postcursors are in the used bits of the DFE coefficient. The load clears the guard bits below them.
 
-**Design.** The entry of bin k is designed over every one of the 128 sampling phases and over the
-lengths of the bin, widened by 10 m on each side because a pair near a bin edge reads the neighbouring
-bin at some phases and codes. A receiver may start at any phase, since a master samples the far end at
-whatever phase it arrives and the slave's phase slides until its loop locks. At each phase the cursor is
-the sample that falls in a one-symbol window that starts at an offset from the peak of the far-end
-response. For a given offset the slicer error d - a, averaged over the grid with white symbols of mean
-square 0.5 and white noise at 30 dB SNR (section 10.7), is quadratic in the gain and the postcursors.
-The offset with the smallest least-squares error is kept. The least-squares gain leaves the mean cursor
-below 1.0, so the gain is then set to put the mean cursor at exactly 1.0, and each postcursor is the
-gain times the mean sample at its position, which is the least-squares value for that gain. Both
-variants hold the same entries, because until the trellis phase the tail DFE of either cancels all 16
-postcursors at the three-level slicer. The parameters are listed in the following table.
+**Design.** A receiver may start at any sampling phase, since a master samples the far end at whatever
+phase it arrives and the slave's phase slides until its loop locks. The entry of bin k is therefore
+designed over all 128 phases and over a grid of lengths that extends 10 m below the bin and 20 m above
+it, because a pair near a bin edge reads the neighbouring bin at some phases, codes and estimator
+windows. The grid reaches further toward longer cables because a pair that reads a bin too short gets a
+cursor below 1.0 and decides ones as zeros, which costs more than a cursor above 1.0.
+
+At each phase the cursor is the sample that falls in a one-symbol window that starts at an offset from
+the peak of the far-end response. For a given offset the slicer error d - a, averaged over the grid with
+white symbols of mean square 0.5 and white noise at 30 dB SNR (section 10.7), is quadratic in the gain
+and the postcursors. The offset with the smallest least-squares error is kept. The least-squares gain
+leaves the mean cursor below 1.0, so the gain is then set to put the mean cursor at exactly 1.0, and
+each postcursor is the gain times the mean sample at its position, which is the least-squares value for
+that gain. Both variants hold the same entries, because until the trellis phase the tail DFE of either
+cancels all 16 postcursors at the three-level slicer. The parameters are listed in the following table.
 
 ===========================================  =======================================================
 Parameter                                    Value
 ===========================================  =======================================================
 Far-end channel                              64 symbol-spaced taps, transformer high-pass left out
 Sampling phases                              all 128
-Lengths of bin k                             20k - 10 to 20k + 30 m, in 2 m steps, within 1 to 160 m
+Lengths of bin k                             20k - 10 to 20k + 40 m, in 2 m steps, within 1 to 160 m
 Symbol mean square                           0.5 (training of logical pairs 1 to 3)
 Noise                                        30 dB SNR
 Cursor window offset from the peak           -1.5 to +0.5 symbol in steps of 1/16, chosen per bin
@@ -1181,7 +1184,7 @@ Thresholds                                   line levels of 20, 40, ..., 140 m a
 ===========================================  =======================================================
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
-2x at the reset gain and the flat FFE, so the level of the far end is 4 E[x^2], limited to 65535. A
+2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. A
 threshold is the line level of its length for the training of logical pairs 1 to 3, with the mean square
 averaged over the phases. Logical pair 0 never sends zero, so its mean square is 1 and it reads 12 codes
 (3 dB) higher, which is two to three bins shorter at 50 m and beyond. The level also reaches its limit
@@ -1189,29 +1192,32 @@ of 65535 on a short cable at a high gain code. A master, whose code is set on it
 in the table below), then reads bin 1 on a cable shorter than 20 m, and at a code of 24 or more it would
 read bin 2.
 
+One estimator window of 1024 clocks reads the line level up to 5 codes below and 3 codes above its mean
+(40 windows of the training sequence at 25, 50, 100 and 150 m and three phases each). A bin test
+therefore accepts every bin that a line level in that range gives. The generator provides
+``expected_bin(length, role, code, phase, logical_pair)`` and ``acceptable_bins`` with the same
+arguments, and ``--bins`` prints the table below.
+
 The expected line level and bin of logical pairs 1 to 3 are listed in the following table, with the
 mean level over the phases, the far end alone on the master and no noise. The gain codes are those that
 the register defaults give in the generator's own AGC model (slave on the far end, master on its echo
-and NEXT, phase 0). The last column gives the bin of logical pair 0 on the slave. The function
-``expected_bin(length, role, code, phase, logical_pair)`` of the generator gives the bin for any other
-case.
+and NEXT, phase 0). The window columns give the bins that one estimator window can read, and the last
+column gives the bins of logical pair 0 on the slave.
 
-========  ==========  ===========  ==========  ===========  ===========  ==========  ==========
-Length    Slave code  Slave line   Slave bin   Master code  Master line  Master bin  Pair 0 bin
-========  ==========  ===========  ==========  ===========  ===========  ==========  ==========
-1 m       1           213          0           20           203          1           0
-10 m      6           210          0           22           201          1           0
-25 m      7           204          1           19           204          1           0
-50 m      16          197          2           23           197          2           0
-75 m      16          190          3           19           190          3           1
-100 m     22          184          4           19           183          4           2
-125 m     27          178          6           20           178          6           3
-150 m     31          172          7           22           172          7           4
-160 m     31          170          7           21           170          7           4
-========  ==========  ===========  ==========  ===========  ===========  ==========  ==========
-
-The line level of 100 m lies on the threshold between bins 4 and 5, so either bin is correct there. At
-25 m the slave reads bin 0 at some phases.
+========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
+Length    Slave code  Slave line  Slave bin   Master code  Master      Master bin  Pair 0
+                                  (window)                 line        (window)    (window)
+========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
+1 m       1           213         0 (0)       20           203         1 (1)       0 (0)
+10 m      6           210         0 (0-1)     22           201         1 (1)       0 (0)
+25 m      7           204         1 (0-2)     19           204         1 (1-2)     0 (0)
+50 m      16          197         2 (1-3)     23           197         2 (1-3)     0 (0-1)
+75 m      16          190         3 (3-4)     19           190         3 (3-4)     1 (1-2)
+100 m     22          184         4 (4-6)     19           183         4 (4-5)     2 (2-3)
+125 m     27          178         6 (5-7)     20           178         6 (5-7)     3 (3-4)
+150 m     31          172         7 (6-7)     22           172         7 (6-7)     4 (4-5)
+160 m     31          170         7 (6-7)     21           170         7 (7)       4 (4-6)
+========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
 
 11 PHY Control Assumptions
 ==========================

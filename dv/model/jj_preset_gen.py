@@ -8,9 +8,12 @@
 Each entry holds the 16 DFE postcursors and the slicer gain (at PGA code 16)
 for the far-end channel behind an FFE at its flat preset. The entry of bin k
 is designed over every sampling phase (128 steps) and over the lengths of the
-bin widened by LENGTH_MARGIN meters on each side, because a pair near a bin
-edge reads the neighbouring bin at some phases and codes. The channel leaves
-out the transformer high-pass, which the DC restore stands for.
+bin widened by MARGIN_SHORT meters below and MARGIN_LONG meters above, because
+a pair near a bin edge reads the neighbouring bin at some phases, codes and
+estimator windows. The range reaches further toward longer cables because a
+pair that reads a bin too short gets a cursor below 1.0 and decides ones as
+zeros, which costs more than a cursor above 1.0. The channel leaves out the
+transformer high-pass, which the DC restore stands for.
 
 The cursor is the sample that falls in a one-symbol window starting at the
 peak of the far-end response plus an offset, so it moves to the next sample
@@ -58,7 +61,8 @@ POSTCURSORS      = 16
 CHANNEL_TAPS     = 64
 DESIGN_SNR_DB    = 30.0
 LENGTH_STEP      = 2             # m, design grid
-LENGTH_MARGIN    = 10            # m, design range beyond each bin edge
+MARGIN_SHORT     = 10            # m, design range below the shorter bin edge
+MARGIN_LONG      = 20            # m, design range beyond the longer bin edge
 MIN_LENGTH       = 1             # m, shortest cable of the design and the tables
 OFFSETS          = np.arange(-24, 9) / 16.0     # cursor window start, symbols from the peak
 CURSOR_TARGET    = 1.0           # mean cursor at the slicer
@@ -72,6 +76,9 @@ SCALE_FRAC       = 15
 SCALE_W          = 16
 LINE_OFFSET      = 32            # line level = qdb(level) + 32 - code
 LEVEL_MAX        = 65535
+LEVEL_BELOW      = 5             # line-level codes one estimator window reads below its mean
+LEVEL_ABOVE      = 3             # and above it, from window_line_levels at 25 to 150 m
+LEVEL_WINDOW     = 1024          # clocks, default estimator window
 QDB_TABLE        = (0, 1, 2, 3, 4, 5, 6, 6, 7, 8, 8, 9, 10, 10, 11, 11)
 RESET_GAIN       = 8192          # slicer gain at reset
 
@@ -292,8 +299,12 @@ def level_detail(length, role, code=None, phase=None, logical_pair=1, snr_db=Non
     per_phase = [bin_of(line_level(estimator_level(value), code), thresholds()) for value in levels]
     level = estimator_level(levels.mean() if phase is None else levels[phase])
     line = line_level(level, code)
+    mean = levels.mean() if phase is None else levels[phase]
+    near = [bin_of(line_level(estimator_level(mean * 10.0 ** (offset / 40.0)), code), thresholds())
+            for offset in (-LEVEL_BELOW, LEVEL_ABOVE)]
     return {"code": int(code), "level": level, "line_level": line, "bin": bin_of(line, thresholds()),
-            "bins": (min(per_phase), max(per_phase)), "saturated": bool(levels.max() > LEVEL_MAX)}
+            "bins": (min(per_phase), max(per_phase)), "window_bins": (min(near), max(near)),
+            "saturated": bool(levels.max() > LEVEL_MAX)}
 
 
 def expected_bin(length, role, code=None, phase=None, logical_pair=1, snr_db=None):
@@ -301,12 +312,35 @@ def expected_bin(length, role, code=None, phase=None, logical_pair=1, snr_db=Non
     return level_detail(length, role, code, phase, logical_pair, snr_db)["bin"]
 
 
+def acceptable_bins(length, role, code=None, phase=None, logical_pair=1, snr_db=None):
+    """Bins that one estimator window can read, LEVEL_BELOW codes below to LEVEL_ABOVE above the mean."""
+    low, high = level_detail(length, role, code, phase, logical_pair, snr_db)["window_bins"]
+    return set(range(low, high + 1))
+
+
+def window_line_levels(length, code, phase, logical_pair=1, windows=40, role="slave"):
+    """Line levels of consecutive estimator windows on the far end's training, noise free.
+
+    The ADC rounds and clips at the code, d = 2x as at the reset gain, and
+    every window is the estimator's 16-bit mean square.
+    """
+    far_role = "slave" if role == "master" else "master"
+    lead = CHANNEL_TAPS
+    sent = trellis.tsg_symbols(far_role, windows * LEVEL_WINDOW + lead)[:, logical_pair].astype(np.float64)
+    taps, _ = far_channel(length, True)
+    line = np.convolve(sent, taps[phase])[lead:lead + windows * LEVEL_WINDOW]
+    reset_scale = int(round(RESET_GAIN * gain_per_lsb() * (1 << cfg()["eq_frac"])))
+    slicer = reset_scale * cable.adc_convert(line, code)
+    sums = (slicer.reshape(windows, LEVEL_WINDOW) ** 2).sum(axis=1) // LEVEL_WINDOW
+    return [line_level(min(LEVEL_MAX, int(value)), code) for value in sums]
+
+
 # -----------------------------------------------------------------------------
 # Entry design
 # -----------------------------------------------------------------------------
 def bin_lengths(index):
-    low = max(MIN_LENGTH, BIN_METERS * index - LENGTH_MARGIN)
-    high = min(BIN_METERS * num_bins(), BIN_METERS * (index + 1) + LENGTH_MARGIN)
+    low = max(MIN_LENGTH, BIN_METERS * index - MARGIN_SHORT)
+    high = min(BIN_METERS * num_bins(), BIN_METERS * (index + 1) + MARGIN_LONG)
     first = int(np.ceil(low / LENGTH_STEP)) * LENGTH_STEP
     grid = list(range(max(first, LENGTH_STEP), high + 1, LENGTH_STEP))
     return sorted(set([low] + grid + [high]))
@@ -464,16 +498,19 @@ def package_text():
 # -----------------------------------------------------------------------------
 def bin_table_lines():
     lines = [f"thresholds {list(thresholds())}",
-             f"{'length':>6}  {'role':6}  {'code':>4}  {'level':>5}  {'line':>4}  {'bin':>3}  "
-             f"{'phases':>6}  {'pair 0':>6}"]
+             "mean level over the phases at the role's settled code, 'phases' the bins over the phases, "
+             f"'window' the bins of one estimator window ({LEVEL_BELOW} codes below to {LEVEL_ABOVE} above)",
+             f"{'length':>6}  {'role':6}  {'code':>4}  {'level':>5}  {'line':>4}  {'bin':>3}  {'phases':>6}  "
+             f"{'window':>6}  {'pair 0':>6}  {'window':>6}"]
     for length in TABLE_LENGTHS:
         for role in ("master", "slave"):
             detail = level_detail(length, role)
             pair0 = level_detail(length, role, logical_pair=0)
-            span = f"{detail['bins'][0]}-{detail['bins'][1]}"
-            flag = " sat" if detail["saturated"] else ""
+            spans = [f"{low}-{high}" for low, high in (detail["bins"], detail["window_bins"], pair0["window_bins"])]
+            flag = "  limited" if detail["saturated"] else ""
             lines.append(f"{length:>6}  {role:6}  {detail['code']:>4}  {detail['level']:>5}  "
-                         f"{detail['line_level']:>4}  {detail['bin']:>3}  {span:>6}  {pair0['bin']:>6}{flag}")
+                         f"{detail['line_level']:>4}  {detail['bin']:>3}  {spans[0]:>6}  {spans[1]:>6}  "
+                         f"{pair0['bin']:>6}  {spans[2]:>6}{flag}")
     return lines
 
 

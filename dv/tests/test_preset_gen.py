@@ -147,3 +147,16 @@ def test_bit_exact_path_decides_like_float_check(variant, length):
     mismatch = (words["b"][:, 0] != result["decision"][0]).mean()
     assert result["ser"][0] <= 1e-2
     assert mismatch <= 1e-3, mismatch
+
+
+@pytest.mark.parametrize("length", [25, 50, 100, 150])
+@pytest.mark.parametrize("logical_pair", [1, 0], ids=["pair1", "pair0"])
+def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
+    for phase in (0, 40, 80):
+        code = preset.settled_code(length, "slave", 0 if logical_pair == 0 else 1, phase)
+        accepted = preset.acceptable_bins(length, "slave", code, phase, logical_pair)
+        levels = preset.window_line_levels(length, code, phase, logical_pair)
+        read = {preset.bin_of(level, preset.thresholds()) for level in levels}
+        assert read <= accepted, (phase, code, levels, accepted)
+        expected = preset.level_detail(length, "slave", code, phase, logical_pair)["line_level"]
+        assert min(levels) >= expected - preset.LEVEL_BELOW and max(levels) <= expected + preset.LEVEL_ABOVE
