@@ -506,7 +506,8 @@ def bin_table_lines():
         for role in ("master", "slave"):
             detail = level_detail(length, role)
             pair0 = level_detail(length, role, logical_pair=0)
-            spans = [f"{low}-{high}" for low, high in (detail["bins"], detail["window_bins"], pair0["window_bins"])]
+            ranges = (detail["bins"], detail["window_bins"], pair0["window_bins"])
+            spans = [f"{low}-{high}" for low, high in ranges]
             flag = "  limited" if detail["saturated"] else ""
             lines.append(f"{length:>6}  {role:6}  {detail['code']:>4}  {detail['level']:>5}  "
                          f"{detail['line_level']:>4}  {detail['bin']:>3}  {spans[0]:>6}  {spans[1]:>6}  "
@@ -570,7 +571,7 @@ def slicer_run(adc, gain, post, history):
 
 
 def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pair=None,
-             phases=REPORT_PHASES, symbols=REPORT_SYMBOLS, seed=1, bound=False):
+             phases=REPORT_PHASES, symbols=REPORT_SYMBOLS, seed=1, bound=False, forced_bin=None):
     """Three-level slicer with the preset loaded at the expected bin of every phase.
 
     The ADC rounds and clips at the role's code, the slicer gain is the loaded
@@ -579,7 +580,8 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pa
     reset gain with zero postcursors. The bin is the one read by the level of
     logical pair bin_pair (default logical_pair) at the same phase, each pair
     at its own settled code. With bound set, every phase gets its own entry
-    from phase_entry instead. Returns per-phase arrays.
+    from phase_entry instead, and forced_bin replaces the expected bin.
+    Returns per-phase arrays.
     """
     bin_pair = logical_pair if bin_pair is None else bin_pair
     table = build_table()
@@ -593,7 +595,9 @@ def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pa
     rows = []
     for phase in phases:
         code = settled_code(length, role, 0 if logical_pair == 0 else 1, int(phase))
-        index = expected_bin(length, role, None, int(phase), bin_pair, snr_db)
+        index = forced_bin
+        if index is None:
+            index = expected_bin(length, role, None, int(phase), bin_pair, snr_db)
         gain = loaded_gain(table["gain"][variant][index], code) * gain_per_lsb()
         post = np.array(table["dfe"][variant][index]) * dfe_scale
         if bound:
@@ -653,9 +657,9 @@ def design_lines():
     for index, entry in enumerate(table["entries"]):
         lengths = bin_lengths(index)
         threshold = table["thresh"][0][index] if index < num_bins() - 1 else "-"
+        dfe = table["dfe"][0][index]
         lines.append(f"{index:>3}  {lengths[0]:>4}-{lengths[-1]:<4}  {entry['offset']:7.4f}  {entry['cost']:8.4f}  "
-                     f"{table['gain'][0][index]:>5}  {table['dfe'][0][index][0]:>5}  {table['dfe'][0][index][1]:>5}  "
-                     f"{threshold:>9}")
+                     f"{table['gain'][0][index]:>5}  {dfe[0]:>5}  {dfe[1]:>5}  {threshold:>9}")
     return lines
 
 
@@ -697,6 +701,16 @@ def report_lines():
                               phases=[phase])
             lines.append(_result_line(variant, length, "slave", logical_pair, f"lock {bin_pair}",
                                       str(result["bin"][0]), result, 1))
+
+    lines += ["", "slave at its lock phase with every bin that one estimator window of pairs 1 to 3 can read",
+              f"{'variant':7}  {'m':>3}  {'phase':>5}  {'bin':>3}  {'SER pair 1':>10}  {'SER pair 0':>10}"]
+    for variant, length in REPORT_CASES:
+        phase = lock_phase(length)
+        for index in sorted(acceptable_bins(length, "slave", None, phase, 1)):
+            ser = [simulate(length, "slave", variant, logical_pair=logical_pair, phases=[phase],
+                            forced_bin=index)["ser"][0] for logical_pair in (1, 0)]
+            lines.append(f"{VARIANT_NAMES[variant]:7}  {length:>3}  {phase:>5}  {index:>3}  {ser[0]:10.2e}  "
+                         f"{ser[1]:10.2e}")
     return lines
 
 

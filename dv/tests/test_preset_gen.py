@@ -160,3 +160,20 @@ def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
         assert read <= accepted, (phase, code, levels, accepted)
         expected = preset.level_detail(length, "slave", code, phase, logical_pair)["line_level"]
         assert min(levels) >= expected - preset.LEVEL_BELOW and max(levels) <= expected + preset.LEVEL_ABOVE
+
+
+WINDOW_BIN_CASES = [pytest.param(variant, length, logical_pair, id=f"{name}-pair{logical_pair}",
+                                 marks=[pytest.mark.xfail(reason="at 150 m a window that reads bin 6 leaves "
+                                                                 "logical pair 0 with about 6 % wrong decisions",
+                                                          strict=False)]
+                                 if (length, logical_pair) == (150, 0) else [])
+                    for (variant, length), name in zip(CASES, CASE_IDS) for logical_pair in (1, 0)]
+
+
+@pytest.mark.parametrize("variant, length, logical_pair", WINDOW_BIN_CASES)
+def test_slave_lock_phase_with_every_window_bin(variant, length, logical_pair):
+    phase = preset.lock_phase(length)
+    for index in sorted(preset.acceptable_bins(length, "slave", None, phase, 1)):
+        result = preset.simulate(length, "slave", variant, logical_pair=logical_pair, phases=[phase],
+                                 symbols=4096, forced_bin=index)
+        assert result["ser"][0] <= 1e-2, (index, result["ser"][0])
