@@ -1138,9 +1138,9 @@ It is generated from the cable model of this section and the number formats of s
 ``python3 dv/model/jj_preset_gen.py``, which also checks the committed package (``--check``). Each of
 eight bins holds the 16 postcursors of the tail DFE (section 6.5) and the slicer gain for an FFE at its
 flat preset (c_2 = 8192, every other tap 0). The sequencer picks the bin from the pair's line level
-(section 12). The loaded slicer gain is ``sat(rnd_15(PresetGain[v][b] * PresetCodeScale[code]))``,
-saturated to 16 bits, where code is the pair's gain code, so the gain follows the PGA law of section
-10.5 and the entry is independent of the code. The first index of every array is the variant (0 EDGE,
+(section 12). The loaded slicer gain is ``rnd_15(PresetGain[v][b] * PresetCodeScale[code])``, limited
+to 65535, where code is the pair's gain code, so the gain follows the PGA law of section 10.5 and the
+entry is independent of the code. The first index of every array is the variant (0 EDGE,
 1 REACH). The constants are listed in the following table.
 
 ===================  =====================  ==========================  =====================================
