@@ -147,3 +147,33 @@ def test_bit_exact_path_decides_like_float_check(variant, length):
     mismatch = (words["b"][:, 0] != result["decision"][0]).mean()
     assert result["ser"][0] <= 1e-2
     assert mismatch <= 1e-3, mismatch
+
+
+@pytest.mark.parametrize("length", [25, 50, 100, 150])
+@pytest.mark.parametrize("logical_pair", [1, 0], ids=["pair1", "pair0"])
+def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
+    for phase in (0, 40, 80):
+        code = preset.settled_code(length, "slave", 0 if logical_pair == 0 else 1, phase)
+        accepted = preset.acceptable_bins(length, "slave", code, phase, logical_pair)
+        levels = preset.window_line_levels(length, code, phase, logical_pair)
+        read = {preset.bin_of(level, preset.thresholds()) for level in levels}
+        assert read <= accepted, (phase, code, levels, accepted)
+        expected = preset.level_detail(length, "slave", code, phase, logical_pair)["line_level"]
+        assert min(levels) >= expected - preset.LEVEL_BELOW and max(levels) <= expected + preset.LEVEL_ABOVE
+
+
+WINDOW_BIN_CASES = [pytest.param(variant, length, logical_pair, id=f"{name}-pair{logical_pair}",
+                                 marks=[pytest.mark.xfail(reason="at 150 m a window that reads bin 6 leaves "
+                                                                 "logical pair 0 with about 6 % wrong decisions",
+                                                          strict=False)]
+                                 if (length, logical_pair) == (150, 0) else [])
+                    for (variant, length), name in zip(CASES, CASE_IDS) for logical_pair in (1, 0)]
+
+
+@pytest.mark.parametrize("variant, length, logical_pair", WINDOW_BIN_CASES)
+def test_slave_lock_phase_with_every_window_bin(variant, length, logical_pair):
+    phase = preset.lock_phase(length)
+    for index in sorted(preset.acceptable_bins(length, "slave", None, phase, 1)):
+        result = preset.simulate(length, "slave", variant, logical_pair=logical_pair, phases=[phase],
+                                 symbols=4096, forced_bin=index)
+        assert result["ser"][0] <= 1e-2, (index, result["ser"][0])
