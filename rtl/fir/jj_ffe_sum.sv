@@ -313,6 +313,10 @@ module jj_ffe_sum
     assert property (@(posedge clk) disable iff (!rst_n)
       adapt_cmd.hold_timing[p] |-> ffe_update_en[p][TimingTaps-1:0] == '0);
 
+    zero_target_holds_gain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_cmd.target_sign[p] == '0 |-> !gain_update_en[p][0]);
+
     stopped_coefficients_held :
     assert property (@(posedge clk) disable iff (!rst_n)
       !run |-> ffe_update_en[p] == '0 && gain_update_en[p] == '0);
