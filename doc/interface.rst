@@ -561,7 +561,7 @@ held coefficient keeps C, guard bits included.
 ======================  ===========================================  ====  ===  =========================
 Class                   Regressor reg for sample k                   P     dir  Leak shift Lk
 ======================  ===========================================  ====  ===  =========================
-FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.ffe``
+FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
 Slicer gain             sgn(tau_p[k])                                10    -1   ``LEAK.gain``
 Echo tap j              t_p[k + 2 - A - j]                           14    +1   0
 NEXT path q, tap j      t_((p+1+q) mod 4)[k + 2 - A - j]             14    +1   0
