@@ -685,6 +685,104 @@ def explain_misses(variant, misses, result, trace, config):
 
 
 @pytest.mark.parametrize("variant", VARIANTS)
+def test_gain_rule(testbench, variant):
+    """The slicer gain moves only on a nonzero target and holds its level in decision mode.
+
+    The far end sends three-level training, whose pairs 1 to 3 carry many zero symbols, and only the gain
+    adapts, with a leak that would act at every update if a zero target did not stop it.
+    """
+    binary = testbench(variant)
+    folder, meta = loaded_case(f"adapt_{variant}_gain_rule", variant,
+                               "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN}",
+                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={6 << 4}")
+    cycles = 6000
+    pair = 1
+    problems, output, result, trace, seconds = directed_run(
+        binary, variant, folder, meta, Schedule(), cycles, f"+far_mode={TRAINING}", f"+local_mode={SILENT}",
+        f"+watch={watch_bank_id(variant, 'gain', pair, 0)}")
+    _, loaded, _ = model.parse_regs(folder / "regs.txt", variant)
+    start = int(loaded["gain"][pair])
+
+    # every change of the watched gain comes from an update whose target was not zero
+    changes = [int(line.split("clock=")[1].split()[0]) for line in output.splitlines()
+               if line.startswith("TB WATCH")]
+    tau = result["tau_sign"][:, pair]
+    slot_clocks = [clock for clock in range(10, cycles - 1) if clock % 4 == 0]
+    zero_targets = [clock for clock in slot_clocks if tau[clock - 10] == 0]
+    wrong = [clock for clock in changes if tau[clock - 1 - 10] == 0]
+    if wrong:
+        problems.append(f"gain of pair {pair} changed after updates with a zero target in clocks {wrong[:10]}")
+    if len(zero_targets) < len(slot_clocks) // 8 or len(changes) < len(slot_clocks) // 4:
+        problems.append(f"{len(zero_targets)} zero targets and {len(changes)} gain changes in {len(slot_clocks)} "
+                        "slot clocks, too few to test the rule")
+
+    # no collapse towards 0: the gain stays near its designed value
+    gains = result["coefficients"]["gain"]
+    low = min(int(value) for value in gains)
+    if np.any(np.abs(gains - loaded["gain"]) > 0.2 * loaded["gain"]):
+        problems.append(f"gains {gains.tolist()} moved more than 20 % from the design {loaded['gain'].tolist()}")
+    report_line(f"gain rule {variant}", cycles, seconds, not problems,
+                f"(pair {pair}: {len(changes)} changes, {len(zero_targets)} zero targets, gain {start} to "
+                f"{int(gains[pair])}, lowest final gain {low})")
+    assert not problems, "\n".join(problems)
+
+
+# BIN_THRESH1 with the default thresholds 4 to 6, and the forced bin
+REG_BIN_THRESH1 = 0x134
+REG_SEQ_DWELL   = 0x110
+REG_AGC_CFG     = 0x038
+BIN_DEFAULTS    = 174 << 16 | 179 << 8 | 183
+FORCE_BIN       = {"edge": 5, "reach": 6}
+LOAD_UNITS      = 48
+
+
+# Known issue, listed in the README: the length preset reaches the filters only from the sequencer's
+# bin load, which the filter side of the design leaves tied off until the sequencer drives it.
+@pytest.mark.xfail(reason="known issue: the sequencer does not yet drive the bin load of the filters",
+                   strict=False)
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_bin_load(testbench, variant):
+    """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
+
+    A slave in automatic mode with a forced bin, the gain and DFE classes frozen so that the loaded values
+    stay, and every change of those held values logged with the gain codes of its clock.
+    """
+    binary = testbench(variant)
+    length_bin = FORCE_BIN[variant]
+    folder, meta = make_case(f"adapt_{variant}_bin_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
+                             "--master", "0", "--snr", "40", "--seed", "73",
+                             "--reg", f"0x{REG_AGC_CFG:X}=0x{48 | (8 << 12) | (8 << 16) | (2 << 24):X}",
+                             "--reg", f"0x{REG_FREEZE:X}={FREEZE_BITS['gain'] | FREEZE_BITS['dfe']}",
+                             "--reg", f"0x{REG_BIN_THRESH1:X}=0x{BIN_DEFAULTS | length_bin << 24 | 1 << 28:X}")
+    cycles = LOAD_UNITS * 1024
+    ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
+        "+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=-1", "+load_log=1"], cycles + 20000)
+    problems = [] if ok else ["testbench:\n" + text]
+
+    loads = []
+    for line in output.splitlines():
+        if line.startswith("TB LOAD "):
+            fields = dict(re.findall(r"(\w+)=(\S+)", line))
+            loads.append((int(fields["clock"]), [int(value) for value in fields["pga"].split(",")],
+                          [int(value) for value in fields["gain"].split(",")],
+                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16)))
+    tables = model.preset_tables()
+    index = 0 if variant == "edge" else 1
+    matched = []
+    for clock, codes, gains, dfe in loads:
+        expected_gain = [min((int(tables["gain"][index, length_bin]) * int(tables["scale"][code]) + (1 << 14)) >> 15,
+                             65535) for code in codes]
+        expected_dfe = np.array(tables["dfe"][index, length_bin])
+        if gains == expected_gain and np.all(dfe == expected_dfe[None, :]):
+            matched.append((clock, codes))
+    if not matched:
+        problems.append(f"no clock loaded bin {length_bin}: {[(clock, codes, gains) for clock, codes, gains, _ in loads]}")
+    report_line(f"bin load {variant}", cycles, seconds, not problems,
+                f"(bin {length_bin}, loads at {[clock for clock, _ in matched]}, codes {[codes for _, codes in matched]})")
+    assert not problems, "\n".join(problems)
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
 def test_training_sequence(testbench, variant):
     """The far end's training symbols equal the generator of the specification."""
     binary = testbench(variant)
