@@ -694,7 +694,7 @@ def test_gain_rule(testbench, variant):
     binary = testbench(variant)
     folder, meta = loaded_case(f"adapt_{variant}_gain_rule", variant,
                                "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN}",
-                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={6 << 4}")
+                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={12 << 4}")
     cycles = 6000
     pair = 1
     problems, output, result, trace, seconds = directed_run(
