@@ -187,19 +187,21 @@ def float_mse(meta, codes):
 # Test mode follows the startup phases of each role with fixed dwell times, the sampling phase and the
 # gain codes held by overrides. The length preset that the sequencer loads at the move into timing is
 # written over APB from the generated table, for the bin of the cable length and the held codes. The
-# slave's own echo phase needs the flywheel of the reference generator, which acts in automatic mode
-# only, so here the slave's cancellers train in zero mode while the far end pauses, and the line
-# relocks in decision mode before the reference phase.
+# classes stay frozen in decision mode until the reference generator locks on the preset equalizer, so
+# that the DC restore runs, and then adapt against the reference. Every phase runs at the stage-2
+# training steps (STEP_TIME of 0), because at the stage-0 steps the cancellers drift apart with the far
+# end present and the FFE and DFE lose the lock (see the README). The slave's own echo phase needs the
+# flywheel of the reference generator, which acts in automatic mode only, so here the slave's cancellers
+# train in zero mode while the far end pauses, and the line relocks before the reference phase.
 ECHO_CLOCKS    = 32768
-ACQUIRE        = 32768
-REFERENCE      = 65536
-RELOCK         = 16384
-TRELLIS_CLOCKS = 8192
-DATA_SETTLE    = 65536
+LOCK_WAIT      = 8192
+REFERENCE      = 98304
+DATA_SETTLE    = 131072
 PRESET_LEAD    = 512
 LINE           = EN_FFE | EN_GAIN | EN_DFE
 CANCEL         = EN_ECHO | EN_NEXT
 ROLES          = {"master": 1, "slave": 0}
+STAGE_TWO      = 0
 
 CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master"),
                   pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),
@@ -231,18 +233,16 @@ def converge_plan(role):
     if role == "master":
         plan["echo_end"] = ECHO_CLOCKS
         plan["preset"] = plan["echo_end"] - PRESET_LEAD
-        plan["acquire_end"] = plan["echo_end"] + ACQUIRE
-        plan["reference_end"] = plan["acquire_end"] + REFERENCE
+        plan["lock_wait"] = plan["echo_end"] + LOCK_WAIT
+        plan["reference_end"] = plan["lock_wait"] + REFERENCE
     else:
         plan["preset"] = 16
-        plan["line_start"] = PRESET_LEAD
-        plan["acquire_end"] = plan["line_start"] + ACQUIRE
-        plan["line_end"] = plan["acquire_end"] + REFERENCE
+        plan["lock_wait"] = PRESET_LEAD + LOCK_WAIT
+        plan["line_end"] = plan["lock_wait"] + REFERENCE // 2
         plan["echo_end"] = plan["line_end"] + ECHO_CLOCKS
-        plan["relock_end"] = plan["echo_end"] + RELOCK
-        plan["reference_end"] = plan["relock_end"] + REFERENCE // 2
-    plan["data_mode"] = plan["reference_end"] + TRELLIS_CLOCKS
-    plan["score_from"] = plan["data_mode"] + DATA_SETTLE
+        plan["relock"] = plan["echo_end"] + LOCK_WAIT
+        plan["reference_end"] = plan["relock"] + REFERENCE // 2
+    plan["score_from"] = plan["reference_end"] + DATA_SETTLE
     plan["end"] = plan["score_from"] + DATA_COUNT + 64
     return plan
 
@@ -271,38 +271,37 @@ def converge_schedule(plan, variant, length_bin, codes):
         steps.local(0, TRAINING)
         length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
 
-        # timing: FFE, gain and DFE on three-level decisions, the cancellers still training
+        # decisions on the preset until the lock, then every class against the reference
         steps.far(plan["echo_end"], TRAINING)
-        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
-        reads = range(plan["acquire_end"] + 2048, plan["reference_end"], 4096)
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION))
+        steps.commit(plan["lock_wait"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = range(plan["lock_wait"] + 2048, plan["reference_end"], 4096)
     else:
         # line first on the far end's training, the own transmitter silent
         steps.far(0, TRAINING)
         steps.local(0, SILENT)
         length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
-        steps.commit(plan["line_start"], (REG_ADAPT_CTRL, MODE_DECISION | LINE))
-        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
-        reads = range(plan["acquire_end"] + 2048, plan["line_end"], 4096)
+        steps.commit(plan["lock_wait"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
+        reads = range(plan["lock_wait"] + 2048, plan["line_end"], 4096)
 
         # own transmitter on, cancellers alone while the far end pauses, then relock and train all
         steps.far(plan["line_end"], SILENT)
         steps.local(plan["line_end"], TRAINING)
         steps.commit(plan["line_end"] + 64, (REG_ADAPT_CTRL, MODE_ZERO | CANCEL))
         steps.far(plan["echo_end"], TRAINING)
-        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-        steps.commit(plan["relock_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
-        reads = list(reads) + list(range(plan["relock_end"] + 2048, plan["reference_end"], 4096))
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION))
+        steps.commit(plan["relock"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = list(reads) + list(range(plan["relock"] + 2048, plan["reference_end"], 4096))
     for clock in reads:
         steps.read(clock, REG_ADAPT_STAT)
 
-    # coded data, trellis and decision mode together, then data-mode steps
+    # Coded data, trellis and decision mode at the data-mode steps together. At the training steps the
+    # cancellers drift on five-level data with the far end present.
     steps.far(plan["reference_end"], DATA)
     steps.local(plan["reference_end"], DATA)
     steps.commit(plan["reference_end"] + 32, (REG_CTRL, base | TRELLIS | LOC_OK),
-                 (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-    steps.commit(plan["data_mode"], (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | LINE | CANCEL))
-    steps.read(plan["data_mode"] + 1024, REG_ADAPT_STAT)
+                 (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | LINE | CANCEL))
+    steps.read(plan["reference_end"] + 1024, REG_ADAPT_STAT)
     return steps
 
 
@@ -322,7 +321,8 @@ def test_converge_from_reset(testbench, variant, length, role):
     folder, meta = make_case(f"adapt_{variant}_converge_{length}m_{role}", variant, "--length", str(length),
                              "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
                              "--master", str(ROLES[role]), "--preset", "1", "--gain-ovr", "1",
-                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}")
+                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}",
+                             "--reg", f"0x{REG_STEP_TIME:X}={STAGE_TWO}")
     codes = [pair["pga_code"] for pair in meta["pairs"]]
     length_bin = length_bin_of(variant, length, role, codes)
     converge_schedule(plan, variant, length_bin, codes).write(folder)
@@ -335,7 +335,7 @@ def test_converge_from_reset(testbench, variant, length, role):
 
     # the reference generator must lock during reference-directed training
     lock_end = plan["reference_end"] if role == "master" else plan["line_end"]
-    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT) if plan["acquire_end"] < clock < lock_end]
+    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT) if plan["lock_wait"] < clock < lock_end]
     problems = [] if ok else ["testbench:\n" + text]
     if not locks or not any(value & 4 for value in locks):
         problems.append(f"ADAPT_STATUS.ref_locked never read 1 in reference mode: {locks}")

@@ -133,8 +133,8 @@ Each run is described in full in the section of the specification or the test it
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
-| Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
-| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
+| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), EDGE, against the lane RTL with guard bits | every traced clock matches in the directed and convergence cases run | exact | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule, EDGE | pass | pass | `make test` (`test_adapt_top.py`) |
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
