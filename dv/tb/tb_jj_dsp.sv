@@ -1064,9 +1064,9 @@ module tb_jj_dsp
     case (id_class(
         id
     ))
-      CoefFfe:  return leak[3:0] != 0;
-      CoefDfe:  return leak[19:16] != 0 && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
-      default:  return 0;
+      CoefFfe: return leak[3:0] != 0;
+      CoefDfe: return leak[19:16] != 0 && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
+      default: return 0;
     endcase
   endfunction
 
@@ -1287,13 +1287,19 @@ module tb_jj_dsp
     for (int id = GainBase; id < EchoBase; id++) moved |= coef_now[id] != coef_before[id];
     for (int id = DfeBase; id < NumCoefs; id++) moved |= coef_now[id] != coef_before[id];
     if (moved) begin
-      text = $sformatf("TB LOAD clock=%0d pga=%0d,%0d,%0d,%0d gain=", clock - 1 - auto_start,
-                       pga_before[0], pga_before[1], pga_before[2], pga_before[3]);
+      text = $sformatf(
+          "TB LOAD clock=%0d pga=%0d,%0d,%0d,%0d gain=",
+          clock - 1 - auto_start,
+          pga_before[0],
+          pga_before[1],
+          pga_before[2],
+          pga_before[3]
+      );
       for (int pair = 0; pair < 4; pair++)
-        text = {text, $sformatf("%0d%s", coef_now[GainBase+pair], (pair < 3) ? "," : "")};
+      text = {text, $sformatf("%0d%s", coef_now[GainBase+pair], (pair < 3) ? "," : "")};
       text = {text, " dfe="};
       for (int id = DfeBase; id < NumCoefs; id++)
-        text = {text, $sformatf("%0d%s", coef_now[id], (id < NumCoefs - 1) ? "," : "")};
+      text = {text, $sformatf("%0d%s", coef_now[id], (id < NumCoefs - 1) ? "," : "")};
       $display("%s", text);
     end
     for (int pair = 0; pair < 4; pair++) pga_before[pair] = int'(pga_gain[pair]);
