@@ -187,19 +187,21 @@ def float_mse(meta, codes):
 # Test mode follows the startup phases of each role with fixed dwell times, the sampling phase and the
 # gain codes held by overrides. The length preset that the sequencer loads at the move into timing is
 # written over APB from the generated table, for the bin of the cable length and the held codes. The
-# slave's own echo phase needs the flywheel of the reference generator, which acts in automatic mode
-# only, so here the slave's cancellers train in zero mode while the far end pauses, and the line
-# relocks in decision mode before the reference phase.
+# classes stay frozen in decision mode until the reference generator locks on the preset equalizer, so
+# that the DC restore runs, and then adapt against the reference. Every phase runs at the stage-2
+# training steps (STEP_TIME of 0), because at the stage-0 steps the cancellers drift apart with the far
+# end present and the FFE and DFE lose the lock (see the README). The slave's own echo phase needs the
+# flywheel of the reference generator, which acts in automatic mode only, so here the slave's cancellers
+# train in zero mode while the far end pauses, and the line relocks before the reference phase.
 ECHO_CLOCKS    = 32768
-ACQUIRE        = 32768
-REFERENCE      = 65536
-RELOCK         = 16384
-TRELLIS_CLOCKS = 8192
-DATA_SETTLE    = 65536
+LOCK_WAIT      = 8192
+REFERENCE      = 98304
+DATA_SETTLE    = 131072
 PRESET_LEAD    = 512
 LINE           = EN_FFE | EN_GAIN | EN_DFE
 CANCEL         = EN_ECHO | EN_NEXT
 ROLES          = {"master": 1, "slave": 0}
+STAGE_TWO      = 0
 
 CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master"),
                   pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),
@@ -231,18 +233,16 @@ def converge_plan(role):
     if role == "master":
         plan["echo_end"] = ECHO_CLOCKS
         plan["preset"] = plan["echo_end"] - PRESET_LEAD
-        plan["acquire_end"] = plan["echo_end"] + ACQUIRE
-        plan["reference_end"] = plan["acquire_end"] + REFERENCE
+        plan["lock_wait"] = plan["echo_end"] + LOCK_WAIT
+        plan["reference_end"] = plan["lock_wait"] + REFERENCE
     else:
         plan["preset"] = 16
-        plan["line_start"] = PRESET_LEAD
-        plan["acquire_end"] = plan["line_start"] + ACQUIRE
-        plan["line_end"] = plan["acquire_end"] + REFERENCE
+        plan["lock_wait"] = PRESET_LEAD + LOCK_WAIT
+        plan["line_end"] = plan["lock_wait"] + REFERENCE // 2
         plan["echo_end"] = plan["line_end"] + ECHO_CLOCKS
-        plan["relock_end"] = plan["echo_end"] + RELOCK
-        plan["reference_end"] = plan["relock_end"] + REFERENCE // 2
-    plan["data_mode"] = plan["reference_end"] + TRELLIS_CLOCKS
-    plan["score_from"] = plan["data_mode"] + DATA_SETTLE
+        plan["relock"] = plan["echo_end"] + LOCK_WAIT
+        plan["reference_end"] = plan["relock"] + REFERENCE // 2
+    plan["score_from"] = plan["reference_end"] + DATA_SETTLE
     plan["end"] = plan["score_from"] + DATA_COUNT + 64
     return plan
 
@@ -271,38 +271,37 @@ def converge_schedule(plan, variant, length_bin, codes):
         steps.local(0, TRAINING)
         length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
 
-        # timing: FFE, gain and DFE on three-level decisions, the cancellers still training
+        # decisions on the preset until the lock, then every class against the reference
         steps.far(plan["echo_end"], TRAINING)
-        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
-        reads = range(plan["acquire_end"] + 2048, plan["reference_end"], 4096)
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION))
+        steps.commit(plan["lock_wait"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = range(plan["lock_wait"] + 2048, plan["reference_end"], 4096)
     else:
         # line first on the far end's training, the own transmitter silent
         steps.far(0, TRAINING)
         steps.local(0, SILENT)
         length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
-        steps.commit(plan["line_start"], (REG_ADAPT_CTRL, MODE_DECISION | LINE))
-        steps.commit(plan["acquire_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
-        reads = range(plan["acquire_end"] + 2048, plan["line_end"], 4096)
+        steps.commit(plan["lock_wait"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
+        reads = range(plan["lock_wait"] + 2048, plan["line_end"], 4096)
 
         # own transmitter on, cancellers alone while the far end pauses, then relock and train all
         steps.far(plan["line_end"], SILENT)
         steps.local(plan["line_end"], TRAINING)
         steps.commit(plan["line_end"] + 64, (REG_ADAPT_CTRL, MODE_ZERO | CANCEL))
         steps.far(plan["echo_end"], TRAINING)
-        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-        steps.commit(plan["relock_end"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
-        reads = list(reads) + list(range(plan["relock_end"] + 2048, plan["reference_end"], 4096))
+        steps.commit(plan["echo_end"] + 64, (REG_ADAPT_CTRL, MODE_DECISION))
+        steps.commit(plan["relock"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE | CANCEL))
+        reads = list(reads) + list(range(plan["relock"] + 2048, plan["reference_end"], 4096))
     for clock in reads:
         steps.read(clock, REG_ADAPT_STAT)
 
-    # coded data, trellis and decision mode together, then data-mode steps
+    # Coded data, trellis and decision mode at the data-mode steps together. At the training steps the
+    # cancellers drift on five-level data with the far end present.
     steps.far(plan["reference_end"], DATA)
     steps.local(plan["reference_end"], DATA)
     steps.commit(plan["reference_end"] + 32, (REG_CTRL, base | TRELLIS | LOC_OK),
-                 (REG_ADAPT_CTRL, MODE_DECISION | LINE | CANCEL))
-    steps.commit(plan["data_mode"], (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | LINE | CANCEL))
-    steps.read(plan["data_mode"] + 1024, REG_ADAPT_STAT)
+                 (REG_ADAPT_CTRL, MODE_DECISION | DATA_MODE | LINE | CANCEL))
+    steps.read(plan["reference_end"] + 1024, REG_ADAPT_STAT)
     return steps
 
 
@@ -322,7 +321,8 @@ def test_converge_from_reset(testbench, variant, length, role):
     folder, meta = make_case(f"adapt_{variant}_converge_{length}m_{role}", variant, "--length", str(length),
                              "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
                              "--master", str(ROLES[role]), "--preset", "1", "--gain-ovr", "1",
-                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}")
+                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}",
+                             "--reg", f"0x{REG_STEP_TIME:X}={STAGE_TWO}")
     codes = [pair["pga_code"] for pair in meta["pairs"]]
     length_bin = length_bin_of(variant, length, role, codes)
     converge_schedule(plan, variant, length_bin, codes).write(folder)
@@ -335,7 +335,7 @@ def test_converge_from_reset(testbench, variant, length, role):
 
     # the reference generator must lock during reference-directed training
     lock_end = plan["reference_end"] if role == "master" else plan["line_end"]
-    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT) if plan["acquire_end"] < clock < lock_end]
+    locks = [data for clock, data in reads_of(output, REG_ADAPT_STAT) if plan["lock_wait"] < clock < lock_end]
     problems = [] if ok else ["testbench:\n" + text]
     if not locks or not any(value & 4 for value in locks):
         problems.append(f"ADAPT_STATUS.ref_locked never read 1 in reference mode: {locks}")
@@ -682,6 +682,104 @@ def explain_misses(variant, misses, result, trace, config):
         if min(high, max(low, value + moved)) != value:
             unexplained.append((start, bank, value))
     return unexplained
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_gain_rule(testbench, variant):
+    """The slicer gain moves only on a nonzero target and holds its level in decision mode.
+
+    The far end sends three-level training, whose pairs 1 to 3 carry many zero symbols, and only the gain
+    adapts, with a leak that would act at every update if a zero target did not stop it.
+    """
+    binary = testbench(variant)
+    folder, meta = loaded_case(f"adapt_{variant}_gain_rule", variant,
+                               "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN}",
+                               "--reg", f"0x{REG_STEP_GAIN:X}=0x6666", "--reg", f"0x{REG_LEAK:X}={12 << 4}")
+    cycles = 6000
+    pair = 1
+    problems, output, result, trace, seconds = directed_run(
+        binary, variant, folder, meta, Schedule(), cycles, f"+far_mode={TRAINING}", f"+local_mode={SILENT}",
+        f"+watch={watch_bank_id(variant, 'gain', pair, 0)}")
+    _, loaded, _ = model.parse_regs(folder / "regs.txt", variant)
+    start = int(loaded["gain"][pair])
+
+    # every change of the watched gain comes from an update whose target was not zero
+    changes = [int(line.split("clock=")[1].split()[0]) for line in output.splitlines()
+               if line.startswith("TB WATCH")]
+    tau = result["tau_sign"][:, pair]
+    slot_clocks = [clock for clock in range(10, cycles - 1) if clock % 4 == 0]
+    zero_targets = [clock for clock in slot_clocks if tau[clock - 10] == 0]
+    wrong = [clock for clock in changes if tau[clock - 1 - 10] == 0]
+    if wrong:
+        problems.append(f"gain of pair {pair} changed after updates with a zero target in clocks {wrong[:10]}")
+    if len(zero_targets) < len(slot_clocks) // 8 or len(changes) < len(slot_clocks) // 4:
+        problems.append(f"{len(zero_targets)} zero targets and {len(changes)} gain changes in {len(slot_clocks)} "
+                        "slot clocks, too few to test the rule")
+
+    # no collapse towards 0: the gain stays near its designed value
+    gains = result["coefficients"]["gain"]
+    low = min(int(value) for value in gains)
+    if np.any(np.abs(gains - loaded["gain"]) > 0.2 * loaded["gain"]):
+        problems.append(f"gains {gains.tolist()} moved more than 20 % from the design {loaded['gain'].tolist()}")
+    report_line(f"gain rule {variant}", cycles, seconds, not problems,
+                f"(pair {pair}: {len(changes)} changes, {len(zero_targets)} zero targets, gain {start} to "
+                f"{int(gains[pair])}, lowest final gain {low})")
+    assert not problems, "\n".join(problems)
+
+
+# BIN_THRESH1 with the default thresholds 4 to 6, and the forced bin
+REG_BIN_THRESH1 = 0x134
+REG_SEQ_DWELL   = 0x110
+REG_AGC_CFG     = 0x038
+BIN_DEFAULTS    = 174 << 16 | 179 << 8 | 183
+FORCE_BIN       = {"edge": 5, "reach": 6}
+LOAD_UNITS      = 48
+
+
+# Known issue, listed in the README: the length preset reaches the filters only from the sequencer's
+# bin load, which the filter side of the design leaves tied off until the sequencer drives it.
+@pytest.mark.xfail(reason="known issue: the sequencer does not yet drive the bin load of the filters",
+                   strict=False)
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_bin_load(testbench, variant):
+    """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
+
+    A slave in automatic mode with a forced bin, the gain and DFE classes frozen so that the loaded values
+    stay, and every change of those held values logged with the gain codes of its clock.
+    """
+    binary = testbench(variant)
+    length_bin = FORCE_BIN[variant]
+    folder, meta = make_case(f"adapt_{variant}_bin_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
+                             "--master", "0", "--snr", "40", "--seed", "73",
+                             "--reg", f"0x{REG_AGC_CFG:X}=0x{48 | (8 << 12) | (8 << 16) | (2 << 24):X}",
+                             "--reg", f"0x{REG_FREEZE:X}={FREEZE_BITS['gain'] | FREEZE_BITS['dfe']}",
+                             "--reg", f"0x{REG_BIN_THRESH1:X}=0x{BIN_DEFAULTS | length_bin << 24 | 1 << 28:X}")
+    cycles = LOAD_UNITS * 1024
+    ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
+        "+test=auto", "+far_start=0", f"+cycles={cycles}", "+max_errors=-1", "+load_log=1"], cycles + 20000)
+    problems = [] if ok else ["testbench:\n" + text]
+
+    loads = []
+    for line in output.splitlines():
+        if line.startswith("TB LOAD "):
+            fields = dict(re.findall(r"(\w+)=(\S+)", line))
+            loads.append((int(fields["clock"]), [int(value) for value in fields["pga"].split(",")],
+                          [int(value) for value in fields["gain"].split(",")],
+                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16)))
+    tables = model.preset_tables()
+    index = 0 if variant == "edge" else 1
+    matched = []
+    for clock, codes, gains, dfe in loads:
+        expected_gain = [min((int(tables["gain"][index, length_bin]) * int(tables["scale"][code]) + (1 << 14)) >> 15,
+                             65535) for code in codes]
+        expected_dfe = np.array(tables["dfe"][index, length_bin])
+        if gains == expected_gain and np.all(dfe == expected_dfe[None, :]):
+            matched.append((clock, codes))
+    if not matched:
+        problems.append(f"no clock loaded bin {length_bin}: {[(clock, codes, gains) for clock, codes, gains, _ in loads]}")
+    report_line(f"bin load {variant}", cycles, seconds, not problems,
+                f"(bin {length_bin}, loads at {[clock for clock, _ in matched]}, codes {[codes for _, codes in matched]})")
+    assert not problems, "\n".join(problems)
 
 
 @pytest.mark.parametrize("variant", VARIANTS)
