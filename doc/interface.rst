@@ -284,8 +284,8 @@ any of them, the AGC leaves every code unchanged at the end of that
 window (neither the level rule nor the attack applies), so a burst never moves the gain. An overload
 window that ends before the AGC window and counted no sample in a hold clock attacks as usual.
 
-In automatic mode the target T is ``SEQ_AGC.master_target`` on a master (synchronized ``master_select``
-= 1) and ``AGC_CFG.target`` on a slave. A gain-down request of the sequencer for pair p in clock c lowers
+In automatic mode the target T is ``SEQ_AGC.master_target`` when the role of the attempt is master and
+``AGC_CFG.target`` on a slave (section 12.1). A gain-down request of the sequencer for pair p in clock c lowers
 the code of pair p by one, not below 0, at the edge that ends clock c. It wins over an AGC step of the
 same clock, and the gain override and a stopped path win over it. The sequencer raises it only while
 ``CTRL.agc_en`` acts as 0.
@@ -489,6 +489,12 @@ map, inversion and skew held in the clock before. Indices
 ahead of the newest observation are predicted by the recursion, so r_p[k] is defined for every skew
 from 0 to 7. While the flag is 0, r_p[k] reads 0.
 
+**Flywheel.** While the flywheel input is 1, a locked generator counts no mismatches, so it stays
+locked. Its window count runs, and its mismatch count is held at 0. The rule for observation j uses the
+flywheel input held in clock c0 + j + 9. The sequencer raises it in the slave's echo phase (section
+12.1), in which the slave's own echo, not yet cancelled, corrupts the decisions. In test mode it is 0.
+Verify and acquire do not use it.
+
 6.10 Adaptation
 ---------------
 
@@ -572,7 +578,7 @@ The timing loop runs on a slave only. It measures the sampling phase on the timi
 (``ADAPT_CTRL.timing_pair``) with a Mueller-Muller detector at the slicer input, filters the result with
 a second-order loop and drives the phase-code output stage (section 6.8). The loop is engaged in clock c
 when the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0 and the loop is
-enabled, and it runs when it is engaged and the freeze input is 0. The sequencer enables it from the timing phase on (section 12), and in test mode
+enabled, and it runs when it is engaged and the freeze input is 0. The sequencer enables it in every phase after the gain phase (section 12.1), and in test mode
 ``CTRL.timing_en`` enables it. The freeze input is the impulse hold of the monitor (section 13.2) held in
 clock c.
 
@@ -677,20 +683,28 @@ against the timeout of the align phase.
 -------------------------------
 
 The estimator measures, per physical pair p, the mean square of the slicer error e_p and of the slicer
-input d_p (section 6.5) over windows of 2^W clocks, where W is ``SEQ_CFG.mse_win_log2`` (values below 4
-act as 4 and above 14 as 14). In every clock in which the path runs it adds the squares of the words
-visible in that clock. The window count is 0 in the first clock of a window and a window ends in the clock
-in which the count is 2^W - 1. At the end of a window
+input d_p (section 6.5), and the correlation of d_p with the reference symbol r_p (section 6.9), over
+windows of 2^W clocks, where W is ``SEQ_CFG.mse_win_log2`` (values below 4 act as 4 and above 14 as 14).
+In every clock in which the path runs it adds the terms of the words visible in that clock, so the clock
+in which d_p[k] is visible adds ``e_p[k]^2``, ``d_p[k]^2`` and ``d_p[k] * r_p[k]``, with r_p[k] as
+presented to the tail DFE in the clock before. The window count is 0 in the first clock of a window and
+a window ends in the clock in which the count is 2^W - 1. At the end of a window
 
 * ``mse_p = min(65535, floor(sum of e_p^2 / 2^W))``
 * ``sig_p = min(65535, floor(sum of d_p^2 / 2^W))``
+* ``corr_p = floor(sum of d_p * r_p / 2^W)`` (signed, -2048 to 2048)
 
 are formed, including the terms of that clock, and held from the next clock on, with a done flag that is
-1 in that next clock only. The sums then restart. The units are 2^-14 symbol squared, so 16384 stands for
-1.0. A window restart request in clock c makes clock c + 1 the first clock of a window and clears the sums. The
-sequencer raises the request (section 12), and the monitor raises it in every clock in which the impulse
-hold is 1 (section 13.2). The estimator belongs to the monitor. While the path is stopped the sums, the window count and both results are 0.
-``MSE_01`` and ``MSE_23`` show mse_p.
+1 in that next clock only, also when the path has stopped in it. The sums then restart. mse_p and sig_p
+are in units of 2^-14 symbol squared, so 16384 stands for 1.0, and corr_p is in units of 2^-7 symbol, so
+a far end at symbol level 1.0 gives about 128 on logical pair 0 and 64 on the others. A window restart
+request in clock c makes clock c + 1 the first clock of a window and clears the sums. The sequencer
+raises the request (section 12.2), and the monitor raises it in every clock in which the impulse hold is
+1 (section 13.2). The estimator belongs to the monitor, and its results leave it through registers. In
+the first clock in which the path is stopped the sums and the window count are cleared at the edge that
+ends it, and the results keep their values. From the second stopped clock on the sums, the window count,
+the three results and the done flag are 0. ``MSE_01`` and ``MSE_23`` show mse_p, and ``CORR_01`` and
+``CORR_23`` show corr_p.
 
 7 Latency
 =========
@@ -819,8 +833,8 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [4] cfg_hold
 0x010    IRQ_STATUS     W1C     APB     [0] overload, [1] path_break, [2] link_up, [3] link_down,
                                         [4] startup_fail, [5] impulse, [6] propagation, [7]
-                                        mse_alarm (0)
-0x014    IRQ_MASK       RW      APB     [7:0] (0)
+                                        mse_alarm, [8] ovl_min (0)
+0x014    IRQ_MASK       RW      APB     [8:0] (0)
 0x018    SHADOW_STATE   RO      APB     [0] uncommitted
 0x020    ALIGN          RW      shadow  [2:0] delay (0)
 0x024    PAIR_MAP       RW      shadow  [1:0] phys_0, [3:2] phys_1, [5:4] phys_2, [7:6] phys_3,
@@ -871,8 +885,14 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x124    MON_CFG        RW      shadow  [7:0] imp_level (48), [13:8] imp_count (8), [23:16]
                                         imp_length (96), [27:24] prop_run (8), [28] imp_en (1)
 0x128    MON_THRESH     RW      shadow  [15:0] mse_alarm (2048)
+0x12C    SEQ_FAREND     RW      shadow  [7:0] tx_wait (64), [27:16] presence (24)
+0x130    BIN_THRESH0    RW      shadow  [7:0] thresh_0, [15:8] thresh_1, [23:16] thresh_2, [31:24]
+                                        thresh_3 (``PresetThresh[v][0..3]``)
+0x134    BIN_THRESH1    RW      shadow  [7:0] thresh_4, [15:8] thresh_5, [23:16] thresh_6
+                                        (``PresetThresh[v][4..6]``), [26:24] force_bin (0), [28]
+                                        force_en (0)
 0x140    SEQ_STATUS     RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
-                                        [23:16] attempts
+                                        [23:16] attempts, [24] join, [25] tx_ready
 0x144    SEQ_COUNT      RO      core    [15:0] failures, [31:16] retrains, saturating
 0x148    LINK_TIME      RO      core    [31:0] clocks from leaving idle to the last link-up
 0x14C    TIMING_STATUS  RO      core    [21:0] frequency integrator f, sign extended
@@ -884,6 +904,11 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [11:8] mse_alarm per pair, [15:12] bad windows
 0x164    MON_EVENTS     RO      core    [15:0] impulses, [31:16] propagation runs, saturating
 0x168    MON_ALARMS     RO      core    [15:0] link fails, [31:16] MSE alarms, saturating
+0x16C    BIN_STATUS     RO      core    [2:0], [6:4], [10:8], [14:12] bins of pairs 0..3 at the last load
+0x170    LINE_LEVEL     RO      core    [7:0], [15:8], [23:16], [31:24] line levels L_p at the last load
+0x174    OVL_MIN        RO      core    [15:0] minimum-gain overload events, saturating
+0x178    CORR_01        RO      core    [15:0] corr_0, [31:16] corr_1, each signed
+0x17C    CORR_23        RO      core    [15:0] corr_2, [31:16] corr_3, each signed
 =======  =============  ======  ======  ==============================================================
 
 In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
@@ -892,17 +917,19 @@ Written values are kept and read back, and they act again in test mode. ``COMMIT
 automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit, it is refused with
 PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
 ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
-``PATH_BREAKS``, ``SEQ_COUNT``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its access clock.
-A count taken at the same edge is kept, so its counter then reads 1. The sequencer takes a failure or
-retrain at the edge that ends the clock of the move, and ``OVL_EVENTS`` takes an overload window at the
-edge that ends clock c0 + k + 1 of its last sample k, in both cases one clock before the event is raised.
+``PATH_BREAKS``, ``SEQ_COUNT``, ``OVL_MIN``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its
+access clock. A count taken at the same edge is kept, so its counter then reads 1. ``OVL_EVENTS`` takes
+an overload window at the edge that ends clock c0 + k + 1 of its last sample k, one clock before the
+event is raised. The counters of the sequencer take their events at the edge that ends the event clock
+(section 12.6).
 The bits of one COMMIT write act together in its access clock, and each follows its own rule. A write of 7
 therefore commits the shadows, requests a retrain and clears the counters at one edge. The retrain is
 decided on the mode held in the access clock, before the commit takes effect, and a retrain it causes is
 counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak shifts are read by the engine as the active configuration,
-so they change only with a commit.
+so they change only with a commit. The reset values of the threshold fields of ``BIN_THRESH0`` and
+``BIN_THRESH1`` depend on the variant v (section 12.5).
 
 9.4 Coefficient window
 ----------------------
@@ -968,10 +995,17 @@ Gain override and AGC step                          Override wins
 Overload attack and AGC level step                  Attack applies, level step skipped
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
+Bin load and APB coefficient write                  Bin value is stored, write completes
+Bin load and lane update                            Bin value is stored
 Gain override and sequencer gain-down request       Override wins
 Counter clear and a count at the same edge          Counter reads 1
 Phase exit and phase timeout or attempt limit       Failure
-Phase exit and retrain                              Retrain
+Phase exit and far-end loss                         Failure with code 10
+Far-end loss and phase timeout or attempt limit     Failure with the timeout's code
+Retrain and far-end loss                            Failure with code 10
+Phase exit and overload step                        Both, the gain-down applies in the next phase
+Overload step and a move to hold-off or idle        No step, no gain-down
+Minimum-gain overload and gain-step failure         Event and failure
 ==================================================  ==============================================
 
 10 Cable Model and Testbench Analog Front End
@@ -1133,102 +1167,172 @@ definition.
 11 PHY Control Assumptions
 ==========================
 
-PHY control outside the block decides when each end transmits. The master sends training symbols from
-the gain phase on and the slave from the reference phase on, both with the generator of their own role
-(section 8.3). Both ends send coded data once both report ``loc_rcvr_ok``. Whenever ``loc_rcvr_ok`` drops
-or a failure is reported, PHY control silences the local transmitter for longer than the far end's
-loss-of-signal time (``SEQ_CFG.retrain_windows`` estimator windows), so a retrain always involves both
-ends. The phase of ``rx_status`` reads idle during the hold-off, whose default of 16 units exceeds the
-default loss-of-signal time of 4 units, so the rule on the phase alone silences the transmitter long
-enough. The testbench models these rules. How PHY control learns the far end's ``loc_rcvr_ok`` is outside
-the block.
+PHY control outside the block decides when each end transmits, from the phase and ``loc_rcvr_ok`` of
+``rx_status``. The master sends training symbols in every phase from gain to trellis. The slave sends
+training symbols only in its echo, decision and trellis phases (phase codes 2, 6 and 7 of a slave
+attempt). Each end uses the generator of its own role (section 8.3). Both ends send coded data once both
+report ``loc_rcvr_ok``, and how PHY control learns the far end's ``loc_rcvr_ok`` is outside the block.
+
+Whenever ``loc_rcvr_ok`` drops or a failure is reported, PHY control silences the local transmitter for
+longer than the far end's loss time, which is ``SEQ_CFG.retrain_windows`` estimator windows plus one
+window (section 12.4 in startup, section 13.4 in the trellis phase). A failure or retrain of one end
+therefore restarts the other. The phase of ``rx_status`` reads idle during the hold-off, whose default
+of 16 units exceeds the default loss time of 5 units, so the rule on the phase alone silences the
+transmitter long enough.
+
+The slave leaves its reference phase, and so starts to transmit, no earlier than ``SEQ_FAREND.tx_wait``
+units after the first far-end energy of its attempt (section 12.4). The default of 64 units exceeds the
+master's gain timeout plus its echo dwell (32 + 16 units at the defaults), so the master's echo training
+always sees a silent far end. The master's echo timeout of 255 units covers the slave's acquisition up to
+its echo phase. The testbench models these rules.
 
 12 Startup Sequencer
 ====================
 
 The sequencer brings the link up from ``link_enable`` through the phases below and drives the controls of
 every unit. It runs while ``CTRL.auto`` is 1 (automatic mode). In test mode (``CTRL.auto`` = 0) it stays
-idle and the controls come from ``CTRL`` and ``ADAPT_CTRL`` as written.
+idle and the controls come from ``CTRL`` and ``ADAPT_CTRL`` as written. The master trains its cancellers
+first, against its own echo, and then acquires the far end. The slave acquires the far end with its
+transmitter silent and trains its cancellers last, against the reference symbols, once its receiver has
+converged. The phase order of each role is listed below.
+
+======  ==================================================================
+Role    Phases in order (code)
+======  ==================================================================
+master  gain (1), echo (2), timing (3), align (4), reference (5), decision (6), trellis (7)
+slave   gain (1), timing (3), align (4), reference (5), echo (2), decision (6), trellis (7)
+======  ==================================================================
+
+The role of an attempt is the synchronized ``master_select`` in the clock that starts the attempt
+(section 12.2).
 
 12.1 Phases and controls
 ------------------------
 
 The phase is reported in ``rx_status[3:1]`` and ``SEQ_STATUS``. The controls of a clock follow from the
-phase held in that clock and replace the fields of ``CTRL`` and ``ADAPT_CTRL`` named below. The other
-configuration (step tables, leak, ``FREEZE``, overrides, ``ALIGN``, ``ADAPT_CTRL.timing_pair``) applies
-in both modes. The class columns list the enabled classes of ``ADAPT_CTRL``.
+phase, the role and the join bit held in that clock, and replace the fields of ``CTRL`` and
+``ADAPT_CTRL`` named below. The other configuration (step tables, leak, ``FREEZE``, overrides,
+``ALIGN``, ``ADAPT_CTRL.timing_pair``) applies in both modes. The class columns of the table list the
+enabled classes of ``ADAPT_CTRL``.
 
-=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
-Code   Phase       Error mode  Classes, master         Classes  agc_en  Timing     loc_ok   trellis
-                                                       slave            loop
-=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
-0      idle        -           path stopped            -        -       -          0        0
-1      gain        zero        none                    none     1       -          0        0
-2      echo        zero        echo, NEXT              (none)   0       -          0        0
-3      timing      decision    FFE, DFE, echo, NEXT    FFE,     0       runs       0        0
-                                                       DFE
-4      align       decision    as timing               as       0       runs       0        0
-                                                       timing
-5      reference   reference   all five                all      0       runs       0        0
-6      decision    decision    all five                all      0       runs       1        0
-7      trellis     decision    all five                all      0       runs       1        1
-=====  ==========  ==========  ======================  =======  ======  =========  =======  ========
+=====  ==========  ===========  ======================  ======================  ======  ========  ========
+Code   Phase       Error mode   Classes, master         Classes, slave          agc_en  loc_ok    trellis
+=====  ==========  ===========  ======================  ======================  ======  ========  ========
+0      idle        -            path stopped            path stopped            -       0         0
+1      gain        zero         none                    none                    1       0         0
+2      echo        zero (M),    echo, NEXT              echo, NEXT, and FFE,    0       0         0
+                   reference                            gain, DFE once joined
+                   (S)
+3      timing      decision     all five                FFE, gain, DFE          0       0         0
+4      align       decision     all five                FFE, gain, DFE          0       0         0
+5      reference   reference    all five                FFE, gain, DFE          0       0         0
+6      decision    decision     all five                all five                0       1         0
+7      trellis     decision     all five                all five                0       1         1
+=====  ==========  ===========  ======================  ======================  ======  ========  ========
 
-The slave skips the echo phase. ``CTRL.dc_en`` acts as 1 from the echo phase on (the timing phase on a
-slave) and 0 before. ``ADAPT_CTRL.data_mode`` acts as 1 in the trellis phase, except during an overload
-settle interval (section 12.4). The gain class stays disabled until the reference phase, because the
-three-level decisions of an unconverged eye drive the sign-error gain lane towards 0. The timing loop runs
-on a slave only. On a slave the FFE taps 0 and 1 of the timing pair are held from the timing phase on
-(``timing_hold`` acts as 1), because the detector measures the residual precursor that they would
-remove. The
-AGC target is ``SEQ_AGC.master_target`` on a master and ``AGC_CFG.target`` on a slave, so both ends can
-leave headroom for their own echo and for five-level data.
+The other controls follow the rules below.
 
-12.2 Attempts and timers
-------------------------
+* ``CTRL.dc_en`` acts as 1 in every phase after the gain phase and 0 in the gain phase.
+* ``ADAPT_CTRL.data_mode`` acts as 1 in the trellis phase, except during an overload settle interval
+  (section 12.6), and 0 in every other phase.
+* The timing loop is enabled (section 6.11) in every phase after the gain phase. It runs on a slave only,
+  so on a slave it keeps tracking through the echo phase, and its gear count (section 6.11) is then past
+  the acquisition time.
+* On a slave ``ADAPT_CTRL.timing_hold`` acts as 1 in every phase after the gain phase, because the
+  detector measures the residual precursor that FFE taps 0 and 1 of the timing pair would remove. On a
+  master it acts as 0.
+* The flywheel input of the reference generator (section 6.9) is 1 in the slave's echo phase and 0
+  otherwise, so the generator keeps its lock while the slave's own echo corrupts the decisions.
+* In the gain phase the AGC target is ``SEQ_AGC.master_target`` when the role of the attempt is master and
+  ``AGC_CFG.target`` on a slave, so both ends leave headroom for their own echo and for five-level data.
+
+The slicer gain class adapts from the timing phase on at both ends. **Join.** In the slave's echo phase
+the cancellers first train alone. The join bit is 0 in the first clock of the phase and becomes 1 at the
+edge that ends the first clock of the phase in which the estimator shows mse_p < ``SEQ_THRESH0.timing``
+on every pair (section 12.3). From the next clock on, to the end of the phase, FFE, gain and DFE adapt
+as well. The join bit reads 0 in every other phase and is shown in ``SEQ_STATUS.join``.
+
+12.2 Attempts, timers and requests
+----------------------------------
 
 Times are counted in clocks. A unit U is 1024 clocks. Let n be the phase count (0 in the first clock of a
-phase) and A the attempt count (0 in the first clock of an attempt, incremented in every clock of it).
-Every rule below is evaluated in clock c on the values held in clock c, and the move it causes takes
-effect at the edge that ends clock c.
+phase) and A the attempt count (0 in the first gain clock of an attempt, incremented in every later clock
+of it). Every rule below is evaluated in clock c on the values held in clock c, and the move it causes
+takes effect at the edge that ends clock c.
 
 * **Enable.** The sequencer is enabled while ``CTRL.auto`` is 1, the synchronized ``link_enable`` is 1 and
-  ``STATUS.cfg_hold`` is 0. When it is not enabled, or the synchronized ``master_select`` differs from its
-  value in the clock that started the attempt, it moves to idle from any state.
-* **Attempt start.** From idle while enabled, or in the last clock of the hold-off, it moves to the gain
-  phase. That clock, in which the path is still stopped, raises the preset request (section 6.10), the
-  map clear request (section 6.12) and the window restart request (section 6.13), and the attempt count of
-  the next clock is 0. So c0 of every attempt sees the preset coefficients, the identity map and a
-  fresh window.
+  ``STATUS.cfg_hold`` is 0. When it is not enabled, or the synchronized ``master_select`` differs from the
+  role of the attempt, it moves to idle from any state.
+* **Attempt start.** From idle while enabled, or in the last clock of the hold-off, the sequencer moves to
+  the start clock, and the role of the attempt is the synchronized ``master_select`` of that move's
+  clock. The start clock is one clock long, reads phase idle and fail flag 0, and the path is stopped in
+  it. Its requests (below) are the preset (section 6.10), the map clear (section 6.12) and the window
+  restart (section 6.13). The next clock is the first gain clock, c0 of the attempt, which therefore sees
+  the preset coefficients, the identity map and the first clock of a window.
 * **Phase timeout.** In the gain to decision phases, when n = T x U - 1 with T the phase's field of
   ``SEQ_TIMEOUT0`` or ``SEQ_TIMEOUT1`` and T not 0, the attempt fails with the phase code as failure code.
-  A field of 0 disables that timeout.
+  A field of 0 disables that timeout. The slave's echo phase uses ``SEQ_TIMEOUT0.echo``.
 * **Attempt limit.** In the gain to decision phases, when A = L x U - 1 with L = ``SEQ_TIMEOUT1.attempt``
-  (0 acts as 1), the attempt fails with code 7. It takes priority over a phase timeout, and both take
-  priority over the exit of the phase.
+  (0 acts as 1), the attempt fails with code 7.
 * **Failure.** The sequencer moves to the hold-off, sets the fail flag (``rx_status[4]``), stores the code
-  in ``SEQ_STATUS.fail_code``, increments ``SEQ_COUNT.failures`` and raises the startup failure event.
-* **Hold-off.** The path is stopped and the phase reads idle. After ``SEQ_DWELL.holdoff`` x U clocks (0
-  acts as 1 unit) a new attempt starts. The fail flag is 0 in a hold-off that follows a retrain.
-* **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail rule
-  of section 12.4 in the trellis phase, moves the sequencer to the hold-off and increments
-  ``SEQ_COUNT.retrains``. It is not a failure.
-* **Phase entry.** Every move from one phase to another raises the window restart request.
+  in ``SEQ_STATUS.fail_code`` and raises the startup failure event.
+* **Hold-off.** The path is stopped and the phase reads idle. The hold-off lasts ``SEQ_DWELL.holdoff`` x U
+  clocks (0 acts as 1 unit), and its last clock starts a new attempt. The fail flag is 0 in a hold-off
+  that follows a retrain.
+* **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail
+  request of the monitor (section 13.4) in the trellis phase, moves the sequencer to the hold-off and
+  raises the retrain event. It is not a failure.
 
 When several rules apply in one clock, the first of this order wins: the attempt limit, the phase
-timeout, an overload failure (section 12.4), a retrain, the exit of the phase. A gain-down request
-applies together with an exit.
+timeout, the far-end loss (section 12.4), the overload failure (section 12.6), a retrain, the exit of
+the phase. The failure codes are listed below.
 
-The attempt limit bounds the time from the start of an attempt to the trellis phase or a failure to L x U
-clocks, and the formal proof checks exactly this bound (section 12.5). With the default limit of 1920
-units an attempt ends within 1,966,080 clocks, inside 2^21.
+=====  ================================================================
+Code   Failure
+=====  ================================================================
+1-6    Timeout of the phase with that code
+7      Attempt limit
+8      Not raised (overload at the minimum gain code is an event, section 12.6)
+9      Overload with the gain-step limit reached
+10     Far-end loss
+=====  ================================================================
+
+The attempt limit bounds the time from the first gain clock of an attempt to the trellis phase or a
+failure to L x U clocks, and the formal proof checks exactly this bound (section 12.7). With the default
+limit of 1920 units an attempt ends within 1,966,080 clocks, inside 2^21.
+
+**Requests.** The sequencer's one-clock requests leave it through a register. A request is raised in the
+clock after the clock whose rule causes it, and the unit that takes it acts as its own section states
+for a request raised in that clock. The causes are listed below.
+
+==================  ====================================================  ============================
+Request             Cause (clock c)                                       Raised in
+==================  ====================================================  ============================
+preset, map clear   Move into the start clock                             the start clock
+window restart      Move into the start clock, or from one phase to       c + 1
+                    another (gain to trellis), or the far-end trigger
+                    of the master's echo phase (section 12.3)
+search start        Move into the align phase, or a search done            c + 1
+                    without a valid result in the align phase (not on
+                    the move out of it)
+gain-down,          Overload step (section 12.6)                          c + 1
+schedule restart
+bin load            Move into the timing phase                            c + 1, the first timing clock
+==================  ====================================================  ============================
+
+The first window of every phase therefore starts in the phase's second clock. The search start is never
+raised when ``SEQ_CFG.map_ovr`` is 1. A request is raised also when its clock holds another phase or is
+stopped, except that the gain-down and schedule restart are dropped when the path is stopped in that
+clock.
 
 12.3 Phase exits
 ----------------
 
 Each exit is evaluated in every clock of its phase, on the values held in that clock (a hit of the data
-detector counts in its own clock). "The estimator shows" means the results held in the
-clock, of a window that ended in the current phase.
+detector counts in its own clock). A counted done is a clock of the phase with n >= 2 in which the
+estimator's done flag is 1, so its window started in the phase. "The estimator shows" a condition when a
+counted done has occurred in the phase, in the current clock or before, and the results held in the
+current clock meet the condition.
 
 ==========  ======================================================================  ==============
 Phase       Exit condition                                                          Next phase
@@ -1237,66 +1341,157 @@ gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  
             clocks (0 acts as 1 unit). The settle count is 0 in the first clock     timing (slave)
             of the phase and in every clock whose codes differ from those of
             the clock before, and it must reach gain_settle x U - 1.
-echo        n >= ``SEQ_DWELL.echo_dwell`` x U - 1, and the estimator shows          timing
-            sig_p >= ``SEQ_THRESH1.signal`` on every pair (far-end energy)
+echo        Master: the far-end energy is confirmed (below)                         timing
+(master)
 timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair        align
             and sig_p >= ``SEQ_THRESH1.signal`` on every pair (no exit on silence)
 align       The reference generator is locked and a valid search result has         reference
             been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
             reference generator is locked
 reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair     decision
-            and the reference generator is locked
+            and the reference generator is locked. On a slave the transmit wait     (master),
+            must also have elapsed (section 12.4)                                   echo (slave)
+echo        Slave: n >= D - 1 and the estimator shows mse_p <                       decision
+(slave)     ``SEQ_THRESH0.reference`` on every pair
 decision    The far end sends coded data: within one data window, the count of      trellis
             clocks in which some pair has abs(d_p) >= 192 reaches
             ``SEQ_CFG.data_count`` (0 acts as 1, above 64 never)
 trellis     Retrain (section 12.2)                                                  hold-off
 ==========  ======================================================================  ==============
 
-The align phase raises the search start request in its first clock and in the clock after every done
-without a valid result, and never when ``SEQ_CFG.map_ovr`` is 1. Data windows are 64 clocks long, the first starting with the first clock of the
-decision phase, and the count restarts with every window. Training symbols never exceed magnitude 1, so
-only coded data reaches the count.
+D is the echo dwell ``SEQ_DWELL.echo_dwell`` x U (0 acts as 1 unit) at both ends. Data windows are 64
+clocks long, the first starting with the first clock of the decision phase, and the count restarts with
+every window. Training symbols never exceed magnitude 1, so only coded data reaches the count.
 
-12.4 Overload, link fail and events
+**Master echo phase.** The cancellers train with the zero target for the dwell, while the far end is
+silent (section 11). The echo-only level E_p of every pair is 0 in the first clock of the phase, and at
+every counted done with n <= D it takes the sig_p held in that clock, so it ends as the level of the last
+window that ended at or before the last dwell clock (n = D - 1). The far-end level is
+``F_p = max(0, sig_p - E_p)``, from sig_p and E_p held in the same clock. After the dwell the phase waits
+for the far end in two steps.
+
+* **Trigger.** At a counted done with n >= D + 1 and F_p >= ``SEQ_THRESH1.signal`` on every pair, the
+  window restart request is caused, so the next window starts two clocks later and is full of far-end
+  signal, and the phase moves to confirm.
+* **Confirm.** At the next counted done, when F_p >= ``SEQ_THRESH1.signal`` on every pair, the phase exits
+  to timing, and the cable-length bins use the F_p of that clock (section 12.5). Otherwise the phase
+  returns to waiting, and that done is not a trigger.
+
+12.4 Far end
+------------
+
+**Presence and loss.** From the timing phase to the decision phase, on both ends, the sequencer checks at
+every counted done that the far end is still sending. On the slave this includes its echo phase. The
+master's echo phase waits for the far end and does not check. The far end is absent in a window when,
+on every pair:
+
+* in the timing, align and decision phases (decision mode), sig_p < ``SEQ_THRESH1.signal``;
+* in the reference phase and the slave's echo phase (reference mode), corr_p < ``SEQ_FAREND.presence``,
+  where corr_p is the correlation of the slicer input with the reference symbols (section 6.13), which
+  the local echo cannot raise.
+
+The loss count is 0 in the first clock of every phase. At every checked counted done it increments
+(saturating at 15) when the far end is absent and becomes 0 otherwise. When the count including that
+window reaches ``SEQ_CFG.retrain_windows`` (0 acts as 1), the attempt fails with code 10 in that clock.
+In the trellis phase the link-fail rule of the monitor decides instead (section 13.4).
+
+**Transmit wait.** The first far-end energy of an attempt is the first clock of the gain to decision
+phases of the attempt in which the estimator's done flag is 1 and sig_p >= ``SEQ_THRESH1.signal`` on
+every pair. The wait count is 0 in that clock and increments in every later clock of the attempt,
+saturating at 2^18 - 1. The wait has elapsed in a clock when the first far-end energy has been seen in
+that clock or before and the wait count is at least ``SEQ_FAREND.tx_wait`` x U. Only the slave uses
+it, in the exit of its reference phase. ``SEQ_STATUS.tx_ready`` shows it.
+
+12.5 Cable-length presets
+-------------------------
+
+At the move into the timing phase the sequencer chooses a cable-length bin for every pair from its
+far-end level referred to the line, and the filters load the DFE postcursors and the slicer gain of that
+bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
+x >= 1, let e = floor(log2 x) and m the four bits of x below its leading one (``floor(x / 2^(e-4)) mod
+16`` when e >= 4, and ``(x * 2^(4-e)) mod 16`` when e < 4). Then qdb(x) = 12 e + T[m], with T from the
+table below (round(40 log10(1 + m/16))).
+
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+m      0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
+T[m]   0   1   2   3   4   5   6   6   7   8   8   9   10  10  11  11
+=====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
+
+The line level of pair p is ``L_p = qdb(level_p) + 32 - g_p`` (8 bits, 1 to 223), with g_p the gain
+code of pair p held in the clock of the move. level_p is the F_p of the confirming done on the master
+(section 12.3) and the sig_p held in the clock of the move on the slave, which is the result of the last
+window that ended in its gain phase, or 0 when none did. The bin of pair p is the number of i from 0 to
+6 with L_p < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``.
+The thresholds decrease with i, so bin 0 is the shortest cable. When ``BIN_THRESH1.force_en`` is 1,
+every pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
+``jj_preset_pkg::PresetThresh[v]`` for variant v.
+
+The bin load request is raised in the first clock of the timing phase with the bins of the four pairs
+(section 12.2). At the edge that ends that clock the filters of every pair p load:
+
+* the DFE postcursors ``f_n = PresetDfe[v][bin_p][n-1]`` for n = 1 to 16;
+* the slicer gain ``min(65535, rnd_15(PresetGain[v][bin_p] * PresetCodeScale[g_p]))``, with g_p the
+  gain code of pair p held in the clock of the load.
+
+Guard bits are cleared. A preset request wins over a bin load, and a bin load wins over an APB write and
+a lane update of the same coefficient in the same clock, whose values are discarded. The FFE and the
+cancellers are not loaded, so the master's trained cancellers stay valid and the FFE starts from its
+flat preset on both ends. Section 6.10 gives the filter side. The tables are the constants of the
+package ``jj_preset_pkg``, generated by ``dv/model/jj_preset_gen.py`` from the cable model of section
+10: ``PresetDfe[2][8][16]`` (signed, DFE coefficient format), ``PresetGain[2][8]`` (slicer gain format),
+``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) and ``PresetThresh[2][7]`` (line-level codes).
+
+The bins and line levels of the last load are shown in ``BIN_STATUS`` and ``LINE_LEVEL`` from the clock
+after the load. Both are 0 after a core reset and keep their values otherwise.
+
+12.6 Overload, link fail and events
 -----------------------------------
 
-**Overload.** From the phase after the gain phase on, the gain code is held and the sequencer handles
+**Overload.** In every phase after the gain phase the gain code is held and the sequencer handles
 overload within the phase. The persistence count K counts consecutive overload windows that end with an
 overload event (section 6.1), and it reaches a value in the clock of that event. A window end without an
-event clears it. When K reaches
-``SEQ_CFG.ovl_persist`` (0 acts as 1), K restarts and one of the following applies:
+event clears it. When K reaches ``SEQ_CFG.ovl_persist`` (0 acts as 1), K restarts, and with the pairs
+flagged in ``OVL_FLAGS`` in that clock:
 
-* if a pair flagged in ``OVL_FLAGS`` has gain code 0, the attempt fails with code 8;
-* otherwise, if ``SEQ_CFG.ovl_steps`` gain steps have already been taken in this attempt, it fails with
-  code 9;
-* otherwise every flagged pair gets a gain-down request (section 6.1), the schedule restart request of
-  section 6.10 is raised, and a settle interval of ``SEQ_DWELL.ovl_settle`` x U clocks (0 acts as 1 unit)
-  starts. During it overload windows are not counted and the trellis phase runs at training refresh
-  (``data_mode`` acts as 0).
+* if a flagged pair has gain code 0, the minimum-gain overload event is raised in the next clock. The
+  link stays up, because the decoder runs through the rare clipping of a short cable at code 0, and the
+  MSE link-fail rule decides whether the link is lost;
+* if a flagged pair has a gain code above 0 and ``SEQ_CFG.ovl_steps`` gain steps have already been taken
+  in this attempt, the attempt fails with code 9;
+* otherwise, if a flagged pair has a gain code above 0, the overload step is taken: each such pair gets a
+  gain-down request (section 6.1), the schedule restart request of section 6.10 is raised, the step
+  count increments and a settle interval of ``SEQ_DWELL.ovl_settle`` x U clocks (0 acts as 1 unit)
+  starts in the clock after. During it overload windows are not counted and the trellis phase runs at
+  training refresh (``data_mode`` acts as 0).
 
-K, the settle interval and the count of gain steps carry across phase moves and restart with every
-attempt. Because each overload window is longer than a 64-symbol burst, a burst alone never reaches the
-persistence count at its default of 3.
+The first rule can apply together with the second or third. K, the settle interval and the count of
+gain steps carry across phase moves and restart with every attempt. Because each overload window is
+longer than a 64-symbol burst, a burst alone never reaches the persistence count at its default of 3.
 
 **Link fail.** A link-fail request of the monitor (section 13.4) in the trellis phase retrains the link
 (section 12.2).
 
-**Events and status.** Every event of the sequencer is raised in the first clock after the move that
-causes it, the clock in which the status and counts first show the move. Entering the trellis phase
-raises the link-up event, stores the count of clocks since the sequencer left idle in ``LINK_TIME`` (the
-count is 0 in the first gain clock after idle and runs across hold-offs, so a retrain does not restart
-it), and leaving it raises the link-down event. ``SEQ_STATUS.attempts`` counts the attempts since the
-sequencer left idle, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it shows
-``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and the fail
-flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is first
-selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``.
+**Events and status.** Every event of the sequencer is raised in the first clock after the move or rule
+that causes it, the clock in which the status first shows the move. Each counter takes its event at the
+edge that ends the event clock, like the counters of the monitor (section 13.5). Entering the trellis
+phase raises the link-up event and leaving it raises the link-down event. A failure increments
+``SEQ_COUNT.failures``, a retrain ``SEQ_COUNT.retrains``, and the minimum-gain overload event
+``OVL_MIN_EVENTS`` and sets ``IRQ_STATUS.ovl_min``. The link time count is 0 in the start clock that
+follows idle and increments in every later clock until the sequencer returns to idle, across hold-offs,
+so a retrain does not restart it. ``LINK_TIME`` takes the count of the first trellis clock.
+``SEQ_STATUS.attempts`` is 0 in the start clock that follows idle and increments with every move from a
+start clock into the gain phase, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
+shows ``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and
+the fail flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is
+first selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``.
 
-12.5 Proof
+12.7 Proof
 ----------
 
 A SymbiYosys proof of the sequencer, at a unit of 4 clocks and 4-bit timeout and attempt fields, shows
-that from the first clock of an attempt the sequencer reaches the trellis phase, the hold-off or idle
-within L x U clocks, for every input sequence. The same property runs as concurrent SVA in Verilator.
+that from the first gain clock of an attempt the sequencer reaches the trellis phase, the hold-off or
+idle within L x U clocks, for every input sequence. The same property runs as concurrent SVA in
+Verilator.
 
 13 Monitor
 ==========
@@ -1306,9 +1501,11 @@ the error and signal estimator of section 6.13, flags impulses and holds adaptat
 counts error propagation and path breaks, detects loss of signal and decides link fail. Every rule below
 is evaluated in clock c on the values held in clock c, and the move it causes takes effect at the edge
 that ends clock c. While the path is stopped every state of the monitor except its counters and
-``MON_STATUS.los`` and ``mse_alarm`` is at its reset value, and a stopped clock causes no event. An
-event that a running clock causes for the next clock is raised in that clock even when the path has
-stopped in it, because a retrain stops the path in the clock after the link-fail request.
+``MON_STATUS.los`` and ``mse_alarm`` is at its reset value, and a stopped clock causes no event. The
+impulse detector (F, T, H and R below) and the results of the estimator are the exception, because they
+leave the monitor through registers. They keep their values in the first stopped clock and take their
+reset values at the edge that ends it. An event or request that a running clock causes for the next
+clock is raised in that clock even when the path has stopped in it.
 
 13.1 Arming
 -----------
@@ -1324,10 +1521,13 @@ of the trellis phase unprotected.
 ------------------------------
 
 A big error is a slicer error e_p (section 6.5) with abs(e_p) >= ``MON_CFG.imp_level``, in units of
-1/128 symbol. Let n(c) be the number of pairs with a big error visible in clock c (0 while the path is
-stopped), and S(c) the sum of n over the eight clocks c - 8 to c - 1. Clocks before c0 and clocks in
-which the path was stopped count 0. The detector holds a flag F, a length count T, a tail count H and a
-rearm bit R, with F = 0, T = 0, H = 0 and R = 1 at reset and while the path is stopped.
+1/128 symbol. Let n(c) be the number of pairs with a big error visible in clock c when the monitor is
+armed in clock c, and 0 when it is not, and S(c) the sum of n over the eight clocks c - 8 to c - 1.
+Clocks before c0, clocks in which the path was stopped and clocks in which the monitor was not armed
+count 0, so the errors of the decision phase never reach the first trellis clocks. The detector holds a
+flag F, a length count T, a tail count H and a rearm bit R, with F = 0, T = 0, H = 0 and R = 1 at reset
+and from the second stopped clock on. In the first stopped clock they keep their values, and none of
+the rules below applies.
 
 * **Raise.** When F = 0, the detector works, R = 1 and S(c) >= ``MON_CFG.imp_count`` (0 acts as 1), F
   becomes 1 and T becomes 0.
@@ -1383,8 +1583,8 @@ increments ``PATH_BREAKS`` at the edge that ends the clock and sets ``IRQ_STATUS
 13.4 Loss of signal, MSE alarm and link fail
 --------------------------------------------
 
-Every clock in which the estimator's done flag is 1 presents the results of a window (section 6.13). In
-such a clock:
+Every clock in which the path runs and the estimator's done flag is 1 presents the results of a window
+(section 6.13). In such a clock:
 
 * loss of signal is every pair at sig_p < ``SEQ_THRESH1.signal``, and ``MON_STATUS.los`` takes its value;
 * a window is bad when some pair has mse_p > ``SEQ_THRESH1.retrain`` or the window shows loss of signal;
@@ -1392,14 +1592,16 @@ such a clock:
   ``MON_THRESH.mse_alarm``, and if any of them is 1 an MSE alarm event is raised in the next clock. It
   increments ``MON_ALARMS.mse_alarms`` and sets ``IRQ_STATUS.mse_alarm``.
 
-A done counts for link fail when the trellis state is 1 in its clock and in the clock before, because a
-window that ended before the trellis state began belongs to an earlier phase. The bad-window count
+A done counts for link fail when the trellis state is 1 in its clock and in the two clocks before,
+because a window that ended before the second clock of the trellis state belongs to an earlier phase
+(the sequencer's window restart reaches the estimator in the first trellis clock, section 12.2). The bad-window count
 (``MON_STATUS.bad_windows``) is 0 at reset and in every clock whose trellis state is 0, and at a counted
-done it increments (saturating at 15) when the window is bad and becomes 0 otherwise. Link fail is
-requested in the clock of a counted bad done whose count, including that window, is at least
-``SEQ_CFG.retrain_windows`` (0 acts as 1). The request reaches the sequencer in the same clock (section
-12.4). The link-fail event is raised in the next clock and increments ``MON_ALARMS.link_fails``. In test
-mode the request is counted but retrains nothing, and every further bad window requests it again.
+done it increments (saturating at 15) when the window is bad and becomes 0 otherwise. The link-fail
+request leaves the monitor through a register. It is raised in the clock after a counted bad done whose
+count, including that window, is at least ``SEQ_CFG.retrain_windows`` (0 acts as 1), and it reaches the
+sequencer in that clock (section 12.2). The request is also the link-fail event, which increments
+``MON_ALARMS.link_fails``. In test mode the request is counted but retrains nothing, and every further
+bad window requests it again.
 
 13.5 Counters
 -------------
