@@ -1262,7 +1262,7 @@ takes effect at the edge that ends clock c.
 
 * **Enable.** The sequencer is enabled while ``CTRL.auto`` is 1, the synchronized ``link_enable`` is 1 and
   ``STATUS.cfg_hold`` is 0. When it is not enabled, or the synchronized ``master_select`` differs from the
-  role of the attempt, it moves to idle from any state.
+  role of the attempt, it moves to idle from any state other than idle.
 * **Attempt start.** From idle while enabled, or in the last clock of the hold-off, the sequencer moves to
   the start clock, and the role of the attempt is the synchronized ``master_select`` of that move's
   clock. The start clock is one clock long, reads phase idle and fail flag 0, and the path is stopped in
@@ -1321,9 +1321,9 @@ bin load            Move into the timing phase                            c + 1,
 ==================  ====================================================  ============================
 
 The first window of every phase therefore starts in the phase's second clock. The search start is never
-raised when ``SEQ_CFG.map_ovr`` is 1. A request is raised also when its clock holds another phase or is
-stopped, except that the gain-down and schedule restart are dropped when the path is stopped in that
-clock.
+raised when ``SEQ_CFG.map_ovr`` is 1. The far-end trigger and the overload step are taken only in a
+clock whose next clock holds a phase from gain to trellis, so every request other than those of the
+start clock is raised in a clock in which the path runs.
 
 12.3 Phase exits
 ----------------
@@ -1464,7 +1464,8 @@ flagged in ``OVL_FLAGS`` in that clock:
   starts in the clock after. During it overload windows are not counted and the trellis phase runs at
   training refresh (``data_mode`` acts as 0).
 
-The first rule can apply together with the second or third. K, the settle interval and the count of
+The first rule can apply together with the second or third. The overload step applies together with an
+exit, and it is not taken in a clock that moves to the hold-off or idle (section 12.2). K, the settle interval and the count of
 gain steps carry across phase moves and restart with every attempt. Because each overload window is
 longer than a 64-symbol burst, a burst alone never reaches the persistence count at its default of 3.
 
@@ -1476,7 +1477,7 @@ that causes it, the clock in which the status first shows the move. Each counter
 edge that ends the event clock, like the counters of the monitor (section 13.5). Entering the trellis
 phase raises the link-up event and leaving it raises the link-down event. A failure increments
 ``SEQ_COUNT.failures``, a retrain ``SEQ_COUNT.retrains``, and the minimum-gain overload event
-``OVL_MIN_EVENTS`` and sets ``IRQ_STATUS.ovl_min``. The link time count is 0 in the start clock that
+``OVL_MIN`` and sets ``IRQ_STATUS.ovl_min``. The link time count is 0 in the start clock that
 follows idle and increments in every later clock until the sequencer returns to idle, across hold-offs,
 so a retrain does not restart it. ``LINK_TIME`` takes the count of the first trellis clock.
 ``SEQ_STATUS.attempts`` is 0 in the start clock that follows idle and increments with every move from a
