@@ -159,6 +159,8 @@ package jj_pkg;
   localparam int NumBins = 8;
   localparam int BinW = 3;
   localparam int BinLevelW = 8;
+  localparam int PresenceW = 12;
+  localparam int CorrW = 16;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
@@ -280,28 +282,33 @@ package jj_pkg;
 
   // sequencer settings, times in units of 2^SeqUnitLog2 clocks
   typedef struct packed {
-    logic [WinLog2W-1:0]    mse_win_log2;
-    logic [3:0]             ovl_persist;
-    logic [3:0]             ovl_steps;
-    logic [3:0]             retrain_windows;
-    logic [7:0]             data_count;
-    logic                   map_ovr;
-    logic [SeqTimeoutW-1:0] timeout_gain;
-    logic [SeqTimeoutW-1:0] timeout_echo;
-    logic [SeqTimeoutW-1:0] timeout_timing;
-    logic [SeqTimeoutW-1:0] timeout_align;
-    logic [SeqTimeoutW-1:0] timeout_reference;
-    logic [SeqTimeoutW-1:0] timeout_decision;
-    logic [SeqAttemptW-1:0] attempt_limit;
-    logic [SeqTimeoutW-1:0] echo_dwell;
-    logic [SeqTimeoutW-1:0] gain_settle;
-    logic [SeqTimeoutW-1:0] ovl_settle;
-    logic [SeqTimeoutW-1:0] holdoff;
-    logic [MseW-1:0]        mse_timing;
-    logic [MseW-1:0]        mse_reference;
-    logic [MseW-1:0]        mse_retrain;
-    logic [MseW-1:0]        signal_level;
-    logic [9:0]             agc_master_target;
+    logic [WinLog2W-1:0]               mse_win_log2;
+    logic [3:0]                        ovl_persist;
+    logic [3:0]                        ovl_steps;
+    logic [3:0]                        retrain_windows;
+    logic [7:0]                        data_count;
+    logic                              map_ovr;
+    logic [SeqTimeoutW-1:0]            timeout_gain;
+    logic [SeqTimeoutW-1:0]            timeout_echo;
+    logic [SeqTimeoutW-1:0]            timeout_timing;
+    logic [SeqTimeoutW-1:0]            timeout_align;
+    logic [SeqTimeoutW-1:0]            timeout_reference;
+    logic [SeqTimeoutW-1:0]            timeout_decision;
+    logic [SeqAttemptW-1:0]            attempt_limit;
+    logic [SeqTimeoutW-1:0]            echo_dwell;
+    logic [SeqTimeoutW-1:0]            gain_settle;
+    logic [SeqTimeoutW-1:0]            ovl_settle;
+    logic [SeqTimeoutW-1:0]            holdoff;
+    logic [MseW-1:0]                   mse_timing;
+    logic [MseW-1:0]                   mse_reference;
+    logic [MseW-1:0]                   mse_retrain;
+    logic [MseW-1:0]                   signal_level;
+    logic [9:0]                        agc_master_target;
+    logic [SeqTimeoutW-1:0]            tx_wait;
+    logic [PresenceW-1:0]              presence;
+    logic [NumBins-2:0][BinLevelW-1:0] bin_thresh;
+    logic                              bin_force_en;
+    logic [BinW-1:0]                   bin_force;
   } seq_cfg_t;
 
   typedef struct packed {
@@ -384,34 +391,41 @@ package jj_pkg;
   } mon_status_t;
 
   typedef struct packed {
-    logic                              overload_event;
-    logic [NumPairs-1:0]               ovl_flags;
-    logic [CounterW-1:0]               ovl_events;
-    logic                              rx_valid;
-    logic                              run;
-    logic                              master;
-    logic                              link_enable;
-    logic [1:0]                        adapt_stage;
-    logic                              ref_locked;
+    logic                               overload_event;
+    logic [NumPairs-1:0]                ovl_flags;
+    logic [CounterW-1:0]                ovl_events;
+    logic                               rx_valid;
+    logic                               run;
+    logic                               master;
+    logic                               link_enable;
+    logic [1:0]                         adapt_stage;
+    logic                               ref_locked;
     // sequencer, timing loop, deskew search
-    logic [SeqPhaseW-1:0]              seq_phase;
-    logic                              loc_rcvr_ok;
-    logic                              seq_fail;
-    logic [FailCodeW-1:0]              fail_code;
-    logic [7:0]                        attempts;
-    logic [CounterW-1:0]               fail_count;
-    logic [CounterW-1:0]               retrain_count;
-    logic [31:0]                       link_time;
-    logic                              link_up_event;
-    logic                              link_down_event;
-    logic                              fail_event;
-    logic signed [TimingFreqW-1:0]     timing_freq;
-    logic [NumPairs-1:0][MseW-1:0]     mse;
-    logic                              deskew_valid;
-    logic [NumPairs-1:0][PairIdxW-1:0] deskew_phys;
-    logic [NumPairs-1:0]               deskew_invert;
-    logic [NumPairs-1:0][SkewW-1:0]    deskew_skew;
-    mon_status_t                       mon;
+    logic [SeqPhaseW-1:0]               seq_phase;
+    logic                               loc_rcvr_ok;
+    logic                               seq_fail;
+    logic [FailCodeW-1:0]               fail_code;
+    logic [7:0]                         attempts;
+    logic [CounterW-1:0]                fail_count;
+    logic [CounterW-1:0]                retrain_count;
+    logic [31:0]                        link_time;
+    logic                               link_up_event;
+    logic                               link_down_event;
+    logic                               fail_event;
+    logic signed [TimingFreqW-1:0]      timing_freq;
+    logic [NumPairs-1:0][MseW-1:0]      mse;
+    logic [NumPairs-1:0][CorrW-1:0]     corr;
+    logic                               seq_join;
+    logic                               tx_ready;
+    logic [NumPairs-1:0][BinW-1:0]      seq_bins;
+    logic [NumPairs-1:0][BinLevelW-1:0] line_levels;
+    logic                               ovl_min_event;
+    logic [CounterW-1:0]                ovl_min_count;
+    logic                               deskew_valid;
+    logic [NumPairs-1:0][PairIdxW-1:0]  deskew_phys;
+    logic [NumPairs-1:0]                deskew_invert;
+    logic [NumPairs-1:0][SkewW-1:0]     deskew_skew;
+    mon_status_t                        mon;
   } jj_status_t;
 
   // ---------------------------------------------------------------------------
@@ -438,8 +452,8 @@ package jj_pkg;
     FailReference     = 4'd5,
     FailDecision      = 4'd6,
     FailAttempt       = 4'd7,
-    FailOverloadMin   = 4'd8,
-    FailOverloadSteps = 4'd9
+    FailOverloadSteps = 4'd9,
+    FailFarEnd        = 4'd10
   } fail_code_e;
 
   // controls of one clock, decoded from the sequencer state
@@ -454,6 +468,7 @@ package jj_pkg;
     logic [NumLaneClasses-1:0] adapt_en;
     logic                      timing_hold;
     logic                      timing_run;
+    logic                      flywheel;
   } seq_ctrl_t;
 
   // one-clock requests from the sequencer to the units

@@ -22,6 +22,7 @@ module jj_seq
     input  logic       [ NumPairs-1:0]                ovl_flags,
     input  logic       [ NumPairs-1:0][     MseW-1:0] mse,
     input  logic       [ NumPairs-1:0][     MseW-1:0] sig,
+    input  logic       [ NumPairs-1:0][    CorrW-1:0] corr,
     input  logic                                      est_done,
     input  logic       [ NumPairs-1:0][ CFG.eq_w-1:0] slicer_input,
     input  logic                                      ref_locked,
@@ -29,18 +30,24 @@ module jj_seq
     input  logic                                      search_valid,
     output seq_ctrl_t                                 seq_ctrl,
     output seq_pulse_t                                seq_pulse,
+    output logic       [ NumPairs-1:0][     BinW-1:0] bin_codes,
+    output logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels,
     output logic                                      run_next,
     output logic                                      trellis_next,
     output seq_phase_e                                phase,
     output logic                                      fail,
     output logic       [FailCodeW-1:0]                fail_code,
+    output logic                                      join_now,
+    output logic                                      tx_ready,
     output logic       [          7:0]                attempts,
     output logic       [ CounterW-1:0]                fail_count,
     output logic       [ CounterW-1:0]                retrain_count,
+    output logic       [ CounterW-1:0]                ovl_min_count,
     output logic       [         31:0]                link_time,
     output logic                                      link_up,
     output logic                                      link_down,
-    output logic                                      fail_event
+    output logic                                      fail_event,
+    output logic                                      ovl_min_event
 );
 
   localparam int EqW = CFG.eq_w;
@@ -48,8 +55,6 @@ module jj_seq
   localparam int AttemptW = SeqAttemptW + UnitLog2;
   localparam int DataSlotW = 6;
   localparam int DataCountW = DataSlotW + 1;
-  localparam int PersistW = 5;
-  localparam int StepCountW = 4;
   localparam int TimeW = 32;
   localparam logic signed [EqW-1:0] DataLevel = EqW'(3 <<< (CFG.eq_frac - 1));
 
@@ -57,6 +62,7 @@ module jj_seq
   // States
   // ---------------------------------------------------------------------------
 
+  // phase states carry their phase code
   typedef enum logic [3:0] {
     StateIdle      = 4'd0,
     StateGain      = 4'd1,
@@ -66,25 +72,28 @@ module jj_seq
     StateReference = 4'd5,
     StateDecision  = 4'd6,
     StateTrellis   = 4'd7,
-    StateHoldoff   = 4'd8
+    StateHoldoff   = 4'd8,
+    StateStart     = 4'd9
   } state_e;
 
   state_e                state;
   state_e                state_next;
   logic   [   UnitW-1:0] phase_count;
   logic   [AttemptW-1:0] attempt_count;
-  logic                  master_start;
+  logic                  role;
   logic                  running;
   logic                  training;
   logic                  next_running;
   logic                  phase_move;
-  logic                  attempt_start;
+  logic                  start_move;
+  logic                  attempt_begin;
 
   assign running       = state inside {[StateGain : StateTrellis]};
   assign training      = state inside {[StateGain : StateDecision]};
   assign next_running  = state_next inside {[StateGain : StateTrellis]};
   assign phase_move    = state_next != state;
-  assign attempt_start = state_next == StateGain && (state == StateIdle || state == StateHoldoff);
+  assign start_move    = state_next == StateStart && state != StateStart;
+  assign attempt_begin = state == StateStart && state_next == StateGain;
 
   // last clock of a time in units, T x U - 1
   function automatic logic [UnitW-1:0] unit_last(logic [SeqTimeoutW-1:0] amount);
@@ -99,45 +108,24 @@ module jj_seq
   // Attempt limit and phase timeouts
   // ---------------------------------------------------------------------------
 
-  logic       [SeqAttemptW-1:0] attempt_units;
-  logic       [   AttemptW-1:0] attempt_last;
-  logic       [SeqTimeoutW-1:0] timeout;
-  fail_code_e                   timeout_code;
-  logic                         attempt_expired;
-  logic                         phase_expired;
+  logic [SeqAttemptW-1:0] attempt_units;
+  logic [   AttemptW-1:0] attempt_last;
+  logic [SeqTimeoutW-1:0] timeout;
+  logic                   attempt_expired;
+  logic                   phase_expired;
 
   assign attempt_units = (cfg.attempt_limit == '0) ? SeqAttemptW'(1) : cfg.attempt_limit;
   assign attempt_last  = {attempt_units, {UnitLog2{1'b0}}} - 1'b1;
 
   always_comb begin
-    timeout      = '0;
-    timeout_code = FailNone;
     unique case (state)
-      StateGain: begin
-        timeout      = cfg.timeout_gain;
-        timeout_code = FailGain;
-      end
-      StateEcho: begin
-        timeout      = cfg.timeout_echo;
-        timeout_code = FailEcho;
-      end
-      StateTiming: begin
-        timeout      = cfg.timeout_timing;
-        timeout_code = FailTiming;
-      end
-      StateAlign: begin
-        timeout      = cfg.timeout_align;
-        timeout_code = FailAlign;
-      end
-      StateReference: begin
-        timeout      = cfg.timeout_reference;
-        timeout_code = FailReference;
-      end
-      StateDecision: begin
-        timeout      = cfg.timeout_decision;
-        timeout_code = FailDecision;
-      end
-      default: ;
+      StateGain:      timeout = cfg.timeout_gain;
+      StateEcho:      timeout = cfg.timeout_echo;
+      StateTiming:    timeout = cfg.timeout_timing;
+      StateAlign:     timeout = cfg.timeout_align;
+      StateReference: timeout = cfg.timeout_reference;
+      StateDecision:  timeout = cfg.timeout_decision;
+      default:        timeout = '0;
     endcase
   end
 
@@ -150,17 +138,17 @@ module jj_seq
   // Estimator windows of the current phase
   // ---------------------------------------------------------------------------
 
-  // A done in the first clock of a phase belongs to a window that ended in the
-  // phase before, so it is not counted.
-  logic est_new;
+  // A window that ends in the first two clocks of a phase started before it,
+  // because the phase's window restart arrives in its first clock.
+  logic counted_done;
   logic est_shown;
   logic est_valid;
   logic sig_present;
   logic mse_timing_ok;
   logic mse_reference_ok;
 
-  assign est_new   = est_done && phase_count != '0;
-  assign est_valid = est_shown || est_new;
+  assign counted_done = running && est_done && phase_count >= UnitW'(2);
+  assign est_valid    = est_shown || counted_done;
 
   always_comb begin
     sig_present      = 1'b1;
@@ -178,7 +166,7 @@ module jj_seq
       est_shown <= 1'b0;
     end else if (phase_move) begin
       est_shown <= 1'b0;
-    end else if (est_new) begin
+    end else if (counted_done) begin
       est_shown <= 1'b1;
     end
   end
@@ -212,23 +200,67 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Deskew search requests
+  // Echo dwell and far end
   // ---------------------------------------------------------------------------
 
-  logic search_applied;
-  logic search_retry;
+  logic [   UnitW-1:0]           dwell;
+  logic                          dwell_done;
+  logic                          echo_master;
+  logic                          echo_slave;
+  logic [NumPairs-1:0][MseW-1:0] far_level;
+  logic                          far_trigger;
+  logic                          far_confirm;
+  logic                          far_loss;
+  logic                          wait_done;
+
+  assign dwell       = {at_least_one(cfg.echo_dwell), {UnitLog2{1'b0}}};
+  assign dwell_done  = phase_count >= dwell - 1'b1;
+  assign echo_master = state == StateEcho && role;
+  assign echo_slave  = state == StateEcho && !role;
+
+  jj_seq_farend #(
+      .UnitLog2(UnitLog2)
+  ) u_farend (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .signal_level   (cfg.signal_level),
+      .presence       (cfg.presence),
+      .tx_wait        (cfg.tx_wait),
+      .retrain_windows(cfg.retrain_windows),
+      .attempt_clear  (start_move),
+      .phase_move     (phase_move),
+      .training       (training),
+      .echo_wait      (echo_master),
+      .dwell_open     (phase_count <= dwell),
+      .dwell_over     (phase_count > dwell),
+      .check_signal   (state inside {StateTiming, StateAlign, StateDecision}),
+      .check_corr     (state == StateReference || echo_slave),
+      .est_done       (est_done),
+      .counted_done   (counted_done),
+      .sig            (sig),
+      .corr           (corr),
+      .far_level      (far_level),
+      .far_trigger    (far_trigger),
+      .far_confirm    (far_confirm),
+      .loss           (far_loss),
+      .tx_ready       (wait_done)
+  );
+
+  assign tx_ready = wait_done;
+
+  // ---------------------------------------------------------------------------
+  // Join of the slave's echo phase
+  // ---------------------------------------------------------------------------
+
+  logic join_next;
+
+  assign join_next = !phase_move && (join_now || (echo_slave && est_valid && mse_timing_ok));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_applied <= 1'b0;
-      search_retry   <= 1'b0;
+      join_now <= 1'b0;
     end else begin
-      search_retry <= state == StateAlign && !phase_move && search_done && !search_valid;
-      if (phase_move) begin
-        search_applied <= 1'b0;
-      end else if (state == StateAlign && search_done && search_valid) begin
-        search_applied <= 1'b1;
-      end
+      join_now <= join_next;
     end
   end
 
@@ -267,48 +299,49 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Overload persistence, gain steps and settle
+  // Overload
   // ---------------------------------------------------------------------------
 
-  logic [  PersistW-1:0] persist_count;
-  logic [  PersistW-1:0] persist_total;
-  logic [  PersistW-1:0] persist_needed;
-  logic [StepCountW-1:0] step_count;
-  logic [     UnitW-1:0] ovl_settle_count;
-  logic                  ovl_watch;
-  logic                  ovl_trigger;
-  logic                  ovl_floor;
-  logic                  ovl_fail_floor;
-  logic                  ovl_fail_steps;
-  logic                  ovl_step;
-  logic [  NumPairs-1:0] gain_at_floor;
+  logic                ovl_fail;
+  logic                ovl_min;
+  logic                ovl_step;
+  logic [NumPairs-1:0] step_pairs;
+  logic                settle_next;
 
-  always_comb begin
-    for (int pair = 0; pair < NumPairs; pair++) begin
-      gain_at_floor[pair] = gain_code[pair] == '0;
-    end
-  end
+  jj_seq_ovl #(
+      .UnitLog2(UnitLog2)
+  ) u_ovl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ovl_persist   (cfg.ovl_persist),
+      .ovl_steps     (cfg.ovl_steps),
+      .ovl_settle    (cfg.ovl_settle),
+      .after_gain    (running && state != StateGain),
+      .attempt_clear (start_move),
+      .stay          (next_running),
+      .overload_event(overload_event),
+      .ovl_flags     (ovl_flags),
+      .gain_code     (gain_code),
+      .ovl_fail      (ovl_fail),
+      .ovl_min       (ovl_min),
+      .ovl_step      (ovl_step),
+      .step_pairs    (step_pairs),
+      .settle_next   (settle_next)
+  );
 
-  // OVL_FLAGS hold the flags of the last window end, so while the count is
-  // above 0 all-zero flags mean that a window has ended without an event.
-  assign ovl_watch = running && state != StateGain && ovl_settle_count == '0;
-  assign persist_total = persist_count + 1'b1;
-  assign persist_needed = (cfg.ovl_persist == '0) ? PersistW'(1) : PersistW'(cfg.ovl_persist);
-  assign ovl_trigger = ovl_watch && overload_event && persist_total >= persist_needed;
-  assign ovl_floor = (ovl_flags & gain_at_floor) != '0;
-  assign ovl_fail_floor = ovl_trigger && ovl_floor;
-  assign ovl_fail_steps = ovl_trigger && !ovl_floor && step_count >= cfg.ovl_steps;
-  assign ovl_step = ovl_trigger && !ovl_floor && step_count < cfg.ovl_steps;
+  // ---------------------------------------------------------------------------
+  // Deskew search
+  // ---------------------------------------------------------------------------
+
+  logic search_applied;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      persist_count <= '0;
-    end else if (!next_running || attempt_start || !ovl_watch) begin
-      persist_count <= '0;
-    end else if (overload_event) begin
-      persist_count <= ovl_trigger ? '0 : persist_total;
-    end else if (ovl_flags == '0) begin
-      persist_count <= '0;
+      search_applied <= 1'b0;
+    end else if (phase_move) begin
+      search_applied <= 1'b0;
+    end else if (state == StateAlign && search_done && search_valid) begin
+      search_applied <= 1'b1;
     end
   end
 
@@ -322,20 +355,18 @@ module jj_seq
   logic       retrain_now;
   logic       exit_now;
   state_e     exit_state;
-  logic       dwell_done;
 
-  assign stop_request = !enable || master != master_start;
-  assign fail_now = attempt_expired || phase_expired || ovl_fail_floor || ovl_fail_steps;
+  assign stop_request = !enable || master != role;
+  assign fail_now = attempt_expired || phase_expired || far_loss || ovl_fail;
   assign retrain_now = running && (retrain_req || (state == StateTrellis && link_fail));
-  assign dwell_done = cfg.echo_dwell == '0 || phase_count >= unit_last(cfg.echo_dwell);
 
   always_comb begin
     if (attempt_expired) begin
       fail_reason = FailAttempt;
     end else if (phase_expired) begin
-      fail_reason = timeout_code;
-    end else if (ovl_fail_floor) begin
-      fail_reason = FailOverloadMin;
+      fail_reason = fail_code_e'(state);
+    end else if (far_loss) begin
+      fail_reason = FailFarEnd;
     end else begin
       fail_reason = FailOverloadSteps;
     end
@@ -347,11 +378,11 @@ module jj_seq
     unique case (state)
       StateGain: begin
         exit_now   = settle_count >= unit_last(at_least_one(cfg.gain_settle));
-        exit_state = master_start ? StateEcho : StateTiming;
+        exit_state = role ? StateEcho : StateTiming;
       end
       StateEcho: begin
-        exit_now   = dwell_done && est_valid && sig_present;
-        exit_state = StateTiming;
+        exit_now   = role ? far_confirm : dwell_done && est_valid && mse_reference_ok;
+        exit_state = role ? StateTiming : StateDecision;
       end
       StateTiming: begin
         exit_now   = est_valid && mse_timing_ok && sig_present;
@@ -362,8 +393,8 @@ module jj_seq
         exit_state = StateReference;
       end
       StateReference: begin
-        exit_now   = est_valid && mse_reference_ok && ref_locked;
-        exit_state = StateDecision;
+        exit_now   = est_valid && mse_reference_ok && ref_locked && (role || wait_done);
+        exit_state = role ? StateDecision : StateEcho;
       end
       StateDecision: begin
         exit_now   = 8'(data_count) >= data_needed;
@@ -377,13 +408,16 @@ module jj_seq
     state_next = state;
     unique case (state)
       StateIdle: begin
-        if (enable) state_next = StateGain;
+        if (enable) state_next = StateStart;
+      end
+      StateStart: begin
+        state_next = stop_request ? StateIdle : StateGain;
       end
       StateHoldoff: begin
         if (stop_request) begin
           state_next = StateIdle;
         end else if (phase_count >= unit_last(at_least_one(cfg.holdoff))) begin
-          state_next = StateGain;
+          state_next = StateStart;
         end
       end
       default: begin
@@ -413,7 +447,7 @@ module jj_seq
       state         <= StateIdle;
       phase_count   <= '0;
       attempt_count <= '0;
-      master_start  <= 1'b0;
+      role          <= 1'b0;
     end else begin
       state <= state_next;
       if (phase_move) begin
@@ -421,52 +455,153 @@ module jj_seq
       end else if (phase_count != '1) begin
         phase_count <= phase_count + 1'b1;
       end
-      if (attempt_start) begin
+      if (attempt_begin) begin
         attempt_count <= '0;
-        master_start  <= master;
       end else if (attempt_count != '1) begin
         attempt_count <= attempt_count + 1'b1;
+      end
+      if (start_move) begin
+        role <= master;
       end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Cable-length bin_codes
+  // ---------------------------------------------------------------------------
+
+  logic bin_move;
+
+  assign bin_move = state_next == StateTiming && state != StateTiming;
+
+  jj_seq_bin u_bin (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bin_thresh  (cfg.bin_thresh),
+      .bin_force_en(cfg.bin_force_en),
+      .bin_force   (cfg.bin_force),
+      .load        (bin_move),
+      .level       (role ? far_level : sig),
+      .gain_code   (gain_code),
+      .bin         (bin_codes),
+      .line_level  (line_levels)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Requests, one clock after their cause
+  // ---------------------------------------------------------------------------
+
+  seq_pulse_t pulse_next;
+
+  always_comb begin
+    pulse_next = '0;
+    pulse_next.preset = start_move;
+    pulse_next.map_clear = start_move;
+    pulse_next.window_restart = start_move || (running && next_running && phase_move)
+        || (far_trigger && !phase_move);
+    pulse_next.search_start   = !cfg.map_ovr && ((state_next == StateAlign && state != StateAlign)
+        || (state == StateAlign && !phase_move && search_done && !search_valid));
+    pulse_next.dwell_restart = ovl_step;
+    pulse_next.gain_down = ovl_step ? step_pairs : '0;
+    pulse_next.bin_load = {NumPairs{bin_move}};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_count       <= '0;
-      ovl_settle_count <= '0;
-    end else if (attempt_start || !next_running) begin
-      step_count       <= '0;
-      ovl_settle_count <= '0;
-    end else if (ovl_step) begin
-      step_count       <= step_count + 1'b1;
-      ovl_settle_count <= {at_least_one(cfg.ovl_settle), {UnitLog2{1'b0}}};
-    end else if (ovl_settle_count != '0) begin
-      ovl_settle_count <= ovl_settle_count - 1'b1;
+      seq_pulse <= '0;
+    end else begin
+      seq_pulse <= pulse_next;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Status, counters and events
+  // Controls, registered from the next state
   // ---------------------------------------------------------------------------
 
-  logic [TimeW-1:0] time_count;
+  logic      role_next;
+  seq_ctrl_t ctrl_next;
+
+  assign role_next = start_move ? master : role;
+
+  always_comb begin
+    ctrl_next               = '0;
+    ctrl_next.master_target = role_next;
+    ctrl_next.adapt_mode    = ErrZero;
+    unique case (state_next)
+      StateGain: begin
+        ctrl_next.agc_en = 1'b1;
+      end
+      StateEcho: begin
+        ctrl_next.adapt_mode          = role_next ? ErrZero : ErrReference;
+        ctrl_next.adapt_en[AdaptEcho] = 1'b1;
+        ctrl_next.adapt_en[AdaptNext] = 1'b1;
+        ctrl_next.adapt_en[AdaptFfe]  = !role_next && join_next;
+        ctrl_next.adapt_en[AdaptGain] = !role_next && join_next;
+        ctrl_next.adapt_en[AdaptDfe]  = !role_next && join_next;
+        ctrl_next.flywheel            = !role_next;
+      end
+      StateTiming, StateAlign, StateReference: begin
+        ctrl_next.adapt_mode = (state_next == StateReference) ? ErrReference : ErrDecision;
+        ctrl_next.adapt_en[AdaptFfe] = 1'b1;
+        ctrl_next.adapt_en[AdaptGain] = 1'b1;
+        ctrl_next.adapt_en[AdaptDfe] = 1'b1;
+        ctrl_next.adapt_en[AdaptEcho] = role_next;
+        ctrl_next.adapt_en[AdaptNext] = role_next;
+      end
+      StateDecision, StateTrellis: begin
+        ctrl_next.adapt_mode = ErrDecision;
+        ctrl_next.adapt_en   = '1;
+        ctrl_next.loc_ok     = 1'b1;
+        ctrl_next.trellis_en = state_next == StateTrellis;
+        ctrl_next.data_mode  = state_next == StateTrellis && !settle_next;
+      end
+      default: ;
+    endcase
+    ctrl_next.dc_en       = state_next inside {[StateEcho : StateTrellis]};
+    ctrl_next.timing_run  = ctrl_next.dc_en;
+    ctrl_next.timing_hold = !role_next && ctrl_next.dc_en;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      seq_ctrl <= '0;
+    end else begin
+      seq_ctrl <= ctrl_next;
+    end
+  end
+
+  // The decoder registers rx_valid, so the run and trellis state of the next
+  // clock leave the unit ahead of their flops.
+  assign run_next     = next_running;
+  assign trellis_next = state_next == StateTrellis;
+
+  // ---------------------------------------------------------------------------
+  // Status and events
+  // ---------------------------------------------------------------------------
+
+  logic [TimeW-1:0] time_count;
+  logic             retrain_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase         <= PhaseIdle;
       fail          <= 1'b0;
       fail_code     <= FailNone;
       attempts      <= '0;
-      fail_count    <= '0;
-      retrain_count <= '0;
       time_count    <= '0;
       link_time     <= '0;
       link_up       <= 1'b0;
       link_down     <= 1'b0;
       fail_event    <= 1'b0;
+      retrain_event <= 1'b0;
+      ovl_min_event <= 1'b0;
     end else begin
-      link_up    <= state_next == StateTrellis && state != StateTrellis;
-      link_down  <= state == StateTrellis && state_next != StateTrellis;
-      fail_event <= fail_move;
+      phase         <= next_running ? seq_phase_e'(state_next[SeqPhaseW-1:0]) : PhaseIdle;
+      link_up       <= state_next == StateTrellis && state != StateTrellis;
+      link_down     <= state == StateTrellis && state_next != StateTrellis;
+      fail_event    <= fail_move;
+      retrain_event <= retrain_move;
+      ovl_min_event <= ovl_min;
 
       if (fail_move) begin
         fail      <= 1'b1;
@@ -475,22 +610,13 @@ module jj_seq
         fail <= 1'b0;
       end
 
-      if (fail_move && fail_count != '1) fail_count <= fail_count + 1'b1;
-      if (retrain_move && retrain_count != '1) retrain_count <= retrain_count + 1'b1;
-
-      // a clear counts the move of its own clock
-      if (count_clear) begin
-        fail_count    <= CounterW'(fail_move);
-        retrain_count <= CounterW'(retrain_move);
-      end
-
-      if (attempt_start && state == StateIdle) begin
-        attempts <= 8'd1;
-      end else if (attempt_start && attempts != '1) begin
+      if (state == StateIdle && start_move) begin
+        attempts <= '0;
+      end else if (attempt_begin && attempts != '1) begin
         attempts <= attempts + 1'b1;
       end
 
-      if (attempt_start && state == StateIdle) begin
+      if (state == StateIdle && start_move) begin
         time_count <= '0;
       end else if (state != StateIdle && time_count != '1) begin
         time_count <= time_count + 1'b1;
@@ -503,76 +629,36 @@ module jj_seq
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
+  jj_event_count u_fail_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (count_clear),
+      .event_in(fail_event),
+      .count   (fail_count)
+  );
 
-  assign run_next     = next_running;
-  assign trellis_next = state_next == StateTrellis;
-  assign phase        = running ? seq_phase_e'(state[SeqPhaseW-1:0]) : PhaseIdle;
+  jj_event_count u_retrain_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (count_clear),
+      .event_in(retrain_event),
+      .count   (retrain_count)
+  );
 
-  always_comb begin
-    seq_pulse                = '0;
-    seq_pulse.preset         = attempt_start;
-    seq_pulse.map_clear      = attempt_start;
-    seq_pulse.window_restart = phase_move && next_running;
-    seq_pulse.search_start   = state == StateAlign && (phase_count == '0 || search_retry);
-    seq_pulse.dwell_restart  = ovl_step && next_running;
-    seq_pulse.gain_down      = (ovl_step && next_running) ? ovl_flags : '0;
-  end
-
-  always_comb begin
-    seq_ctrl               = '0;
-    seq_ctrl.master_target = master;
-    seq_ctrl.adapt_mode    = ErrZero;
-    unique case (state)
-      StateGain: begin
-        seq_ctrl.agc_en = 1'b1;
-      end
-      StateEcho: begin
-        seq_ctrl.dc_en               = 1'b1;
-        seq_ctrl.adapt_en[AdaptEcho] = 1'b1;
-        seq_ctrl.adapt_en[AdaptNext] = 1'b1;
-      end
-      StateTiming, StateAlign: begin
-        seq_ctrl.dc_en               = 1'b1;
-        seq_ctrl.adapt_mode          = ErrDecision;
-        seq_ctrl.adapt_en[AdaptFfe]  = 1'b1;
-        seq_ctrl.adapt_en[AdaptDfe]  = 1'b1;
-        seq_ctrl.adapt_en[AdaptEcho] = master_start;
-        seq_ctrl.adapt_en[AdaptNext] = master_start;
-      end
-      StateReference: begin
-        seq_ctrl.dc_en      = 1'b1;
-        seq_ctrl.adapt_mode = ErrReference;
-        seq_ctrl.adapt_en   = '1;
-      end
-      StateDecision: begin
-        seq_ctrl.dc_en      = 1'b1;
-        seq_ctrl.adapt_mode = ErrDecision;
-        seq_ctrl.adapt_en   = '1;
-        seq_ctrl.loc_ok     = 1'b1;
-      end
-      StateTrellis: begin
-        seq_ctrl.dc_en      = 1'b1;
-        seq_ctrl.adapt_mode = ErrDecision;
-        seq_ctrl.adapt_en   = '1;
-        seq_ctrl.loc_ok     = 1'b1;
-        seq_ctrl.trellis_en = 1'b1;
-        seq_ctrl.data_mode  = ovl_settle_count == '0;
-      end
-      default: ;
-    endcase
-    seq_ctrl.timing_run  = state inside {[StateTiming : StateTrellis]};
-    seq_ctrl.timing_hold = !master_start && seq_ctrl.timing_run;
-  end
+  jj_event_count u_ovl_min_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (count_clear),
+      .event_in(ovl_min_event),
+      .count   (ovl_min_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // clocks since the first clock of the attempt, while the attempt is open
+  // clocks since the first gain clock of the attempt, while the attempt is open
   logic [AttemptW:0] bound_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -590,22 +676,30 @@ module jj_seq
       training |-> bound_count <= (AttemptW + 1)'(attempt_last));
 
   preset_while_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_pulse.preset |-> !running);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_pulse.preset |-> state == StateStart);
 
-  gain_down_after_gain_phase :
+  requests_while_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_pulse.gain_down != '0 |-> running && state != StateGain);
+      seq_pulse.gain_down != '0 || seq_pulse.bin_load != '0 || seq_pulse.search_start
+      |-> running && state != StateGain);
 
   fail_only_in_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == StateHoldoff);
 
-  clear_leaves_one_move :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      count_clear |=> fail_count <= CounterW'(1) && retrain_count <= CounterW'(1));
-
   trellis_only_from_decision :
   assert property (@(posedge clk) disable iff (!rst_n)
       trellis_next && state != StateTrellis |-> state == StateDecision);
+
+  start_lasts_one_clock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == StateStart |=> state == StateGain || state == StateIdle);
+
+  phase_matches_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase == (running ? seq_phase_e'(state[SeqPhaseW-1:0]) : PhaseIdle));
+
+  join_only_in_slave_echo :
+  assert property (@(posedge clk) disable iff (!rst_n) join_now |-> echo_slave);
 `endif
 
 endmodule

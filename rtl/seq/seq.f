@@ -1,1 +1,4 @@
+rtl/seq/jj_seq_bin.sv
+rtl/seq/jj_seq_ovl.sv
+rtl/seq/jj_seq_farend.sv
 rtl/seq/jj_seq.sv

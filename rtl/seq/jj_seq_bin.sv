@@ -1,0 +1,116 @@
+// =============================================================================
+// jj_seq_bin.sv
+// Line level and cable-length bin per pair
+// =============================================================================
+
+module jj_seq_bin
+  import jj_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic [ NumBins-2:0][BinLevelW-1:0] bin_thresh,
+    input  logic                               bin_force_en,
+    input  logic [    BinW-1:0]                bin_force,
+    input  logic                               load,
+    input  logic [NumPairs-1:0][     MseW-1:0] level,
+    input  logic [NumPairs-1:0][GainCodeW-1:0] gain_code,
+    output logic [NumPairs-1:0][     BinW-1:0] bin,
+    output logic [NumPairs-1:0][BinLevelW-1:0] line_level
+);
+
+  localparam int ExpW = $clog2(MseW);
+  localparam int MantW = 4;
+  localparam int LevelW = BinLevelW + 1;
+  localparam int LineOffset = 32;
+  localparam int NumThresh = NumBins - 1;
+
+  // round(40 log10(1 + m / 16))
+  localparam logic [3:0] Fraction[2**MantW] = '{
+      4'd0,
+      4'd1,
+      4'd2,
+      4'd3,
+      4'd4,
+      4'd5,
+      4'd6,
+      4'd6,
+      4'd7,
+      4'd8,
+      4'd8,
+      4'd9,
+      4'd10,
+      4'd10,
+      4'd11,
+      4'd11
+  };
+
+  // ---------------------------------------------------------------------------
+  // Level code in steps of 0.25 dB
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [BinLevelW-1:0] level_code(logic [MseW-1:0] value);
+    logic [ ExpW-1:0] exponent;
+    logic [MantW-1:0] mantissa;
+    exponent = '0;
+    for (int position = 0; position < MseW; position++) begin
+      if (value[position]) exponent = ExpW'(position);
+    end
+    if (exponent >= ExpW'(MantW)) begin
+      mantissa = MantW'(value >> (exponent - ExpW'(MantW)));
+    end else begin
+      mantissa = MantW'(value << (ExpW'(MantW) - exponent));
+    end
+    if (value == '0) begin
+      return '0;
+    end
+    return BinLevelW'(12 * int'(exponent)) + BinLevelW'(Fraction[mantissa]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Line level and bin
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0][LevelW-1:0] line_next;
+  logic [NumPairs-1:0][  BinW-1:0] bin_next;
+
+  always_comb begin
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      line_next[pair] = LevelW'(level_code(level[pair])) + LevelW'(LineOffset) -
+          LevelW'(gain_code[pair]);
+      bin_next[pair] = '0;
+      for (int index = 0; index < NumThresh; index++) begin
+        if (line_next[pair] < LevelW'(bin_thresh[index])) begin
+          bin_next[pair] = bin_next[pair] + 1'b1;
+        end
+      end
+      if (bin_force_en) begin
+        bin_next[pair] = bin_force;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin        <= '0;
+      line_level <= '0;
+    end else if (load) begin
+      bin <= bin_next;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        line_level[pair] <= line_next[pair][BinLevelW-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_check
+    line_level_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load |-> line_next[pair] >= LevelW'(1) && line_next[pair] <= LevelW'(223));
+  end
+`endif
+
+endmodule

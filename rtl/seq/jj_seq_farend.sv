@@ -1,0 +1,174 @@
+// =============================================================================
+// jj_seq_farend.sv
+// Far-end energy, presence, loss and transmit wait
+// =============================================================================
+
+module jj_seq_farend
+  import jj_pkg::*;
+#(
+    parameter int UnitLog2 = SeqUnitLog2
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [       MseW-1:0]            signal_level,
+    input  logic [  PresenceW-1:0]            presence,
+    input  logic [SeqTimeoutW-1:0]            tx_wait,
+    input  logic [            3:0]            retrain_windows,
+    input  logic                              attempt_clear,
+    input  logic                              phase_move,
+    input  logic                              training,
+    input  logic                              echo_wait,
+    input  logic                              dwell_open,
+    input  logic                              dwell_over,
+    input  logic                              check_signal,
+    input  logic                              check_corr,
+    input  logic                              est_done,
+    input  logic                              counted_done,
+    input  logic [   NumPairs-1:0][ MseW-1:0] sig,
+    input  logic [   NumPairs-1:0][CorrW-1:0] corr,
+    output logic [   NumPairs-1:0][ MseW-1:0] far_level,
+    output logic                              far_trigger,
+    output logic                              far_confirm,
+    output logic                              loss,
+    output logic                              tx_ready
+);
+
+  localparam int LossW = 4;
+  localparam int WaitW = SeqTimeoutW + UnitLog2;
+
+  // ---------------------------------------------------------------------------
+  // Echo-only level and far-end level
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0][MseW-1:0] echo_level;
+  logic                          far_all;
+  logic                          sig_all;
+  logic                          sig_none;
+  logic                          corr_none;
+
+  always_comb begin
+    far_all   = 1'b1;
+    sig_all   = 1'b1;
+    sig_none  = 1'b1;
+    corr_none = 1'b1;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      far_level[pair] = (sig[pair] > echo_level[pair]) ? sig[pair] - echo_level[pair] : '0;
+      far_all         = far_all && far_level[pair] >= signal_level;
+      sig_all         = sig_all && sig[pair] >= signal_level;
+      sig_none        = sig_none && sig[pair] < signal_level;
+      corr_none       = corr_none && $signed(corr[pair]) < $signed(CorrW'(presence));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      echo_level <= '0;
+    end else if (phase_move) begin
+      echo_level <= '0;
+    end else if (echo_wait && counted_done && dwell_open) begin
+      echo_level <= sig;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Trigger and confirm
+  // ---------------------------------------------------------------------------
+
+  logic confirming;
+
+  assign far_trigger = echo_wait && counted_done && dwell_over && !confirming && far_all;
+  assign far_confirm = echo_wait && counted_done && confirming && far_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirming <= 1'b0;
+    end else if (phase_move) begin
+      confirming <= 1'b0;
+    end else if (echo_wait && counted_done) begin
+      confirming <= !confirming && far_trigger;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Presence and loss
+  // ---------------------------------------------------------------------------
+
+  logic [LossW-1:0] loss_count;
+  logic [LossW-1:0] loss_total;
+  logic [LossW-1:0] loss_needed;
+  logic             checked;
+  logic             absent;
+
+  assign checked = counted_done && (check_signal || check_corr);
+  assign absent = check_signal ? sig_none : corr_none;
+  assign loss_total = (loss_count == '1) ? loss_count : loss_count + 1'b1;
+  assign loss_needed = (retrain_windows == '0) ? LossW'(1) : LossW'(retrain_windows);
+  assign loss = checked && absent && loss_total >= loss_needed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_count <= '0;
+    end else if (phase_move) begin
+      loss_count <= '0;
+    end else if (checked) begin
+      loss_count <= absent ? loss_total : '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transmit wait
+  // ---------------------------------------------------------------------------
+
+  logic             energy_seen;
+  logic             energy_first;
+  logic             seen_next;
+  logic [WaitW-1:0] wait_count;
+  logic [WaitW-1:0] wait_next;
+  logic [WaitW-1:0] wait_needed;
+
+  assign energy_first = training && est_done && sig_all && !energy_seen;
+  assign wait_needed  = {tx_wait, {UnitLog2{1'b0}}};
+
+  always_comb begin
+    seen_next = energy_seen || energy_first;
+    wait_next = '0;
+    if (energy_seen) begin
+      wait_next = (wait_count == '1) ? wait_count : wait_count + 1'b1;
+    end else if (energy_first) begin
+      wait_next = WaitW'(1);
+    end
+    if (attempt_clear) begin
+      seen_next = 1'b0;
+      wait_next = '0;
+    end
+  end
+
+  // The flag is formed from the next count, so it leaves the unit from a register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_seen <= 1'b0;
+      wait_count  <= '0;
+      tx_ready    <= 1'b0;
+    end else begin
+      energy_seen <= seen_next;
+      wait_count  <= wait_next;
+      tx_ready    <= seen_next && wait_next >= wait_needed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  trigger_and_confirm_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(far_trigger && far_confirm));
+
+  wait_after_energy :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ready |-> energy_seen);
+
+  loss_only_when_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) loss |-> checked && absent);
+`endif
+
+endmodule
