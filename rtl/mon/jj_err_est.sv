@@ -15,8 +15,10 @@ module jj_err_est
     input  logic [WinLog2W-1:0]               win_log2,
     input  logic [NumPairs-1:0][CFG.eq_w-1:0] error,
     input  logic [NumPairs-1:0][CFG.eq_w-1:0] slicer_input,
+    input  logic [NumPairs-1:0][    SymW-1:0] ref_symbol,
     output logic [NumPairs-1:0][    MseW-1:0] mse,
     output logic [NumPairs-1:0][    MseW-1:0] sig,
+    output logic [NumPairs-1:0][   CorrW-1:0] corr,
     output logic                              done
 );
 
@@ -25,6 +27,7 @@ module jj_err_est
   localparam int MinWinLog2 = 4;
   localparam int MaxWinLog2 = 14;
   localparam int SumW = SquareW + MaxWinLog2;
+  localparam int CorrSumW = EqW + 1 + MaxWinLog2;
   localparam int CountW = MaxWinLog2;
   localparam logic [MseW-1:0] MseMax = '1;
 
@@ -72,11 +75,31 @@ module jj_err_est
   logic [NumPairs-1:0][   SumW-1:0] signal_sum;
   logic [NumPairs-1:0][   SumW-1:0] error_total;
   logic [NumPairs-1:0][   SumW-1:0] signal_total;
+  logic [NumPairs-1:0][   SymW-1:0] ref_before;
+  logic [NumPairs-1:0][CorrSumW-1:0] corr_sum;
+  logic [NumPairs-1:0][CorrSumW-1:0] corr_total;
 
   function automatic logic [SquareW-1:0] square(logic [EqW-1:0] word);
     logic signed [EqW-1:0] value;
     value = $signed(word);
     return SquareW'(value * value);
+  endfunction
+
+  // the reference is -1, 0 or +1
+  function automatic logic [CorrSumW-1:0] product(logic [EqW-1:0] word, logic [SymW-1:0] symbol);
+    logic signed [SymW-1:0] value;
+    value = $signed(symbol);
+    if (value > 0) begin
+      return CorrSumW'($signed(word));
+    end else if (value < 0) begin
+      return -CorrSumW'($signed(word));
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [CorrW-1:0] corr_mean(logic [CorrSumW-1:0] total,
+                                                 logic [WinLog2W-1:0] amount);
+    return CorrW'($signed(total) >>> amount);
   endfunction
 
   function automatic logic [MseW-1:0] mean(logic [SumW-1:0] total, logic [WinLog2W-1:0] amount);
@@ -91,6 +114,16 @@ module jj_err_est
       signal_square[pair] = square(slicer_input[pair]);
       error_total[pair]   = error_sum[pair] + SumW'(error_square[pair]);
       signal_total[pair]  = signal_sum[pair] + SumW'(signal_square[pair]);
+      corr_total[pair]    = corr_sum[pair] + product(slicer_input[pair], ref_before[pair]);
+    end
+  end
+
+  // the reference of sample k reaches the tail DFE one clock before d[k]
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_before <= '0;
+    end else begin
+      ref_before <= ref_symbol;
     end
   end
 
@@ -98,12 +131,15 @@ module jj_err_est
     if (!rst_n) begin
       error_sum  <= '0;
       signal_sum <= '0;
+      corr_sum   <= '0;
     end else if (!run || restart || window_end) begin
       error_sum  <= '0;
       signal_sum <= '0;
+      corr_sum   <= '0;
     end else begin
       error_sum  <= error_total;
       signal_sum <= signal_total;
+      corr_sum   <= corr_total;
     end
   end
 
@@ -111,34 +147,30 @@ module jj_err_est
   // Results
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][MseW-1:0] mse_held;
-  logic [NumPairs-1:0][MseW-1:0] sig_held;
-  logic                          done_held;
-
+  // The results leave through their registers, so they keep their values in
+  // the first stopped clock and clear at its end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mse_held  <= '0;
-      sig_held  <= '0;
-      done_held <= 1'b0;
+      mse  <= '0;
+      sig  <= '0;
+      corr <= '0;
+      done <= 1'b0;
     end else if (!run) begin
-      mse_held  <= '0;
-      sig_held  <= '0;
-      done_held <= 1'b0;
+      mse  <= '0;
+      sig  <= '0;
+      corr <= '0;
+      done <= 1'b0;
     end else begin
-      done_held <= window_end;
+      done <= window_end;
       if (window_end) begin
         for (int pair = 0; pair < NumPairs; pair++) begin
-          mse_held[pair] <= mean(error_total[pair], shift);
-          sig_held[pair] <= mean(signal_total[pair], shift);
+          mse[pair]  <= mean(error_total[pair], shift);
+          sig[pair]  <= mean(signal_total[pair], shift);
+          corr[pair] <= corr_mean(corr_total[pair], shift);
         end
       end
     end
   end
-
-  // The results read 0 from the first stopped clock, before the registers clear.
-  assign mse  = run ? mse_held : '0;
-  assign sig  = run ? sig_held : '0;
-  assign done = run && done_held;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -146,7 +178,7 @@ module jj_err_est
 
 `ifndef SYNTHESIS
   count_restarts_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> count == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) done && $past(run) |-> count == '0);
 
   done_after_window_end :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(window_end));
