@@ -11,6 +11,7 @@ module jj_impulse
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                run,
+    input  logic                                armed,
     input  logic                                enable,
     input  logic [ ImpLevelW-1:0]               imp_level,
     input  logic [ ImpCountW-1:0]               imp_count,
@@ -40,7 +41,7 @@ module jj_impulse
     big_count = '0;
     for (int pair = 0; pair < NumPairs; pair++) begin
       magnitude[pair] = error[pair][EqW-1] ? EqW'(-error[pair]) : error[pair];
-      if (run && magnitude[pair] >= EqW'(imp_level)) begin
+      if (armed && magnitude[pair] >= EqW'(imp_level)) begin
         big_count = big_count + 1'b1;
       end
     end
@@ -150,11 +151,11 @@ module jj_impulse
     end
   end
 
-  // The registers clear at the end of the first stopped clock, so the outputs
-  // show the reset values in that clock already.
-  assign flag    = run && flag_q;
-  assign hold    = run && hold_q;
-  assign rearmed = !run || rearm_q;
+  // The outputs leave through their registers, so they keep their values in
+  // the first stopped clock and clear at its end.
+  assign flag    = flag_q;
+  assign hold    = hold_q;
+  assign rearmed = rearm_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

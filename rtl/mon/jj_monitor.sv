@@ -18,12 +18,14 @@ module jj_monitor
     input  logic                                     count_clear,
     input  logic        [NumPairs-1:0][CFG.eq_w-1:0] error,
     input  logic        [NumPairs-1:0][CFG.eq_w-1:0] slicer_input,
+    input  logic        [NumPairs-1:0][    SymW-1:0] ref_symbol,
     input  logic        [NumPairs-1:0][    SymW-1:0] tent_logical,
     input  logic        [NumPairs-1:0][    SymW-1:0] rx_symbol,
     input  logic                                     rx_valid,
     input  logic                                     path_break,
     output logic        [NumPairs-1:0][    MseW-1:0] mse,
     output logic        [NumPairs-1:0][    MseW-1:0] sig,
+    output logic        [NumPairs-1:0][   CorrW-1:0] corr,
     output logic                                     est_done,
     output logic                                     hold,
     output logic                                     link_fail,
@@ -55,8 +57,10 @@ module jj_monitor
       .win_log2    (seq_cfg.mse_win_log2),
       .error       (error),
       .slicer_input(slicer_input),
+      .ref_symbol  (ref_symbol),
       .mse         (mse),
       .sig         (sig),
+      .corr        (corr),
       .done        (est_done)
   );
 
@@ -74,6 +78,7 @@ module jj_monitor
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (run),
+      .armed        (trellis_now),
       .enable       (detector_on),
       .imp_level    (cfg.imp_level),
       .imp_count    (cfg.imp_count),
@@ -146,7 +151,7 @@ module jj_monitor
       los       <= 1'b0;
       mse_alarm <= '0;
     end else begin
-      if (est_done) begin
+      if (est_done && run) begin
         los <= los_window;
       end
 
@@ -169,26 +174,31 @@ module jj_monitor
   // ---------------------------------------------------------------------------
 
   logic                  trellis_before;
+  logic                  trellis_earlier;
   logic                  window_counted;
+  logic                  link_fail_now;
   logic [BadWindowW-1:0] bad_count;
   logic [BadWindowW-1:0] bad_total;
   logic [BadWindowW-1:0] bad_needed;
-  logic                  link_fail_event;
 
-  assign window_counted = est_done && trellis_now && trellis_before;
+  // The phase's window restart reaches the estimator in the first trellis
+  // clock, so a window that ends in it belongs to the decision phase.
+  assign window_counted = est_done && trellis_now && trellis_before && trellis_earlier;
   assign bad_total = (bad_count == '1) ? bad_count : bad_count + 1'b1;
   assign bad_needed = (seq_cfg.retrain_windows == '0) ? BadWindowW'(1)
       : BadWindowW'(seq_cfg.retrain_windows);
-  assign link_fail = window_counted && window_bad && bad_total >= bad_needed;
+  assign link_fail_now = window_counted && window_bad && bad_total >= bad_needed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trellis_before  <= 1'b0;
+      trellis_earlier <= 1'b0;
       bad_count       <= '0;
-      link_fail_event <= 1'b0;
+      link_fail       <= 1'b0;
     end else begin
       trellis_before  <= trellis_now;
-      link_fail_event <= link_fail;
+      trellis_earlier <= trellis_before;
+      link_fail       <= link_fail_now;
       if (!trellis_now) begin
         bad_count <= '0;
       end else if (window_counted) begin
@@ -227,7 +237,7 @@ module jj_monitor
       .clk     (clk),
       .rst_n   (rst_n),
       .clear   (count_clear),
-      .event_in(link_fail_event),
+      .event_in(link_fail),
       .count   (link_fails)
   );
 
@@ -262,7 +272,7 @@ module jj_monitor
     status.impulse_event    = impulse_event;
     status.prop_event       = prop_event;
     status.mse_alarm_event  = mse_alarm_event;
-    status.link_fail_event  = link_fail_event;
+    status.link_fail_event  = link_fail;
     status.path_break_event = path_break_event;
     status.impulses         = impulses;
     status.prop_runs        = prop_runs;
@@ -276,15 +286,17 @@ module jj_monitor
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  link_fail_in_trellis :
-  assert property (@(posedge clk) disable iff (!rst_n) link_fail |-> trellis_now && est_done);
+  link_fail_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) link_fail |-> $past(
+      trellis_now && est_done
+  ));
 
   // a window cannot end in a clock whose clock before restarted it
   no_done_inside_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold ##1 hold |=> !est_done);
 
   counted_done_after_trellis :
-  assert property (@(posedge clk) disable iff (!rst_n) window_counted |-> $past(trellis_now));
+  assert property (@(posedge clk) disable iff (!rst_n) window_counted |-> $past(trellis_now, 2));
 `endif
 
 endmodule
