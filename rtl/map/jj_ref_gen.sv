@@ -14,6 +14,7 @@ module jj_ref_gen
     input  logic                              run,
     input  logic                              master,
     input  logic                              restart,
+    input  logic                              flywheel,
     input  logic [NumPairs-1:0][PairIdxW-1:0] map_phys,
     input  logic [NumPairs-1:0]               map_invert,
     input  logic [NumPairs-1:0][   SkewW-1:0] skew,
@@ -135,7 +136,9 @@ module jj_ref_gen
         end
       end
       Locked: begin
-        if (miss_total == MissCountW'(LockMaxMiss)) begin
+        if (flywheel) begin
+          miss_count_next = '0;
+        end else if (miss_total == MissCountW'(LockMaxMiss)) begin
           state_next      = Acquire;
           obs_count_next  = '0;
           miss_count_next = '0;
@@ -253,6 +256,10 @@ module jj_ref_gen
   restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
     restart |=> state_q == Acquire && history_q == '0 && run_count_q == '0 && !locked);
+
+  flywheel_keeps_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run && !restart && flywheel && state_q == Locked |=> state_q == Locked);
 
   lock_flag_matches_state :
   assert property (@(posedge clk) disable iff (!rst_n) locked_q == (state_q == Locked));
