@@ -79,12 +79,7 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrStepDfe = 16'h005C;
   localparam logic [ApbAddrW-1:0] AddrStepDc = 16'h0060;
   localparam logic [ApbAddrW-1:0] AddrLeak = 16'h0064;
-  localparam logic [ApbAddrW-1:0] AddrOvlFlags = 16'h0080;
-  localparam logic [ApbAddrW-1:0] AddrOvlEvents = 16'h0084;
-  localparam logic [ApbAddrW-1:0] AddrGainCode = 16'h0088;
   localparam logic [ApbAddrW-1:0] AddrPhaseCode = 16'h008C;
-  localparam logic [ApbAddrW-1:0] AddrPathBreaks = 16'h0090;
-  localparam logic [ApbAddrW-1:0] AddrAdaptStatus = 16'h0094;
   localparam logic [ApbAddrW-1:0] AddrTimingCfg = 16'h0100;
   localparam logic [ApbAddrW-1:0] AddrSeqCfg = 16'h0104;
   localparam logic [ApbAddrW-1:0] AddrSeqTimeout0 = 16'h0108;
@@ -96,22 +91,14 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrDeskewCfg = 16'h0120;
   localparam logic [ApbAddrW-1:0] AddrMonCfg = 16'h0124;
   localparam logic [ApbAddrW-1:0] AddrMonThresh = 16'h0128;
-  localparam logic [ApbAddrW-1:0] AddrSeqStatus = 16'h0140;
-  localparam logic [ApbAddrW-1:0] AddrSeqCount = 16'h0144;
-  localparam logic [ApbAddrW-1:0] AddrLinkTime = 16'h0148;
-  localparam logic [ApbAddrW-1:0] AddrTimingFreq = 16'h014C;
-  localparam logic [ApbAddrW-1:0] AddrMse01 = 16'h0150;
-  localparam logic [ApbAddrW-1:0] AddrMse23 = 16'h0154;
-  localparam logic [ApbAddrW-1:0] AddrDeskewMap = 16'h0158;
-  localparam logic [ApbAddrW-1:0] AddrDeskewSkew = 16'h015C;
-  localparam logic [ApbAddrW-1:0] AddrMonStatus = 16'h0160;
-  localparam logic [ApbAddrW-1:0] AddrMonEvents = 16'h0164;
-  localparam logic [ApbAddrW-1:0] AddrMonAlarms = 16'h0168;
+  localparam logic [ApbAddrW-1:0] AddrSeqFarend = 16'h012C;
+  localparam logic [ApbAddrW-1:0] AddrBinThresh0 = 16'h0130;
+  localparam logic [ApbAddrW-1:0] AddrBinThresh1 = 16'h0134;
 
   localparam logic [15:0] IdCode = 16'h4A4A;
   localparam logic [7:0] IdVersion = 8'h01;
 
-  localparam int NumEvents = 8;
+  localparam int NumEvents = 9;
 
   typedef enum logic [5:0] {
     SelNone,
@@ -140,12 +127,7 @@ module jj_regs
     SelStepDfe,
     SelStepDc,
     SelLeak,
-    SelOvlFlags,
-    SelOvlEvents,
-    SelGainCode,
     SelPhaseCode,
-    SelPathBreaks,
-    SelAdaptStatus,
     SelTimingCfg,
     SelSeqCfg,
     SelSeqTimeout0,
@@ -157,17 +139,9 @@ module jj_regs
     SelDeskewCfg,
     SelMonCfg,
     SelMonThresh,
-    SelSeqStatus,
-    SelSeqCount,
-    SelLinkTime,
-    SelTimingFreq,
-    SelMse01,
-    SelMse23,
-    SelDeskewMap,
-    SelDeskewSkew,
-    SelMonStatus,
-    SelMonEvents,
-    SelMonAlarms
+    SelSeqFarend,
+    SelBinThresh0,
+    SelBinThresh1
   } reg_sel_e;
 
   // ---------------------------------------------------------------------------
@@ -211,12 +185,7 @@ module jj_regs
       AddrStepDfe:     select = SelStepDfe;
       AddrStepDc:      select = SelStepDc;
       AddrLeak:        select = SelLeak;
-      AddrOvlFlags:    select = SelOvlFlags;
-      AddrOvlEvents:   select = SelOvlEvents;
-      AddrGainCode:    select = SelGainCode;
       AddrPhaseCode:   select = SelPhaseCode;
-      AddrPathBreaks:  select = SelPathBreaks;
-      AddrAdaptStatus: select = SelAdaptStatus;
       AddrTimingCfg:   select = SelTimingCfg;
       AddrSeqCfg:      select = SelSeqCfg;
       AddrSeqTimeout0: select = SelSeqTimeout0;
@@ -228,20 +197,24 @@ module jj_regs
       AddrDeskewCfg:   select = SelDeskewCfg;
       AddrMonCfg:      select = SelMonCfg;
       AddrMonThresh:   select = SelMonThresh;
-      AddrSeqStatus:   select = SelSeqStatus;
-      AddrSeqCount:    select = SelSeqCount;
-      AddrLinkTime:    select = SelLinkTime;
-      AddrTimingFreq:  select = SelTimingFreq;
-      AddrMse01:       select = SelMse01;
-      AddrMse23:       select = SelMse23;
-      AddrDeskewMap:   select = SelDeskewMap;
-      AddrDeskewSkew:  select = SelDeskewSkew;
-      AddrMonStatus:   select = SelMonStatus;
-      AddrMonEvents:   select = SelMonEvents;
-      AddrMonAlarms:   select = SelMonAlarms;
+      AddrSeqFarend:   select = SelSeqFarend;
+      AddrBinThresh0:  select = SelBinThresh0;
+      AddrBinThresh1:  select = SelBinThresh1;
       default:         select = SelNone;
     endcase
   end
+
+  // live status and counters of the core
+  logic                status_hit;
+  logic [ApbDataW-1:0] status_data;
+
+  jj_status_read u_status_read (
+      .word_addr(word_addr),
+      .status   (status),
+      .pga_gain (pga_gain),
+      .hit      (status_hit),
+      .read_data(status_data)
+  );
 
   always_comb begin
     read_only   = 1'b0;
@@ -250,16 +223,7 @@ module jj_regs
       SelId, SelShadowState, SelPhaseCode: begin
         read_only = 1'b1;
       end
-      SelStatus, SelOvlFlags, SelOvlEvents, SelGainCode, SelPathBreaks, SelAdaptStatus: begin
-        read_only   = 1'b1;
-        core_backed = 1'b1;
-      end
-      SelSeqStatus, SelSeqCount, SelLinkTime, SelTimingFreq, SelMse01, SelMse23, SelDeskewMap,
-          SelDeskewSkew: begin
-        read_only   = 1'b1;
-        core_backed = 1'b1;
-      end
-      SelMonStatus, SelMonEvents, SelMonAlarms: begin
+      SelStatus: begin
         read_only   = 1'b1;
         core_backed = 1'b1;
       end
@@ -267,11 +231,12 @@ module jj_regs
         core_backed = 1'b1;
       end
       default: begin
-        read_only   = 1'b0;
-        core_backed = 1'b0;
+        read_only   = status_hit;
+        core_backed = status_hit;
       end
     endcase
   end
+
 
   // ---------------------------------------------------------------------------
   // APB handshake
@@ -290,7 +255,7 @@ module jj_regs
   logic                write_complete;
   logic                shadow_loaded;
 
-  assign register_error = select == SelNone || (pwrite && read_only) ||
+  assign register_error = (select == SelNone && !status_hit) || (pwrite && read_only) ||
       (core_backed && core_rst_warn);
   assign setup_error = window ? coef_setup_error : register_error;
   assign setup_wait = window && !coef_setup_error;
@@ -379,6 +344,9 @@ module jj_regs
   logic [       ApbDataW-1:0]               deskew_cfg_word;
   logic [       ApbDataW-1:0]               mon_cfg_word;
   logic [       ApbDataW-1:0]               mon_thresh_word;
+  logic [       ApbDataW-1:0]               seq_farend_word;
+  logic [       ApbDataW-1:0]               bin_thresh0_word;
+  logic [       ApbDataW-1:0]               bin_thresh1_word;
   logic [NumAdaptClasses-1:0]               write_step;
   logic                                     uncommitted;
   logic                                     hold_status;
@@ -390,72 +358,80 @@ module jj_regs
   assign write_step[AdaptDfe]  = write_to(SelStepDfe, write_select, write_complete);
   assign write_step[AdaptDc]   = write_to(SelStepDc, write_select, write_complete);
 
-  jj_shadow_regs u_shadow_regs (
-      .clk             (clk),
-      .apb_rst_n       (apb_rst_n),
-      .core_rst_n      (core_rst_n),
-      .apb_rst_warn    (apb_rst_warn),
-      .core_rst_warn   (core_rst_warn),
-      .write_data      (pwdata),
-      .write_mask      (write_mask),
-      .write_ctrl      (write_to(SelCtrl, write_select, write_complete)),
-      .write_align     (write_to(SelAlign, write_select, write_complete)),
-      .write_pair_map  (write_to(SelPairMap, write_select, write_complete)),
-      .write_skew      (write_to(SelSkew, write_select, write_complete)),
-      .write_phase_ovr (write_to(SelPhaseOvr, write_select, write_complete)),
-      .write_gain_ovr  (write_to(SelGainOvr, write_select, write_complete)),
-      .write_freeze    (write_to(SelFreeze, write_select, write_complete)),
-      .write_agc_cfg   (write_to(SelAgcCfg, write_select, write_complete)),
-      .write_ovl_cfg   (write_to(SelOvlCfg, write_select, write_complete)),
-      .write_dc_cfg    (write_to(SelDcCfg, write_select, write_complete)),
-      .write_adapt_ctrl(write_to(SelAdaptCtrl, write_select, write_complete)),
-      .write_step_time (write_to(SelStepTime, write_select, write_complete)),
-      .write_step      (write_step),
-      .write_leak      (write_to(SelLeak, write_select, write_complete)),
-      .write_timing_cfg(write_to(SelTimingCfg, write_select, write_complete)),
-      .write_seq_cfg   (write_to(SelSeqCfg, write_select, write_complete)),
-      .write_timeout0  (write_to(SelSeqTimeout0, write_select, write_complete)),
-      .write_timeout1  (write_to(SelSeqTimeout1, write_select, write_complete)),
-      .write_seq_dwell (write_to(SelSeqDwell, write_select, write_complete)),
-      .write_thresh0   (write_to(SelSeqThresh0, write_select, write_complete)),
-      .write_thresh1   (write_to(SelSeqThresh1, write_select, write_complete)),
-      .write_seq_agc   (write_to(SelSeqAgc, write_select, write_complete)),
-      .write_deskew_cfg(write_to(SelDeskewCfg, write_select, write_complete)),
-      .write_mon_cfg   (write_to(SelMonCfg, write_select, write_complete)),
-      .write_mon_thresh(write_to(SelMonThresh, write_select, write_complete)),
-      .commit          (commit),
-      .ctrl_word       (ctrl_word),
-      .align_word      (align_word),
-      .pair_map_word   (pair_map_word),
-      .skew_word       (skew_word),
-      .phase_ovr_word  (phase_ovr_word),
-      .gain_ovr_word   (gain_ovr_word),
-      .freeze_word     (freeze_word),
-      .agc_cfg_word    (agc_cfg_word),
-      .ovl_cfg_word    (ovl_cfg_word),
-      .dc_cfg_word     (dc_cfg_word),
-      .adapt_ctrl_word (adapt_ctrl_word),
-      .step_time_word  (step_time_word),
-      .step_word       (step_word),
-      .leak_word       (leak_word),
-      .timing_cfg_word (timing_cfg_word),
-      .seq_cfg_word    (seq_cfg_word),
-      .timeout0_word   (timeout0_word),
-      .timeout1_word   (timeout1_word),
-      .seq_dwell_word  (seq_dwell_word),
-      .thresh0_word    (thresh0_word),
-      .thresh1_word    (thresh1_word),
-      .seq_agc_word    (seq_agc_word),
-      .deskew_cfg_word (deskew_cfg_word),
-      .mon_cfg_word    (mon_cfg_word),
-      .mon_thresh_word (mon_thresh_word),
-      .uncommitted     (uncommitted),
-      .shadow_loaded   (shadow_loaded),
-      .hold_status     (hold_status),
-      .ctrl            (ctrl),
-      .auto_next       (auto_next),
-      .trellis_en_next (trellis_en_next),
-      .cfg_hold        (cfg_hold)
+  jj_shadow_regs #(
+      .CFG(CFG)
+  ) u_shadow_regs (
+      .clk              (clk),
+      .apb_rst_n        (apb_rst_n),
+      .core_rst_n       (core_rst_n),
+      .apb_rst_warn     (apb_rst_warn),
+      .core_rst_warn    (core_rst_warn),
+      .write_data       (pwdata),
+      .write_mask       (write_mask),
+      .write_ctrl       (write_to(SelCtrl, write_select, write_complete)),
+      .write_align      (write_to(SelAlign, write_select, write_complete)),
+      .write_pair_map   (write_to(SelPairMap, write_select, write_complete)),
+      .write_skew       (write_to(SelSkew, write_select, write_complete)),
+      .write_phase_ovr  (write_to(SelPhaseOvr, write_select, write_complete)),
+      .write_gain_ovr   (write_to(SelGainOvr, write_select, write_complete)),
+      .write_freeze     (write_to(SelFreeze, write_select, write_complete)),
+      .write_agc_cfg    (write_to(SelAgcCfg, write_select, write_complete)),
+      .write_ovl_cfg    (write_to(SelOvlCfg, write_select, write_complete)),
+      .write_dc_cfg     (write_to(SelDcCfg, write_select, write_complete)),
+      .write_adapt_ctrl (write_to(SelAdaptCtrl, write_select, write_complete)),
+      .write_step_time  (write_to(SelStepTime, write_select, write_complete)),
+      .write_step       (write_step),
+      .write_leak       (write_to(SelLeak, write_select, write_complete)),
+      .write_timing_cfg (write_to(SelTimingCfg, write_select, write_complete)),
+      .write_seq_cfg    (write_to(SelSeqCfg, write_select, write_complete)),
+      .write_timeout0   (write_to(SelSeqTimeout0, write_select, write_complete)),
+      .write_timeout1   (write_to(SelSeqTimeout1, write_select, write_complete)),
+      .write_seq_dwell  (write_to(SelSeqDwell, write_select, write_complete)),
+      .write_thresh0    (write_to(SelSeqThresh0, write_select, write_complete)),
+      .write_thresh1    (write_to(SelSeqThresh1, write_select, write_complete)),
+      .write_seq_agc    (write_to(SelSeqAgc, write_select, write_complete)),
+      .write_deskew_cfg (write_to(SelDeskewCfg, write_select, write_complete)),
+      .write_mon_cfg    (write_to(SelMonCfg, write_select, write_complete)),
+      .write_mon_thresh (write_to(SelMonThresh, write_select, write_complete)),
+      .write_seq_farend (write_to(SelSeqFarend, write_select, write_complete)),
+      .write_bin_thresh0(write_to(SelBinThresh0, write_select, write_complete)),
+      .write_bin_thresh1(write_to(SelBinThresh1, write_select, write_complete)),
+      .commit           (commit),
+      .ctrl_word        (ctrl_word),
+      .align_word       (align_word),
+      .pair_map_word    (pair_map_word),
+      .skew_word        (skew_word),
+      .phase_ovr_word   (phase_ovr_word),
+      .gain_ovr_word    (gain_ovr_word),
+      .freeze_word      (freeze_word),
+      .agc_cfg_word     (agc_cfg_word),
+      .ovl_cfg_word     (ovl_cfg_word),
+      .dc_cfg_word      (dc_cfg_word),
+      .adapt_ctrl_word  (adapt_ctrl_word),
+      .step_time_word   (step_time_word),
+      .step_word        (step_word),
+      .leak_word        (leak_word),
+      .timing_cfg_word  (timing_cfg_word),
+      .seq_cfg_word     (seq_cfg_word),
+      .timeout0_word    (timeout0_word),
+      .timeout1_word    (timeout1_word),
+      .seq_dwell_word   (seq_dwell_word),
+      .thresh0_word     (thresh0_word),
+      .thresh1_word     (thresh1_word),
+      .seq_agc_word     (seq_agc_word),
+      .deskew_cfg_word  (deskew_cfg_word),
+      .mon_cfg_word     (mon_cfg_word),
+      .mon_thresh_word  (mon_thresh_word),
+      .seq_farend_word  (seq_farend_word),
+      .bin_thresh0_word (bin_thresh0_word),
+      .bin_thresh1_word (bin_thresh1_word),
+      .uncommitted      (uncommitted),
+      .shadow_loaded    (shadow_loaded),
+      .hold_status      (hold_status),
+      .ctrl             (ctrl),
+      .auto_next        (auto_next),
+      .trellis_en_next  (trellis_en_next),
+      .cfg_hold         (cfg_hold)
   );
 
   // ---------------------------------------------------------------------------
@@ -467,6 +443,7 @@ module jj_regs
   logic [NumEvents-1:0] irq_enable;
 
   assign events = {
+    status.ovl_min_event,
     status.mon.mse_alarm_event,
     status.mon.prop_event,
     status.mon.impulse_event,
@@ -577,19 +554,7 @@ module jj_regs
       SelStepDfe:     read_data = step_word[AdaptDfe];
       SelStepDc:      read_data = step_word[AdaptDc];
       SelLeak:        read_data = leak_word;
-      SelOvlFlags:    read_data[NumPairs-1:0] = status.ovl_flags;
-      SelOvlEvents:   read_data[CounterW-1:0] = status.ovl_events;
-      SelGainCode: begin
-        for (int pair = 0; pair < NumPairs; pair++) begin
-          read_data[8*pair+:GainCodeW] = pga_gain[pair];
-        end
-      end
       SelPhaseCode:   read_data[PhaseW-1:0] = phase_code;
-      SelPathBreaks:  read_data[CounterW-1:0] = status.mon.path_breaks;
-      SelAdaptStatus: begin
-        read_data[1:0] = status.adapt_stage;
-        read_data[2]   = status.ref_locked;
-      end
       SelTimingCfg:   read_data = timing_cfg_word;
       SelSeqCfg:      read_data = seq_cfg_word;
       SelSeqTimeout0: read_data = timeout0_word;
@@ -601,61 +566,10 @@ module jj_regs
       SelDeskewCfg:   read_data = deskew_cfg_word;
       SelMonCfg:      read_data = mon_cfg_word;
       SelMonThresh:   read_data = mon_thresh_word;
-      SelSeqStatus: begin
-        read_data[SeqPhaseW-1:0] = status.seq_phase;
-        read_data[3]             = status.loc_rcvr_ok;
-        read_data[4]             = status.seq_fail;
-        read_data[11:8]          = status.fail_code;
-        read_data[23:16]         = status.attempts;
-      end
-      SelSeqCount: begin
-        read_data[15:0]  = status.fail_count;
-        read_data[31:16] = status.retrain_count;
-      end
-      SelLinkTime:    read_data = status.link_time;
-      SelTimingFreq: begin
-        read_data = {
-          {(ApbDataW - TimingFreqW) {status.timing_freq[TimingFreqW-1]}}, status.timing_freq
-        };
-      end
-      SelMse01: begin
-        read_data[15:0]  = status.mse[0];
-        read_data[31:16] = status.mse[1];
-      end
-      SelMse23: begin
-        read_data[15:0]  = status.mse[2];
-        read_data[31:16] = status.mse[3];
-      end
-      SelDeskewMap: begin
-        for (int pair = 0; pair < NumPairs; pair++) begin
-          read_data[2*pair+:PairIdxW] = status.deskew_phys[pair];
-          read_data[8+pair]           = status.deskew_invert[pair];
-        end
-        read_data[16] = status.deskew_valid;
-      end
-      SelDeskewSkew: begin
-        for (int pair = 0; pair < NumPairs; pair++) begin
-          read_data[4*pair+:SkewW] = status.deskew_skew[pair];
-        end
-      end
-      SelMonStatus: begin
-        read_data[0]     = status.mon.imp_flag;
-        read_data[1]     = status.mon.hold;
-        read_data[2]     = status.mon.rearmed;
-        read_data[3]     = status.mon.armed;
-        read_data[4]     = status.mon.los;
-        read_data[11:8]  = status.mon.mse_alarm;
-        read_data[15:12] = status.mon.bad_windows;
-      end
-      SelMonEvents: begin
-        read_data[15:0]  = status.mon.impulses;
-        read_data[31:16] = status.mon.prop_runs;
-      end
-      SelMonAlarms: begin
-        read_data[15:0]  = status.mon.link_fails;
-        read_data[31:16] = status.mon.mse_alarms;
-      end
-      default:        read_data = '0;
+      SelSeqFarend:   read_data = seq_farend_word;
+      SelBinThresh0:  read_data = bin_thresh0_word;
+      SelBinThresh1:  read_data = bin_thresh1_word;
+      default:        read_data = status_data;
     endcase
   end
 

@@ -5,7 +5,9 @@
 
 module jj_shadow_regs
   import jj_pkg::*;
-(
+#(
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
+) (
     input  logic                                         clk,
     input  logic                                         apb_rst_n,
     input  logic                                         core_rst_n,
@@ -39,6 +41,9 @@ module jj_shadow_regs
     input  logic                                         write_deskew_cfg,
     input  logic                                         write_mon_cfg,
     input  logic                                         write_mon_thresh,
+    input  logic                                         write_seq_farend,
+    input  logic                                         write_bin_thresh0,
+    input  logic                                         write_bin_thresh1,
     input  logic                                         commit,
     // register images of the shadows
     output logic     [       ApbDataW-1:0]               ctrl_word,
@@ -66,6 +71,9 @@ module jj_shadow_regs
     output logic     [       ApbDataW-1:0]               deskew_cfg_word,
     output logic     [       ApbDataW-1:0]               mon_cfg_word,
     output logic     [       ApbDataW-1:0]               mon_thresh_word,
+    output logic     [       ApbDataW-1:0]               seq_farend_word,
+    output logic     [       ApbDataW-1:0]               bin_thresh0_word,
+    output logic     [       ApbDataW-1:0]               bin_thresh1_word,
     output logic                                         uncommitted,
     output logic                                         shadow_loaded,
     output logic                                         hold_status,
@@ -79,6 +87,16 @@ module jj_shadow_regs
   // ---------------------------------------------------------------------------
   // Reset values
   // ---------------------------------------------------------------------------
+
+  localparam int NumThresh = NumBins - 1;
+
+  function automatic logic [NumThresh-1:0][BinLevelW-1:0] preset_thresh(logic reach);
+    logic [NumThresh-1:0][BinLevelW-1:0] thresh;
+    for (int index = 0; index < NumThresh; index++) begin
+      thresh[index] = jj_preset_pkg::PresetThresh[reach][index];
+    end
+    return thresh;
+  endfunction
 
   localparam jj_ctrl_t CtrlReset = '{
       run          : 1'b0,
@@ -143,7 +161,12 @@ module jj_shadow_regs
           mse_reference     : 16'd655,
           mse_retrain       : 16'd4096,
           signal_level      : 16'd1638,
-          agc_master_target : 10'd64
+          agc_master_target : 10'd64,
+          tx_wait           : 8'd64,
+          presence          : 12'd24,
+          bin_thresh        : preset_thresh(CFG.variant == VariantReach),
+          bin_force_en      : 1'b0,
+          bin_force         : '0
       },
       deskew       : '{win_log2 : 4'd8, min_corr : 8'd64},
       mon          : '{
@@ -188,6 +211,9 @@ module jj_shadow_regs
     deskew_cfg_word        = '0;
     mon_cfg_word           = '0;
     mon_thresh_word        = '0;
+    seq_farend_word        = '0;
+    bin_thresh0_word       = '0;
+    bin_thresh1_word       = '0;
 
     ctrl_word[0]           = shadow.run;
     ctrl_word[1]           = shadow.trellis_en;
@@ -285,6 +311,19 @@ module jj_shadow_regs
     mon_cfg_word[28]       = shadow.mon.imp_en;
 
     mon_thresh_word[15:0]  = shadow.mon.mse_alarm;
+
+    seq_farend_word[7:0]   = shadow.seq.tx_wait;
+    seq_farend_word[27:16] = shadow.seq.presence;
+
+    for (int index = 0; index < NumThresh; index++) begin
+      if (index < 4) begin
+        bin_thresh0_word[8*index+:BinLevelW] = shadow.seq.bin_thresh[index];
+      end else begin
+        bin_thresh1_word[8*(index-4)+:BinLevelW] = shadow.seq.bin_thresh[index];
+      end
+    end
+    bin_thresh1_word[26:24] = shadow.seq.bin_force;
+    bin_thresh1_word[28]    = shadow.seq.bin_force_en;
   end
 
   // ---------------------------------------------------------------------------
@@ -323,33 +362,39 @@ module jj_shadow_regs
   logic [ApbDataW-1:0] deskew_cfg_next;
   logic [ApbDataW-1:0] mon_cfg_next;
   logic [ApbDataW-1:0] mon_thresh_next;
+  logic [ApbDataW-1:0] seq_farend_next;
+  logic [ApbDataW-1:0] bin_thresh0_next;
+  logic [ApbDataW-1:0] bin_thresh1_next;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign ctrl_next       = merge(ctrl_word, write_data, write_mask);
-  assign align_next      = merge(align_word, write_data, write_mask);
-  assign pair_map_next   = merge(pair_map_word, write_data, write_mask);
-  assign skew_next       = merge(skew_word, write_data, write_mask);
-  assign phase_ovr_next  = merge(phase_ovr_word, write_data, write_mask);
-  assign gain_ovr_next   = merge(gain_ovr_word, write_data, write_mask);
-  assign freeze_next     = merge(freeze_word, write_data, write_mask);
-  assign agc_cfg_next    = merge(agc_cfg_word, write_data, write_mask);
-  assign ovl_cfg_next    = merge(ovl_cfg_word, write_data, write_mask);
-  assign dc_cfg_next     = merge(dc_cfg_word, write_data, write_mask);
-  assign adapt_ctrl_next = merge(adapt_ctrl_word, write_data, write_mask);
-  assign step_time_next  = merge(step_time_word, write_data, write_mask);
-  assign leak_next       = merge(leak_word, write_data, write_mask);
+  assign ctrl_next        = merge(ctrl_word, write_data, write_mask);
+  assign align_next       = merge(align_word, write_data, write_mask);
+  assign pair_map_next    = merge(pair_map_word, write_data, write_mask);
+  assign skew_next        = merge(skew_word, write_data, write_mask);
+  assign phase_ovr_next   = merge(phase_ovr_word, write_data, write_mask);
+  assign gain_ovr_next    = merge(gain_ovr_word, write_data, write_mask);
+  assign freeze_next      = merge(freeze_word, write_data, write_mask);
+  assign agc_cfg_next     = merge(agc_cfg_word, write_data, write_mask);
+  assign ovl_cfg_next     = merge(ovl_cfg_word, write_data, write_mask);
+  assign dc_cfg_next      = merge(dc_cfg_word, write_data, write_mask);
+  assign adapt_ctrl_next  = merge(adapt_ctrl_word, write_data, write_mask);
+  assign step_time_next   = merge(step_time_word, write_data, write_mask);
+  assign leak_next        = merge(leak_word, write_data, write_mask);
 
-  assign timing_cfg_next = merge(timing_cfg_word, write_data, write_mask);
-  assign seq_cfg_next    = merge(seq_cfg_word, write_data, write_mask);
-  assign timeout0_next   = merge(timeout0_word, write_data, write_mask);
-  assign timeout1_next   = merge(timeout1_word, write_data, write_mask);
-  assign seq_dwell_next  = merge(seq_dwell_word, write_data, write_mask);
-  assign thresh0_next    = merge(thresh0_word, write_data, write_mask);
-  assign thresh1_next    = merge(thresh1_word, write_data, write_mask);
-  assign seq_agc_next    = merge(seq_agc_word, write_data, write_mask);
-  assign deskew_cfg_next = merge(deskew_cfg_word, write_data, write_mask);
-  assign mon_cfg_next    = merge(mon_cfg_word, write_data, write_mask);
-  assign mon_thresh_next = merge(mon_thresh_word, write_data, write_mask);
+  assign timing_cfg_next  = merge(timing_cfg_word, write_data, write_mask);
+  assign seq_cfg_next     = merge(seq_cfg_word, write_data, write_mask);
+  assign timeout0_next    = merge(timeout0_word, write_data, write_mask);
+  assign timeout1_next    = merge(timeout1_word, write_data, write_mask);
+  assign seq_dwell_next   = merge(seq_dwell_word, write_data, write_mask);
+  assign thresh0_next     = merge(thresh0_word, write_data, write_mask);
+  assign thresh1_next     = merge(thresh1_word, write_data, write_mask);
+  assign seq_agc_next     = merge(seq_agc_word, write_data, write_mask);
+  assign deskew_cfg_next  = merge(deskew_cfg_word, write_data, write_mask);
+  assign mon_cfg_next     = merge(mon_cfg_word, write_data, write_mask);
+  assign mon_thresh_next  = merge(mon_thresh_word, write_data, write_mask);
+  assign seq_farend_next  = merge(seq_farend_word, write_data, write_mask);
+  assign bin_thresh0_next = merge(bin_thresh0_word, write_data, write_mask);
+  assign bin_thresh1_next = merge(bin_thresh1_word, write_data, write_mask);
 
   for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step_next
     assign step_next[adapt_class] = merge(step_word[adapt_class], write_data, write_mask);
@@ -363,7 +408,8 @@ module jj_shadow_regs
       write_dc_cfg || write_adapt_ctrl || write_step_time || (|write_step) || write_leak ||
       write_timing_cfg || write_seq_cfg || write_timeout0 || write_timeout1 ||
       write_seq_dwell || write_thresh0 || write_thresh1 || write_seq_agc ||
-      write_deskew_cfg || write_mon_cfg || write_mon_thresh;
+      write_deskew_cfg || write_mon_cfg || write_mon_thresh || write_seq_farend ||
+      write_bin_thresh0 || write_bin_thresh1;
 
   // Nothing crosses from the shadows while the APB reset is due, so the core
   // never captures a flip-flop that is being reset at the same edge.
@@ -532,6 +578,25 @@ module jj_shadow_regs
 
       if (write_mon_thresh) begin
         shadow.mon.mse_alarm <= mon_thresh_next[15:0];
+      end
+
+      if (write_seq_farend) begin
+        shadow.seq.tx_wait  <= seq_farend_next[7:0];
+        shadow.seq.presence <= seq_farend_next[27:16];
+      end
+
+      for (int index = 0; index < NumThresh; index++) begin
+        if (write_bin_thresh0 && index < 4) begin
+          shadow.seq.bin_thresh[index] <= bin_thresh0_next[8*index+:BinLevelW];
+        end
+        if (write_bin_thresh1 && index >= 4) begin
+          shadow.seq.bin_thresh[index] <= bin_thresh1_next[8*(index-4)+:BinLevelW];
+        end
+      end
+
+      if (write_bin_thresh1) begin
+        shadow.seq.bin_force    <= bin_thresh1_next[26:24];
+        shadow.seq.bin_force_en <= bin_thresh1_next[28];
       end
 
       if (shadow_write) begin
