@@ -173,6 +173,13 @@ module jj_dsp
   logic                                       seq_link_up;
   logic                                       seq_link_down;
   logic                                       seq_fail_event;
+  logic                                       seq_join;
+  logic                                       seq_tx_ready;
+  logic        [ CounterW-1:0]                seq_ovl_min_count;
+  logic                                       seq_ovl_min_event;
+  logic        [ NumPairs-1:0][     BinW-1:0] seq_bins;
+  logic        [ NumPairs-1:0][BinLevelW-1:0] seq_line_levels;
+  logic        [ NumPairs-1:0][    CorrW-1:0] est_corr;
 
   assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
 
@@ -192,6 +199,7 @@ module jj_dsp
       .ovl_flags     (ovl_flags),
       .mse           (est_mse),
       .sig           (est_sig),
+      .corr          (est_corr),
       .est_done      (est_done),
       .slicer_input  (slicer_input),
       .ref_locked    (ref_locked),
@@ -199,18 +207,24 @@ module jj_dsp
       .search_valid  (search_valid),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .bin_codes     (seq_bins),
+      .line_levels   (seq_line_levels),
       .run_next      (seq_run_next),
       .trellis_next  (seq_trellis_next),
       .phase         (seq_phase),
       .fail          (seq_fail),
       .fail_code     (seq_fail_code),
+      .join_now      (seq_join),
+      .tx_ready      (seq_tx_ready),
       .attempts      (seq_attempts),
       .fail_count    (seq_fail_count),
       .retrain_count (seq_retrain_count),
+      .ovl_min_count (seq_ovl_min_count),
       .link_time     (seq_link_time),
       .link_up       (seq_link_up),
       .link_down     (seq_link_down),
-      .fail_event    (seq_fail_event)
+      .fail_event    (seq_fail_event),
+      .ovl_min_event (seq_ovl_min_event)
   );
 
   // path runs from the clock after the enabling commit, or with the sequencer
@@ -293,12 +307,12 @@ module jj_dsp
   adapt_cmd_t                          engine_cmd;
   adapt_cmd_t                          adapt_cmd;
 
-  // the preset reaches the lanes in the clock of the request, while the path is stopped
+  // sequencer requests reach the lanes in the clock in which they are raised
   always_comb begin
     adapt_cmd          = engine_cmd;
     adapt_cmd.preset   = seq_pulse.preset;
-    adapt_cmd.bin_load = '0;
-    adapt_cmd.bin      = '0;
+    adapt_cmd.bin_load = seq_pulse.bin_load;
+    adapt_cmd.bin      = seq_bins;
   end
 
   jj_canceller #(
@@ -389,6 +403,7 @@ module jj_dsp
       .run       (run),
       .master    (master_sync),
       .restart   (search_done && search_valid && !ctrl.seq.map_ovr),
+      .flywheel  (ctrl.auto_mode && seq_ctrl.flywheel),
       .map_phys  (ctrl_eff.map_phys),
       .map_invert(ctrl_eff.map_invert),
       .skew      (ctrl_eff.skew),
@@ -501,12 +516,14 @@ module jj_dsp
       .count_clear   (count_clear),
       .error         (slicer_error),
       .slicer_input  (slicer_input),
+      .ref_symbol    (ref_symbol),
       .tent_logical  (tent_logical),
       .rx_symbol     (rx_symbol),
       .rx_valid      (rx_valid),
       .path_break    (path_break),
       .mse           (est_mse),
       .sig           (est_sig),
+      .corr          (est_corr),
       .est_done      (est_done),
       .hold          (mon_hold),
       .link_fail     (mon_link_fail),
@@ -584,6 +601,13 @@ module jj_dsp
     status.timing_freq     = timing_freq;
     status.deskew_valid    = search_found;
     status.mse             = est_mse;
+    status.corr            = est_corr;
+    status.seq_join        = seq_join;
+    status.tx_ready        = seq_tx_ready;
+    status.seq_bins        = seq_bins;
+    status.line_levels     = seq_line_levels;
+    status.ovl_min_event   = seq_ovl_min_event;
+    status.ovl_min_count   = seq_ovl_min_count;
     status.deskew_phys     = search_phys;
     status.deskew_invert   = search_invert;
     status.deskew_skew     = search_skew;
