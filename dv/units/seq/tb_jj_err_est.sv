@@ -19,16 +19,18 @@ module tb_jj_err_est;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b0;
-  logic                          run = 1'b0;
-  logic                          restart = 1'b0;
-  logic [WinLog2W-1:0]           win_log2 = 4'd4;
-  logic [NumPairs-1:0][ EqW-1:0] error = '0;
-  logic [NumPairs-1:0][ EqW-1:0] slicer_input = '0;
-  logic [NumPairs-1:0][MseW-1:0] mse;
-  logic [NumPairs-1:0][MseW-1:0] sig;
-  logic                          done;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           run = 1'b0;
+  logic                           restart = 1'b0;
+  logic [WinLog2W-1:0]            win_log2 = 4'd4;
+  logic [NumPairs-1:0][  EqW-1:0] error = '0;
+  logic [NumPairs-1:0][  EqW-1:0] slicer_input = '0;
+  logic [NumPairs-1:0][ SymW-1:0] ref_symbol = '0;
+  logic [NumPairs-1:0][ MseW-1:0] mse;
+  logic [NumPairs-1:0][ MseW-1:0] sig;
+  logic [NumPairs-1:0][CorrW-1:0] corr;
+  logic                           done;
 
   jj_err_est #(
       .CFG(CFG)
@@ -40,8 +42,10 @@ module tb_jj_err_est;
       .win_log2    (win_log2),
       .error       (error),
       .slicer_input(slicer_input),
+      .ref_symbol  (ref_symbol),
       .mse         (mse),
       .sig         (sig),
+      .corr        (corr),
       .done        (done)
   );
 
@@ -51,6 +55,8 @@ module tb_jj_err_est;
   int checks = 0;
   int windows = 0;
   int clamped = 0;
+  int negative = 0;
+  int stopped_done = 0;
   longint clock_index = 0;
 
   task automatic expect_equal(string what, longint got, longint expected);
@@ -68,10 +74,13 @@ module tb_jj_err_est;
   // ---------------------------------------------------------------------------
 
   // words of the open window, one entry per running clock
-  int ref_error_words [NumPairs] [$];
-  int ref_signal_words[NumPairs] [$];
-  int ref_mse         [NumPairs];
-  int ref_sig         [NumPairs];
+  int ref_error_words  [NumPairs] [$];
+  int ref_signal_words [NumPairs] [$];
+  int ref_corr_terms   [NumPairs] [$];
+  int ref_mse          [NumPairs];
+  int ref_sig          [NumPairs];
+  int ref_corr         [NumPairs];
+  int ref_symbol_before[NumPairs];
   bit ref_done;
 
   function automatic int window_log2(int field);
@@ -89,18 +98,29 @@ module tb_jj_err_est;
     return (mean > ResultMax) ? ResultMax : int'(mean);
   endfunction
 
+  // floor of the mean of the products, rounded towards minus infinity
+  function automatic int mean_product(int terms[$], int log2);
+    longint total = 0;
+    longint size = longint'(1) << log2;
+    foreach (terms[index]) total += terms[index];
+    if (total >= 0) return int'(total / size);
+    return -int'((-total + size - 1) / size);
+  endfunction
+
   function automatic void reference_clear_window();
     for (int pair = 0; pair < NumPairs; pair++) begin
       ref_error_words[pair].delete();
       ref_signal_words[pair].delete();
+      ref_corr_terms[pair].delete();
     end
   endfunction
 
   function automatic void reference_reset();
     reference_clear_window();
     for (int pair = 0; pair < NumPairs; pair++) begin
-      ref_mse[pair] = 0;
-      ref_sig[pair] = 0;
+      ref_mse[pair]  = 0;
+      ref_sig[pair]  = 0;
+      ref_corr[pair] = 0;
     end
     ref_done = 0;
   endfunction
@@ -109,29 +129,38 @@ module tb_jj_err_est;
     int log2 = window_log2(int'(win_log2));
     bit window_end = 0;
 
-    // outputs of this clock
+    // outputs of this clock, which keep their values in the first stopped clock
     for (int pair = 0; pair < NumPairs; pair++) begin
-      expect_equal($sformatf("mse of pair %0d", pair), mse[pair], run ? ref_mse[pair] : 0);
-      expect_equal($sformatf("sig of pair %0d", pair), sig[pair], run ? ref_sig[pair] : 0);
+      expect_equal($sformatf("mse of pair %0d", pair), mse[pair], ref_mse[pair]);
+      expect_equal($sformatf("sig of pair %0d", pair), sig[pair], ref_sig[pair]);
+      expect_equal($sformatf("corr of pair %0d", pair), $signed(corr[pair]), ref_corr[pair]);
     end
-    expect_equal("done", done, run && ref_done);
+    expect_equal("done", done, ref_done);
+    if (!run && done) stopped_done++;
 
     // next clock
     ref_done = 0;
     if (!run) begin
       reference_reset();
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        ref_symbol_before[pair] = int'($signed(ref_symbol[pair]));
+      end
       return;
     end
     for (int pair = 0; pair < NumPairs; pair++) begin
       ref_error_words[pair].push_back(int'($signed(error[pair])));
       ref_signal_words[pair].push_back(int'($signed(slicer_input[pair])));
+      ref_corr_terms[pair].push_back(int'($signed(slicer_input[pair])) * ref_symbol_before[pair]);
+      ref_symbol_before[pair] = int'($signed(ref_symbol[pair]));
     end
     window_end = ref_error_words[0].size() == (1 << log2);
     if (window_end) begin
       for (int pair = 0; pair < NumPairs; pair++) begin
-        ref_mse[pair] = mean_square(ref_error_words[pair], log2);
-        ref_sig[pair] = mean_square(ref_signal_words[pair], log2);
+        ref_mse[pair]  = mean_square(ref_error_words[pair], log2);
+        ref_sig[pair]  = mean_square(ref_signal_words[pair], log2);
+        ref_corr[pair] = mean_product(ref_corr_terms[pair], log2);
         if (ref_mse[pair] == ResultMax || ref_sig[pair] == ResultMax) clamped++;
+        if (ref_corr[pair] < 0) negative++;
       end
       ref_done = 1;
       windows++;
@@ -164,6 +193,14 @@ module tb_jj_err_est;
 
   int style;
 
+  // the reference symbol follows the sign of the slicer input in part of the clocks
+  function automatic logic [SymW-1:0] random_symbol(logic [EqW-1:0] word);
+    int choice = $urandom_range(0, 3);
+    if (choice == 0) return '0;
+    if (choice == 1) return SymW'($signed($urandom_range(0, 2)) - 1);
+    return word[EqW-1] ? -SymW'(1) : SymW'(1);
+  endfunction
+
   // inputs change after the edge and hold until the next one
   task automatic next_clock();
     @(posedge clk);
@@ -172,6 +209,7 @@ module tb_jj_err_est;
     for (int pair = 0; pair < NumPairs; pair++) begin
       error[pair]        = random_word(style);
       slicer_input[pair] = random_word((style + pair) % 4);
+      ref_symbol[pair]   = random_symbol(slicer_input[pair]);
     end
   endtask
 
@@ -226,6 +264,7 @@ module tb_jj_err_est;
       for (int pair = 0; pair < NumPairs; pair++) begin
         error[pair]        = random_word(style);
         slicer_input[pair] = random_word(0);
+        ref_symbol[pair]   = random_symbol(slicer_input[pair]);
       end
     end
     for (int offset = 30; offset <= 33; offset++) begin
@@ -245,6 +284,16 @@ module tb_jj_err_est;
       clocks(70);
     end
 
+    // stops in the clock after a window end, so the done falls in a stopped clock
+    for (int index = 0; index < 4; index++) begin
+      restart_with(4);
+      clocks(16 + index * 16);
+      run = 1'b0;
+      clocks(1 + index);
+      run = 1'b1;
+      clocks(40);
+    end
+
     // extremes clamp the results, values above 14 act as 14
     style = 2;
     restart_with(15);
@@ -258,6 +307,11 @@ module tb_jj_err_est;
     if (windows < 50) begin
       errors++;
       $display("FAILED only %0d windows ended", windows);
+    end
+    if (negative == 0 || stopped_done == 0) begin
+      errors++;
+      $display("FAILED negative correlation %0d, done in a stopped clock %0d", negative,
+               stopped_done);
     end
     if (clamped == 0) begin
       errors++;
