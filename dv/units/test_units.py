@@ -7,6 +7,10 @@ import pytest
 
 import jj_sim
 
+# the event counter wrapper, wherever its folder is
+EVENT_COUNT = [str(path.relative_to(jj_sim.REPO))
+               for path in sorted(jj_sim.REPO.glob("rtl/*/jj_event_count.sv"))]
+
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
 COEF_BANK = ["rtl/wrap/jj_coef_regs.sv", "rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
 
@@ -64,7 +68,8 @@ UNITS = {
                lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew.sv",
                         "dv/units/deskew/tb_jj_deskew.sv"],
                "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
-    "seq": ("tb_jj_seq", lambda: unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
+    "seq": ("tb_jj_seq",
+            lambda: EVENT_COUNT + unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
             "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
     "err_est": ("tb_jj_err_est",
                 lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],

@@ -15,7 +15,7 @@ module tb_jj_seq;
   localparam int EqW = CFG.eq_w;
   localparam int Unit = 2 ** UnitLog2;
 
-  // phase codes of the reference, hold-off after them
+  // phase codes of the reference, then the hold-off and the start clock
   localparam int Idle = 0;
   localparam int Gain = 1;
   localparam int Echo = 2;
@@ -25,6 +25,7 @@ module tb_jj_seq;
   localparam int Decision = 6;
   localparam int Trellis = 7;
   localparam int Holdoff = 8;
+  localparam int Start = 9;
 
   // environment timing
   localparam int EstWindow = 24;
@@ -38,6 +39,7 @@ module tb_jj_seq;
   localparam int MseReference = 800;
   localparam int MseRetrain = 3000;
   localparam int SignalLevel = 500;
+  localparam int Presence = 40;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -56,6 +58,7 @@ module tb_jj_seq;
   logic       [ NumPairs-1:0]                ovl_flags = '0;
   logic       [ NumPairs-1:0][     MseW-1:0] mse = '0;
   logic       [ NumPairs-1:0][     MseW-1:0] sig = '0;
+  logic       [ NumPairs-1:0][    CorrW-1:0] corr = '0;
   logic                                      est_done = 1'b0;
   logic       [ NumPairs-1:0][      EqW-1:0] slicer_input = '0;
   logic                                      ref_locked = 1'b0;
@@ -63,18 +66,24 @@ module tb_jj_seq;
   logic                                      search_valid = 1'b0;
   seq_ctrl_t                                 seq_ctrl;
   seq_pulse_t                                seq_pulse;
+  logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
+  logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels;
   logic                                      run_next;
   logic                                      trellis_next;
   seq_phase_e                                phase;
   logic                                      fail;
   logic       [FailCodeW-1:0]                fail_code;
+  logic                                      join_now;
+  logic                                      tx_ready;
   logic       [          7:0]                attempts;
   logic       [ CounterW-1:0]                fail_count;
   logic       [ CounterW-1:0]                retrain_count;
+  logic       [ CounterW-1:0]                ovl_min_count;
   logic       [         31:0]                link_time;
   logic                                      link_up;
   logic                                      link_down;
   logic                                      fail_event;
+  logic                                      ovl_min_event;
 
   jj_seq #(
       .CFG     (CFG),
@@ -93,6 +102,7 @@ module tb_jj_seq;
       .ovl_flags     (ovl_flags),
       .mse           (mse),
       .sig           (sig),
+      .corr          (corr),
       .est_done      (est_done),
       .slicer_input  (slicer_input),
       .ref_locked    (ref_locked),
@@ -100,18 +110,24 @@ module tb_jj_seq;
       .search_valid  (search_valid),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .bin_codes     (bin_codes),
+      .line_levels   (line_levels),
       .run_next      (run_next),
       .trellis_next  (trellis_next),
       .phase         (phase),
       .fail          (fail),
       .fail_code     (fail_code),
+      .join_now      (join_now),
+      .tx_ready      (tx_ready),
       .attempts      (attempts),
       .fail_count    (fail_count),
       .retrain_count (retrain_count),
+      .ovl_min_count (ovl_min_count),
       .link_time     (link_time),
       .link_up       (link_up),
       .link_down     (link_down),
-      .fail_event    (fail_event)
+      .fail_event    (fail_event),
+      .ovl_min_event (ovl_min_event)
   );
 
   always #4 clk = ~clk;
@@ -136,29 +152,51 @@ module tb_jj_seq;
   // Reference sequencer
   // ---------------------------------------------------------------------------
 
-  int     ref_state;
-  longint ref_n;
-  longint ref_attempt;
-  bit     ref_master;
-  int     ref_gain_prev     [NumPairs];
-  longint ref_settle;
-  bit     ref_est_seen;
-  bit     ref_applied;
-  bit     ref_retry;
-  int     ref_data;
-  int     ref_persist;
-  int     ref_steps;
-  longint ref_ovl_settle;
-  bit     ref_fail;
-  int     ref_fail_code;
-  int     ref_attempts;
-  int     ref_fail_count;
-  int     ref_retrain_count;
-  longint ref_time;
-  longint ref_link_time;
-  bit     ref_link_up;
-  bit     ref_link_down;
-  bit     ref_fail_event;
+  int         ref_state;
+  longint     ref_n;
+  longint     ref_attempt;
+  bit         ref_role;
+  int         ref_gain_prev     [NumPairs];
+  longint     ref_settle;
+  bit         ref_est_seen;
+  bit         ref_applied;
+  int         ref_data;
+  int         ref_persist;
+  int         ref_steps;
+  longint     ref_ovl_settle;
+  bit         ref_fail;
+  int         ref_fail_code;
+  int         ref_attempts;
+  int         ref_fail_count;
+  int         ref_retrain_count;
+  int         ref_ovl_min_count;
+  longint     ref_time;
+  longint     ref_link_time;
+  bit         ref_link_up;
+  bit         ref_link_down;
+  bit         ref_fail_event;
+  bit         ref_retrain_event;
+  bit         ref_ovl_min_event;
+  seq_pulse_t ref_pulse;
+  int         ref_echo          [NumPairs];
+  bit         ref_confirming;
+  int         ref_loss;
+  bit         ref_energy_seen;
+  longint     ref_wait;
+  bit         ref_tx_ready;
+  bit         ref_join;
+  int         ref_bin           [NumPairs];
+  int         ref_level         [NumPairs];
+
+  // the level code in quarter decibels, from the logarithm
+  function automatic int level_code(int value);
+    int exponent;
+    int mantissa;
+    if (value == 0) return 0;
+    exponent = $clog2(value + 1) - 1;
+    mantissa = (value * 16) / (1 << exponent) - 16;
+    return 12 * exponent + $rtoi(40.0 * $log10(1.0 + real'(mantissa) / 16.0) + 0.5);
+  endfunction
 
   function automatic longint one_if_zero(longint value);
     return (value == 0) ? 1 : value;
@@ -180,11 +218,10 @@ module tb_jj_seq;
     ref_state         = Idle;
     ref_n             = 0;
     ref_attempt       = 0;
-    ref_master        = 0;
+    ref_role          = 0;
     ref_settle        = 0;
     ref_est_seen      = 0;
     ref_applied       = 0;
-    ref_retry         = 0;
     ref_data          = 0;
     ref_persist       = 0;
     ref_steps         = 0;
@@ -194,64 +231,151 @@ module tb_jj_seq;
     ref_attempts      = 0;
     ref_fail_count    = 0;
     ref_retrain_count = 0;
+    ref_ovl_min_count = 0;
     ref_time          = 0;
     ref_link_time     = 0;
     ref_link_up       = 0;
     ref_link_down     = 0;
     ref_fail_event    = 0;
-    for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = 0;
+    ref_retrain_event = 0;
+    ref_ovl_min_event = 0;
+    ref_pulse         = '0;
+    ref_confirming    = 0;
+    ref_loss          = 0;
+    ref_energy_seen   = 0;
+    ref_wait          = 0;
+    ref_tx_ready      = 0;
+    ref_join          = 0;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      ref_gain_prev[pair] = 0;
+      ref_echo[pair]      = 0;
+      ref_bin[pair]       = 0;
+      ref_level[pair]     = 0;
+    end
+  endfunction
+
+  // controls of a clock, from the phase, role, join and settle held in it
+  function automatic seq_ctrl_t controls(int state, bit role, bit joined, bit settling);
+    seq_ctrl_t expected = '0;
+    expected.master_target = role;
+    expected.adapt_mode = ErrZero;
+    case (state)
+      Gain:    expected.agc_en = 1'b1;
+      Echo: begin
+        expected.adapt_mode = role ? ErrZero : ErrReference;
+        expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
+        expected.flywheel   = !role;
+      end
+      Timing, Align, Reference: begin
+        expected.adapt_mode = (state == Reference) ? ErrReference : ErrDecision;
+        expected.adapt_en   = role ? 5'b11111 : 5'b10011;
+      end
+      Decision, Trellis: begin
+        expected.adapt_mode = ErrDecision;
+        expected.adapt_en   = 5'b11111;
+        expected.loc_ok     = 1'b1;
+        expected.trellis_en = state == Trellis;
+        expected.data_mode  = state == Trellis && !settling;
+      end
+      default: ;
+    endcase
+    expected.dc_en       = state >= Echo && state <= Trellis;
+    expected.timing_run  = expected.dc_en;
+    expected.timing_hold = !role && expected.dc_en;
+    return expected;
   endfunction
 
   // one clock: check the outputs of the clock, then move to the next
   task automatic reference_step();
-    bit         in_phase = ref_state >= Gain && ref_state <= Trellis;
-    bit         start = 0;
-    bit         to_idle = 0;
-    int         code = 0;
-    bit         retrain = 0;
-    bit         step = 0;
-    bit         trigger = 0;
-    bit         window_new;
-    bit         est_shown;
-    bit         all_sig;
-    bit         timing_ok;
-    bit         reference_ok;
-    bit         codes_changed = 0;
-    bit         hit = 0;
-    bit         exit_phase = 0;
-    int         exit_to = 0;
-    int         next;
-    int         data_now;
-    longint     settle_now;
-    seq_ctrl_t  ctrl_expected;
-    seq_pulse_t pulse_expected;
+    bit                        running = ref_state >= Gain && ref_state <= Trellis;
+    bit                        training = ref_state >= Gain && ref_state <= Decision;
+    bit                        to_idle = 0;
+    int                        code = 0;
+    bit                        retrain = 0;
+    bit                        trigger = 0;
+    bit                        floor_flag = 0;
+    bit                        above_flag = 0;
+    bit                        step = 0;
+    bit                        counted;
+    bit                        est_shown;
+    bit                        all_sig = 1;
+    bit                        no_sig = 1;
+    bit                        no_corr = 1;
+    bit                        far_all = 1;
+    bit                        timing_ok = 1;
+    bit                        reference_ok = 1;
+    bit                        codes_changed = 0;
+    bit                        hit = 0;
+    bit                        exit_phase = 0;
+    bit                        checked = 0;
+    bit                        absent = 0;
+    bit                        far_trigger = 0;
+    bit                        energy_first;
+    int                        loss_total;
+    int                        far                                                   [NumPairs];
+    logic       [NumPairs-1:0] step_pairs = '0;
+    int                        exit_to = 0;
+    int                        next;
+    int                        data_now;
+    longint                    settle_now;
+    longint                    dwell;
+    seq_pulse_t                pulse_next;
 
-    // estimator results of a window that ended in this phase
-    window_new = est_done && ref_n >= 1;
-    est_shown = ref_est_seen || window_new;
-    all_sig = 1;
-    timing_ok = 1;
-    reference_ok = 1;
+    counted = running && est_done && ref_n >= 2;
+    est_shown = ref_est_seen || counted;
+    dwell = one_if_zero(cfg.echo_dwell) * Unit;
     for (int pair = 0; pair < NumPairs; pair++) begin
-      if (int'(sig[pair]) < SignalLevel) all_sig = 0;
+      int value = int'(sig[pair]);
+      far[pair] = (value > ref_echo[pair]) ? value - ref_echo[pair] : 0;
+      if (far[pair] < SignalLevel) far_all = 0;
+      if (value < SignalLevel) all_sig = 0;
+      else no_sig = 0;
+      if (int'($signed(corr[pair])) >= int'(cfg.presence)) no_corr = 0;
       if (int'(mse[pair]) >= MseTiming) timing_ok = 0;
       if (int'(mse[pair]) >= MseReference) reference_ok = 0;
       if (int'(gain_code[pair]) != ref_gain_prev[pair]) codes_changed = 1;
       if (int'($signed(slicer_input[pair])) >= DataLevel) hit = 1;
       if (int'($signed(slicer_input[pair])) <= -DataLevel) hit = 1;
+      if (ovl_flags[pair] && gain_code[pair] == 0) floor_flag = 1;
+      if (ovl_flags[pair] && gain_code[pair] != 0) begin
+        above_flag = 1;
+        step_pairs[pair] = 1'b1;
+      end
     end
     settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
     data_now   = ((ref_n % DataWindow) == 0 ? 0 : ref_data) + int'(hit);
 
+    // presence check of the far end
+    if (counted && (ref_state == Timing || ref_state == Align || ref_state == Decision)) begin
+      checked = 1;
+      absent  = no_sig;
+    end
+    if (counted && (ref_state == Reference || (ref_state == Echo && !ref_role))) begin
+      checked = 1;
+      absent  = no_corr;
+    end
+    loss_total = (ref_loss == 15) ? 15 : ref_loss + 1;
+
+    // overload persistence outside the gain phase and the settle
+    if (running && ref_state != Gain && ref_ovl_settle == 0 && overload_event) begin
+      trigger = ref_persist + 1 >= one_if_zero(cfg.ovl_persist);
+    end
+
+    far_trigger = running && ref_state == Echo && ref_role && counted && ref_n > dwell
+        && !ref_confirming && far_all;
+
     // moves
     if (ref_state == Idle) begin
-      start = enable;
-    end else if (!enable || master != ref_master) begin
+      next = enable ? Start : Idle;
+    end else if (!enable || master != ref_role) begin
       to_idle = 1;
+      next = Idle;
+    end else if (ref_state == Start) begin
+      next = Gain;
     end else if (ref_state == Holdoff) begin
-      start = ref_n == one_if_zero(cfg.holdoff) * Unit - 1;
+      next = (ref_n == one_if_zero(cfg.holdoff) * Unit - 1) ? Start : Holdoff;
     end else begin
-      if (ref_state <= Decision) begin
+      if (training) begin
         if (ref_attempt == one_if_zero(cfg.attempt_limit) * Unit - 1) begin
           code = FailAttempt;
         end else if (timeout_units(
@@ -262,15 +386,11 @@ module tb_jj_seq;
           code = ref_state;
         end
       end
-      if (ref_state >= Echo && ref_ovl_settle == 0 && overload_event) begin
-        trigger = ref_persist + 1 >= one_if_zero(cfg.ovl_persist);
+      if (code == 0 && checked && absent && loss_total >= one_if_zero(cfg.retrain_windows)) begin
+        code = FailFarEnd;
       end
-      if (trigger && code == 0) begin
-        for (int pair = 0; pair < NumPairs; pair++) begin
-          if (ovl_flags[pair] && gain_code[pair] == 0) code = FailOverloadMin;
-        end
-        if (code == 0 && ref_steps >= int'(cfg.ovl_steps)) code = FailOverloadSteps;
-        if (code == 0) step = 1;
+      if (code == 0 && trigger && above_flag && ref_steps >= int'(cfg.ovl_steps)) begin
+        code = FailOverloadSteps;
       end
       if (code == 0) begin
         retrain = retrain_req;
@@ -279,11 +399,12 @@ module tb_jj_seq;
       case (ref_state)
         Gain: begin
           exit_phase = settle_now == one_if_zero(cfg.gain_settle) * Unit - 1;
-          exit_to = ref_master ? Echo : Timing;
+          exit_to = ref_role ? Echo : Timing;
         end
         Echo: begin
-          exit_phase = ref_n >= longint'(cfg.echo_dwell) * Unit - 1 && est_shown && all_sig;
-          exit_to = Timing;
+          if (ref_role) exit_phase = counted && ref_confirming && far_all;
+          else exit_phase = ref_n >= dwell - 1 && est_shown && reference_ok;
+          exit_to = ref_role ? Timing : Decision;
         end
         Timing: begin
           exit_phase = est_shown && timing_ok && all_sig;
@@ -294,8 +415,8 @@ module tb_jj_seq;
           exit_to = Reference;
         end
         Reference: begin
-          exit_phase = est_shown && reference_ok && ref_locked;
-          exit_to = Decision;
+          exit_phase = est_shown && reference_ok && ref_locked && (ref_role || ref_tx_ready);
+          exit_to = ref_role ? Decision : Echo;
         end
         Decision: begin
           exit_phase = data_now >= one_if_zero(cfg.data_count);
@@ -303,127 +424,152 @@ module tb_jj_seq;
         end
         default: ;
       endcase
+      if (code != 0 || retrain) next = Holdoff;
+      else if (exit_phase) next = exit_to;
+      else next = ref_state;
     end
-
-    if (start) next = Gain;
-    else if (to_idle) next = Idle;
-    else if (code != 0 || retrain) next = Holdoff;
-    else if (exit_phase) next = exit_to;
-    else next = ref_state;
-
-    if (!in_phase || next == Idle || next == Holdoff) step = 0;
+    step = trigger && above_flag && ref_steps < int'(cfg.ovl_steps) && next >= Gain
+        && next <= Trellis;
 
     // outputs of this clock
-    pulse_expected = '0;
-    pulse_expected.preset = start;
-    pulse_expected.map_clear = start;
-    pulse_expected.window_restart = next != ref_state && next >= Gain && next <= Trellis;
-    pulse_expected.search_start = ref_state == Align && (ref_n == 0 || ref_retry);
-    pulse_expected.dwell_restart = step;
-    pulse_expected.gain_down = step ? ovl_flags : '0;
-
-    ctrl_expected = '0;
-    ctrl_expected.master_target = master;
-    ctrl_expected.agc_en = ref_state == Gain;
-    ctrl_expected.dc_en = ref_state >= Echo && ref_state <= Trellis;
-    ctrl_expected.loc_ok = ref_state == Decision || ref_state == Trellis;
-    ctrl_expected.trellis_en = ref_state == Trellis;
-    case (ref_state)
-      Timing, Align, Decision, Trellis: ctrl_expected.adapt_mode = ErrDecision;
-      Reference: ctrl_expected.adapt_mode = ErrReference;
-      default: ctrl_expected.adapt_mode = ErrZero;
-    endcase
-    ctrl_expected.data_mode = ref_state == Trellis && ref_ovl_settle == 0;
-    case (ref_state)
-      Echo: ctrl_expected.adapt_en = 5'b01100;
-      Timing, Align: ctrl_expected.adapt_en = ref_master ? 5'b11101 : 5'b10001;
-      Reference, Decision, Trellis: ctrl_expected.adapt_en = 5'b11111;
-      default: ctrl_expected.adapt_en = '0;
-    endcase
-    ctrl_expected.timing_run  = ref_state >= Timing && ref_state <= Trellis;
-    ctrl_expected.timing_hold = !ref_master && ctrl_expected.timing_run;
-
-    expect_equal("seq_pulse", seq_pulse, pulse_expected);
-    expect_equal("seq_ctrl", seq_ctrl, ctrl_expected);
+    expect_equal("seq_pulse", seq_pulse, ref_pulse);
+    expect_equal("seq_ctrl", seq_ctrl, controls(ref_state, ref_role, ref_join, ref_ovl_settle != 0
+                 ));
     expect_equal("run_next", run_next, next >= Gain && next <= Trellis);
     expect_equal("trellis_next", trellis_next, next == Trellis);
-    expect_equal("phase", phase, in_phase ? ref_state : 0);
+    expect_equal("phase", phase, running ? ref_state : 0);
     expect_equal("fail", fail, ref_fail);
     expect_equal("fail_code", fail_code, ref_fail_code);
     expect_equal("attempts", attempts, ref_attempts);
     expect_equal("fail_count", fail_count, ref_fail_count);
     expect_equal("retrain_count", retrain_count, ref_retrain_count);
+    expect_equal("ovl_min_count", ovl_min_count, ref_ovl_min_count);
     expect_equal("link_time", link_time, ref_link_time);
     expect_equal("link_up", link_up, ref_link_up);
     expect_equal("link_down", link_down, ref_link_down);
     expect_equal("fail_event", fail_event, ref_fail_event);
+    expect_equal("ovl_min_event", ovl_min_event, ref_ovl_min_event);
+    expect_equal("join_now", join_now, ref_join);
+    expect_equal("tx_ready", tx_ready, ref_tx_ready);
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      expect_equal($sformatf("bin of pair %0d", pair), bin_codes[pair], ref_bin[pair]);
+      expect_equal($sformatf("line level of pair %0d", pair), line_levels[pair], ref_level[pair]);
+    end
 
-    // state of the next clock
+    // requests of the next clock
+    pulse_next = '0;
+    pulse_next.preset = next == Start && ref_state != Start;
+    pulse_next.map_clear = pulse_next.preset;
+    pulse_next.window_restart = pulse_next.preset || (running && next != ref_state
+        && next >= Gain && next <= Trellis) || (far_trigger && next == ref_state);
+    pulse_next.search_start = !cfg.map_ovr && ((next == Align && ref_state != Align)
+        || (ref_state == Align && next == Align && search_done && !search_valid));
+    pulse_next.dwell_restart = step;
+    pulse_next.gain_down = step ? step_pairs : '0;
+    pulse_next.bin_load = (next == Timing && ref_state != Timing) ? '1 : '0;
+    ref_pulse = pulse_next;
+
+    // bins at the move into the timing phase
+    if (next == Timing && ref_state != Timing) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int level = ref_role ? far[pair] : int'(sig[pair]);
+        ref_level[pair] = level_code(level) + 32 - int'(gain_code[pair]);
+        ref_bin[pair]   = 0;
+        for (int index = 0; index < NumBins - 1; index++) begin
+          if (ref_level[pair] < int'(cfg.bin_thresh[index])) ref_bin[pair]++;
+        end
+        if (cfg.bin_force_en) ref_bin[pair] = int'(cfg.bin_force);
+      end
+    end
+
+    // counters take the events of this clock
+    if (count_clear) begin
+      ref_fail_count    = int'(ref_fail_event);
+      ref_retrain_count = int'(ref_retrain_event);
+      ref_ovl_min_count = int'(ref_ovl_min_event);
+    end else begin
+      if (ref_fail_event && ref_fail_count < 65535) ref_fail_count++;
+      if (ref_retrain_event && ref_retrain_count < 65535) ref_retrain_count++;
+      if (ref_ovl_min_event && ref_ovl_min_count < 65535) ref_ovl_min_count++;
+    end
+
+    // events and status of the next clock
     ref_link_up = next == Trellis && ref_state != Trellis;
     ref_link_down = ref_state == Trellis && next != Trellis;
-    ref_fail_event = in_phase && code != 0 && !to_idle;
-    if (count_clear) begin
-      ref_fail_count = 0;
-      ref_retrain_count = 0;
-    end
+    ref_fail_event = running && !to_idle && code != 0;
+    ref_retrain_event = running && !to_idle && code == 0 && retrain;
+    ref_ovl_min_event = trigger && floor_flag;
     if (ref_fail_event) begin
       ref_fail = 1;
       ref_fail_code = code;
-      if (ref_fail_count < 65535) ref_fail_count++;
     end else if (next != Holdoff) begin
       ref_fail = 0;
     end
-    if (in_phase && !to_idle && code == 0 && retrain && ref_retrain_count < 65535) begin
-      ref_retrain_count++;
-    end
-    if (start && ref_state == Idle) ref_attempts = 1;
-    else if (start && ref_attempts < 255) ref_attempts++;
+    if (ref_state == Idle && next == Start) ref_attempts = 0;
+    else if (ref_state == Start && next == Gain && ref_attempts < 255) ref_attempts++;
     if (ref_link_up) ref_link_time = ref_time + 1;
-    if (start && ref_state == Idle) ref_time = 0;
+    if (ref_state == Idle && next == Start) ref_time = 0;
     else if (ref_state != Idle) ref_time++;
 
-    if (window_new) ref_est_seen = 1;
-    ref_retry = ref_state == Align && next == Align && search_done && !search_valid;
-    if (ref_state == Align && search_done && search_valid) ref_applied = 1;
-    ref_settle = settle_now;
-    ref_data   = data_now;
-    for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = int'(gain_code[pair]);
+    // transmit wait
+    energy_first = training && est_done && all_sig && !ref_energy_seen;
+    if (ref_energy_seen)
+      ref_wait = (ref_wait == (1 << (8 + UnitLog2)) - 1) ? ref_wait : ref_wait + 1;
+    else if (energy_first) ref_wait = 1;
+    ref_energy_seen = ref_energy_seen || energy_first;
+    if (next == Start && ref_state != Start) begin
+      ref_energy_seen = 0;
+      ref_wait = 0;
+    end
+    ref_tx_ready = ref_energy_seen && ref_wait >= longint'(cfg.tx_wait) * Unit;
 
-    // overload persistence counts only outside the gain phase and the settle
-    if (ref_state >= Echo && ref_state <= Trellis && ref_ovl_settle == 0) begin
-      if (overload_event) ref_persist = trigger ? 0 : ref_persist + 1;
-      else if (ovl_flags == 0) ref_persist = 0;
-    end else begin
-      ref_persist = 0;
-    end
-    if (step) begin
-      ref_steps++;
-      ref_ovl_settle = one_if_zero(cfg.ovl_settle) * Unit;
-    end else if (ref_ovl_settle > 0) begin
-      ref_ovl_settle--;
-    end
+    // join of the slave's echo phase
+    ref_join = next == ref_state && (ref_join || (ref_state == Echo && !ref_role && est_shown
+        && timing_ok));
 
-    if (start) begin
-      ref_attempt = 0;
-      ref_master = master;
-      ref_steps = 0;
-      ref_ovl_settle = 0;
-      ref_persist = 0;
-    end else begin
-      ref_attempt++;
-    end
+    // state kept within a phase
     if (next != ref_state) begin
-      ref_n = 0;
+      for (int pair = 0; pair < NumPairs; pair++) ref_echo[pair] = 0;
+      ref_confirming = 0;
+      ref_loss = 0;
       ref_est_seen = 0;
       ref_applied = 0;
       ref_data = 0;
     end else begin
-      ref_n++;
+      if (ref_state == Echo && ref_role && counted && ref_n <= dwell) begin
+        for (int pair = 0; pair < NumPairs; pair++) ref_echo[pair] = int'(sig[pair]);
+      end
+      if (ref_state == Echo && ref_role && counted) ref_confirming = far_trigger;
+      if (checked) ref_loss = absent ? loss_total : 0;
+      if (counted) ref_est_seen = 1;
+      if (ref_state == Align && search_done && search_valid) ref_applied = 1;
+      ref_data = data_now;
     end
-    if (next == Idle || next == Holdoff) begin
-      ref_ovl_settle = 0;
+    ref_settle = settle_now;
+    for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = int'(gain_code[pair]);
+
+    // overload persistence, steps and settle
+    if (next == Start || !(next >= Gain && next <= Trellis)) begin
       ref_persist = 0;
+      ref_steps = 0;
+      ref_ovl_settle = 0;
+    end else begin
+      if (!(running && ref_state != Gain && ref_ovl_settle == 0)) ref_persist = 0;
+      else if (overload_event) ref_persist = trigger ? 0 : ref_persist + 1;
+      else if (ovl_flags == 0) ref_persist = 0;
+      if (step) begin
+        ref_steps++;
+        ref_ovl_settle = one_if_zero(cfg.ovl_settle) * Unit;
+      end else if (ref_ovl_settle > 0) begin
+        ref_ovl_settle--;
+      end
     end
+
+    if (ref_state == Start && next == Gain) ref_attempt = 0;
+    else ref_attempt++;
+    if (next == Start && ref_state != Start) ref_role = master;
+    if (next != ref_state) ref_n = 0;
+    else ref_n++;
     ref_state = next;
   endtask
 
@@ -433,7 +579,7 @@ module tb_jj_seq;
 
   // knobs set by the scenarios
   int                                 env_gain_moves;
-  bit                                 env_good            [ 8];
+  bit                                 env_good            [       8];
   int                                 env_trellis_mode;
   int                                 env_search_invalid;
   bit                                 env_search_never;
@@ -443,6 +589,10 @@ module tb_jj_seq;
   int                                 env_ovl_windows;
   logic [         3:0]                env_ovl_pairs;
   int                                 env_floor_pair;
+  bit                                 env_far_absent;
+  int                                 env_far_delay;
+  int                                 env_far_blips;
+  int                                 env_mid_windows;
 
   // state
   bit                                 env_run;
@@ -453,18 +603,27 @@ module tb_jj_seq;
   int                                 env_lock_count;
   int                                 env_ovl_count;
   int                                 env_align_clocks;
+  int                                 env_phase_clocks;
+  int                                 env_echo_level      [NumPairs];
+  int                                 env_blip_windows;
+  int                                 env_mid_left;
+  bit                                 env_join_before;
   logic [NumPairs-1:0][GainCodeW-1:0] env_gain;
 
   // observed events
-  int                                 seen_code           [16];
+  int                                 seen_code           [      16];
   int                                 seen_link_up_master;
   int                                 seen_link_up_slave;
   int                                 seen_gain_down;
   int                                 seen_settle_trellis;
   int                                 seen_retry;
   int                                 seen_stale_done;
+  int                                 seen_far_restart;
+  int                                 seen_join;
+  int                                 seen_bin_load;
+  int                                 seen_ovl_min;
+  int                                 seen_wait_block;
   int                                 env_phase_before;
-  int                                 seen_restart;
 
   function automatic void environment_reset();
     env_run             = 0;
@@ -475,7 +634,14 @@ module tb_jj_seq;
     env_lock_count      = 0;
     env_ovl_count       = 0;
     env_align_clocks    = 0;
-    for (int pair = 0; pair < NumPairs; pair++) env_gain[pair] = GainCodeReset;
+    env_phase_clocks    = 0;
+    env_blip_windows    = 0;
+    env_mid_left        = 0;
+    env_join_before     = 0;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      env_gain[pair]       = GainCodeReset;
+      env_echo_level[pair] = 300;
+    end
   endfunction
 
   function automatic void default_knobs();
@@ -490,60 +656,97 @@ module tb_jj_seq;
     env_ovl_windows    = 0;
     env_ovl_pairs      = 4'b0101;
     env_floor_pair     = -1;
+    env_far_absent     = 0;
+    env_far_delay      = 30;
+    env_far_blips      = 0;
+    env_mid_windows    = 2;
   endfunction
 
   function automatic int phase_now();
     return int'(phase);
   endfunction
 
+  function automatic int random_sign(int magnitude);
+    return ($urandom_range(0, 1) != 0) ? magnitude : -magnitude;
+  endfunction
+
+  // results of one estimator window in phase p
+  task automatic window_results(int p);
+    bit good = env_good[p];
+    bit bad_mse = 0;
+    bit lost = env_far_absent;
+    bit far_on = 1;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      mse[pair]  = MseW'($urandom_range(0, MseReference - 1));
+      sig[pair]  = MseW'($urandom_range(SignalLevel, 8000));
+      corr[pair] = CorrW'($urandom_range(Presence, 300));
+    end
+    if (p == Trellis) begin
+      env_trellis_windows++;
+      case (env_trellis_mode)
+        1: bad_mse = 1;
+        2: lost = 1;
+        3: bad_mse = env_trellis_windows % 2 == 0;
+        default: ;
+      endcase
+      good = 1;
+    end
+
+    // the master's echo phase sees its own echo, and the far end from a chosen clock on
+    if (p == Echo && master) begin
+      far_on = env_phase_clocks >= int'(cfg.echo_dwell) * Unit + env_far_delay && !lost;
+      if (env_blip_windows > 0) begin
+        far_on = 0;
+        env_blip_windows--;
+      end
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int level = env_echo_level[pair] + $urandom_range(0, 100);
+        if (far_on) level += $urandom_range(SignalLevel, 4000);
+        sig[pair] = MseW'(level);
+      end
+      lost = 0;
+    end
+
+    // the slave's echo phase joins before it exits
+    if (p == Echo && !master && env_mid_left > 0) begin
+      env_mid_left--;
+      mse[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(MseReference, MseTiming - 1));
+    end
+
+    if (!good) begin
+      mse[$urandom_range(0, NumPairs-1)]  = MseW'($urandom_range(MseTiming, 65535));
+      sig[$urandom_range(0, NumPairs-1)]  = MseW'($urandom_range(0, SignalLevel - 1));
+      corr[$urandom_range(0, NumPairs-1)] = CorrW'(random_sign($urandom_range(0, Presence - 1)));
+    end
+    if (bad_mse) mse[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(MseRetrain + 1, 65535));
+    if (lost) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        sig[pair]  = MseW'($urandom_range(0, SignalLevel - 1));
+        corr[pair] = CorrW'(random_sign($urandom_range(0, Presence - 1)));
+      end
+    end
+  endtask
+
   // inputs of this clock, from the environment state
   task automatic drive_inputs();
     int p = phase_now();
     search_done    = 1'b0;
     search_valid   = 1'b0;
-    est_done       = 1'b0;
     overload_event = 1'b0;
     gain_code      = env_gain;
-    if (!env_run) begin
-      mse = '0;
-      sig = '0;
-      slicer_input = '0;
-      ref_locked = 1'b0;
-      return;
-    end
 
-    // estimator windows, the done in the clock after a window end
-    if (env_est_done) begin
-      bit good = env_good[p];
-      bit bad_mse = 0;
-      bit lost = 0;
-      if (p == Trellis) begin
-        env_trellis_windows++;
-        case (env_trellis_mode)
-          1: bad_mse = 1;
-          2: lost = 1;
-          3: bad_mse = env_trellis_windows % 2 == 0;
-          default: ;
-        endcase
-        good = 1;
+    // estimator windows, the done in the clock after a window end, also when stopped
+    est_done       = env_est_done;
+    if (env_est_done) window_results(p);
+    if (!env_run) begin
+      if (!env_est_done) begin
+        mse  = '0;
+        sig  = '0;
+        corr = '0;
       end
-      est_done = 1'b1;
-      for (int pair = 0; pair < NumPairs; pair++) begin
-        mse[pair] = MseW'($urandom_range(0, MseReference - 1));
-        sig[pair] = MseW'($urandom_range(SignalLevel, 8000));
-      end
-      if (!good) begin
-        int pair = $urandom_range(0, NumPairs - 1);
-        mse[pair] = MseW'($urandom_range(MseTiming, 65535));
-        sig[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(0, SignalLevel - 1));
-      end
-      if (bad_mse)
-        mse[$urandom_range(0, NumPairs-1)] = MseW'($urandom_range(MseRetrain + 1, 65535));
-      if (lost) begin
-        for (int pair = 0; pair < NumPairs; pair++) begin
-          sig[pair] = MseW'($urandom_range(0, SignalLevel - 1));
-        end
-      end
+      slicer_input = '0;
+      ref_locked   = 1'b0;
+      return;
     end
 
     // deskew search
@@ -561,12 +764,12 @@ module tb_jj_seq;
     for (int pair = 0; pair < NumPairs; pair++) begin
       int magnitude = $urandom_range(0, DataLevel - 1);
       if ($urandom_range(0, 9) == 0) magnitude = DataLevel - 1;
-      slicer_input[pair] = EqW'(($urandom_range(0, 1) != 0) ? magnitude : -magnitude);
+      slicer_input[pair] = EqW'(random_sign(magnitude));
     end
     if (env_data && (p == Decision || p == Trellis) && $urandom_range(0, 1) != 0) begin
       int pair = $urandom_range(0, NumPairs - 1);
       int magnitude = ($urandom_range(0, 3) == 0) ? DataLevel : $urandom_range(DataLevel, 2047);
-      slicer_input[pair] = EqW'(($urandom_range(0, 1) != 0) ? magnitude : -magnitude);
+      slicer_input[pair] = EqW'(random_sign(magnitude));
     end
 
     // overload windows, flags held from one window end to the next
@@ -585,11 +788,28 @@ module tb_jj_seq;
   task automatic environment_advance();
     int p = phase_now();
     if (seq_pulse.gain_down != '0) seen_gain_down++;
-    if (seq_pulse.search_start && p == Align && env_align_clocks != 0) seen_retry++;
+    if (seq_pulse.search_start && p == Align && env_align_clocks > 1) seen_retry++;
+    if (seq_pulse.window_restart && p == Echo && master && env_phase_clocks > 1) begin
+      seen_far_restart++;
+      if (env_far_blips > 0) begin
+        env_far_blips--;
+        env_blip_windows = 1;
+      end
+    end
+    if (seq_pulse.bin_load != '0) seen_bin_load++;
+    if (join_now && !env_join_before) seen_join++;
+    env_join_before = join_now;
+    if (ovl_min_event) seen_ovl_min++;
+    if (p == Reference && !master && !tx_ready) seen_wait_block++;
     env_align_clocks = (p == Align) ? env_align_clocks + 1 : 0;
     if (p == Trellis && !seq_ctrl.data_mode) seen_settle_trellis++;
     if (fail_event) seen_code[fail_code]++;
     if (est_done && p != env_phase_before && p != Idle) seen_stale_done++;
+    env_phase_clocks = (p == env_phase_before) ? env_phase_clocks + 1 : 0;
+    if (p != env_phase_before && p == Echo) env_mid_left = env_mid_windows;
+    if (p != env_phase_before && p == Gain) begin
+      for (int pair = 0; pair < NumPairs; pair++) env_echo_level[pair] = $urandom_range(50, 400);
+    end
     env_phase_before = p;
     if (link_up && master) seen_link_up_master++;
     if (link_up && !master) seen_link_up_slave++;
@@ -614,8 +834,8 @@ module tb_jj_seq;
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
     end
 
-    // estimator window count
-    env_est_done = env_run && run_next && env_est_count == EstWindow - 1;
+    // estimator window count, a restart of this clock makes the next the first
+    env_est_done = env_run && env_est_count == EstWindow - 1;
     if (!env_run || seq_pulse.window_restart || env_est_count == EstWindow - 1) env_est_count = 0;
     else env_est_count++;
 
@@ -665,12 +885,12 @@ module tb_jj_seq;
     cfg.data_count        = 8'd16;
     cfg.map_ovr           = 1'b0;
     cfg.timeout_gain      = 8'd40;
-    cfg.timeout_echo      = 8'd40;
+    cfg.timeout_echo      = 8'd60;
     cfg.timeout_timing    = 8'd40;
     cfg.timeout_align     = 8'd60;
-    cfg.timeout_reference = 8'd40;
+    cfg.timeout_reference = 8'd60;
     cfg.timeout_decision  = 8'd40;
-    cfg.attempt_limit     = 16'd250;
+    cfg.attempt_limit     = 16'd400;
     cfg.echo_dwell        = 8'd4;
     cfg.gain_settle       = 8'd4;
     cfg.ovl_settle        = 8'd2;
@@ -680,6 +900,11 @@ module tb_jj_seq;
     cfg.mse_retrain       = 16'(MseRetrain);
     cfg.signal_level      = 16'(SignalLevel);
     cfg.agc_master_target = 10'd64;
+    cfg.tx_wait           = 8'd20;
+    cfg.presence          = 12'(Presence);
+    cfg.bin_thresh        = {8'd110, 8'd115, 8'd120, 8'd125, 8'd130, 8'd135, 8'd140};
+    cfg.bin_force_en      = 1'b0;
+    cfg.bin_force         = '0;
   endfunction
 
   task automatic reset_all();
@@ -745,21 +970,28 @@ module tb_jj_seq;
     retrain_req = 1'b0;
   endtask
 
+  localparam int MasterWalk[7] = '{Gain, Echo, Timing, Align, Reference, Decision, Trellis};
+  localparam int SlaveWalk[7] = '{Gain, Timing, Align, Reference, Echo, Decision, Trellis};
+
   // a walk from enable to the trellis phase, with the list of phases seen
-  task automatic walk(bit role, int expected[$]);
+  task automatic walk(bit role);
     int     seen               [$];
     int     last = -1;
     longint count = 0;
     longint first_gain = -1;
     longint first_trellis = -1;
     longint echo_clocks = 0;
+    int     expected           [$];
+    for (int index = 0; index < 7; index++) begin
+      expected.push_back(role ? MasterWalk[index] : SlaveWalk[index]);
+    end
     master = role;
     enable = 1'b1;
     while (int'(phase) != Trellis && count < limit_clocks) begin
       if (int'(phase) == Echo) echo_clocks++;
       next_clock();
       count++;
-      if (int'(phase) != last) begin
+      if (int'(phase) != last && int'(phase) != Idle) begin
         seen.push_back(int'(phase));
         last = int'(phase);
         if (int'(phase) == Gain && first_gain < 0) first_gain = clock_index;
@@ -772,11 +1004,12 @@ module tb_jj_seq;
       foreach (seen[index])
       expect_equal($sformatf("phase %0d of walk", index), seen[index], expected[index]);
     end
-    expect_equal("link time of the walk", link_time, first_trellis - first_gain);
-    if (role && echo_clocks < cfg.echo_dwell * Unit) begin
+    expect_equal("link time of the walk", link_time, first_trellis - first_gain + 1);
+    if (echo_clocks < cfg.echo_dwell * Unit) begin
       report("echo phase shorter than its dwell", echo_clocks, cfg.echo_dwell * Unit);
     end
   endtask
+
 
   // ---------------------------------------------------------------------------
   // Scenarios
@@ -785,23 +1018,30 @@ module tb_jj_seq;
   task automatic master_and_slave_walks();
     longint length;
     int retrains;
-    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    int restarts;
+    walk(1'b1);
     clocks(10 * EstWindow);
     expect_equal("master stays in trellis", phase, Trellis);
 
     // retrain request leaves without a failure, and the hold-off reads idle
     retrains = int'(retrain_count);
     pulse_retrain();
+    next_clock();
     expect_equal("retrain count", retrain_count, retrains + 1);
     expect_equal("no fail flag after retrain", fail, 0);
     phase_length(length);
-    expect_equal("hold-off after retrain", length, cfg.holdoff * Unit);
+    expect_equal("rest of the hold-off and the start clock", length, cfg.holdoff * Unit);
     expect_equal("attempt restarts", phase, Gain);
     expect_equal("second attempt", attempts, 2);
     go_idle();
 
-    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
+    // the slave's reference exit waits for the transmit wait
+    cfg.tx_wait = 8'd50;
+    walk(1'b0);
     expect_equal("slave timing hold", seq_ctrl.timing_hold, 1);
+    if (seen_wait_block < 4 * Unit)
+      report("reference phase held by the wait", seen_wait_block, 4 * Unit);
+    cfg.tx_wait = 8'd20;
 
     // bad windows alone never retrain, the monitor decides link fail
     retrains = int'(retrain_count);
@@ -817,16 +1057,32 @@ module tb_jj_seq;
     link_fail = 1'b1;
     next_clock();
     link_fail = 1'b0;
-    expect_equal("retrain on link fail input", retrain_count, retrains + 1);
     expect_equal("hold-off after link fail", phase, Idle);
+    next_clock();
+    expect_equal("retrain on link fail input", retrain_count, retrains + 1);
     go_idle();
 
     // map override skips the search result
     cfg.map_ovr = 1'b1;
     env_search_never = 1;
-    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
+    walk(1'b0);
     go_idle();
     cfg.map_ovr = 1'b0;
+
+    // a far end that shows for one window only sends the master back to waiting
+    restarts = seen_far_restart;
+    env_far_blips = 1;
+    walk(1'b1);
+    expect_equal("two far-end triggers", seen_far_restart, restarts + 2);
+    go_idle();
+
+    // a forced bin on every pair
+    cfg.bin_force_en = 1'b1;
+    cfg.bin_force = 3'd5;
+    walk(1'b1);
+    for (int pair = 0; pair < NumPairs; pair++) expect_equal("forced bin", bin_codes[pair], 5);
+    go_idle();
+    base_config();
   endtask
 
   // blocks the exit of one phase and checks the timeout code and the hold-off
@@ -836,7 +1092,10 @@ module tb_jj_seq;
     master = role;
     case (target)
       Gain: env_gain_moves = -1;
-      Echo: env_good[Echo] = 0;
+      Echo: begin
+        env_far_delay  = 1 << 30;
+        env_good[Echo] = 0;
+      end
       Timing: env_good[Timing] = 0;
       Align: env_search_never = 1;
       Reference: env_good[Reference] = 0;
@@ -849,18 +1108,50 @@ module tb_jj_seq;
     expect_equal($sformatf("time in phase %0d", target), length, timeout_units(target) * Unit);
     expect_equal($sformatf("fail code of phase %0d", target), fail_code, target);
     expect_equal("fail flag", fail, 1);
+    next_clock();
     expect_equal("failure count", fail_count, failures + 1);
 
-    // the hold-off ends with a new attempt
+    // the hold-off ends with a start clock and a new attempt
     phase_length(length);
-    expect_equal("hold-off length", length, cfg.holdoff * Unit);
+    expect_equal("hold-off length", length + 1, cfg.holdoff * Unit + 1);
     expect_equal("new attempt", phase, Gain);
     expect_equal("fail flag cleared", fail, 0);
     go_idle();
   endtask
 
+  // a far end that stops sending fails the attempt with code 10
+  task automatic far_end_loss(int target, bit role);
+    longint count = 0;
+    master = role;
+    enable = 1'b1;
+    wait_phase(target, limit_clocks);
+    if (target == Align) env_search_never = 1;
+    if (target == Reference || target == Echo) env_good[target] = 0;
+    if (target == Decision) env_data = 0;
+    env_far_absent = 1;
+    while (!fail_event && count < (cfg.retrain_windows + 3) * EstWindow) begin
+      next_clock();
+      count++;
+    end
+    expect_equal($sformatf("far-end loss in phase %0d", target), fail_code, FailFarEnd);
+    expect_equal("far-end loss in time", fail_event, 1);
+    go_idle();
+  endtask
+
   task automatic timeouts();
     for (int target = Gain; target <= Decision; target++) phase_timeout(target, 1'b1);
+    phase_timeout(Echo, 1'b0);
+    phase_timeout(Reference, 1'b0);
+    foreach (MasterWalk[index]) begin
+      if (MasterWalk[index] >= Timing && MasterWalk[index] <= Decision) begin
+        far_end_loss(MasterWalk[index], 1'b1);
+      end
+    end
+    foreach (SlaveWalk[index]) begin
+      if (SlaveWalk[index] >= Timing && SlaveWalk[index] <= Decision) begin
+        far_end_loss(SlaveWalk[index], 1'b0);
+      end
+    end
 
     // a field of 0 disables the timeout, so the attempt limit ends the attempt
     cfg.timeout_reference = 8'd0;
@@ -903,8 +1194,9 @@ module tb_jj_seq;
   task automatic overload_cases();
     longint length;
     int downs;
+    int minimum;
     cfg.echo_dwell = 8'd20;
-    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    walk(1'b1);
 
     // two windows in a row stay under a persistence of 3
     downs = seen_gain_down;
@@ -921,7 +1213,8 @@ module tb_jj_seq;
       next_clock();
       length++;
     end
-    expect_equal("settle at training refresh", length, cfg.ovl_settle * Unit);
+    // the gain-down is raised in the first settle clock, which the loop has passed
+    expect_equal("settle at training refresh", length, cfg.ovl_settle * Unit - 1);
 
     // steps up to the limit, then failure 9
     env_ovl_windows = 1000;
@@ -931,20 +1224,32 @@ module tb_jj_seq;
     expect_equal("steps taken", seen_gain_down, downs + cfg.ovl_steps);
     go_idle();
 
-    // a flagged pair at code 0 fails at once with code 8
-    walk(1'b0, '{Gain, Timing, Align, Reference, Decision, Trellis});
-    env_floor_pair  = 2;
-    env_ovl_pairs   = 4'b0100;
+    // a flagged pair at code 0 is reported and the link stays up
+    walk(1'b0);
+    minimum = int'(ovl_min_count);
+    env_floor_pair = 2;
+    env_ovl_pairs = 4'b0100;
+    env_ovl_windows = 9;
+    clocks(12 * OvlWindow);
+    expect_equal("link kept at the gain floor", phase, Trellis);
+    expect_equal("minimum-gain events", ovl_min_count, minimum + 3);
+    expect_equal("no step at the gain floor", seq_ctrl.data_mode, 1);
+    env_ovl_windows = 0;
+
+    // a floor pair and a pair above it in one window: event and step together
+    downs = seen_gain_down;
+    env_ovl_pairs = 4'b0110;
     env_ovl_windows = 3;
-    wait_phase(Idle, 8 * OvlWindow);
-    expect_equal("gain floor code", fail_code, FailOverloadMin);
+    clocks(5 * OvlWindow);
+    expect_equal("event with a step", ovl_min_count, minimum + 4);
+    expect_equal("step with an event", seen_gain_down, downs + 1);
     env_ovl_windows = 0;
     go_idle();
 
     // no steps allowed
     cfg.ovl_steps   = 4'd0;
     cfg.ovl_persist = 4'd0;
-    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
+    walk(1'b1);
     env_ovl_windows = 1;
     wait_phase(Idle, 3 * OvlWindow);
     expect_equal("no step allowed", fail_code, FailOverloadSteps);
@@ -963,6 +1268,8 @@ module tb_jj_seq;
     master = 1'b0;
     next_clock();
     expect_equal("idle after master change", phase, Idle);
+    next_clock();
+    expect_equal("start clock reads idle", phase, Idle);
     next_clock();
     expect_equal("restart after master change", phase, Gain);
     expect_equal("attempts after idle", attempts, 1);
@@ -995,28 +1302,38 @@ module tb_jj_seq;
     expect_equal("fail in hold-off", fail, 1);
     clocks(2);
     master = 1'b0;
-    next_clock();
-    next_clock();
+    clocks(3);
     expect_equal("hold-off left on master change", phase, Gain);
     expect_equal("attempts count from idle", attempts, 1);
+
+    // master change in the start clock
+    go_idle();
+    master = 1'b1;
+    enable = 1'b1;
+    next_clock();
+    master = 1'b0;
+    next_clock();
+    expect_equal("start clock left on master change", phase, Idle);
     go_idle();
     base_config();
   endtask
 
-  // a clear empties both counts, and a move of the same clock counts after it
+  // a clear empties the counts, and an event of the same clock counts after it
   task automatic counter_clears();
     int guard;
-    if (fail_count == '0 || retrain_count == '0) report("counts to clear", 0, 1);
+    if (fail_count == '0 || retrain_count == '0 || ovl_min_count == '0) begin
+      report("counts to clear", 0, 1);
+    end
     pulse_clear();
     expect_equal("failures after clear", fail_count, 0);
     expect_equal("retrains after clear", retrain_count, 0);
+    expect_equal("minimum-gain events after clear", ovl_min_count, 0);
 
-    // retrain request and clear in one clock
-    walk(1'b1, '{Gain, Echo, Timing, Align, Reference, Decision, Trellis});
-    retrain_req = 1'b1;
+    // retrain event and clear in one clock
+    walk(1'b1);
+    pulse_retrain();
     count_clear = 1'b1;
     next_clock();
-    retrain_req = 1'b0;
     count_clear = 1'b0;
     expect_equal("retrain counted after its clear", retrain_count, 1);
     expect_equal("failures cleared with it", fail_count, 0);
@@ -1034,6 +1351,7 @@ module tb_jj_seq;
       guard++;
     end
     expect_equal("failure event under a clear", fail_event, 1);
+    next_clock();
     expect_equal("failure counted after its clear", fail_count, 1);
     next_clock();
     expect_equal("failure cleared in the next clock", fail_count, 0);
@@ -1049,7 +1367,7 @@ module tb_jj_seq;
     env_gain_moves = -1;
     master = 1'b1;
     enable = 1'b1;
-    clocks(260 * 2 * Unit + 10);
+    clocks(260 * (2 * Unit + 1) + 10);
     expect_equal("attempts saturate", attempts, 255);
     go_idle();
     base_config();
@@ -1095,12 +1413,18 @@ module tb_jj_seq;
       if ($urandom_range(0, 149) == 0) env_lock_allowed = !env_lock_allowed;
       if ($urandom_range(0, 299) == 0) env_gain_moves = $urandom_range(0, 10);
       if ($urandom_range(0, 499) == 0) env_floor_pair = $urandom_range(0, 4) - 1;
+      if ($urandom_range(0, 299) == 0) env_far_absent = $urandom_range(0, 3) == 0;
+      if ($urandom_range(0, 299) == 0) env_far_delay = $urandom_range(0, 200);
+      if ($urandom_range(0, 299) == 0) env_far_blips = $urandom_range(0, 2);
+      if ($urandom_range(0, 299) == 0) env_mid_windows = $urandom_range(0, 3);
+      if ($urandom_range(0, 999) == 0) cfg.tx_wait = 8'($urandom_range(0, 60));
       next_clock();
     end
     retrain_req = 1'b0;
     link_fail   = 1'b0;
     count_clear = 1'b0;
     go_idle();
+    base_config();
   endtask
 
   initial begin
@@ -1115,6 +1439,11 @@ module tb_jj_seq;
     seen_settle_trellis = 0;
     seen_retry = 0;
     seen_stale_done = 0;
+    seen_far_restart = 0;
+    seen_join = 0;
+    seen_bin_load = 0;
+    seen_ovl_min = 0;
+    seen_wait_block = 0;
     env_phase_before = 0;
     base_config();
     limit_clocks = longint'(cfg.attempt_limit) * Unit;
@@ -1128,13 +1457,18 @@ module tb_jj_seq;
     attempt_saturation();
 
     // every failure code and event must have been seen
-    for (int code = FailGain; code <= FailOverloadSteps; code++) begin
-      if (seen_code[code] == 0) report($sformatf("failure code %0d never seen", code), 0, 1);
+    for (int code = FailGain; code <= FailFarEnd; code++) begin
+      if (code != 8 && seen_code[code] == 0)
+        report($sformatf("failure code %0d never seen", code), 0, 1);
     end
+    if (seen_code[8] != 0) report("failure code 8 raised", seen_code[8], 0);
     if (seen_link_up_master == 0) report("master link-up never seen", 0, 1);
     if (seen_link_up_slave == 0) report("slave link-up never seen", 0, 1);
     if (seen_settle_trellis == 0) report("settle in trellis never seen", 0, 1);
     if (seen_retry == 0) report("search retry never seen", 0, 1);
+    if (seen_join == 0) report("join of the slave's echo phase never seen", 0, 1);
+    if (seen_bin_load == 0) report("bin load never seen", 0, 1);
+    if (seen_ovl_min == 0) report("minimum-gain overload never seen", 0, 1);
 
     random_run(60000);
     // At the default unit the random run leaves the gain phase too rarely to
@@ -1148,7 +1482,7 @@ module tb_jj_seq;
 
     // core reset clears status and counts
     reset_all();
-    expect_equal("counts after reset", {fail_count, retrain_count, attempts}, 0);
+    expect_equal("counts after reset", {fail_count, retrain_count, ovl_min_count, attempts}, 0);
 
     $display("%0d checks, %0d errors, %0d clocks", checks, errors, clock_index);
     if (errors == 0) $display("PASS tb_jj_seq");
