@@ -21,16 +21,23 @@ module jj_seq_lint
     input  logic       [ NumPairs-1:0]                                ovl_flags,
     input  logic       [ NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
     input  logic       [ NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] slicer_input,
+    input  logic       [ NumPairs-1:0][                     SymW-1:0] ref_symbol,
     input  logic                                                      ref_locked,
     input  logic                                                      search_done,
     input  logic                                                      search_valid,
     output seq_ctrl_t                                                 seq_ctrl,
     output seq_pulse_t                                                seq_pulse,
+    output logic       [ NumPairs-1:0][                     BinW-1:0] bin_codes,
+    output logic       [ NumPairs-1:0][                BinLevelW-1:0] line_levels,
     output logic                                                      run_next,
     output logic                                                      trellis_next,
     output seq_phase_e                                                phase,
     output logic                                                      fail,
     output logic       [FailCodeW-1:0]                                fail_code,
+    output logic                                                      join_now,
+    output logic                                                      tx_ready,
+    output logic       [ CounterW-1:0]                                ovl_min_count,
+    output logic                                                      ovl_min_event,
     output logic       [          7:0]                                attempts,
     output logic       [ CounterW-1:0]                                fail_count,
     output logic       [ CounterW-1:0]                                retrain_count,
@@ -43,9 +50,10 @@ module jj_seq_lint
 
   localparam jj_cfg_t CFG = variant_cfg(VARIANT);
 
-  logic                          run;
-  logic [NumPairs-1:0][MseW-1:0] sig;
-  logic                          est_done;
+  logic                           run;
+  logic [NumPairs-1:0][ MseW-1:0] sig;
+  logic [NumPairs-1:0][CorrW-1:0] corr;
+  logic                           est_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,8 +73,10 @@ module jj_seq_lint
       .win_log2    (cfg.mse_win_log2),
       .error       (error),
       .slicer_input(slicer_input),
+      .ref_symbol  (ref_symbol),
       .mse         (mse),
       .sig         (sig),
+      .corr        (corr),
       .done        (est_done)
   );
 
@@ -86,6 +96,7 @@ module jj_seq_lint
       .ovl_flags     (ovl_flags),
       .mse           (mse),
       .sig           (sig),
+      .corr          (corr),
       .est_done      (est_done),
       .slicer_input  (slicer_input),
       .ref_locked    (ref_locked),
@@ -93,18 +104,24 @@ module jj_seq_lint
       .search_valid  (search_valid),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .bin_codes     (bin_codes),
+      .line_levels   (line_levels),
       .run_next      (run_next),
       .trellis_next  (trellis_next),
       .phase         (phase),
       .fail          (fail),
       .fail_code     (fail_code),
+      .join_now      (join_now),
+      .tx_ready      (tx_ready),
       .attempts      (attempts),
       .fail_count    (fail_count),
       .retrain_count (retrain_count),
+      .ovl_min_count (ovl_min_count),
       .link_time     (link_time),
       .link_up       (link_up),
       .link_down     (link_down),
-      .fail_event    (fail_event)
+      .fail_event    (fail_event),
+      .ovl_min_event (ovl_min_event)
   );
 
 endmodule

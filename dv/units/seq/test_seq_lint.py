@@ -12,8 +12,10 @@ import pytest
 REPO = Path(__file__).resolve().parents[3]
 
 # make lint reaches these units only once the whole top elaborates
-SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/mon/jj_err_est.sv",
-           "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"]
+SOURCES = (["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
+           + [str(path.relative_to(REPO)) for path in sorted(REPO.glob("rtl/*/jj_event_count.sv"))]
+           + ["rtl/mon/jj_err_est.sv", "rtl/seq/jj_seq_bin.sv", "rtl/seq/jj_seq_ovl.sv",
+              "rtl/seq/jj_seq_farend.sv", "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"])
 TOP = "jj_seq_lint"
 
 
@@ -40,7 +42,7 @@ def test_slang(variant):
     assert "warning" not in output.lower() and "error" not in output.lower(), output[-6000:]
 
 
-@pytest.mark.parametrize("path", SOURCES[2:] + ["dv/units/seq/tb_jj_seq.sv",
+@pytest.mark.parametrize("path", SOURCES[3:] + ["dv/units/seq/tb_jj_seq.sv",
                                                 "dv/units/seq/tb_jj_err_est.sv",
                                                 "dv/formal/seq/jj_seq_formal.sv"])
 def test_format(path):
