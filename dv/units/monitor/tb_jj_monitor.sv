@@ -25,26 +25,28 @@ module tb_jj_monitor;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                                 clk = 1'b0;
-  logic                                 rst_n = 1'b0;
-  logic                                 run = 1'b0;
-  logic                                 trellis = 1'b0;
-  mon_cfg_t                             cfg;
-  seq_cfg_t                             seq_cfg;
-  logic                                 window_restart = 1'b0;
-  logic                                 count_clear = 1'b0;
-  logic        [NumPairs-1:0][ EqW-1:0] error = '0;
-  logic        [NumPairs-1:0][ EqW-1:0] slicer_input = '0;
-  logic        [NumPairs-1:0][SymW-1:0] tent_logical = '0;
-  logic        [NumPairs-1:0][SymW-1:0] rx_symbol = '0;
-  logic                                 rx_valid = 1'b0;
-  logic                                 path_break = 1'b0;
-  logic        [NumPairs-1:0][MseW-1:0] mse;
-  logic        [NumPairs-1:0][MseW-1:0] sig;
-  logic                                 est_done;
-  logic                                 hold;
-  logic                                 link_fail;
-  mon_status_t                          status;
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  logic                                  run = 1'b0;
+  logic                                  trellis = 1'b0;
+  mon_cfg_t                              cfg;
+  seq_cfg_t                              seq_cfg;
+  logic                                  window_restart = 1'b0;
+  logic                                  count_clear = 1'b0;
+  logic        [NumPairs-1:0][  EqW-1:0] error = '0;
+  logic        [NumPairs-1:0][  EqW-1:0] slicer_input = '0;
+  logic        [NumPairs-1:0][ SymW-1:0] ref_symbol = '0;
+  logic        [NumPairs-1:0][ SymW-1:0] tent_logical = '0;
+  logic        [NumPairs-1:0][ SymW-1:0] rx_symbol = '0;
+  logic                                  rx_valid = 1'b0;
+  logic                                  path_break = 1'b0;
+  logic        [NumPairs-1:0][ MseW-1:0] mse;
+  logic        [NumPairs-1:0][ MseW-1:0] sig;
+  logic        [NumPairs-1:0][CorrW-1:0] corr;
+  logic                                  est_done;
+  logic                                  hold;
+  logic                                  link_fail;
+  mon_status_t                           status;
 
   jj_monitor #(
       .CFG(CFG)
@@ -59,12 +61,14 @@ module tb_jj_monitor;
       .count_clear   (count_clear),
       .error         (error),
       .slicer_input  (slicer_input),
+      .ref_symbol    (ref_symbol),
       .tent_logical  (tent_logical),
       .rx_symbol     (rx_symbol),
       .rx_valid      (rx_valid),
       .path_break    (path_break),
       .mse           (mse),
       .sig           (sig),
+      .corr          (corr),
       .est_done      (est_done),
       .hold          (hold),
       .link_fail     (link_fail),
@@ -94,8 +98,11 @@ module tb_jj_monitor;
   // estimator: words of the open window
   int est_error_words[NumPairs][$];
   int est_signal_words[NumPairs][$];
+  int est_corr_terms[NumPairs][$];
   int est_mse[NumPairs];
   int est_sig[NumPairs];
+  int est_corr[NumPairs];
+  int est_ref_before[NumPairs];
   bit est_done_held;
 
   // impulse detector
@@ -113,6 +120,7 @@ module tb_jj_monitor;
   bit los_state;
   bit alarm_state[NumPairs];
   bit trellis_before;
+  bit trellis_earlier;
   int bad_state;
 
   // events raised in the next clock
@@ -167,12 +175,22 @@ module tb_jj_monitor;
     return (mean > ResultMax) ? ResultMax : int'(mean);
   endfunction
 
+  function automatic int mean_product(int terms[$], int log2);
+    longint total = 0;
+    longint size = longint'(1) << log2;
+    foreach (terms[index]) total += terms[index];
+    if (total >= 0) return int'(total / size);
+    return -int'((-total + size - 1) / size);
+  endfunction
+
   function automatic void reference_stop();
     for (int pair = 0; pair < NumPairs; pair++) begin
       est_error_words[pair].delete();
       est_signal_words[pair].delete();
-      est_mse[pair] = 0;
-      est_sig[pair] = 0;
+      est_corr_terms[pair].delete();
+      est_mse[pair]  = 0;
+      est_sig[pair]  = 0;
+      est_corr[pair] = 0;
     end
     est_done_held = 0;
     big_history.delete();
@@ -186,9 +204,10 @@ module tb_jj_monitor;
       int zeros[NumPairs] = '{default: 0};
       tent_line.push_back(zeros);
     end
-    run_state      = 0;
-    trellis_before = 0;
-    bad_state      = 0;
+    run_state       = 0;
+    trellis_before  = 0;
+    trellis_earlier = 0;
+    bad_state       = 0;
   endfunction
 
   function automatic void reference_reset();
@@ -200,6 +219,7 @@ module tb_jj_monitor;
     alarm_pending     = 0;
     link_fail_pending = 0;
     foreach (counter[index]) counter[index] = 0;
+    foreach (est_ref_before[pair]) est_ref_before[pair] = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -213,6 +233,7 @@ module tb_jj_monitor;
 
     int out_mse[NumPairs];
     int out_sig[NumPairs];
+    int out_corr[NumPairs];
     bit out_done;
     bit out_flag;
     int out_tail;
@@ -242,15 +263,16 @@ module tb_jj_monitor;
     // the core reset acts at once, without an edge
     if (!rst_n) reference_reset();
 
-    // present values
+    // present values, from registers that keep them in the first stopped clock
     for (int pair = 0; pair < NumPairs; pair++) begin
-      out_mse[pair] = running ? est_mse[pair] : 0;
-      out_sig[pair] = running ? est_sig[pair] : 0;
+      out_mse[pair]  = est_mse[pair];
+      out_sig[pair]  = est_sig[pair];
+      out_corr[pair] = est_corr[pair];
     end
-    out_done = running && est_done_held;
-    out_flag = running && flag_state;
-    out_tail = running ? tail_state : 0;
-    out_rearm = !running || rearm_state;
+    out_done = est_done_held;
+    out_flag = flag_state;
+    out_tail = tail_state;
+    out_rearm = rearm_state;
     out_hold = out_flag || out_tail != 0;
     history_sum = 0;
     foreach (big_history[age]) history_sum += big_history[age];
@@ -265,11 +287,10 @@ module tb_jj_monitor;
       any_alarm = any_alarm || alarm_window[pair];
     end
     bad_window = high_window || los_window;
-    counted = out_done && trellis_now && trellis_before;
+    counted = out_done && trellis_now && trellis_before && trellis_earlier;
     bad_now = trellis_now ? bad_state : 0;
     bad_total = (bad_now + 1 > BadMax) ? BadMax : bad_now + 1;
-    out_link_fail = counted && bad_window &&
-        bad_total >= at_least_one(int'(seq_cfg.retrain_windows));
+    out_link_fail = link_fail_pending;
     path_break_now = rx_valid && path_break;
 
     events[0] = impulse_pending;
@@ -282,6 +303,7 @@ module tb_jj_monitor;
     for (int pair = 0; pair < NumPairs; pair++) begin
       expect_equal($sformatf("mse[%0d]", pair), mse[pair], out_mse[pair]);
       expect_equal($sformatf("sig[%0d]", pair), sig[pair], out_sig[pair]);
+      expect_equal($sformatf("corr[%0d]", pair), $signed(corr[pair]), out_corr[pair]);
       expect_equal($sformatf("mse_alarm[%0d]", pair), status.mse_alarm[pair], alarm_state[pair]);
     end
     expect_equal("est_done", est_done, out_done);
@@ -319,7 +341,7 @@ module tb_jj_monitor;
     end
 
     // window results
-    if (out_done) begin
+    if (out_done && running) begin
       los_state = los_window;
       if (los_window) seen_los++;
     end
@@ -327,16 +349,18 @@ module tb_jj_monitor;
       foreach (alarm_state[pair]) alarm_state[pair] = alarm_window[pair];
     end
     alarm_pending = out_done && trellis_now && any_alarm;
-    link_fail_pending = out_link_fail;
+    link_fail_pending = counted && bad_window &&
+        bad_total >= at_least_one(int'(seq_cfg.retrain_windows));
     if (!trellis_now) bad_state = 0;
     else if (counted) bad_state = bad_window ? bad_total : 0;
     if (bad_state == BadMax) seen_bad_max++;
+    trellis_earlier = trellis_before;
     trellis_before = trellis_now;
 
     // impulse rules, on the values of this clock
     big_now = 0;
     for (int pair = 0; pair < NumPairs; pair++) begin
-      if (running && magnitude(signed_word(error[pair])) >= int'(cfg.imp_level)) big_now++;
+      if (trellis_now && magnitude(signed_word(error[pair])) >= int'(cfg.imp_level)) big_now++;
     end
     raise = !out_flag && works && out_rearm && history_sum >= at_least_one(int'(cfg.imp_count));
     finish = out_flag &&
@@ -395,12 +419,15 @@ module tb_jj_monitor;
     for (int pair = 0; pair < NumPairs; pair++) begin
       est_error_words[pair].push_back(signed_word(error[pair]));
       est_signal_words[pair].push_back(signed_word(slicer_input[pair]));
+      est_corr_terms[pair].push_back(signed_word(slicer_input[pair]) * est_ref_before[pair]);
+      est_ref_before[pair] = int'($signed(ref_symbol[pair]));
     end
     window_end = est_error_words[0].size() == (1 << log2);
     if (window_end) begin
       for (int pair = 0; pair < NumPairs; pair++) begin
-        est_mse[pair] = mean_square(est_error_words[pair], log2);
-        est_sig[pair] = mean_square(est_signal_words[pair], log2);
+        est_mse[pair]  = mean_square(est_error_words[pair], log2);
+        est_sig[pair]  = mean_square(est_signal_words[pair], log2);
+        est_corr[pair] = mean_product(est_corr_terms[pair], log2);
       end
       est_done_held = 1;
     end
@@ -408,11 +435,15 @@ module tb_jj_monitor;
       for (int pair = 0; pair < NumPairs; pair++) begin
         est_error_words[pair].delete();
         est_signal_words[pair].delete();
+        est_corr_terms[pair].delete();
       end
     end
 
     // a stopped clock leaves every state but the counters, events and status bits at reset
-    if (!running) reference_stop();
+    if (!running) begin
+      reference_stop();
+      foreach (est_ref_before[pair]) est_ref_before[pair] = int'($signed(ref_symbol[pair]));
+    end
   endtask
 
   always @(negedge clk) begin
@@ -483,6 +514,8 @@ module tb_jj_monitor;
       endcase
       slicer_input[pair] = (scene == Silent) ? small_word(30) : EqW
           '(($urandom_range(0, 1) ? 128 : -128) * $urandom_range(1, 2) + $signed(small_word(25)));
+      ref_symbol[pair] = ($urandom_range(0, 3) == 0) ?
+          SymW'($urandom_range(0, 2) - 1) : (slicer_input[pair][EqW-1] ? -SymW'(1) : SymW'(1));
     end
     if (burst_left > 0) burst_left--;
 
@@ -631,7 +664,9 @@ module tb_jj_monitor;
       clocks($urandom_range(50, 1500));
     end
 
-    // counters up to saturation, with clears only at the start
+    // counters up to saturation, with clears only at the start, configured while stopped
+    run_request = 1'b0;
+    clocks(2);
     default_config();
     cfg.prop_run = 4'd1;
     stop_and_configure(1'b0);
