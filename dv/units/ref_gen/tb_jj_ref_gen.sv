@@ -37,6 +37,7 @@ module tb_jj_ref_gen;
   logic                              run = 1'b0;
   logic                              master = Master[0];
   logic                              restart = 1'b0;
+  logic                              flywheel = 1'b0;
   logic [NumPairs-1:0][PairIdxW-1:0] map_phys = '0;
   logic [NumPairs-1:0]               map_invert = '0;
   logic [NumPairs-1:0][   SkewW-1:0] skew = '0;
@@ -52,6 +53,7 @@ module tb_jj_ref_gen;
       .run       (run),
       .master    (master),
       .restart   (restart),
+      .flywheel  (flywheel),
       .map_phys  (map_phys),
       .map_invert(map_invert),
       .skew      (skew),
@@ -138,7 +140,7 @@ module tb_jj_ref_gen;
   endfunction
 
   // one observation o = u0 * b_m0[j] of sequence index n
-  function automatic void model_observe(int observation, int n);
+  function automatic void model_observe(int observation, int n, bit wheel);
     bit erasure = observation == 0;
     bit value = observation < 0;
     bit predicted;
@@ -174,6 +176,9 @@ module tb_jj_ref_gen;
         model_count = 0;
         model_miss = 0;
       end
+    end else if (wheel) begin
+      model_miss = 0;
+      if (model_count == LockWindow) model_count = 0;
     end else if (model_miss == LockMaxMiss) begin
       model_state = ModelAcquire;
       model_run   = 0;
@@ -300,8 +305,9 @@ module tb_jj_ref_gen;
       int k = t - ReferenceDelay;
       @(posedge clk);
       #1;
-      run     = 1'b1;
-      restart = t == restart_at;
+      run      = 1'b1;
+      restart  = t == restart_at;
+      flywheel = t >= wheel_from && t < wheel_to;
       if (restart_at >= 0 && t == restart_at + 1) begin
         map_phys   = true_phys;
         map_invert = true_invert;
@@ -377,7 +383,7 @@ module tb_jj_ref_gen;
         int observation = int'($signed(tentative[m0]));
         if (map_invert[0]) observation = -observation;
         state_before = model_state;
-        model_observe(observation, j + s0);
+        model_observe(observation, j + s0, flywheel);
         if (state_before == ModelVerify && model_state == ModelAcquire) verify_fails++;
         if (state_before == ModelLocked && model_state == ModelAcquire) restarts_seen++;
         if (state_before == ModelVerify && model_state == ModelLocked && !model_on_truth(
@@ -393,6 +399,7 @@ module tb_jj_ref_gen;
     #1;
     run = 1'b0;
     restart = 1'b0;
+    flywheel = 1'b0;
     tentative = '0;
     #1;
     if (locked || ref_symbol != '0) report("stopped output", length, 0, int'(locked), 0);
@@ -431,6 +438,10 @@ module tb_jj_ref_gen;
 
   int drops_before;
   int length;
+
+  // clocks of a segment in which the flywheel input is 1
+  int wheel_from = -1;
+  int wheel_to = -1;
 
   initial begin
     static int seed = Seed;
@@ -473,6 +484,19 @@ module tb_jj_ref_gen;
     run_segment(1200, 77);
     if (drops_seen != drops_before + 1 || locks_seen < 2) begin
       report("lock drop on wrong decisions", 0, 0, drops_seen - drops_before, 1);
+    end
+
+    // the same run under the flywheel keeps the lock, and it holds after the flywheel ends
+    clear_faults();
+    for (int j = 300; j < 300 + 2 * LockMaxMiss; j++) fault[j] = 2;
+    drops_before = drops_seen;
+    wheel_from = 250;
+    wheel_to = 300 + 2 * LockMaxMiss + TentativeDelay + 1;
+    run_segment(1200, 77);
+    wheel_from = -1;
+    wheel_to   = -1;
+    if (drops_seen != drops_before) begin
+      report("lock drop under the flywheel", 0, 0, drops_seen - drops_before, 0);
     end
 
     // a restart while locked drops the lock, which returns 33 + 64 observations after it
@@ -528,6 +552,8 @@ module tb_jj_ref_gen;
       end
       set_config(phys, NumPairs'($urandom), (NumPairs * SkewW)'($urandom));
       length = $urandom_range(50, 3000);
+      wheel_from = $urandom_range(0, 3000);
+      wheel_to = wheel_from + $urandom_range(0, 1500);
       run_segment(length, $urandom_range(0, 30000), ($urandom_range(0, 2) == 0) ? $urandom_range(
                   0, length - 1) : -1);
     end
