@@ -887,10 +887,9 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x128    MON_THRESH     RW      shadow  [15:0] mse_alarm (2048)
 0x12C    SEQ_FAREND     RW      shadow  [7:0] tx_wait (64), [27:16] presence (24)
 0x130    BIN_THRESH0    RW      shadow  [7:0] thresh_0, [15:8] thresh_1, [23:16] thresh_2, [31:24]
-                                        thresh_3 (``PresetThresh[v][0..3]``)
-0x134    BIN_THRESH1    RW      shadow  [7:0] thresh_4, [15:8] thresh_5, [23:16] thresh_6
-                                        (``PresetThresh[v][4..6]``), [26:24] force_bin (0), [28]
-                                        force_en (0)
+                                        thresh_3
+0x134    BIN_THRESH1    RW      shadow  [7:0] thresh_4, [15:8] thresh_5, [23:16] thresh_6, [26:24]
+                                        force_bin, [28] force_en
 0x140    SEQ_STATUS     RO      core    [2:0] phase, [3] loc_rcvr_ok, [4] fail, [11:8] fail_code,
                                         [23:16] attempts, [24] join, [25] tx_ready
 0x144    SEQ_COUNT      RO      core    [15:0] failures, [31:16] retrains, saturating
@@ -928,8 +927,9 @@ decided on the mode held in the access clock, before the commit takes effect, an
 counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak shifts are read by the engine as the active configuration,
-so they change only with a commit. The reset values of the threshold fields of ``BIN_THRESH0`` and
-``BIN_THRESH1`` depend on the variant v (section 12.5).
+so they change only with a commit. The threshold fields thresh_i of ``BIN_THRESH0`` and ``BIN_THRESH1``
+reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v (section 12.5), and ``force_bin`` and
+``force_en`` to 0.
 
 9.4 Coefficient window
 ----------------------
