@@ -38,6 +38,9 @@ UNNAMED = {
     ("MON_EVENTS", "propagation runs"): "PROP_RUNS",
     ("MON_ALARMS", "link fails"): "LINK_FAILS",
     ("MON_ALARMS", "MSE alarms"): "MSE_ALARMS",
+    ("BIN_STATUS", "bins of pairs 0..3 at the last load"): "BIN",
+    ("LINE_LEVEL", "line levels L_p at the last load"): "LEVEL",
+    ("OVL_MIN", "minimum-gain overload events"): "COUNT",
 }
 
 # Wording between the fields of a row, with the constant each one defines, if any
@@ -52,6 +55,9 @@ WORDING = {
     ("TIMING_STATUS", r"sign extended"): None,
     ("MON_EVENTS", r"saturating"): None,
     ("MON_ALARMS", r"saturating"): None,
+    ("OVL_MIN", r"saturating"): None,
+    ("CORR_01", r"each signed"): None,
+    ("CORR_23", r"each signed"): None,
 }
 
 NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
@@ -396,7 +402,7 @@ def test_link_rows_parsed():
                 "IRQ_STATUS_STARTUP_FAIL_MASK", "SEQ_TIMEOUT1_ATTEMPT_MASK", "TIMING_STATUS_FREQ_MASK"):
         assert key in expected, f"{key} not parsed"
     assert expected["CTRL_RESET"] == 1 << expected["CTRL_AUTO_SHIFT"]
-    assert expected["IRQ_MASK_ENABLE_MASK"] == (1 << 8) - 1
+    assert expected["IRQ_MASK_ENABLE_MASK"] == (1 << 9) - 1
 
 
 def test_monitor_rows_parsed():
@@ -414,6 +420,22 @@ def test_monitor_rows_parsed():
     fields = dict(imp_level=48, imp_count=8, imp_length=96, prop_run=8, imp_en=1)
     assert expected["MON_CFG_RESET"] == sum(
         value << expected[f"MON_CFG_{name.upper()}_SHIFT"] for name, value in fields.items())
+
+
+def test_far_end_rows_parsed():
+    registers = {register["name"]: register for register in spec_registers()}
+    expected = register_expectations()
+    for name in ("SEQ_FAREND", "BIN_THRESH0", "BIN_THRESH1"):
+        assert registers[name]["access"] == "RW" and registers[name]["domain"] == "shadow", name
+    for name in ("BIN_STATUS", "LINE_LEVEL", "OVL_MIN", "CORR_01", "CORR_23"):
+        assert registers[name]["access"] == "RO" and registers[name]["domain"] == "core", name
+    assert expected["SEQ_FAREND_RESET"] == (24 << 16) | 64
+    # the threshold resets depend on the variant, so the table gives none
+    assert "BIN_THRESH0_RESET" not in expected and "BIN_THRESH1_RESET" not in expected
+    for key in ("IRQ_STATUS_OVL_MIN_MASK", "SEQ_STATUS_JOIN_MASK", "SEQ_STATUS_TX_READY_MASK",
+                "BIN_THRESH1_FORCE_EN_MASK", "BIN_STATUS_BIN_3_MASK", "LINE_LEVEL_LEVEL_3_MASK",
+                "OVL_MIN_COUNT_MASK", "CORR_23_CORR_3_MASK"):
+        assert key in expected, f"{key} not parsed"
 
 
 def test_sequencer_phases_match_package(tmp_path):
