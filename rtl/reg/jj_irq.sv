@@ -28,7 +28,9 @@ module jj_irq #(
 
   // events are dropped in the clock before the core reset asserts
   assign capture = core_rst_warn ? '0 : events;
-  assign clear   = write_status ? (write_data & write_mask) : '0;
+  // Every status bit clears only with the strobe of byte 0, like COMMIT, also
+  // those in higher bytes, which need their own strobe as well.
+  assign clear   = (write_status && write_mask[0]) ? (write_data & write_mask) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
