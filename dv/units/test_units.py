@@ -33,7 +33,7 @@ UNITS = {
                   + ["dv/units/canceller/tb_jj_canceller.sv"],
                   "PASS", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "regs": ("tb_jj_regs",
-             lambda: unit_list("rtl/reg/reg.f")
+             lambda: ["rtl/pkg/jj_preset_pkg.sv"] + unit_list("rtl/reg/reg.f")
              + ["dv/units/regs/jj_coef_unit_model.sv", "dv/units/regs/jj_apb_checker.sv",
                 "dv/units/regs/tb_jj_regs.sv"],
              "PASS: ", [{"VARIANT": 0}, {"VARIANT": 1}]),

@@ -40,8 +40,17 @@ module tb_jj_regs;
     logic [31:0]     reset;
   } reg_info_t;
 
-  localparam int NumRegs = 53;
-  localparam int NumShadow = 30;
+  localparam int NumRegs = 61;
+  localparam int NumShadow = 33;
+
+  // threshold resets of the variant, from the preset package
+  function automatic logic [31:0] thresh_reset(int first, int count);
+    logic [31:0] word = '0;
+    for (int index = 0; index < count; index++) begin
+      word[8*index+:8] = jj_preset_pkg::PresetThresh[VARIANT][first+index];
+    end
+    return word;
+  endfunction
 
   reg_info_t regs[NumRegs];
 
@@ -58,8 +67,8 @@ module tb_jj_regs;
     regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_007F, 32'h0000_0020};
     regs[2] = '{16'h008, "COMMIT", AccessWo, 1, -1, 32'h0, 32'h0};
     regs[3] = '{16'h00C, "STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
-    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_00FF, 32'h0};
-    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_00FF, 32'h0};
+    regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_01FF, 32'h0};
+    regs[5] = '{16'h014, "IRQ_MASK", AccessRw, 0, -1, 32'h0000_01FF, 32'h0};
     regs[6] = '{16'h018, "SHADOW_STATE", AccessRo, 0, -1, 32'h0, 32'h0};
     regs[7] = '{16'h020, "ALIGN", AccessRw, 0, 1, 32'h0000_0007, 32'h0};
     regs[8] = '{16'h024, "PAIR_MAP", AccessRw, 0, 2, 32'h0000_0FFF, 32'h0000_00E4};
@@ -107,6 +116,14 @@ module tb_jj_regs;
     regs[50] = '{16'h160, "MON_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[51] = '{16'h164, "MON_EVENTS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[52] = '{16'h168, "MON_ALARMS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[53] = '{16'h12C, "SEQ_FAREND", AccessRw, 0, 30, 32'h0FFF_00FF, 32'h0018_0040};
+    regs[54] = '{16'h130, "BIN_THRESH0", AccessRw, 0, 31, 32'hFFFF_FFFF, thresh_reset(0, 4)};
+    regs[55] = '{16'h134, "BIN_THRESH1", AccessRw, 0, 32, 32'h17FF_FFFF, thresh_reset(4, 3)};
+    regs[56] = '{16'h16C, "BIN_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[57] = '{16'h170, "LINE_LEVEL", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[58] = '{16'h174, "OVL_MIN", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[59] = '{16'h178, "CORR_01", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[60] = '{16'h17C, "CORR_23", AccessRo, 1, -1, 32'h0, 32'h0};
   end
 
   localparam int RegAdaptCtrl = 21;
@@ -129,7 +146,12 @@ module tb_jj_regs;
   localparam int RegMonStatus = 50;
   localparam int RegMonEvents = 51;
   localparam int RegMonAlarms = 52;
-  localparam int NumEvents = 8;
+  localparam int RegBinStatus = 56;
+  localparam int RegLineLevel = 57;
+  localparam int RegOvlMin = 58;
+  localparam int RegCorr01 = 59;
+  localparam int RegCorr23 = 60;
+  localparam int NumEvents = 9;
 
   localparam int RegCommit = 2;
   localparam int RegStatus = 3;
@@ -374,6 +396,7 @@ module tb_jj_regs;
   bit force_impulse = 1'b0;
   bit force_propagation = 1'b0;
   bit force_mse_alarm = 1'b0;
+  bit force_ovl_min = 1'b0;
 
   // monitor state held at a chosen pattern instead of random values
   bit mon_directed = 1'b0;
@@ -390,6 +413,7 @@ module tb_jj_regs;
     status.mon.prop_event       <= force_propagation || ($urandom % 100 < event_percent);
     status.mon.mse_alarm_event  <= force_mse_alarm || ($urandom % 100 < event_percent);
     status.mon.link_fail_event  <= ($urandom % 100 < event_percent);
+    status.ovl_min_event        <= force_ovl_min || ($urandom % 100 < event_percent);
     if ($urandom % 8 == 0) begin
       if (!mon_directed) begin
         status.mon.imp_flag    <= 1'($urandom);
@@ -427,6 +451,12 @@ module tb_jj_regs;
       status.deskew_phys   <= (NumPairs * PairIdxW)'($urandom);
       status.deskew_invert <= NumPairs'($urandom);
       status.deskew_skew   <= (NumPairs * SkewW)'($urandom);
+      status.corr          <= (NumPairs * CorrW)'({$urandom, $urandom});
+      status.seq_join      <= 1'($urandom);
+      status.tx_ready      <= 1'($urandom);
+      status.seq_bins      <= (NumPairs * BinW)'($urandom);
+      status.line_levels   <= $urandom;
+      status.ovl_min_count <= CounterW'($urandom);
       pga_gain             <= (NumPairs * GainCodeW)'({$urandom, $urandom});
       phase_code           <= PhaseW'($urandom);
     end
@@ -582,6 +612,16 @@ module tb_jj_regs;
         word[28]    = value.mon.imp_en;
       end
       29: word[15:0] = value.mon.mse_alarm;
+      30: begin
+        word[7:0]   = value.seq.tx_wait;
+        word[27:16] = value.seq.presence;
+      end
+      31: for (int index = 0; index < 4; index++) word[8*index+:8] = value.seq.bin_thresh[index];
+      32: begin
+        for (int index = 0; index < 3; index++) word[8*index+:8] = value.seq.bin_thresh[4+index];
+        word[26:24] = value.seq.bin_force;
+        word[28]    = value.seq.bin_force_en;
+      end
       default: word = '0;
     endcase
     return word;
@@ -615,6 +655,8 @@ module tb_jj_regs;
         word[4]     = status.seq_fail;
         word[11:8]  = status.fail_code;
         word[23:16] = status.attempts;
+        word[24]    = status.seq_join;
+        word[25]    = status.tx_ready;
       end
       RegSeqCount: word = {status.retrain_count, status.fail_count};
       RegLinkTime: word = status.link_time;
@@ -644,6 +686,12 @@ module tb_jj_regs;
       end
       RegMonEvents: word = {status.mon.prop_runs, status.mon.impulses};
       RegMonAlarms: word = {status.mon.mse_alarms, status.mon.link_fails};
+      RegBinStatus:
+      for (int pair = 0; pair < NumPairs; pair++) word[4*pair+:3] = status.seq_bins[pair];
+      RegLineLevel: word = status.line_levels;
+      RegOvlMin: word[15:0] = status.ovl_min_count;
+      RegCorr01: word = {status.corr[1], status.corr[0]};
+      RegCorr23: word = {status.corr[3], status.corr[2]};
       default: word = '0;
     endcase
     return word;
@@ -669,6 +717,7 @@ module tb_jj_regs;
   assign model_clear = model_good_write && t_kind == KindRegister && t_reg == RegCommit &&
       pstrb[0] && pwdata[2] && !apb_rst_warn;
   assign model_events = {
+    status.ovl_min_event,
     status.mon.mse_alarm_event,
     status.mon.prop_event,
     status.mon.impulse_event,
@@ -760,7 +809,7 @@ module tb_jj_regs;
           m_irq_mask <= (m_irq_mask & ~mask[NumEvents-1:0]) |
               (pwdata[NumEvents-1:0] & mask[NumEvents-1:0]);
         end
-        if (t_reg == RegIrqStatus) clear = pwdata[NumEvents-1:0] & mask[NumEvents-1:0];
+        if (t_reg == RegIrqStatus && mask[0]) clear = pwdata[NumEvents-1:0] & mask[NumEvents-1:0];
       end
       if (model_commit) m_uncommitted <= 1'b0;
 
@@ -1127,7 +1176,7 @@ module tb_jj_regs;
     event_percent = 0;
     repeat (3) tick();
     write_reg(16'h014, mask, result);
-    write_reg(16'h010, 32'hFF, result);
+    write_reg(16'h010, 32'h1FF, result);
     expect_read(16'h010, 32'h0, "cleared status");
   endtask
 
@@ -1678,7 +1727,8 @@ module tb_jj_regs;
       4: force_fail = value;
       5: force_impulse = value;
       6: force_propagation = value;
-      default: force_mse_alarm = value;
+      7: force_mse_alarm = value;
+      default: force_ovl_min = value;
     endcase
   endtask
 
@@ -1702,14 +1752,14 @@ module tb_jj_regs;
       write_reg(16'h014, 32'(~(1 << index)), result);
       repeat (2) tick();
       check(irq == 1'b0, $sformatf("irq with event %0d masked again", index));
-      write_reg(16'h014, 32'hFF, result);
+      write_reg(16'h014, 32'h1FF, result);
 
       // clear in the access clock of a new event of the same bit
       psel    = 1'b1;
       penable = 1'b0;
       pwrite  = 1'b1;
       paddr   = 16'h010;
-      pwdata  = 32'hFF;
+      pwdata  = 32'h1FF;
       pstrb   = 4'hF;
       force_link_event(index, 1'b1);
       tick();
@@ -1723,7 +1773,7 @@ module tb_jj_regs;
       check(irq == 1'b1, $sformatf("irq dropped after event %0d met its clear", index));
 
       // clear with pstrb[0] low keeps the bit
-      apb(1, 16'h010, 32'hFF, 4'hE, result);
+      apb(1, 16'h010, 32'h1FF, 4'hE, result);
       expect_ok(result, "clear without pstrb[0]");
       expect_read(16'h010, 32'(1 << index), "clear without pstrb[0]");
       write_reg(16'h010, 32'(1 << index), result);
@@ -1738,7 +1788,7 @@ module tb_jj_regs;
   // every interrupt source is blocked while the core reset is due or asserted
   task automatic test_irq_blocked_at_core_reset();
     result_t result;
-    quiet_irq(32'hFF);
+    quiet_irq(32'h1FF);
     pulse_core(4);
     settle();
     expect_read(16'h010, 32'h0, "interrupt status after a core reset alone");
