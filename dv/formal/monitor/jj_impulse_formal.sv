@@ -45,6 +45,7 @@ module jj_impulse_formal
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (run),
+      .armed        (run && armed),
       .enable       (run && armed),
       .imp_level    (imp_level),
       .imp_count    (imp_count),

@@ -18,6 +18,7 @@ module jj_seq_formal
     input logic     [NumPairs-1:0]                       ovl_flags,
     input logic     [NumPairs-1:0][            MseW-1:0] mse,
     input logic     [NumPairs-1:0][            MseW-1:0] sig,
+    input logic     [NumPairs-1:0][           CorrW-1:0] corr,
     input logic                                          est_done,
     input logic     [NumPairs-1:0][JJ_CFG_EDGE.eq_w-1:0] slicer_input,
     input logic                                          ref_locked,
@@ -46,20 +47,26 @@ module jj_seq_formal
   // Design
   // ---------------------------------------------------------------------------
 
-  seq_ctrl_t                  seq_ctrl;
-  seq_pulse_t                 seq_pulse;
-  logic                       run_next;
-  logic                       trellis_next;
-  seq_phase_e                 phase;
-  logic                       fail;
-  logic       [FailCodeW-1:0] fail_code;
-  logic       [          7:0] attempts;
-  logic       [ CounterW-1:0] fail_count;
-  logic       [ CounterW-1:0] retrain_count;
-  logic       [         31:0] link_time;
-  logic                       link_up;
-  logic                       link_down;
-  logic                       fail_event;
+  seq_ctrl_t                                 seq_ctrl;
+  seq_pulse_t                                seq_pulse;
+  logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
+  logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels;
+  logic                                      join_now;
+  logic                                      tx_ready;
+  logic       [ CounterW-1:0]                ovl_min_count;
+  logic                                      ovl_min_event;
+  logic                                      run_next;
+  logic                                      trellis_next;
+  seq_phase_e                                phase;
+  logic                                      fail;
+  logic       [FailCodeW-1:0]                fail_code;
+  logic       [          7:0]                attempts;
+  logic       [ CounterW-1:0]                fail_count;
+  logic       [ CounterW-1:0]                retrain_count;
+  logic       [         31:0]                link_time;
+  logic                                      link_up;
+  logic                                      link_down;
+  logic                                      fail_event;
 
   jj_seq #(
       .CFG     (CFG),
@@ -78,6 +85,7 @@ module jj_seq_formal
       .ovl_flags     (ovl_flags),
       .mse           (mse),
       .sig           (sig),
+      .corr          (corr),
       .est_done      (est_done),
       .slicer_input  (slicer_input),
       .ref_locked    (ref_locked),
@@ -85,18 +93,24 @@ module jj_seq_formal
       .search_valid  (search_valid),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .bin_codes     (bin_codes),
+      .line_levels   (line_levels),
       .run_next      (run_next),
       .trellis_next  (trellis_next),
       .phase         (phase),
       .fail          (fail),
       .fail_code     (fail_code),
+      .join_now      (join_now),
+      .tx_ready      (tx_ready),
       .attempts      (attempts),
       .fail_count    (fail_count),
       .retrain_count (retrain_count),
+      .ovl_min_count (ovl_min_count),
       .link_time     (link_time),
       .link_up       (link_up),
       .link_down     (link_down),
-      .fail_event    (fail_event)
+      .fail_event    (fail_event),
+      .ovl_min_event (ovl_min_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -119,6 +133,7 @@ module jj_seq_formal
     assume (cfg.gain_settle < 16);
     assume (cfg.ovl_settle < 16);
     assume (cfg.holdoff < 16);
+    assume (cfg.tx_wait < 16);
     if (!start) assume (cfg.attempt_limit == limit_start);
   end
 
@@ -160,6 +175,8 @@ module jj_seq_formal
       trellis_seen : cover (link_up);
       attempt_limit_seen : cover (fail_event && fail_code == FailAttempt);
       phase_timeout_seen : cover (fail_event && fail_code == FailDecision);
+      far_end_loss_seen : cover (fail_event && fail_code == FailFarEnd);
+      slave_echo_seen : cover (phase == PhaseEcho && !u_seq.role && join_now);
       second_attempt_seen : cover (phase == PhaseGain && attempts == 8'd2);
     end
   end
