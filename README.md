@@ -63,19 +63,27 @@ The features below are built and covered by the tests of `make test`.
   then 208 parallel correlators (every physical pair against every logical pair at offsets -6 to +6),
   and a time-shared scan that writes pair map, polarity and skew. A search takes 406 clocks with the
   default window.
-- Startup sequencer with the phases gain, echo (master), timing, align, reference, decision and
-  trellis, a timeout per phase, one attempt timer that is never restarted, failure codes with an
-  interrupt, a hold-off, coefficient preset at every attempt, overload handled within the phase by a
-  persistence rule, and retrain on the monitor's link-fail request or a register request. It drives the error
-  modes, class enables, step schedule restarts, slicer levels, trellis enable and `loc_rcvr_ok`. In test
-  mode (`CTRL.auto` = 0) the same controls come from registers.
+- Startup sequencer with the master order gain, echo, timing, align, reference, decision, trellis and
+  the slave order gain, timing, align, reference, echo, decision, trellis. It has a timeout per phase,
+  one attempt timer that is never restarted, a start clock that presets the coefficients, failure codes
+  with an interrupt and a hold-off. The master's echo phase stores the echo-only level at the end of its
+  dwell and confirms the far end on a full window after a restart. The slave leaves its reference
+  phase only after a minimum transmit wait from the first far-end energy, and its echo phase trains the
+  cancellers alone until the MSE passes the timing threshold, with the reference generator on its
+  flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
+  decision mode and by the correlation with the reference in reference mode. At the move into the timing
+  phase each pair gets a cable-length bin from its line level, and the bin load request goes to the
+  filters. Overload is handled within the phase. At gain code 0 it raises an event, an interrupt and a
+  count, and the link stays up. Every output is a flip-flop except the run and trellis look-ahead
+  that the decoder registers. In test mode (`CTRL.auto` = 0) the same controls come from registers.
 - Monitor, armed in the trellis state, with the error and signal estimator (a programmable window per
-  pair, for the sequencer's exits), an impulse detector whose hold freezes adaptation, DC restore, the
-  timing loop's integrator, the estimator, overload windows and AGC steps for at most `imp_length` + 16
-  clocks, a count of error-propagation runs against the delayed tentative decisions, the path-break
-  count, loss of signal, a per-pair MSE alarm and the link-fail request on consecutive bad windows
-  (high MSE or loss of signal) that retrains the link. Its counters saturate and clear with
-  `COMMIT.clear`, and impulse, propagation and MSE alarm have interrupt bits of their own.
+  pair, with the correlation of the slicer input with the reference symbols), an impulse detector whose
+  burst sum counts only armed clocks and whose hold freezes adaptation, DC restore, the timing loop's
+  integrator, the estimator, overload windows and AGC steps for at most `imp_length` + 16 clocks, a count
+  of error-propagation runs against the delayed tentative decisions, the path-break count, loss of
+  signal, a per-pair MSE alarm and a registered link-fail request on consecutive bad windows (high MSE
+  or loss of signal) that retrains the link. Its counters saturate and clear with `COMMIT.clear`, and
+  impulse, propagation and MSE alarm have interrupt bits of their own.
 - APB4 register block with shadowed configuration, atomic commit, uncommitted-shadow hold, tagged
   coefficient access to every coefficient, interrupt status and mask, and the C header
   `include/jj_dsp_regs.h`.
@@ -138,16 +146,16 @@ Each run is described in full in the section of the specification or the test it
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
-| Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
+| Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end, measured before the burst sum counted only armed clocks and not rerun since (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
 | Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m saturation and slave retrain on a linked pair | not reached, each needs a link-up first | pass | `make link` |
 | Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
-| Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matches | exact | `make test` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass (EDGE master and slave, REACH slave), at least three failed attempts in 40 units per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
-| Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 with the interrupt after 15,370 clocks, within the attempt bound | failure reported within the bound | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
+| Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matched on the previous startup design, not run on the new one (see known issues) | exact | `make test` (`test_seq_top.py`) |
+| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | passed on the previous startup design, not run on the new one | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 after 15,370 clocks on the previous startup design, which now raises an event and keeps the link, not run on the new one | link kept, overload events counted | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
-| Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
+| Sequencer bound, link-up or failure within L x U clocks of the first gain clock of an attempt | proved on the new startup design (k-induction, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
@@ -193,10 +201,10 @@ but a release needs none.
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
-| Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
+| Link-up from enable | Missed on the previous startup design, which the new one replaces. The new one has not yet been run back to back. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
 | Echo exit with an open cable | The master's own uncancelled echo can pass the far-end energy check of the echo phase when the cable is open. The attempt then fails later in the timing phase, so it is reported, but the echo exit does not tell echo from far end. |
-| Impulse detector at trellis entry | The burst count S sums the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase can raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). Counting only armed clocks is the proposed fix, not made. |
+| Impulse detector at trellis entry | The burst sum now counts only armed clocks, so errors of the decision phase no longer reach the first trellis clocks (monitor unit testbench). The top-level case `test_monitor_top.py::test_impulse_on_trellis_enable` has not been rerun with the change. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
@@ -204,7 +212,12 @@ but a release needs none.
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
-| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
+| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link did not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 now raises an event and keeps the link, which has not been run at the top level. |
+| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. The bit-exact model and the top-level tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`, `test_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
+| Cable-length preset load | The sequencer raises the bin load with the bins of every pair, but the filters that load the DFE postcursors and the slicer gain from `jj_preset_pkg` are not on this branch, and the slicer gain rule needs the gain code of each pair at the filters. |
+| Preset package | `rtl/pkg/jj_preset_pkg.sv` is generated by `dv/model/jj_preset_gen.py`, which is not on this branch. The register block takes the reset values of `BIN_THRESH0` and `BIN_THRESH1` from it, so the branch builds only with the package. |
+| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
+| Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
@@ -212,7 +225,7 @@ but a release needs none.
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
-| Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
+| Outputs of the sequencer and monitor | Every output of both units leaves a flip-flop, with three exceptions. The sequencer's `run_next` and `trellis_next` are the look-ahead that the decoder registers into `rx_valid`. The monitor's `armed`, `bad_windows` and path-break event status fields are gated by the run and trellis flops. |
 | `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
 | AGC test with the detector off | `test_top.py::test_gain_override_and_agc` runs with `MON_CFG.imp_en` = 0, because the testbench's own gain reference does not model the impulse hold. The hold's effect on the AGC is checked by `test_monitor_top.py` and the front-end unit testbench. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
