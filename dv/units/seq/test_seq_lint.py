@@ -42,7 +42,7 @@ def test_slang(variant):
     assert "warning" not in output.lower() and "error" not in output.lower(), output[-6000:]
 
 
-@pytest.mark.parametrize("path", SOURCES[3:] + ["dv/units/seq/tb_jj_seq.sv",
+@pytest.mark.parametrize("path", [path for path in SOURCES if "/jj_seq" in path or "jj_err_est" in path] + ["dv/units/seq/tb_jj_seq.sv",
                                                 "dv/units/seq/tb_jj_err_est.sv",
                                                 "dv/formal/seq/jj_seq_formal.sv"])
 def test_format(path):
