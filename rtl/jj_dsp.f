@@ -1,4 +1,5 @@
 rtl/pkg/jj_pkg.sv
+rtl/pkg/jj_preset_pkg.sv
 rtl/pkg/jj_trellis_pkg.sv
 -f rtl/wrap/wrap.f
 -f rtl/fe/fe.f
