@@ -70,6 +70,20 @@ def _clip(value, low, high):
     return np.minimum(np.maximum(value, low), high)
 
 
+class FlywheelGenerator(rm.ReferenceGenerator):
+    """Reference generator with the flywheel input of the slave's echo phase."""
+
+    def observe(self, index, value, flywheel=0):
+        if flywheel and self.state == self.LOCKED:
+            self.bit(index)
+            self.count += 1
+            self.misses = 0
+            if self.count == rm.REF_WINDOW:
+                self.count = 0
+            return
+        super().observe(index, value)
+
+
 def map_of_registers(config):
     return {"phys": [int(v) for v in config["map_phys"]], "invert": [int(v) for v in config["map_invert"]],
             "skew": [int(v) for v in config["skew"]]}
@@ -123,6 +137,7 @@ class Path:
         self.d = np.zeros(shape, dtype=np.int64)
         self.b = np.zeros(shape, dtype=np.int64)
         self.e = np.zeros(shape, dtype=np.int64)
+        self.ref = np.zeros(shape, dtype=np.int64)
         self.tail_acc = np.zeros(shape, dtype=np.int64)
         self.head_acc = np.zeros(shape, dtype=np.int64)
         self.y_log = np.zeros((length, rm.NUM_PAIRS), dtype=np.int64)
@@ -140,7 +155,7 @@ class Path:
         self.hold_before = 0
 
         # reference generator, timing detector and deskew FIFO clears
-        self.generator = rm.ReferenceGenerator(master)
+        self.generator = FlywheelGenerator(master)
         self.cleared = [0] * rm.NUM_PAIRS
         self.map_before = None
         self.u = 0
@@ -206,9 +221,9 @@ class Path:
         return codes
 
     def visible(self, r):
-        """Words of sample r - 9 visible in clock r: e, d and b (zero before sample 0)."""
+        """Words of sample r - 9 visible in clock r: e, d, b and r (zero before sample 0)."""
         row = SAMPLE_PAD + r - SEARCH_AGE
-        return self.e[row], self.d[row], self.b[row]
+        return self.e[row], self.d[row], self.b[row], self.ref[row]
 
     def detector(self, r, pair, rho):
         row = SAMPLE_PAD + r - DETECTOR_AGE
@@ -324,6 +339,7 @@ class Path:
                                 for pair, item in enumerate(sources)]
             target = reference if (locked and mode == rm.MODE_REFERENCE) else b_word
             self.phi[row] = target
+            self.ref[row] = reference
             self.e[row] = d_word if mode == rm.MODE_ZERO else _clip(d_word - rm.EQ_ONE * target, lo_eq, hi_eq)
             self.y[row] = y_word
             self.d[row] = d_word
@@ -334,7 +350,8 @@ class Path:
         if sample >= 0:
             lead = current["phys"][0]
             sign = -1 if current["invert"][0] else 1
-            self.generator.observe(sample + current["skew"][lead], sign * int(self.b[pad + sample, lead]))
+            self.generator.observe(sample + current["skew"][lead], sign * int(self.b[pad + sample, lead]),
+                                   ctl["flywheel"])
 
         # command of this clock, built from the controls of the clock before
         changed = False
@@ -371,7 +388,7 @@ class Path:
         return changed, stage
 
     def restart_generator(self):
-        self.generator = rm.ReferenceGenerator(self.master)
+        self.generator = FlywheelGenerator(self.master)
 
     def decode(self, variant):
         """(rx [R, 4], valid [R], path break [R], tent [R, 4]) by path clock for the R clocks the path ran.
@@ -408,12 +425,15 @@ class Path:
 class Block:
     """Sequencer, path, front end, timing loop and coefficients of one block."""
 
-    def __init__(self, adc, tx, registers, variant, coefficients):
+    def __init__(self, adc, tx, registers, variant, coefficients, presets=None):
         self.adc = np.asarray(adc, dtype=np.int64)
         self.tx = np.asarray(tx, dtype=np.int64)
         self.n = self.adc.shape[0]
         self.variant = variant
+        self.presets = presets
         self.registers = dict(registers)
+        if seq.REG_BIN_THRESH0 not in self.registers:
+            self.registers.update(seq.bin_thresh_resets(self._tables()))
         config = rm.decode_config(self.registers)
         self.config = config
         self.seq_fields = seq.seq_fields(self.registers)
@@ -449,19 +469,34 @@ class Block:
     def checksum(self):
         return np.add.reduceat(self.weight_bank * self.bank, self.class_starts)
 
+    def _tables(self):
+        if self.presets is None:
+            self.presets = seq.preset_tables(self.variant)
+        return self.presets
+
+    def load_bin(self, bins, codes):
+        """DFE postcursors and slicer gain of each pair's bin, at the edge that ends the load clock."""
+        tables = self._tables()
+        dfe = self.coef["dfe"]
+        gain = self.coef["gain"]
+        for pair, (chosen, code) in enumerate(zip(bins, codes)):
+            dfe[pair, 1:rm.DFE_TAPS + 1] = tables["dfe"][chosen]
+            gain[pair] = seq.bin_gain(tables, chosen, code)
+
     def write_flat(self, name, pair, index):
         place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
         return self.starts[name] + int(np.ravel_multi_index(place, self.coef[name].shape))
 
 
 def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", writes=None, retrains=(),
-             coefficients=None, phase_initial=0, keep_words=False, clears=()):
+             coefficients=None, phase_initial=0, keep_words=False, clears=(), presets=None):
     """Run a whole automatic-mode trace (see the module docstring).
 
     keep_words adds the y [R, 4] and y_log [R, 4] words by sample of each attempt to its entry. clears
-    lists the clocks of COMMIT.clear writes.
+    lists the clocks of COMMIT.clear writes. presets replaces the preset tables of the package (see
+    jj_seq_model.preset_tables()).
     """
-    block = Block(adc, tx, registers, variant, coefficients)
+    block = Block(adc, tx, registers, variant, coefficients, presets)
     n = block.n
     link_enable = np.asarray(link_enable, dtype=np.int64)
     master_select = np.asarray(master_select, dtype=np.int64)
@@ -484,7 +519,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     rho = block.timing_fields["rho"]
     map_ovr = block.seq_fields["map_ovr"]
 
-    sequencer = seq.Sequencer(block.seq_fields)
+    sequencer = seq.Sequencer(seq.seq_fields(block.registers))
     watch = mon.Monitor(config["monitor"])
     estimator = watch.estimator
     clear_clocks = {int(clock) for clock in clears}
@@ -508,6 +543,11 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_link_fail = np.zeros(n, dtype=np.int64)
     out_tent = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_break = np.zeros(n, dtype=bool)
+    out_seq_status = np.zeros(n, dtype=np.int64)
+    out_bins = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    bin_status = [0] * rm.NUM_PAIRS
+    level_status = [0] * rm.NUM_PAIRS
     events = np.zeros((n + 1, mon.IRQ_BITS), dtype=np.int64)
     attempts = []
     path = None
@@ -534,7 +574,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         running = sequencer.running
         reported = sequencer.phase
         fail_held = sequencer.fail_flag
-        ctl = seq.controls(state, ms_sync, sequencer.settling)
+        role = sequencer.role
+        ctl = seq.controls(state, role, sequencer.settling, sequencer.join)
         hold = watch.hold
         out_hold[clock] = hold
         out_pga[clock] = codes
@@ -543,14 +584,18 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_sums[clock] = running_sum
         out_seq[clock] = state
         out_running[clock] = running
-        block.agc_target = block.seq_fields["master_target"] if ms_sync else int(config["agc_target"])
+        out_seq_status[clock] = sequencer.status_word()
+        out_bins[clock] = bin_status
+        out_levels[clock] = level_status
+        block.agc_target = block.seq_fields["master_target"] if role else int(config["agc_target"])
 
         # the path starts with a fresh search and stops with its decoder run
         if running and path is None:
             block.c0 = clock
-            path = Path(block, n - clock, sequencer.attempt_master)
-            search = deskew.DeskewSearch(sequencer.attempt_master, block.deskew_fields)
-            attempts.append({"c0": clock, "clocks": 0, "failure": None, "searches": []})
+            path = Path(block, n - clock, role)
+            search = deskew.DeskewSearch(role, block.deskew_fields)
+            attempts.append({"c0": clock, "clocks": 0, "failure": None, "searches": [], "role": role,
+                             "bins": None, "levels": None})
         if not running and path is not None:
             finish(path, search)
             path = None
@@ -560,18 +605,18 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         # inputs of the sequencer
         if running:
             window_end, event, flags = path.overload(r)
-            e_vis, d_vis, b_vis = path.visible(r)
+            e_vis, d_vis, b_vis, r_vis = path.visible(r)
             data_hit = bool(np.any(np.abs(d_vis) >= seq.DATA_LEVEL))
             locked = path.generator.locked
         else:
             window_end, event, flags = False, False, None
-            e_vis = d_vis = b_vis = zero_words
+            e_vis = d_vis = b_vis = r_vis = zero_words
             data_hit = False
             locked = False
         search_done, search_valid = search.status()
         if search_done:
             attempts[-1]["searches"].append((clock, bool(search_valid)))
-        seen = watch.evaluate(running, ctl["trellis_en"], e_vis, d_vis, clock in clear_clocks)
+        seen = watch.evaluate(running, ctl["trellis_en"], e_vis, d_vis, clock in clear_clocks, r_vis)
         out_link_fail[clock] = seen["link_fail"]
         events[clock, mon.IRQ_IMPULSE] = seen["impulse"]
         events[clock, mon.IRQ_MSE_ALARM] = seen["mse_alarm"]
@@ -579,15 +624,19 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         requests = sequencer.clock({
             "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
             "window_end": window_end, "event": event, "flags": flags or zero_words,
-            "mse": estimator.mse, "sig": estimator.sig, "done": estimator.done, "locked": locked,
-            "search_done": search_done, "search_valid": search_valid, "data_hit": data_hit,
+            "mse": estimator.mse, "sig": estimator.sig, "corr": estimator.corr, "done": estimator.done,
+            "locked": locked, "search_done": search_done, "search_valid": search_valid, "data_hit": data_hit,
             "retrain": clock in retrain_clocks and running, "link_fail": seen["link_fail"],
         })
-        if requests["startup_fail"] and attempts:
+        if sequencer.pending["startup_fail"] and attempts:
             attempts[-1]["failure"] = sequencer.fail_code
-        events[clock + 1, mon.IRQ_LINK_UP] = requests["link_up"]
-        events[clock + 1, mon.IRQ_LINK_DOWN] = requests["link_down"]
-        events[clock + 1, mon.IRQ_STARTUP_FAIL] = requests["startup_fail"]
+        if sequencer.pending["bin_load"]:
+            bin_status = list(sequencer.pending["bins"])
+            level_status = list(sequencer.pending["levels"])
+        events[clock, mon.IRQ_LINK_UP] = requests["link_up"]
+        events[clock, mon.IRQ_LINK_DOWN] = requests["link_down"]
+        events[clock, mon.IRQ_STARTUP_FAIL] = requests["startup_fail"]
+        events[clock, mon.IRQ_OVL_MIN] = requests["ovl_min"]
 
         # path and the units around it
         changed = False
@@ -614,18 +663,24 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr, hold)
         if requests["map_clear"]:
             search.clear_map()
-        previous_codes = codes
-        codes = next_codes
 
-        # coefficient writes, then the preset, at the end edge
+        # coefficient writes, then the bin load and the preset, at the end edge
         for flat, value in write_plan.get(clock, ()):
             block.bank[flat] = value
+            changed = True
+        if requests["bin_load"]:
+            block.load_bin(requests["bins"], codes)
+            if attempts:
+                attempts[-1].update(bins=list(requests["bins"]), levels=list(requests["levels"]),
+                                    load_clock=clock)
             changed = True
         if requests["preset"]:
             block.bank[:] = block.reset_bank
             changed = True
         if changed:
             running_sum = block.checksum()
+        previous_codes = codes
+        codes = next_codes
 
         status = int(reported >= seq.DECISION) | (reported << 1) | (fail_held << 4)
 
@@ -645,7 +700,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
             "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
-            "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs}
+            "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
+            "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels}
 
 
 # -----------------------------------------------------------------------------

@@ -40,7 +40,8 @@ IRQ_STARTUP_FAIL = 4
 IRQ_IMPULSE      = 5
 IRQ_PROPAGATION  = 6
 IRQ_MSE_ALARM    = 7
-IRQ_BITS         = 8
+IRQ_OVL_MIN      = 8
+IRQ_BITS         = 9
 
 
 def monitor_fields(registers):
@@ -82,7 +83,7 @@ class Monitor:
         self.counters = {"impulses": 0, "prop_runs": 0, "link_fails": 0, "mse_alarms": 0}
         self.los = 0
         self.mse_alarm = [0] * NUM_PAIRS
-        self._estimator_inputs = (False, 0, [0] * NUM_PAIRS, [0] * NUM_PAIRS)
+        self._estimator_inputs = (False, 0, [0] * NUM_PAIRS, [0] * NUM_PAIRS, [0] * NUM_PAIRS)
         self._reset()
 
     def _reset(self):
@@ -93,6 +94,7 @@ class Monitor:
         self.history = [0] * IMP_WINDOW
         self.flag_before = 0
         self.trellis_before = 0
+        self.trellis_before2 = 0
         self.bad_windows = 0
         self.alarm_due = 0
         self.link_fail_due = 0
@@ -108,26 +110,27 @@ class Monitor:
         word |= sum(bit << (8 + pair) for pair, bit in enumerate(self.mse_alarm))
         return word | (self.bad_windows << 12)
 
-    def clock(self, running, trellis, e, d, seq_restart=0, clear=False):
+    def clock(self, running, trellis, e, d, seq_restart=0, clear=False, r=None):
         """evaluate() and advance() of one clock."""
-        out = self.evaluate(running, trellis, e, d, clear)
+        out = self.evaluate(running, trellis, e, d, clear, r)
         self.advance(seq_restart)
         return out
 
     def advance(self, seq_restart):
         """Move the estimator at the end edge, with the sequencer's window restart request of the clock."""
-        running, hold, e, d = self._estimator_inputs
+        running, hold, e, d, r = self._estimator_inputs
         if running:
-            self.estimator.clock(True, int(bool(seq_restart or hold)), e, d)
+            self.estimator.clock(True, int(bool(seq_restart or hold)), e, d, r)
         else:
             self.estimator.clock(False, 0, [0] * NUM_PAIRS, [0] * NUM_PAIRS)
 
-    def evaluate(self, running, trellis, e, d, clear=False):
+    def evaluate(self, running, trellis, e, d, clear=False, r=None):
         """Evaluate one clock and move every state but the estimator's.
 
         running and trellis are the run state and the acting CTRL.trellis_en
-        of the clock, e and d the slicer error and input visible in it, and
-        clear a COMMIT.clear in its access clock. Returns the hold, the
+        of the clock, e and d the slicer error and input visible in it, r
+        the reference symbols of the same samples, and clear a COMMIT.clear
+        in its access clock. Returns the hold, the
         link-fail request and the events of this clock. advance() must follow
         in the same clock.
         """
@@ -140,6 +143,7 @@ class Monitor:
         # because a link fail stops the path at the edge that ends its request clock.
         out["impulse"] = int(self.flag == 1 and self.flag_before == 0)
         out["mse_alarm"] = self.alarm_due
+        out["link_fail"] = self.link_fail_due
         out["link_fail_event"] = self.link_fail_due
         counters = self.counters
         counters["impulses"] = saturate(counters["impulses"], out["impulse"], clear)
@@ -152,7 +156,7 @@ class Monitor:
         trellis_now = int(bool(running and trellis))
         armed = trellis_now
         alarm_due = 0
-        link_fail = 0
+        link_fail_due = 0
         if done:
             los = int(all(value < fields["thresh_signal"] for value in estimator.sig))
             bad = los or any(value > fields["thresh_retrain"] for value in estimator.mse)
@@ -160,15 +164,14 @@ class Monitor:
             if armed:
                 self.mse_alarm = [int(value > fields["mse_alarm"]) for value in estimator.mse]
                 alarm_due = int(any(self.mse_alarm))
-            if trellis_now and self.trellis_before:
+            if trellis_now and self.trellis_before and self.trellis_before2:
                 count = min(BAD_MAX, self.bad_windows + 1) if bad else 0
-                link_fail = int(bad and count >= self.windows_min)
+                link_fail_due = int(bad and count >= self.windows_min)
                 self.bad_windows = count
         if not trellis_now:
             self.bad_windows = 0
-        out["link_fail"] = link_fail
 
-        self._estimator_inputs = (bool(running), hold, e, d)
+        self._estimator_inputs = (bool(running), hold, e, d, r if r is not None else [0] * NUM_PAIRS)
         if not running:
             self.armed = 0
             self._reset()
@@ -189,14 +192,15 @@ class Monitor:
             length = self.length + 1
         if not hold and (not works or done):
             rearmed = 1
-        big = sum(1 for value in e if abs(int(value)) >= self.level)
+        big = sum(1 for value in e if abs(int(value)) >= self.level) if armed else 0
         self.history = self.history[1:] + [big]
 
         self.flag_before = self.flag
         self.flag, self.length, self.tail, self.rearmed = flag, length, tail, rearmed
+        self.trellis_before2 = self.trellis_before
         self.trellis_before = trellis_now
         self.alarm_due = alarm_due
-        self.link_fail_due = link_fail
+        self.link_fail_due = link_fail_due
         self.armed = armed
         return out
 

@@ -45,6 +45,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_decoder_model as decoder  # noqa: E402
 import jj_monitor_model as monitor_model  # noqa: E402
+import jj_seq_model as seq_model  # noqa: E402
 import jj_timing_model as timing  # noqa: E402
 
 # -----------------------------------------------------------------------------
@@ -211,6 +212,9 @@ SHADOW = {
     REG_DESKEW_CFG:   (0x0000_FF0F, 0x0000_4008),
     REG_MON_CFG:      (0x1FFF_3FFF, monitor_model.MON_CFG_RESET),
     REG_MON_THRESH:   (0x0000_FFFF, monitor_model.MON_THRESH_RESET),
+    seq_model.REG_SEQ_FAREND:  (0x0FFF_00FF, seq_model.SEQ_FAREND_RESET),
+    seq_model.REG_BIN_THRESH0: (0xFFFF_FFFF, 0),
+    seq_model.REG_BIN_THRESH1: (0x17FF_FFFF, 0),
 }
 
 # registers that the trace gives per clock
@@ -219,15 +223,17 @@ PER_CLOCK_WORDS = (REG_CTRL, REG_ADAPT_CTRL, REG_FREEZE)
 READ_ONLY = {REG_ID, REG_STATUS, REG_SHADOW_STATE, REG_OVL_FLAGS, REG_OVL_EVENTS, REG_GAIN_CODE,
              REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS, REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME,
              REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23, REG_DESKEW_MAP, REG_DESKEW_SKEW, REG_MON_STATUS,
-             REG_MON_EVENTS, REG_MON_ALARMS}
+             REG_MON_EVENTS, REG_MON_ALARMS, seq_model.REG_BIN_STATUS, seq_model.REG_LINE_LEVEL,
+             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23}
 
 # live registers of the sequencer and its units, which regs.txt cannot place in time
 LIVE_AUTO = (REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME, REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23,
-             REG_DESKEW_MAP, REG_DESKEW_SKEW)
+             REG_DESKEW_MAP, REG_DESKEW_SKEW, seq_model.REG_BIN_STATUS, seq_model.REG_LINE_LEVEL,
+             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23)
 
 # monitor words before the path has run, with the detector's rearm bit at its reset value
 MON_STATUS_STOPPED = 0x0000_0004
-IRQ_MASK_BITS      = 0xFF
+IRQ_MASK_BITS      = 0x1FF
 
 CLASSES = ("ffe", "gain", "echo", "next", "dfe")
 
@@ -370,6 +376,7 @@ class RegisterFile:
     def __init__(self, variant):
         self.variant = variant
         self.shadow = {offset: reset for offset, (_, reset) in SHADOW.items()}
+        self.shadow.update(seq_model.bin_thresh_resets(seq_model.preset_tables(variant)))
         self.active = dict(self.shadow)
         self.coefficients = reset_coefficients(variant)
         self.uncommitted = 0

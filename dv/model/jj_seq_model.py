@@ -5,9 +5,13 @@
 """Bit-exact startup sequencer and error and signal estimator.
 
 Sequencer.clock() evaluates the rules of one clock on the values held in it
-and moves the state at the end edge. Its result holds the requests of the
-clock. Estimator.clock() adds one clock's words.
+and moves the state at the end edge. Its result holds the requests and
+events raised in that clock, which the rules of the clock before caused.
+Estimator.clock() adds one clock's words.
 """
+import pathlib
+import re
+
 NUM_PAIRS    = 4
 UNIT         = 1024
 RESULT_MAX   = 65535
@@ -18,31 +22,46 @@ DATA_LEVEL   = 192
 ATTEMPTS_MAX = 255
 COUNT_MAX    = 0xFFFF
 LINK_TIME_MAX = 0xFFFF_FFFF
+LOSS_MAX     = 15
+WAIT_MAX     = (1 << 18) - 1
+BINS         = 8
+BIN_THRESHOLDS = 7
+LINE_OFFSET  = 32
 
 # phases as reported in rx_status[3:1]
 IDLE, GAIN, ECHO, TIMING, ALIGN, REFERENCE, DECISION, TRELLIS = range(8)
 HOLDOFF = 8
+START   = 9
 
 FAIL_ATTEMPT   = 7
-FAIL_OVERLOAD  = 8
 FAIL_STEPS     = 9
+FAIL_FAR_END   = 10
 
 MODE_ZERO, MODE_REFERENCE, MODE_DECISION = 0, 1, 2
 
 # class enable bits in the order FFE, gain, echo, NEXT, DFE
 CLASS_FFE, CLASS_GAIN, CLASS_ECHO, CLASS_NEXT, CLASS_DFE = (1 << bit for bit in range(5))
 CLASSES_ALL = 0x1F
+CLASSES_CANCEL = CLASS_ECHO | CLASS_NEXT
+CLASSES_RECEIVE = CLASS_FFE | CLASS_GAIN | CLASS_DFE
 
-# phase: (error mode, classes on a master, classes on a slave)
-PHASE_TABLE = {
-    GAIN:      (MODE_ZERO,      0, 0),
-    ECHO:      (MODE_ZERO,      CLASS_ECHO | CLASS_NEXT, 0),
-    TIMING:    (MODE_DECISION,  CLASS_FFE | CLASS_DFE | CLASS_ECHO | CLASS_NEXT, CLASS_FFE | CLASS_DFE),
-    ALIGN:     (MODE_DECISION,  CLASS_FFE | CLASS_DFE | CLASS_ECHO | CLASS_NEXT, CLASS_FFE | CLASS_DFE),
-    REFERENCE: (MODE_REFERENCE, CLASSES_ALL, CLASSES_ALL),
-    DECISION:  (MODE_DECISION,  CLASSES_ALL, CLASSES_ALL),
-    TRELLIS:   (MODE_DECISION,  CLASSES_ALL, CLASSES_ALL),
-}
+# phase order of each role
+ORDER_MASTER = (GAIN, ECHO, TIMING, ALIGN, REFERENCE, DECISION, TRELLIS)
+ORDER_SLAVE  = (GAIN, TIMING, ALIGN, REFERENCE, ECHO, DECISION, TRELLIS)
+
+# registers of the new startup
+REG_SEQ_FAREND  = 0x12C
+REG_BIN_THRESH0 = 0x130
+REG_BIN_THRESH1 = 0x134
+REG_BIN_STATUS  = 0x16C
+REG_LINE_LEVEL  = 0x170
+REG_OVL_MIN     = 0x174
+REG_CORR_01     = 0x178
+REG_CORR_23     = 0x17C
+SEQ_FAREND_RESET = (24 << 16) | 64
+
+# level code steps per quarter dB, round(40 log10(1 + m / 16))
+QDB_STEP = (0, 1, 2, 3, 4, 5, 6, 6, 7, 8, 8, 9, 10, 10, 11, 11)
 
 
 def seq_fields(registers):
@@ -53,6 +72,9 @@ def seq_fields(registers):
     dwell = registers[0x110]
     thresh0 = registers[0x114]
     thresh1 = registers[0x118]
+    farend = registers.get(REG_SEQ_FAREND, SEQ_FAREND_RESET)
+    bins0 = registers.get(REG_BIN_THRESH0, 0)
+    bins1 = registers.get(REG_BIN_THRESH1, 0)
     return {
         "mse_win_log2":    cfg & 0xF,
         "ovl_persist":     (cfg >> 4) & 0xF,
@@ -73,7 +95,20 @@ def seq_fields(registers):
         "thresh_retrain":  thresh1 & 0xFFFF,
         "thresh_signal":   (thresh1 >> 16) & 0xFFFF,
         "master_target":   registers[0x11C] & 0x3FF,
+        "tx_wait":         farend & 0xFF,
+        "presence":        (farend >> 16) & 0xFFF,
+        "bin_thresh":      [(bins0 >> (8 * index)) & 0xFF for index in range(4)]
+                           + [(bins1 >> (8 * index)) & 0xFF for index in range(3)],
+        "force_bin":       (bins1 >> 24) & 0x7,
+        "force_en":        (bins1 >> 28) & 1,
     }
+
+
+def bin_thresh_words(thresholds, force_bin=0, force_en=0):
+    """BIN_THRESH0 and BIN_THRESH1 words from seven threshold codes."""
+    low = sum((int(value) & 0xFF) << (8 * index) for index, value in enumerate(thresholds[:4]))
+    high = sum((int(value) & 0xFF) << (8 * index) for index, value in enumerate(thresholds[4:7]))
+    return low, high | ((force_bin & 0x7) << 24) | ((force_en & 1) << 28)
 
 
 def at_least_one(value):
@@ -81,10 +116,103 @@ def at_least_one(value):
 
 
 # -----------------------------------------------------------------------------
+# Level code, line level and bin
+# -----------------------------------------------------------------------------
+def qdb(value):
+    """Level code of a 16-bit mean square in quarter dB."""
+    value = int(value)
+    if value <= 0:
+        return 0
+    exponent = value.bit_length() - 1
+    if exponent >= 4:
+        mantissa = (value >> (exponent - 4)) & 0xF
+    else:
+        mantissa = (value << (4 - exponent)) & 0xF
+    return 12 * exponent + QDB_STEP[mantissa]
+
+
+def line_level(level, code):
+    return qdb(level) + LINE_OFFSET - int(code)
+
+
+def choose_bin(level_code, thresholds):
+    """Number of thresholds above the line level."""
+    return sum(1 for threshold in thresholds if level_code < threshold)
+
+
+# -----------------------------------------------------------------------------
+# Preset tables of the generated package
+# -----------------------------------------------------------------------------
+PRESET_PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "jj_preset_pkg.sv"
+PRESET_SHAPES = {"PresetDfe": (2, BINS, 16), "PresetGain": (2, BINS), "PresetCodeScale": (32,),
+                 "PresetThresh": (2, BIN_THRESHOLDS)}
+VARIANT_INDEX = {"edge": 0, "reach": 1}
+SV_NUMBER = re.compile(r"(-?)\s*(?:\d+)?'(s?)([dDhHbB])([0-9a-fA-F_]+)|(-?\d+)")
+_preset_cache = {}
+
+
+def _sv_values(text):
+    values = []
+    for sign, _, base, digits, plain in SV_NUMBER.findall(text):
+        if plain:
+            values.append(int(plain))
+            continue
+        radix = {"d": 10, "h": 16, "b": 2}[base.lower()]
+        value = int(digits.replace("_", ""), radix)
+        values.append(-value if sign else value)
+    return values
+
+
+def package_tables(path=PRESET_PACKAGE):
+    """Every preset table of the package as nested lists, read from its initializers."""
+    text = re.sub(r"//[^\n]*", "", pathlib.Path(path).read_text())
+    tables = {}
+    for name, shape in PRESET_SHAPES.items():
+        match = re.search(rf"\b{name}\b[^=;]*=\s*'\{{(.*?)\}}\s*;", text, re.S)
+        if match is None:
+            raise ValueError(f"{path}: no initializer of {name}")
+        values = _sv_values(match.group(1))
+        size = 1
+        for extent in shape:
+            size *= extent
+        if len(values) != size:
+            raise ValueError(f"{path}: {name} holds {len(values)} values, {size} expected")
+        tables[name] = values
+    return tables
+
+
+def preset_tables(variant, path=PRESET_PACKAGE):
+    """dfe [8][16], gain [8], code_scale [32] and thresh [7] of one variant."""
+    key = (variant, str(path))
+    if key not in _preset_cache:
+        tables = package_tables(path)
+        index = VARIANT_INDEX[variant]
+        dfe = tables["PresetDfe"][index * BINS * 16:(index + 1) * BINS * 16]
+        _preset_cache[key] = {
+            "dfe":        [dfe[chosen * 16:(chosen + 1) * 16] for chosen in range(BINS)],
+            "gain":       tables["PresetGain"][index * BINS:(index + 1) * BINS],
+            "code_scale": tables["PresetCodeScale"],
+            "thresh":     tables["PresetThresh"][index * BIN_THRESHOLDS:(index + 1) * BIN_THRESHOLDS],
+        }
+    return _preset_cache[key]
+
+
+def bin_thresh_resets(tables):
+    low, high = bin_thresh_words(tables["thresh"])
+    return {REG_BIN_THRESH0: low, REG_BIN_THRESH1: high}
+
+
+def bin_gain(tables, chosen, code):
+    """Slicer gain of a bin load, min(65535, rnd_15(PresetGain * PresetCodeScale[g]))."""
+    product = int(tables["gain"][chosen]) * int(tables["code_scale"][int(code)])
+    return min(RESULT_MAX, (product + (1 << 14)) >> 15)
+
+
+# -----------------------------------------------------------------------------
 # Error and signal estimator
 # -----------------------------------------------------------------------------
 class Estimator:
-    """Windowed mean squares of e_p and d_p per physical pair."""
+    """Windowed mean squares of e_p and d_p and the correlation of d_p with r_p."""
 
     def __init__(self, win_log2):
         self.log2 = min(MSE_LOG2_MAX, max(MSE_LOG2_MIN, int(win_log2)))
@@ -95,92 +223,152 @@ class Estimator:
         self.count = 0
         self.error_sum = [0] * NUM_PAIRS
         self.signal_sum = [0] * NUM_PAIRS
+        self.corr_sum = [0] * NUM_PAIRS
         self.mse = [0] * NUM_PAIRS
         self.sig = [0] * NUM_PAIRS
+        self.corr = [0] * NUM_PAIRS
         self.done = 0
 
-    def clock(self, running, restart, e, d):
-        """Add one clock; the results and done flag move at the end edge."""
+    def clock(self, running, restart, e, d, r=None):
+        """Add one clock; the results and done flag move at the end edge.
+
+        A stopped clock keeps the results for one clock, so they read 0 from
+        the second stopped clock on.
+        """
         if not running:
             self.clear()
             return
+        r = r if r is not None else [0] * NUM_PAIRS
         done = 0
         error_sum = [total + int(value) * int(value) for total, value in zip(self.error_sum, e)]
         signal_sum = [total + int(value) * int(value) for total, value in zip(self.signal_sum, d)]
+        corr_sum = [total + int(value) * int(symbol) for total, value, symbol in zip(self.corr_sum, d, r)]
         if self.count == self.last:
             self.mse = [min(RESULT_MAX, total >> self.log2) for total in error_sum]
             self.sig = [min(RESULT_MAX, total >> self.log2) for total in signal_sum]
+            self.corr = [total >> self.log2 for total in corr_sum]
             done = 1
             error_sum = [0] * NUM_PAIRS
             signal_sum = [0] * NUM_PAIRS
+            corr_sum = [0] * NUM_PAIRS
             self.count = 0
         else:
             self.count += 1
         if restart:
             error_sum = [0] * NUM_PAIRS
             signal_sum = [0] * NUM_PAIRS
+            corr_sum = [0] * NUM_PAIRS
             self.count = 0
         self.error_sum = error_sum
         self.signal_sum = signal_sum
+        self.corr_sum = corr_sum
         self.done = done
+
+
+# -----------------------------------------------------------------------------
+# Controls
+# -----------------------------------------------------------------------------
+def classes_of(phase, master, join):
+    if phase == GAIN:
+        return 0
+    if phase == ECHO:
+        return CLASSES_CANCEL | (CLASSES_RECEIVE if (not master and join) else 0)
+    if phase in (TIMING, ALIGN, REFERENCE):
+        return CLASSES_ALL if master else CLASSES_RECEIVE
+    return CLASSES_ALL
+
+
+def mode_of(phase, master):
+    if phase == GAIN or (phase == ECHO and master):
+        return MODE_ZERO
+    if phase in (REFERENCE, ECHO):
+        return MODE_REFERENCE
+    return MODE_DECISION
+
+
+def controls(phase, master, settle, join=0):
+    """Controls of a clock from its phase, the role of the attempt, the settle flag and the join bit."""
+    if phase not in ORDER_MASTER:
+        return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
+                "trellis_en": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0, "flywheel": 0}
+    after_gain = int(phase != GAIN)
+    return {
+        "run":         1,
+        "mode":        mode_of(phase, master),
+        "adapt_en":    classes_of(phase, master, join),
+        "agc_en":      int(phase == GAIN),
+        "dc_en":       after_gain,
+        "loc_ok":      int(phase in (DECISION, TRELLIS)),
+        "trellis_en":  int(phase == TRELLIS),
+        "data_mode":   int(phase == TRELLIS and not settle),
+        "timing_hold": int(not master and after_gain),
+        "timing_en":   after_gain,
+        "flywheel":    int(phase == ECHO and not master),
+    }
+
+
+def next_phase_of(phase, master):
+    order = ORDER_MASTER if master else ORDER_SLAVE
+    return order[order.index(phase) + 1]
 
 
 # -----------------------------------------------------------------------------
 # Sequencer
 # -----------------------------------------------------------------------------
-def controls(phase, master, settle):
-    """Controls of a clock from its phase, the role and the overload settle flag."""
-    if phase in (IDLE, HOLDOFF):
-        return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
-                "trellis_en": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0}
-    mode, master_classes, slave_classes = PHASE_TABLE[phase]
-    return {
-        "run":         1,
-        "mode":        mode,
-        "adapt_en":    master_classes if master else slave_classes,
-        "agc_en":      int(phase == GAIN),
-        "dc_en":       int(phase >= ECHO),
-        "loc_ok":      int(phase >= DECISION),
-        "trellis_en":  int(phase == TRELLIS),
-        "data_mode":   int(phase == TRELLIS and not settle),
-        "timing_hold": int(not master and phase >= TIMING),
-        "timing_en":   int(phase >= TIMING),
-    }
+def quiet_requests():
+    return {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
+            "gain_down": [0] * NUM_PAIRS, "bin_load": 0, "bins": [0] * NUM_PAIRS, "levels": [0] * NUM_PAIRS,
+            "link_up": 0, "link_down": 0, "startup_fail": 0, "retrain": 0, "ovl_min": 0}
 
 
 class Sequencer:
-    """Phases, timers, overload handling and status of the startup sequencer."""
+    """Phases, timers, far-end checks, overload handling and status of the startup sequencer."""
 
     def __init__(self, fields, unit=UNIT):
         self.fields = dict(fields)
         self.unit = unit
         self.state = IDLE
+        self.role = 0
         self.fail_flag = 0
         self.fail_code = 0
         self.failures = 0
         self.retrains = 0
+        self.ovl_min = 0
         self.attempts = 0
         self.link_time = 0
         self.link_count = 0
-        self.counting = False
-        self.attempt_master = 0
-        self.search_done_before = 0
-        self.search_valid_before = 0
         self.settle_left = 0
+        self.levels_source = [0] * NUM_PAIRS
+        self.energy_seen = False
+        self.wait_count = 0
+        self.bins = [0] * NUM_PAIRS
+        self.levels = [0] * NUM_PAIRS
+        self.pending = quiet_requests()
         self._new_phase()
 
     @property
     def phase(self):
-        """Phase as reported, idle during the hold-off."""
-        return IDLE if self.state == HOLDOFF else self.state
+        """Phase as reported, idle in the start clock and the hold-off."""
+        return self.state if self.state in ORDER_MASTER else IDLE
 
     @property
     def running(self):
-        return self.state not in (IDLE, HOLDOFF)
+        return self.state in ORDER_MASTER
 
     @property
     def settling(self):
         return self.running and self.settle_left > 0
+
+    @property
+    def tx_ready(self):
+        return int(self.running and self.energy_seen
+                   and self.wait_count >= self.unit * self.fields["tx_wait"])
+
+    def status_word(self):
+        """SEQ_STATUS as held now."""
+        word = self.phase | (int(self.phase in (DECISION, TRELLIS)) << 3) | (self.fail_flag << 4)
+        word |= (self.fail_code & 0xF) << 8 | (self.attempts << 16)
+        return word | (self.join << 24) | (self.tx_ready << 25)
 
     def _new_phase(self):
         self.phase_count = 0
@@ -188,94 +376,150 @@ class Sequencer:
         self.shown = False
         self.data_hits = 0
         self.applied = False
+        self.loss = 0
+        self.join = 0
+        self.echo_level = [0] * NUM_PAIRS
+        self.confirming = False
 
-    def _start_attempt(self, master):
+    def _start_attempt(self):
         self.state = GAIN
         self.attempt_count = 0
-        self.attempt_master = master
         self.persist = 0
         self.steps_taken = 0
         self.settle_left = 0
-        self.holdoff_count = 0
+        self.energy_seen = False
+        self.wait_count = 0
         self.attempts = min(ATTEMPTS_MAX, self.attempts + 1)
-        self.fail_flag = 0
         self._new_phase()
 
-    def _to_holdoff(self, failure_code):
+    def _to_holdoff(self, failure_code, raised):
         self.state = HOLDOFF
         self.holdoff_count = 0
+        self.settle_left = 0
+        self.join = 0
         if failure_code:
             self.fail_flag = 1
             self.fail_code = failure_code
-            self.failures = min(COUNT_MAX, self.failures + 1)
+            raised["startup_fail"] = 1
         else:
             self.fail_flag = 0
-            self.retrains = min(COUNT_MAX, self.retrains + 1)
+            raised["retrain"] = 1
+
+    def _count_events(self, out):
+        # counters take the events raised in this clock at its end edge
+        self.failures = min(COUNT_MAX, self.failures + out["startup_fail"])
+        self.retrains = min(COUNT_MAX, self.retrains + out["retrain"])
+        self.ovl_min = min(COUNT_MAX, self.ovl_min + out["ovl_min"])
 
     def clock(self, inputs):
         """Evaluate one clock.
 
         inputs: enabled, master (synchronized), codes (pga_gain of this
         clock), previous_codes, window_end and event (overload window
-        visible in this clock), flags (OVL_FLAGS of this clock), mse, sig and
-        done (estimator held in this clock), locked, search_done,
+        visible in this clock), flags (OVL_FLAGS of this clock), mse, sig,
+        corr and done (estimator held in this clock), locked, search_done,
         search_valid, data_hit (some pair with abs(d) >= 192 in this clock),
         retrain (COMMIT.retrain in this clock) and link_fail (the monitor's
-        request of this clock).
-        Returns the requests of this clock.
+        request raised in this clock).
+        Returns the requests and events raised in this clock.
         """
+        out = self.pending
+        if not self.running:
+            out["gain_down"] = [0] * NUM_PAIRS
+            out["schedule_restart"] = 0
+        self._count_events(out)
+        raised = quiet_requests()
+        self.pending = raised
+        self._evaluate(inputs, raised)
+        return out
+
+    def _evaluate(self, inputs, raised):
         fields = self.fields
-        out = {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
-               "gain_down": [0] * NUM_PAIRS, "link_up": 0, "link_down": 0, "startup_fail": 0}
+        unit = self.unit
         state = self.state
         enabled = inputs["enabled"]
         master = inputs["master"]
 
-        # link time runs from the first gain clock after idle, across hold-offs
-        if self.counting:
-            self.link_count = min(LINK_TIME_MAX, self.link_count + 1)
-
-        if not enabled or (state != IDLE and master != self.attempt_master):
+        # link time, 0 in the start clock after idle and counting across hold-offs
+        held_link_count = self.link_count
+        if not enabled or (state != IDLE and master != self.role):
             if state == TRELLIS:
-                out["link_down"] = 1
+                raised["link_down"] = 1
             if state != IDLE:
                 self.state = IDLE
                 self.fail_flag = 0
-                self.counting = False
-            return out
+                self.settle_left = 0
+                self.join = 0
+            return
 
-        if state == IDLE or (state == HOLDOFF and self.holdoff_count == self.unit * at_least_one(fields["holdoff"]) - 1):
+        if state == IDLE or (state == HOLDOFF and self.holdoff_count == unit * at_least_one(fields["holdoff"]) - 1):
             if state == IDLE:
                 self.attempts = 0
-                self.link_count = -1
-                self.counting = True
-            out.update(preset=1, map_clear=1, window_restart=1)
-            self._start_attempt(master)
-            return out
+                self.link_count = 0
+            else:
+                self.link_count = min(LINK_TIME_MAX, held_link_count + 1)
+            self.state = START
+            self.role = master
+            self.fail_flag = 0
+            raised.update(preset=1, map_clear=1, window_restart=1)
+            return
+        self.link_count = min(LINK_TIME_MAX, held_link_count + 1)
         if state == HOLDOFF:
             self.holdoff_count += 1
-            return out
+            return
+        if state == START:
+            self._start_attempt()
+            return
 
         # running phases
         phase = state
+        role = self.role
         n = self.phase_count
         attempt = self.attempt_count
+        signal = fields["thresh_signal"]
+        sig = inputs["sig"]
+        mse = inputs["mse"]
+        if phase == TRELLIS and n == 0:
+            self.link_time = held_link_count
         if phase == GAIN:
             changed = inputs["codes"] != inputs["previous_codes"]
             self.gain_settle = 0 if n == 0 or changed else self.gain_settle + 1
-        if inputs["done"] and n > 0:
+        counted = bool(inputs["done"]) and n >= 2
+        if counted:
             self.shown = True
+        shown = self.shown
+
+        # transmit wait from the first far-end energy of the attempt
+        wait = self.wait_count
+        elapsed = self.energy_seen and wait >= unit * fields["tx_wait"]
+        if (phase != TRELLIS and not self.energy_seen and inputs["done"]
+                and all(value >= signal for value in sig)):
+            self.energy_seen = True
+            wait = 0
+        if self.energy_seen:
+            self.wait_count = min(WAIT_MAX, wait + 1)
 
         failure = 0
-        if phase <= DECISION:
-            if attempt == self.unit * at_least_one(fields["attempt"]) - 1:
+        if phase != TRELLIS:
+            if attempt == unit * at_least_one(fields["attempt"]) - 1:
                 failure = FAIL_ATTEMPT
-            elif fields["timeout"][phase] and n == self.unit * fields["timeout"][phase] - 1:
+            elif fields["timeout"][phase] and n == unit * fields["timeout"][phase] - 1:
                 failure = phase
 
+        # far-end presence from the timing phase on, in the slave's echo phase too
+        checked = phase in (TIMING, ALIGN, REFERENCE, DECISION) or (phase == ECHO and not role)
+        if checked and counted:
+            if phase in (REFERENCE, ECHO):
+                absent = all(value < fields["presence"] for value in inputs["corr"])
+            else:
+                absent = all(value < signal for value in sig)
+            self.loss = min(LOSS_MAX, self.loss + 1) if absent else 0
+            if absent and self.loss >= at_least_one(fields["retrain_windows"]):
+                failure = failure or FAIL_FAR_END
+
         # overload from the phase after the gain phase on
-        gain_down = None
-        if phase > GAIN:
+        step_pairs = None
+        if phase != GAIN:
             if self.settle_left:
                 self.settle_left -= 1
             elif inputs["window_end"]:
@@ -283,73 +527,110 @@ class Sequencer:
                 if self.persist >= at_least_one(fields["ovl_persist"]):
                     self.persist = 0
                     flagged = [bool(flag) for flag in inputs["flags"]]
-                    if any(flag and code == 0 for flag, code in zip(flagged, inputs["codes"])):
-                        failure = failure or FAIL_OVERLOAD
-                    elif self.steps_taken >= fields["ovl_steps"]:
-                        failure = failure or FAIL_STEPS
-                    else:
-                        gain_down = [int(flag) for flag in flagged]
+                    codes = inputs["codes"]
+                    if any(flag and code == 0 for flag, code in zip(flagged, codes)):
+                        raised["ovl_min"] = 1
+                    above = [int(flag and code > 0) for flag, code in zip(flagged, codes)]
+                    if any(above):
+                        if self.steps_taken >= fields["ovl_steps"]:
+                            failure = failure or FAIL_STEPS
+                        else:
+                            step_pairs = above
 
         # link fail of the monitor in the trellis phase
         link_fail = phase == TRELLIS and bool(inputs["link_fail"])
 
         # exit of the phase
-        shown = self.shown
         next_phase = None
+        trigger = False
+        dwell = unit * at_least_one(fields["echo_dwell"])
         if phase == GAIN:
-            if self.gain_settle >= self.unit * at_least_one(fields["gain_settle"]) - 1:
-                next_phase = ECHO if master else TIMING
+            if self.gain_settle >= unit * at_least_one(fields["gain_settle"]) - 1:
+                next_phase = next_phase_of(GAIN, role)
+        elif phase == ECHO and role:
+            far = [max(0, value - level) for value, level in zip(sig, self.echo_level)]
+            if counted and n <= dwell:
+                self.echo_level = list(sig)
+            if counted and n >= dwell + 1:
+                present = all(value >= signal for value in far)
+                if self.confirming:
+                    if present:
+                        next_phase = TIMING
+                        self.levels_source = far
+                    else:
+                        self.confirming = False
+                elif present:
+                    trigger = True
         elif phase == ECHO:
-            if (n >= self.unit * fields["echo_dwell"] - 1 and shown
-                    and all(value >= fields["thresh_signal"] for value in inputs["sig"])):
-                next_phase = TIMING
+            if n >= dwell - 1 and shown and all(value < fields["thresh_reference"] for value in mse):
+                next_phase = DECISION
         elif phase == TIMING:
-            if (shown and all(value < fields["thresh_timing"] for value in inputs["mse"])
-                    and all(value >= fields["thresh_signal"] for value in inputs["sig"])):
+            if shown and all(value < fields["thresh_timing"] for value in mse) and all(value >= signal for value in sig):
                 next_phase = ALIGN
         elif phase == ALIGN:
             if inputs["locked"] and (fields["map_ovr"] or self.applied):
                 next_phase = REFERENCE
         elif phase == REFERENCE:
-            if shown and inputs["locked"] and all(value < fields["thresh_reference"] for value in inputs["mse"]):
-                next_phase = DECISION
+            if (shown and inputs["locked"] and all(value < fields["thresh_reference"] for value in mse)
+                    and (role or elapsed)):
+                next_phase = next_phase_of(REFERENCE, role)
         elif phase == DECISION:
             hits = (0 if n % DATA_WINDOW == 0 else self.data_hits) + int(inputs["data_hit"])
             self.data_hits = hits
             if hits >= at_least_one(fields["data_count"]):
                 next_phase = TRELLIS
 
+        # join of the slave's echo phase
+        join_next = self.join
+        if phase == ECHO and not role and shown and all(value < fields["thresh_timing"] for value in mse):
+            join_next = 1
+
         # search requests and the applied flag of the align phase
+        search_retry = False
         if phase == ALIGN:
-            if n == 0 or (self.search_done_before and not self.search_valid_before):
-                out["search_start"] = 1
+            search_retry = bool(inputs["search_done"]) and not inputs["search_valid"] and not fields["map_ovr"]
             if inputs["search_done"] and inputs["search_valid"]:
                 self.applied = True
-        self.search_done_before = inputs["search_done"]
-        self.search_valid_before = inputs["search_valid"]
 
         self.phase_count += 1
         self.attempt_count += 1
+        self.join = join_next
 
         if failure:
-            out["startup_fail"] = 1
-            out["link_down"] = int(phase == TRELLIS)
-            self._to_holdoff(failure)
-            return out
+            self._to_holdoff(failure, raised)
+            raised["link_down"] = int(phase == TRELLIS)
+            return
         if inputs["retrain"] or link_fail:
-            out["link_down"] = int(phase == TRELLIS)
-            self._to_holdoff(0)
-            return out
-        if gain_down is not None:
-            out["gain_down"] = gain_down
-            out["schedule_restart"] = 1
+            self._to_holdoff(0, raised)
+            raised["link_down"] = int(phase == TRELLIS)
+            return
+        if step_pairs is not None:
+            raised["gain_down"] = step_pairs
+            raised["schedule_restart"] = 1
             self.steps_taken += 1
-            self.settle_left = self.unit * at_least_one(fields["ovl_settle"])
+            self.settle_left = unit * at_least_one(fields["ovl_settle"])
+        if trigger:
+            raised["window_restart"] = 1
+            self.confirming = True
+        if search_retry and next_phase is None:
+            raised["search_start"] = 1
         if next_phase is not None:
-            out["window_restart"] = 1
+            raised["window_restart"] = 1
             if next_phase == TRELLIS:
-                out["link_up"] = 1
-                self.link_time = self.link_count
+                raised["link_up"] = 1
+            if next_phase == ALIGN and not fields["map_ovr"]:
+                raised["search_start"] = 1
+            if next_phase == TIMING:
+                self._choose_bins(role, sig, inputs["codes"], raised)
             self.state = next_phase
             self._new_phase()
-        return out
+
+    def _choose_bins(self, role, sig, codes, raised):
+        fields = self.fields
+        source = self.levels_source if role else sig
+        levels = [line_level(value, code) for value, code in zip(source, codes)]
+        if fields["force_en"]:
+            bins = [fields["force_bin"]] * NUM_PAIRS
+        else:
+            bins = [choose_bin(level, fields["bin_thresh"]) for level in levels]
+        raised.update(bin_load=1, bins=bins, levels=levels)

@@ -22,30 +22,37 @@ SMALL_UNIT = 4
 # -----------------------------------------------------------------------------
 # Sequencer reference, a walk over a transition table
 # -----------------------------------------------------------------------------
-RUNNING = (1, 2, 3, 4, 5, 6, 7)
-HOLD = 8
+PHASES = (1, 2, 3, 4, 5, 6, 7)
+START = "start"
+HOLD = "hold"
+ORDER = {1: [1, 2, 3, 4, 5, 6, 7], 0: [1, 3, 4, 5, 2, 6, 7]}
+SEQUENCER_OUTPUTS = ("preset", "map_clear", "window_restart", "schedule_restart", "search_start", "gain_down",
+                     "bin_load", "bins", "levels", "link_up", "link_down", "startup_fail", "retrain", "ovl_min")
 
 
 def one(value):
     return value if value else 1
 
 
-def window_shown(memory, inp):
-    return memory["shown"]
+def all_at_least(values, floor):
+    return min(values) >= floor
+
+
+def all_below(values, ceiling):
+    return max(values) < ceiling
+
+
+def shown(memory):
+    return memory["counted"]
 
 
 def exit_gain(memory, inp, fields, unit):
     return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1
 
 
-def exit_echo(memory, inp, fields, unit):
-    return (memory["n"] >= unit * fields["echo_dwell"] - 1 and window_shown(memory, inp)
-            and min(inp["sig"]) >= fields["thresh_signal"])
-
-
 def exit_timing(memory, inp, fields, unit):
-    return (window_shown(memory, inp) and max(inp["mse"]) < fields["thresh_timing"]
-            and min(inp["sig"]) >= fields["thresh_signal"])
+    return shown(memory) and all_below(inp["mse"], fields["thresh_timing"]) and \
+        all_at_least(inp["sig"], fields["thresh_signal"])
 
 
 def exit_align(memory, inp, fields, unit):
@@ -53,137 +60,250 @@ def exit_align(memory, inp, fields, unit):
 
 
 def exit_reference(memory, inp, fields, unit):
-    return window_shown(memory, inp) and bool(inp["locked"]) and max(inp["mse"]) < fields["thresh_reference"]
+    waited = memory["role"] == 1 or memory["tx_ready"]
+    return shown(memory) and bool(inp["locked"]) and all_below(inp["mse"], fields["thresh_reference"]) and waited
+
+
+def exit_slave_echo(memory, inp, fields, unit):
+    return memory["n"] >= unit * one(fields["echo_dwell"]) - 1 and shown(memory) and \
+        all_below(inp["mse"], fields["thresh_reference"])
 
 
 def exit_decision(memory, inp, fields, unit):
     return memory["hits"] >= one(fields["data_count"])
 
 
-EXITS = {1: exit_gain, 2: exit_echo, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
+def qdb_reference(value):
+    """Level code by the logarithm, checked against the table of the specification elsewhere."""
+    if value == 0:
+        return 0
+    exponent = int(np.floor(np.log2(value)))
+    mantissa = (value * 16 >> exponent) - 16
+    return 12 * exponent + int(np.floor(40 * np.log10(1 + mantissa / 16) + 0.5))
 
 
-def successor(phase, master):
-    if phase == 1:
-        return 2 if master else 3
-    return phase + 1
+def reference_bins(fields, levels, codes):
+    line = [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
+    if fields["force_en"]:
+        return [fields["force_bin"]] * 4, line
+    return [sum(level < threshold for threshold in fields["bin_thresh"]) for level in line], line
+
+
+def quiet_outputs():
+    return {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
+            "gain_down": [0, 0, 0, 0], "bin_load": 0, "bins": [0, 0, 0, 0], "levels": [0, 0, 0, 0],
+            "link_up": 0, "link_down": 0, "startup_fail": 0, "retrain": 0, "ovl_min": 0}
 
 
 def reference_sequencer(fields, unit, stream):
-    """Per-clock records of a direct walk of sections 12.2 to 12.4."""
-    memory = {"state": 0, "fail": 0, "code": 0}
+    """Per-clock records of a direct walk of sections 12.1 to 12.6.
+
+    Every rule writes what it causes into the next clock's outputs, so the
+    record of a clock shows what that clock raises.
+    """
+    memory = {"state": 0, "fail": 0, "code": 0, "role": 0, "join": 0, "settle": 0, "tx_ready": 0,
+              "link_count": 0, "link_time": 0, "attempts": 0, "failures": 0, "retrains": 0, "ovl_min": 0}
+    due = quiet_outputs()
     records = []
     for inp in stream:
         state = memory["state"]
-        record = {"state": state, "fail": memory["fail"],
-                  "settling": int(state in RUNNING and memory.get("settle", 0) > 0)}
-        requests = {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
-                    "gain_down": [0, 0, 0, 0]}
-        leave = (not inp["enabled"]) or (state != 0 and inp["master"] != memory.get("master"))
+        running = state in PHASES
+        record = {"state": state, "fail": memory["fail"], "join": memory["join"] if running else 0,
+                  "settling": int(running and memory["settle"] > 0), "requests": due}
+        for name, key in (("failures", "startup_fail"), ("retrains", "retrain"), ("ovl_min", "ovl_min")):
+            memory[name] = min(0xFFFF, memory[name] + due[key])
+        record["counts"] = (memory["failures"], memory["retrains"], memory["ovl_min"])
+        due = quiet_outputs()
+        count_before = memory["link_count"]
+        leave = state != 0 and ((not inp["enabled"]) or inp["master"] != memory["role"])
 
-        # table of moves in priority order: (guard, target, failure code)
-        if leave:
+        if not inp["enabled"] and state == 0:
+            target = ("stay", None)
+        elif leave:
             target = ("idle", None)
         elif state == 0:
             target = ("start", None)
         elif state == HOLD:
             target = ("start", None) if memory["hold"] == unit * one(fields["holdoff"]) - 1 else ("stay", None)
+        elif state == START:
+            target = ("gain", None)
         else:
             phase = state
             n = memory["n"]
+            role = memory["role"]
+            signal = fields["thresh_signal"]
+            if phase == 7 and n == 0:
+                memory["link_time"] = count_before
             if phase == 1:
                 memory["settle_count"] = 0 if (n == 0 or inp["codes"] != memory["codes_before"]) \
                     else memory["settle_count"] + 1
             if phase == 6:
                 memory["hits"] = (0 if n % 64 == 0 else memory["hits"]) + int(inp["data_hit"])
-            if inp["done"] and n > 0:
-                memory["shown"] = True
+            counted = bool(inp["done"]) and n >= 2
+            if counted:
+                memory["counted"] = True
 
-            overload = None
-            if phase >= 2:
+            # transmit wait, which elapses from the clock after the first far-end energy
+            memory["tx_ready"] = int(memory["energy"] is not None and memory["energy"] >= unit * fields["tx_wait"])
+            if memory["energy"] is None and phase <= 6 and inp["done"] and all_at_least(inp["sig"], signal):
+                memory["energy"] = 0
+
+            # far-end loss
+            loss_fail = False
+            checked = phase in (3, 4, 5, 6) or (phase == 2 and role == 0)
+            if checked and counted:
+                if phase in (2, 5):
+                    gone = max(inp["corr"]) < fields["presence"]
+                else:
+                    gone = max(inp["sig"]) < signal
+                memory["loss"] = min(15, memory["loss"] + 1) if gone else 0
+                loss_fail = gone and memory["loss"] >= one(fields["retrain_windows"])
+
+            overload = []
+            if phase != 1:
                 if memory["settle"] > 0:
                     memory["settle"] -= 1
                 elif inp["window_end"]:
                     memory["k"] = memory["k"] + 1 if inp["event"] else 0
                     if memory["k"] >= one(fields["ovl_persist"]):
                         memory["k"] = 0
-                        if any(flag and code == 0 for flag, code in zip(inp["flags"], inp["codes"])):
-                            overload = ("fail", 8)
-                        elif memory["steps"] >= fields["ovl_steps"]:
-                            overload = ("fail", 9)
-                        else:
-                            overload = ("down", None)
+                        pairs = [(flag, code) for flag, code in zip(inp["flags"], inp["codes"]) if flag]
+                        if any(code == 0 for _, code in pairs):
+                            overload.append("event")
+                        if any(code > 0 for _, code in pairs):
+                            overload.append("fail" if memory["steps"] >= fields["ovl_steps"] else "step")
             link_fail = phase == 7 and bool(inp["link_fail"])
+
+            # master echo phase: echo-only level, trigger and confirm
+            trigger = False
+            confirmed = False
+            dwell = unit * one(fields["echo_dwell"])
+            if phase == 2 and role == 1:
+                far = [max(0, value - echo) for value, echo in zip(inp["sig"], memory["echo"])]
+                if counted and n <= dwell:
+                    memory["echo"] = list(inp["sig"])
+                if counted and n >= dwell + 1:
+                    present = all_at_least(far, signal)
+                    if memory["confirm"]:
+                        confirmed = present
+                        memory["confirm"] = present
+                        memory["far"] = far
+                    elif present:
+                        trigger = True
+            exits = {1: exit_gain, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
+            if phase == 2:
+                exited = confirmed if role == 1 else exit_slave_echo(memory, inp, fields, unit)
+            elif phase == 7:
+                exited = False
+            else:
+                exited = exits[phase](memory, inp, fields, unit)
+            following = ORDER[role][ORDER[role].index(phase) + 1] if phase != 7 else None
 
             table = [
                 (phase <= 6 and memory["a"] == unit * one(fields["attempt"]) - 1, ("fail", 7)),
                 (phase <= 6 and fields["timeout"][phase] != 0 and n == unit * fields["timeout"][phase] - 1,
                  ("fail", phase)),
-                (overload is not None and overload[0] == "fail", overload),
+                (loss_fail, ("fail", 10)),
+                ("fail" in overload, ("fail", 9)),
                 (bool(inp["retrain"]) or link_fail, ("retrain", None)),
-                (phase <= 6 and EXITS[phase](memory, inp, fields, unit), ("exit", successor(phase, inp["master"]))),
+                (exited, ("exit", following)),
                 (True, ("stay", None)),
             ]
             target = next(move for guard, move in table if guard)
-            if phase == 4:
-                if n == 0 or (memory["done_before"] and not memory["valid_before"]):
-                    requests["search_start"] = 1
-                if inp["search_done"] and inp["search_valid"]:
-                    memory["applied"] = True
-            memory["done_before"] = inp["search_done"]
-            memory["valid_before"] = inp["search_valid"]
-            if overload is not None and overload[0] == "down" and target[0] in ("exit", "stay"):
-                requests["gain_down"] = [int(bool(flag)) for flag in inp["flags"]]
-                requests["schedule_restart"] = 1
-                memory["steps"] += 1
-                memory["settle"] = unit * one(fields["ovl_settle"])
+            if "event" in overload:
+                due["ovl_min"] = 1
+            if phase == 2 and role == 0 and shown(memory) and all_below(inp["mse"], fields["thresh_timing"]):
+                memory["join_next"] = 1
+            if phase == 4 and not fields["map_ovr"] and inp["search_done"] and not inp["search_valid"] \
+                    and target[0] == "stay":
+                due["search_start"] = 1
+            if phase == 4 and inp["search_done"] and inp["search_valid"]:
+                memory["applied"] = True
+            if target[0] in ("exit", "stay"):
+                if "step" in overload:
+                    due["gain_down"] = [int(bool(flag) and code > 0) for flag, code in zip(inp["flags"], inp["codes"])]
+                    due["schedule_restart"] = 1
+                    memory["steps"] += 1
+                    memory["settle"] = unit * one(fields["ovl_settle"])
+                if trigger:
+                    due["window_restart"] = 1
+                    memory["confirm"] = True
+            if target[0] == "exit":
+                due["window_restart"] = 1
+                if following == 7:
+                    due["link_up"] = 1
+                if following == 4 and not fields["map_ovr"]:
+                    due["search_start"] = 1
+                if following == 3:
+                    levels = memory["far"] if role == 1 else inp["sig"]
+                    bins, line = reference_bins(fields, levels, inp["codes"])
+                    due.update(bin_load=1, bins=bins, levels=line)
             memory["n"] += 1
             memory["a"] += 1
+            if memory["energy"] is not None:
+                memory["energy"] = min((1 << 18) - 1, memory["energy"] + 1)
+            memory["join"] = memory.get("join_next", memory["join"])
         memory["codes_before"] = list(inp["codes"])
 
         kind, value = target
+        if kind != "idle" and not (kind == "stay" and state == 0) and not (kind == "start" and state == 0):
+            memory["link_count"] = min(0xFFFF_FFFF, count_before + 1)
         if kind == "idle":
-            memory.update(state=0, fail=0)
+            if state == 7:
+                due["link_down"] = 1
+            memory.update(state=0, fail=0, settle=0)
         elif kind == "start":
-            requests.update(preset=1, map_clear=1, window_restart=1)
-            memory.update(state=1, fail=0, master=inp["master"], a=0, k=0, steps=0, settle=0, done_before=0,
-                          valid_before=0)
-            memory.update(n=0, shown=False, applied=False, hits=0, bad=0, settle_count=0)
+            due.update(preset=1, map_clear=1, window_restart=1)
+            if state == 0:
+                memory.update(link_count=0, attempts=0)
+            memory.update(state=START, fail=0, role=inp["master"])
+        elif kind == "gain":
+            memory["attempts"] = min(255, memory["attempts"] + 1)
+            memory.update(state=1, a=0, k=0, steps=0, settle=0, energy=None, tx_ready=0)
+            memory.update(n=0, counted=False, applied=False, hits=0, settle_count=0, loss=0, join=0, join_next=0,
+                          echo=[0, 0, 0, 0], confirm=False, far=[0, 0, 0, 0])
         elif kind == "stay" and state == HOLD:
             memory["hold"] += 1
-        elif kind == "fail":
-            memory.update(state=HOLD, hold=0, fail=1, code=value)
-        elif kind == "retrain":
-            memory.update(state=HOLD, hold=0, fail=0)
+        elif kind in ("fail", "retrain"):
+            if state == 7:
+                due["link_down"] = 1
+            due["startup_fail" if kind == "fail" else "retrain"] = 1
+            memory.update(state=HOLD, hold=0, fail=int(kind == "fail"), settle=0)
+            if kind == "fail":
+                memory["code"] = value
         elif kind == "exit":
-            requests["window_restart"] = 1
-            memory.update(state=value, n=0, shown=False, applied=False, hits=0, bad=0, settle_count=0)
-        record["requests"] = requests
+            memory.update(state=value, n=0, counted=False, applied=False, hits=0, settle_count=0, loss=0, join=0,
+                          join_next=0, echo=[0, 0, 0, 0], confirm=False)
+        record["link_time"] = memory["link_time"]
+        record["attempts"] = memory["attempts"]
+        record["code"] = memory["code"]
         records.append(record)
     return records
 
 
 def random_fields(rng):
     fields = sq.seq_fields({offset: reset for offset, (_, reset) in rm.SHADOW.items()})
-    fields["timeout"] = {phase: int(rng.integers(0, 4)) for phase in range(1, 7)}
+    fields["timeout"] = {phase: int(rng.integers(0, 7)) for phase in range(1, 7)}
     fields.update(
-        attempt=int(rng.integers(0, 12)), gain_settle=int(rng.integers(0, 3)), echo_dwell=int(rng.integers(0, 3)),
+        attempt=int(rng.integers(0, 40)), gain_settle=int(rng.integers(0, 3)), echo_dwell=int(rng.integers(0, 3)),
         holdoff=int(rng.integers(0, 3)), ovl_settle=int(rng.integers(0, 3)), ovl_persist=int(rng.integers(0, 3)),
         ovl_steps=int(rng.integers(0, 3)), retrain_windows=int(rng.integers(0, 3)),
-        data_count=int(rng.integers(0, 4)), map_ovr=int(rng.integers(0, 2)),
+        data_count=int(rng.integers(0, 4)), map_ovr=int(rng.integers(0, 2)), tx_wait=int(rng.integers(0, 2)),
+        presence=int(rng.integers(0, 30)), bin_thresh=sorted(rng.integers(0, 224, 7).tolist(), reverse=True),
+        force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3),
         thresh_timing=500, thresh_reference=300, thresh_retrain=800, thresh_signal=400)
     return fields
 
 
-def random_stream(rng, n):
+def random_stream(rng, n, master=None):
     enabled = rng.random(n) > 0.002
-    master = int(rng.integers(0, 2))
+    role = int(rng.integers(0, 2)) if master is None else master
     codes = [16, 16, 16, 16]
     locked = 0
     stream = []
     for clock in range(n):
-        if rng.random() < 0.0005:
-            master ^= 1
+        if master is None and rng.random() < 0.0005:
+            role ^= 1
         if rng.random() < 0.02:
             codes = list(codes)
             codes[int(rng.integers(0, 4))] = int(rng.integers(0, 3))
@@ -191,11 +311,13 @@ def random_stream(rng, n):
             locked ^= 1
         window_end = clock % 8 == 7
         stream.append({
-            "enabled": bool(enabled[clock]), "master": master, "codes": codes,
+            "enabled": bool(enabled[clock]), "master": role, "codes": codes,
             "window_end": window_end, "event": bool(rng.random() < 0.6),
             "flags": [int(v) for v in rng.random(4) < 0.4],
-            "mse": [int(v) for v in rng.integers(0, 1000, 4)], "sig": [int(v) for v in rng.integers(200, 1000, 4)],
-            "done": bool(rng.random() < 0.05), "locked": locked, "search_done": bool(rng.random() < 0.02),
+            "mse": [int(v) for v in rng.integers(0, 1000 if rng.random() < 0.5 else 320, 4)],
+            "sig": [int(v) for v in rng.integers(200, 1000, 4)],
+            "corr": [int(v) for v in rng.integers(-10, 80, 4)],
+            "done": bool(rng.random() < 0.1), "locked": locked, "search_done": bool(rng.random() < 0.02),
             "search_valid": bool(rng.random() < 0.5), "data_hit": bool(rng.random() < 0.3),
             "retrain": bool(rng.random() < 0.001), "link_fail": bool(rng.random() < 0.002),
         })
@@ -207,55 +329,88 @@ def model_sequencer(fields, unit, stream):
     records = []
     previous = [16, 16, 16, 16]
     for inp in stream:
-        record = {"state": sequencer.state, "fail": sequencer.fail_flag, "settling": int(sequencer.settling)}
+        state = {sq.START: START, sq.HOLDOFF: HOLD}.get(sequencer.state, sequencer.state)
+        record = {"state": state, "fail": sequencer.fail_flag,
+                  "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling)}
         step = dict(inp, previous_codes=previous)
         out = sequencer.clock(step)
         previous = list(inp["codes"])
-        record["requests"] = {key: out[key] for key in ("preset", "map_clear", "window_restart", "schedule_restart",
-                                                        "search_start", "gain_down")}
+        record["requests"] = {key: out[key] for key in SEQUENCER_OUTPUTS}
+        record["counts"] = (sequencer.failures, sequencer.retrains, sequencer.ovl_min)
+        record["link_time"] = sequencer.link_time
+        record["attempts"] = sequencer.attempts
+        record["code"] = sequencer.fail_code
         records.append(record)
     return records, sequencer
+
+
+def compare_walk(fields, stream, unit=SMALL_UNIT):
+    got, sequencer = model_sequencer(fields, unit, stream)
+    expected = reference_sequencer(fields, unit, stream)
+    for clock, (mine, theirs) in enumerate(zip(got, expected)):
+        assert mine == theirs, f"clock {clock}: model {mine} reference {theirs}"
+    return got, sequencer
+
+
+def visited(records):
+    order = [records[0]["state"]]
+    for record in records:
+        if record["state"] != order[-1]:
+            order.append(record["state"])
+    return order
 
 
 @pytest.mark.parametrize("seed", range(12))
 def test_sequencer_matches_transition_walk(seed):
     rng = np.random.default_rng(100 + seed)
     fields = random_fields(rng)
-    stream = random_stream(rng, 6000)
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
-    expected = reference_sequencer(fields, SMALL_UNIT, stream)
-    for clock, (mine, theirs) in enumerate(zip(got, expected)):
-        assert mine == theirs, f"clock {clock}: model {mine} reference {theirs}"
+    stream = random_stream(rng, 6000, master=seed % 2 if seed < 8 else None)
+    got, _ = compare_walk(fields, stream)
     states = {record["state"] for record in got}
-    assert {0, 1, sq.HOLDOFF} <= states
+    assert {0, START, 1, HOLD} <= states
 
 
-def test_sequencer_walks_every_phase():
-    # a stream that passes each exit once, on a master
+def test_random_walks_reach_every_rule():
+    # the seeds of the walk above reach every phase, failure code and request
+    phases, codes, requests = set(), set(), set()
+    for seed in range(12):
+        rng = np.random.default_rng(100 + seed)
+        fields = random_fields(rng)
+        got, _ = model_sequencer(fields, SMALL_UNIT, random_stream(rng, 6000, master=seed % 2 if seed < 8 else None))
+        phases |= {record["state"] for record in got}
+        codes |= {record["code"] for record in got}
+        for record in got:
+            requests |= {key for key, value in record["requests"].items() if value and value != [0, 0, 0, 0]}
+    assert set(PHASES) <= phases
+    assert {1, 2, 3, 4, 5, 6, 7, 9, 10} <= codes, codes
+    assert set(SEQUENCER_OUTPUTS) <= requests, set(SEQUENCER_OUTPUTS) - requests
+
+
+def walk_stream(n, master, **changes):
+    inp = {"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
+           "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "corr": [99] * 4, "done": False, "locked": 1,
+           "search_done": False, "search_valid": False, "data_hit": True, "retrain": False, "link_fail": False}
+    inp.update(changes)
+    return [dict(inp) for _ in range(n)]
+
+
+@pytest.mark.parametrize("master", [1, 0])
+def test_sequencer_walks_every_phase(master):
     fields = random_fields(np.random.default_rng(7))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
-    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2)
-    stream = []
-    for clock in range(400):
-        stream.append({"enabled": True, "master": 1, "codes": [16] * 4, "window_end": False, "event": False,
-                       "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "done": clock % 10 == 0,
-                       "locked": 1, "search_done": False, "search_valid": False, "data_hit": True,
-                       "retrain": False, "link_fail": False})
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
-    assert got == reference_sequencer(fields, SMALL_UNIT, stream)
-    order = [got[0]["state"]]
-    for record in got:
-        if record["state"] != order[-1]:
-            order.append(record["state"])
-    assert order == [0, 1, 2, 3, 4, 5, 6, 7]
+    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2, tx_wait=0, force_en=0)
+    stream = walk_stream(400, master)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 10 == 0
+        # the master's echo-only level, then the far end from clock 12
+        if master and clock < 12:
+            inp["sig"] = [200] * 4
+    got, _ = compare_walk(fields, stream)
+    assert visited(got) == [0, START] + ORDER[master]
 
 
 def quiet_stream(n, master=0):
-    return [{"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
-             "flags": [0] * 4, "mse": [9999] * 4, "sig": [0] * 4, "done": False, "locked": 0,
-             "search_done": False, "search_valid": False, "data_hit": False, "retrain": False,
-             "link_fail": False}
-            for _ in range(n)]
+    return walk_stream(n, master, mse=[9999] * 4, sig=[0] * 4, corr=[0] * 4, locked=0, data_hit=False)
 
 
 def test_timeout_at_exactly_t_units():
@@ -266,17 +421,22 @@ def test_timeout_at_exactly_t_units():
     stream = quiet_stream(200)
     for clock, inp in enumerate(stream):
         inp["codes"] = [clock % 2] * 4
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
+    got, sequencer = compare_walk(fields, stream)
+    assert [record["state"] for record in got[:3]] == [0, START, sq.GAIN]
+    assert got[1]["requests"]["preset"] == 1 and got[1]["requests"]["window_restart"] == 1
     gain = [clock for clock, record in enumerate(got) if record["state"] == sq.GAIN]
     first = gain[0]
     assert gain[:2 * SMALL_UNIT] == list(range(first, first + 2 * SMALL_UNIT))
-    assert got[first + 2 * SMALL_UNIT]["state"] == sq.HOLDOFF and got[first + 2 * SMALL_UNIT]["fail"] == 1
-    assert sequencer.fail_code == sq.GAIN and sequencer.failures >= 1
-    # hold-off of one unit, then a new attempt with the preset
-    holdoff_start = first + 2 * SMALL_UNIT
-    assert all(got[holdoff_start + index]["state"] == sq.HOLDOFF for index in range(SMALL_UNIT))
-    assert got[holdoff_start + SMALL_UNIT - 1]["requests"]["preset"] == 1
-    assert got[holdoff_start + SMALL_UNIT]["state"] == sq.GAIN
+    failed = first + 2 * SMALL_UNIT
+    assert got[failed]["state"] == HOLD and got[failed]["fail"] == 1
+    # the failure event is raised in the first hold-off clock and counted at its end edge
+    assert got[failed]["requests"]["startup_fail"] == 1 and got[failed]["counts"][0] == 1
+    assert got[failed - 1]["requests"]["startup_fail"] == 0
+    assert sequencer.fail_code == sq.GAIN
+    # hold-off of one unit, then the start clock with the preset, then gain
+    assert all(got[failed + index]["state"] == HOLD for index in range(SMALL_UNIT))
+    assert got[failed + SMALL_UNIT]["state"] == START and got[failed + SMALL_UNIT]["requests"]["preset"] == 1
+    assert got[failed + SMALL_UNIT + 1]["state"] == sq.GAIN
 
 
 def test_attempt_limit_wins_over_phase_timeout():
@@ -286,7 +446,8 @@ def test_attempt_limit_wins_over_phase_timeout():
     stream = quiet_stream(100)
     for clock, inp in enumerate(stream):
         inp["codes"] = [clock % 2] * 4
-    _, sequencer = model_sequencer(fields, SMALL_UNIT, stream[:3 + 3 * SMALL_UNIT])
+    compare_walk(fields, stream)
+    _, sequencer = model_sequencer(fields, SMALL_UNIT, stream[:2 + 3 * SMALL_UNIT])
     assert sequencer.state == sq.HOLDOFF and sequencer.fail_code == sq.FAIL_ATTEMPT
 
 
@@ -297,8 +458,8 @@ def test_attempt_limit_zero_acts_as_one():
     stream = quiet_stream(40)
     for clock, inp in enumerate(stream):
         inp["codes"] = [clock % 2] * 4
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
-    assert [record["state"] for record in got[:2 + SMALL_UNIT]] == [0] + [sq.GAIN] * SMALL_UNIT + [sq.HOLDOFF]
+    got, sequencer = compare_walk(fields, stream)
+    assert [record["state"] for record in got[:3 + SMALL_UNIT]] == [0, START] + [sq.GAIN] * SMALL_UNIT + [HOLD]
     assert sequencer.fail_code == sq.FAIL_ATTEMPT
 
 
@@ -310,31 +471,45 @@ def test_overload_steps_then_failure():
     stream = quiet_stream(300)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock % 2 == 1, event=True, flags=[1, 0, 0, 1], codes=[5, 16, 16, 5])
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
-    assert got == reference_sequencer(fields, SMALL_UNIT, stream)
-    failed = next(clock for clock, record in enumerate(got) if record["state"] == sq.HOLDOFF)
+    got, _ = compare_walk(fields, stream)
+    failed = next(clock for clock, record in enumerate(got) if record["state"] == HOLD)
     downs = [clock for clock, record in enumerate(got[:failed]) if any(record["requests"]["gain_down"])]
     assert len(downs) == 2 and got[downs[0]]["requests"]["gain_down"] == [1, 0, 0, 1]
     assert got[downs[0]]["requests"]["schedule_restart"] == 1
-    assert all(got[downs[0] + 1 + index]["settling"] for index in range(SMALL_UNIT))
-    assert not got[downs[0] + 1 + SMALL_UNIT]["settling"]
-    # settle of one unit, then two window ends for the persistence count
+    # the request is raised one clock after its window end, in the first clock of the settle interval
+    assert stream[downs[0] - 1]["window_end"] and all(got[downs[0] + index]["settling"] for index in range(SMALL_UNIT))
+    assert not got[downs[0] + SMALL_UNIT]["settling"]
     assert downs[1] - downs[0] == SMALL_UNIT + 4
-    assert failed - downs[1] == SMALL_UNIT + 4 + 1
+    assert failed - downs[1] == SMALL_UNIT + 4
     _, sequencer = model_sequencer(fields, SMALL_UNIT, stream[:failed])
-    assert sequencer.fail_code == sq.FAIL_STEPS and sequencer.failures == 1
+    assert sequencer.fail_code == sq.FAIL_STEPS
 
 
-def test_overload_at_gain_floor_fails():
+def test_overload_at_gain_floor_is_an_event():
+    # a flagged pair at code 0 raises the minimum-gain event one clock later and fails nothing
     fields = random_fields(np.random.default_rng(5))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=5, holdoff=3)
-    stream = quiet_stream(22)
+    stream = quiet_stream(40)
     for clock, inp in enumerate(stream):
-        inp.update(window_end=clock == 20, event=True, flags=[0, 1, 0, 0], codes=[0, 0, 16, 16])
-    got, sequencer = model_sequencer(fields, SMALL_UNIT, stream)
-    assert got[20]["state"] == sq.TIMING and got[21]["state"] == sq.HOLDOFF
-    assert sequencer.fail_code == sq.FAIL_OVERLOAD
+        inp.update(window_end=clock in (20, 30), event=True, flags=[0, 1, 0, 0], codes=[0, 0, 16, 16])
+    got, sequencer = compare_walk(fields, stream)
+    assert all(record["state"] == sq.TIMING for record in got[20:40])
+    assert [clock for clock, record in enumerate(got) if record["requests"]["ovl_min"]] == [21, 31]
+    assert sequencer.ovl_min == 2 and sequencer.failures == 0
+    assert not any(any(record["requests"]["gain_down"]) for record in got)
+
+
+def test_minimum_gain_event_and_step_failure_together():
+    fields = random_fields(np.random.default_rng(5))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=0, holdoff=3)
+    stream = quiet_stream(24)
+    for clock, inp in enumerate(stream):
+        inp.update(window_end=clock == 20, event=True, flags=[1, 1, 0, 0], codes=[0, 3, 16, 16])
+    got, sequencer = compare_walk(fields, stream)
+    assert got[21]["state"] == HOLD and got[21]["requests"]["ovl_min"] == 1
+    assert got[21]["requests"]["startup_fail"] == 1 and sequencer.fail_code == sq.FAIL_STEPS
 
 
 def test_master_change_and_link_enable_return_to_idle():
@@ -344,28 +519,192 @@ def test_master_change_and_link_enable_return_to_idle():
     stream = quiet_stream(30, master=1)
     stream[10]["master"] = 0
     stream[20]["enabled"] = False
-    got, _ = model_sequencer(fields, SMALL_UNIT, stream)
+    got, _ = compare_walk(fields, stream)
     states = [record["state"] for record in got]
-    assert states[11] == 0 and states[12] == sq.GAIN and states[21] == 0
+    assert states[10] in PHASES and states[11] == 0 and states[12] == START and states[13] == sq.GAIN
+    assert states[21] == 0
     # master differs in clock 11 too, but idle starts a new attempt with it
-    assert got[11]["requests"]["preset"] == 1
+    assert got[12]["requests"]["preset"] == 1
 
 
 def test_controls_of_each_phase():
     table = {
-        (sq.GAIN, 1): (0, 0, 1, 0), (sq.ECHO, 1): (0, 0b01100, 0, 1), (sq.TIMING, 1): (2, 0b11101, 0, 1),
-        (sq.TIMING, 0): (2, 0b10001, 0, 1), (sq.REFERENCE, 0): (1, 0b11111, 0, 1),
+        (sq.GAIN, 1): (0, 0, 1, 0), (sq.ECHO, 1): (0, 0b01100, 0, 1), (sq.TIMING, 1): (2, 0b11111, 0, 1),
+        (sq.TIMING, 0): (2, 0b10011, 0, 1), (sq.ALIGN, 0): (2, 0b10011, 0, 1), (sq.REFERENCE, 0): (1, 0b10011, 0, 1),
+        (sq.REFERENCE, 1): (1, 0b11111, 0, 1), (sq.ECHO, 0): (1, 0b01100, 0, 1), (sq.DECISION, 0): (2, 0b11111, 0, 1),
         (sq.TRELLIS, 1): (2, 0b11111, 0, 1),
     }
     for (phase, master), (mode, classes, agc, dc) in table.items():
         ctl = sq.controls(phase, master, False)
         assert (ctl["mode"], ctl["adapt_en"], ctl["agc_en"], ctl["dc_en"]) == (mode, classes, agc, dc)
+    assert sq.controls(sq.ECHO, 0, False, 1)["adapt_en"] == 0b11111
+    assert sq.controls(sq.ECHO, 1, False, 1)["adapt_en"] == 0b01100
+    assert sq.controls(sq.ECHO, 0, False)["flywheel"] == 1 and sq.controls(sq.ECHO, 1, False)["flywheel"] == 0
     assert sq.controls(sq.TRELLIS, 0, False)["data_mode"] == 1
     assert sq.controls(sq.TRELLIS, 0, True)["data_mode"] == 0
     assert sq.controls(sq.TIMING, 0, False)["timing_hold"] == 1
     assert sq.controls(sq.TIMING, 1, False)["timing_hold"] == 0
+    assert sq.controls(sq.GAIN, 0, False)["timing_en"] == 0 and sq.controls(sq.ECHO, 0, False)["timing_en"] == 1
     assert sq.controls(sq.DECISION, 1, False)["loc_ok"] == 1
     assert sq.controls(sq.REFERENCE, 1, False)["loc_ok"] == 0
+    assert sq.controls(sq.START, 1, False)["run"] == 0 and sq.controls(sq.HOLDOFF, 1, False)["run"] == 0
+
+
+# -----------------------------------------------------------------------------
+# Far end, transmit wait, join and bins
+# -----------------------------------------------------------------------------
+def directed_fields(**changes):
+    fields = random_fields(np.random.default_rng(9))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=1000, gain_settle=1, echo_dwell=2, holdoff=1, map_ovr=1, retrain_windows=2,
+                  tx_wait=0, force_en=0, data_count=2)
+    fields.update(changes)
+    return fields
+
+
+def far_end_stream(n, master, **changes):
+    """Windows every 8 clocks, and on a master an echo-only level of 200 before the far end starts at 30."""
+    stream = walk_stream(n, master, **changes)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+        if master and clock < 30:
+            inp["sig"] = [200] * 4
+    return stream
+
+
+def phase_clocks(records, phase):
+    return [clock for clock, record in enumerate(records) if record["state"] == phase]
+
+
+@pytest.mark.parametrize("phase,master,quiet", [(sq.TIMING, 0, {"sig": [100] * 4}),
+                                                (sq.REFERENCE, 1, {"corr": [3] * 4}),
+                                                (sq.ECHO, 0, {"corr": [3] * 4}),
+                                                (sq.DECISION, 1, {"sig": [100] * 4})])
+def test_far_end_loss_fails_with_code_10(phase, master, quiet):
+    # the far end leaves once the phase is reached; two absent windows in a row fail with code 10
+    fields = directed_fields(thresh_reference=300, presence=24)
+    stream = far_end_stream(600, master, data_hit=False, mse=[100] * 4)
+    reached = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], phase)
+    assert reached, f"phase {phase} not reached"
+    for inp in stream[reached[0]:]:
+        inp.update(quiet, mse=[400] * 4)
+    got, sequencer = compare_walk(fields, stream)
+    dones = [clock for clock in range(reached[0] + 2, 600) if stream[clock]["done"]]
+    assert got[dones[1]]["state"] == phase and got[dones[1] + 1]["state"] == HOLD
+    assert sequencer.fail_code == sq.FAIL_FAR_END
+
+
+def test_master_echo_waits_without_a_loss_check():
+    fields = directed_fields()
+    stream = walk_stream(300, 1, sig=[500] * 4, data_hit=False)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    got, _ = compare_walk(fields, stream)
+    assert visited(got) == [0, START, sq.GAIN, sq.ECHO]
+
+
+def test_master_echo_trigger_confirm_and_bins():
+    # echo-only level 300 through the dwell, then the far end adds 600: the first full window after
+    # the dwell triggers a restart, the next one confirms and the bins use F = sig - E
+    fields = directed_fields(thresh_signal=400, bin_thresh=[200, 150, 120, 100, 80, 60, 40])
+    stream = walk_stream(400, 1, sig=[300] * 4, data_hit=False, codes=[10, 11, 12, 13])
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
+    dwell = 2 * SMALL_UNIT
+    for clock in range(echo + dwell + 1, 400):
+        stream[clock]["sig"] = [900, 950, 1000, 1050]
+    got, _ = compare_walk(fields, stream)
+    triggers = [clock for clock in range(echo, 400) if got[clock]["requests"]["window_restart"]
+                and got[clock - 1]["state"] == sq.ECHO and got[clock]["state"] == sq.ECHO]
+    first_done = next(clock for clock in range(echo + dwell + 1, 400) if stream[clock]["done"])
+    assert triggers == [first_done + 1]
+    second_done = next(clock for clock in range(first_done + 1, 400) if stream[clock]["done"])
+    assert got[second_done]["state"] == sq.ECHO and got[second_done + 1]["state"] == sq.TIMING
+    load = got[second_done + 1]["requests"]
+    assert load["bin_load"] == 1
+    far = [600, 650, 700, 750]
+    assert load["levels"] == [sq.qdb(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
+
+
+def test_master_echo_confirm_fails_and_waits_again():
+    fields = directed_fields(thresh_signal=400)
+    stream = walk_stream(400, 1, sig=[300] * 4, data_hit=False)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
+    dones = [clock for clock in range(echo + 2 * SMALL_UNIT + 1, 400) if stream[clock]["done"]]
+    for clock in range(dones[0] - 4, dones[0] + 1):
+        stream[clock]["sig"] = [900] * 4
+    for clock in range(dones[2] - 4, 400):
+        stream[clock]["sig"] = [900] * 4
+    got, _ = compare_walk(fields, stream)
+    # trigger at dones[0], failed confirm at dones[1], trigger at dones[2], exit at dones[3]
+    assert got[dones[1] + 1]["state"] == sq.ECHO and got[dones[3]]["state"] == sq.ECHO
+    assert got[dones[3] + 1]["state"] == sq.TIMING
+    assert [clock - 1 for clock in range(echo, dones[3]) if got[clock]["requests"]["window_restart"]
+            and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO] == [dones[0], dones[2]]
+
+
+def test_slave_waits_before_transmitting():
+    # the reference phase of a slave holds its exit until tx_wait units after the first far-end energy
+    fields = directed_fields(tx_wait=20)
+    stream = walk_stream(800, 0, data_hit=False, mse=[100] * 4)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    got, sequencer = compare_walk(fields, stream)
+    first_energy = next(clock for clock in range(800) if got[clock]["state"] in PHASES and stream[clock]["done"])
+    reference = phase_clocks(got, sq.REFERENCE)
+    assert reference[-1] == first_energy + 20 * SMALL_UNIT
+    assert sq.Sequencer(fields, SMALL_UNIT).tx_ready == 0
+    assert got[reference[-1] + 1]["state"] == sq.ECHO
+
+
+def test_slave_echo_joins_then_exits():
+    fields = directed_fields(thresh_timing=500, thresh_reference=300)
+    stream = walk_stream(800, 0, data_hit=False, mse=[400] * 4)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+        inp["mse"] = [100] * 4
+    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
+    dones = [clock for clock in range(echo + 2, 800) if stream[clock]["done"]]
+    first_low = next(clock for clock in dones if clock >= echo + 30)
+    for clock in range(echo, 800):
+        stream[clock]["mse"] = [400] * 4 if clock < first_low else [100] * 4
+    got, _ = compare_walk(fields, stream)
+    assert not any(got[clock]["join"] for clock in range(echo, dones[0] + 1))
+    assert got[dones[0] + 1]["join"] == 1
+    exit_clock = phase_clocks(got, sq.ECHO)[-1]
+    assert exit_clock >= echo + 2 * SMALL_UNIT - 1 and got[exit_clock + 1]["state"] == sq.DECISION
+    assert exit_clock == max(first_low, echo + 2 * SMALL_UNIT - 1)
+
+
+def test_requests_one_clock_after_their_cause():
+    fields = directed_fields(map_ovr=0)
+    stream = far_end_stream(300, 0, data_hit=False)
+    got, _ = compare_walk(fields, stream)
+    timing = phase_clocks(got, sq.TIMING)
+    assert got[timing[0]]["requests"]["bin_load"] == 1 and got[timing[0]]["requests"]["window_restart"] == 1
+    align = phase_clocks(got, sq.ALIGN)
+    assert got[align[0]]["requests"]["search_start"] == 1
+    assert sum(record["requests"]["search_start"] for record in got) == 1
+
+
+def test_link_time_and_attempts():
+    fields = directed_fields(retrain_windows=1)
+    stream = far_end_stream(300, 1)
+    got, sequencer = compare_walk(fields, stream)
+    trellis = phase_clocks(got, sq.TRELLIS)[0]
+    assert sequencer.link_time == trellis - 1 and sequencer.attempts == 1
+
+
+def test_level_code_table():
+    for value in list(range(0, 300)) + [1000, 1638, 4096, 40000, 65535]:
+        assert sq.qdb(value) == qdb_reference(value), value
+    assert sq.QDB_STEP == tuple(int(np.floor(40 * np.log10(1 + m / 16) + 0.5)) for m in range(16))
+    assert sq.choose_bin(150, [200, 180, 160, 140, 120, 100, 80]) == 3
+    assert sq.choose_bin(250, [200, 180, 160, 140, 120, 100, 80]) == 0
+    assert sq.choose_bin(10, [200, 180, 160, 140, 120, 100, 80]) == 7
 
 
 # -----------------------------------------------------------------------------
