@@ -672,7 +672,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             block.load_bin(requests["bins"], codes)
             if attempts:
                 attempts[-1].update(bins=list(requests["bins"]), levels=list(requests["levels"]),
-                                    load_clock=clock)
+                                    load_clock=clock, load_codes=list(codes))
             changed = True
         if requests["preset"]:
             block.bank[:] = block.reset_bank

@@ -14,6 +14,7 @@ module jj_tb_link_end
     input  logic [ 3:0][2:0] tx_symbol,
     input  logic             retrain_request,
     input  logic             report_request,
+    input  logic             enable_go,
     output logic [ 3:0][2:0] rx_symbol,
     output logic             rx_valid,
     output logic [ 3:0][4:0] pga_gain,
@@ -22,6 +23,7 @@ module jj_tb_link_end
     output logic             irq,
     output logic             link_enable,
     output logic             reset_done,
+    output logic             config_done,
     output logic             report_done,
     output int               cycle,
     output int               enable_clock,
@@ -254,6 +256,7 @@ module jj_tb_link_end
   bit fail_before = 0;
   int poll_clocks;
   int next_poll = 0;
+  int enable_delay;
 
   initial begin
     logic [31:0] rdata;
@@ -267,11 +270,13 @@ module jj_tb_link_end
     pstrb          = '0;
     pprot          = '0;
     reset_done     = 1'b0;
+    config_done    = 1'b0;
     report_done    = 1'b0;
     enable_clock   = -1;
     fail_code_seen = -1;
     foreach (report_word[index]) report_word[index] = '0;
     if (!$value$plusargs("poll_clocks=%d", poll_clocks)) poll_clocks = 0;
+    if (!$value$plusargs({"enable_delay_", Role, "=%d"}, enable_delay)) enable_delay = 0;
 
     // both resets fall after time 0, so that every asynchronous reset sees an edge
     rst_n   = 1'b1;
@@ -285,7 +290,13 @@ module jj_tb_link_end
     repeat (4) @(negedge clk);
     reset_done <= 1'b1;
     write_config();
+    config_done <= 1'b1;
+
+    // Both ends wait for the common start, so that a delay of 0 on both enables
+    // them in the same clock up to the clock offset of the two oscillators.
+    wait (enable_go);
     @(negedge clk);
+    repeat (enable_delay) @(negedge clk);
     link_enable <= 1'b1;
     enable_clock = cycle;
     $display("TB ENABLE %s clock=%0d", Role, cycle);

@@ -531,7 +531,9 @@ module tb_jj_dsp
   int mode_reports = 0;
 
   // The far end is taken as ready: it sends its own training once its start
-  // clock is reached and coded data while the block reports loc_rcvr_ok.
+  // clock is reached and coded data while the block reports loc_rcvr_ok. The
+  // local transmitter of a slave starts in its echo phase (code 2), which
+  // follows its reference phase.
   function automatic void phy_control();
     int phase;
     int far_next;
@@ -543,7 +545,7 @@ module tb_jj_dsp
     else far_next = rx_status[0] ? TxData : TxTraining;
     if (phase == 0) local_next = TxSilent;
     else if (rx_status[0]) local_next = TxData;
-    else if (phase >= (master != 0 ? 1 : 5)) local_next = TxTraining;
+    else if (master != 0 || phase == 2) local_next = TxTraining;
     else local_next = TxSilent;
     if ((far_next != far_mode || local_next != local_mode) && mode_reports < MaxPhaseLines) begin
       mode_reports++;

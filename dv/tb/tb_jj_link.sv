@@ -50,6 +50,11 @@ module tb_jj_link
   localparam int Master = 0;
   localparam int Slave = 1;
 
+  // rx_status phase codes that PHY control acts on
+  localparam int PhaseGain = 1;
+  localparam int PhaseEcho = 2;
+  localparam int PhaseDecision = 6;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -84,6 +89,8 @@ module tb_jj_link
   int    cut_clocks;
   int    disturb_clocks;
   int    drop_limit;
+  int    inject_phase;
+  int    inject_delay;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -125,6 +132,8 @@ module tb_jj_link
     cut_clocks        = arg_int("cut_clocks", 0);
     disturb_clocks    = arg_int("disturb_clocks", 0);
     drop_limit        = arg_int("drop_limit", 0);
+    inject_phase      = arg_int("inject_phase", -1);
+    inject_delay      = arg_int("inject_delay", 0);
     used              = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
       wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
@@ -259,6 +268,8 @@ module tb_jj_link
   logic             irq               [              2];
   logic             link_enable       [              2];
   logic             reset_done        [              2];
+  logic             config_done       [              2];
+  logic             enable_go;
   logic             report_done       [              2];
   int               end_cycle         [              2];
   int               enable_clock      [              2];
@@ -275,6 +286,7 @@ module tb_jj_link
       .tx_symbol      (tx_symbol[Master]),
       .retrain_request(retrain_request[Master]),
       .report_request (report_request),
+      .enable_go      (enable_go),
       .rx_symbol      (rx_symbol[Master]),
       .rx_valid       (rx_valid[Master]),
       .pga_gain       (pga_gain[Master]),
@@ -283,6 +295,7 @@ module tb_jj_link
       .irq            (irq[Master]),
       .link_enable    (link_enable[Master]),
       .reset_done     (reset_done[Master]),
+      .config_done    (config_done[Master]),
       .report_done    (report_done[Master]),
       .cycle          (end_cycle[Master]),
       .enable_clock   (enable_clock[Master]),
@@ -299,6 +312,7 @@ module tb_jj_link
       .tx_symbol      (tx_symbol[Slave]),
       .retrain_request(retrain_request[Slave]),
       .report_request (report_request),
+      .enable_go      (enable_go),
       .rx_symbol      (rx_symbol[Slave]),
       .rx_valid       (rx_valid[Slave]),
       .pga_gain       (pga_gain[Slave]),
@@ -307,6 +321,7 @@ module tb_jj_link
       .irq            (irq[Slave]),
       .link_enable    (link_enable[Slave]),
       .reset_done     (reset_done[Slave]),
+      .config_done    (config_done[Slave]),
       .report_done    (report_done[Slave]),
       .cycle          (end_cycle[Slave]),
       .enable_clock   (enable_clock[Slave]),
@@ -368,6 +383,13 @@ module tb_jj_link
     return slave_offset_ps + real'(clock) * slave_period + real'(phase_steps[side]) * StepPs;
   endfunction
 
+  // The master sends training from its gain phase on, the slave from its echo
+  // phase on, which comes after its reference phase.
+  function automatic bit sends_training(int side, int phase);
+    if (side == Master) return phase >= PhaseGain;
+    return phase == PhaseEcho || phase >= PhaseDecision;
+  endfunction
+
   // PHY control of one end, decided one clock ahead of the emission
   function automatic void choose_mode(int side, int clock);
     bit ok;
@@ -393,7 +415,7 @@ module tb_jj_link
     if (tx_force != 0) mode = TxTraining;
     else if (clock < silence_end[side]) mode = TxSilent;
     else if (ok && far_ok) mode = TxData;
-    else if (phase >= ((side == Master) ? 1 : 5)) mode = TxTraining;
+    else if (sends_training(side, phase)) mode = TxTraining;
     else mode = TxSilent;
     if (mode != mode_before[side]) begin
       $display("TB TX %s clock=%0d mode=%0d phase=%0d", role(side), clock, mode, phase);
@@ -843,6 +865,7 @@ module tb_jj_link
       tx_symbol[side] = '0;
     end
     report_request = 1'b0;
+    enable_go = 1'b0;
     cable_cut = 0;
     event_fired = 0;
     limit_missed = 0;
@@ -858,8 +881,34 @@ module tb_jj_link
       run_clock(Master);
       run_clock(Slave);
       run_sequence();
+      inject_failure();
     join_none
   end
+
+  // ---------------------------------------------------------------------------
+  // Master failure during the slave's startup
+  // ---------------------------------------------------------------------------
+
+  // A COMMIT.retrain of the master moves it to the hold-off, where it reads
+  // idle and PHY control silences it, exactly as after a failure. The slave
+  // must then lose the far end, fail and restart, and both must link again.
+  task automatic inject_failure();
+    int entered;
+    if (inject_phase < 0) return;
+    wait (reset_done[Slave] && int'(rx_status[Slave][3:1]) == inject_phase);
+    entered = end_cycle[Slave];
+    wait (end_cycle[Slave] >= entered + inject_delay);
+    $display("TB INJECT clock master=%0d slave=%0d slave_phase=%0d master_phase=%0d",
+             end_cycle[Master], end_cycle[Slave], rx_status[Slave][3:1], rx_status[Master][3:1]);
+    retrain_request[Master] = 1'b1;
+    #100000;
+    retrain_request[Master] = 1'b0;
+    for (int side = 0; side < 2; side++) begin
+      epoch_start[side]  = end_cycle[side];
+      link_time[side][0] = -1;
+      check_state[side]  = rx_valid[side] ? CheckWaitDrop : CheckWaitValid;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Run sequence
@@ -870,6 +919,8 @@ module tb_jj_link
   task automatic run_sequence();
     int fail_clock;
     int disturb_end;
+    wait (config_done[Master] && config_done[Slave]);
+    enable_go = 1'b1;
     wait (link_enable[Master] && link_enable[Slave]);
     epoch_start[Master] = enable_clock[Master];
     epoch_start[Slave]  = enable_clock[Slave];

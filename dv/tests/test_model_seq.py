@@ -1080,12 +1080,13 @@ def test_duplicate_lane_is_invalid():
 # Whole block against the test-mode path
 # -----------------------------------------------------------------------------
 def training_stimulus(n, master, data_from, phys=(0, 1, 2, 3), invert=(0, 0, 0, 0), skew=(0, 0, 0, 0), seed=1,
-                      level=64, noise=3):
+                      level=64, noise=3, far_from=0):
     rng = np.random.default_rng(seed)
     lead = 8
     far = trellis.tsg_symbols("slave" if master else "master", n + 2 * lead).astype(np.int64)
     quartets, _ = trellis.encode(rng, n + 2 * lead)
     far[data_from:] = quartets[data_from:]
+    far[:far_from] = 0
     adc = np.zeros((n, 4), dtype=np.int64)
     for lane in range(4):
         q = phys[lane]
@@ -1097,7 +1098,7 @@ def training_stimulus(n, master, data_from, phys=(0, 1, 2, 3), invert=(0, 0, 0, 
 
 
 def auto_registers(changes=None):
-    registers = {offset: reset for offset, (_, reset) in rm.SHADOW.items()}
+    registers = rm.RegisterFile("edge").active
     registers[rm.REG_AGC_CFG] = (registers[rm.REG_AGC_CFG] & ~0xFF03FF) | 50 | (40 << 16)
     registers[rm.REG_SEQ_AGC] = 50
     registers.update(changes or {})
@@ -1108,6 +1109,7 @@ def phase_words(phases, master, timing_pair=0):
     ctrl, adapt = [], []
     for phase in phases:
         ctl = sq.controls(int(phase), master, False)
+        assert not ctl["flywheel"], "the test-mode path has no flywheel input"
         ctrl.append(ctl["run"] | ctl["trellis_en"] << 1 | ctl["agc_en"] << 2 | ctl["dc_en"] << 3
                     | ctl["loc_ok"] << 4 | ctl["timing_en"] << 6)
         adapt.append(ctl["mode"] | ctl["data_mode"] << 2 | ctl["adapt_en"] << 4 | ctl["timing_hold"] << 12
@@ -1115,10 +1117,29 @@ def phase_words(phases, master, timing_pair=0):
     return np.array(ctrl, dtype=np.int64), np.array(adapt, dtype=np.int64)
 
 
+# An entry for the ideal channel of training_stimulus(), which has no PGA and no ISI: the reset gain
+# at every code and no postcursors. The package's entries are designed for the cable model.
+IDEAL_PRESETS = {"dfe": [[0] * 16 for _ in range(sq.BINS)], "gain": [8192] * sq.BINS, "code_scale": [32768] * 32,
+                 "thresh": sq.preset_tables("edge")["thresh"]}
+
+
+def bin_writes(attempt, tables=None):
+    """The bin load of an attempt as APB writes of the same edge, by clock from c0."""
+    if attempt.get("load_clock") is None:
+        return {}
+    tables = tables or sq.preset_tables("edge")
+    codes = attempt["load_codes"]
+    items = [("gain", pair, 0, sq.bin_gain(tables, chosen, codes[pair])) for pair, chosen in enumerate(attempt["bins"])]
+    items += [("dfe", pair, tap + 1, int(value)) for pair, chosen in enumerate(attempt["bins"])
+              for tap, value in enumerate(tables["dfe"][chosen])]
+    return {attempt["load_clock"] - attempt["c0"]: items}
+
+
 @pytest.mark.parametrize("master", [0, 1])
 def test_attempts_match_test_mode_path(master):
     # link_enable drops in the middle of the first attempt; before the align phase both attempts
-    # must equal the test-mode engine driven with the controls of the phases the sequencer held
+    # must equal the test-mode engine driven with the controls of the phases the sequencer held,
+    # with the bin load given as coefficient writes of its edge
     n = 9000
     adc, tx, _ = training_stimulus(n, master, n)
     link = np.ones(n, dtype=np.int64)
@@ -1126,9 +1147,10 @@ def test_attempts_match_test_mode_path(master):
     registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
     result = am.run_auto(adc, tx, link, np.full(n, master), registers, "edge", phase_initial=40)
     attempts = result["attempts"]
-    assert [attempt["c0"] for attempt in attempts] == [3, 3508]
-    # link_enable is seen low from clock 3502, so the path runs in clocks 3 to 3502
-    assert attempts[0]["clocks"] == 3500 and attempts[0]["failure"] is None
+    # idle sees link_enable in clock 2, the start clock is 3 and c0 is 4
+    assert [attempt["c0"] for attempt in attempts] == [4, 3509]
+    # link_enable is seen low from clock 3502, so the path runs in clocks 4 to 3502
+    assert attempts[0]["clocks"] == 3499 and attempts[0]["failure"] is None
     moved = 0
     for attempt in attempts:
         c0 = attempt["c0"]
@@ -1144,16 +1166,18 @@ def test_attempts_match_test_mode_path(master):
         config["before"]["mode"] = sq.MODE_DECISION
         config["timing_en"] = (ctrl >> 6) & 1
         config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
+        writes = bin_writes(attempt) if master == 0 or sq.TIMING in phases[:stop] else {}
         expected = rm.simulate(adc[span], tx[span], config, rm.reset_coefficients("edge"), "edge",
-                               phase_initial=int(result["phase"][c0]), master=master, use_engine=True)
+                               phase_initial=int(result["phase"][c0]), master=master, use_engine=True,
+                               writes=writes)
         assert np.array_equal(result["pga"][span], expected["pga"])
         assert np.array_equal(result["checksums"][span], expected["checksums"])
         assert np.array_equal(result["phase"][span], expected["phase"])
         moved += int(np.ptp(result["phase"][span]) > 0)
     # the loop runs on a slave only
     assert moved == (0 if master else 2)
-    assert not result["running"][3503:3508].any() and np.all(result["pga"][3504:3509] == 16)
-    assert np.all(result["rx_status"][3504:3509] == 0) and result["rx_status"][3509] == 0x02
+    assert not result["running"][3503:3509].any() and np.all(result["pga"][3504:3510] == 16)
+    assert np.all(result["rx_status"][3504:3510] == 0) and result["rx_status"][3510] == 0x02
 
 
 def test_master_change_restarts_after_the_synchronizer():
@@ -1163,27 +1187,30 @@ def test_master_change_restarts_after_the_synchronizer():
     master[2000:] = 1
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), master, auto_registers(), "edge")
     attempts = result["attempts"]
-    assert [attempt["c0"] for attempt in attempts] == [3, 2004]
-    assert attempts[0]["clocks"] == 2000
-    assert result["seq_phase"][2003] == 0 and result["rx_status"][2004] == 0 and result["rx_status"][2005] == 2
+    # the change reaches the sequencer in clock 2002, so idle is 2003, the start clock 2004
+    assert [attempt["c0"] for attempt in attempts] == [4, 2005]
+    assert attempts[0]["clocks"] == 1999 and attempts[1]["role"] == 1
+    assert result["seq_phase"][2003] == 0 and result["seq_phase"][2004] == sq.START
+    assert result["rx_status"][2005] == 0 and result["rx_status"][2006] == 2
 
 
 def test_overload_gain_down_in_the_timing_phase():
     # full-scale samples on pair 2 from sample 4200: events end windows 5119, 6143 and 7167,
-    # and the third one (persistence 3) lowers pair 2 by one code at the edge ending its clock
+    # and the third one (persistence 3) raises the gain-down request in the next clock, which
+    # lowers pair 2 by one code at the edge ending that clock
     n = 9000
     adc, tx, _ = training_stimulus(n, 0, n)
-    c0 = 3
+    c0 = 4
     hits = np.arange(c0 + 4200, n, 100)
     adc[hits, 2] = 511
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), auto_registers(),
                          "edge")
+    assert result["attempts"][0]["c0"] == c0
     assert result["seq_phase"][c0 + 4096] == sq.TIMING
     third = c0 + 7167 + 2
     pga = result["pga"]
-    assert np.all(pga[c0:third + 1] == 16)
-    assert pga[third + 1].tolist() == [16, 16, 15, 16]
-    assert np.all(pga[third + 1:] == [16, 16, 15, 16])
+    assert np.all(pga[c0:third + 2] == 16)
+    assert np.all(pga[third + 2:] == [16, 16, 15, 16])
 
 
 def test_schedule_restart_after_gain_down_matches_test_mode():
@@ -1191,12 +1218,12 @@ def test_schedule_restart_after_gain_down_matches_test_mode():
     # sees the same restart when ADAPT_CTRL.mode moves from 2 to 3 (which acts as 2) in the next clock
     n = 8400
     adc, tx, _ = training_stimulus(n, 0, n)
-    c0 = 3
+    c0 = 4
     adc[np.arange(c0 + 4200, n, 100), 2] = 511
     registers = auto_registers({rm.REG_STEP_TIME: (200 << 16) | 100, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge")
-    request = c0 + 7167 + 2
-    assert result["pga"][request + 1].tolist() == [16, 16, 15, 16]
+    request = c0 + 7167 + 3
+    assert result["pga"][request + 1].tolist() == [16, 16, 15, 16] and result["pga"][request].tolist() == [16] * 4
     phases = result["seq_phase"][c0:]
     assert np.all(phases[4096:] == sq.TIMING)
     ctrl, adapt = phase_words(phases, 0, timing_pair=1)
@@ -1211,7 +1238,8 @@ def test_schedule_restart_after_gain_down_matches_test_mode():
         config["timing_en"] = (ctrl >> 6) & 1
         config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
         expected = rm.simulate(adc[c0:], tx[c0:], config, rm.reset_coefficients("edge"), "edge",
-                               phase_initial=int(result["phase"][c0]), master=0, use_engine=True)
+                               phase_initial=int(result["phase"][c0]), master=0, use_engine=True,
+                               writes=bin_writes(result["attempts"][0]))
         assert np.array_equal(result["checksums"][c0:], expected["checksums"]) == same
         assert np.array_equal(result["phase"][c0:], expected["phase"]) == same
 
@@ -1223,30 +1251,36 @@ def test_failure_holds_off_and_presets():
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.ones(n, dtype=np.int64), registers, "edge")
     attempts = result["attempts"]
     assert attempts[0]["failure"] == sq.GAIN and attempts[0]["clocks"] == 3 * 1024
-    assert attempts[1]["c0"] == attempts[0]["c0"] + 4 * 1024
-    holdoff = np.arange(attempts[0]["c0"] + 3 * 1024, attempts[1]["c0"])
+    # a hold-off of one unit, then the start clock
+    assert attempts[1]["c0"] == attempts[0]["c0"] + 4 * 1024 + 1
+    holdoff = np.arange(attempts[0]["c0"] + 3 * 1024, attempts[1]["c0"] - 1)
     assert np.all(result["seq_phase"][holdoff] == sq.HOLDOFF)
+    assert result["seq_phase"][attempts[1]["c0"] - 1] == sq.START
     assert np.all(result["pga"][holdoff[1:]] == 16) and not result["valid"][holdoff].any()
     assert np.all(result["rx_status"][holdoff[1:]] == 0x10)
-    assert result["rx_status"][attempts[1]["c0"] + 1] == 0x02
+    assert result["rx_status"][attempts[1]["c0"]] == 0 and result["rx_status"][attempts[1]["c0"] + 1] == 0x02
     assert np.array_equal(result["checksums"][attempts[1]["c0"]], rm.checksums(rm.reset_coefficients("edge"), "edge"))
 
 
 @pytest.mark.parametrize("master", [0, 1])
 def test_link_up_decodes_far_end_data(master):
-    n = 40000 if master == 0 else 52000
+    # a dwell of 2 units; the master's far end starts after it, and the slave waits 1 unit to transmit
+    # the master's AGC climbs to code 31 on the silent line, so its gain phase ends near clock 19500
+    n = 52000 if master else 40000
     data_from = n - 12000
     adc, tx, far = training_stimulus(n, master, data_from, phys=(2, 0, 3, 1), invert=(0, 1, 0, 1),
-                                     skew=(0, 3, 1, 5))
+                                     skew=(0, 3, 1, 5), far_from=22000 if master else 0)
     tx[:] = 0
-    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), auto_registers(), "edge",
-                         keep_words=True)
+    registers = auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1})
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), registers, "edge",
+                         keep_words=True, presets=IDEAL_PRESETS)
     phases = [int(p) for p in result["seq_phase"]]
     visited = [phases[0]] + [p for before, p in zip(phases, phases[1:]) if p != before]
-    assert visited == ([0, 1, 2, 3, 4, 5, 6, 7] if master else [0, 1, 3, 4, 5, 6, 7])
+    assert visited == [0, sq.START] + list(sq.ORDER_MASTER if master else sq.ORDER_SLAVE)
     attempt = result["attempts"][0]
     assert attempt["found"] == 1
     assert attempt["map"] == {"phys": [2, 0, 3, 1], "invert": [0, 1, 0, 1], "skew": [0, 3, 1, 5]}
+    assert attempt["bins"] is not None and attempt["load_clock"] == phases.index(sq.TIMING)
 
     # the generator restarts with the new map: 33 signs, 64 checks, then the align exit
     done = [clock for clock, valid in attempt["searches"] if valid]
