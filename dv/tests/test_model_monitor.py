@@ -40,7 +40,8 @@ def reference_monitor(fields, stream):
     running = [bool(item["running"]) for item in stream]
     trellis = [running[c] and bool(stream[c]["trellis"]) for c in range(n)]
     armed = trellis
-    big = [sum(abs(int(v)) >= fields["imp_level"] for v in item["e"]) if running[c] else 0
+    # only armed clocks count big errors
+    big = [sum(abs(int(v)) >= fields["imp_level"] for v in item["e"]) if armed[c] else 0
            for c, item in enumerate(stream)]
 
     flag_since = None
@@ -48,12 +49,12 @@ def reference_monitor(fields, stream):
     rearmed = True
     run_start = None
     window_start = None
-    results = ([0] * 4, [0] * 4)
+    results = ([0] * 4, [0] * 4, [0] * 4)
     done_in = set()
     los = 0
     alarm = [0] * 4
     bad = 0
-    due = {"mse_alarm": set(), "link_fail_event": set()}
+    due = {"mse_alarm": set(), "link_fail": set()}
     counts = {"impulses": 0, "prop_runs": 0, "link_fails": 0, "mse_alarms": 0}
     records = []
     for c in range(n):
@@ -63,7 +64,7 @@ def reference_monitor(fields, stream):
         record = {"hold": hold, "link_fail": 0, "impulse": 0, "mse_alarm": 0, "link_fail_event": 0}
         record["impulse"] = int(flag_since == c)
         record["mse_alarm"] = int(c in due["mse_alarm"])
-        record["link_fail_event"] = int(c in due["link_fail_event"])
+        record["link_fail"] = record["link_fail_event"] = int(c in due["link_fail"])
         clear = bool(stream[c].get("clear"))
         for name, event in (("impulses", "impulse"), ("mse_alarms", "mse_alarm"), ("link_fails", "link_fail_event")):
             counts[name] = min(0xFFFF, (0 if clear else counts[name]) + record[event])
@@ -73,25 +74,25 @@ def reference_monitor(fields, stream):
         # window results of this clock
         done = running[c] and c in done_in
         if done:
-            mse, sig = results
+            mse, sig, _ = results
             los = int(all(value < fields["thresh_signal"] for value in sig))
             bad_window = los or max(mse) > fields["thresh_retrain"]
             if armed[c]:
                 alarm = [int(value > fields["mse_alarm"]) for value in mse]
                 if any(alarm):
                     due["mse_alarm"].add(c + 1)
-            if trellis[c] and c > 0 and trellis[c - 1] and running[c - 1]:
+            # the window must have started after the sequencer's restart of the first trellis clock
+            if c >= 2 and all(trellis[c - back] for back in range(3)):
                 bad = min(15, bad + 1) if bad_window else 0
                 if bad_window and bad >= one(fields["retrain_windows"]):
-                    record["link_fail"] = 1
-                    due["link_fail_event"].add(c + 1)
+                    due["link_fail"].add(c + 1)
         if not trellis[c]:
             bad = 0
 
         if not running[c]:
             flag_since = last_end = run_start = window_start = None
             rearmed = True
-            results = ([0] * 4, [0] * 4)
+            results = ([0] * 4, [0] * 4, [0] * 4)
         else:
             if run_start is None:
                 run_start = c
@@ -113,13 +114,15 @@ def reference_monitor(fields, stream):
                 terms = range(window_start, c + 1)
                 mse = [min(65535, sum(int(stream[t]["e"][p]) ** 2 for t in terms) >> log2) for p in range(4)]
                 sig = [min(65535, sum(int(stream[t]["d"][p]) ** 2 for t in terms) >> log2) for p in range(4)]
-                results = (mse, sig)
+                corr = [sum(int(stream[t]["d"][p]) * int(stream[t].get("r", [0] * 4)[p]) for t in terms) // size
+                        for p in range(4)]
+                results = (mse, sig, corr)
                 done_in.add(c + 1)
                 window_start = c + 1
             if hold or stream[c].get("restart"):
                 window_start = c + 1
 
-        record.update(los=los, alarm=list(alarm), bad=bad, counts=dict(counts))
+        record.update(los=los, alarm=list(alarm), bad=bad, counts=dict(counts), corr=list(results[2]))
         records.append(record)
     return records
 
@@ -129,10 +132,10 @@ def model_monitor(fields, stream):
     records = []
     for item in stream:
         out = watch.clock(item["running"], item["trellis"], item["e"], item["d"],
-                          item.get("restart", 0), bool(item.get("clear")))
+                          item.get("restart", 0), bool(item.get("clear")), item.get("r"))
         record = dict(out)
         record.update(los=watch.los, alarm=list(watch.mse_alarm), bad=watch.bad_windows,
-                      counts=dict(watch.counters))
+                      counts=dict(watch.counters), corr=list(watch.estimator.corr))
         records.append(record)
     return records
 
@@ -164,9 +167,10 @@ def random_stream(rng, n):
         spread = 70 if burst else 18
         e = [int(v) for v in rng.integers(-spread, spread + 1, 4)]
         d = [0] * 4 if silent else [int(v) for v in rng.integers(-300, 301, 4)]
+        r = [int(v) for v in rng.integers(-1, 2, 4)]
         burst = max(0, burst - 1)
         silent = max(0, silent - 1)
-        stream.append({"running": running, "trellis": trellis, "e": e, "d": d,
+        stream.append({"running": running, "trellis": trellis, "e": e, "d": d, "r": r,
                        "restart": int(rng.random() < 0.002), "clear": rng.random() < 0.002})
     return stream
 
@@ -379,9 +383,11 @@ def test_link_rides_a_burst_and_retrains_on_loss_of_signal():
     rng = np.random.default_rng(9)
     adc[burst:burst + 64] = np.clip(adc[burst:burst + 64] + rng.normal(0, 200, (64, 4)).astype(np.int64), -512, 511)
     adc[silence:] = rng.integers(-3, 4, (n - silence, 4))
-    registers = tsq.auto_registers()
-    registers[rm.REG_IRQ_MASK] = 0xFF
-    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge")
+    # a dwell of 2 units and a transmit wait of 1 unit
+    registers = tsq.auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1})
+    registers[rm.REG_IRQ_MASK] = 0x1FF
+    result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge",
+                         presets=tsq.IDEAL_PRESETS)
     phase = result["seq_phase"]
     events = result["events"]
     assert np.all(phase[burst - 2000:silence + 1000] == sq.TRELLIS)

@@ -710,12 +710,13 @@ def test_level_code_table():
 # -----------------------------------------------------------------------------
 # Estimator
 # -----------------------------------------------------------------------------
-def reference_estimator(log2, running, restart, e, d):
-    """mse, sig and done held in every clock, from the window boundaries."""
+def reference_estimator(log2, running, restart, e, d, r=None):
+    """mse, sig, corr and done held in every clock, from the window boundaries."""
     log2 = min(14, max(4, log2))
     size = 1 << log2
     n = len(running)
-    held = np.zeros((n + 1, 8), dtype=np.int64)
+    r = np.zeros_like(np.asarray(d)) if r is None else r
+    held = np.zeros((n + 1, 12), dtype=np.int64)
     done = np.zeros(n + 1, dtype=np.int64)
     start = None
     for clock in range(n):
@@ -730,7 +731,9 @@ def reference_estimator(log2, running, restart, e, d):
             rows = slice(start, clock + 1)
             squares_e = (np.asarray(e[rows], dtype=np.int64) ** 2).sum(axis=0) // size
             squares_d = (np.asarray(d[rows], dtype=np.int64) ** 2).sum(axis=0) // size
-            held[clock + 1] = np.minimum(65535, np.concatenate([squares_e, squares_d]))
+            products = (np.asarray(d[rows], dtype=np.int64) * np.asarray(r[rows], dtype=np.int64)).sum(axis=0)
+            held[clock + 1] = np.concatenate([np.minimum(65535, np.concatenate([squares_e, squares_d])),
+                                              np.floor_divide(products, size)])
             done[clock + 1] = 1
             start = clock + 1
         if restart[clock]:
@@ -747,12 +750,14 @@ def test_estimator_matches_window_sums(log2):
     restart = rng.random(n) < 0.003
     e = rng.integers(-2048, 2048, (n, 4))
     d = rng.integers(-300, 300, (n, 4))
+    r = rng.integers(-2, 3, (n, 4))
     estimator = sq.Estimator(log2)
-    held, done = reference_estimator(log2, running, restart, e, d)
+    held, done = reference_estimator(log2, running, restart, e, d, r)
     for clock in range(n):
-        assert estimator.mse + estimator.sig == held[clock].tolist(), f"clock {clock}"
+        assert estimator.mse + estimator.sig + estimator.corr == held[clock].tolist(), f"clock {clock}"
         assert estimator.done == done[clock]
-        estimator.clock(bool(running[clock]), bool(restart[clock]), e[clock], d[clock])
+        estimator.clock(bool(running[clock]), bool(restart[clock]), e[clock], d[clock], r[clock])
+    assert not done.any() or held[:, 8:].min() < 0 < held[:, 8:].max()
 
 
 def test_estimator_window_end_with_restart():
@@ -768,6 +773,35 @@ def test_estimator_window_end_with_restart():
     for clock in range(16):
         estimator.clock(True, False, [4] * 4, [400] * 4)
     assert estimator.mse == [16] * 4 and estimator.sig == [65535] * 4
+
+
+def test_correlation_of_a_reference_far_end():
+    # a far end at level 1.0 on logical pair 0 (never zero) and 0.5 mean square on the others
+    symbols = trellis.tsg_symbols("master", 4096).astype(np.int64)
+    estimator = sq.Estimator(10)
+    for row in symbols[:1024]:
+        estimator.clock(True, False, [0] * 4, 128 * row, row)
+    assert estimator.done and estimator.corr[0] == 128 and 40 <= min(estimator.corr[1:]) <= max(estimator.corr[1:]) <= 90
+    for row in symbols[1024:2048]:
+        estimator.clock(True, False, [0] * 4, 128 * row, -row)
+    assert estimator.corr[0] == -128
+
+
+def test_flywheel_keeps_the_lock():
+    # locked on a clean sequence, then erasures only: the flywheel holds the lock, a plain generator
+    # loses it after 64 mismatches of one window
+    sequence = trellis.tsg_symbols("master", 2000)[:, 0].astype(np.int64)
+    generators = [am.FlywheelGenerator(0), am.FlywheelGenerator(0)]
+    for index in range(200):
+        for generator in generators:
+            generator.observe(index, int(sequence[index]), 0)
+    assert all(generator.locked for generator in generators)
+    for index in range(200, 600):
+        generators[0].observe(index, 0, 1)
+        generators[1].observe(index, 0, 0)
+    assert generators[0].locked and not generators[1].locked
+    # predictions run on: the flywheel generator still predicts the sequence
+    assert all((-1 if generators[0].bit(index) else 1) == sequence[index] for index in range(600, 700))
 
 
 # -----------------------------------------------------------------------------
