@@ -90,7 +90,7 @@ test:
 LINK_JOBS ?= 2
 link:
 	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist worksteal \
-	  dv/tests/test_link.py -m link_long
+	  dv/tests/test_link.py dv/tests/test_seq_top.py -m link_long
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist worksteal dv/formal

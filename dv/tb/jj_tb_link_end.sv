@@ -63,7 +63,10 @@ module jj_tb_link_end
       RegPhaseCode,
       RegMonStatus,
       RegMonEvents,
-      RegMonAlarms
+      RegMonAlarms,
+      RegBinStatus,
+      RegLineLevel,
+      RegOvlMin
   };
 
   localparam string ReportName[LinkReportWords] = '{
@@ -81,7 +84,10 @@ module jj_tb_link_end
       "PHASE_CODE",
       "MON_STATUS",
       "MON_EVENTS",
-      "MON_ALARMS"
+      "MON_ALARMS",
+      "BIN_STATUS",
+      "LINE_LEVEL",
+      "OVL_MIN"
   };
 
   // ---------------------------------------------------------------------------
@@ -218,7 +224,7 @@ module jj_tb_link_end
     logic  [31:0] addr;
     logic  [31:0] data;
     apb_write(RegCtrl, shadow_ctrl);
-    apb_write(RegIrqMask, 32'hFF);
+    apb_write(RegIrqMask, 32'h1FF);
     if ($value$plusargs({"regs_", Role, "=%s"}, name)) begin
       handle = $fopen(name, "r");
       if (handle == 0) fail($sformatf("cannot open register file %s", name));

@@ -51,6 +51,9 @@ package jj_tb_pkg;
   localparam logic [15:0] RegDeskewCfg = 16'h120;
   localparam logic [15:0] RegMonCfg = 16'h124;
   localparam logic [15:0] RegMonThresh = 16'h128;
+  localparam logic [15:0] RegSeqFarend = 16'h12C;
+  localparam logic [15:0] RegBinThresh0 = 16'h130;
+  localparam logic [15:0] RegBinThresh1 = 16'h134;
   localparam logic [15:0] RegSeqStatus = 16'h140;
   localparam logic [15:0] RegSeqCount = 16'h144;
   localparam logic [15:0] RegLinkTime = 16'h148;
@@ -62,13 +65,18 @@ package jj_tb_pkg;
   localparam logic [15:0] RegMonStatus = 16'h160;
   localparam logic [15:0] RegMonEvents = 16'h164;
   localparam logic [15:0] RegMonAlarms = 16'h168;
+  localparam logic [15:0] RegBinStatus = 16'h16C;
+  localparam logic [15:0] RegLineLevel = 16'h170;
+  localparam logic [15:0] RegOvlMin = 16'h174;
+  localparam logic [15:0] RegCorr01 = 16'h178;
+  localparam logic [15:0] RegCorr23 = 16'h17C;
   localparam logic [15:0] CoefBase = 16'h8000;
 
-  localparam int NumShadow = 30;
-  localparam int NumIrq = 8;
+  localparam int NumShadow = 33;
+  localparam int NumIrq = 9;
 
   // registers read by the link testbench at the end of a run
-  localparam int LinkReportWords = 15;
+  localparam int LinkReportWords = 18;
 
   localparam logic [15:0] ShadowAddr[NumShadow] = '{
       RegCtrl,
@@ -100,7 +108,10 @@ package jj_tb_pkg;
       RegSeqAgc,
       RegDeskewCfg,
       RegMonCfg,
-      RegMonThresh
+      RegMonThresh,
+      RegSeqFarend,
+      RegBinThresh0,
+      RegBinThresh1
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
@@ -133,7 +144,10 @@ package jj_tb_pkg;
       32'h0000_03FF,
       32'h0000_FF0F,
       32'h1FFF_3FFF,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'h0FFF_00FF,
+      32'hFFFF_FFFF,
+      32'h17FF_FFFF
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
@@ -166,8 +180,28 @@ package jj_tb_pkg;
       32'h0000_0040,
       32'h0000_4008,
       32'h1860_0830,
-      32'h0000_0800
+      32'h0000_0800,
+      32'h0018_0040,
+      32'h0000_0000,
+      32'h0000_0000
   };
+
+  // The bin thresholds reset to the preset table of the variant.
+  localparam int ShadowBinThresh0 = 31;
+  localparam int ShadowBinThresh1 = 32;
+
+  function automatic logic [31:0] shadow_reset(int index, int variant);
+    logic [31:0] word;
+    word = ShadowReset[index];
+    if (index == ShadowBinThresh0) begin
+      for (int field = 0; field < 4; field++)
+      word[8*field+:8] = 8'(jj_preset_pkg::PresetThresh[variant][field]);
+    end else if (index == ShadowBinThresh1) begin
+      for (int field = 0; field < 3; field++)
+      word[8*field+:8] = 8'(jj_preset_pkg::PresetThresh[variant][4+field]);
+    end
+    return word;
+  endfunction
 
   localparam int CoefFfe = 0;
   localparam int CoefGain = 1;
@@ -381,8 +415,8 @@ package jj_tb_pkg;
     function new(int variant_index);
       variant = variant_index;
       for (int index = 0; index < NumShadow; index++) begin
-        shadow[index] = ShadowReset[index];
-        active[index] = ShadowReset[index];
+        shadow[index] = shadow_reset(index, variant);
+        active[index] = shadow_reset(index, variant);
       end
       uncommitted = 0;
       cfg_hold = 0;
@@ -420,7 +454,7 @@ package jj_tb_pkg;
 
     // core reset: active set to reset values while asserted
     function void core_reset();
-      for (int index = 0; index < NumShadow; index++) active[index] = ShadowReset[index];
+      for (int index = 0; index < NumShadow; index++) active[index] = shadow_reset(index, variant);
       coef.delete();
       cfg_hold = 0;
     endfunction
@@ -443,7 +477,7 @@ package jj_tb_pkg;
     function void power_on();
       core_reset();
       apb_reset();
-      for (int index = 0; index < NumShadow; index++) shadow[index] = ShadowReset[index];
+      for (int index = 0; index < NumShadow; index++) shadow[index] = shadow_reset(index, variant);
     endfunction
 
     // coefficient word index, or -1 when the address is outside the table
@@ -551,7 +585,9 @@ package jj_tb_pkg;
         end
         RegIrqMask: begin
           if (write) begin
-            if (strb[0]) irq_mask = wdata[NumIrq-1:0];
+            // per-byte strobes, bit 8 lies in the second byte
+            if (strb[0]) irq_mask[7:0] = wdata[7:0];
+            if (strb[1]) irq_mask[8] = wdata[8];
           end else rdata = 32'(irq_mask);
         end
         RegShadowState: begin
@@ -570,7 +606,8 @@ package jj_tb_pkg;
           end
         end
         RegSeqStatus, RegSeqCount, RegLinkTime, RegTimingStatus, RegMse01, RegMse23,
-            RegDeskewMap, RegDeskewSkew, RegMonStatus, RegMonEvents, RegMonAlarms: begin
+            RegDeskewMap, RegDeskewSkew, RegMonStatus, RegMonEvents, RegMonAlarms, RegBinStatus,
+            RegLineLevel, RegOvlMin, RegCorr01, RegCorr23: begin
           if (write || core_blocked) error = 1;
           else check_data = 0;
         end

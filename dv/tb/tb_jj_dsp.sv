@@ -1560,7 +1560,7 @@ module tb_jj_dsp
     end
   end
 
-  localparam int NumSequencerReads = 10;
+  localparam int NumSequencerReads = 13;
   localparam logic [15:0] SequencerReads[NumSequencerReads] = '{
       RegSeqStatus,
       RegSeqCount,
@@ -1571,7 +1571,10 @@ module tb_jj_dsp
       RegMse01,
       RegMse23,
       RegTimingStatus,
-      RegGainCode
+      RegGainCode,
+      RegBinStatus,
+      RegLineLevel,
+      RegOvlMin
   };
 
   // one transfer site in a loop, because every call of apb_read is inlined
@@ -1585,9 +1588,9 @@ module tb_jj_dsp
       apb_read(SequencerReads[index], value[index]);
     apb_idle();
     $display(
-        "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d",
+        "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d bin_status=%0d line_level=%0d ovl_min=%0d",
         tag, start, rises, value[0], value[1], value[2], value[3], irq, value[4], value[5],
-        value[6], value[7], value[8], value[9]);
+        value[6], value[7], value[8], value[9], value[10], value[11], value[12]);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -770,7 +770,7 @@ def test_register_fields(tmp_path):
         "W 0x0128 0xABCD1234",
         "W 0x0014 0xFFFFFFA5",
         "R 0x0124 0x17403F25",
-        "R 0x0014 0x000000A5",
+        "R 0x0014 0x000001A5",
         "W 0x0008 0x00000001",
         "R 0x0018 0x00000000",
     ]
@@ -790,7 +790,7 @@ def test_register_fields(tmp_path):
         "monitor": {"imp_level": 0x25, "imp_count": 0x3F, "imp_length": 0x40, "prop_run": 7, "imp_en": 1,
                     "mse_alarm": 0x1234, "mse_win_log2": 10, "retrain_windows": 4, "thresh_retrain": 4096,
                     "thresh_signal": 1638},
-        "irq_mask": 0xA5,
+        "irq_mask": 0x1A5,
     }
     assert config == expected
 

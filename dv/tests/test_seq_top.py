@@ -25,7 +25,9 @@ PHASE_REF      = 5
 PHASE_DECISION = 6
 PHASE_TRELLIS  = 7
 FAIL_ATTEMPT   = 7
+FAIL_FAR_END   = 10
 IRQ_STARTUP    = 1 << 4
+IRQ_OVL_MIN    = 1 << 8
 
 REG_AGC_CFG      = 0x038
 REG_OVL_CFG      = 0x03C
@@ -33,6 +35,8 @@ REG_SEQ_CFG      = 0x104
 REG_SEQ_TIMEOUT0 = 0x108
 REG_SEQ_TIMEOUT1 = 0x10C
 REG_SEQ_DWELL    = 0x110
+REG_SEQ_AGC      = 0x11C
+REG_SEQ_FAREND   = 0x12C
 
 # short AGC window and the target of the convergence cases of test_adapt_top.py
 AGC_FAST       = 48 | (8 << 12) | (8 << 16) | (2 << 24)
@@ -164,25 +168,32 @@ def check_failures(runs, reads, timeouts, attempt_units, holdoff_units):
         attempt_length = first - attempt_start
         limit = attempt_units * UNIT
         timeout = timeouts.get(before[0], 0) * UNIT
+        later = [read for read in reads if read["tag"] == "fail" and read["fail_rises"] == failures]
+        far_end_loss = bool(later) and (later[0]["seq_status"] >> 8) & 0xF == FAIL_FAR_END
         if attempt_length == limit:
             code = FAIL_ATTEMPT
         elif timeout and before[3] == timeout:
             code = before[0]
+        elif far_end_loss and before[0] in (PHASE_TIMING, PHASE_ALIGN, PHASE_REF, PHASE_DECISION, PHASE_ECHO):
+            # loss of the far end, counted in whole estimator windows, is not placed from the ports
+            code = FAIL_FAR_END
         else:
             problems.append(f"attempt from {attempt_start} failed in phase {before[0]} after {before[3]} clocks "
                             f"of the phase and {attempt_length} of the attempt, neither the timeout {timeout} "
                             f"nor the limit {limit}")
             code = None
-        later = [read for read in reads if read["tag"] == "fail" and read["fail_rises"] == failures]
         if later and code is not None:
             seen = (later[0]["seq_status"] >> 8) & 0xF
             if seen != code:
                 problems.append(f"failure {failures}: SEQ_STATUS.fail_code {seen}, expected {code}")
-        if index + 1 < len(runs):
+        if index + 2 < len(runs):
+            # the hold-off reads idle with the fail flag, the start clock idle without it
             if count != holdoff_units * UNIT:
                 problems.append(f"hold-off at {first} lasted {count} clocks, expected {holdoff_units * UNIT}")
-            if runs[index + 1][0] != PHASE_GAIN:
-                problems.append(f"hold-off at {first} was followed by phase {runs[index + 1][0]}, not gain")
+            start = runs[index + 1]
+            if start[:2] != [PHASE_IDLE, 0] or start[3] != 1 or runs[index + 2][0] != PHASE_GAIN:
+                problems.append(f"hold-off at {first} was followed by {runs[index + 1:index + 3]}, not the start "
+                                f"clock and gain")
     for read in reads:
         if read["tag"] != "fail":
             continue
@@ -495,4 +506,146 @@ def test_overload_persistence(testbench, variant):
     model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
         problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Model replay with its results
+# -----------------------------------------------------------------------------
+def replay_in_process(variant, folder, output=""):
+    """(report, result) of the model over the trace, for checks of the model's own series."""
+    sys.path.insert(0, str(MODEL.parent))
+    import jj_auto_model as auto_model
+    import jj_rx_model as rx_model
+    retrains = [int(line.split("access=")[1].split()[0]) for line in output.splitlines()
+                if line.startswith("TB RETRAIN access=")]
+    active, coefficients, _ = rx_model.replay_regs(folder / "regs.txt", variant)
+    trace = auto_model.read_auto_trace(folder / "trace.txt")
+    return auto_model.replay_auto(trace, active, variant, coefficients, retrains)
+
+
+def unpack_fields(word, width, count=4, stride=None):
+    stride = stride or width
+    return [(word >> (stride * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+# -----------------------------------------------------------------------------
+# Overload at the minimum gain code
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+@pytest.mark.parametrize("variant", ["edge"])
+def test_overload_at_minimum_gain(testbench, variant):
+    """Saturating bursts with every gain code at 0: events and the interrupt, no failure."""
+    binary = testbench(variant)
+    window = 1 << 10
+    lasting = (4 * window, 7 * window)
+    mask = 0b0011
+    # a master target of 0 drives every code to 0 in the gain phase on its own echo
+    folder, meta = make_case(f"{variant}_overload_min", variant, "--auto", "1", "--length", "1", "--echo", "1",
+                             "--master", "1", "--snr", str(SNR_DB), "--seed", "93", "--irq-mask", "0x1FF",
+                             *reg(REG_AGC_CFG, AGC_FAST), *reg(REG_OVL_CFG, 4 | (10 << 16)),
+                             *reg(REG_SEQ_AGC, 0), *reg(REG_SEQ_DWELL, fields(64, 1, 8, 2)))
+    cycles = 36 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=-1", f"+cycles={cycles}", "+max_errors=-1",
+                                 "+require_latency=0", f"+burst_phase={PHASE_ECHO}", f"+burst_mask={mask}",
+                                 f"+burst0_delay={lasting[0]}", f"+burst0_length={lasting[1]}"], cycles + 20000)
+    problems = []
+    runs = intervals(phase_changes(output), cycles)
+    trace = load_trace(folder)
+    echo = [run for run in runs if run[0] == PHASE_ECHO]
+    if not echo or any(fail for _, fail, _, _ in runs):
+        problems.append(f"phases {runs[:10]}: the attempt must stay in the echo phase without a failure")
+    else:
+        codes = trace[echo[0][2] + 16:echo[0][2] + echo[0][3], 14:18]
+        if codes.any():
+            problems.append(f"gain codes {np.unique(codes, axis=0).tolist()} in the echo phase, 0 expected")
+    ends = [read for read in sequencer_reads(output) if read["tag"] == "end"]
+    # seven saturated windows on two pairs reach the persistence count of 3 twice
+    if not ends or ends[-1]["ovl_min"] != 2 or not ends[-1]["irq_status"] & IRQ_OVL_MIN:
+        problems.append(f"end reads {ends[-1:]}: OVL_MIN 2 and IRQ_STATUS.ovl_min expected")
+    elif (ends[-1]["seq_status"] >> 4) & 1 or ends[-1]["seq_count"] & 0xFFFF:
+        problems.append(f"SEQ_STATUS 0x{ends[-1]['seq_status']:x} SEQ_COUNT 0x{ends[-1]['seq_count']:x}: "
+                        "no failure expected")
+    print(f"{variant}: runs {runs[:6]}, end reads {ends[-1:]}")
+    if not ok:
+        problems.append("testbench:\n" + text)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    if not model_ok:
+        problems.append("bit-exact model (automatic mode):\n" + model_text)
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
+# Cable-length bins
+# -----------------------------------------------------------------------------
+# Lengths of the generator's bin listing, both roles. The master's far end starts at a random clock
+# within one estimator window after the echo dwell, the slave's within one window of link_enable.
+BIN_LENGTHS   = (1, 10, 25, 50, 75, 100, 125, 150, 160)
+BIN_DWELL     = fields(2, 4, 8, 2)
+ESTIMATOR_WIN = 1 << 10
+
+
+def bin_params():
+    return [pytest.param(role, length, id=f"{role}-{length}m") for role in ("master", "slave")
+            for length in BIN_LENGTHS]
+
+
+@pytest.mark.link_long
+@pytest.mark.parametrize("role,length", bin_params())
+def test_bins_at_every_length(testbench, role, length):
+    sys.path.insert(0, str(MODEL.parent))
+    import jj_preset_gen as preset
+    variant = "reach" if length > 100 else "edge"
+    binary = testbench(variant)
+    master = int(role == "master")
+    rng = np.random.default_rng(1000 + length * 2 + master)
+    offset = int(rng.integers(0, ESTIMATOR_WIN))
+    folder, meta = make_case(f"{variant}_bins_{role}_{length}", variant, "--auto", "1", "--length", str(length),
+                             "--echo", "1", "--master", str(master), "--skew", WIRE_SKEW, "--map", WIRE_MAP,
+                             "--invert", WIRE_INVERT, "--snr", str(SNR_DB), "--seed", str(120 + length),
+                             *reg(REG_SEQ_DWELL, BIN_DWELL))
+    if master:
+        # the far end starts after the dwell of 2 units, at a random clock of the window then under way
+        plusargs = [f"+far_phase={PHASE_ECHO}", f"+far_start={2 * UNIT + 2 * ESTIMATOR_WIN + offset}"]
+        cycles = 40 * UNIT
+    else:
+        plusargs = [f"+far_start={offset}"]
+        cycles = 24 * UNIT
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", f"+cycles={cycles}", "+max_errors=-1", "+require_latency=0"]
+                                + plusargs, cycles + 20000)
+    problems = []
+    runs = intervals(phase_changes(output), cycles)
+    if not any(phase == PHASE_TIMING for phase, _, _, _ in runs):
+        problems.append(f"phases {runs[:10]}: the timing phase, and so the bin load, was not reached")
+    ends = [read for read in sequencer_reads(output) if read["tag"] == "end"]
+    seen_bins = unpack_fields(ends[-1]["bin_status"], 3, stride=4) if ends else None
+    seen_levels = unpack_fields(ends[-1]["line_level"], 8) if ends else None
+    codes = unpack_fields(ends[-1]["gain_code"], 5, stride=8) if ends else None
+
+    # the model's bins and line levels, from its replay of the same samples
+    report_model, result = replay_in_process(variant, folder, output)
+    loads = [attempt for attempt in result["attempts"] if attempt.get("bins") is not None]
+    if not report_model["passed"]:
+        problems.append(f"bit-exact model: mismatches {report_model['mismatches']}, first {report_model['first']}")
+    if not loads:
+        problems.append("the model made no bin load")
+    else:
+        model_bins, model_levels = loads[-1]["bins"], loads[-1]["levels"]
+        if seen_bins != model_bins or seen_levels != model_levels:
+            problems.append(f"BIN_STATUS {seen_bins} LINE_LEVEL {seen_levels}, model {model_bins} {model_levels}")
+        # every pair's bin lies in the generator's range over the sampling phases, for the logical
+        # pair it carries and the code it settled at
+        for physical in range(4):
+            logical = meta["map_phys"].index(physical)
+            detail = preset.level_detail(length, role, code=loads[-1]["load_codes"][physical], logical_pair=logical)
+            low, high = detail["bins"]
+            if not low <= model_bins[physical] <= high:
+                problems.append(f"pair {physical} (logical {logical}): bin {model_bins[physical]}, line level "
+                                f"{model_levels[physical]}, the generator expects bins {low} to {high} "
+                                f"(line level {detail['line_level']} over the phases) at {length} m")
+    print(f"{role} {length} m, far end offset {offset}: bins {seen_bins}, line levels {seen_levels}, codes {codes}")
+    if not ok:
+        problems.append("testbench:\n" + text)
     report(problems)
