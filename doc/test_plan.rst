@@ -37,22 +37,35 @@ File                                            Coverage
                                                 of each class, step schedule in ADAPT_STATUS, APB write
                                                 meeting a lane update, data-mode slots and rate, both
                                                 training sequences, every clock against the model
-``dv/tests/test_link.py``                       Master and slave back to back (section 6): link-up of
-                                                EDGE at 100 m and +200 ppm and REACH at 150 m and -200 ppm
-                                                with crossed, inverted and skewed pairs, error-free data,
-                                                latency, applied map and skew, no overload at 150 m, and
-                                                the channel against a replay of its own traces
-``dv/tests/test_link.py`` (``link_long``)       Monitor cases of a linked master and slave: a 64-symbol
-                                                burst at 0 dB SNR (EDGE 100 m, REACH 150 m) and one
-                                                timed to the trellis phase, a lasting fall to 0 dB, a
-                                                cable cut and its return, ADC saturation at 1 m, and a
-                                                retrain of the slave alone
+``dv/tests/test_link.py``                       Master and slave back to back (section 6), both enabled in
+                                                the same clock: link-up of EDGE at 100 m and +200 ppm and
+                                                REACH at 150 m and -200 ppm with crossed, inverted and
+                                                skewed pairs, error-free data within 2^21 periods,
+                                                latency, ``LINK_TIME``, applied map and skew, no overload,
+                                                and the channel against a replay of its own traces
+``dv/tests/test_link.py`` (``link_long``)       Link-up at 1 m and 50 m on both variants, the other offset
+                                                sign, the slave enabled first with the master at a random
+                                                clock up to 64 units later, phase-code wrap, latency at
+                                                three link-ups, retrain of the master or the slave alone,
+                                                a master failure while the slave is in its echo or
+                                                decision phase, an open cable at both ends, and the monitor
+                                                cases of a linked pair: a 64-symbol burst at 0 dB SNR
+                                                (EDGE 100 m, REACH 150 m) and one timed to the trellis
+                                                phase, a lasting fall to 0 dB, a cable cut and its return,
+                                                and 10^6 quartets at 1 m with the line gain raised until
+                                                the ADC clips
 ``dv/tests/test_seq_top.py``                    Automatic mode of the single block: open cable with each
-                                                phase timeout and the attempt limit, link-up at 1 m as
-                                                slave and as master with a crossed, inverted and skewed
-                                                far-end wiring, retrain with equal latency, timing loop
-                                                in test mode, overload persistence, against the model
-                                                and the ports. Cases marked ``link_long`` run outside CI
+                                                phase timeout, the far-end loss and the attempt limit,
+                                                link-up at 1 m as slave and as master with a crossed,
+                                                inverted and skewed far-end wiring, retrain with equal
+                                                latency, timing loop in test mode, overload persistence,
+                                                against the model and the ports. Cases marked
+                                                ``link_long`` run outside CI: overload at gain code 0
+                                                (events, no failure), and the cable-length bins of master
+                                                and slave at 1, 10, 25, 50, 75, 100, 125, 150 and 160 m
+                                                with the far end starting at a random clock of an
+                                                estimator window, against the model's bins and the
+                                                generator's expected range
 ``dv/tests/test_regs_top.py``                   Every coefficient written and read, random register
                                                 traffic, each reset alone, resets during a coefficient
                                                 read, held configuration, phase code through resets, irq,
@@ -100,10 +113,16 @@ Every case of ``test_monitor_top.py`` runs in test mode and compares every trace
 register read with the bit-exact model, into which a reference of the monitor rules feeds the hold as a
 freeze of every class. The trace must also pass the model's own replay.
 
-The long link runs are marked ``link_long``. ``make test`` leaves them out and ``make link`` runs them
-two at a time. They cover the other offsets, 1 m and 50 m, the phase-code wrap, the latency at three
-link-ups, a retrain of the master or the slave alone, the overload failure at gain code 0 and the
-monitor cases.
+The long runs are marked ``link_long``. ``make test`` leaves them out and ``make link`` runs those of
+``test_link.py`` and ``test_seq_top.py`` two at a time.
+
+The sequencer model (``dv/model/jj_seq_model.py``) is checked clock by clock against a second
+implementation in ``test_model_seq.py``, a walk of the phase rules written as a priority table over
+random input streams of both roles, which must reach every phase, every failure code and every
+request. The monitor model is checked the same way in ``test_model_monitor.py``. In the single-block
+tests the bins and line levels read from ``BIN_STATUS`` and ``LINE_LEVEL`` must equal those of the
+model's replay, and each pair's bin must lie within the bins that ``jj_preset_gen.level_detail()``
+gives over all sampling phases for the logical pair it carries at its settled gain code.
 
 3 Planned Tests
 ===============
@@ -203,8 +222,12 @@ far-end symbol is weighted by the tap and phase of ``far.hex`` at the floor of i
 62.5 ps steps. Echo and NEXT of the own transmitter use the same rule on the own edge times. Noise,
 PGA and ADC follow sections 10.5 and 10.7 of the interface specification.
 
-PHY control follows section 11 of the interface specification, and an end whose ``loc_rcvr_ok`` falls or
-whose fail bit rises stays silent for 8192 clocks. The main cursor of a symbol is the far-end tap of
+PHY control follows section 11 of the interface specification. The master sends training in every
+phase from gain to trellis, the slave in its echo, decision and trellis phases, and an end whose
+``loc_rcvr_ok`` falls or whose fail bit rises stays silent for 8192 clocks. Both ends are configured,
+then each raises ``link_enable`` ``enable_delay_master`` or ``enable_delay_slave`` clocks after a common
+start, so both enable in the same clock up to the offset of the two oscillators when both delays
+are 0. The main cursor of a symbol is the far-end tap of
 largest magnitude at its delay on the latest cable pair. The sample that carries it marks the symbol, and
 the decision alignment found after link-up is the sample-to-decision latency. A run ends when an end
 misses its link-up limit.
@@ -238,6 +261,12 @@ Plusarg                                              Meaning
 ``cut_clocks``                                       Cable cut after every data check but the last, and its length
 ``drop_limit``                                       Clocks from a disturbance or cut within which ``rx_valid`` must fall
 ``poll_clocks``                                      Period of the ``MON_STATUS``, ``MSE_01`` and ``MSE_23`` reads of each end
+``enable_delay_master``, ``enable_delay_slave``      Clocks from the common start to ``link_enable`` of each end
+``inject_phase``, ``inject_delay``                   Slave phase code, and clocks in it, at which the master gets a ``COMMIT.retrain``, which
+                                                     silences it as a failure does; the link-up limit then counts from there
+``open_cable``                                       1 removes the far-end signal in both directions for the whole run
+``expect_fail``, ``fail_end``                        1 ends the run after the first failure of ``fail_end`` and a hold-off, 2 also waits for
+                                                     a failure of the other end
 ``regs_master``, ``regs_slave``                      Register file, one address and value in hexadecimal per line
 ``trace_master``, ``trace_slave``, ``trace_clocks``  Trace files of section 5 and their clock limit
 ===================================================  ========================================================================

@@ -91,6 +91,7 @@ module tb_jj_link
   int    drop_limit;
   int    inject_phase;
   int    inject_delay;
+  int    open_cable;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -134,6 +135,7 @@ module tb_jj_link
     drop_limit        = arg_int("drop_limit", 0);
     inject_phase      = arg_int("inject_phase", -1);
     inject_delay      = arg_int("inject_delay", 0);
+    open_cable        = arg_int("open_cable", 0);
     used              = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
       wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
@@ -866,7 +868,7 @@ module tb_jj_link
     end
     report_request = 1'b0;
     enable_go = 1'b0;
-    cable_cut = 0;
+    cable_cut = (open_cable != 0);
     event_fired = 0;
     limit_missed = 0;
     epoch = 0;
@@ -936,6 +938,13 @@ module tb_jj_link
       fail_clock = end_cycle[fail_end];
       $display("TB ATTEMPT_FAIL %s clock=%0d since_enable=%0d", role(fail_end), fail_clock,
                fail_clock - enable_clock[fail_end]);
+      // with expect_fail=2 the other end must fail as well
+      if (expect_fail == 2) begin
+        wait (fail_code_seen[1-fail_end] >= 0);
+        fail_clock = end_cycle[fail_end];
+        $display("TB ATTEMPT_FAIL %s clock=%0d since_enable=%0d", role(1 - fail_end),
+                 end_cycle[1-fail_end], end_cycle[1-fail_end] - enable_clock[1-fail_end]);
+      end
       // a new attempt must start after the hold-off
       wait (end_cycle[fail_end] >= fail_clock + after_fail_clocks);
       $display("TB AFTER_FAIL master phase=%0d slave phase=%0d", rx_status[Master][3:1],

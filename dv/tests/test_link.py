@@ -43,10 +43,12 @@ INVERT = (1, 0, 1, 0)
 SKEW_A = (0, 6, 3, 1)
 SKEW_B = (5, 0, 2, 6)
 
-# Extra gain ahead of both PGAs in the overload case, so that a 1 m cable
+# Extra gain ahead of both PGAs in the clipping case, so that a 1 m cable
 # still clips the ADC at gain code 0.
 OVERLOAD_LINE_DB = 12.0
-FAIL_CODE_OVERLOAD = 8
+CLIP_QUARTETS    = 1_000_000
+FAIL_CODE_ECHO   = 2
+FAIL_CODE_FAR_END = 10
 
 
 # -----------------------------------------------------------------------------
@@ -178,6 +180,7 @@ LINE_PATTERNS = {
     "drop": re.compile(r"TB DROP (\w+) epoch=(\d+) clocks=(\d+)"),
     "disturb": re.compile(r"TB DISTURB (\w+) clock=(\d+)"),
     "cut": re.compile(r"TB CUT clock master=(\d+) slave=(\d+)"),
+    "inject": re.compile(r"TB INJECT clock master=(\d+) slave=(\d+) slave_phase=(\d+) master_phase=(\d+)"),
     "monitor": re.compile(r"TB MON (\w+) clock=(\d+) status=0x([0-9a-fA-F]{8}) mse01=0x([0-9a-fA-F]{8}) "
                           r"mse23=0x([0-9a-fA-F]{8}) rx_status=0x([0-9a-fA-F]{2})"),
 }
@@ -214,7 +217,7 @@ def parse(output):
                  "attempts": int(match.group(4)), "irq": int(match.group(5))})
         match = LINE_PATTERNS["attempt_fail"].search(line)
         if match:
-            report["attempt_fail"] = int(match.group(3))
+            report.setdefault("attempt_fail", {})[match.group(1)] = int(match.group(3))
         match = LINE_PATTERNS["enable"].search(line)
         if match:
             report.setdefault("enable", {})[match.group(1)] = int(match.group(2))
@@ -239,6 +242,10 @@ def parse(output):
         match = LINE_PATTERNS["cut"].search(line)
         if match:
             report["cut"] = {"master": int(match.group(1)), "slave": int(match.group(2))}
+        match = LINE_PATTERNS["inject"].search(line)
+        if match:
+            report["inject"] = {"master": int(match.group(1)), "slave": int(match.group(2)),
+                                "slave_phase": int(match.group(3)), "master_phase": int(match.group(4))}
         match = LINE_PATTERNS["monitor"].search(line)
         if match:
             report["monitor"].setdefault(match.group(1), []).append(
@@ -251,7 +258,7 @@ def parse(output):
 def describe(report):
     lines = [f"wall {report['seconds']:.0f} s, {report['speed']:.0f} clocks/s, "
              f"highest phase {report['max_phase']}"]
-    for key in ("bursts", "drops", "disturb", "cut"):
+    for key in ("bursts", "drops", "disturb", "cut", "inject"):
         if report[key]:
             lines.append(f"{key}: {report[key]}")
     for side, epochs in report["results"].items():
@@ -265,8 +272,12 @@ def describe(report):
     return "\n".join(lines)
 
 
-def check_link(report, variant, link_ups=1):
-    """Every end reached data within the limit in every link-up, with no error."""
+def check_link(report, variant, link_ups=1, link_time=True):
+    """Every end reached data within the limit in every link-up, with no error.
+
+    link_time compares LINK_TIME with the clocks from enable to the first
+    link-up, which a restart before it (an injected failure) moves apart.
+    """
     text = describe(report)
     assert report["returncode"] == 0, text
     assert not report["failures"], text
@@ -280,7 +291,7 @@ def check_link(report, variant, link_ups=1):
             assert figures["latency"] == VARIANTS[variant]["latency"], text
         status = report["registers"][side]["SEQ_STATUS"]
         assert status & 0x7 == 7 and status & 0x8, text
-        if link_ups == 1:
+        if link_ups == 1 and link_time:
             # LINK_TIME starts in the first gain clock, a few clocks after
             # link_enable, and ends at the trellis phase, next to rx_valid
             behind = epochs[0]["link_clocks"] - report["registers"][side]["LINK_TIME"]
@@ -297,11 +308,6 @@ def no_overload(report):
 # -----------------------------------------------------------------------------
 # Link-up at the target length of each variant
 # -----------------------------------------------------------------------------
-# Known issue: no case links up yet. The slave passes gain, timing and align at 100 m, but its
-# reference phase ends above SEQ_THRESH0.reference, and the master's decision-directed acquisition
-# with the slicer gain held does not converge. Every test that needs a link-up is listed for it.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up from the preset coefficients", strict=False)
-
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm"),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm"),
@@ -310,27 +316,46 @@ LINK_CASES = [
 ]
 
 
-@LINK_ISSUE
 @pytest.mark.parametrize("variant,length,ppm", LINK_CASES)
 def test_link_up(variant, length, ppm):
+    """Both ends enabled in the same clock: decoded data within 2^21 periods, no overload, LINK_TIME."""
     report = run_link(f"up_{variant}_{length}_{ppm}", variant, length, ppm)
     check_link(report, variant)
-    if variant == "reach":
-        no_overload(report)
+    no_overload(report)
 
 
-@LINK_ISSUE
 @pytest.mark.link_long
+@pytest.mark.parametrize("variant", ["edge", "reach"])
 @pytest.mark.parametrize("length", [1, 50])
-def test_link_up_short(length):
-    report = run_link(f"short_edge_{length}", "edge", length, 200)
-    check_link(report, "edge")
+def test_link_up_short(variant, length):
+    report = run_link(f"short_{variant}_{length}", variant, length, 200)
+    check_link(report, variant)
+
+
+# -----------------------------------------------------------------------------
+# Enable order
+# -----------------------------------------------------------------------------
+# The slave is enabled first and the master at a random clock up to ENABLE_WINDOW later, so the
+# far end of the slave starts at any point of its estimator windows and gain phase.
+ENABLE_WINDOW = 64 * 1024
+
+
+@pytest.mark.link_long
+@pytest.mark.parametrize("variant,length,ppm", [pytest.param("edge", 1, 200, id="edge-1m"),
+                                                pytest.param("edge", 100, -200, id="edge-100m"),
+                                                pytest.param("reach", 150, 200, id="reach-150m")])
+def test_slave_enabled_first(variant, length, ppm):
+    delay = int(np.random.default_rng(length).integers(1024, ENABLE_WINDOW))
+    report = run_link(f"slave_first_{variant}_{length}", variant, length, ppm,
+                      plusargs=[f"enable_delay_master={delay}"])
+    check_link(report, variant)
+    enables = report.get("enable", {})
+    assert enables.get("master", 0) - enables.get("slave", 0) >= delay - 2, describe(report) + f"\n{enables}"
 
 
 # -----------------------------------------------------------------------------
 # Phase-code wrap at the offset limit
 # -----------------------------------------------------------------------------
-@LINK_ISSUE
 @pytest.mark.link_long
 @pytest.mark.parametrize("ppm", [200, -200])
 def test_phase_wrap(ppm):
@@ -345,7 +370,6 @@ def test_phase_wrap(ppm):
 # -----------------------------------------------------------------------------
 # Latency at every link-up
 # -----------------------------------------------------------------------------
-@LINK_ISSUE
 @pytest.mark.link_long
 def test_latency_every_link_up():
     """Two skew sets and a retrain give the same sample-to-decision latency."""
@@ -360,9 +384,8 @@ def test_latency_every_link_up():
 
 
 # -----------------------------------------------------------------------------
-# Design review cases
+# Retrain of one end, and a master failure during the slave's startup
 # -----------------------------------------------------------------------------
-@LINK_ISSUE
 @pytest.mark.link_long
 def test_master_retrain_alone():
     """A master retrain with the slave in data mode comes back within the limit."""
@@ -372,23 +395,45 @@ def test_master_retrain_alone():
 
 
 @pytest.mark.link_long
-def test_overload_at_minimum_gain():
-    """Clipping at gain code 0 fails the attempt with code 8 and the interrupt, and retries.
+@pytest.mark.parametrize("phase", [pytest.param(2, id="slave-echo"), pytest.param(6, id="slave-decision")])
+def test_master_failure_during_slave_startup(phase):
+    """The master drops out (hold-off, silent) while the slave is in its echo or decision phase.
 
-    The slave is the end that clips, because the master's training reaches it
-    from the master's gain phase on while the slave itself stays silent until
-    its reference phase.
+    The slave must lose the far end and fail with code 10 (or see the
+    master's silence in its decision phase the same way), both restart, and
+    both link up within the limit counted from the injection.
     """
-    report = run_link("overload_1m", "edge", 1, 200,
-                      plusargs=["expect_fail=1", "fail_end=1", f"line_gain_db={OVERLOAD_LINE_DB}"])
+    report = run_link(f"inject_{phase}", "edge", 100, 200, plusargs=[f"inject_phase={phase}"])
+    text = describe(report)
+    assert report.get("inject", {}).get("slave_phase") == phase, text
+    check_link(report, "edge", link_time=False)
+    assert report["registers"]["master"]["SEQ_COUNT"] >> 16 >= 1, text
+    codes = [item["code"] for item in report["fail_codes"].get("slave", [])]
+    assert FAIL_CODE_FAR_END in codes, text + f"\nslave failure codes {codes}"
+
+
+# -----------------------------------------------------------------------------
+# Open cable
+# -----------------------------------------------------------------------------
+@pytest.mark.link_long
+def test_open_cable():
+    """No far end at either end: each fails with its code and the interrupt, and starts again.
+
+    The slave leaves its gain phase on silence and loses the absent far end in
+    the timing phase (code 10). The master waits in its echo phase until the
+    echo timeout (code 2).
+    """
+    report = run_link("open_cable", "edge", 100, 200,
+                      plusargs=["open_cable=1", "expect_fail=2", "fail_end=1",
+                                f"max_clocks={WATCHDOG}"])
     text = describe(report)
     assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
-    first = report["fail_codes"]["slave"][0]
-    assert first["code"] == FAIL_CODE_OVERLOAD and first["irq"] == 1, text
-    assert report["attempt_fail"] < ATTEMPT_BOUND, text
-    slave = report["registers"]["slave"]
-    assert slave["IRQ_STATUS"] & 0x10 and slave["IRQ_STATUS"] & 0x1, text
-    assert (slave["SEQ_STATUS"] >> 16) & 0xFF >= 2, text
+    first = {side: report["fail_codes"][side][0] for side in ("master", "slave")}
+    assert first["slave"]["code"] == FAIL_CODE_FAR_END and first["master"]["code"] == FAIL_CODE_ECHO, text
+    assert all(item["irq"] == 1 for item in first.values()), text
+    assert all(report["attempt_fail"][side] < ATTEMPT_BOUND for side in ("master", "slave")), text
+    for side in ("master", "slave"):
+        assert report["registers"][side]["IRQ_STATUS"] & 0x10, text
 
 
 # -----------------------------------------------------------------------------
@@ -551,12 +596,24 @@ def test_cable_cut():
 
 @SATURATION_ISSUE
 @pytest.mark.link_long
-def test_saturation_1m():
-    """A 1 m cable clips the ADC, and the link still comes up and decodes without error."""
-    report = run_link("saturation_1m", "edge", 1, 200)
-    check_link(report, "edge")
-    assert any(report["registers"][side]["OVL_EVENTS"] & 0xFFFF for side in ("master", "slave")), \
-        describe(report) + "\nno overload window at either end, so the ADC never clipped"
+@pytest.mark.parametrize("variant", ["edge", "reach"])
+def test_saturation_1m(variant):
+    """1 m with the line gain raised until the ADC clips at gain code 0.
+
+    The link comes up, decodes 10^6 quartets without error, counts the
+    clipping as overload windows and minimum-gain overload events, and never
+    retrains or fails.
+    """
+    report = run_link(f"saturation_1m_{variant}", variant, 1, 200,
+                      plusargs=[f"line_gain_db={OVERLOAD_LINE_DB}", f"quartets={CLIP_QUARTETS}",
+                                f"max_clocks={WATCHDOG + CLIP_QUARTETS + 65536}"])
+    text = describe(report)
+    check_link(report, variant)
+    for side in ("master", "slave"):
+        words = report["registers"][side]
+        assert words["OVL_EVENTS"] & 0xFFFF and words["OVL_MIN"] & 0xFFFF, text + f"\n{side}: no clipping counted"
+        assert words["SEQ_COUNT"] == 0, text + f"\n{side}: SEQ_COUNT 0x{words['SEQ_COUNT']:08x}"
+    assert report["results"]["master"][0]["quartets"] >= CLIP_QUARTETS, text
 
 
 @SLAVE_RETRAIN_ISSUE

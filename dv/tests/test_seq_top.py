@@ -220,8 +220,8 @@ def check_link(runs, reads, meta, variant, output, slave):
     order = [phase for phase, fail, _, _ in runs]
     while order and order[0] == PHASE_IDLE:
         order.pop(0)
-    wanted = ([PHASE_GAIN, PHASE_TIMING] if slave else [PHASE_GAIN, PHASE_ECHO, PHASE_TIMING]) + \
-        [PHASE_ALIGN, PHASE_REF, PHASE_DECISION, PHASE_TRELLIS]
+    wanted = ([PHASE_GAIN, PHASE_TIMING, PHASE_ALIGN, PHASE_REF, PHASE_ECHO] if slave
+              else [PHASE_GAIN, PHASE_ECHO, PHASE_TIMING, PHASE_ALIGN, PHASE_REF]) + [PHASE_DECISION, PHASE_TRELLIS]
     if order[:len(wanted)] != wanted:
         problems.append(f"phases {order[:12]}, expected {wanted} from link_enable")
     links = [read for read in reads if read["tag"] == "link"]
@@ -235,10 +235,11 @@ def check_link(runs, reads, meta, variant, output, slave):
                         f"the wiring gives 0x{mapping:x} and 0x{skew:x}")
     gain_start = next(first for phase, _, first, _ in runs if phase == PHASE_GAIN)
     trellis_start = next(first for phase, _, first, _ in runs if phase == PHASE_TRELLIS)
-    # rx_status lags the phase by one clock, which cancels in the difference
-    if first["link_time"] not in (trellis_start - gain_start, trellis_start - gain_start - 1):
-        problems.append(f"LINK_TIME {first['link_time']}, rx_status gives {trellis_start - gain_start} clocks "
-                        f"from the first gain clock to the first trellis clock")
+    # rx_status lags the phase by one clock, which cancels in the difference, and the count is 0
+    # in the start clock before the first gain clock
+    if first["link_time"] != trellis_start - gain_start + 1:
+        problems.append(f"LINK_TIME {first['link_time']}, rx_status gives {trellis_start - gain_start + 1} clocks "
+                        f"from the start clock to the first trellis clock")
     found = latencies(output)
     if not found or any(value != VARIANTS[variant]["latency"] for value in found):
         problems.append(f"data latency per link-up {found}, specified {VARIANTS[variant]['latency']}")
@@ -343,7 +344,8 @@ def test_master_link_1m(testbench, variant):
     binary = testbench(variant)
     folder, meta = link_case(f"{variant}_master_1m", variant, 1)
     cycles = 160 * UNIT
-    far_delay = 2 * UNIT
+    # the far end stays silent through the echo dwell of 4 units
+    far_delay = 4 * UNIT + 512
     ok, text, output = run_case(binary, variant, folder, meta,
                                 ["+test=auto", f"+far_phase={PHASE_ECHO}", f"+far_start={far_delay}",
                                  f"+cycles={cycles}", "+max_errors=0"], cycles + 20000)
