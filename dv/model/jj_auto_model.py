@@ -544,6 +544,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_tent = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_break = np.zeros(n, dtype=bool)
     out_seq_status = np.zeros(n, dtype=np.int64)
+    out_estimates = np.zeros((n, 3, rm.NUM_PAIRS), dtype=np.int64)
     out_bins = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     bin_status = [0] * rm.NUM_PAIRS
@@ -585,6 +586,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_seq[clock] = state
         out_running[clock] = running
         out_seq_status[clock] = sequencer.status_word()
+        out_estimates[clock] = (estimator.mse, estimator.sig, estimator.corr)
         out_bins[clock] = bin_status
         out_levels[clock] = level_status
         block.agc_target = block.seq_fields["master_target"] if role else int(config["agc_target"])
@@ -701,7 +703,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
-            "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels}
+            "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates}
 
 
 # -----------------------------------------------------------------------------
