@@ -110,7 +110,7 @@ make ci
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
 | `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
-| `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0, the monitor cases), outside CI |
+| `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
@@ -140,11 +140,13 @@ Each run is described in full in the section of the specification or the test it
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
-| Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m saturation and slave retrain on a linked pair | not reached, each needs a link-up first | pass | `make link` |
-| Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
-| Bit-exact match in automatic mode (sequencer, timing loop, deskew search, estimator), single block, open cable, 1 m link attempts, overload persistence | every traced clock matches | exact | `make test` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | pass (EDGE master and slave, REACH slave), at least three failed attempts in 40 units per run, never a hang | pass | `make test` (`test_seq_top.py::test_open_cable`) |
-| Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 with the interrupt after 15,370 clocks, within the attempt bound | failure reported within the bound | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
+| Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m clipping with 10^6 quartets and slave retrain on a linked pair | not run with the new startup | pass | `make link` (`test_link.py`) |
+| Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's echo and decision phases, open cable at both ends | not run with the new startup | pass | `make link` (`test_link.py`) |
+| Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
+| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in all 12 runs, and every pair's bin lies in the generator's range over the sampling phases; expected failure on the missing bin load. REACH at 125, 150 and 160 m not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
 | Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
@@ -195,16 +197,21 @@ but a release needs none.
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
 | Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
-| Echo exit with an open cable | The master's own uncancelled echo can pass the far-end energy check of the echo phase when the cable is open. The attempt then fails later in the timing phase, so it is reported, but the echo exit does not tell echo from far end. |
-| Impulse detector at trellis entry | The burst count S sums the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase can raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). Counting only armed clocks is the proposed fix, not made. |
+| Impulse detector at trellis entry | The burst count S summed the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase could raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). The specification now counts only armed clocks and the model follows it; `test_monitor_top.py` has not been run against that rule. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
-| Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. |
+| Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. They were not run with the new startup. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
-| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
+| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
+| Bin load into the filters | The design chooses the bins and line levels of the model (`BIN_STATUS`, `LINE_LEVEL`), but at the edge that ends the first timing clock it leaves the DFE postcursors and the slicer gain at their preset values, where the specification loads the bin's entry of `jj_preset_pkg`. Every slave run and every master run that reaches the timing phase leaves the model from that clock (`test_seq_top.py`: the open-cable slave, the 1 m links and the bin cases, expected failures). |
+| Line level of the first attempt after reset | In the EDGE open-cable slave case (`test_seq_top.py::test_open_cable[edge-0-timeouts]`, seed 61) `LINE_LEVEL` of pair 1 reads 78 after the first attempt, where the model gives 77 (qdb of sig 82 at gain code 31). The second and third attempts agree with the model on every pair. The estimator results are not traced, so the cause is not located. |
+| Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
+| Automatic-mode model and the new lane arithmetic | `jj_auto_model.py` runs the update lanes through the functions of `jj_rx_model.py` on a bank of used bits. The lane model with guard bits, the symmetric leak and the gain rule on the target sign keeps full-precision values and a separate used bank, so the automatic-mode path must adopt them once both are in one tree. The bin load then also clears the guard bits. |
+| REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
+| Unmapped addresses of the register test | `tb_jj_regs_top.sv` draws unmapped addresses from 0x12C to 0x13F and from 0x16C up, which now hold `SEQ_FAREND`, `BIN_THRESH0`, `BIN_THRESH1` and `BIN_STATUS` to `CORR_23`. It was not run with the new register map. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
