@@ -189,7 +189,7 @@ LINE_PATTERNS = {
 def parse(output):
     report = {"results": {}, "summary": {}, "registers": {}, "fail_codes": {}, "failures": [],
               "passed": False, "max_phase": {}, "bursts": {}, "drops": {}, "disturb": {},
-              "cut": None, "monitor": {}}
+              "cut": None, "inject": None, "monitor": {}}
     for line in output.splitlines():
         if "TB FAIL " in line or "%Error" in line or "Assertion failed" in line:
             report["failures"].append(line)
@@ -405,7 +405,7 @@ def test_master_failure_during_slave_startup(phase):
     """
     report = run_link(f"inject_{phase}", "edge", 100, 200, plusargs=[f"inject_phase={phase}"])
     text = describe(report)
-    assert report.get("inject", {}).get("slave_phase") == phase, text
+    assert (report["inject"] or {}).get("slave_phase") == phase, text
     check_link(report, "edge", link_time=False)
     assert report["registers"]["master"]["SEQ_COUNT"] >> 16 >= 1, text
     codes = [item["code"] for item in report["fail_codes"].get("slave", [])]

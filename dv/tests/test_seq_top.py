@@ -304,14 +304,12 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
-# Known issue: from the preset coefficients the slicer gain stays at 8192 (64 ADC LSB per symbol)
-# until the reference phase, while at 1 m the AGC reaches code 0 with the cursor well above that,
-# so the MSE of the timing phase never falls below SEQ_THRESH0.timing and the slave fails with code
-# 3. The master sets its gain on its own echo before the far end starts, and the four gain-down
-# steps of SEQ_CFG.ovl_steps cannot absorb the far-end signal, so it fails with code 9. The model
-# agrees with the design on every clock of these runs.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up from the preset coefficients at 1 m",
-                               strict=False)
+# Known issue: with the new startup both roles reach the trellis phase at 1 m, but the design loads
+# no bin entry into the DFE and the slicer gain at the first timing clock, so the trace leaves the
+# model there, and no lag lines the decoded quartets up with the far end (best 200 and 92 of 512
+# matches in the last run); the master then retrains on link fail.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: no bin load at the timing phase, and the decoded data of "
+                                      "the 1 m link does not line up with the far end", strict=False)
 
 
 def link_case(name, variant, master, *extra, length=1):
