@@ -534,7 +534,9 @@ module tb_jj_dsp
   int mode_reports = 0;
 
   // The far end is taken as ready: it sends its own training once its start
-  // clock is reached and coded data while the block reports loc_rcvr_ok.
+  // clock is reached and coded data while the block reports loc_rcvr_ok. The
+  // local transmitter of a slave starts in its echo phase (code 2), which
+  // follows its reference phase.
   function automatic void phy_control();
     int phase;
     int far_next;
@@ -546,7 +548,7 @@ module tb_jj_dsp
     else far_next = rx_status[0] ? TxData : TxTraining;
     if (phase == 0) local_next = TxSilent;
     else if (rx_status[0]) local_next = TxData;
-    else if (phase >= (master != 0 ? 1 : 5)) local_next = TxTraining;
+    else if (master != 0 || phase == 2) local_next = TxTraining;
     else local_next = TxSilent;
     if ((far_next != far_mode || local_next != local_mode) && mode_reports < MaxPhaseLines) begin
       mode_reports++;
@@ -1591,7 +1593,7 @@ module tb_jj_dsp
     end
   end
 
-  localparam int NumSequencerReads = 10;
+  localparam int NumSequencerReads = 13;
   localparam logic [15:0] SequencerReads[NumSequencerReads] = '{
       RegSeqStatus,
       RegSeqCount,
@@ -1602,7 +1604,10 @@ module tb_jj_dsp
       RegMse01,
       RegMse23,
       RegTimingStatus,
-      RegGainCode
+      RegGainCode,
+      RegBinStatus,
+      RegLineLevel,
+      RegOvlMin
   };
 
   // one transfer site in a loop, because every call of apb_read is inlined
@@ -1616,9 +1621,9 @@ module tb_jj_dsp
       apb_read(SequencerReads[index], value[index]);
     apb_idle();
     $display(
-        "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d",
+        "TB SEQ %s clock=%0d fail_rises=%0d seq_status=%0d seq_count=%0d link_time=%0d irq_status=%0d irq=%0d deskew_map=%0d deskew_skew=%0d mse01=%0d mse23=%0d timing=%0d gain_code=%0d bin_status=%0d line_level=%0d ovl_min=%0d",
         tag, start, rises, value[0], value[1], value[2], value[3], irq, value[4], value[5],
-        value[6], value[7], value[8], value[9]);
+        value[6], value[7], value[8], value[9], value[10], value[11], value[12]);
   endtask
 
   // ---------------------------------------------------------------------------
