@@ -34,8 +34,8 @@ WINDOW = 2
 VARIANTS = (0, 1)
 
 PKG = ["rtl/pkg/jj_pkg.sv"]
-FRONTEND = PKG + ["rtl/fe/jj_dc_restore.sv", "rtl/fe/jj_overload.sv", "rtl/fe/jj_agc.sv",
-                  "rtl/fe/jj_frontend.sv"]
+FRONTEND = PKG + ["rtl/wrap/jj_event_count.sv", "rtl/fe/jj_dc_restore.sv", "rtl/fe/jj_overload.sv",
+                  "rtl/fe/jj_agc.sv", "rtl/fe/jj_frontend.sv"]
 LANES = ["rtl/wrap/jj_update_lane.sv", "rtl/fir/jj_sym_lane.sv", "rtl/fir/jj_can_lanes.sv",
          "rtl/fir/jj_sym_fir.sv", "rtl/fir/jj_rep_out.sv"]
 ECHO = PKG + LANES + ["rtl/fir/jj_echo.sv"]

@@ -9,6 +9,7 @@ import jj_sim
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
 COEF_BANK = ["rtl/wrap/jj_coef_regs.sv", "rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
+EVENT_COUNT = ["rtl/wrap/jj_event_count.sv"]
 
 
 def unit_list(name):
@@ -33,7 +34,8 @@ UNITS = {
              + ["dv/units/regs/jj_coef_unit_model.sv", "dv/units/regs/jj_apb_checker.sv",
                 "dv/units/regs/tb_jj_regs.sv"],
              "PASS: ", [{"VARIANT": 0}, {"VARIANT": 1}]),
-    "frontend": ("tb_frontend", lambda: unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
+    "frontend": ("tb_frontend",
+                 lambda: EVENT_COUNT + unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
                  "PASS tb_frontend", [{"Variant": 0}, {"Variant": 1}]),
     "pair_map": ("tb_pair_map",
                  lambda: ["rtl/wrap/jj_align_fifo.sv"] + unit_list("rtl/map/map.f")
@@ -67,10 +69,10 @@ UNITS = {
     "seq": ("tb_jj_seq", lambda: unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
             "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
     "err_est": ("tb_jj_err_est",
-                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
+                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
                 "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "monitor": ("tb_jj_monitor",
-                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
+                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
                 "PASS tb_jj_monitor", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 

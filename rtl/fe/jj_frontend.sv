@@ -219,23 +219,19 @@ module jj_frontend
   // status survives a stop, only the core reset clears it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovl_flags  <= '0;
-      ovl_events <= '0;
-    end else begin
-      if (ovl_window_end) begin
-        ovl_flags <= over;
-      end
-
-      if (any_over && ovl_events != '1) begin
-        ovl_events <= ovl_events + 1'b1;
-      end
-
-      // a clear counts the event of its own clock
-      if (count_clear) begin
-        ovl_events <= CounterW'(any_over);
-      end
+      ovl_flags <= '0;
+    end else if (ovl_window_end) begin
+      ovl_flags <= over;
     end
   end
+
+  jj_event_count u_ovl_events (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clear   (count_clear),
+      .event_in(any_over),
+      .count   (ovl_events)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -1,5 +1,4 @@
 rtl/mon/jj_err_est.sv
-rtl/mon/jj_event_count.sv
 rtl/mon/jj_impulse.sv
 rtl/mon/jj_prop_detect.sv
 rtl/mon/jj_monitor.sv

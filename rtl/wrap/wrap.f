@@ -4,3 +4,4 @@ rtl/wrap/jj_align_fifo.sv
 rtl/wrap/jj_coef_regs.sv
 rtl/wrap/jj_update_lane.sv
 rtl/wrap/jj_update_bank.sv
+rtl/wrap/jj_event_count.sv
