@@ -76,6 +76,9 @@ UNITS = {
                 "PASS tb_jj_monitor", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 
+# testbench parameters that are read as plusargs, so that the cases of a unit share one build
+RUN_TIME = {"Seed": "seed", "Master": "master"}
+
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
 
 
@@ -87,8 +90,9 @@ def case_id(unit, index):
 @pytest.mark.parametrize("unit,index", CASES, ids=[case_id(*case) for case in CASES])
 def test_unit(unit, index):
     top, sources, marker, param_sets = UNITS[unit]
-    params = param_sets[index]
-    binary = jj_sim.build(case_id(unit, index), top, PKG + sources(), params=params,
-                          extra=["--timescale", "1ns/1ps"])
-    returncode, output = jj_sim.run(binary)
+    params = {key: value for key, value in param_sets[index].items() if key not in RUN_TIME}
+    plusargs = [f"{RUN_TIME[key]}={value}" for key, value in param_sets[index].items() if key in RUN_TIME]
+    name = "-".join([unit] + [f"{key}{value}" for key, value in params.items()])
+    binary = jj_sim.build(name, top, PKG + sources(), params=params, extra=["--timescale", "1ns/1ps"])
+    returncode, output = jj_sim.run(binary, plusargs)
     jj_sim.assert_passed(returncode, output, marker)

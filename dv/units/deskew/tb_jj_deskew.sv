@@ -82,13 +82,13 @@ module tb_jj_deskew;
 
   // the far end has the other role
   function automatic int far_tap();
-    return (Master != 0) ? 20 : 13;
+    return master ? 20 : 13;
   endfunction
 
   bit far_bits[SeqLength + SeqOffset];
 
   function automatic void build_far_sequence();
-    bit [32:0] seed = (Master != 0) ? 33'h0_9876_5432 : 33'h1_2345_6789;
+    bit [32:0] seed = master ? 33'h0_9876_5432 : 33'h1_2345_6789;
     for (int k = 0; k < 33; k++) far_bits[SeqOffset-1-k] = seed[k];
     for (int n = 0; n < SeqLength; n++) begin
       far_bits[n+SeqOffset] = far_bits[n-far_tap()+SeqOffset] ^ far_bits[n-33+SeqOffset];
@@ -517,9 +517,12 @@ module tb_jj_deskew;
 
   initial begin
     static int seed = Seed;
+    static int role = Master;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("master=%d", role));
+    master  = role != 0;
     verbose = $test$plusargs("verbose");
-    $display("seed %0d role %0s", seed, (Master != 0) ? "master" : "slave");
+    $display("seed %0d role %0s", seed, master ? "master" : "slave");
     void'($urandom(seed));
     build_far_sequence();
     model_identity();

@@ -74,7 +74,7 @@ module tb_jj_ref_gen;
     bit [32:0] seed;
     int        tap;
     // the far end has the other role
-    if (Master != 0) begin
+    if (master) begin
       seed = 33'h0_9876_5432;
       tap  = 20;
     end else begin
@@ -126,7 +126,7 @@ module tb_jj_ref_gen;
   int           verify_miss_at_lock;
 
   function automatic int far_tap();
-    return (Master != 0) ? 20 : 13;
+    return master ? 20 : 13;
   endfunction
 
   function automatic void model_reset();
@@ -434,8 +434,11 @@ module tb_jj_ref_gen;
 
   initial begin
     static int seed = Seed;
+    static int role = Master;
     void'($value$plusargs("seed=%d", seed));
-    $display("seed %0d role %0s", seed, (Master != 0) ? "master" : "slave");
+    void'($value$plusargs("master=%d", role));
+    master = role != 0;
+    $display("seed %0d role %0s", seed, master ? "master" : "slave");
     void'($urandom(seed));
     build_far_sequence();
     clear_faults();
