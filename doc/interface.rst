@@ -904,6 +904,13 @@ has been applied since the last map clear request of the sequencer (section 6.12
 leaves it unchanged. The step tables and leak shifts are read by the engine as the active configuration,
 so they change only with a commit.
 
+A COMMIT write whose access clock is the warning clock of the APB reset (section 3.1) completes without
+PSLVERR, because its response was decided in its setup clock, before the warning. None of its bits acts.
+The shadows are not committed, no retrain is requested and every counter keeps its value. The write is
+not repeated after the release, so software must write COMMIT again once the APB domain is out of reset.
+The APB reset is also the master's reset, and a master in reset drops ``psel``, so the response is never
+relied on. A PSLVERR here would need the APB reset one clock before its synchronizer gives the warning.
+
 9.4 Coefficient window
 ----------------------
 
@@ -970,6 +977,7 @@ Preset request and APB coefficient write            Preset value is stored, writ
 Preset request and lane update                      Preset value is stored
 Gain override and sequencer gain-down request       Override wins
 Counter clear and a count at the same edge          Counter reads 1
+COMMIT write and APB reset warning clock            No PSLVERR, no bit acts, counters kept
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and retrain                              Retrain
 ==================================================  ==============================================

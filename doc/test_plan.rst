@@ -59,7 +59,8 @@ File                                            Coverage
                                                 startup failures, retrain and their events in automatic
                                                 mode without a far end, the monitor registers and
                                                 interrupt bits, ``COMMIT.clear`` of every counter, also
-                                                in the clock of an event and refused in a core reset
+                                                in the clock of an event, refused in a core reset and
+                                                without effect in the warning clock of an APB reset
 ``dv/tests/test_monitor_top.py``                Monitor cases in test mode, one row each below
 ``test_impulse_recovery``                       64-symbol burst at 0 dB SNR on every pair, EDGE at 100 m
                                                 (30 dB outside the burst) and REACH at 150 m (40 dB),

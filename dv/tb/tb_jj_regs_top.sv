@@ -995,6 +995,9 @@ module tb_jj_regs_top
         if (blocked) begin
           n_core_refused++;
           expect_response(t, 1'b1, "COMMIT in core reset");
+        end else if (t.write && t.done == apb_fall + 2) begin
+          // decided before the APB warning clock, so no error, but no bit acts
+          expect_response(t, 1'b0, "COMMIT write in the APB reset warning clock");
         end else begin
           expect_response(t, 1'b0, "COMMIT access");
           if (!t.err) begin
@@ -1925,6 +1928,74 @@ module tb_jj_regs_top
   endtask
 
   // ---------------------------------------------------------------------------
+  // Test: COMMIT write blocked by an APB reset
+  // ---------------------------------------------------------------------------
+
+  task automatic test_clear_apb_reset();
+    xfer_t t;
+    logic [31:0] count_held;
+    logic [31:0] active_align;
+    logic [31:0] data;
+    bit ok;
+
+    start_overload(ok);
+    if (!ok) return;
+    idle(200);
+    full_scale = 1'b0;
+    idle(40);
+    read_reg(AddrOvlEvents, count_held);
+    read_check(AddrOvlEvents);
+    if (count_held[15:0] == '0) fail("no overload event counted ahead of the clear");
+
+    // an uncommitted shadow shows whether the commit bit acted
+    read_reg(AddrAlign, active_align);
+    write_reg(AddrAlign, active_align ^ 32'h5);
+
+    // presetn falls one clock ahead of the setup clock, so the access clock is the warning clock
+    @(posedge clk);
+    presetn <= 1'b0;
+    apb_fall = cyc + 1;
+    apb_rise = Never;
+    @(posedge clk);
+    t       = '{default: '0};
+    t.write = 1'b1;
+    t.addr  = AddrCommit;
+    t.wdata = 32'h5;
+    t.strb  = 4'hF;
+    transfer(t);
+    if (t.setup != apb_fall + 1 || t.done != apb_fall + 2)
+      fail($sformatf("%s, access clock not the APB warning clock %0d", describe(t), apb_fall + 2));
+    idle(4);
+    presetn <= 1'b1;
+    apb_rise = cyc + 1;
+    idle(10);
+
+    read_reg(AddrOvlEvents, data);
+    if (data !== count_held)
+      fail($sformatf(
+           "OVL_EVENTS 0x%08x after a COMMIT.clear blocked by the APB reset, expected 0x%08x",
+           data,
+           count_held
+           ));
+    read_check(AddrOvlEvents);
+    read_reg(AddrAlign, data);
+    if (data !== active_align)
+      fail($sformatf(
+           "ALIGN 0x%08x after a commit blocked by the APB reset, expected 0x%08x",
+           data,
+           active_align
+           ));
+    read_check(AddrAlign);
+
+    // the next clear acts
+    clear_counters_at(cyc + 4);
+    idle(6);
+    read_reg(AddrOvlEvents, data);
+    if (data !== '0) fail($sformatf("OVL_EVENTS 0x%08x after COMMIT.clear, expected 0", data));
+    read_check(AddrOvlEvents);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test: automatic mode without a far end
   // ---------------------------------------------------------------------------
 
@@ -2324,18 +2395,19 @@ module tb_jj_regs_top
     idle(10);
     for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
     case (test_name)
-      "coef":        test_coefficients();
-      "random":      test_random();
-      "core_reset":  test_core_reset();
-      "apb_reset":   test_apb_reset();
-      "reset_read":  test_reset_during_read();
-      "cfg_hold":    test_cfg_hold();
-      "phase":       test_phase();
-      "irq":         test_irq();
-      "startup":     test_startup();
-      "counters":    test_counters();
-      "clear_event": test_clear_event();
-      default:       $fatal(1, "unknown test %s", test_name);
+      "coef":            test_coefficients();
+      "random":          test_random();
+      "core_reset":      test_core_reset();
+      "apb_reset":       test_apb_reset();
+      "reset_read":      test_reset_during_read();
+      "cfg_hold":        test_cfg_hold();
+      "phase":           test_phase();
+      "irq":             test_irq();
+      "startup":         test_startup();
+      "counters":        test_counters();
+      "clear_event":     test_clear_event();
+      "clear_apb_reset": test_clear_apb_reset();
+      default:           $fatal(1, "unknown test %s", test_name);
     endcase
     idle(20);
 

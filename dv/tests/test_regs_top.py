@@ -28,6 +28,7 @@ TESTS = [
     ("startup",    19, 60000),
     ("counters",   20, 60000),
     ("clear_event", 21, 20000),
+    ("clear_apb_reset", 22, 20000),
 ]
 
 
