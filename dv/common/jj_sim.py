@@ -9,6 +9,7 @@ import hashlib
 import os
 import shutil
 import subprocess
+import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
@@ -20,12 +21,20 @@ def build_root():
     return root
 
 
+def cores():
+    """Cores this process may run on, which is what nproc reports."""
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
 def jobs():
     """Compile jobs of one build, the machine shared among the pytest-xdist workers."""
     if "JJ_BUILD_JOBS" in os.environ:
         return max(1, int(os.environ["JJ_BUILD_JOBS"]))
     workers = int(os.environ.get("PYTEST_XDIST_WORKER_COUNT", "1"))
-    return max(1, min(8, (os.cpu_count() or 1) // workers))
+    return max(1, min(8, cores() // workers))
 
 
 @contextlib.contextmanager
@@ -55,6 +64,31 @@ def read_filelist(path):
     return sources
 
 
+def expand_filelist(path):
+    """Every line of a .f list, nested lists included, with the list files themselves."""
+    path = Path(path)
+    items = [path]
+    for raw in path.read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            items.extend(expand_filelist(REPO / line[3:].strip()))
+        elif line and not line.startswith("#"):
+            items.append(line)
+    return items
+
+
+def relative(path):
+    """A path inside the repository as seen from its root, so that a copy of the repository
+    verilates to the same C++ and hits the compiler cache."""
+    path = Path(path)
+    if path.is_absolute():
+        try:
+            return str(path.relative_to(REPO))
+        except ValueError:
+            return str(path)
+    return str(path)
+
+
 def _digest(items):
     hasher = hashlib.sha256()
     for item in items:
@@ -65,17 +99,46 @@ def _digest(items):
     return hasher.hexdigest()[:16]
 
 
-def build(name, top, sources, params=None, defines=None, extra=None):
-    """Build a Verilator binary once per source digest and return its path."""
+def compiler_cache(env):
+    """ccache through Verilator's OBJCACHE, its store under build/ unless CCACHE_DIR is set."""
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    return env
+
+
+# generated C++ files above this size are compiled at the large-file level
+LARGE_FILE = 8 << 20
+
+
+def _make_overrides(out_dir, top, level):
+    """A makefile that compiles every large generated file at the given level."""
+    lines = [f"include V{top}.mk"]
+    for source in sorted(out_dir.glob(f"V{top}*.cpp")):
+        if source.stat().st_size > LARGE_FILE:
+            lines.append(f"{source.stem}.o: private override OPT_FAST := {level}")
+    path = out_dir / "jj_large_files.mk"
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def build(name, top, sources, params=None, defines=None, extra=None, filelists=None, large_files=None):
+    """Build a Verilator binary once per source digest and return its path.
+
+    With large_files set (for example "-O0"), every generated C++ file above LARGE_FILE bytes is
+    compiled at that level instead of OPT_FAST."""
     params = params or {}
     defines = defines or []
-    extra = extra or []
+    extra = list(extra or [])
+    sources = [relative(source) for source in sources]
+    lists = [relative(item) for item in (filelists or [])]
     args = ["--binary", "--assert", "--timing", "-Wno-fatal", "--x-assign", "unique",
             "--x-initial", "unique", "--top-module", top]
     args += [f"-G{key}={value}" for key, value in params.items()]
     args += [f"+define+{item}" for item in defines]
-    args += list(extra)
-    digest = _digest(list(sources) + args)
+    args += extra
+    listed = [relative(item) for path in lists for item in expand_filelist(REPO / path)]
+    digest = _digest(sources + listed + args + [f"large_files={large_files}"])
     out_dir = build_root() / f"{name}_{digest}"
     binary = out_dir / f"V{top}"
     with locked(out_dir):
@@ -84,14 +147,34 @@ def build(name, top, sources, params=None, defines=None, extra=None):
         if out_dir.exists():
             shutil.rmtree(out_dir)
         command = ["verilator", *args, "-j", str(jobs()), "--build-jobs", str(jobs()),
-                   "--Mdir", str(out_dir), *[str(REPO / s) for s in sources]]
-        env = dict(os.environ)
-        if shutil.which("ccache"):
-            env["OBJCACHE"] = "ccache"
+                   "--Mdir", str(out_dir)]
+        make_flags = []
+        if large_files:
+            # Verilate only, then run make with the overrides. With one output group every file
+            # is concatenated into one, so at least two keep the large files apart.
+            command[command.index("--binary")] = "--main"
+            command[1:1] = ["--exe", "--output-groups", str(max(2, jobs()))]
+            while "-MAKEFLAGS" in command:
+                index = command.index("-MAKEFLAGS")
+                make_flags += command[index + 1].split()
+                del command[index:index + 2]
+        for path in lists:
+            command += ["-f", path]
+        command += sources
+        env = compiler_cache(dict(os.environ))
+        start = time.monotonic()
         result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
+        log = result.stdout + result.stderr
+        if result.returncode == 0 and large_files:
+            overrides = _make_overrides(out_dir, top, large_files)
+            result = subprocess.run(["make", "-C", str(out_dir), "-f", overrides.name, "-j", str(jobs()),
+                                     *make_flags], capture_output=True, text=True, env=env)
+            log += result.stdout + result.stderr
+        (out_dir.parent / f"{out_dir.name}.log").write_text(log)
         if result.returncode != 0 or not binary.exists():
-            raise RuntimeError(f"verilator build of {name} failed\n{result.stdout[-4000:]}\n"
-                               f"{result.stderr[-8000:]}")
+            raise RuntimeError(f"verilator build of {name} failed\n{log[-12000:]}")
+        with open(build_root() / "build_times.txt", "a") as handle:
+            handle.write(f"{out_dir.name} {time.monotonic() - start:.1f}\n")
     return binary
 
 

@@ -24,6 +24,9 @@ from pathlib import Path
 import equivalence
 
 REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv" / "common"))
+
+import jj_sim  # noqa: E402
 TABLE = REPO / "dv" / "mutants" / "mutants.csv"
 WAIVERS = REPO / "dv" / "mutants" / "waivers.csv"
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "__pycache__", ".pytest_cache")
@@ -40,17 +43,29 @@ def apply(copy, row):
     path.write_text("".join(lines))
 
 
-def run_one(row, root):
+def run_one(row, root, build_jobs):
     copy = root / f"m{int(row['id']):03d}"
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(REPO, copy, ignore=COPY_IGNORE)
     apply(copy, row)
-    env = dict(os.environ, JJ_BUILD=str(copy / "build"), JJ_MUTANT="1")
-    result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", row["test"]], cwd=copy,
-                            capture_output=True, text=True, env=env, timeout=1800)
-    output = result.stdout + result.stderr
-    if result.returncode == 0:
+
+    # The copy verilates with paths relative to its root, so every unchanged file compiles from
+    # the shared compiler cache.
+    env = dict(os.environ, JJ_BUILD=str(copy / "build"), JJ_MUTANT="1", JJ_BUILD_JOBS=str(build_jobs))
+    env.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 row["test"]], cwd=copy, capture_output=True, text=True, env=env,
+                                timeout=1800)
+        output = result.stdout + result.stderr
+        returncode = result.returncode
+    except subprocess.TimeoutExpired as error:
+        output = f"{error.stdout or ''}{error.stderr or ''}\nno result within {error.timeout} s"
+        returncode = None
+    if returncode is None:
+        verdict = "timed out"
+    elif returncode == 0:
         verdict = "survived"
     elif "verilator build of" in output and "failed" in output:
         verdict = "build error"
@@ -70,7 +85,7 @@ def run_one(row, root):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(REPO / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=jj_sim.cores())
     parser.add_argument("--unit", action="append", help="run only these units")
     args = parser.parse_args()
 
@@ -86,8 +101,11 @@ def main():
     if WAIVERS.exists():
         waived = {row["id"]: row["reason"] for row in csv.DictReader(WAIVERS.open())}
 
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, root), rows))
+    # one compile job per mutant while every core runs a mutant
+    jobs = max(1, min(args.jobs, len(rows)))
+    build_jobs = max(1, jj_sim.cores() // jobs)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, root, build_jobs), rows))
 
     failures = 0
     print(f"{'id':>3}  {'unit':<10} {'kind':<8} verdict")

@@ -7,7 +7,6 @@ import json
 import os
 import pathlib
 import re
-import shutil
 import subprocess
 import sys
 import time
@@ -68,40 +67,18 @@ def sources():
 
 
 def build(variant):
-    """Verilate the link testbench once per variant; an up-to-date binary is reused."""
-    folder = BUILD / f"link_obj_{variant}"
-    binary = folder / f"tb_link_{variant}"
+    """Verilate the link testbench once per variant and source digest."""
     files = sources()
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
-    newest = max(path.stat().st_mtime for path in files)
-    jobs = os.environ.get("JJ_LINK_BUILD_JOBS", "2")
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-               "--timescale", "1ps/1ps", f"-GVARIANT={VARIANTS[variant]['index']}",
-               "--top-module", "tb_jj_link",
-               "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1",
-               "-Mdir", str(folder), "-o", binary.name]
-    command += EXTRA_FLAGS + ["-f", str(DUT_FILES), "-f", str(TB_LIST)]
-    stamp = folder / "command.txt"
-    with jj_sim.locked(folder):
-        # a binary is reused while it is newer than every source and built by the same command
-        if binary.exists() and binary.stat().st_mtime > newest and stamp.exists() \
-                and stamp.read_text() == " ".join(command):
-            return binary
-        folder.mkdir(parents=True, exist_ok=True)
-        command += ["-j", jobs, "--build-jobs", jobs]
-        env = dict(os.environ)
-        if shutil.which("ccache"):
-            env["OBJCACHE"] = "ccache"
-        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True, env=env)
-        (BUILD / f"link_build_{variant}.log").write_text(result.stdout + result.stderr)
-        if result.returncode == 0 and binary.exists():
-            stamp.write_text(" ".join(command[:-4]))
-        if result.returncode != 0 or not binary.exists():
-            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/link_build_{variant}.log:\n"
-                        + result.stderr[-4000:])
-    return binary
+    try:
+        return jj_sim.build(f"link_{variant}", "tb_jj_link", [], params={"VARIANT": VARIANTS[variant]["index"]},
+                            extra=["--timescale", "1ps/1ps",
+                                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"] + EXTRA_FLAGS,
+                            filelists=[DUT_FILES, TB_LIST])
+    except RuntimeError as error:
+        pytest.fail(str(error)[-4000:])
 
 
 def cable(length):

@@ -61,29 +61,17 @@ def sources():
 
 
 def build(variant):
-    """Verilate the testbench once per variant; an up-to-date binary is reused."""
-    folder = BUILD / f"obj_{variant}"
-    binary = folder / f"tb_{variant}"
+    """Verilate the testbench once per variant and source digest, shared by every top-level test file."""
     files = sources()
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
-    newest = max(path.stat().st_mtime for path in files + [pathlib.Path(__file__)])
-    with jj_sim.locked(folder):
-        if binary.exists() and binary.stat().st_mtime > newest:
-            return binary
-        command = ["verilator", "--binary", "--assert", "-j", "2", "--build-jobs", "2",
-                   "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-                   f"-GVARIANT={VARIANTS[variant]['index']}", "--top-module", "tb_jj_dsp",
-                   "-MAKEFLAGS", "OPT_FAST=-O1", "-Mdir", str(folder), "-o", binary.name]
-        command += EXTRA_FLAGS + ["-f", DUT_FILES, "-f", str(TB_LIST)]
-        folder.mkdir(parents=True, exist_ok=True)
-        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
-        (BUILD / f"build_{variant}.log").write_text(result.stdout + result.stderr)
-        if result.returncode != 0 or not binary.exists():
-            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/build_{variant}.log:\n"
-                        + result.stderr[-4000:])
-    return binary
+    try:
+        return jj_sim.build(f"top_{variant}", "tb_jj_dsp", [], params={"VARIANT": VARIANTS[variant]["index"]},
+                            extra=["--timescale", "1ns/1ps", "-MAKEFLAGS", "OPT_FAST=-O1"] + EXTRA_FLAGS,
+                            filelists=[DUT_FILES, TB_LIST], large_files="-O0")
+    except RuntimeError as error:
+        pytest.fail(str(error)[-4000:])
 
 
 @pytest.fixture(scope="session")
