@@ -7,29 +7,35 @@ BUILD    ?= build
 VARIANTS := edge reach
 VARIANT_edge  := 0
 VARIANT_reach := 1
-JOBS     ?= $(shell nproc)
+NPROC    := $(shell nproc)
+JOBS     ?= $(NPROC)
 PYTHON   ?= python3
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= $(NPROC)
+MUTANT_JOBS ?= $(NPROC)
+CI_MARKS := not regress and not link_long
 
 RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab test link formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab test regress link formal mutants ser ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
-# The proofs run beside the simulations, because the longest proof alone takes
-# about as long as the tests and the mutants together.
-ci: lint elab
-	$(MAKE) -j2 ci-formal ci-sim
+# Every stage takes its job count from nproc, so a 2-core machine is never
+# oversubscribed. The tests and the proofs share one pytest pool, which hands
+# out the longest cases first.
+ci:
+	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(NPROC) --output-sync lint elab || exit 1; \
+	  echo "ci stage lint and elab: $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); $(MAKE) --no-print-directory ci-pool || exit 1; \
+	  echo "ci stage tests and proofs: $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); $(MAKE) --no-print-directory mutants || exit 1; \
+	  echo "ci stage mutants: $$(( $$(date +%s) - start )) s"
 
-ci-formal:
-	$(MAKE) formal FORMAL_JOBS=3
-
-ci-sim:
-	$(MAKE) test JOBS=5
-	$(MAKE) mutants
+ci-pool:
+	JJ_BUILD=$(abspath $(BUILD))/ci $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --durations=40 dv \
+	  -m "$(CI_MARKS)"
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -83,20 +89,27 @@ elab:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist worksteal dv --ignore=dv/formal \
-	  -m "not link_long"
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load dv --ignore=dv/formal \
+	  -m "$(CI_MARKS)"
+
+# every case left out of CI: the regress marker, then the long link runs
+regress:
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load dv --ignore=dv/formal \
+	  -m regress
+	$(MAKE) link
 
 # the long back-to-back link runs, two at a time
 LINK_JOBS ?= 2
 link:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist worksteal \
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load \
 	  dv/tests/test_link.py -m link_long
 
 formal:
-	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist worksteal dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist load dv/formal
 
 mutants:
-	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants
+	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 ser:
 	@mkdir -p $(BUILD)/ser

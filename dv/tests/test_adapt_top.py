@@ -258,6 +258,7 @@ def converge_schedule(plan):
 # Known issue, listed in the README: beyond 1 m the reference generator does not lock from the
 # decisions of the preset equalizer, and at 1 m the slicer gain collapses in decision mode. The
 # test keeps its targets and runs in every make test, and its failure is reported as expected.
+@pytest.mark.regress
 @pytest.mark.xfail(reason="known issue: acquisition from reset coefficients does not converge", strict=False)
 @pytest.mark.parametrize("variant,length", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length):

@@ -301,7 +301,8 @@ def link_case(name, variant, master, *extra, length=1):
 
 
 def link_params():
-    return [pytest.param("edge", id="edge"), pytest.param("reach", id="reach", marks=pytest.mark.link_long)]
+    return [pytest.param("edge", id="edge", marks=pytest.mark.regress),
+            pytest.param("reach", id="reach", marks=pytest.mark.link_long)]
 
 
 @LINK_ISSUE
