@@ -1650,17 +1650,35 @@ module tb_jj_dsp
   // ---------------------------------------------------------------------------
 
   // The front end sees x = a while CTRL.dc_en is 0, so the AGC can be followed
-  // from the ADC samples alone.
-  int gain_reference[MaxCycles][4];
-  int gain_code_state[4];
-  int gain_sum[4];
-  int gain_overloads[4];
-  int gain_mismatches = 0;
-  int gain_compared = 0;
-  int gain_skip_until = -1;
+  // from the ADC samples and the impulse hold alone. The hold is taken from the
+  // monitor, and the model checks it through the same case.
+  localparam int GainLag = 2;
+  localparam int GainSlots = 4;
+
+  int          gain_reference       [MaxCycles]                  [4];
+  int          gain_code_state      [        4];
+  int          gain_sum             [        4];
+  int          gain_overloads       [        4];
+  int          gain_mismatches = 0;
+  int          gain_compared = 0;
+  int          gain_skip_until = -1;
+  int          gain_hold_clocks = 0;
+
+  // inputs of the last clocks, because the hold of a window is known only
+  // GainLag clocks after its last sample
+  int          gain_k               [GainSlots] = '{default: -1};
+  logic [31:0] gain_ctrl            [GainSlots];
+  logic [31:0] gain_agc_cfg         [GainSlots];
+  logic [31:0] gain_ovl_cfg         [GainSlots];
+  logic [31:0] gain_ovr_word        [GainSlots];
+  int          gain_sample          [GainSlots]                  [4];
+  bit          gain_hold            [GainSlots];
+  bit          agc_window_held;
+  bit          ovl_window_held;
 
   always @(posedge clk) begin
     int          segment;
+    int          slot;
     int          k;
     int          agc_log2;
     int          ovl_log2;
@@ -1669,54 +1687,89 @@ module tb_jj_dsp
     int          mean;
     bit          agc_end;
     bit          ovl_end;
+    bit          agc_blocked;
     bit          over;
     logic [31:0] ctrl;
     logic [31:0] agc_cfg;
     logic [31:0] ovl_cfg;
     logic [31:0] gain_ovr;
-    if (agc_check != 0 && segments > 0 && in_segment(cycle, segment) && cycle < MaxCycles) begin
-      ctrl = regs.active_value(RegCtrl);
-      agc_cfg = regs.active_value(RegAgcCfg);
-      ovl_cfg = regs.active_value(RegOvlCfg);
-      gain_ovr = regs.active_value(RegGainOvr);
-      if (ctrl[3]) fail("gain reference needs CTRL.dc_en = 0");
-      k = cycle - segment_c0[segment];
-      agc_log2 = (agc_cfg[15:12] < 4) ? 4 : int'(agc_cfg[15:12]);
-      ovl_log2 = (ovl_cfg[19:16] < 4) ? 4 : int'(ovl_cfg[19:16]);
-      threshold = int'(ovl_cfg[15:0]);
-      agc_end = ((k + 1) % (1 << agc_log2)) == 0;
-      ovl_end = ((k + 1) % (1 << ovl_log2)) == 0;
-      for (int pair = 0; pair < 4; pair++) begin
+    if (agc_check != 0 && cycle < MaxCycles) begin
+
+      // record the clock
+      slot = cycle % GainSlots;
+      gain_k[slot] = -1;
+      gain_hold[slot] = dut.mon_hold;
+      if (segments > 0 && in_segment(cycle, segment)) begin
+        gain_k[slot] = cycle - segment_c0[segment];
+        gain_ctrl[slot] = regs.active_value(RegCtrl);
+        gain_agc_cfg[slot] = regs.active_value(RegAgcCfg);
+        gain_ovl_cfg[slot] = regs.active_value(RegOvlCfg);
+        gain_ovr_word[slot] = regs.active_value(RegGainOvr);
+        for (int pair = 0; pair < 4; pair++)
+        gain_sample[slot][pair] = int'(signed'(adc_sample[pair]));
+        if (dut.mon_hold) gain_hold_clocks++;
+      end
+
+      // sample k of clock c0 + k, handled in clock c0 + k + GainLag
+      slot = (cycle - GainLag) % GainSlots;
+      k = (cycle >= GainLag) ? gain_k[slot] : -1;
+      if (k >= 0) begin
+        ctrl = gain_ctrl[slot];
+        agc_cfg = gain_agc_cfg[slot];
+        ovl_cfg = gain_ovl_cfg[slot];
+        gain_ovr = gain_ovr_word[slot];
+        if (ctrl[3]) fail("gain reference needs CTRL.dc_en = 0");
+        agc_log2  = (agc_cfg[15:12] < 4) ? 4 : int'(agc_cfg[15:12]);
+        ovl_log2  = (ovl_cfg[19:16] < 4) ? 4 : int'(ovl_cfg[19:16]);
+        threshold = int'(ovl_cfg[15:0]);
+        agc_end   = ((k + 1) % (1 << agc_log2)) == 0;
+        ovl_end   = ((k + 1) % (1 << ovl_log2)) == 0;
+
+        // Sample k is counted in clock c0 + k + 1, and an AGC window end acts in
+        // clock c0 + k + 2. The first AGC window starts with the run in clock c0.
         if (k == 0) begin
-          gain_code_state[pair] = gain_ovr[31] ? int'(gain_ovr[8*pair+:5]) : 16;
-          gain_sum[pair] = 0;
-          gain_overloads[pair] = 0;
+          agc_window_held = gain_hold[(cycle-2)%GainSlots] || gain_hold[(cycle-1)%GainSlots];
+          ovl_window_held = 1'b0;
         end
-        sample = int'(signed'(adc_sample[pair]));
-        gain_sum[pair] += (sample < 0) ? -sample : sample;
-        if (sample == 511 || sample == -512) gain_overloads[pair]++;
-        over = 0;
-        if (ovl_end) begin
-          over = threshold != 0 && gain_overloads[pair] >= threshold;
-          gain_overloads[pair] = 0;
-        end
-        if (ovl_end && over && ctrl[2]) begin
-          gain_code_state[pair] -= int'(agc_cfg[25:24]);
-          if (gain_code_state[pair] < 0) gain_code_state[pair] = 0;
-        end else if (agc_end && ctrl[2]) begin
-          mean = gain_sum[pair] >> agc_log2;
-          if (mean > int'(agc_cfg[9:0]) + int'(agc_cfg[23:16])) begin
-            if (gain_code_state[pair] > 0) gain_code_state[pair]--;
-          end else if (mean + int'(agc_cfg[23:16]) < int'(agc_cfg[9:0])) begin
-            if (gain_code_state[pair] < 31) gain_code_state[pair]++;
+        agc_window_held = agc_window_held || gain_hold[cycle%GainSlots];
+        ovl_window_held = ovl_window_held || gain_hold[(cycle-1)%GainSlots];
+        agc_blocked = agc_end && agc_window_held;
+
+        for (int pair = 0; pair < 4; pair++) begin
+          if (k == 0) begin
+            gain_code_state[pair] = gain_ovr[31] ? int'(gain_ovr[8*pair+:5]) : 16;
+            gain_sum[pair] = 0;
+            gain_overloads[pair] = 0;
           end
+          sample = gain_sample[slot][pair];
+          gain_sum[pair] += (sample < 0) ? -sample : sample;
+          if (sample == 511 || sample == -512) gain_overloads[pair]++;
+          over = 0;
+          if (ovl_end) begin
+            over = threshold != 0 && gain_overloads[pair] >= threshold && !ovl_window_held;
+            gain_overloads[pair] = 0;
+          end
+          if (!agc_blocked && ovl_end && over && ctrl[2]) begin
+            gain_code_state[pair] -= int'(agc_cfg[25:24]);
+            if (gain_code_state[pair] < 0) gain_code_state[pair] = 0;
+          end else if (!agc_blocked && agc_end && ctrl[2]) begin
+            mean = gain_sum[pair] >> agc_log2;
+            if (mean > int'(agc_cfg[9:0]) + int'(agc_cfg[23:16])) begin
+              if (gain_code_state[pair] > 0) gain_code_state[pair]--;
+            end else if (mean + int'(agc_cfg[23:16]) < int'(agc_cfg[9:0])) begin
+              if (gain_code_state[pair] < 31) gain_code_state[pair]++;
+            end
+          end
+          if (agc_end) gain_sum[pair] = 0;
+          if (gain_ovr[31]) gain_code_state[pair] = int'(gain_ovr[8*pair+:5]);
+          gain_reference[cycle-GainLag][pair] = gain_code_state[pair];
         end
-        if (agc_end) gain_sum[pair] = 0;
-        if (gain_ovr[31]) gain_code_state[pair] = int'(gain_ovr[8*pair+:5]);
-        gain_reference[cycle][pair] = gain_code_state[pair];
+        if (agc_end) agc_window_held = 1'b0;
+        if (ovl_end) ovl_window_held = 1'b0;
       end
 
       // codes after sample k are presented in clock c0 + k + 3
+      k = gain_k[cycle%GainSlots];
       if (k >= 3 && cycle > gain_skip_until) begin
         gain_compared++;
         for (int pair = 0; pair < 4; pair++) begin
@@ -1961,8 +2014,10 @@ module tb_jj_dsp
              (segments > 0) ? training_origin - segment_c0[0] : training_origin, far_mode,
              local_mode);
     if (miss_handle != 0) $fclose(miss_handle);
-    $display("TB STATS phase_moves=%0d gain_compared=%0d pga_gain=%0d,%0d,%0d,%0d", phase_moves,
-             gain_compared, pga_gain[0], pga_gain[1], pga_gain[2], pga_gain[3]);
+    $display(
+        "TB STATS phase_moves=%0d gain_compared=%0d gain_hold_clocks=%0d pga_gain=%0d,%0d,%0d,%0d",
+        phase_moves, gain_compared, gain_hold_clocks, pga_gain[0], pga_gain[1], pga_gain[2],
+        pga_gain[3]);
     $display(
         "TB CHECKS valid_mismatches=%0d status_mismatches=%0d phase_mismatches=%0d gain_mismatches=%0d apb_assertions=%0d",
         valid_mismatches, status_mismatches, phase_mismatches, gain_mismatches, apb_check.failures);

@@ -38,8 +38,10 @@ CROSS_SKEW    = "0,6,3,1"
 CROSS_MAP     = "2,0,3,1"
 CROSS_INVERT  = "1,0,1,0"
 
-# MON_CFG at its reset value with imp_en (bit 28) cleared
-MON_CFG_DETECTOR_OFF = 0x1860_0830 & ~(1 << 28)
+# noise burst of the AGC case, with its power equal to the far end's
+GAIN_BURST_AT     = 2000
+GAIN_BURST_LENGTH = 64
+GAIN_BURST_SNR_DB = 0.0
 
 
 # -----------------------------------------------------------------------------
@@ -272,15 +274,21 @@ def test_phase_override_walk(testbench, variant):
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_gain_override_and_agc(testbench, variant):
     binary = testbench(variant)
-    # The testbench's own gain reference does not model the impulse hold, so the detector is off
-    # here. The hold's effect on the AGC is covered by test_monitor_top.py and the model.
+    # The impulse detector is on, and a burst after the override release makes the hold freeze AGC
+    # windows, which the testbench's gain reference follows.
     folder, meta = make_case(f"{variant}_gain", variant, "--length", "100", "--snr", str(SNR_DB), "--seed", "13",
                              "--agc-target-db", "-1.5", "--agc-win", "6", "--agc-hyst", "4",
-                             "--reg", f"0x124={MON_CFG_DETECTOR_OFF:#x}")
+                             "--burst-snr", str(GAIN_BURST_SNR_DB))
     code, output = simulate(binary, variant, meta["plusargs"] + ["+test=gain", "+agc_check=1", "+cycles=2500",
-                                                                 "+level_step_at=600", "+level_step_db=1.5"],
+                                                                 "+level_step_at=600", "+level_step_db=1.5",
+                                                                 f"+impulse_at={GAIN_BURST_AT}",
+                                                                 f"+impulse_length={GAIN_BURST_LENGTH}"],
                             log=folder / "tb.log")
     ok, text = tb_passed(code, output)
+    holds = [int(line.split("gain_hold_clocks=")[1].split()[0]) for line in output.splitlines()
+             if line.startswith("TB STATS") and "gain_hold_clocks=" in line]
+    if not holds or holds[0] == 0:
+        ok, text = False, text + f"\nthe burst raised no impulse hold in the gain reference ({holds})"
     model_ok, model_text = run_model(variant, folder)
     check(ok, text, model_ok, model_text)
 
