@@ -999,6 +999,13 @@ and ``LEAK.dfe_offset`` is the offset of the tail leak from the DFE step shift (
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.
 
+A COMMIT write whose access clock is the warning clock of the APB reset (section 3.1) completes without
+PSLVERR, because its response was decided in its setup clock, before the warning. None of its bits acts.
+The shadows are not committed, no retrain is requested and every counter keeps its value. The write is
+not repeated after the release, so software must write COMMIT again once the APB domain is out of reset.
+The APB reset is also the master's reset, and a master in reset drops ``psel``, so the response is never
+relied on. A PSLVERR here would need the APB reset one clock before its synchronizer gives the warning.
+
 9.4 Coefficient window
 ----------------------
 
@@ -1070,6 +1077,7 @@ Length preset and APB write, same coefficient       Length preset value is store
 Length preset and lane update                       Length preset value is stored
 Gain override and sequencer gain-down request       Override wins
 Counter clear and a count at the same edge          Counter reads 1
+COMMIT write and APB reset warning clock            No PSLVERR, no bit acts, counters kept
 Phase exit and phase timeout or attempt limit       Failure
 Phase exit and far-end loss                         Failure with code 10
 Far-end loss and phase timeout or attempt limit     Failure with the timeout's code

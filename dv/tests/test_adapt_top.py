@@ -312,6 +312,7 @@ def length_bin_of(variant, length, role, codes):
     return int(jj_preset_gen.expected_bin(length, role, code=int(codes[1])))
 
 
+@pytest.mark.regress
 @pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length, role):
     binary = testbench(variant)

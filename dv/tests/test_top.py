@@ -38,8 +38,10 @@ CROSS_SKEW    = "0,6,3,1"
 CROSS_MAP     = "2,0,3,1"
 CROSS_INVERT  = "1,0,1,0"
 
-# MON_CFG at its reset value with imp_en (bit 28) cleared
-MON_CFG_DETECTOR_OFF = 0x1860_0830 & ~(1 << 28)
+# noise burst of the AGC case, with its power equal to the far end's
+GAIN_BURST_AT     = 2000
+GAIN_BURST_LENGTH = 64
+GAIN_BURST_SNR_DB = 0.0
 
 
 # -----------------------------------------------------------------------------
@@ -61,29 +63,17 @@ def sources():
 
 
 def build(variant):
-    """Verilate the testbench once per variant; an up-to-date binary is reused."""
-    folder = BUILD / f"obj_{variant}"
-    binary = folder / f"tb_{variant}"
+    """Verilate the testbench once per variant and source digest, shared by every top-level test file."""
     files = sources()
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
-    newest = max(path.stat().st_mtime for path in files + [pathlib.Path(__file__)])
-    with jj_sim.locked(folder):
-        if binary.exists() and binary.stat().st_mtime > newest:
-            return binary
-        command = ["verilator", "--binary", "--assert", "-j", "2", "--build-jobs", "2",
-                   "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-                   f"-GVARIANT={VARIANTS[variant]['index']}", "--top-module", "tb_jj_dsp",
-                   "-MAKEFLAGS", "OPT_FAST=-O1", "-Mdir", str(folder), "-o", binary.name]
-        command += EXTRA_FLAGS + ["-f", DUT_FILES, "-f", str(TB_LIST)]
-        folder.mkdir(parents=True, exist_ok=True)
-        result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
-        (BUILD / f"build_{variant}.log").write_text(result.stdout + result.stderr)
-        if result.returncode != 0 or not binary.exists():
-            pytest.fail(f"verilator build of {variant} failed, see {BUILD}/build_{variant}.log:\n"
-                        + result.stderr[-4000:])
-    return binary
+    try:
+        return jj_sim.build(f"top_{variant}", "tb_jj_dsp", [], params={"VARIANT": VARIANTS[variant]["index"]},
+                            extra=["--timescale", "1ns/1ps", "-MAKEFLAGS", "OPT_FAST=-O1"] + EXTRA_FLAGS,
+                            filelists=[DUT_FILES, TB_LIST], large_files="-O0")
+    except RuntimeError as error:
+        pytest.fail(str(error)[-4000:])
 
 
 @pytest.fixture(scope="session")
@@ -154,7 +144,10 @@ def check(testbench_ok, testbench_text, model_ok=True, model_text=""):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-CABLE_CASES = [(variant, length) for variant, figures in VARIANTS.items() for length in figures["lengths"]]
+# the longest cable of each variant runs in CI, the others in make regress
+CABLE_CASES = [pytest.param(variant, length, id=f"{variant}-{length}",
+                            marks=() if length == max(figures["lengths"]) else pytest.mark.regress)
+               for variant, figures in VARIANTS.items() for length in figures["lengths"]]
 
 
 @pytest.mark.parametrize("variant,length", CABLE_CASES)
@@ -281,15 +274,21 @@ def test_phase_override_walk(testbench, variant):
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_gain_override_and_agc(testbench, variant):
     binary = testbench(variant)
-    # The testbench's own gain reference does not model the impulse hold, so the detector is off
-    # here. The hold's effect on the AGC is covered by test_monitor_top.py and the model.
+    # The impulse detector is on, and a burst after the override release makes the hold freeze AGC
+    # windows, which the testbench's gain reference follows.
     folder, meta = make_case(f"{variant}_gain", variant, "--length", "100", "--snr", str(SNR_DB), "--seed", "13",
                              "--agc-target-db", "-1.5", "--agc-win", "6", "--agc-hyst", "4",
-                             "--reg", f"0x124={MON_CFG_DETECTOR_OFF:#x}")
+                             "--burst-snr", str(GAIN_BURST_SNR_DB))
     code, output = simulate(binary, variant, meta["plusargs"] + ["+test=gain", "+agc_check=1", "+cycles=2500",
-                                                                 "+level_step_at=600", "+level_step_db=1.5"],
+                                                                 "+level_step_at=600", "+level_step_db=1.5",
+                                                                 f"+impulse_at={GAIN_BURST_AT}",
+                                                                 f"+impulse_length={GAIN_BURST_LENGTH}"],
                             log=folder / "tb.log")
     ok, text = tb_passed(code, output)
+    holds = [int(line.split("gain_hold_clocks=")[1].split()[0]) for line in output.splitlines()
+             if line.startswith("TB STATS") and "gain_hold_clocks=" in line]
+    if not holds or holds[0] == 0:
+        ok, text = False, text + f"\nthe burst raised no impulse hold in the gain reference ({holds})"
     model_ok, model_text = run_model(variant, folder)
     check(ok, text, model_ok, model_text)
 

@@ -7,9 +7,7 @@ import pytest
 
 import jj_sim
 
-# the event counter wrapper, wherever its folder is
-EVENT_COUNT = [str(path.relative_to(jj_sim.REPO))
-               for path in sorted(jj_sim.REPO.glob("rtl/*/jj_event_count.sv"))]
+EVENT_COUNT = ["rtl/wrap/jj_event_count.sv"]
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
 LANES = ["rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
@@ -38,7 +36,8 @@ UNITS = {
              + ["dv/units/regs/jj_coef_unit_model.sv", "dv/units/regs/jj_apb_checker.sv",
                 "dv/units/regs/tb_jj_regs.sv"],
              "PASS: ", [{"VARIANT": 0}, {"VARIANT": 1}]),
-    "frontend": ("tb_frontend", lambda: unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
+    "frontend": ("tb_frontend",
+                 lambda: EVENT_COUNT + unit_list("rtl/fe/fe.f") + ["dv/units/frontend/tb_frontend.sv"],
                  "PASS tb_frontend", [{"Variant": 0}, {"Variant": 1}]),
     "pair_map": ("tb_pair_map",
                  lambda: ["rtl/wrap/jj_align_fifo.sv"] + unit_list("rtl/map/map.f")
@@ -73,12 +72,15 @@ UNITS = {
             lambda: EVENT_COUNT + unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
             "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
     "err_est": ("tb_jj_err_est",
-                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
+                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
                 "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "monitor": ("tb_jj_monitor",
-                lambda: unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
+                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
                 "PASS tb_jj_monitor", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
+
+# testbench parameters that are read as plusargs, so that the cases of a unit share one build
+RUN_TIME = {"Seed": "seed", "Master": "master"}
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
 
@@ -91,8 +93,9 @@ def case_id(unit, index):
 @pytest.mark.parametrize("unit,index", CASES, ids=[case_id(*case) for case in CASES])
 def test_unit(unit, index):
     top, sources, marker, param_sets = UNITS[unit]
-    params = param_sets[index]
-    binary = jj_sim.build(case_id(unit, index), top, PKG + sources(), params=params,
-                          extra=["--timescale", "1ns/1ps"])
-    returncode, output = jj_sim.run(binary)
+    params = {key: value for key, value in param_sets[index].items() if key not in RUN_TIME}
+    plusargs = [f"{RUN_TIME[key]}={value}" for key, value in param_sets[index].items() if key in RUN_TIME]
+    name = "-".join([unit] + [f"{key}{value}" for key, value in params.items()])
+    binary = jj_sim.build(name, top, PKG + sources(), params=params, extra=["--timescale", "1ns/1ps"])
+    returncode, output = jj_sim.run(binary, plusargs)
     jj_sim.assert_passed(returncode, output, marker)

@@ -18,7 +18,7 @@ prep -top jj_seq_formal
 [files]
 ../../../rtl/pkg/jj_pkg.sv
 ../../../rtl/pkg/jj_preset_pkg.sv
-../../../rtl/mon/jj_event_count.sv
+../../../rtl/wrap/jj_event_count.sv
 ../../../rtl/seq/jj_seq_bin.sv
 ../../../rtl/seq/jj_seq_ovl.sv
 ../../../rtl/seq/jj_seq_farend.sv
