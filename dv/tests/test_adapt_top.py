@@ -399,6 +399,10 @@ def directed_run(binary, variant, folder, meta, steps, cycles, *plusargs):
     return problems, output, result, trace, seconds
 
 
+# ADC offset of the limit case per variant
+LIMIT_OFFSET = {"edge": 200.0, "reach": 400.0}
+
+
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_coefficient_at_limit(testbench, variant):
     """A constant input drives the decoder postcursors against their upper limit."""
@@ -415,7 +419,7 @@ def test_coefficient_at_limit(testbench, variant):
     cycles = 3000
     problems, output, result, trace, seconds = directed_run(
         binary, variant, folder, meta, steps, cycles, f"+far_mode={SILENT}", f"+local_mode={SILENT}",
-        "+adc_offset=200.0", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}")
+        f"+adc_offset={LIMIT_OFFSET[variant]}", f"+watch={watch_bank_id(variant, 'dfe', 0, 1)}")
     # the decoder postcursors never leak, so they saturate at the top of the held range
     top = (1 << 13) - 1
     final = result["coefficients"]["dfe"][0]
