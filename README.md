@@ -133,8 +133,8 @@ Each run is described in full in the section of the specification or the test it
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
-| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), EDGE, against the lane RTL with guard bits | every traced clock matches in the directed and convergence cases run | exact | `make test` (`test_adapt_top.py`) |
-| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule, EDGE | pass | pass | `make test` (`test_adapt_top.py`) |
+| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), against the lane RTL with guard bits | every traced clock matches in the directed cases of both variants and the EDGE 100 m convergence cases | exact | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Convergence from the length preset, EDGE 100 m, master and slave, slicer MSE within 3 dB of the floating-point MMSE design | 4.6 to 5.3 dB (master) and 4.8 to 5.3 dB (slave) above the design, missed, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (master) and `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
 | Convergence from the length preset, 1 and 50 m (EDGE), 150 m (REACH), master and slave | not run | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
