@@ -193,7 +193,7 @@ but a release needs none.
 | EDGE and REACH SER targets | Missed with adapted coefficients. The bit-exact hybrid loses 1.48 dB (EDGE, target 1.0 dB) and 2.10 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder, mean of three seeds (`make ser-fixed`). Coefficients designed from the known channel with a tail-weighted FFE reached 0.44 and 0.55 dB in the earlier study, so most of the loss comes from the adaptation. The tail leak study (`make ser-leak`) finds no leak that brings the adapted loop near the designed one. Near SER 1e-4 the errors come in bursts of 50 to 150 quartets, so a point of 10^6 quartets holds only about ten bursts. |
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
-| Convergence from reset coefficients | Missed, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 30 dB SNR, margin 3 dB over the floating-point MMSE design). In test mode with the length preset written over APB, EDGE 100 m ends 4.6 to 5.3 dB above the design as master and 4.8 to 5.3 dB as slave, with the reference locked, the data decoded without error and every clock matching the model, against the lane RTL before the sequencer drives the bin load. The slicer MSE settles near 0.014 symbol squared in data mode against 0.0045 for the design. Without the tail leak it settles near 0.018. The 1 m, 50 m and REACH 150 m cases run under `make regress` and were not run. |
+| Convergence from reset coefficients | Missed, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 30 dB SNR, margin 3 dB over the floating-point MMSE design). In test mode with the length preset written over APB, EDGE 100 m ends 4.6 to 5.3 dB above the design as master and 4.8 to 5.3 dB as slave, with the reference locked, the data decoded without error and every clock matching the model, against the lane RTL before the sequencer drives the bin load. The slicer MSE settles near 0.014 symbol squared in data mode against 0.0045 for the design. Without the tail leak it settles near 0.018, and smaller data-mode steps (FFE 9, gain 13, DFE 11) leave it near 0.015, both in model replays of the master's trace. The 1 m, 50 m and REACH 150 m cases run under `make regress` and were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 training step they drift on five-level data (the slicer MSE rose from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase as planned loses the lock. The convergence test runs every training phase at the stage-2 steps and coded data at the data-mode steps. At the stage-0 steps the FFE and DFE also lost the lock that the preset equalizer alone reaches in about 8,192 clocks. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses, and relocks before its reference phase. |
 | Guard bits at the top level | The RTL shows only the used coefficient values at the test plan's observation points, so the trace checksums and the testbench checks cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against a separate slow reference in `test_model_rx.py`. |
