@@ -136,12 +136,13 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR, both ends enabled in the same clock | EDGE: no master link-up within 2^21 periods, the slave stuck in the trellis phase with 13,997 of 20,000 quartets wrong, expected failure (see known issues); REACH not run with the new startup | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
 | Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m clipping with 10^6 quartets and slave retrain on a linked pair | not run with the new startup | pass | `make link` (`test_link.py`) |
-| Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's echo and decision phases, open cable at both ends | not run with the new startup | pass | `make link` (`test_link.py`) |
+| Open cable at both ends of the back-to-back pair, EDGE | pass: the slave fails with code 10 (far-end loss in its timing phase) every 39,941 clocks, the master with code 2 (echo timeout) after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
+| Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's decision phase | not run with the new startup | pass | `make link` (`test_link.py`) |
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
 | Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
@@ -195,7 +196,7 @@ but a release needs none.
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
-| Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
+| Link-up from enable | Missed. In the EDGE 100 m run at +200 ppm (`test_link.py::test_link_up`) the slave failed its align phase twice (code 4), and its first echo phase made the master leave its echo phase, fail align with code 10 (far-end loss) and so fail the slave with code 10 too. In the next attempt the slave entered its decision phase while the master was in align, counted its own residual echo and ISI as coded data (abs(d) >= 192), entered the trellis phase after 404,939 clocks and decoded 13,997 of 20,000 quartets wrong with its frequency integrator at its limit. The single-block 1 m links reach the trellis phase with wrong data as well. Every test that needs a link-up is an expected failure for this run; only the EDGE 100 m case and the open cable were run with the new startup. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
 | Impulse detector at trellis entry | The burst count S summed the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase could raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). The specification now counts only armed clocks and the model follows it; `test_monitor_top.py` has not been run against that rule. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
@@ -206,6 +207,7 @@ but a release needs none.
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
+| Slave held in the trellis phase | In the same run the slave stayed in the trellis phase for the last 1.7 million clocks. Its MSE (0.05 symbol squared against its own decisions) stayed under the retrain threshold, and its own training kept the slicer input above the loss-of-signal level while the master was silent in its hold-offs, so the link-fail rule never acted. Its training in turn filled the master's echo-only level, so the master failed its echo phase with code 2 seven times. Nothing in the specification ends this state. |
 | Bin load into the filters | The design chooses the bins and line levels of the model (`BIN_STATUS`, `LINE_LEVEL`), but at the edge that ends the first timing clock it leaves the DFE postcursors and the slicer gain at their preset values, where the specification loads the bin's entry of `jj_preset_pkg`. Every slave run and every master run that reaches the timing phase leaves the model from that clock (`test_seq_top.py`: the open-cable slave, the 1 m links and the bin cases, expected failures). |
 | Line level of the first attempt after reset | In the EDGE open-cable slave case (`test_seq_top.py::test_open_cable[edge-0-timeouts]`, seed 61) `LINE_LEVEL` of pair 1 reads 78 after the first attempt, where the model gives 77 (qdb of sig 82 at gain code 31). The second and third attempts agree with the model on every pair. The estimator results are not traced, so the cause is not located. |
 | Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
