@@ -414,15 +414,18 @@ def test_master_retrain_alone():
 
 @LINK_ISSUE
 @pytest.mark.link_long
-@pytest.mark.parametrize("phase", [pytest.param(2, id="slave-echo"), pytest.param(6, id="slave-decision")])
-def test_master_failure_during_slave_startup(phase):
+@pytest.mark.parametrize("phase,delay", [pytest.param(2, 4096, id="slave-echo"),
+                                         pytest.param(6, 0, id="slave-decision")])
+def test_master_failure_during_slave_startup(phase, delay):
     """The master drops out (hold-off, silent) while the slave is in its echo or decision phase.
 
-    The slave must lose the far end and fail with code 10 (or see the
-    master's silence in its decision phase the same way), both restart, and
-    both link up within the limit counted from the injection.
+    The slave must lose the far end and fail with code 10, both restart, and
+    both link up within the limit counted from the injection. In the echo
+    case the injection waits 4096 clocks, so the master has left its own echo
+    phase on the slave's training.
     """
-    report = run_link(f"inject_{phase}", "edge", 100, 200, plusargs=[f"inject_phase={phase}"])
+    report = run_link(f"inject_{phase}", "edge", 100, 200,
+                      plusargs=[f"inject_phase={phase}", f"inject_delay={delay}"])
     text = describe(report)
     assert (report["inject"] or {}).get("slave_phase") == phase, text
     check_link(report, "edge", link_time=False)
