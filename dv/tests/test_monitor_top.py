@@ -158,7 +158,8 @@ def monitor_reference(result, trace, config):
     armed = trellis
     e_vis = visible(result["e"], SLICER_VISIBLE)
     d_vis = visible(result["d"], SLICER_VISIBLE)
-    big = (np.abs(e_vis) >= IMP_LEVEL).sum(axis=1)
+    # only armed clocks count big errors
+    big = (np.abs(e_vis) >= IMP_LEVEL).sum(axis=1) * armed
 
     tent = tentative_logical(result["b"], config)
     tent_late = visible(tent, latency)
@@ -225,11 +226,14 @@ def monitor_reference(result, trace, config):
             if works:
                 alarm = [int(value > MSE_ALARM) for value in mse]
                 pending_alarm = any(alarm)
-            if trellis[clock] and clock > 0 and trellis[clock - 1]:
+            # the window must lie after the restart of the first trellis clock, and the request
+            # leaves the monitor through a register, in the next clock
+            if clock >= 2 and trellis[clock] and trellis[clock - 1] and trellis[clock - 2]:
                 bad = min(RUN_MAX, bad + 1) if window_bad else 0
                 if window_bad and bad >= max(1, RETRAIN_WINDOWS):
                     pending_fail = True
-                    out["link_fail_request"][clock] = 1
+                    if clock + 1 < n:
+                        out["link_fail_request"][clock + 1] = 1
 
         # error propagation
         previous = run

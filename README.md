@@ -138,7 +138,7 @@ Each run is described in full in the section of the specification or the test it
 | Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR, both ends enabled in the same clock | EDGE: no master link-up within 2^21 periods, the slave stuck in the trellis phase with 13,997 of 20,000 quartets wrong, expected failure (see known issues); REACH not run with the new startup | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
-| Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
+| Impulse on trellis enable, EDGE 100 m, with the burst sum counting armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held, one impulse | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
 | Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m clipping with 10^6 quartets and slave retrain on a linked pair | not run with the new startup | pass | `make link` (`test_link.py`) |
 | Open cable at both ends of the back-to-back pair, EDGE | pass: the slave fails with code 10 (far-end loss in its timing phase) every 39,941 clocks, the master with code 2 (echo timeout) after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
@@ -199,7 +199,6 @@ but a release needs none.
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
 | Link-up from enable | Missed. In the EDGE 100 m run at +200 ppm (`test_link.py::test_link_up`) the slave failed its align phase twice (code 4), and its first echo phase made the master leave its echo phase, fail align with code 10 (far-end loss) and so fail the slave with code 10 too. In the next attempt the slave entered its decision phase while the master was in align, counted its own residual echo and ISI as coded data (abs(d) >= 192), entered the trellis phase after 404,939 clocks and decoded 13,997 of 20,000 quartets wrong with its frequency integrator at its limit. The single-block 1 m links reach the trellis phase with wrong data as well. Every test that needs a link-up is an expected failure for this run; only the EDGE 100 m case and the open cable were run with the new startup. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
-| Impulse detector at trellis entry | The burst count S summed the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase could raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). The specification now counts only armed clocks and the model follows it; `test_monitor_top.py` has not been run against that rule. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. They were not run with the new startup. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
