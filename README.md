@@ -213,7 +213,7 @@ but a release needs none.
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link did not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 now raises an event and keeps the link, which has not been run at the top level. |
-| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. The bit-exact model and the top-level tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`, `test_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
+| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. In test mode the top level still matches the bit-exact model (`test_top.py::test_cable_length`, 7 of 7 cases). The model and the automatic-mode and monitor tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
 | Cable-length preset load | The sequencer raises the bin load with the bins of every pair, but the filters that load the DFE postcursors and the slicer gain from `jj_preset_pkg` are not on this branch, and the slicer gain rule needs the gain code of each pair at the filters. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
