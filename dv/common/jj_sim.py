@@ -116,7 +116,9 @@ def _make_overrides(out_dir, top, level):
     lines = [f"include V{top}.mk"]
     for source in sorted(out_dir.glob(f"V{top}*.cpp")):
         if source.stat().st_size > LARGE_FILE:
+            # the precompiled header holds the OPT_FAST level, so the plain header is read instead
             lines.append(f"{source.stem}.o: private override OPT_FAST := {level}")
+            lines.append(f"{source.stem}.o: private override VK_PCH_I_FAST := $(CFG_CXXFLAGS_PCH_I) $(VK_PCH_H)")
     path = out_dir / "jj_large_files.mk"
     path.write_text("\n".join(lines) + "\n")
     return path
