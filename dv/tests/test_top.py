@@ -144,10 +144,7 @@ def check(testbench_ok, testbench_text, model_ok=True, model_text=""):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# the longest cable of each variant runs in CI, the others in make regress
-CABLE_CASES = [pytest.param(variant, length, id=f"{variant}-{length}",
-                            marks=() if length == max(figures["lengths"]) else pytest.mark.regress)
-               for variant, figures in VARIANTS.items() for length in figures["lengths"]]
+CABLE_CASES = [(variant, length) for variant, figures in VARIANTS.items() for length in figures["lengths"]]
 
 
 @pytest.mark.parametrize("variant,length", CABLE_CASES)
