@@ -106,6 +106,15 @@ two at a time. They cover the other offsets, 1 m and 50 m, the phase-code wrap, 
 link-ups, a retrain of the master or the slave alone, the overload failure at gain code 0 and the
 monitor cases.
 
+Other long cases are marked ``regress``, and ``make regress`` runs them and then ``make link``. They are
+the convergence from reset coefficients in ``test_adapt_top.py`` and the EDGE link attempts at 1 m in
+``test_seq_top.py``. CI keeps one link-up of each variant.
+
+The AGC case of ``test_top.py`` runs with the impulse detector on and a 64-symbol burst at 0 dB after the
+override release. The testbench's gain reference applies the window hold of the front end (section 6.1 of
+the interface specification) and takes the hold itself from the monitor. The model checks the hold and
+every gain code of the same run.
+
 3 Planned Tests
 ===============
 

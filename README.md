@@ -108,8 +108,9 @@ make ci
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
-| `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
+| `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
+| `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
 | `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0, the monitor cases), outside CI |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
@@ -118,6 +119,18 @@ make ci
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
+
+Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
+and two mutants at a time. The pool hands out the two link-ups and the longest proofs first. Each
+testbench is verilated once per variant, source digest and option set under `build/`, and every test
+file that uses it shares the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
+are plusargs, so both cases of such a unit share one build. The C++ compiler runs through ccache
+(`OBJCACHE`), with its store in `build/ccache`. Sources are passed to Verilator relative to the
+repository root, so the copies made by `make mutants` generate the same C++ for every unchanged file
+and compile it from the cache. The initial process of the top-level testbench verilates to one C++
+file of about 40 MB, which gcc had not compiled at -O1 after 11.8 CPU minutes. Generated files above
+8 MB are therefore compiled at -O0 in that build. The process runs once per test and mostly waits on
+clocks. The link testbench does its per-clock work in its initial process, so it keeps its levels.
 
 ## 5 Measured Results
 
@@ -165,7 +178,28 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis and after floorplan, monitor EDGE and REACH | 3.13 and 3.15 ns (15,916 and 15,839 cells) | positive at 8 ns | `syn/run_synth.sh monitor edge DIR` (and `reach`) |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | 30 passed, 1 skipped (full-width REACH metric proof, see known issues), 18 min with 3 jobs beside the tests | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 27 killed, 2 proved equivalent, 1 waived (row 33), of 30 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME, before the scheduling and build changes of section 4 | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+
+The stage figures below were measured one test file or proof at a time on the same 8-core machine
+while other builds ran on it (load average 7 to 16), with three pytest workers, one compile job per
+build and a cold compiler cache unless stated. They are upper bounds for an idle machine. Not measured
+in this series: the lint and elab stages, the link testbench builds and the two link-ups (about 11 min
+each to the watchdog in the whole run above), the REACH top-level tests, `make regress` and `make link`
+in full, and the whole `make ci` on 8 or on 2 cores.
+
+| Stage | Measured | Target | Command |
+|---|---|---|---|
+| Unit testbenches (`test_units.py`, 32 cases, before the shared seed and role builds) | 575 s, of which builds 1,119 s summed over the workers (canceller 242 and 180 s, register block 201 and 155 s) and simulations about 180 s | none | `pytest -n 3 --durations=0 dv/units/test_units.py` |
+| Decoder unit tests and unit lint tests | 125 s | none | `pytest -n 3 --durations=0 dv/units --ignore=dv/units/test_units.py` |
+| Model tests (191) | 119 s | none | `pytest -n 3 --durations=0 dv/tests/test_model_*.py` |
+| Top-level testbench build, EDGE, one compile job, every generated file in one group at -O1 | 2,247 s | none | `pytest dv/tests/test_top.py -k "gain and edge"` |
+| Top-level testbench build, REACH, files above 8 MB at -O0, make step after verilation with two jobs | 153 s | none | `make -f jj_large_files.mk -j 2` in the build folder |
+| Top-level tests of CI, EDGE, one worker, testbench built | 27 cases in 244 s, the longest 17 s | none | `pytest -m "not regress and not link_long" -k edge dv/tests/test_top.py dv/tests/test_seq_top.py dv/tests/test_monitor_top.py dv/tests/test_adapt_top.py` |
+| Register top testbench build at -O0, one job | 414 s (EDGE), 230 s (REACH, cache partly warm) | none | `pytest dv/tests/test_regs_top.py` |
+| Proofs, one at a time, 31 cases | 1,760 s in all. `acs_bound` tasks `edge_bounds` 751 s and `reach_bounds` 594 s (k-induction at depth 3, nearly all of it in the induction step), every other proof 112 s or less | none | `pytest dv/formal/...` per case |
+| Front-end mutants 1 to 3, one job | 592 s (2 killed, 1 proved equivalent), 40 of 51 compiles of the mutant copies from the compiler cache | none | `python3 dv/mutants/run_mutants.py --unit frontend --jobs 1` |
+| `regress` cases, EDGE link attempts at 1 m | 94 and 90 s, expected failures | none | `pytest -m regress dv/tests/test_seq_top.py` |
+| `make regress` in full | not measured. `make link` alone holds 16 cases that each run about 11 min to the watchdog while no link comes up, about 90 min with two jobs | none | `make regress` |
 
 Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
 (110,944, 5.44 ns), decoder (54,508, 5.46 ns), tail DFE (34,337, 6.07 ns), front end (5,925), registers
@@ -210,7 +244,7 @@ but a release needs none.
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
-| CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
+| CI run time | The last whole run missed the 30-minute aim (about 70 min), and the whole CI has not been run since the changes of section 4, on 8 or on 2 cores. The two link-ups still run to their watchdog (about 11 min each), and the two `acs_bound` bounds proofs take 10 to 13 min each, so on 2 cores these four cases alone hold both cores for about 22 min. The link testbench builds were not measured. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
