@@ -193,12 +193,14 @@ in full, and the whole `make ci` on 8 or on 2 cores.
 | Decoder unit tests and unit lint tests | 125 s | none | `pytest -n 3 --durations=0 dv/units --ignore=dv/units/test_units.py` |
 | Model tests (191) | 119 s | none | `pytest -n 3 --durations=0 dv/tests/test_model_*.py` |
 | Top-level testbench build, EDGE, one compile job, every generated file in one group at -O1 | 2,247 s | none | `pytest dv/tests/test_top.py -k "gain and edge"` |
+| Top-level testbench build, EDGE, files above 8 MB at -O0, one compile job, cold cache | 701 s | none | `test_top.build("edge")` with an empty `JJ_BUILD` and `CCACHE_DIR` |
 | Top-level testbench build, REACH, files above 8 MB at -O0, make step after verilation with two jobs | 153 s | none | `make -f jj_large_files.mk -j 2` in the build folder |
 | Top-level tests of CI, EDGE, one worker, testbench built | 27 cases in 244 s, the longest 17 s | none | `pytest -m "not regress and not link_long" -k edge dv/tests/test_top.py dv/tests/test_seq_top.py dv/tests/test_monitor_top.py dv/tests/test_adapt_top.py` |
 | Register top testbench build at -O0, one job | 414 s (EDGE), 230 s (REACH, cache partly warm) | none | `pytest dv/tests/test_regs_top.py` |
 | Proofs, one at a time, 31 cases | 1,760 s in all. `acs_bound` tasks `edge_bounds` 751 s and `reach_bounds` 594 s (k-induction at depth 3, nearly all of it in the induction step), every other proof 112 s or less | none | `pytest dv/formal/...` per case |
 | Front-end mutants 1 to 3, one job | 592 s (2 killed, 1 proved equivalent), 40 of 51 compiles of the mutant copies from the compiler cache | none | `python3 dv/mutants/run_mutants.py --unit frontend --jobs 1` |
-| `regress` cases, EDGE link attempts at 1 m | 94 and 90 s, expected failures | none | `pytest -m regress dv/tests/test_seq_top.py` |
+| `regress` cases, EDGE, one worker | link attempts at 1 m 94 and 90 s, convergence from reset at 1, 50 and 100 m 130, 205 and 117 s, all expected failures | none | `pytest -m regress -k edge dv/tests/test_seq_top.py dv/tests/test_adapt_top.py` |
+| Lint and elaboration after the front-end change | `make lint` reports only the unused-signal warnings of the pending cable-length bin fields, `make elab` passes in 176 s | clean | `make lint`, `make elab` |
 | `make regress` in full | not measured. `make link` alone holds 16 cases that each run about 11 min to the watchdog while no link comes up, about 90 min with two jobs | none | `make regress` |
 
 Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
