@@ -183,7 +183,7 @@ Each run is described in full in the section of the specification or the test it
 The stage figures below were measured one test file or proof at a time on the same 8-core machine
 while other builds ran on it (load average 7 to 16), with three pytest workers, one compile job per
 build and a cold compiler cache unless stated. They are upper bounds for an idle machine. Not measured
-in this series: the lint and elab stages, the link testbench builds and the two link-ups (about 11 min
+in this series: the lint stage time, the link testbench builds and the two link-ups (about 11 min
 each to the watchdog in the whole run above), the REACH top-level tests, `make regress` and `make link`
 in full, and the whole `make ci` on 8 or on 2 cores.
 
