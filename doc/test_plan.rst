@@ -129,6 +129,15 @@ tests the bins and line levels read from ``BIN_STATUS`` and ``LINE_LEVEL`` must 
 model's replay, and each pair's bin must lie within the bins that ``jj_preset_gen.level_detail()``
 gives over all sampling phases for the logical pair it carries at its settled gain code.
 
+Other long cases are marked ``regress``, and ``make regress`` runs them and then ``make link``. They are
+the convergence from reset coefficients in ``test_adapt_top.py`` and the EDGE link attempts at 1 m in
+``test_seq_top.py``. CI keeps one link-up of each variant.
+
+The AGC case of ``test_top.py`` runs with the impulse detector on and a 64-symbol burst at 0 dB after the
+override release. The testbench's gain reference applies the window hold of the front end (section 6.1 of
+the interface specification) and takes the hold itself from the monitor. The model checks the hold and
+every gain code of the same run.
+
 3 Planned Tests
 ===============
 
