@@ -98,10 +98,16 @@ formal:
 mutants:
 	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants
 
+# worker processes with one numpy thread each
+SER_WORKERS ?= 3
+SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
+
 ser:
 	@mkdir -p $(BUILD)/ser
-	$(PYTHON) dv/model/jj_float.py ser --variant edge --out $(BUILD)/ser/edge.txt --cache $(BUILD)/ser/cache
-	$(PYTHON) dv/model/jj_float.py ser --variant reach --out $(BUILD)/ser/reach.txt --cache $(BUILD)/ser/cache
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant edge --workers $(SER_WORKERS) --out $(BUILD)/ser/edge.txt \
+	  --cache $(BUILD)/ser/cache
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) --out $(BUILD)/ser/reach.txt \
+	  --cache $(BUILD)/ser/cache
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+# =============================================================================
+# jj_loop_float.py
+# Floating-point model of the adaptive equalizer loop
+# =============================================================================
+"""The loop follows the lanes of the adaptation engine (sign-error LMS,
+quarter slots, refresh every 4 clocks in training and every 16 in data mode,
+error age 10, step schedule, tail leak tied to the step, gain regressor on
+the sign of the target) in floating point, without rounding, saturation or
+quantization of any word.
+
+Commands:
+    python3 dv/model/jj_loop_float.py --variant edge|reach --out FILE
+"""
+import argparse
+import multiprocessing
+import pathlib
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import jj_cable as cable  # noqa: E402
+import jj_float as floating  # noqa: E402
+import jj_ser_fixed as fixed  # noqa: E402
+import jj_trellis as trellis  # noqa: E402
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+PAIRS            = 4
+FFE_TAPS         = 16
+FFE_CURSOR       = 2
+DFE_TAPS         = 16
+SLOTS            = 4
+DATA_CYCLE       = 16
+ERROR_AGE        = 10
+FFE_ONE          = 8192.0        # FFE LSB 2^-13
+GAIN_SCALE       = 2.0 ** 19     # z in symbols = s in ADC LSB * g / 2^19
+DFE_P            = 10            # DFE regressor weight, LSB 2^-11 symbol
+GAIN_P           = 9             # gain step 2^(9 - S) LSB per update
+TIMING_PAIR      = 0
+
+# adaptation plan, as in the bit-exact study
+ACQUIRE_CLOCKS   = fixed.ACQUIRE_CLOCKS
+TRAIN_CLOCKS     = fixed.TRAIN_CLOCKS
+DATA_CLOCKS      = fixed.DATA_CLOCKS
+SWITCH_LEAD      = fixed.SWITCH_LEAD
+STAGE_ONE        = 16 * 1024     # STEP_TIME defaults, clocks
+STAGE_TWO        = 16 * 4096
+ADAPT_SEED       = fixed.ADAPT_SEED
+
+MODE_REFERENCE   = 1
+MODE_DECISION    = 2
+
+# step shifts per class: three training stages and data mode
+STEPS = {
+    "ffe":  (4, 6, 8, 7),
+    "gain": (6, 8, 10, 12),
+    "dfe":  (5, 7, 9, 10),
+}
+
+VARIANTS = {
+    "edge":  {"first": 2, "offsets": (-1, 0, 1, 2, 3, 4, 6), "snrs": (20.5, 21.0, 21.5, 22.0, 22.5)},
+    "reach": {"first": 3, "offsets": (-1, 0, 1, 2, 3, 4, 6), "snrs": (24.0, 24.5, 25.0, 25.5, 26.0)},
+}
+
+
+# -----------------------------------------------------------------------------
+# Channel
+# -----------------------------------------------------------------------------
+def volts_to_lsb(code):
+    return 10.0 ** (cable.pga_gain_db(code) / 20.0) * (1 << (cable.ADC_BITS - 1)) / cable.ADC_FULL_SCALE
+
+
+def plan_of():
+    """Segments (clocks, mode, data mode, slicer levels)."""
+    return [(ACQUIRE_CLOCKS, MODE_DECISION, False),
+            (TRAIN_CLOCKS, MODE_REFERENCE, False),
+            (DATA_CLOCKS, MODE_DECISION, True)]
+
+
+def loop_inputs(point, seed):
+    """Far-end symbols [n, 4] and float ADC samples [n, 4] of the adaptation run."""
+    n = sum(segment[0] for segment in plan_of())
+    rng = np.random.default_rng([seed, int(round(point["snr_db"] * 100))])
+    coded_start = ACQUIRE_CLOCKS + TRAIN_CLOCKS + SWITCH_LEAD
+    far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
+    far[:coded_start] = trellis.tsg_symbols("master", coded_start)
+    volts = np.stack([np.convolve(far[:, pair], point["channel"])[:n] for pair in range(PAIRS)], axis=1)
+    volts += rng.normal(0.0, np.sqrt(point["noise_variance"]), volts.shape)
+    return far, volts * volts_to_lsb(point["code"]), coded_start
+
+
+# -----------------------------------------------------------------------------
+# Loop
+# -----------------------------------------------------------------------------
+def preset(point, rows):
+    """Flat FFE, gain with the cursor at slicer level, DFE at the channel's own postcursors."""
+    channel = point["channel"] * volts_to_lsb(point["code"])
+    lag = point["lag"]
+    ffe = np.zeros((rows, FFE_TAPS))
+    ffe[:, FFE_CURSOR] = FFE_ONE
+    gain = np.full(rows, GAIN_SCALE / channel[lag])
+    dfe = np.tile(channel[lag + 1:lag + 1 + DFE_TAPS] / channel[lag], (rows, 1))
+    return ffe, gain, dfe
+
+
+def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, trace=False):
+    """Adapt FFE, gain and DFE of every pair for every config.
+
+    A config is (tail leak offset, data-mode step shifts {class: shift}, or
+    None for the table). Returns one dict per config with the final
+    coefficients and the error RMS of the last quarter of the run.
+    """
+    first = VARIANTS[point["variant"]]["first"]
+    far, samples, coded_start = loop_inputs(point, seed)
+    n = far.shape[0]
+    lag = point["lag"]
+    rows = len(configs) * PAIRS
+    pair_of_row = np.tile(np.arange(PAIRS), len(configs))
+    ffe, gain, dfe = preset(point, rows)
+
+    # step shift per row, class and stage
+    shift = {name: np.tile(np.array(table, dtype=np.float64), (rows, 1)) for name, table in steps.items()}
+    offset = np.repeat(np.array([config[0] for config in configs], dtype=np.float64), PAIRS)
+    for position, (_, data_steps) in enumerate(configs):
+        for name, value in (data_steps or {}).items():
+            shift[name][position * PAIRS:(position + 1) * PAIRS, 3] = value
+
+    ffe_free = np.ones((rows, FFE_TAPS), dtype=bool)
+    ffe_free[:, FFE_CURSOR] = False
+    ffe_free[pair_of_row == TIMING_PAIR, :FFE_CURSOR] = False
+    tail = np.zeros(DFE_TAPS, dtype=bool)
+    tail[first - 1:] = True
+
+    # x window: column i holds x[k + 2 - i]
+    padded = np.zeros((n + FFE_TAPS + 2, PAIRS))
+    padded[FFE_TAPS:FFE_TAPS + n] = samples
+    phi = np.zeros((n + DFE_TAPS, rows))
+    error_sign = np.zeros((n, rows))
+    target_sign = np.zeros((n, rows))
+    windows = np.zeros((ERROR_AGE + 1, rows, FFE_TAPS))
+    power = np.zeros(rows)
+    counted = 0
+
+    segments = []
+    clock = 0
+    for clocks, mode, data_mode in plan_of():
+        segments.append((clock, clock + clocks, mode, data_mode))
+        clock += clocks
+
+    for k in range(n):
+        segment = next(item for item in segments if item[0] <= k < item[1])
+        mode, data_mode = segment[2], segment[3]
+        levels = 2 if k >= coded_start else 1
+
+        # path
+        base = k + FFE_TAPS + 2
+        window = padded[base - FFE_TAPS + 1:base + 1][::-1][:, pair_of_row].T
+        windows[k % (ERROR_AGE + 1)] = window
+        s = (ffe * window).sum(axis=1) / FFE_ONE
+        z = s * gain / GAIN_SCALE
+        history = phi[k:k + DFE_TAPS][::-1].T
+        y = z - (dfe[:, first - 1:] * history[:, first - 1:]).sum(axis=1)
+        d = y - (dfe[:, :first - 1] * history[:, :first - 1]).sum(axis=1)
+        decision = np.clip(np.floor(d + 0.5), -levels, levels)
+        if mode == MODE_REFERENCE:
+            target = far[k - lag, pair_of_row] if k >= lag else np.zeros(rows)
+        else:
+            target = decision
+        e = d - target
+        phi[k + DFE_TAPS] = target
+        error_sign[k] = np.sign(e)
+        target_sign[k] = np.sign(target)
+        if k >= n - n // 4:
+            power += e ** 2
+            counted += 1
+
+        # command of this clock, carrying the error of sample k - ERROR_AGE
+        sample = k - ERROR_AGE
+        active = (k % DATA_CYCLE < SLOTS) if data_mode else True
+        if sample < 0 or not active:
+            continue
+        if data_mode:
+            stage = 3
+        else:
+            dwell = k - segment[0]
+            stage = 0 if dwell < STAGE_ONE else (1 if dwell < STAGE_TWO else 2)
+        slot = k % SLOTS
+        taps = np.arange(slot * SLOTS, (slot + 1) * SLOTS)
+        sign = error_sign[sample][:, None]
+
+        regressor = windows[sample % (ERROR_AGE + 1)][:, taps]
+        step = 2.0 ** -shift["ffe"][:, stage, None]
+        ffe[:, taps] = np.where(ffe_free[:, taps], ffe[:, taps] - sign * regressor * step, ffe[:, taps])
+
+        if slot == 0:
+            step = 2.0 ** (GAIN_P - shift["gain"][:, stage])
+            gain = np.maximum(gain - error_sign[sample] * target_sign[sample] * step, 0.0)
+
+        fed = phi[sample + DFE_TAPS - 1 - taps].T
+        step = 2.0 ** (DFE_P - shift["dfe"][:, stage, None]) / 2048.0
+        leak = np.where(tail[taps], 2.0 ** -(shift["dfe"][:, stage, None] + offset[:, None]), 0.0)
+        dfe[:, taps] = dfe[:, taps] + sign * fed * step - dfe[:, taps] * leak
+
+    results = []
+    for position in range(len(configs)):
+        rows_of = slice(position * PAIRS, (position + 1) * PAIRS)
+        results.append({"ffe": ffe[rows_of].copy(), "gain": gain[rows_of].copy(), "dfe": dfe[rows_of].copy(),
+                        "error_rms": np.sqrt(power[rows_of] / max(counted, 1))})
+    return results
+
+
+# -----------------------------------------------------------------------------
+# Adapted and designed sets
+# -----------------------------------------------------------------------------
+def as_design(point, adapted):
+    """The adapted set in the float hybrid's terms: FFE per volt in symbols, postcursors f1..f16."""
+    scale = volts_to_lsb(point["code"]) / FFE_ONE * adapted["gain"][:, None] / GAIN_SCALE
+    weights = adapted["ffe"] * scale
+    combined = np.array([np.convolve(point["channel"], row) for row in weights])
+    return {"weights": weights, "post": adapted["dfe"].copy(), "combined": combined,
+            "delay": point["lag"] + FFE_CURSOR, "channel": point["channel"],
+            "noise_variance": point["noise_variance"], "phase": point["phase"], "lag": point["lag"]}
+
+
+def figures(design, inside):
+    """Mean squared error at the decoder (slicer-fed tail taken as exact), cursor, tail energy and residual."""
+    delay = design["delay"]
+    rows = []
+    for pair in range(PAIRS):
+        combined = design["combined"][pair]
+        cursor = combined[delay]
+        tail = combined[delay + 1 + inside:delay + 1 + DFE_TAPS]
+        residual = combined.copy()
+        residual[delay] = 0.0
+        residual[delay + 1:delay + 1 + inside] -= design["post"][pair][:inside]
+        residual[delay + 1 + inside:delay + 1 + DFE_TAPS] -= design["post"][pair][inside:]
+        noise = design["noise_variance"] * (design["weights"][pair] ** 2).sum()
+        mse = floating.SYMBOL_POWER * ((residual ** 2).sum() + (cursor - 1.0) ** 2) + noise
+        rows.append((cursor, (tail ** 2).sum(), mse))
+    return np.array(rows)
+
+
+# -----------------------------------------------------------------------------
+# SER of a frozen set
+# -----------------------------------------------------------------------------
+def frozen_batch(job):
+    design, inside, depth, seed, batch = job
+    rng = np.random.default_rng([seed, batch])
+    transmitted = trellis.encode_batch(rng, floating.STUDY_STREAMS, floating.STUDY_SYMBOLS)
+    equalized = equalized_per_pair(design, transmitted, rng)
+    decoder_input = floating.tail_dfe(equalized, design["post"], inside)
+    decisions = floating.decode(decoder_input, design["post"][:, :inside], depth)
+    reference = np.transpose(transmitted, (0, 2, 1))
+    window = slice(floating.WARMUP, floating.STUDY_SYMBOLS - depth)
+    wrong = decisions[..., window] != reference[..., window]
+    events, longest = floating.count_events(wrong.any(axis=1), depth)
+    return {"errors": int(wrong.sum()), "symbols": int(wrong.size), "quartets": int(wrong.size // 4),
+            "events": events, "longest": longest}
+
+
+def equalized_per_pair(design, symbols, rng):
+    """Output of every pair's own FFE, aligned to the cursor, [streams, 4, n]."""
+    streams, n, _ = symbols.shape
+    delay = design["delay"]
+    padded = np.concatenate([symbols, np.zeros((streams, delay, 4), np.int8)], axis=1)
+    transmitted = np.transpose(padded, (0, 2, 1)).astype(np.float64)
+    received = floating._convolve(transmitted, design["channel"], n + delay)
+    received += rng.normal(0.0, np.sqrt(design["noise_variance"]), received.shape)
+    equalized = floating._convolve(received, design["weights"], n + delay)
+    return equalized[..., delay:delay + n]
+
+
+def frozen_point(design, inside, depth, seed, pool):
+    """Batches until the study's quartet and event counts, as the float study extends its points."""
+    total = {"errors": 0, "symbols": 0, "quartets": 0, "events": 0, "longest": 0, "batches": 0}
+    batch = 0
+    while batch < floating.MAX_BATCHES:
+        width = 1 if total["batches"] == 0 else min(3, floating.MAX_BATCHES - batch)
+        done = pool.map(frozen_batch, [(design, inside, depth, seed, batch + index) for index in range(width)])
+        batch += width
+        for result in done:
+            for name in ("errors", "symbols", "quartets", "events"):
+                total[name] += result[name]
+            total["longest"] = max(total["longest"], result["longest"])
+        total["batches"] = batch
+        enough = total["quartets"] >= floating.MIN_QUARTETS and total["events"] >= floating.MIN_EVENTS
+        sparse = total["errors"] < floating.EXTEND_SER * total["symbols"]
+        if enough or sparse:
+            break
+    total["ser"] = total["errors"] / total["symbols"]
+    return total
+
+
+def _adapt_job(job):
+    point, configs, seed = job
+    return adapt_loop(point, configs, seed)
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="floating-point adaptive loop study")
+    parser.add_argument("--variant", choices=sorted(VARIANTS), required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--offsets", default="")
+    parser.add_argument("--snrs", default="")
+    parser.add_argument("--data-dfe", default="10", help="data-mode DFE step shifts to compare")
+    parser.add_argument("--data-ffe", default="7", help="data-mode FFE step shifts to compare")
+    parser.add_argument("--seed", type=int, default=1, help="noise seed of the SER count")
+    parser.add_argument("--workers", type=int, default=3)
+    parser.add_argument("--no-ser", action="store_true", help="coefficients only")
+    arguments = parser.parse_args(argv)
+
+    name = arguments.variant
+    variant = VARIANTS[name]
+    figures_of = floating.VARIANTS[name]
+    inside, depth = figures_of["inside"], figures_of["depth"]
+    offsets = [int(value) for value in arguments.offsets.split(",") if value] or list(variant["offsets"])
+    snrs = [float(value) for value in arguments.snrs.split(",") if value] or list(variant["snrs"])
+    data_dfe = [int(value) for value in arguments.data_dfe.split(",") if value]
+    data_ffe = [int(value) for value in arguments.data_ffe.split(",") if value]
+    configs = [(offset, {"dfe": dfe_shift, "ffe": ffe_shift})
+               for ffe_shift in data_ffe for dfe_shift in data_dfe for offset in offsets]
+    started = time.time()
+    lines = [f"variant {name}, float loop, adaptation seed {ADAPT_SEED}, SER seed {arguments.seed}, "
+             f"steps FFE {STEPS['ffe']}, gain {STEPS['gain']} (2^({GAIN_P} - S) per update), "
+             f"DFE {STEPS['dfe']}, the data-mode FFE and DFE shifts of each row replacing the last entry, "
+             f"{ACQUIRE_CLOCKS} clocks decision mode on training, {TRAIN_CLOCKS} reference mode, "
+             f"{DATA_CLOCKS} data mode on coded data, preset FFE flat and DFE at the channel's postcursors",
+             f"{'SNR':>6s} {'offset':>6s} {'S':>5s} {'err rms':>8s} {'MSE dB':>7s} {'tail dB':>8s} "
+             f"{'SER':>9s} {'events':>6s} {'quartets':>9s}  f1..f16 of pair 1"]
+
+    with multiprocessing.Pool(arguments.workers) as pool:
+        points = [fixed.link_point(name, snr, False) for snr in snrs]
+        adapted = pool.map(_adapt_job, [(point, configs, ADAPT_SEED) for point in points], chunksize=1)
+        for point, results in zip(points, adapted):
+            for weight in (0.0, 0.05, 0.1, 0.2, 0.35):
+                design = floating.hybrid_design(figures_of["length"], point["snr_db"], inside, weight)
+                values = figures(design, inside)
+                lines.append(f"{point['snr_db']:6.2f} {'w ' + format(weight, 'g'):>6s} {'-':>5s} {'-':>8s} "
+                             f"{10 * np.log10(values[1:, 2].mean()):7.2f} {10 * np.log10(values[1:, 1].mean()):8.2f} "
+                             f"{'':>9s} {'':>6s} {'':>9s}  "
+                             + " ".join(f"{value:.3f}" for value in design["post"][1]))
+            for (offset, data_steps), result in zip(configs, results):
+                design = as_design(point, result)
+                values = figures(design, inside)
+                ser_text = ""
+                if not arguments.no_ser:
+                    total = frozen_point(design, inside, depth, arguments.seed, pool)
+                    ser_text = f"{total['ser']:9.2e} {total['events']:6d} {total['quartets']:9d}"
+                lines.append(f"{point['snr_db']:6.2f} {offset:6d} {data_steps['ffe']:2d}/{data_steps['dfe']:2d} "
+                             f"{result['error_rms'][1:].mean():8.4f} {10 * np.log10(values[1:, 2].mean()):7.2f} "
+                             f"{10 * np.log10(values[1:, 1].mean()):8.2f} {ser_text:>26s}  "
+                             + " ".join(f"{value:.3f}" for value in result["dfe"][1]))
+                print(lines[-1], flush=True)
+    lines.append(f"run time {time.time() - started:.0f} s")
+    text = "\n".join(lines) + "\n"
+    pathlib.Path(arguments.out).parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(arguments.out).write_text(text)
+    print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
