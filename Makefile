@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab test link formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab test link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
@@ -108,6 +108,25 @@ ser:
 	  --cache $(BUILD)/ser/cache
 	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) --out $(BUILD)/ser/reach.txt \
 	  --cache $(BUILD)/ser/cache
+
+# floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
+LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)
+
+ser-loop:
+	@mkdir -p $(BUILD)/ser/loop
+	$(LOOP) --variant edge --no-ser --data-dfe 9,10,11 --data-ffe 7,9 --out $(BUILD)/ser/loop/edge_coef.txt
+	$(LOOP) --variant edge --offsets=-1,0,2 --data-dfe 10 --data-ffe 7 --snrs 21.25,21.5,21.75,22.0 \
+	  --out $(BUILD)/ser/loop/edge_ser.txt
+	$(LOOP) --variant edge --offsets=-3,-2,-1 --data-dfe 10,11 --data-ffe 9 --snrs 21.5,21.75 \
+	  --out $(BUILD)/ser/loop/edge_ser2.txt
+	$(LOOP) --variant reach --no-ser --offsets=-3,-2,-1,0,1,2,4 --data-dfe 10,11,12 --data-ffe 5,7,9 \
+	  --snrs 25.25 --out $(BUILD)/ser/loop/reach_coef.txt
+	$(LOOP) --variant reach --offsets=-3,-2,-1 --data-dfe 11 --data-ffe 9 --snrs 25.0,25.25 \
+	  --out $(BUILD)/ser/loop/reach_ser.txt
+	$(LOOP) --variant reach --data-reference --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25 \
+	  --out $(BUILD)/ser/loop/reach_refdata.txt
+	$(LOOP) --variant reach --lms 5 --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25 \
+	  --out $(BUILD)/ser/loop/reach_lms.txt
 
 clean:
 	rm -rf $(BUILD)

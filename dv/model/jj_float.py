@@ -51,6 +51,7 @@ MIN_EVENTS       = 30
 MAX_BATCHES      = 8
 EXTEND_SER       = 1e-5          # a point below this after its first batch is not extended
 SNR_GRID         = 0.25          # dB
+FFE_RANGE        = 4.0           # largest FFE tap over the cursor tap
 STUDY_SEEDS      = (1, 2, 3)
 TAIL_WEIGHTS     = (0.0, 0.05, 0.1, 0.2, 0.4)
 
@@ -376,6 +377,32 @@ def hybrid_design(length, snr_db, inside, weight):
             "noise_variance": noise_variance}
 
 
+def free_design(length, snr_db, inside, weight):
+    """The hybrid design without the timing pair's precursor hold, at the best phase for it.
+
+    The cursor stays on FFE tap 2 and no tap may exceed FFE_RANGE times the
+    cursor tap, so the set fits the FFE coefficient format.
+    """
+    taps, power = channel_phases(length)
+    noise_variance = power / 10.0 ** (snr_db / 10.0)
+    best = None
+    for phase in range(cable.OVERSAMPLE):
+        peak = int(np.argmax(np.abs(taps[phase])))
+        for lag in (peak - 1, peak):
+            if lag < 1:
+                continue
+            design = design_ffe(taps[phase], noise_variance, weight, POSTCURSORS if weight == 0.0 else inside,
+                                lag + FFE_PRECURSORS)
+            ratio = np.abs(design["weights"]).max() / abs(design["weights"][FFE_PRECURSORS])
+            if ratio <= FFE_RANGE and (best is None or design["snr"] > best[2]["snr"]):
+                best = (phase, lag, design)
+    phase, lag, design = best
+    return {"weights": np.tile(design["weights"], (4, 1)), "post": np.tile(design["post"], (4, 1)),
+            "combined": np.tile(design["combined"], (4, 1)), "snr": np.full(4, design["snr"]),
+            "delay": lag + FFE_PRECURSORS, "phase": phase, "lag": lag, "channel": taps[phase],
+            "noise_variance": noise_variance}
+
+
 def quantized_design(design):
     """FFE taps on the 2^-13 grid of a cursor tap at 1.0, postcursors on the 2^-11 grid."""
     cursor = design["weights"][..., FFE_PRECURSORS, None]
@@ -407,8 +434,8 @@ def measure_batch(spec, snr_db, batch):
     length, depth, inside = spec["length"], spec["depth"], spec["inside"]
     if spec["mode"] == "full":
         design = best_phase(length, snr_db)
-    elif spec.get("phase") == "best":
-        design = best_phase(length, snr_db, spec["weight"], POSTCURSORS if spec["weight"] == 0.0 else inside)
+    elif spec.get("phase") == "free":
+        design = free_design(length, snr_db, inside, spec["weight"])
     else:
         design = hybrid_design(length, snr_db, inside, spec["weight"])
     if spec["quantized"]:
@@ -419,6 +446,11 @@ def measure_batch(spec, snr_db, batch):
     post = design["post"]
     if spec["mode"] == "full":
         decisions = decode(equalized, post, depth)
+    elif spec["feed"] == "genie":
+        tail = np.concatenate([np.zeros((4, inside + 1)), np.asarray(post)[..., inside:]], axis=1)
+        sent = np.transpose(transmitted, (0, 2, 1)).astype(np.float64)
+        decoder_input = equalized - _convolve(sent, tail, STUDY_SYMBOLS)
+        decisions = decode(decoder_input, post[..., :inside], depth, quantized=spec["quantized"])
     elif spec["feed"] == "survivor":
         decisions = decode(equalized, post[..., :inside], depth, tail=post, survivor_lag=spec["lag"],
                            quantized=spec["quantized"])
@@ -436,7 +468,7 @@ def measure_batch(spec, snr_db, batch):
 
 def spec_key(spec, snr_db, batch):
     fields = ("length", "mode", "inside", "depth", "weight", "feed", "lag", "quantized", "seed")  # not extend
-    phase = "|best" if spec.get("phase") == "best" else ""
+    phase = "|free" if spec.get("phase") == "free" else ""
     return ("|".join(str(spec[name]) for name in fields) + phase
             + f"|{snr_db:.3f}|{batch}|{STUDY_STREAMS}x{STUDY_SYMBOLS}")
 
@@ -517,9 +549,10 @@ class StudyCache:
 
 def run_curves(pool, cache, jobs):
     """Walk every (spec, start) in jobs on the pool; returns the curves in order."""
-    curves = pool.map(walk_curve, [(spec, start, cache.data) for spec, start in jobs], chunksize=1)
-    for curve in curves:
+    curves = []
+    for curve in pool.imap(walk_curve, [(spec, start, cache.data) for spec, start in jobs], chunksize=1):
         cache.merge(curve.pop("fresh"))
+        curves.append(curve)
     return curves
 
 
@@ -596,10 +629,11 @@ def _label(spec):
     if spec["mode"] == "full":
         return "full trellis"
     if not spec["extend"]:
-        return f"{'slicer' if spec['feed'] == 'slicer' else 'survivor'} sweep, weight {spec['weight']:g}"
-    feed = "slicer" if spec["feed"] == "slicer" else f"survivor lag {spec['lag']}"
+        return (f"{spec['feed']} sweep" + (f" lag {spec['lag']}" if spec["feed"] == "survivor" else "")
+                + f", weight {spec['weight']:g}" + (", no timing hold" if spec.get("phase") == "free" else ""))
+    feed = {"slicer": "slicer", "genie": "sent symbols"}.get(spec["feed"], f"survivor lag {spec['lag']}")
     return (f"{feed}, weight {spec['weight']:g}" + (", quantized" if spec["quantized"] else "")
-            + (", best phase" if spec.get("phase") == "best" else ""))
+            + (", no timing hold, best phase" if spec.get("phase") == "free" else ""))
 
 
 def _near(points):
@@ -629,35 +663,45 @@ def command_ser(arguments):
         start = (reference[1] or variant["start"]) + 0.5
         curves += full
 
-        # tail weights ranked on one seed without the event rule, then the best two on every seed
+        # tail weights ranked on one seed without the event rule
         sweep = run_curves(pool, cache, [(_spec(name, "hybrid", 1, weight, extend=False), start)
                                          for weight in weights])
         curves += sweep
         ranked = sorted((curve for curve in sweep if curve["snr"] is not None), key=lambda curve: curve["snr"])
         chosen = [curve["spec"]["weight"] for curve in ranked[:2]]
-        jobs = [(_spec(name, "hybrid", seed, weight), start) for weight in chosen for seed in seeds]
-        jobs += [(_spec(name, "hybrid", 1, chosen[0], quantized=True), start)]
-        jobs += [(_spec(name, "hybrid", 1, chosen[0], phase="best"), start)]
-        curves += run_curves(pool, cache, jobs)
 
-        # tail from the best survivor, as late as the pipeline allows
+        # tail from the best survivor, as late as the pipeline allows, and one and two steps earlier
+        lag = inside + 1
         if arguments.survivor:
-            lag = inside + 1
-            sweep = run_curves(pool, cache, [(_spec(name, "hybrid", 1, weight, "survivor", lag, extend=False), start)
-                                             for weight in weights])
+            jobs = [(_spec(name, "hybrid", 1, weight, "survivor", lag, extend=False), start) for weight in weights]
+            jobs += [(_spec(name, "hybrid", 1, weight, "survivor", 1, extend=False), start) for weight in weights[:3]]
+            sweep = run_curves(pool, cache, jobs)
             curves += sweep
-            ranked = sorted((curve for curve in sweep if curve["snr"] is not None), key=lambda curve: curve["snr"])
+            ranked = sorted((curve for curve in sweep if curve["snr"] is not None and curve["spec"]["lag"] == lag),
+                            key=lambda curve: curve["snr"])
             best = ranked[0]["spec"]["weight"]
-            jobs = [(_spec(name, "hybrid", seed, best, "survivor", lag), start) for seed in seeds]
-            jobs += [(_spec(name, "hybrid", 1, best, "survivor", 1), start)]
-            curves += run_curves(pool, cache, jobs)
+            curves += run_curves(pool, cache, [(_spec(name, "hybrid", seed, best, "survivor", lag), start)
+                                               for seed in seeds])
+
+        # the best weight on every seed, quantized and without the timing hold
+        jobs = [(_spec(name, "hybrid", seed, chosen[0]), start) for seed in seeds]
+        jobs += [(_spec(name, "hybrid", 1, chosen[0], quantized=True), start)]
+        jobs += [(_spec(name, "hybrid", 1, chosen[0], phase="free"), start)]
+        if arguments.survivor:
+            jobs += [(_spec(name, "hybrid", 1, best, "survivor", lag, phase="free"), start)]
+
+        # bounds: the tail fed with the sent symbols
+        jobs += [(_spec(name, "hybrid", 1, weight, "genie", phase=phase, extend=False), start)
+                 for weight in (0.0, chosen[0]) for phase in ("link", "free")]
+        curves += run_curves(pool, cache, jobs)
 
     lines = [f"variant {name}, cable {length_text(variant)}, cable key {cable_key()}",
              f"points of {STUDY_STREAMS} streams x {STUDY_SYMBOLS} quartets, at least {MIN_QUARTETS} counted quartets "
              f"and {MIN_EVENTS} events (at most {MAX_BATCHES} batches; a point under SER {EXTEND_SER:g} is not "
              f"extended), SER per 1D symbol, target {TARGET_SER:g}",
-             f"event: erroneous quartets with fewer than the survivor depth of error-free quartets between them; "
-             f"FFE designed at the SNR of each point and its best phase",
+             "event: erroneous quartets with fewer than the survivor depth of error-free quartets between them",
+             "FFE designed at the SNR of each point: full trellis at its best phase, hybrid at the link phase "
+             "with the cursor on tap 2 and the timing pair's precursor taps at 0 unless marked",
              "",
              f"{'decoder':40s} {'seed':>4s} {'SNR@1e-4':>9s} {'loss dB':>8s}  bracketing points"]
     groups = {}
