@@ -127,6 +127,18 @@ ser-loop:
 	  --out $(BUILD)/ser/loop/reach_refdata.txt
 	$(LOOP) --variant reach --lms 5 --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25 \
 	  --out $(BUILD)/ser/loop/reach_lms.txt
+	$(LOOP) --variant reach --no-ser --offsets=-2 --data-dfe 11 --data-ffe 5,9 \
+	  --train-ffe 4/6/8,3/4/5,2/3/4,4/4/4 --snrs 25.25 --out $(BUILD)/ser/loop/reach_trainffe.txt
+	$(LOOP) --variant reach --preset-design --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25,25.5 \
+	  --out $(BUILD)/ser/loop/reach_preset.txt
+	$(LOOP) --variant reach --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.5,25.75,26.0 \
+	  --out $(BUILD)/ser/loop/reach_ser3.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 21.75,22.25 \
+	  --out $(BUILD)/ser/loop/edge_echo.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 22.75,23.25,23.75 \
+	  --out $(BUILD)/ser/loop/edge_echo2.txt
+	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.75,26.25 \
+	  --out $(BUILD)/ser/loop/reach_echo.txt
 
 clean:
 	rm -rf $(BUILD)

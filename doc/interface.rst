@@ -1130,6 +1130,175 @@ trellis transmitter. The noise is white Gaussian noise added to every
 symbol-rate ADC sample. Echo, NEXT and quantization are not part of this
 definition.
 
+10.8 Equalizer study
+--------------------
+
+The hybrid receiver is sized by a floating-point study on the far-end channel of sections 10.1 and 10.2
+without the transformer high-pass, at the SNR of section 10.7. Its reference is the floating-point decoder
+with all 16 postcursors inside the trellis, a survivor depth of 32 and an unbiased MMSE FFE of 16 taps at
+the sampling phase that suits it best. The hybrid runs at the link phase, which is the phase and cursor lag
+that the bit-exact study takes the timing loop to hold, with the cursor on FFE tap 2 and taps 0 and 1 of the
+timing pair (pair 0) at zero. The FFE of every point is designed at that point's own SNR. No word is
+rounded or saturated unless a row says so, and echo and NEXT are absent except in the last table.
+
+**Tail weighting.** The hybrid FFE minimizes
+
+* ``Es * (sum of c_n^2 outside n = 0..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
+
+where c is the combined response with c_0 = 1, Es = 11/6, N0 the noise variance and P the number of
+postcursors inside the decoder. Postcursors 1 to P are free, the tail is penalized by the weight w, and the
+tail DFE cancels whatever remains with slicer decisions. A weight of 0 is the plain MMSE-DFE design.
+
+**Points and events.** A point holds batches of 64 independent streams of 16,384 quartets. The first 256
+and the last D quartets of a stream are not counted. A point runs until it holds at least 10^6 counted
+quartets and 30 error events, or eight batches, and a point whose first batch is below an SER of 1e-5 is
+not extended. The weight sweeps, the survivor feed at lag 1 and the sent-symbol bounds take one batch per
+point, so their points near 1e-4 hold fewer than 30 events and rank the settings only. An error event is a run of
+erroneous quartets in which every gap between two erroneous quartets is shorter than the survivor depth D.
+SER counts 1D symbols. The SNR at 1e-4 is interpolated in log SER between the two points of the 0.25 dB grid
+that bracket it. Seeds 1 to 3 draw the data and the noise, and the span is taken over them.
+
+The results of ``make ser`` are listed in the following table (mean of seeds 1 to 3 where three are
+given, otherwise seed 1, and the loss against the reference of the same seeds).
+
+==============================================  =========  ======  =========  ======  =====
+Receiver                                        EDGE dB    Loss    REACH dB   Loss    Seeds
+==============================================  =========  ======  =========  ======  =====
+Full trellis (reference)                        20.54      0       23.80      0       1-3
+Hybrid, plain MMSE FFE (w = 0), slicer tail     23.85      3.26    29.08      5.39    1
+Hybrid, w = 0.05, slicer tail                   21.75      1.16    25.17      1.47    1
+Hybrid, w = 0.1, slicer tail                    21.61      1.02    25.36      1.67    1
+Hybrid, w = 0.2, slicer tail                    21.53      0.94    25.24      1.55    1
+Hybrid, w = 0.4, slicer tail                    21.51      0.92    25.36      1.67    1
+Hybrid, chosen w, slicer tail                   21.53      0.99    25.27      1.47    1-3
+Hybrid, chosen w, path and metric formats       21.54      0.95    25.25      1.56    1
+Hybrid, chosen w, no timing hold, best phase    21.01      0.42    24.49      0.80    1
+Hybrid, tail from the best survivor, lag P + 1  -          -       25.25      1.45    1-3
+Hybrid, tail from the best survivor, lag 1      -          -       25.08      1.39    1
+Hybrid, chosen w, tail from the sent symbols    21.48      0.89    25.25      1.56    1
+Same, w = 0, no timing hold, best phase         20.91      0.32    24.26 *    0.57    1
+==============================================  =========  ======  =========  ======  =====
+
+The chosen weight is 0.4 for EDGE and 0.05 for REACH, the best of the sweep. A star marks an estimate
+whose upper point had no error and was counted as one. The rows with the tail fed from the sent symbols
+are bounds for any tail feed. The span over the three
+seeds is 0.09 dB (reference) and 0.09 dB (hybrid) for EDGE, and 0.20 dB and 0.03 dB for REACH. Near 1e-4
+the first 10^6 quartets of a point hold 30 to 50 events on EDGE but only 6 to 16 on REACH, whose events
+are longer, so the REACH points near the target run three to eight batches. The report of ``make ser``
+lists the events and quartets of both points that bracket the target in every row. The survivor-fed rows use weight 0.1 at lag 3 and 0.05 at lag 1, the best of their own sweeps.
+
+EDGE meets its 1.0 dB target with the designed coefficients at the link phase, but with no margin.
+Without the hold of the timing pair's precursor taps, at the phase that suits the hybrid best, its loss
+falls to 0.42 dB. REACH misses its 0.5 dB target by about 1 dB at the link phase and by 0.30 dB without
+the hold. The tail feed is not where either variant loses: at the chosen weight a tail fed from the sent
+symbols gains nothing over the slicer feed (EDGE 0.03 dB, REACH 0 dB), and even the sent-symbol bound with
+no weight and no hold leaves REACH 0.57 dB from its reference. The link phase with the hold costs 0.50 dB
+(EDGE) and 0.76 dB (REACH), and the rest of the REACH loss comes from the two postcursors in the decoder
+(f1 near 1.2 and f2 near 0.5) together with an FFE that suppresses the tail of 150 m of cable with its
+cursor on tap 2.
+
+The widths of section 4 hold at the chosen designs. The check refers the FFE to a cursor tap of 1.0 and the
+ADC input to the PGA code at which the far end's worst pattern fits 7/8 of full scale. It is listed in the
+following table.
+
+=====================================  =========  =========  ==========
+Word                                   EDGE       REACH      Limit
+=====================================  =========  =========  ==========
+PGA code, far end alone                14         18         31
+ADC peak, worst pattern (ADC LSB)      436        438        511
+Largest FFE tap over the cursor tap    1.00       1.00       4
+Sum point peak (ADC LSB)               204        199        2048
+Slicer gain g                          9,522      16,363     65,535
+Largest DFE postcursor (symbol)        0.69       1.18       4
+z, y, d noise-free peak (symbol)       3.6        6.0        16
+=====================================  =========  =========  ==========
+
+The row of the path and metric formats rounds the FFE taps to 2^-13 of the cursor tap, every postcursor
+to 2^-11 symbol, z, y and d to 2^-7 symbol with 12-bit saturation, and takes the 1D metric of section 6.7.
+It leaves out the ADC, the slicer gain word and the sum point. It moves the SNR at 1e-4 by +0.03 dB (EDGE)
+and 0.00 dB (REACH) on seed 1, within the resolution of the points.
+
+**Adaptive loop.** ``make ser-loop`` runs a floating-point model of the lanes of section 6.10: sign-error
+LMS, quarter slots, a refresh every 4 clocks in training and every 16 in data mode, an error age of 10,
+the step schedule, a leak of the tail taps only with a leak shift equal to the DFE step shift plus an
+offset, no leak in the other classes, and a gain update of 2^(9 - S) times sgn(e) sgn(target). No word is
+rounded, so the leak drains both signs alike, as the guard bits and symmetric rounding of the lanes
+intend. Each pair adapts from a flat FFE, a gain that puts the cursor at slicer level and the channel's own
+postcursors in the DFE, through 32,768 clocks of decision mode on the training signal, 81,920 clocks of
+reference mode and 262,144 clocks of data mode on coded data, with noise seed 101 at the SNR of the point.
+The adapted set is then frozen and counted like a designed one.
+
+The tail leak sets the balance between the tail that the DFE cancels and the tail that the FFE must
+suppress, and so acts as a tail weight. The following table gives the tail energy of the combined
+response (postcursors P + 1 to 16, relative to the cursor, mean of pairs 1 to 3) of adapted sets with the
+data-mode shifts FFE 9 and DFE 11, and the designed weight that gives the same tail energy.
+
+==================  ========  =============  ========  =============
+Setting             EDGE dB   EDGE weight    REACH dB  REACH weight
+==================  ========  =============  ========  =============
+Offset -3           -33.1     0.3            -30.6     0.18
+Offset -2           -31.6     0.25           -30.0     0.17
+Offset -1           -29.4     0.2            -28.6     0.13
+Offset 0            -26.5     0.13           -26.2     0.09
+Offset +1           -23.5     0.08           -23.4     0.05
+Offset +2           -20.2     0.05           -20.8     below 0.05
+Offset +4           -13.5     below 0.05     -14.1     below 0.05
+==================  ========  =============  ========  =============
+
+The EDGE figures are at 21.5 dB and the REACH figures at 25.25 dB. At a fixed offset the EDGE tail energy
+stays within about 1 dB from 20.5 to 22.5 dB of SNR, while the slicer error RMS falls from 0.228 to 0.181
+symbol. One offset step moves it by 2 to 3 dB, and the SER is flat over weights 0.1 to 0.4, so the offset
+does not need to follow the estimator's error level.
+
+The SER of frozen adapted sets is listed in the following table, on seed 1, against the designed set at
+the link phase (21.51 dB for EDGE, 25.25 dB for REACH, seed 1).
+
+=================================  ========  ===========  ==============================
+Adapted set                        EDGE dB   Over design  REACH SER at 25.25 dB (events)
+=================================  ========  ===========  ==============================
+Offset -1, data shifts 7 and 10    21.68     0.17         -
+Offset 0, data shifts 7 and 10     21.70     0.19         -
+Offset +2, data shifts 7 and 10    21.86     0.35         -
+Offset -3, data shifts 9 and 10    21.65     0.14         -
+Offset -2, data shifts 9 and 10    21.72     0.21         -
+Offset -1, data shifts 9 and 10    21.72     0.21         -
+Offset -3, data shifts 9 and 11    21.56     0.05         3.9e-4 (38)
+Offset -2, data shifts 9 and 11    21.65     0.14         4.3e-4 (33)
+Offset -1, data shifts 9 and 11    21.61     0.10         4.2e-4 (36)
+=================================  ========  ===========  ==============================
+
+On EDGE the loop costs 0.05 to 0.2 dB over the designed set, and a data-mode DFE shift of 11 is better than
+10.
+
+On REACH the loop from a flat FFE reaches only 3.9e-4 to 4.3e-4 at 25.25 dB, where the designed set
+reaches 1.0e-4. Neither the sign of the error nor decision errors cause this. With the error itself in
+place of its sign (scaled by 5) the loop ends at 8.2e-4, and with a data mode against the sent symbols at
+3.6e-4. Started from the designed set of weight 0.2, the same loop reaches 1e-4 at 25.45 dB, 0.20 dB over
+the designed set, and ends with an MSE of -14.59 dB against -14.88 dB designed, where the flat start ends
+at -13.93 dB. FFE training shifts of 2 to 4 in place of 4, 6 and 8 leave the flat start between -13.66 and
+-13.86 dB. The REACH FFE therefore converges too slowly from flat within the 376,832 clocks of this
+schedule, and REACH needs an FFE preset per cable-length bin, like the DFE and gain presets of the plan.
+
+The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
+and in data mode, for both variants, the training shifts of the reset tables (FFE 4, 6, 8, gain 6, 8, 10,
+DFE 5, 7, 9), and data-mode shifts of 9 (FFE), 12 (gain) and 11 (DFE). Offset -2 lies in the middle of
+the flat range of weights, one step from either end.
+
+**Tail fed from the best survivor.** Because the slicer-fed REACH tail misses its target, the study also feeds
+the tail from the best survivor. The decoder input is then
+``y[k] = z[k] - sum over i = P+1..16 of f_i * a_i``, where a_i is the pair's symbol for index k - i in the
+survivor with the smallest path metric after step k - L. A lag L of P + 1 leaves the pipeline of the
+metric precompute in place, since the newest entry of that survivor is the first tail symbol, and a lag of
+1 is the least delay that any pipeline can reach. With the survivor feed the plain MMSE design still
+loses 3.10 dB at L = 3 and 2.33 dB at L = 1 (seed 1), and with the sent symbols as feed it loses 1.85 dB,
+so at the link phase the large in-trellis postcursors of that design cost more than the tail feed gains. The best weights give 1.45 dB at L = 3 (three seeds, span 0.19 dB)
+and 1.39 dB at L = 1, against 1.47 dB for the slicer feed. Without the timing hold the survivor feed gives
+0.88 dB. The tail fed from the best survivor therefore does not reach the REACH target in
+floating point, and it is not recommended for the RTL on this evidence. The sent-symbol bounds above show
+that no tail feed can close the gap at the link phase.
+
+**Echo and NEXT.** Not measured yet.
+
 11 PHY Control Assumptions
 ==========================
 

@@ -629,7 +629,8 @@ def _label(spec):
     if spec["mode"] == "full":
         return "full trellis"
     if not spec["extend"]:
-        return (f"{spec['feed']} sweep" + (f" lag {spec['lag']}" if spec["feed"] == "survivor" else "")
+        feed = {"slicer": "slicer", "genie": "sent symbols"}.get(spec["feed"], f"survivor lag {spec['lag']}")
+        return (f"{feed} sweep"
                 + f", weight {spec['weight']:g}" + (", no timing hold" if spec.get("phase") == "free" else ""))
     feed = {"slicer": "slicer", "genie": "sent symbols"}.get(spec["feed"], f"survivor lag {spec['lag']}")
     return (f"{feed}, weight {spec['weight']:g}" + (", quantized" if spec["quantized"] else "")

@@ -80,7 +80,8 @@ def volts_to_lsb(code):
     return 10.0 ** (cable.pga_gain_db(code) / 20.0) * (1 << (cable.ADC_BITS - 1)) / cable.ADC_FULL_SCALE
 
 
-DATA_MODE = {"mode": MODE_DECISION, "lms": 0.0}
+DATA_MODE = {"mode": MODE_DECISION, "lms": 0.0, "preset": 0.0}
+PRESET_WEIGHT    = 0.2
 
 
 def plan_of(echo=False):
@@ -133,7 +134,18 @@ def received_volts(point, far, local):
 # Loop
 # -----------------------------------------------------------------------------
 def preset(point, rows):
-    """Flat FFE, gain with the cursor at slicer level, DFE at the channel's own postcursors."""
+    """Flat FFE, gain with the cursor at slicer level, DFE at the channel's own postcursors.
+
+    With DATA_MODE["preset"] set, every class starts from the designed set of that tail weight instead.
+    """
+    if DATA_MODE["preset"]:
+        length = floating.VARIANTS[point["variant"]]["length"]
+        inside = VARIANTS[point["variant"]]["first"] - 1
+        design = floating.hybrid_design(length, point["snr_db"], inside, DATA_MODE["preset"])
+        cursor = design["weights"][:, FFE_CURSOR]
+        ffe = np.tile(design["weights"] / cursor[:, None] * FFE_ONE, (rows // PAIRS, 1))
+        gain = np.tile(cursor / volts_to_lsb(point["code"]) * GAIN_SCALE, rows // PAIRS)
+        return ffe, gain, np.tile(design["post"], (rows // PAIRS, 1))
     channel = point["channel"] * volts_to_lsb(point["code"])
     lag = point["lag"]
     ffe = np.zeros((rows, FFE_TAPS))
@@ -346,6 +358,30 @@ def equalized_per_pair(design, symbols, rng):
     return equalized[..., delay:delay + n]
 
 
+def canceller_residual(point, adapted):
+    """Residual echo and NEXT power at the slicer, in dB below the symbol power, mean of pairs 1 to 3.
+
+    Returns (echo inside the span, echo past the span, NEXT), each the power
+    of the difference between the FFE-filtered response and the replica.
+    """
+    scale = volts_to_lsb(point["code"])
+    echo_taps = adapted["echo"].shape[1]
+    rows = []
+    for pair in range(1, PAIRS):
+        to_symbol = (adapted["gain"][pair] / GAIN_SCALE) ** 2 * floating.SYMBOL_POWER
+        filtered = np.convolve(adapted["ffe"][pair] / FFE_ONE, point["echo_taps"][pair] * scale)
+        inside = ((filtered[:echo_taps] - adapted["echo"][pair]) ** 2).sum() * to_symbol
+        outside = (filtered[echo_taps:] ** 2).sum() * to_symbol
+        crosstalk = 0.0
+        for path in range(NEXT_PATHS):
+            filtered = np.convolve(adapted["ffe"][pair] / FFE_ONE, point["next_taps"][pair, path] * scale)
+            replica = adapted["next"][pair, path * NEXT_TAPS:(path + 1) * NEXT_TAPS]
+            crosstalk += ((filtered[:NEXT_TAPS] - replica) ** 2).sum() + (filtered[NEXT_TAPS:] ** 2).sum()
+        rows.append((inside, outside, crosstalk * to_symbol))
+    power = np.array(rows).mean(axis=0) / floating.SYMBOL_POWER
+    return tuple(10.0 * np.log10(power))
+
+
 def equalized_with_echo(design, symbols, rng):
     """Slicer input z with echo and NEXT from random local symbols and the adapted replicas removed."""
     point, adapted = design["cancellers"]
@@ -416,6 +452,8 @@ def main(argv=None):
     parser.add_argument("--echo", action="store_true", help="echo and NEXT on, cancellers trained on the reference")
     parser.add_argument("--lms", type=float, default=0.0,
                         help="use the error times this scale instead of its sign (a comparison, not the lanes)")
+    parser.add_argument("--preset-design", action="store_true",
+                        help=f"start from the designed set of weight {PRESET_WEIGHT} instead of a flat FFE")
     parser.add_argument("--data-reference", action="store_true",
                         help="data mode against the sent symbols instead of the decisions (a bound)")
     arguments = parser.parse_args(argv)
@@ -425,6 +463,7 @@ def main(argv=None):
     if arguments.data_reference:
         DATA_MODE["mode"] = MODE_REFERENCE
     DATA_MODE["lms"] = arguments.lms
+    DATA_MODE["preset"] = PRESET_WEIGHT if arguments.preset_design else 0.0
     figures_of = floating.VARIANTS[name]
     inside, depth = figures_of["inside"], figures_of["depth"]
     offsets = [int(value) for value in arguments.offsets.split(",") if value] or list(variant["offsets"])
@@ -441,6 +480,7 @@ def main(argv=None):
                 f"{ECHO_ALL} every class, reference mode), canceller steps {STEPS['cancel']}, " if arguments.echo else "")
              + ("data mode against the sent symbols, " if arguments.data_reference else "")
              + (f"LMS on the error times {arguments.lms:g} instead of its sign, " if arguments.lms else "")
+             + (f"every class preset to the designed set of weight {PRESET_WEIGHT}, " if arguments.preset_design else "")
              + f"steps FFE {STEPS['ffe']}, gain {STEPS['gain']} (2^({GAIN_P} - S) per update), "
              f"DFE {STEPS['dfe']}, the data-mode FFE and DFE shifts of each row replacing the last entry, "
              f"{ACQUIRE_CLOCKS} clocks decision mode on training, {TRAIN_CLOCKS} reference mode, "
@@ -471,6 +511,10 @@ def main(argv=None):
                     curves.setdefault((offset, data_steps["ffe"], data_steps["dfe"]), []).append(
                         (point["snr_db"], total["ser"], total["symbols"]))
                     ser_text = f"{total['ser']:9.2e} {total['events']:6d} {total['quartets']:9d}"
+                if arguments.echo:
+                    lines.append("        echo residual inside and past the span, NEXT residual: "
+                                 + ", ".join(f"{value:.1f}" for value in canceller_residual(point, result))
+                                 + " dB below the symbol power")
                 lines.append(f"{point['snr_db']:6.2f} {offset:6d} {data_steps['ffe']:2d}/{data_steps['dfe']:2d} "
                              + ("" if not train_ffe else "/".join(str(value) for value in data_steps["ffe_train"]) + " ")
                              + f"{result['error_rms'][1:].mean():8.4f} {10 * np.log10(values[1:, 2].mean()):7.2f} "

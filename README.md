@@ -114,6 +114,7 @@ make ci
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
+| `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
@@ -148,13 +149,17 @@ Each run is described in full in the section of the specification or the test it
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
 | Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
-| SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
-| SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
+| SNR at SER 1e-4, floating-point full trellis, seeds 1 to 3, EDGE 100 m and REACH 150 m | 20.54 and 23.80 dB (spans 0.09 and 0.20 dB, at least 30 events per point) | reference | `make ser` |
+| Loss of the floating-point hybrid, designed tail-weighted FFE (weight 0.4 and 0.05), slicer-fed tail, link phase, seeds 1 to 3, EDGE and REACH | 0.99 dB (span 0.09 dB), met with no margin, and 1.47 dB (span 0.03 dB), missed | 1.0 and 0.5 dB | `make ser` |
+| Loss of the same hybrid with the path and metric formats of the specification, seed 1, EDGE and REACH | 0.95 and 1.56 dB (+0.03 and 0.00 dB against floating point) | none | `make ser` |
+| Loss of the same hybrid without the timing pair's precursor hold, best phase, seed 1, EDGE and REACH | 0.42 and 0.80 dB | 1.0 and 0.5 dB | `make ser` |
+| Loss of the REACH hybrid with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
+| Loss of the floating-point hybrid, plain MMSE FFE, slicer-fed tail, seed 1, EDGE and REACH | 3.26 and 5.39 dB | none | `make ser` |
+| Float adaptive loop, tail leak offset -2, data-mode shifts FFE 9 and DFE 11, over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH SER 4.3e-4 at 25.25 dB against 1.0e-4 designed | none | `make ser-loop` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
 | Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 1 | 1.48 dB (22.06 dB, span 0.10 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
 | Run time of the SER runs above, EDGE and REACH, without the echo case | 642 and 1,140 s (3 workers, shared machine) | none | `make ser-fixed` |
-| Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Whole block at full size, EDGE, one module per unit: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth` |
 | Whole block at full size, REACH | not finished (see known issues) | positive at 8 ns | `make synth` |
