@@ -133,11 +133,9 @@ ser-loop:
 	  --out $(BUILD)/ser/loop/reach_preset.txt
 	$(LOOP) --variant reach --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.5,25.75,26.0 \
 	  --out $(BUILD)/ser/loop/reach_ser3.txt
-	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 21.75,22.25 \
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 22.25,22.75,23.25 \
 	  --out $(BUILD)/ser/loop/edge_echo.txt
-	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 22.75,23.25,23.75 \
-	  --out $(BUILD)/ser/loop/edge_echo2.txt
-	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.75,26.25 \
+	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 26.5,27.0,27.5 \
 	  --out $(BUILD)/ser/loop/reach_echo.txt
 
 clean:

@@ -1136,9 +1136,10 @@ definition.
 The hybrid receiver is sized by a floating-point study on the far-end channel of sections 10.1 and 10.2
 without the transformer high-pass, at the SNR of section 10.7. Its reference is the floating-point decoder
 with all 16 postcursors inside the trellis, a survivor depth of 32 and an unbiased MMSE FFE of 16 taps at
-the sampling phase that suits it best. The hybrid runs at the link phase, which is the phase and cursor lag
-that the bit-exact study takes the timing loop to hold, with the cursor on FFE tap 2 and taps 0 and 1 of the
-timing pair (pair 0) at zero. The FFE of every point is designed at that point's own SNR. No word is
+the sampling phase that suits it best. The hybrid runs at the link phase, the phase and cursor lag that ``make ser-fixed`` takes the
+timing loop to hold. That is the phase with the best MMSE-DFE SNR for the timing pair (pair 0) with its
+precursor taps held, among the phases whose largest FFE tap stays within three times the cursor tap. The
+cursor is on FFE tap 2, and taps 0 and 1 of the timing pair are zero. The FFE of every point is designed at that point's own SNR. No word is
 rounded or saturated unless a row says so, and echo and NEXT are absent except in the last table.
 
 **Tail weighting.** The hybrid FFE minimizes
@@ -1271,13 +1272,28 @@ On EDGE the loop costs 0.05 to 0.2 dB over the designed set, and a data-mode DFE
 10.
 
 On REACH the loop from a flat FFE reaches only 3.9e-4 to 4.3e-4 at 25.25 dB, where the designed set
-reaches 1.0e-4. Neither the sign of the error nor decision errors cause this. With the error itself in
+reaches 1.0e-4. At offset -2 it needs 25.97 dB for 1e-4, 0.72 dB over the designed set. Neither the sign of the error nor decision errors cause this. With the error itself in
 place of its sign (scaled by 5) the loop ends at 8.2e-4, and with a data mode against the sent symbols at
 3.6e-4. Started from the designed set of weight 0.2, the same loop reaches 1e-4 at 25.45 dB, 0.20 dB over
 the designed set, and ends with an MSE of -14.59 dB against -14.88 dB designed, where the flat start ends
 at -13.93 dB. FFE training shifts of 2 to 4 in place of 4, 6 and 8 leave the flat start between -13.66 and
 -13.86 dB. The REACH FFE therefore converges too slowly from flat within the 376,832 clocks of this
 schedule, and REACH needs an FFE preset per cable-length bin, like the DFE and gain presets of the plan.
+
+The loss to the reference therefore splits as listed in the following table, on seed 1. The last row is
+the bit-exact figure of ``make ser-fixed``, a mean of three seeds with the lanes as they were before the
+guard bits and the symmetric leak, so its step from the float loop is only indicative.
+
+=======================================================  ===========  ===========
+Step                                                     EDGE dB      REACH dB
+=======================================================  ===========  ===========
+Reference, full trellis                                  20.59        23.69
+Hybrid, designed, no timing hold, best phase             21.01        24.49
+Hybrid, designed, link phase with the hold               21.51        25.25
+Float loop from a flat FFE, offset -2, shifts 9 and 11   21.65        25.97
+Float loop from the designed set, offset -2              -            25.45
+Bit-exact, adapted, tail leak 1, earlier lanes           22.06        26.08
+=======================================================  ===========  ===========
 
 The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
 and in data mode, for both variants, the training shifts of the reset tables (FFE 4, 6, 8, gain 6, 8, 10,

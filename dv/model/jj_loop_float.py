@@ -3,15 +3,9 @@
 # jj_loop_float.py
 # Floating-point model of the adaptive equalizer loop
 # =============================================================================
-"""The loop follows the lanes of the adaptation engine (sign-error LMS,
-quarter slots, refresh every 4 clocks in training and every 16 in data mode,
-error age 10, step schedule, tail leak tied to the step, gain regressor on
-the sign of the target) in floating point, without rounding, saturation or
-quantization of any word.
-
-Commands:
-    python3 dv/model/jj_loop_float.py --variant edge|reach --out FILE
-"""
+"""The lanes' arithmetic in floating point, without rounding, saturation or
+quantization, so the loop shows what the algorithm reaches apart from the
+number formats."""
 import argparse
 import multiprocessing
 import pathlib
@@ -58,12 +52,16 @@ ADAPT_SEED       = fixed.ADAPT_SEED
 
 MODE_REFERENCE   = 1
 MODE_DECISION    = 2
+PRESET_WEIGHT    = 0.2           # tail weight of the designed preset
+
+# comparison runs set these from the command line, before the workers start
+OPTIONS = {"mode": MODE_DECISION, "lms": 0.0, "preset": 0.0}
 
 # step shifts per class: three training stages and data mode
 STEPS = {
-    "ffe":  (4, 6, 8, 7),
-    "gain": (6, 8, 10, 12),
-    "dfe":  (5, 7, 9, 10),
+    "ffe":    (4, 6, 8, 7),
+    "gain":   (6, 8, 10, 12),
+    "dfe":    (5, 7, 9, 10),
     "cancel": (10, 12, 13, 14),
 }
 
@@ -80,23 +78,22 @@ def volts_to_lsb(code):
     return 10.0 ** (cable.pga_gain_db(code) / 20.0) * (1 << (cable.ADC_BITS - 1)) / cable.ADC_FULL_SCALE
 
 
-DATA_MODE = {"mode": MODE_DECISION, "lms": 0.0, "preset": 0.0}
-PRESET_WEIGHT    = 0.2
-
 
 def plan_of(echo=False):
     """Segments (clocks, mode, data mode, local transmitter on, line classes on, cancellers on).
 
     With echo the slave's echo phase follows its reference phase: the local
     transmitter starts, the cancellers train against the reference alone and
-    then with every other class.
+    then with every other class. The schedule restarts when the echo phase
+    starts and runs on when the other classes join it, so the FFE does not
+    return to its stage 0 shift against an echo that is still being cancelled.
     """
     plan = [(ACQUIRE_CLOCKS, MODE_DECISION, False, False, True, False),
             (TRAIN_CLOCKS, MODE_REFERENCE, False, False, True, False)]
     if echo:
         plan += [(ECHO_ALONE, MODE_REFERENCE, False, True, False, True),
                  (ECHO_ALL, MODE_REFERENCE, False, True, True, True)]
-    plan.append((DATA_CLOCKS, DATA_MODE["mode"], True, echo, True, echo))
+    plan.append((DATA_CLOCKS, OPTIONS["mode"], True, echo, True, echo))
     return plan
 
 
@@ -136,12 +133,12 @@ def received_volts(point, far, local):
 def preset(point, rows):
     """Flat FFE, gain with the cursor at slicer level, DFE at the channel's own postcursors.
 
-    With DATA_MODE["preset"] set, every class starts from the designed set of that tail weight instead.
+    With OPTIONS["preset"] set, every class starts from the designed set of that tail weight instead.
     """
-    if DATA_MODE["preset"]:
+    if OPTIONS["preset"]:
         length = floating.VARIANTS[point["variant"]]["length"]
         inside = VARIANTS[point["variant"]]["first"] - 1
-        design = floating.hybrid_design(length, point["snr_db"], inside, DATA_MODE["preset"])
+        design = floating.hybrid_design(length, point["snr_db"], inside, OPTIONS["preset"])
         cursor = design["weights"][:, FFE_CURSOR]
         ffe = np.tile(design["weights"] / cursor[:, None] * FFE_ONE, (rows // PAIRS, 1))
         gain = np.tile(cursor / volts_to_lsb(point["code"]) * GAIN_SCALE, rows // PAIRS)
@@ -209,8 +206,10 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, trace=False):
 
     segments = []
     clock = 0
-    for clocks, mode, data_mode, _, line_on, cancel_on in plan_of(point["echo"]):
-        segments.append((clock, clock + clocks, mode, data_mode, line_on, cancel_on))
+    for clocks, mode, data_mode, local_on, line_on, cancel_on in plan_of(point["echo"]):
+        joined = bool(segments) and segments[-1][6] and local_on and mode == segments[-1][2]
+        dwell_start = segments[-1][7] if joined else clock
+        segments.append((clock, clock + clocks, mode, data_mode, line_on, cancel_on, local_on, dwell_start))
         clock += clocks
 
     for k in range(n):
@@ -242,7 +241,7 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, trace=False):
             target = decision
         e = d - target
         phi[k + DFE_TAPS] = target
-        error_sign[k] = e * DATA_MODE["lms"] if DATA_MODE["lms"] else np.sign(e)
+        error_sign[k] = e * OPTIONS["lms"] if OPTIONS["lms"] else np.sign(e)
         target_sign[k] = np.sign(target)
         if k >= n - n // 4:
             power += e ** 2
@@ -256,7 +255,7 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, trace=False):
         if data_mode:
             stage = 3
         else:
-            dwell = k - segment[0]
+            dwell = k - segment[7]
             stage = 0 if dwell < STAGE_ONE else (1 if dwell < STAGE_TWO else 2)
         slot = k % SLOTS
         taps = np.arange(slot * SLOTS, (slot + 1) * SLOTS)
@@ -461,9 +460,9 @@ def main(argv=None):
     name = arguments.variant
     variant = VARIANTS[name]
     if arguments.data_reference:
-        DATA_MODE["mode"] = MODE_REFERENCE
-    DATA_MODE["lms"] = arguments.lms
-    DATA_MODE["preset"] = PRESET_WEIGHT if arguments.preset_design else 0.0
+        OPTIONS["mode"] = MODE_REFERENCE
+    OPTIONS["lms"] = arguments.lms
+    OPTIONS["preset"] = PRESET_WEIGHT if arguments.preset_design else 0.0
     figures_of = floating.VARIANTS[name]
     inside, depth = figures_of["inside"], figures_of["depth"]
     offsets = [int(value) for value in arguments.offsets.split(",") if value] or list(variant["offsets"])
