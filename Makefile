@@ -137,6 +137,14 @@ ser-loop:
 	  --out $(BUILD)/ser/loop/edge_echo.txt
 	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 26.5,27.0,27.5 \
 	  --out $(BUILD)/ser/loop/reach_echo.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
+	  --snrs 22.75,23.25 --out $(BUILD)/ser/loop/edge_echo_cancel.txt
+	$(LOOP) --variant reach --echo --no-ser --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
+	  --snrs 27.5 --out $(BUILD)/ser/loop/reach_echo_cancel.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
+	  --snrs 22.0,22.25,22.5 --out $(BUILD)/ser/loop/edge_echo15.txt
+	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
+	  --snrs 27.0,27.5,28.0 --out $(BUILD)/ser/loop/reach_echo15.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -1185,7 +1185,8 @@ whose upper point had no error and was counted as one. The rows with the tail fe
 are bounds for any tail feed. The span over the three
 seeds is 0.09 dB (reference) and 0.09 dB (hybrid) for EDGE, and 0.20 dB and 0.03 dB for REACH. Near 1e-4
 the first 10^6 quartets of a point hold 30 to 50 events on EDGE but only 6 to 16 on REACH, whose events
-are longer, so the REACH points near the target run three to eight batches. The report of ``make ser``
+are longer, so the REACH points near the target run three to eight batches. One of them (slicer tail,
+seed 2, 25.50 dB) stopped at eight batches with 29 events. The report of ``make ser``
 lists the events and quartets of both points that bracket the target in every row. The survivor-fed rows use weight 0.1 at lag 3 and 0.05 at lag 1, the best of their own sweeps.
 
 EDGE meets its 1.0 dB target with the designed coefficients at the link phase, but with no margin.
@@ -1297,7 +1298,8 @@ Bit-exact, adapted, tail leak 1, earlier lanes           22.06        26.08
 
 The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
 and in data mode, for both variants, the training shifts of the reset tables (FFE 4, 6, 8, gain 6, 8, 10,
-DFE 5, 7, 9), and data-mode shifts of 9 (FFE), 12 (gain) and 11 (DFE). Offset -2 lies in the middle of
+DFE 5, 7, 9), and data-mode shifts of 9 (FFE), 12 (gain) and 11 (DFE). The canceller data-mode shift is
+given with the echo results below. Offset -2 lies in the middle of
 the flat range of weights, one step from either end.
 
 **Tail fed from the best survivor.** Because the slicer-fed REACH tail misses its target, the study also feeds
@@ -1313,7 +1315,36 @@ and 1.39 dB at L = 1, against 1.47 dB for the slicer feed. Without the timing ho
 floating point, and it is not recommended for the RTL on this evidence. The sent-symbol bounds above show
 that no tail feed can close the gap at the link phase.
 
-**Echo and NEXT.** Not measured yet.
+**Echo and NEXT.** Beside the target, the loop also runs with the echo and NEXT of sections 10.3 and 10.4
+from random five-level local symbols, at the PGA code that ``make ser-fixed`` fits to the RMS of the sum
+(7 for EDGE, 13 for REACH). It follows the slave's order. After the reference phase the local transmitter
+starts, the cancellers train alone against the reference for 65,536 clocks from a restarted schedule, and
+every class then adapts against the reference for 32,768 clocks in the same schedule before data mode.
+The canceller shifts are 10, 12 and 13 in training, with 2^(6 - S) ADC LSB per update, and the replica
+covers the FFE-filtered echo from its first tap, so the alignment delay is taken as ideal. The results are
+listed in the following table, on seed 1, with the leak offset -2 and the data-mode shifts 9 (FFE) and 11
+(DFE). The residuals are the mean of pairs 1 to 3 at the highest SNR of each row.
+
+=======  ===========  ===========  =========  ============================================
+Variant  Data shift   dB at 1e-4   Over loop  Echo in span, past span, NEXT (dB below Es)
+=======  ===========  ===========  =========  ============================================
+EDGE     14           22.94        1.29       -27.9, -30.5, -25.8
+EDGE     15           22.34        0.69       -31.3, -30.5, -29.1
+REACH    14           not reached  -          -19.2, -31.3, -18.6
+REACH    15           27.76        1.79       -26.5, -31.0, -25.6
+=======  ===========  ===========  =========  ============================================
+
+The third column compares with the same loop without echo (21.65 dB for EDGE, 25.97 dB for REACH). The
+REACH row at shift 14 reaches an SER of only 0.11 at 27.5 dB, and the last REACH point at shift 15 stopped
+at eight batches with 29 events.
+
+Before cancellation the NEXT after the FFE lies 25.9 dB (EDGE) and 19.0 dB (REACH) below the symbol power.
+At a data-mode canceller shift of 14 the step noise of the 192 NEXT taps is therefore as large as the NEXT
+they remove on EDGE, and the REACH cancellers do not settle at all. A data-mode canceller shift of 15 gains 0.6 dB on EDGE and lets the REACH
+cancellers settle, so 15 is the recommended data-mode shift for echo and NEXT. Even then the residual
+echo and NEXT cost 0.69 dB (EDGE) and 1.79 dB (REACH). The residual in the span falls by 3 to 4 dB from
+shift 14 to 15, so it is mostly step noise, and a smaller step would need a shift beyond the 4-bit field. The echo past the
+canceller span lies 30.4 dB (EDGE) and 31.8 dB (REACH) below the symbol power after the FFE.
 
 11 PHY Control Assumptions
 ==========================

@@ -444,6 +444,7 @@ def main(argv=None):
     parser.add_argument("--snrs", default="")
     parser.add_argument("--data-dfe", default="10", help="data-mode DFE step shifts to compare")
     parser.add_argument("--data-ffe", default="7", help="data-mode FFE step shifts to compare")
+    parser.add_argument("--data-cancel", default="14", help="data-mode canceller step shifts to compare")
     parser.add_argument("--train-ffe", default="", help="FFE training shifts to compare, as 4/6/8,3/5/6")
     parser.add_argument("--seed", type=int, default=1, help="noise seed of the SER count")
     parser.add_argument("--workers", type=int, default=3)
@@ -470,8 +471,10 @@ def main(argv=None):
     data_dfe = [int(value) for value in arguments.data_dfe.split(",") if value]
     data_ffe = [int(value) for value in arguments.data_ffe.split(",") if value]
     train_ffe = [tuple(int(value) for value in group.split("/")) for group in arguments.train_ffe.split(",") if group]
-    configs = [(offset, {"dfe": dfe_shift, "ffe": ffe_shift, "ffe_train": train or STEPS["ffe"][:3]})
-               for train in (train_ffe or [None])
+    data_cancel = [int(value) for value in arguments.data_cancel.split(",") if value]
+    configs = [(offset, {"dfe": dfe_shift, "ffe": ffe_shift, "ffe_train": train or STEPS["ffe"][:3],
+                         "cancel": cancel_shift})
+               for train in (train_ffe or [None]) for cancel_shift in data_cancel
                for ffe_shift in data_ffe for dfe_shift in data_dfe for offset in offsets]
     started = time.time()
     lines = [f"variant {name}, float loop, adaptation seed {ADAPT_SEED}, SER seed {arguments.seed}, "
@@ -507,13 +510,14 @@ def main(argv=None):
                 ser_text = ""
                 if not arguments.no_ser:
                     total = frozen_point(design, inside, depth, arguments.seed, pool)
-                    curves.setdefault((offset, data_steps["ffe"], data_steps["dfe"]), []).append(
+                    curves.setdefault((offset, data_steps["ffe"], data_steps["dfe"], data_steps["cancel"],
+                                       tuple(data_steps["ffe_train"])), []).append(
                         (point["snr_db"], total["ser"], total["symbols"]))
                     ser_text = f"{total['ser']:9.2e} {total['events']:6d} {total['quartets']:9d}"
                 if arguments.echo:
                     lines.append("        echo residual inside and past the span, NEXT residual: "
                                  + ", ".join(f"{value:.1f}" for value in canceller_residual(point, result))
-                                 + " dB below the symbol power")
+                                 + f" dB below the symbol power, canceller data shift {data_steps['cancel']}")
                 lines.append(f"{point['snr_db']:6.2f} {offset:6d} {data_steps['ffe']:2d}/{data_steps['dfe']:2d} "
                              + ("" if not train_ffe else "/".join(str(value) for value in data_steps["ffe_train"]) + " ")
                              + f"{result['error_rms'][1:].mean():8.4f} {10 * np.log10(values[1:, 2].mean()):7.2f} "
@@ -521,12 +525,12 @@ def main(argv=None):
                              + " ".join(f"{value:.3f}" for value in result["dfe"][1]))
                 print(lines[-1], flush=True)
     if curves:
-        lines += ["", f"{'offset':>6s} {'S':>5s} {'SNR@1e-4':>9s}"]
-    for (offset, ffe_shift, dfe_shift), rows in curves.items():
+        lines += ["", f"{'offset':>6s} {'S':>5s} {'echo S':>6s} {'SNR@1e-4':>9s}"]
+    for (offset, ffe_shift, dfe_shift, cancel_shift, _), rows in curves.items():
         floor = 1.0 / min(row[2] for row in rows)
         snr_db, bounded = floating.snr_at_target(sorted((row[0], row[1]) for row in rows), floor)
         shown = "not bracketed" if snr_db is None else f"{snr_db:.2f}" + ("*" if bounded else "")
-        lines.append(f"{offset:6d} {ffe_shift:2d}/{dfe_shift:2d} {shown:>9s}")
+        lines.append(f"{offset:6d} {ffe_shift:2d}/{dfe_shift:2d} {cancel_shift:6d} {shown:>9s}")
     lines.append(f"run time {time.time() - started:.0f} s")
     text = "\n".join(lines) + "\n"
     pathlib.Path(arguments.out).parent.mkdir(parents=True, exist_ok=True)
