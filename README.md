@@ -152,11 +152,11 @@ Each run is described in full in the section of the specification or the test it
 | SNR at SER 1e-4, floating-point full trellis, seeds 1 to 3, EDGE 100 m and REACH 150 m | 20.54 and 23.80 dB (spans 0.09 and 0.20 dB, at least 30 events per point) | reference | `make ser` |
 | Loss of the floating-point hybrid, designed tail-weighted FFE (weight 0.4 and 0.05), slicer-fed tail, link phase, seeds 1 to 3, EDGE and REACH | 0.99 dB (span 0.09 dB), met with no margin, and 1.47 dB (span 0.03 dB), missed | 1.0 and 0.5 dB | `make ser` |
 | Loss of the same hybrid with the path and metric formats of the specification, seed 1, EDGE and REACH | 0.95 and 1.56 dB (+0.03 and 0.00 dB against floating point) | none | `make ser` |
-| Loss of the same hybrid without the timing pair's precursor hold, best phase, seed 1, EDGE and REACH | 0.42 and 0.80 dB | 1.0 and 0.5 dB | `make ser` |
+| Loss of the same hybrid without the timing pair's precursor hold, best phase, seed 1, EDGE and REACH | 0.42 dB, met, and 0.80 dB, missed | 1.0 and 0.5 dB | `make ser` |
 | Loss of the REACH hybrid with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
 | Loss of the floating-point hybrid, plain MMSE FFE, slicer-fed tail, seed 1, EDGE and REACH | 3.26 and 5.39 dB | none | `make ser` |
-| SNR at SER 1e-4 of the float loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1, EDGE and REACH | 22.34 and 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | Float adaptive loop, tail leak offset -2, data-mode shifts FFE 9 and DFE 11, over the designed set, seed 1, EDGE and REACH | 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB) and 0.72 dB from a flat FFE (0.20 dB from the designed set) | none | `make ser-loop` |
+| SNR at SER 1e-4 of the float loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1, EDGE and REACH | 22.34 and 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
 | Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 1 | 1.48 dB (22.06 dB, span 0.10 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
