@@ -1249,7 +1249,7 @@ Offset +4           -13.5     below 0.05     -14.1     below 0.05
 
 The EDGE figures are at 21.5 dB and the REACH figures at 25.25 dB. At a fixed offset the EDGE tail energy
 stays within about 1 dB from 20.5 to 22.5 dB of SNR, while the slicer error RMS falls from 0.228 to 0.181
-symbol. One offset step moves it by 2 to 3 dB, and the SER is flat over weights 0.1 to 0.4, so the offset
+symbol. One offset step moves it by 1.5 to 3.3 dB, and the SER is flat over weights 0.1 to 0.4, so the offset
 does not need to follow the estimator's error level.
 
 The SER of frozen adapted sets is listed in the following table, on seed 1, against the designed set at
@@ -1299,8 +1299,8 @@ Bit-exact, adapted, tail leak 1, earlier lanes           22.06        26.08
 The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
 and in data mode, for both variants, the training shifts of the reset tables (FFE 4, 6, 8, gain 6, 8, 10,
 DFE 5, 7, 9), and data-mode shifts of 9 (FFE), 12 (gain) and 11 (DFE). The canceller data-mode shift is
-given with the echo results below. Offset -2 lies in the middle of
-the flat range of weights, one step from either end.
+given with the echo results below. Offset -2 gives weights of 0.25 (EDGE)
+and 0.17 (REACH), inside the flat range.
 
 **Tail fed from the best survivor.** Because the slicer-fed REACH tail misses its target, the study also feeds
 the tail from the best survivor. The decoder input is then
