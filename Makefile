@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab test regress link formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
@@ -111,10 +111,53 @@ mutants:
 	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants \
 	  --jobs $(MUTANT_JOBS)
 
+# worker processes with one numpy thread each
+SER_WORKERS ?= 3
+SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
+
 ser:
 	@mkdir -p $(BUILD)/ser
-	$(PYTHON) dv/model/jj_float.py ser --variant edge --out $(BUILD)/ser/edge.txt --cache $(BUILD)/ser/cache
-	$(PYTHON) dv/model/jj_float.py ser --variant reach --out $(BUILD)/ser/reach.txt --cache $(BUILD)/ser/cache
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant edge --workers $(SER_WORKERS) --out $(BUILD)/ser/edge.txt \
+	  --cache $(BUILD)/ser/cache
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) --out $(BUILD)/ser/reach.txt \
+	  --cache $(BUILD)/ser/cache
+
+# floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
+LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)
+
+ser-loop:
+	@mkdir -p $(BUILD)/ser/loop
+	$(LOOP) --variant edge --no-ser --data-dfe 9,10,11 --data-ffe 7,9 --out $(BUILD)/ser/loop/edge_coef.txt
+	$(LOOP) --variant edge --offsets=-1,0,2 --data-dfe 10 --data-ffe 7 --snrs 21.25,21.5,21.75,22.0 \
+	  --out $(BUILD)/ser/loop/edge_ser.txt
+	$(LOOP) --variant edge --offsets=-3,-2,-1 --data-dfe 10,11 --data-ffe 9 --snrs 21.5,21.75 \
+	  --out $(BUILD)/ser/loop/edge_ser2.txt
+	$(LOOP) --variant reach --no-ser --offsets=-3,-2,-1,0,1,2,4 --data-dfe 10,11,12 --data-ffe 5,7,9 \
+	  --snrs 25.25 --out $(BUILD)/ser/loop/reach_coef.txt
+	$(LOOP) --variant reach --offsets=-3,-2,-1 --data-dfe 11 --data-ffe 9 --snrs 25.0,25.25 \
+	  --out $(BUILD)/ser/loop/reach_ser.txt
+	$(LOOP) --variant reach --data-reference --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25 \
+	  --out $(BUILD)/ser/loop/reach_refdata.txt
+	$(LOOP) --variant reach --lms 5 --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25 \
+	  --out $(BUILD)/ser/loop/reach_lms.txt
+	$(LOOP) --variant reach --no-ser --offsets=-2 --data-dfe 11 --data-ffe 5,9 \
+	  --train-ffe 4/6/8,3/4/5,2/3/4,4/4/4 --snrs 25.25 --out $(BUILD)/ser/loop/reach_trainffe.txt
+	$(LOOP) --variant reach --preset-design --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.25,25.5 \
+	  --out $(BUILD)/ser/loop/reach_preset.txt
+	$(LOOP) --variant reach --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.5,25.75,26.0 \
+	  --out $(BUILD)/ser/loop/reach_ser3.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 22.25,22.75,23.25 \
+	  --out $(BUILD)/ser/loop/edge_echo.txt
+	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 26.5,27.0,27.5 \
+	  --out $(BUILD)/ser/loop/reach_echo.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
+	  --snrs 22.75,23.25 --out $(BUILD)/ser/loop/edge_echo_cancel.txt
+	$(LOOP) --variant reach --echo --no-ser --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
+	  --snrs 27.5 --out $(BUILD)/ser/loop/reach_echo_cancel.txt
+	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
+	  --snrs 22.0,22.25,22.5 --out $(BUILD)/ser/loop/edge_echo15.txt
+	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
+	  --snrs 27.0,27.5,28.0 --out $(BUILD)/ser/loop/reach_echo15.txt
 
 clean:
 	rm -rf $(BUILD)
