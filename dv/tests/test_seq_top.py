@@ -604,10 +604,11 @@ def bin_params():
 # Known issue: both roles choose the model's bins and line levels, but the design does not load the
 # bin's entry into the DFE and the slicer gain, so the traces leave the model from the first timing
 # clock, and master runs that reach the trellis phase decode data that no lag lines up with the far
-# end. The REACH slave at 150 m reads bin 6 on two pairs (line level 174, on the threshold) where
-# the generator expects 7.
-BINS_ISSUE = pytest.mark.xfail(reason="known issue: no bin load into the DFE and slicer gain, and the REACH "
-                                      "slave at 150 m reads bin 6 where the generator expects 7", strict=False)
+# end. At 125 to 160 m (REACH) some pairs read line levels 1 to 4 codes above the generator's and
+# take the next shorter bin (the slave at 150 m on two pairs, the master on one to three pairs).
+BINS_ISSUE = pytest.mark.xfail(reason="known issue: no bin load into the DFE and slicer gain, and at REACH "
+                                      "lengths some pairs read one bin shorter than the generator expects",
+                               strict=False)
 
 
 @BINS_ISSUE

@@ -147,7 +147,7 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
 | Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and REACH slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load) | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m and REACH at 125, 150 and 160 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in every run; every bin lies in the generator's range over the sampling phases except the REACH slave at 150 m, where two pairs read bin 6 (line level 174, on the 140 m threshold) against the generator's 7; expected failure on the missing bin load | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m and REACH at 125, 150 and 160 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in every run; every bin lies in the generator's range over the sampling phases at EDGE lengths, but at REACH lengths the bins are one shorter on some pairs (slave at 150 m: two pairs bin 6 against 7; master at 125, 150 and 160 m: one to three pairs one bin shorter, line levels 1 to 4 codes above the generator's); expected failure on the missing bin load | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -213,7 +213,7 @@ but a release needs none.
 | Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
 | Automatic-mode model and the new lane arithmetic | `jj_auto_model.py` runs the update lanes through the functions of `jj_rx_model.py` on a bank of used bits. The lane model with guard bits, the symmetric leak and the gain rule on the target sign keeps full-precision values and a separate used bank, so the automatic-mode path must adopt them once both are in one tree. The bin load then also clears the guard bits. |
 | REACH with the new startup | The REACH link testbench was not built against the new startup, so the REACH link-ups were not run. |
-| Bin of the REACH slave at 150 m | Two pairs read line level 174, exactly the 140 m threshold, and so bin 6, where the generator expects bin 7 over every sampling phase (`test_seq_top.py::test_bins_at_every_length[slave-150m]`). The model and the design agree, so the margin lies in the thresholds or the level rule. |
+| Bins at REACH lengths | At 125, 150 and 160 m the line levels read 1 to 4 codes above the generator's expectation on some pairs, so they take the next shorter bin (slave at 150 m: two pairs at 174, on the 140 m threshold, bin 6 against 7; master: one to three pairs per length). The model and the design agree on every bin, so the margin lies in the thresholds or the level rule (`test_seq_top.py::test_bins_at_every_length`, `make link`). |
 | Unmapped addresses of the register test | `tb_jj_regs_top.sv` draws unmapped addresses from 0x12C to 0x13F and from 0x16C up, which now hold `SEQ_FAREND`, `BIN_THRESH0`, `BIN_THRESH1` and `BIN_STATUS` to `CORR_23`. It was not run with the new register map. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
