@@ -969,7 +969,7 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [11:8] mse_alarm per pair, [15:12] bad windows
 0x164    MON_EVENTS     RO      core    [15:0] impulses, [31:16] propagation runs, saturating
 0x168    MON_ALARMS     RO      core    [15:0] link fails, [31:16] MSE alarms, saturating
-0x16C    BIN_STATUS     RO      core    [2:0], [6:4], [10:8], [14:12] bins of pairs 0..3 at the last load
+0x16C    BIN_STATUS     RO      core    [2:0], [6:4], [10:8], [14:12] bin of pairs 0..3 at the last load
 0x170    LINE_LEVEL     RO      core    [7:0], [15:8], [23:16], [31:24] line levels L_p at the last load
 0x174    OVL_MIN        RO      core    [15:0] minimum-gain overload events, saturating
 0x178    CORR_01        RO      core    [15:0] corr_0, [31:16] corr_1, each signed
@@ -1574,9 +1574,9 @@ earliest, also when ``tx_wait`` is 0. Only the slave uses it, in the exit of its
 12.5 Cable-length presets
 -------------------------
 
-At the move into the timing phase the sequencer chooses a cable-length bin for every pair from its
-far-end level referred to the line, and the filters load the DFE postcursors and the slicer gain of that
-bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
+At the move into the timing phase the sequencer chooses one cable-length bin for the four pairs from
+their far-end levels referred to the line, and the filters load the DFE postcursors and the slicer gain
+of that bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
 x >= 1, let e = floor(log2 x) and m the four bits of x below its leading one (``floor(x / 2^(e-4)) mod
 16`` when e >= 4, and ``(x * 2^(4-e)) mod 16`` when e < 4). Then qdb(x) = 12 e + T[m], with T from the
 table below (round(40 log10(1 + m/16))).
@@ -1589,10 +1589,13 @@ T[m]   0   1   2   3   4   5   6   6   7   8   8   9   10  10  11  11
 The line level of pair p is ``L_p = qdb(level_p) + 32 - g_p`` (8 bits, 1 to 223), with g_p the gain
 code of pair p held in the clock of the move. level_p is the F_p of the confirming done on the master
 (section 12.3) and the sig_p held in the clock of the move on the slave, which is the result of the last
-window that ended in its gain phase, or 0 when none did. The bin of pair p is the number of i from 0 to
-6 with L_p < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``.
-The thresholds decrease with i, so bin 0 is the shortest cable. When ``BIN_THRESH1.force_en`` is 1,
-every pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
+window that ended in its gain phase, or 0 when none did. Let L be the second smallest of L_0 to L_3
+(with equal values counted separately). Every pair takes the same bin, the number of i from 0 to 6 with
+L < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``. The
+thresholds decrease with i, so bin 0 is the shortest cable. The bin is not chosen per pair because
+logical pair 0 carries only the symbols +1 and -1 in training, so its level reads about 3 dB above the
+cable's and would place that pair two to three bins short. When ``BIN_THRESH1.force_en`` is 1, every
+pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
 ``jj_preset_pkg::PresetThresh[v]`` for variant v.
 
 The bin load request is raised in the first clock of the timing phase with the bins of the four pairs
