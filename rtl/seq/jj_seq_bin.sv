@@ -1,6 +1,6 @@
 // =============================================================================
 // jj_seq_bin.sv
-// Line level and cable-length bin per pair
+// Line level per pair and common cable-length bin
 // =============================================================================
 
 module jj_seq_bin
@@ -71,21 +71,40 @@ module jj_seq_bin
   // ---------------------------------------------------------------------------
 
   logic [NumPairs-1:0][LevelW-1:0] line_next;
-  logic [NumPairs-1:0][  BinW-1:0] bin_next;
+  logic [  LevelW-1:0]             low_01;
+  logic [  LevelW-1:0]             high_01;
+  logic [  LevelW-1:0]             low_23;
+  logic [  LevelW-1:0]             high_23;
+  logic [  LevelW-1:0]             second_level;
+  logic [    BinW-1:0]             common_bin;
 
   always_comb begin
     for (int pair = 0; pair < NumPairs; pair++) begin
       line_next[pair] = LevelW'(level_code(level[pair])) + LevelW'(LineOffset) -
           LevelW'(gain_code[pair]);
-      bin_next[pair] = '0;
-      for (int index = 0; index < NumThresh; index++) begin
-        if (line_next[pair] < LevelW'(bin_thresh[index])) begin
-          bin_next[pair] = bin_next[pair] + 1'b1;
-        end
+    end
+  end
+
+  // Second smallest of four
+  always_comb begin
+    low_01       = (line_next[0] < line_next[1]) ? line_next[0] : line_next[1];
+    high_01      = (line_next[0] < line_next[1]) ? line_next[1] : line_next[0];
+    low_23       = (line_next[2] < line_next[3]) ? line_next[2] : line_next[3];
+    high_23      = (line_next[2] < line_next[3]) ? line_next[3] : line_next[2];
+    second_level = (low_01 < low_23) ? low_23 : low_01;
+    if (high_01 < second_level) second_level = high_01;
+    if (high_23 < second_level) second_level = high_23;
+  end
+
+  always_comb begin
+    common_bin = '0;
+    for (int index = 0; index < NumThresh; index++) begin
+      if (second_level < LevelW'(bin_thresh[index])) begin
+        common_bin = common_bin + 1'b1;
       end
-      if (bin_force_en) begin
-        bin_next[pair] = bin_force;
-      end
+    end
+    if (bin_force_en) begin
+      common_bin = bin_force;
     end
   end
 
@@ -94,7 +113,7 @@ module jj_seq_bin
       bin        <= '0;
       line_level <= '0;
     end else if (load) begin
-      bin <= bin_next;
+      bin <= {NumPairs{common_bin}};
       for (int pair = 0; pair < NumPairs; pair++) begin
         line_level[pair] <= line_next[pair][BinLevelW-1:0];
       end

@@ -471,15 +471,19 @@ module tb_jj_seq;
 
     // bins at the move into the timing phase
     if (next == Timing && ref_state != Timing) begin
+      int sorted[$];
+      int common = 0;
       for (int pair = 0; pair < NumPairs; pair++) begin
         int level = ref_role ? far[pair] : int'(sig[pair]);
         ref_level[pair] = level_code(level) + 32 - int'(gain_code[pair]);
-        ref_bin[pair]   = 0;
-        for (int index = 0; index < NumBins - 1; index++) begin
-          if (ref_level[pair] < int'(cfg.bin_thresh[index])) ref_bin[pair]++;
-        end
-        if (cfg.bin_force_en) ref_bin[pair] = int'(cfg.bin_force);
+        sorted.push_back(ref_level[pair]);
       end
+      sorted.sort();
+      for (int index = 0; index < NumBins - 1; index++) begin
+        if (sorted[1] < int'(cfg.bin_thresh[index])) common++;
+      end
+      if (cfg.bin_force_en) common = int'(cfg.bin_force);
+      for (int pair = 0; pair < NumPairs; pair++) ref_bin[pair] = common;
     end
 
     // counters take the events of this clock
