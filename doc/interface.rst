@@ -584,15 +584,18 @@ sign is 0 leaves the gain unchanged, with neither step nor leak, and this covers
 mode. The sign of v is not used, because the noise around a zero symbol would lower the gain at every
 zero decision and drive it towards 0 in decision mode.
 
-**Tail leak.** The leak shift of the tail taps f_F to f_16 follows the DFE step shift S of the same
-command, ``Lk = min(S + O, 15)`` for O = 1 to 15, where O is ``LEAK.dfe_offset``. O = 0 turns the tail
-leak off. The fixed point of a leaky sign-error update is set by the ratio of leak to step, so the tail
-keeps one ratio in every schedule stage and in data mode until S + O reaches 15. The decoder
+**Tail leak.** While ``LEAK.dfe_leak_en`` is 1, the leak shift of the tail taps f_F to f_16 follows the
+DFE step shift S of the same command, ``Lk = min(max(S + O, 1), 15)``, where O is ``LEAK.dfe_offset``
+read as a two's complement number from -8 to +7. While ``LEAK.dfe_leak_en`` is 0 the tail taps take no
+leak. The fixed point of a leaky sign-error update is set by the ratio of leak to step, so the tail
+keeps one ratio in every schedule stage and in data mode while S + O stays within 1 to 15. The decoder
 postcursors f_1 to f_(F-1) never leak. So the FFE, the slicer gain and the tail taps of the DFE are the
 only coefficients that leak. The cancellers never leak, because the echo path is fixed and
 uncorrelated with the far end, and the echo and NEXT fields of ``LEAK`` are reserved. O is a fixed
-register value. Whether it should also follow the error level of the estimator (section 6.13) is
-decided by the floating-point study of the adaptive loop, which also sets the default of O.
+register value and does not follow the error level of the estimator (section 6.13). In the
+floating-point study of the adaptive loop (``make ser-loop``), the adapted tail energy at a fixed
+offset moved by about 1 dB over 20.5 to 22.5 dB SNR, less than the 2 to 3 dB of one step of O. The
+same study set the default O = -2 for both variants, which gives an effective tail weight near 0.25.
 
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
 are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
@@ -919,14 +922,14 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME      RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                        (0x7864)
+                                        (0x9864)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
 0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xECA8)
 0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xECA8)
-0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xA975)
+0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xB975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
-0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, [19:16] dfe_offset (0x0001_0000), 0 for
-                                        no leak
+0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, 0 for no leak, [19:16] dfe_offset (0xE),
+                                        [20] dfe_leak_en (1)
 0x080    OVL_FLAGS      RO      core    [3:0] last-window flag per pair
 0x084    OVL_EVENTS     RO      core    [15:0] overload windows, saturating
 0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
@@ -994,8 +997,11 @@ counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 onc
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak fields are read by the engine as the active configuration,
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
-and ``LEAK.dfe_offset`` is the offset of the tail leak from the DFE step shift (section 6.10). Bits
-[15:8] of ``LEAK`` are reserved, because the cancellers never leak. The threshold fields thresh_i of
+and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step shift, which acts while
+``LEAK.dfe_leak_en`` is 1 (section 6.10). Bits [15:8] of ``LEAK`` are reserved, because the cancellers
+never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
+and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
+floating-point study of the adaptive loop (``make ser-loop``). The training stages keep their values. The threshold fields thresh_i of
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.
 
