@@ -278,7 +278,7 @@
 #define JJ_DSP_STEP_TIME_T2_MASK          0xFFFF0000u
 #define JJ_DSP_STEP_TIME_UNIT             16u
 
-#define JJ_DSP_STEP_FFE_RESET             0x00007864u
+#define JJ_DSP_STEP_FFE_RESET             0x00009864u
 #define JJ_DSP_STEP_FFE_STAGE_0_SHIFT     0u
 #define JJ_DSP_STEP_FFE_STAGE_0_MASK      0x0000000Fu
 #define JJ_DSP_STEP_FFE_STAGE_1_SHIFT     4u
@@ -318,7 +318,7 @@
 #define JJ_DSP_STEP_NEXT_DATA_SHIFT       12u
 #define JJ_DSP_STEP_NEXT_DATA_MASK        0x0000F000u
 
-#define JJ_DSP_STEP_DFE_RESET             0x0000A975u
+#define JJ_DSP_STEP_DFE_RESET             0x0000B975u
 #define JJ_DSP_STEP_DFE_STAGE_0_SHIFT     0u
 #define JJ_DSP_STEP_DFE_STAGE_0_MASK      0x0000000Fu
 #define JJ_DSP_STEP_DFE_STAGE_1_SHIFT     4u
@@ -338,13 +338,15 @@
 #define JJ_DSP_STEP_DC_DATA_SHIFT         12u
 #define JJ_DSP_STEP_DC_DATA_MASK          0x0000F000u
 
-#define JJ_DSP_LEAK_RESET                 0x00010000u
+#define JJ_DSP_LEAK_RESET                 0x001E0000u
 #define JJ_DSP_LEAK_FFE_SHIFT             0u
 #define JJ_DSP_LEAK_FFE_MASK              0x0000000Fu
 #define JJ_DSP_LEAK_GAIN_SHIFT            4u
 #define JJ_DSP_LEAK_GAIN_MASK             0x000000F0u
 #define JJ_DSP_LEAK_DFE_OFFSET_SHIFT      16u
 #define JJ_DSP_LEAK_DFE_OFFSET_MASK       0x000F0000u
+#define JJ_DSP_LEAK_DFE_LEAK_EN_SHIFT     20u
+#define JJ_DSP_LEAK_DFE_LEAK_EN_MASK      0x00100000u
 
 /* -----------------------------------------------------------------------------
  * Live status

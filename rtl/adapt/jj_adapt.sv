@@ -49,6 +49,8 @@ module jj_adapt
   };
 
   localparam logic [LeakW-1:0] LeakMax = '1;
+  localparam logic signed [LeakW+1:0] LeakFloor = 1;
+  localparam logic signed [LeakW+1:0] LeakCeiling = (LeakW + 2)'(LeakMax);
 
   function automatic err_sign_t error_sign(logic [EqW-1:0] value);
     if (value[EqW-1]) return -2'sd1;
@@ -62,12 +64,14 @@ module jj_adapt
     return 2'sd0;
   endfunction
 
-  // tail leak shift: DFE step plus the offset, saturating, 0 when the offset is 0
-  function automatic logic [LeakW-1:0] tail_leak(logic [StepW-1:0] step, logic [LeakW-1:0] offset);
-    logic [LeakW:0] sum;
-    sum = (LeakW + 1)'(step) + (LeakW + 1)'(offset);
-    if (offset == '0) return '0;
-    if (sum > (LeakW + 1)'(LeakMax)) return LeakMax;
+  // tail leak shift: DFE step plus the signed offset, clamped to 1..15
+  function automatic logic [LeakW-1:0] tail_leak(logic [StepW-1:0] step, logic [LeakW-1:0] offset,
+                                                 logic enable);
+    logic signed [LeakW+1:0] sum;
+    sum = $signed((LeakW + 2)'(step)) + (LeakW + 2)'($signed(offset));
+    if (!enable) return '0;
+    if (sum < LeakFloor) return LeakFloor[LeakW-1:0];
+    if (sum > LeakCeiling) return LeakMax;
     return sum[LeakW-1:0];
   endfunction
 
@@ -162,9 +166,10 @@ module jj_adapt
     end
 
     // the cancellers never leak
-    command_next.leak[AdaptFfe]  = ctrl.leak[AdaptFfe];
+    command_next.leak[AdaptFfe] = ctrl.leak[AdaptFfe];
     command_next.leak[AdaptGain] = ctrl.leak[AdaptGain];
-    command_next.leak[AdaptDfe]  = tail_leak(ctrl.step_sched[AdaptDfe][stage], ctrl.leak[AdaptDfe]);
+    command_next.leak[AdaptDfe] =
+        tail_leak(ctrl.step_sched[AdaptDfe][stage], ctrl.leak[AdaptDfe], ctrl.dfe_leak_en);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -246,10 +251,17 @@ module jj_adapt
   assert property (@(posedge clk) disable iff (!rst_n)
     adapt_cmd.leak[AdaptEcho] == '0 && adapt_cmd.leak[AdaptNext] == '0);
 
-  tail_leak_follows_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    run && adapt_cmd.leak[AdaptDfe] != '0 |-> adapt_cmd.leak[AdaptDfe] > adapt_cmd.step[AdaptDfe] ||
-      adapt_cmd.leak[AdaptDfe] == LeakMax);
+  tail_leak_on :
+  assert property (@(posedge clk) disable iff (!rst_n) run && $past(
+      run
+  ) && $past(
+      ctrl.dfe_leak_en
+  ) |-> adapt_cmd.leak[AdaptDfe] != '0);
+
+  tail_leak_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      ctrl.dfe_leak_en
+  ) |-> adapt_cmd.leak[AdaptDfe] == '0);
 `endif
 
 endmodule

@@ -366,6 +366,7 @@ package jj_pkg;
     logic [StepTimeW-1:0]                 step_time2;
     step_sched_t [NumAdaptClasses-1:0]    step_sched;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;
+    logic                                 dfe_leak_en;
     logic [9:0]                           agc_target;
     logic [3:0]                           agc_win_log2;
     logic [7:0]                           agc_hyst;

@@ -127,8 +127,9 @@ module jj_shadow_regs
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
-      step_sched   : '{16'h0000, 16'hA975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h7864},
-      leak         : 20'h1_0000,
+      step_sched   : '{16'h0000, 16'hB975, 16'hECA8, 16'hECA8, 16'hCA86, 16'h9864},
+      leak         : 20'hE_0000,
+      dfe_leak_en  : 1'b1,
       auto_mode    : 1'b1,
       timing_en    : 1'b0,
       timing       : '{
@@ -261,6 +262,7 @@ module jj_shadow_regs
       step_word[adapt_class][NumStages*StepW-1:0] = shadow.step_sched[adapt_class];
     end
 
+    leak_word[LeakW*NumLaneClasses] = shadow.dfe_leak_en;
     for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
       leak_word[LeakW*lane_class+:LeakW] = shadow.leak[lane_class];
     end
@@ -506,6 +508,7 @@ module jj_shadow_regs
       end
 
       if (write_leak) begin
+        shadow.dfe_leak_en <= leak_next[LeakW*NumLaneClasses];
         for (int lane_class = 0; lane_class < NumLaneClasses; lane_class++) begin
           // the canceller fields are reserved
           if (lane_class != AdaptEcho && lane_class != AdaptNext) begin

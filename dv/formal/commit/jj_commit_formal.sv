@@ -190,7 +190,7 @@ module jj_commit_formal
     for (int adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin
       active_word[12+adapt_class][15:0] = ctrl.step_sched[adapt_class];
     end
-    active_word[18][19:0] = ctrl.leak;
+    active_word[18][20:0] = {ctrl.dfe_leak_en, ctrl.leak};
     active_word[19] = {
       ctrl.timing.gear_time,
       ctrl.timing.rho,

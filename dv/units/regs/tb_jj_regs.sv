@@ -86,13 +86,13 @@ module tb_jj_regs;
     regs[20] = '{16'h090, "PATH_BREAKS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[21] = '{16'h044, "ADAPT_CTRL", AccessRw, 0, 10, 32'h0000_71F7, 32'h0000_0002};
     regs[22] = '{16'h048, "STEP_TIME", AccessRw, 0, 11, 32'hFFFF_FFFF, 32'h1000_0400};
-    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_7864};
+    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_9864};
     regs[24] = '{16'h050, "STEP_GAIN", AccessRw, 0, 13, 32'h0000_FFFF, 32'h0000_CA86};
     regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_ECA8};
     regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_ECA8};
-    regs[27] = '{16'h05C, "STEP_DFE", AccessRw, 0, 16, 32'h0000_FFFF, 32'h0000_A975};
+    regs[27] = '{16'h05C, "STEP_DFE", AccessRw, 0, 16, 32'h0000_FFFF, 32'h0000_B975};
     regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
-    regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h000F_00FF, 32'h0001_0000};
+    regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h001F_00FF, 32'h001E_0000};
     regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[31] = '{16'h100, "TIMING_CFG", AccessRw, 0, 19, 32'hFFFF_FFFF, 32'h1010_2759};
     regs[32] = '{16'h104, "SEQ_CFG", AccessRw, 0, 20, 32'h01FF_FFFF, 32'h0010_443A};
@@ -564,7 +564,10 @@ module tb_jj_regs;
       end
       11: word = {value.step_time2, value.step_time1};
       12, 13, 14, 15, 16, 17: word[15:0] = value.step_sched[shadow-12];
-      18: for (int lane = 0; lane < 5; lane++) word[4*lane+:4] = value.leak[lane];
+      18: begin
+        for (int lane = 0; lane < 5; lane++) word[4*lane+:4] = value.leak[lane];
+        word[20] = value.dfe_leak_en;
+      end
       19: begin
         word = {
           value.timing.gear_time,
