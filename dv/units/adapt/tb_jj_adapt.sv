@@ -100,16 +100,19 @@ module tb_jj_adapt;
     return (k < 0) ? 0 : sample_targets[k%ErrorBuffer][p];
   endfunction
 
-  // Lk = min(S + O, 15) for the tail, 0 for the cancellers, the field itself otherwise
+  // Lk = min(max(S + O, 1), 15) for the tail with O signed, 0 for the cancellers
   function automatic int expected_leak(int lane_class, jj_ctrl_t control, int stage_used);
     int offset;
+    int shift;
     case (lane_class)
       AdaptEcho, AdaptNext: return 0;
       AdaptDfe: begin
-        offset = int'(control.leak[AdaptDfe]);
-        if (offset == 0) return 0;
-        return (int'(control.step_sched[AdaptDfe][stage_used]) + offset > 15) ? 15 :
-            int'(control.step_sched[AdaptDfe][stage_used]) + offset;
+        if (!control.dfe_leak_en) return 0;
+        offset = int'($signed(control.leak[AdaptDfe]));
+        shift  = int'(control.step_sched[AdaptDfe][stage_used]) + offset;
+        if (shift < 1) return 1;
+        if (shift > 15) return 15;
+        return shift;
       end
       default: return int'(control.leak[lane_class]);
     endcase
@@ -135,7 +138,9 @@ module tb_jj_adapt;
   int seen_dc_hold_gate = 0;
   int seen_target_sign         [       3];
   int seen_tail_tied = 0;
+  int seen_tail_below_step = 0;
   int seen_tail_saturated = 0;
+  int seen_tail_floor = 0;
   int seen_tail_off = 0;
   int seen_canceller_field = 0;
 
@@ -224,8 +229,11 @@ module tb_jj_adapt;
                    c, previous_ctrl, previous_stage));
         end
         if (c == AdaptDfe) begin
-          if (previous_ctrl.leak[c] == '0) seen_tail_off++;
-          else if (expected_leak(c, previous_ctrl, previous_stage) == 15) seen_tail_saturated++;
+          int sum = expected_step + int'($signed(previous_ctrl.leak[c]));
+          if (!previous_ctrl.dfe_leak_en) seen_tail_off++;
+          else if (sum > 15) seen_tail_saturated++;
+          else if (sum < 1) seen_tail_floor++;
+          else if (sum < expected_step) seen_tail_below_step++;
           else seen_tail_tied++;
         end
         if ((c == AdaptEcho || c == AdaptNext) && previous_ctrl.leak[c] != '0)
@@ -295,6 +303,7 @@ module tb_jj_adapt;
     result.step_time2 = StepTimeW'($urandom_range(0, 8));
     for (int c = 0; c < NumAdaptClasses; c++) result.step_sched[c] = step_sched_t'($urandom);
     for (int c = 0; c < NumLaneClasses; c++) result.leak[c] = LeakW'($urandom);
+    result.dfe_leak_en = $urandom_range(0, 3) != 0;
     return result;
   endfunction
 
@@ -474,12 +483,14 @@ module tb_jj_adapt;
       errors++;
       $display("a rule was not exercised");
     end
-    $display("target signs -/0/+ %0d/%0d/%0d, tail leak tied %0d saturated %0d off %0d",
-             seen_target_sign[0], seen_target_sign[1], seen_target_sign[2], seen_tail_tied,
-             seen_tail_saturated, seen_tail_off);
+    $display("target signs -/0/+ %0d/%0d/%0d", seen_target_sign[0], seen_target_sign[1],
+             seen_target_sign[2]);
+    $display("tail leak tied %0d below the step %0d saturated %0d at 1 %0d off %0d", seen_tail_tied,
+             seen_tail_below_step, seen_tail_saturated, seen_tail_floor, seen_tail_off);
     $display("canceller leak fields ignored %0d", seen_canceller_field);
     if (seen_target_sign[0] == 0 || seen_target_sign[1] == 0 || seen_target_sign[2] == 0 ||
-        seen_tail_tied == 0 || seen_tail_saturated == 0 || seen_tail_off == 0 ||
+        seen_tail_tied == 0 || seen_tail_below_step == 0 || seen_tail_saturated == 0 ||
+        seen_tail_floor == 0 || seen_tail_off == 0 ||
         seen_canceller_field == 0) begin
       errors++;
       $display("a target sign or tail leak case was not exercised");
