@@ -90,9 +90,11 @@ The features below are built and covered by the tests of `make test`.
 - Adaptation engine for time-shared sign-error LMS on the one error point at the tail DFE slicer
   input, with an error age of 10 clocks. It has zero, reference and decision error modes, a class enable
   and freeze for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), a leak shift for
-  the FFE and the slicer gain, a tail DFE leak tied to the DFE step shift by a programmed offset, and a
-  step schedule of three training stages and a data-mode step. Every coefficient is refreshed every 4
-  periods in training and every 16 in data mode.
+  the FFE and the slicer gain, a tail DFE leak tied to the DFE step shift by a signed offset with its own
+  enable, and a step schedule of three training stages and a data-mode step. Every coefficient is
+  refreshed every 4 periods in training and every 16 in data mode. The data-mode steps (FFE 9, gain 12,
+  DFE 11) and the tail leak offset of -2 reset to the values of the floating-point study of the
+  adaptive loop.
 - Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units, all
   built from one lane module. The FFE, slicer gain and tail DFE coefficients hold 15, 6 and 9 guard bits
   below the bits their filters use, so every step shift and the leak of a small tap move them. The leak
@@ -242,9 +244,8 @@ but a release needs none.
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0). The default tables do not use it. The FFE, gain and DFE steps are exact at every shift. |
-| Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. |
+| Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. The model in this tree also keeps the unsigned tail leak offset and the earlier reset values of `STEP_FFE`, `STEP_DFE` and `LEAK`, so it disagrees with the RTL on the tail leak and on those resets. The commit proof (`dv/formal/commit`) was updated for the leak enable bit and not rerun. |
 | Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
-| Tail leak offset | The default offset of 1 in `LEAK.dfe_offset` is provisional. The floating-point study of the adaptive loop sets it and decides whether the offset also follows the error level. |
 | Mutant figure | The mutant figure in section 5 predates the removal of row 30 (its line is gone with the symbol lane) and rows 36 to 41. Only the rows of the FFE-sum, engine, canceller and tail DFE units were rerun (`run_mutants.py --unit`), with 13 killed and rows 7 and 40 proved equivalent. |
 | Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
