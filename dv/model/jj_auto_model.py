@@ -16,8 +16,8 @@ first 1 at the port. registers maps every shadowed offset to its active word
 (rm.SHADOW offsets, as returned by jj_rx_model.replay_regs()). writes maps a
 clock to the APB coefficient writes stored in it, [(class name, pair, index,
 value)], retrains lists the clocks of COMMIT.retrain writes, coefficients are
-those held in clock 0 (reset values when None), and phase_initial is the
-phase code held in clock 0.
+the used values held in clock 0 with clear guard bits (reset values when
+None), and phase_initial is the phase code held in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" [n, 5], "seq_phase" (the phase held, 8 for the
@@ -129,6 +129,7 @@ class Path:
         self.txn = self.txp[:, pairs_of]
         self.v = self.source[:, rm.SOURCE_V:rm.SOURCE_V + rm.NUM_PAIRS]
         self.phi = self.source[:, rm.SOURCE_PHI:rm.SOURCE_PHI + rm.NUM_PAIRS]
+        self.tau_sign = self.source[:, rm.SOURCE_TAU:rm.SOURCE_TAU + rm.NUM_PAIRS]
         shape = (rows, rm.NUM_PAIRS)
         self.re = np.zeros(shape, dtype=np.int64)
         self.rn = np.zeros(shape, dtype=np.int64)
@@ -340,7 +341,11 @@ class Path:
             target = reference if (locked and mode == rm.MODE_REFERENCE) else b_word
             self.phi[row] = target
             self.ref[row] = reference
-            self.e[row] = d_word if mode == rm.MODE_ZERO else _clip(d_word - rm.EQ_ONE * target, lo_eq, hi_eq)
+            if mode == rm.MODE_ZERO:
+                self.e[row] = d_word
+            else:
+                self.e[row] = _clip(d_word - rm.EQ_ONE * target, lo_eq, hi_eq)
+                self.tau_sign[row] = np.sign(target)
             self.y[row] = y_word
             self.d[row] = d_word
             self.b[row] = b_word
@@ -454,20 +459,28 @@ class Block:
         self.rep_low, self.rep_high = -(1 << (rm.REP_W - 1)), (1 << (rm.REP_W - 1)) - 1
         self.registers_map = map_of_registers(config)
 
+        # The lanes update the held values in bank. The filters, the decoder
+        # postcursors and the checksums read the used values in used_bank.
         start = rm.reset_coefficients(variant) if coefficients is None else coefficients
-        self.bank, self.coef, self.starts = rm.coefficient_bank(start, variant)
+        self.bank, self.held, self.starts = rm.coefficient_bank(rm.full_coefficients(start), variant)
+        self.guard = rm.guard_bank(variant)
+        self.used_bank, self.coef, _ = rm.coefficient_bank(rm.used_coefficients(self.held), variant)
         weights = rm.checksum_weights(variant)
         self.weight_bank, _, _ = rm.coefficient_bank(weights, variant)
         self.class_starts = [self.starts[name] for name in rm.CHECKSUM_ORDER]
-        reset_bank, _, _ = rm.coefficient_bank(rm.reset_coefficients(variant), variant)
+        reset_bank, _, _ = rm.coefficient_bank(rm.full_coefficients(rm.reset_coefficients(variant)), variant)
         self.reset_bank = reset_bank
         self.table = rm.lane_table(variant, self.align, self.starts)
         self.plans = {}
         self.c0 = 0
         self.clock_now = 0
 
+    def refresh(self):
+        """Used values from the held values, after any change of the held values."""
+        np.right_shift(self.bank, self.guard, out=self.used_bank)
+
     def checksum(self):
-        return np.add.reduceat(self.weight_bank * self.bank, self.class_starts)
+        return np.add.reduceat(self.weight_bank * self.used_bank, self.class_starts)
 
     def _tables(self):
         if self.presets is None:
@@ -475,13 +488,14 @@ class Block:
         return self.presets
 
     def load_bin(self, bins, codes):
-        """DFE postcursors and slicer gain of each pair's bin, at the edge that ends the load clock."""
+        """DFE postcursors and slicer gain of each pair's bin, guard bits cleared, at the edge that ends
+        the load clock."""
         tables = self._tables()
-        dfe = self.coef["dfe"]
-        gain = self.coef["gain"]
+        dfe = self.held["dfe"]
+        gain = self.held["gain"]
         for pair, (chosen, code) in enumerate(zip(bins, codes)):
-            dfe[pair, 1:rm.DFE_TAPS + 1] = tables["dfe"][chosen]
-            gain[pair] = seq.bin_gain(tables, chosen, code)
+            dfe[pair, 1:rm.DFE_TAPS + 1] = np.asarray(tables["dfe"][chosen], dtype=np.int64) << rm.GUARD_BITS["dfe"]
+            gain[pair] = seq.bin_gain(tables, chosen, code) << rm.GUARD_BITS["gain"]
 
     def write_flat(self, name, pair, index):
         place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
@@ -504,7 +518,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         raise ValueError("link_enable and master_select must have one value per clock")
     writes = writes or {}
     retrain_clocks = {int(clock) for clock in retrains}
-    write_plan = {int(clock): [(block.write_flat(name, pair, index), int(value))
+    write_plan = {int(clock): [(block.write_flat(name, pair, index), int(value) << rm.GUARD_BITS[name])
                                for name, pair, index, value in items] for clock, items in writes.items()}
 
     config = block.config
@@ -680,6 +694,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             block.bank[:] = block.reset_bank
             changed = True
         if changed:
+            block.refresh()
             running_sum = block.checksum()
         previous_codes = codes
         codes = next_codes
