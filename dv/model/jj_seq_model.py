@@ -140,6 +140,15 @@ def choose_bin(level_code, thresholds):
     return sum(1 for threshold in thresholds if level_code < threshold)
 
 
+def shared_level(levels):
+    """Second smallest line level of the four pairs, equal values counted separately.
+
+    Logical pair 0 carries only +1 and -1 in training, so its level reads about
+    3 dB high, and one bin taken from the others serves every pair.
+    """
+    return sorted(int(level) for level in levels)[1]
+
+
 # -----------------------------------------------------------------------------
 # Preset tables of the generated package
 # -----------------------------------------------------------------------------
@@ -632,5 +641,5 @@ class Sequencer:
         if fields["force_en"]:
             bins = [fields["force_bin"]] * NUM_PAIRS
         else:
-            bins = [choose_bin(level, fields["bin_thresh"]) for level in levels]
+            bins = [choose_bin(shared_level(levels), fields["bin_thresh"])] * NUM_PAIRS
         raised.update(bin_load=1, bins=bins, levels=levels)

@@ -86,7 +86,8 @@ def reference_bins(fields, levels, codes):
     line = [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
     if fields["force_en"]:
         return [fields["force_bin"]] * 4, line
-    return [sum(level < threshold for threshold in fields["bin_thresh"]) for level in line], line
+    shared = int(np.sort(line)[1])
+    return [sum(shared < threshold for threshold in fields["bin_thresh"])] * 4, line
 
 
 def quiet_outputs():
@@ -624,7 +625,29 @@ def test_master_echo_trigger_confirm_and_bins():
     load = got[second_done + 1]["requests"]
     assert load["bin_load"] == 1
     far = [600, 650, 700, 750]
-    assert load["levels"] == [sq.qdb(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
+    levels = [qdb_reference(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
+    assert load["levels"] == levels
+    second = sorted(levels)[1]
+    assert load["bins"] == [sum(second < threshold for threshold in [200, 150, 120, 100, 80, 60, 40])] * 4
+
+
+def test_one_bin_from_the_second_lowest_level():
+    # pair 0 reads high, as it does with its two-level training symbols; ties count separately
+    thresholds = [200, 150, 120, 100, 80, 60, 40]
+    fields = directed_fields(thresh_signal=400, bin_thresh=thresholds)
+    cases = [([9000, 300, 2000, 250], [4, 4, 4, 4]), ([300, 300, 9000, 9000], [2, 2, 2, 2]),
+             ([40, 30, 900, 20], [10, 0, 16, 8]), ([65535, 1, 1, 65535], [0, 31, 31, 0])]
+    for values, codes in cases:
+        raised = {}
+        sq.Sequencer(fields, SMALL_UNIT)._choose_bins(0, values, codes, raised)
+        line = [qdb_reference(value) + 32 - code for value, code in zip(values, codes)]
+        assert raised["levels"] == line
+        second = sorted(line)[1]
+        assert raised["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
+    forced = directed_fields(bin_thresh=thresholds, force_en=1, force_bin=5)
+    raised = {}
+    sq.Sequencer(forced, SMALL_UNIT)._choose_bins(0, [1000] * 4, [0] * 4, raised)
+    assert raised["bins"] == [5] * 4
 
 
 def test_master_echo_confirm_fails_and_waits_again():
