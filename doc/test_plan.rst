@@ -32,11 +32,15 @@ File                                            Coverage
                                                 at two starts, random initial state, phase walk, gain
                                                 override and AGC, DC restore, echo and NEXT, resets alone,
                                                 random APB traffic, all against the model and the data
-``dv/tests/test_adapt_top.py``                  Convergence from reset coefficients at 1, 50 and 100 m
-                                                (EDGE) and 150 m (REACH), a lane held at its limit, freeze
-                                                of each class, step schedule in ADAPT_STATUS, APB write
-                                                meeting a lane update, data-mode slots and rate, both
-                                                training sequences, every clock against the model
+``dv/tests/test_adapt_top.py``                  Convergence of master and slave from the length preset
+                                                at 1, 50 and 100 m (EDGE) and 150 m (REACH), all marked
+                                                ``regress``, a lane held at its
+                                                limit, freeze of each class, step schedule in
+                                                ADAPT_STATUS, APB write meeting a lane update, data-mode
+                                                slots and rate with the direction of a missed update at a
+                                                limit, the gain rule on zero targets, the bin load in
+                                                automatic mode, both training sequences, every clock
+                                                against the model
 ``dv/tests/test_link.py``                       Master and slave back to back (section 6), both enabled in
                                                 the same clock: link-up of EDGE at 100 m and +200 ppm and
                                                 REACH at 150 m and -200 ppm with crossed, inverted and
@@ -124,6 +128,15 @@ request. The monitor model is checked the same way in ``test_model_monitor.py``.
 tests the bins and line levels read from ``BIN_STATUS`` and ``LINE_LEVEL`` must equal those of the
 model's replay, and each pair's bin must lie within the bins that ``jj_preset_gen.level_detail()``
 gives over all sampling phases for the logical pair it carries at its settled gain code.
+
+Other long cases are marked ``regress``, and ``make regress`` runs them and then ``make link``. They are
+the convergence from reset coefficients in ``test_adapt_top.py`` and the EDGE link attempts at 1 m in
+``test_seq_top.py``. CI keeps one link-up of each variant.
+
+The AGC case of ``test_top.py`` runs with the impulse detector on and a 64-symbol burst at 0 dB after the
+override release. The testbench's gain reference applies the window hold of the front end (section 6.1 of
+the interface specification) and takes the hold itself from the monitor. The model checks the hold and
+every gain code of the same run.
 
 3 Planned Tests
 ===============

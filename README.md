@@ -123,9 +123,11 @@ make ci
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
-| `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
+| `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
+| `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
+| `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0, the monitor cases), outside CI |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
@@ -133,6 +135,18 @@ make ci
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
+
+Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
+and two mutants at a time. The pool hands out the two link-ups and the longest proofs first. Each
+testbench is verilated once per variant, source digest and option set under `build/`, and every test
+file that uses it shares the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
+are plusargs, so both cases of such a unit share one build. The C++ compiler runs through ccache
+(`OBJCACHE`), with its store in `build/ccache`. Sources are passed to Verilator relative to the
+repository root, so the copies made by `make mutants` generate the same C++ for every unchanged file
+and compile it from the cache. The initial process of the top-level testbench verilates to one C++
+file of about 40 MB, which gcc had not compiled at -O1 after 11.8 CPU minutes. Generated files above
+8 MB are therefore compiled at -O0 in that build. The process runs once per test and mostly waits on
+clocks. The link testbench does its per-clock work in its initial process, so it keeps its levels.
 
 ## 5 Measured Results
 
@@ -148,12 +162,19 @@ Each run is described in full in the section of the specification or the test it
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
-| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), EDGE, against the lane RTL with guard bits | every traced clock matches in the directed and convergence cases run | exact | `make test` (`test_adapt_top.py`) |
-| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule, EDGE | pass | pass | `make test` (`test_adapt_top.py`) |
-| Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
+| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), against the lane RTL with guard bits | every traced clock matches in the directed cases of both variants and the EDGE 100 m convergence cases | exact | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
+| Convergence from the length preset, EDGE 100 m, master and slave, slicer MSE within 3 dB of the floating-point MMSE design | 4.6 to 5.3 dB (master) and 4.8 to 5.3 dB (slave) above the design, missed, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (master) and `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
+| Convergence from the length preset, 1 and 50 m (EDGE), 150 m (REACH), master and slave | not run | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR | no link-up within 2^21 periods, expected failure (see known issues) | data within 2^21 periods | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m | error-free 55 symbols after the burst end, measured before the burst sum counted only armed clocks and not rerun since (see known issues) | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
+| Bit-exact match of every coefficient after every lane update (checksum of each class in every clock) | every traced clock matches | exact | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
+| Convergence from reset coefficients, 1, 50, 100 m (EDGE) and 150 m (REACH), slicer MSE within 3 dB of the floating-point MMSE design | missed in every case, expected failure (see known issues) | within 3 dB, within 2^21 periods | `make test` (`test_adapt_top.py::test_converge_from_reset`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, 30 dB SNR, both ends enabled in the same clock | EDGE: no master link-up within 2^21 periods, the slave stuck in the trellis phase with 13,997 of 20,000 quartets wrong, expected failure (see known issues); REACH not run with the new startup | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | error-free 1 and 12 symbols after the burst end, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
+| Impulse on trellis enable, EDGE 100 m, with the burst sum counting armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held, one impulse | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation, MSE and timing held through a burst | pass (gain and `OVL_EVENTS` unchanged by the clipping burst, first flag 96 clocks, link fail requested within the bound, 1 m decoded without error) | pass | `make test` (`test_monitor_top.py`) |
 | Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m saturation and slave retrain on a linked pair | not reached, each needs a link-up first | pass | `make link` |
 | Link-up at 1 m and 50 m, the other offsets, phase-code wrap, latency at three link-ups, master retrain | not reached, each needs a link-up first | pass | `make link` |
@@ -161,7 +182,9 @@ Each run is described in full in the section of the specification or the test it
 | Open cable from enable: failure code, interrupt, hold-off and restart, attempt limit | passed on the previous startup design, not run on the new one | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, 12 dB extra line gain) | failure code 8 after 15,370 clocks on the previous startup design, which now raises an event and keeps the link, not run on the new one | link kept, overload events counted | `make link` (`test_link.py::test_overload_at_minimum_gain`) |
 | Impulse, trellis-entry burst, lasting disturbance, cable cut, 1 m clipping with 10^6 quartets and slave retrain on a linked pair | not run with the new startup | pass | `make link` (`test_link.py`) |
-| Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's echo and decision phases, open cable at both ends | not run with the new startup | pass | `make link` (`test_link.py`) |
+| Open cable at both ends of the back-to-back pair, EDGE | pass: the slave fails with code 10 (far-end loss in its timing phase) every 39,941 clocks, the master with code 2 (echo timeout) after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
+| Master failure injected as the slave enters its echo phase (a `COMMIT.retrain` of the master), EDGE 100 m | the slave failed with code 10 after 4,098 clocks, as specified, and both restarted; no link-up followed (see known issues). The run was stopped after 1.45 million clocks. The test now injects 4,096 clocks into the slave's echo phase, which was not run | both restart and link up | `make link` (`test_link.py::test_master_failure_during_slave_startup`) |
+| Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's decision phase | not run with the new startup | pass | `make link` (`test_link.py`) |
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
 | Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
@@ -187,7 +210,30 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis and after floorplan, monitor EDGE and REACH | 3.13 and 3.15 ns (15,916 and 15,839 cells) | positive at 8 ns | `syn/run_synth.sh monitor edge DIR` (and `reach`) |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | 30 passed, 1 skipped (full-width REACH metric proof, see known issues), 18 min with 3 jobs beside the tests | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 27 killed, 2 proved equivalent, 1 waived (row 33), of 30 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME, before the scheduling and build changes of section 4 | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+
+The stage figures below were measured one test file or proof at a time on the same 8-core machine
+while other builds ran on it (load average 7 to 16), with three pytest workers, one compile job per
+build and a cold compiler cache unless stated. They are upper bounds for an idle machine. Not measured
+in this series: the lint stage time, the link testbench builds and the two link-ups (about 11 min
+each to the watchdog in the whole run above), the REACH top-level tests, `make regress` and `make link`
+in full, and the whole `make ci` on 8 or on 2 cores.
+
+| Stage | Measured | Target | Command |
+|---|---|---|---|
+| Unit testbenches (`test_units.py`, 32 cases, before the shared seed and role builds) | 575 s, of which builds 1,119 s summed over the workers (canceller 242 and 180 s, register block 201 and 155 s) and simulations about 180 s | none | `pytest -n 3 --durations=0 dv/units/test_units.py` |
+| Decoder unit tests and unit lint tests | 125 s | none | `pytest -n 3 --durations=0 dv/units --ignore=dv/units/test_units.py` |
+| Model tests (191) | 119 s | none | `pytest -n 3 --durations=0 dv/tests/test_model_*.py` |
+| Top-level testbench build, EDGE, one compile job, every generated file in one group at -O1 | 2,247 s | none | `pytest dv/tests/test_top.py -k "gain and edge"` |
+| Top-level testbench build, EDGE, files above 8 MB at -O0, one compile job, cold cache | 701 s | none | `test_top.build("edge")` with an empty `JJ_BUILD` and `CCACHE_DIR` |
+| Top-level testbench build, REACH, files above 8 MB at -O0, make step after verilation with two jobs | 153 s | none | `make -f jj_large_files.mk -j 2` in the build folder |
+| Top-level tests of CI, EDGE, one worker, testbench built | 27 cases in 244 s, the longest 17 s | none | `pytest -m "not regress and not link_long" -k edge dv/tests/test_top.py dv/tests/test_seq_top.py dv/tests/test_monitor_top.py dv/tests/test_adapt_top.py` |
+| Register top testbench build at -O0, one job | 414 s (EDGE), 230 s (REACH, cache partly warm) | none | `pytest dv/tests/test_regs_top.py` |
+| Proofs, one at a time, 31 cases | 1,760 s in all. `acs_bound` tasks `edge_bounds` 751 s and `reach_bounds` 594 s (k-induction at depth 3, nearly all of it in the induction step), every other proof 112 s or less | none | `pytest dv/formal/...` per case |
+| Front-end mutants 1 to 3, one job | 592 s (2 killed, 1 proved equivalent), 40 of 51 compiles of the mutant copies from the compiler cache | none | `python3 dv/mutants/run_mutants.py --unit frontend --jobs 1` |
+| `regress` cases, EDGE, one worker | link attempts at 1 m 94 and 90 s, convergence from reset at 1, 50 and 100 m 130, 205 and 117 s, all expected failures | none | `pytest -m regress -k edge dv/tests/test_seq_top.py dv/tests/test_adapt_top.py` |
+| Lint and elaboration after the front-end change | `make lint` reports only the unused-signal warnings of the pending cable-length bin fields, `make elab` passes in 176 s | clean | `make lint`, `make elab` |
+| `make regress` in full | not measured. `make link` alone holds 16 cases that each run about 11 min to the watchdog while no link comes up, about 90 min with two jobs | none | `make regress` |
 
 Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
 (110,944, 5.44 ns), decoder (54,508, 5.46 ns), tail DFE (34,337, 6.07 ns), front end (5,925), registers
@@ -216,10 +262,18 @@ but a release needs none.
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
 | Link-up from enable | Missed on the previous startup design, which the new one replaces. The new one has not yet been run back to back. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
+| Convergence from reset coefficients | Missed, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 30 dB SNR, margin 3 dB over the floating-point MMSE design). In test mode with the length preset written over APB, EDGE 100 m ends 4.6 to 5.3 dB above the design as master and 4.8 to 5.3 dB as slave, with the reference locked, the data decoded without error and every clock matching the model, against the lane RTL before the sequencer drives the bin load. The slicer MSE settles near 0.014 symbol squared in data mode against 0.0045 for the design. Without the tail leak it settles near 0.018, and smaller data-mode steps (FFE 9, gain 13, DFE 11) leave it near 0.015, both in model replays of the master's trace. The 1 m, 50 m and REACH 150 m cases run under `make regress` and were not run. |
+| Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 training step they drift on five-level data (the slicer MSE rose from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase as planned loses the lock. The convergence test runs every training phase at the stage-2 steps and coded data at the data-mode steps. At the stage-0 steps the FFE and DFE also lost the lock that the preset equalizer alone reaches in about 8,192 clocks. |
+| Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses, and relocks before its reference phase. |
+| Guard bits at the top level | The RTL shows only the used coefficient values at the test plan's observation points, so the trace checksums and the testbench checks cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against a separate slow reference in `test_model_rx.py`. |
+| Length preset at the top level | `test_adapt_top.py::test_bin_load` (automatic mode, forced bin, gain and DFE frozen) is an expected failure, because the sequencer does not yet drive the bin load of the filters. It was not run against a design in which it does. |
+| Link-up from enable | Missed. No back-to-back case links up (`test_link.py`, `test_seq_top.py`, expected failures). Two attempts were made. With the first defaults the slave never left its gain phase at 100 m (one AGC step per 1,024-clock window from code 16 to 31 takes longer than the 16-unit timeout), and at 1 m the slave's timing phase failed because the slicer gain is held until the reference phase while the AGC sits at code 0. With the gain timeout raised to 32 units and the AGC target lowered to 72 (now the defaults), the slave at 100 m and +200 ppm passes gain, timing and align, but its reference phase ends with an MSE of 0.09 to 0.22 symbol squared against the threshold of 0.04, and the master's decision-directed acquisition (gain set on its own echo, slicer gain held) does not converge before the slave's attempt ends. Reference-directed convergence is the same limit as the convergence known issue below. |
 | Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
 | Echo exit with an open cable | The master's own uncancelled echo can pass the far-end energy check of the echo phase when the cable is open. The attempt then fails later in the timing phase, so it is reported, but the echo exit does not tell echo from far end. |
 | Impulse detector at trellis entry | The burst sum now counts only armed clocks, so errors of the decision phase no longer reach the first trellis clocks (monitor unit testbench). The top-level case `test_monitor_top.py::test_impulse_on_trellis_enable` has not been rerun with the change. |
 | Impulse detector at trellis entry | The burst count S summed the eight clocks before, also clocks in which the monitor was not yet armed, so errors of the decision phase could raise the flag in the first trellis clocks and spend it. In `test_monitor_top.py::test_impulse_on_trellis_enable` the flag ended as the burst reached the slicer, only 17 of its 64 clocks were held, and the recovery took 55 symbols (inside the 512-symbol bound). The specification now counts only armed clocks and the model follows it; `test_monitor_top.py` has not been run against that rule. |
+| Link-up from enable | Missed. In the EDGE 100 m run at +200 ppm (`test_link.py::test_link_up`) the slave failed its align phase twice (code 4), and its first echo phase made the master leave its echo phase, fail align with code 10 (far-end loss) and so fail the slave with code 10 too. In the next attempt the slave entered its decision phase while the master was in align, counted its own residual echo and ISI as coded data (abs(d) >= 192), entered the trellis phase after 404,939 clocks and decoded 13,997 of 20,000 quartets wrong with its frequency integrator at its limit. The single-block 1 m links reach the trellis phase with wrong data as well. Every test that needs a link-up is an expected failure for this run; only the EDGE 100 m case and the open cable were run with the new startup. |
+| Master gain and far-end level | The master sets its gain on its own echo, before the slave transmits. At 1 m the far end then overloads it, and the four gain-down steps of 0.25 dB cannot absorb it (failure code 9 in `test_seq_top.py::test_master_link_1m`). |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Monitor link cases | The impulse burst (EDGE 100 m, REACH 150 m), the burst at trellis entry, the lasting disturbance, the cable cut and the slave retrain (`test_link.py`, `make link`) are expected failures, because each needs a link-up first. They were not run with the new startup. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
@@ -228,26 +282,31 @@ but a release needs none.
 | Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. |
 | Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
 | Tail leak offset | The default offset of 1 in `LEAK.dfe_offset` is provisional. The floating-point study of the adaptive loop sets it and decides whether the offset also follows the error level. |
+| Mutant figure | The mutant figure in section 5 predates the removal of row 30 (its line is gone with the symbol lane) and rows 36 to 41. Only the rows of the FFE-sum, engine, canceller and tail DFE units were rerun (`run_mutants.py --unit`), with 13 killed and rows 7 and 40 proved equivalent. |
 | Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link did not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 now raises an event and keeps the link, which has not been run at the top level. |
-| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. The bit-exact model and the top-level tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`, `test_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
+| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. In test mode the top level still matches the bit-exact model (`test_top.py::test_cable_length`, 7 of 7 cases). The model and the automatic-mode and monitor tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
 | Cable-length preset load | The sequencer raises the bin load with the bins of every pair, but the filters that load the DFE postcursors and the slicer gain from `jj_preset_pkg` are not on this branch, and the slicer gain rule needs the gain code of each pair at the filters. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
+| Slave held in the trellis phase | In the same run the slave stayed in the trellis phase for the last 1.7 million clocks. Its MSE (0.05 symbol squared against its own decisions) stayed under the retrain threshold, and its own training kept the slicer input above the loss-of-signal level while the master was silent in its hold-offs, so the link-fail rule never acted. Its training in turn filled the master's echo-only level, so the master failed its echo phase with code 2 seven times. Nothing in the specification ends this state. |
 | Bin load into the filters | The design chooses the bins and line levels of the model (`BIN_STATUS`, `LINE_LEVEL`), but at the edge that ends the first timing clock it leaves the DFE postcursors and the slicer gain at their preset values, where the specification loads the bin's entry of `jj_preset_pkg`. Every slave run and every master run that reaches the timing phase leaves the model from that clock (`test_seq_top.py`: the open-cable slave, the 1 m links and the bin cases, expected failures). |
 | Line level of the first attempt after reset | In the EDGE open-cable slave case (`test_seq_top.py::test_open_cable[edge-0-timeouts]`, seed 61) `LINE_LEVEL` of pair 1 reads 78 after the first attempt, where the model gives 77 (qdb of sig 82 at gain code 31). The second and third attempts agree with the model on every pair. The estimator results are not traced, so the cause is not located. |
 | Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
 | Automatic-mode model and the new lane arithmetic | `jj_auto_model.py` runs the update lanes through the functions of `jj_rx_model.py` on a bank of used bits. The lane model with guard bits, the symmetric leak and the gain rule on the target sign keeps full-precision values and a separate used bank, so the automatic-mode path must adopt them once both are in one tree. The bin load then also clears the guard bits. |
 | REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
 | Unmapped addresses of the register test | `tb_jj_regs_top.sv` draws unmapped addresses from 0x12C to 0x13F and from 0x16C up, which now hold `SEQ_FAREND`, `BIN_THRESH0`, `BIN_THRESH1` and `BIN_STATUS` to `CORR_23`. It was not run with the new register map. |
+| Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
+| Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
+| ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
-| CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
+| CI run time | The last whole run missed the 30-minute aim (about 70 min), and the whole CI has not been run since the changes of section 4, on 8 or on 2 cores. The two link-ups still run to their watchdog (about 11 min each), and the two `acs_bound` bounds proofs take 10 to 13 min each, so on 2 cores these four cases alone hold both cores for about 22 min. The link testbench builds were not measured. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Outputs of the sequencer and monitor | Every output of both units leaves a flip-flop, with three exceptions. The sequencer's `run_next` and `trellis_next` are the look-ahead that the decoder registers into `rx_valid`. The monitor's `armed`, `bad_windows` and path-break event status fields are gated by the run and trellis flops. |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
