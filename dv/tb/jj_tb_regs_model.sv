@@ -55,6 +55,9 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrDeskewCfg = 16'h0120;
   localparam logic [15:0] AddrMonCfg = 16'h0124;
   localparam logic [15:0] AddrMonThresh = 16'h0128;
+  localparam logic [15:0] AddrSeqFarend = 16'h012C;
+  localparam logic [15:0] AddrBinThresh0 = 16'h0130;
+  localparam logic [15:0] AddrBinThresh1 = 16'h0134;
   localparam logic [15:0] AddrSeqStatus = 16'h0140;
   localparam logic [15:0] AddrSeqCount = 16'h0144;
   localparam logic [15:0] AddrLinkTime = 16'h0148;
@@ -66,44 +69,52 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrMonStatus = 16'h0160;
   localparam logic [15:0] AddrMonEvents = 16'h0164;
   localparam logic [15:0] AddrMonAlarms = 16'h0168;
+  localparam logic [15:0] AddrBinStatus = 16'h016C;
+  localparam logic [15:0] AddrLineLevel = 16'h0170;
+  localparam logic [15:0] AddrOvlMin = 16'h0174;
+  localparam logic [15:0] AddrCorr01 = 16'h0178;
+  localparam logic [15:0] AddrCorr23 = 16'h017C;
 
   localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
-  localparam int NumShadows = 30;
+  localparam int NumShadows = 33;
   localparam int NumEvents = 8;
 
   typedef enum int {
-    ShCtrl      = 0,
-    ShAlign     = 1,
-    ShPairMap   = 2,
-    ShSkew      = 3,
-    ShPhaseOvr  = 4,
-    ShGainOvr   = 5,
-    ShFreeze    = 6,
-    ShAgcCfg    = 7,
-    ShOvlCfg    = 8,
-    ShDcCfg     = 9,
-    ShAdaptCtrl = 10,
-    ShStepTime  = 11,
-    ShStepFfe   = 12,
-    ShStepGain  = 13,
-    ShStepEcho  = 14,
-    ShStepNext  = 15,
-    ShStepDfe   = 16,
-    ShStepDc    = 17,
-    ShLeak      = 18,
-    ShTimingCfg = 19,
-    ShSeqCfg    = 20,
-    ShTimeout0  = 21,
-    ShTimeout1  = 22,
-    ShSeqDwell  = 23,
-    ShThresh0   = 24,
-    ShThresh1   = 25,
-    ShSeqAgc    = 26,
-    ShDeskewCfg = 27,
-    ShMonCfg    = 28,
-    ShMonThresh = 29
+    ShCtrl       = 0,
+    ShAlign      = 1,
+    ShPairMap    = 2,
+    ShSkew       = 3,
+    ShPhaseOvr   = 4,
+    ShGainOvr    = 5,
+    ShFreeze     = 6,
+    ShAgcCfg     = 7,
+    ShOvlCfg     = 8,
+    ShDcCfg      = 9,
+    ShAdaptCtrl  = 10,
+    ShStepTime   = 11,
+    ShStepFfe    = 12,
+    ShStepGain   = 13,
+    ShStepEcho   = 14,
+    ShStepNext   = 15,
+    ShStepDfe    = 16,
+    ShStepDc     = 17,
+    ShLeak       = 18,
+    ShTimingCfg  = 19,
+    ShSeqCfg     = 20,
+    ShTimeout0   = 21,
+    ShTimeout1   = 22,
+    ShSeqDwell   = 23,
+    ShThresh0    = 24,
+    ShThresh1    = 25,
+    ShSeqAgc     = 26,
+    ShDeskewCfg  = 27,
+    ShMonCfg     = 28,
+    ShMonThresh  = 29,
+    ShSeqFarend  = 30,
+    ShBinThresh0 = 31,
+    ShBinThresh1 = 32
   } shadow_e;
 
   localparam logic [15:0] ShadowAddr[NumShadows] = '{
@@ -136,7 +147,10 @@ package jj_tb_regs_model;
       AddrSeqAgc,
       AddrDeskewCfg,
       AddrMonCfg,
-      AddrMonThresh
+      AddrMonThresh,
+      AddrSeqFarend,
+      AddrBinThresh0,
+      AddrBinThresh1
   };
 
   localparam logic [31:0] ShadowMask[NumShadows] = '{
@@ -169,7 +183,10 @@ package jj_tb_regs_model;
       32'h0000_03FF,  // SEQ_AGC
       32'h0000_FF0F,  // DESKEW_CFG
       32'h1FFF_3FFF,  // MON_CFG
-      32'h0000_FFFF  // MON_THRESH
+      32'h0000_FFFF,  // MON_THRESH
+      32'h0FFF_00FF,  // SEQ_FAREND
+      32'hFFFF_FFFF,  // BIN_THRESH0
+      32'h17FF_FFFF  // BIN_THRESH1
   };
 
   localparam logic [31:0] ShadowReset[NumShadows] = '{
@@ -202,8 +219,26 @@ package jj_tb_regs_model;
       32'h0000_0040,
       32'h0000_4008,  // window 8, minimum correlation 64
       32'h1860_0830,  // level 48, count 8, length 96, run 8, detector on
-      32'h0000_0800  // MSE alarm 2048
+      32'h0000_0800,  // MSE alarm 2048
+      32'h0018_0040,  // transmit wait 64, presence 24
+      32'h0000_0000,  // preset thresholds, see shadow_reset
+      32'h0000_0000
   };
+
+  // Take the bin thresholds from the preset table of the variant, because they
+  // differ per variant and the table is generated.
+  function automatic logic [31:0] shadow_reset(int index, int variant);
+    logic [31:0] word;
+    word = ShadowReset[index];
+    if (index == ShBinThresh0) begin
+      for (int field = 0; field < 4; field++)
+      word[8*field+:8] = 8'(jj_preset_pkg::PresetThresh[variant][field]);
+    end else if (index == ShBinThresh1) begin
+      for (int field = 0; field < 3; field++)
+      word[8*field+:8] = 8'(jj_preset_pkg::PresetThresh[variant][4+field]);
+    end
+    return word;
+  endfunction
 
   // CTRL fields
   localparam int CtrlRun = 0;
@@ -378,8 +413,8 @@ package jj_tb_regs_model;
     // reset domains
     function void power_on();
       for (int i = 0; i < NumShadows; i++) begin
-        shadow[i] = ShadowReset[i];
-        active[i] = ShadowReset[i];
+        shadow[i] = shadow_reset(i, variant);
+        active[i] = shadow_reset(i, variant);
       end
       uncommitted = 1'b0;
       cfg_hold    = 1'b0;
@@ -398,7 +433,7 @@ package jj_tb_regs_model;
     endfunction
 
     function void core_reset_assert();
-      for (int i = 0; i < NumShadows; i++) active[i] = ShadowReset[i];
+      for (int i = 0; i < NumShadows; i++) active[i] = shadow_reset(i, variant);
       cfg_hold = 1'b0;
       coef_reset();
     endfunction
@@ -440,7 +475,8 @@ package jj_tb_regs_model;
         AddrId, AddrStatus, AddrShadowState, AddrOvlFlags, AddrOvlEvents,
         AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus,
         AddrSeqCount, AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
-        AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms:
+        AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms, AddrBinStatus,
+        AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23:
         return KindReadOnly;
         default: return KindUnmapped;
       endcase
@@ -453,7 +489,8 @@ package jj_tb_regs_model;
       return word inside {AddrCommit, AddrStatus, AddrOvlFlags, AddrOvlEvents, AddrGainCode,
                           AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus, AddrSeqCount,
                           AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
-                          AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms};
+                          AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms,
+                          AddrBinStatus, AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23};
     endfunction
 
     function logic [31:0] id_value();

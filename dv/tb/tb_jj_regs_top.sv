@@ -834,6 +834,24 @@ module tb_jj_regs_top
         check_counter(t, CntMseAlarms, t.rdata[31:16]);
       end
       AddrMonStatus: check_mon_status(t);
+      AddrBinStatus: begin
+        if ((t.rdata & ~32'h0000_7777) !== '0)
+          fail($sformatf("%s, BIN_STATUS reserved bits set", describe(t)));
+        if (!seq_ran && t.rdata !== '0)
+          fail($sformatf("%s, BIN_STATUS set without a sequencer run", describe(t)));
+      end
+      AddrLineLevel: begin
+        if (!seq_ran && t.rdata !== '0)
+          fail($sformatf("%s, LINE_LEVEL set without a sequencer run", describe(t)));
+      end
+      AddrOvlMin: begin
+        if (t.rdata[31:16] !== '0) fail($sformatf("%s, OVL_MIN above 16 bits", describe(t)));
+        if (!seq_ran && t.rdata !== '0)
+          fail($sformatf("%s, OVL_MIN counts without a sequencer run", describe(t)));
+      end
+      AddrCorr01, AddrCorr23: begin
+        // estimator sums of random samples, only the transfer itself is checked
+      end
       default: begin
         int index;
         index = model.shadow_index(word);
@@ -1139,7 +1157,7 @@ module tb_jj_regs_top
   // Random traffic
   // ---------------------------------------------------------------------------
 
-  localparam int NumReadOnly = 20;
+  localparam int NumReadOnly = 25;
 
   localparam logic [15:0] ReadOnlyAddr[NumReadOnly] = '{
       AddrId,
@@ -1161,7 +1179,12 @@ module tb_jj_regs_top
       AddrDeskewSkew,
       AddrMonStatus,
       AddrMonEvents,
-      AddrMonAlarms
+      AddrMonAlarms,
+      AddrBinStatus,
+      AddrLineLevel,
+      AddrOvlMin,
+      AddrCorr01,
+      AddrCorr23
   };
 
   function automatic logic [15:0] random_coef_addr(bit mapped_only);
@@ -1205,7 +1228,7 @@ module tb_jj_regs_top
       0: return 16'h001C;
       1: return 16'(rng.range(16'h068, 16'h07F));
       2:
-      return rng.chance(80) ? 16'(rng.range(16'h16C, 16'h7FFF)) : 16'(rng.range(16'h12C, 16'h13F));
+      return rng.chance(80) ? 16'(rng.range(16'h180, 16'h7FFF)) : 16'(rng.range(16'h138, 16'h13F));
       default: return 16'(rng.range(16'h098, 16'h0FF));
     endcase
   endfunction
