@@ -649,10 +649,14 @@ def test_bins_at_every_length(testbench, role, length):
         model_bins, model_levels = loads[-1]["bins"], loads[-1]["levels"]
         if seen_bins != model_bins or seen_levels != model_levels:
             problems.append(f"BIN_STATUS {seen_bins} LINE_LEVEL {seen_levels}, model {model_bins} {model_levels}")
-        # every pair's bin lies in the generator's range over the sampling phases, for the logical
-        # pair it carries and the code it settled at
+        # one bin for every pair, inside the generator's range over the sampling phases for each
+        # logical pair other than 0 at the code it settled at
+        if len(set(model_bins)) != 1:
+            problems.append(f"model bins {model_bins} differ between pairs")
         for physical in range(4):
             logical = meta["map_phys"].index(physical)
+            if logical == 0:
+                continue
             detail = preset.level_detail(length, role, code=loads[-1]["load_codes"][physical], logical_pair=logical)
             low, high = detail["bins"]
             if not low <= model_bins[physical] <= high:
