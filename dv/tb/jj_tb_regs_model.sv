@@ -79,7 +79,7 @@ package jj_tb_regs_model;
 
   // shadowed configuration, in map order
   localparam int NumShadows = 33;
-  localparam int NumEvents = 8;
+  localparam int NumEvents = 9;
 
   typedef enum int {
     ShCtrl       = 0,
@@ -263,6 +263,7 @@ package jj_tb_regs_model;
   localparam int IrqImpulse = 5;
   localparam int IrqPropagation = 6;
   localparam int IrqMseAlarm = 7;
+  localparam int IrqOvlMin = 8;
 
   // ---------------------------------------------------------------------------
   // Seeded generator

@@ -334,6 +334,7 @@ module tb_jj_regs_top
       // No test lets an attempt reach the trellis phase, so link-up and link-down stay clear.
       if (seq_ran && model.irq_status[IrqStartupFail] != Bit1)
         model.irq_status[IrqStartupFail] = BitX;
+      if (seq_ran && model.irq_status[IrqOvlMin] != Bit1) model.irq_status[IrqOvlMin] = BitX;
       if (monitor_active(n - 1)) begin
         for (int b = IrqImpulse; b <= IrqMseAlarm; b++)
         if (model.irq_status[b] != Bit1) model.irq_status[b] = BitX;
@@ -2052,16 +2053,19 @@ module tb_jj_regs_top
     if (event_cycle < 0) fail($sformatf("no startup failure event within %0d clocks", limit));
   endtask
 
-  // An attempt that starts in the clock after the enable or retrain clock fails when
-  // its count reaches L x U - 1. The event may be registered, so one clock later is accepted.
+  // The start clock follows the enable clock or the last hold-off clock, so the attempt
+  // count is 0 two clocks later. It fails when the count reaches L x U - 1 and the event
+  // is raised in the next clock.
+  localparam int StartToEvent = 2;
+  localparam int FailurePeriod = 2 * Unit + 1;
+
   function automatic void expect_event_after(int event_cycle, int from, int clocks, string what);
-    if (event_cycle != from + clocks && event_cycle != from + clocks + 1)
+    if (event_cycle != from + clocks + StartToEvent)
       fail($sformatf(
-           "%s: startup failure event in clock %0d, expected %0d or %0d",
+           "%s: startup failure event in clock %0d, expected %0d",
            what,
            event_cycle,
-           from + clocks,
-           from + clocks + 1
+           from + clocks + StartToEvent
            ));
   endfunction
 
@@ -2135,10 +2139,11 @@ module tb_jj_regs_top
     idle(3);
     if (irq !== 1'b0) fail("irq high after the startup failure was cleared");
 
-    // hold-off, then the next attempt, 2 U after the last failure
+    // hold-off, start clock and the next attempt
     wait_fail_event(2 * Unit + 100, event_cycle);
-    if (event_cycle - events[$] != 2 * Unit)
-      fail($sformatf("failures %0d clocks apart, expected %0d", event_cycle - events[$], 2 * Unit));
+    if (event_cycle - events[$] != FailurePeriod)
+      fail($sformatf(
+           "failures %0d clocks apart, expected %0d", event_cycle - events[$], FailurePeriod));
     events.push_back(event_cycle);
     expect_word(AddrSeqStatus, SeqStatusFields, 32'h0002_0710, "second failure");
     write_reg(AddrIrqStatus, 32'h10);
@@ -2146,8 +2151,8 @@ module tb_jj_regs_top
     // W1C one clock after, in, and one clock before the event clock
     for (int d = 1; d >= -1; d--) begin
       logic [31:0] data;
-      clear_at(events[$] + 2 * Unit + d, 32'h10);
-      events.push_back(events[$] + 2 * Unit);
+      clear_at(events[$] + FailurePeriod + d, 32'h10);
+      events.push_back(events[$] + FailurePeriod);
       idle(4);
       read_reg(AddrIrqStatus, data);
       if (data[4] !== (d <= 0))

@@ -259,16 +259,15 @@ OPEN_CASES = {
 }
 
 
-# Known issue: in the slave's timing phase the design leaves the DFE postcursors and the slicer gain
-# at their preset values, where the bin load of the first timing clock loads the bin's entry, and in
-# the first attempt after reset LINE_LEVEL of pair 1 reads 78 against the model's 77.
-BIN_LOAD_ISSUE = pytest.mark.xfail(reason="known issue: no bin load into the DFE and slicer gain in the first "
-                                          "timing clock, and one line level 1 code above the model's",
-                                   strict=False)
+# Known issue: the design gives each pair the bin of its own line level, where section 12.5 of the
+# specification gives every pair the bin of the second-lowest level, so a run whose pairs read
+# different bins leaves the model from the first timing clock.
+BIN_LOAD_ISSUE = pytest.mark.xfail(reason="known issue: the design chooses one bin per pair, not the bin of the "
+                                          "second-lowest line level for every pair", strict=False)
 
 
 @pytest.mark.parametrize("variant,master,kind", [("edge", 1, "timeouts"), ("edge", 1, "attempt_limit"),
-                                                  pytest.param("edge", 0, "timeouts", marks=BIN_LOAD_ISSUE),
+                                                  ("edge", 0, "timeouts"),
                                                   ("reach", 0, "attempt_limit")])
 def test_open_cable(testbench, variant, master, kind):
     binary = testbench(variant)
@@ -602,10 +601,8 @@ def bin_params():
             for length in BIN_LENGTHS]
 
 
-# Known issue: at 1 to 100 m (EDGE) both roles choose the model's bins and line levels, within the
-# generator's range, but the design does not load the bin's entry into the DFE and the slicer gain,
-# so the traces leave the model from the first timing clock. Master runs that reach the trellis
-# phase then decode data that no lag lines up with the far end.
+# Known issue: see BIN_LOAD_ISSUE. At 50 m (EDGE) the model and the design agree in every clock up to the
+# bin load, with the same line levels, and differ from there on in the bins alone.
 @BIN_LOAD_ISSUE
 @pytest.mark.link_long
 @pytest.mark.parametrize("role,length", bin_params())
@@ -649,20 +646,21 @@ def test_bins_at_every_length(testbench, role, length):
         model_bins, model_levels = loads[-1]["bins"], loads[-1]["levels"]
         if seen_bins != model_bins or seen_levels != model_levels:
             problems.append(f"BIN_STATUS {seen_bins} LINE_LEVEL {seen_levels}, model {model_bins} {model_levels}")
-        # one bin for every pair, inside the generator's range over the sampling phases for each
-        # logical pair other than 0 at the code it settled at
+        # One bin for every pair. The bin of the second-lowest line level is the second-highest of
+        # the four pairs' bins, so its range over the sampling phases runs from the second-highest
+        # lowest bin to the second-highest highest bin of the generator's per-pair ranges.
         if len(set(model_bins)) != 1:
             problems.append(f"model bins {model_bins} differ between pairs")
+        ranges = []
         for physical in range(4):
             logical = meta["map_phys"].index(physical)
-            if logical == 0:
-                continue
             detail = preset.level_detail(length, role, code=loads[-1]["load_codes"][physical], logical_pair=logical)
-            low, high = detail["bins"]
-            if not low <= model_bins[physical] <= high:
-                problems.append(f"pair {physical} (logical {logical}): bin {model_bins[physical]}, line level "
-                                f"{model_levels[physical]}, the generator expects bins {low} to {high} "
-                                f"(line level {detail['line_level']} over the phases) at {length} m")
+            ranges.append(detail["bins"])
+        low = sorted(bins[0] for bins in ranges)[-2]
+        high = sorted(bins[1] for bins in ranges)[-2]
+        if not low <= model_bins[0] <= high:
+            problems.append(f"bin {model_bins[0]} from line levels {model_levels}, the generator expects bins {low} "
+                            f"to {high} from the per-pair ranges {ranges} at {length} m")
     print(f"{role} {length} m, far end offset {offset}: bins {seen_bins}, line levels {seen_levels}, codes {codes}")
     if not ok:
         problems.append("testbench:\n" + text)
