@@ -200,13 +200,13 @@ SHADOW = {
     REG_DC_CFG:     (0x0000_00FF, 0x0000_0010),
     REG_ADAPT_CTRL: (0x0000_71F7, 0x0000_0002),
     REG_STEP_TIME:  (0xFFFF_FFFF, 0x1000_0400),
-    REG_STEP_FFE:   (0x0000_FFFF, 0x0000_7864),
+    REG_STEP_FFE:   (0x0000_FFFF, 0x0000_9864),
     REG_STEP_GAIN:  (0x0000_FFFF, 0x0000_CA86),
     REG_STEP_ECHO:  (0x0000_FFFF, 0x0000_ECA8),
     REG_STEP_NEXT:  (0x0000_FFFF, 0x0000_ECA8),
-    REG_STEP_DFE:   (0x0000_FFFF, 0x0000_A975),
+    REG_STEP_DFE:   (0x0000_FFFF, 0x0000_B975),
     REG_STEP_DC:    (0x0000_FFFF, 0x0000_0000),
-    REG_LEAK:       (0x000F_00FF, 0x0001_0000),
+    REG_LEAK:       (0x001F_00FF, 0x001E_0000),
     REG_TIMING_CFG:   (0xFFFF_FFFF, 0x1010_2759),
     REG_SEQ_CFG:      (0x01FF_FFFF, 0x0010_443A),
     REG_SEQ_TIMEOUT0: (0xFFFF_FFFF, 0x1080_FF20),
@@ -335,7 +335,7 @@ def decode_config(registers):
         "steps":        {name: [(registers[offset] >> (4 * stage)) & 0xF for stage in range(4)]
                          for name, offset in STEP_REGISTERS.items()},
         "leak":         {"ffe": leak & 0xF, "gain": (leak >> 4) & 0xF, "echo": 0, "next": 0,
-                         "dfe": (leak >> 16) & 0xF},
+                         "dfe": (leak >> 16) & 0x1F},
         "monitor":      monitor_model.monitor_fields(_scalar_words(registers)),
     })
     return config
@@ -972,9 +972,17 @@ def apply_lanes(coef, sign, regressor, lanes):
     return new
 
 
-def tail_leak(step, offset):
-    """Leak shift of the tail taps for the DFE step shift S and LEAK.dfe_offset O."""
-    return min(int(step) + int(offset), LEAK_MAX) if offset else 0
+def tail_leak(step, field):
+    """Leak shift of the tail taps for the DFE step shift S and LEAK[20:16].
+
+    Bit 4 of the field is dfe_leak_en and bits 3:0 are the offset O in two's
+    complement, so Lk = min(max(S + O, 1), 15) while enabled and 0 otherwise.
+    """
+    field = int(field)
+    if not field & 0x10:
+        return 0
+    offset = (field & 0xF) - ((field & 0x8) << 1)
+    return min(max(int(step) + offset, 1), LEAK_MAX)
 
 
 def lane_update(name, coef, sign, regressor, step, leak):

@@ -158,7 +158,7 @@ package jj_tb_regs_model;
       32'h0000_FFFF,  // STEP_NEXT
       32'h0000_FFFF,  // STEP_DFE
       32'h0000_FFFF,  // STEP_DC
-      32'h000F_00FF,  // LEAK
+      32'h001F_00FF,  // LEAK
       32'hFFFF_FFFF,  // TIMING_CFG
       32'h01FF_FFFF,  // SEQ_CFG
       32'hFFFF_FFFF,  // SEQ_TIMEOUT0
@@ -185,13 +185,13 @@ package jj_tb_regs_model;
       32'h0000_0010,
       32'h0000_0002,  // decision mode, classes disabled
       32'h1000_0400,  // t1 1024, t2 4096
-      32'h0000_7864,
+      32'h0000_9864,
       32'h0000_CA86,
       32'h0000_ECA8,
       32'h0000_ECA8,
-      32'h0000_A975,
+      32'h0000_B975,
       32'h0000_0000,
-      32'h0001_0000,
+      32'h001E_0000,
       32'h1010_2759,  // kp 9 and 7, ki 5 and 2, rho 16, gear time 16
       32'h0010_443A,  // window 10, persistence 3, steps 4, retrain windows 4, data count 16
       32'h1080_FF20,  // gain 32, echo 255, timing 128, align 16

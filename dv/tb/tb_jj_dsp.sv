@@ -1067,7 +1067,7 @@ module tb_jj_dsp
         id
     ))
       CoefFfe: return leak[3:0] != 0;
-      CoefDfe: return leak[19:16] != 0 && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
+      CoefDfe: return leak[20] && (id - DfeBase) % DfeTaps + 1 >= DfeFirst;
       default: return 0;
     endcase
   endfunction

@@ -757,7 +757,7 @@ def test_register_fields(tmp_path):
         "W 0x0060 0x00000123",
         "W 0x0064 0xFFF54321",
         "R 0x0044 0x00005155",
-        "R 0x0064 0x00050021",
+        "R 0x0064 0x00150021",
         "R 0x0024 0x000006C9",
         "R 0x0030 0x8B150C1F",
         "R 0x0018 0x00000001",
@@ -786,7 +786,7 @@ def test_register_fields(tmp_path):
         "step_t1": 0x5678, "step_t2": 0x1234,
         "steps": {"ffe": [1, 2, 3, 4], "gain": [0xF, 0xE, 0xD, 0xC], "echo": [0, 0, 0, 0], "next": [9, 0, 0, 7],
                   "dfe": [5, 6, 7, 8], "dc": [3, 2, 1, 0]},
-        "leak": {"ffe": 1, "gain": 2, "echo": 0, "next": 0, "dfe": 5},
+        "leak": {"ffe": 1, "gain": 2, "echo": 0, "next": 0, "dfe": 0x15},
         "monitor": {"imp_level": 0x25, "imp_count": 0x3F, "imp_length": 0x40, "prop_run": 7, "imp_en": 1,
                     "mse_alarm": 0x1234, "mse_win_log2": 10, "retrain_windows": 4, "thresh_retrain": 4096,
                     "thresh_signal": 1638},
@@ -799,9 +799,10 @@ def test_reset_values():
     config = rm.reset_config()
     assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
     assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
-    assert config["steps"] == {"ffe": [4, 6, 8, 7], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
-                               "next": [8, 10, 12, 14], "dfe": [5, 7, 9, 10], "dc": [0, 0, 0, 0]}
-    assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 1}
+    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
+                               "next": [8, 10, 12, 14], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
+    assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 0x1E}
+    assert [rm.tail_leak(step, config["leak"]["dfe"]) for step in config["steps"]["dfe"]] == [3, 5, 7, 9]
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4
     assert config["gain_ovr"] == [16] * 4 and config["gain_ovr_en"] == 0
     assert (config["agc_target"], config["agc_win_log2"], config["agc_hyst"], config["agc_attack"]) == (72, 10, 8, 2)
@@ -1074,7 +1075,9 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     steps = {name: [field(regs[offset], 4 * stage, 4) for stage in range(4)]
              for name, offset in (("ffe", 0x4C), ("gain", 0x50), ("echo", 0x54), ("next", 0x58), ("dfe", 0x5C),
                                   ("dc", 0x60))}
-    leak_ffe, leak_gain, offset = field(regs[0x064], 0, 4), field(regs[0x064], 4, 4), field(regs[0x064], 16, 4)
+    leak_ffe, leak_gain = field(regs[0x064], 0, 4), field(regs[0x064], 4, 4)
+    offset, tail_enable = field(regs[0x064], 16, 4), field(regs[0x064], 20, 1)
+    offset -= 16 if offset >= 8 else 0
     ctrl, adapt, freeze = words
 
     # dwell count and stage of every clock, index c + 1
@@ -1200,7 +1203,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                     continue
                 step = steps[name][stage[before]]
                 guard, low, high = HELD[name]
-                tail_shift = min(step + offset, 15) if offset else 0
+                tail_shift = min(max(step + offset, 1), 15) if tail_enable else 0
                 for p in range(4):
                     error = sign(out["e"][k][p]) if k >= 0 else 0
 
@@ -1287,7 +1290,7 @@ def adapt_registers(pair_map=True):
             i << (8 + l) for l, i in enumerate(ADAPT_INVERT))
         regs[0x028] = sum(s << (4 * p) for p, s in enumerate(ADAPT_SKEW))
     regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0x890A, 0x050: 0xA8FC, 0x054: 0xFDEF,
-                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x2F0B9})
+                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x1AF0B9})
     # The detector would hold this unconverged start, so it is off here and the hold is covered in
     # test_model_monitor.py.
     regs[0x124] = rm.SHADOW[0x124][1] & ~(1 << 28)
@@ -1562,8 +1565,12 @@ def test_leak_is_symmetric():
 
 
 def test_tail_leak_follows_the_step():
-    assert [rm.tail_leak(step, 2) for step in (0, 5, 13, 14, 15)] == [2, 7, 15, 15, 15]
-    assert [rm.tail_leak(step, 0) for step in (0, 5, 15)] == [0, 0, 0]
+    # LEAK[20:16] holds dfe_leak_en and the offset O from -8 to +7
+    assert [rm.tail_leak(step, 0x12) for step in (0, 5, 13, 14, 15)] == [2, 7, 15, 15, 15]
+    assert [rm.tail_leak(step, 0x1E) for step in (0, 2, 3, 5, 11, 15)] == [1, 1, 1, 3, 9, 13]
+    assert [rm.tail_leak(step, 0x18) for step in (0, 8, 9, 15)] == [1, 1, 1, 7]
+    assert [rm.tail_leak(step, 0x10) for step in (0, 1, 15)] == [1, 1, 15]
+    assert [rm.tail_leak(step, offset) for step in (0, 5, 15) for offset in (0x0, 0x2, 0xE)] == [0] * 9
 
 
 # -----------------------------------------------------------------------------
@@ -1605,7 +1612,7 @@ def test_tail_leak_drains_both_signs():
     coefficients["dfe"][1, 16] = 5
     coefficients["dfe"][2, 1] = -5
     coefficients["dfe"][3, 13] = -1
-    regs = {0x004: 0x1, 0x044: 0x102, 0x064: 0x10000}
+    regs = {0x004: 0x1, 0x044: 0x102, 0x064: 0x110000}
     runs = [hand_run(clocks, 0, regs, coefficients) for clocks in (4, 8, 12, 1600)]
     held = [run["full"]["dfe"] for run in runs]
     assert [int(value[0, 16]) for value in held[:3]] == [-2520, -2481, -2443]
@@ -1616,9 +1623,14 @@ def test_tail_leak_drains_both_signs():
     assert int(held[-1][3, 13]) == -63 and int(held[-1][0, 16]) == -63 and int(held[-1][1, 16]) == 63
     assert runs[-1]["coefficients"]["dfe"][:, 16].tolist()[:2] == [-1, 0]
 
-    # O = 0 turns the tail leak off
-    regs[0x064] = 0
+    # a clear dfe_leak_en turns the tail leak off whatever the offset
+    regs[0x064] = 0x10000
     assert np.array_equal(hand_run(40, 0, regs, coefficients)["coefficients"]["dfe"], coefficients["dfe"])
+
+    # O = -8 with S = 5 clamps Lk to 1, so the held value halves at every update
+    regs[0x064] = 0x180000
+    held = hand_run(8, 0, regs, coefficients)["full"]["dfe"]
+    assert [int(held[0, 16]), int(held[1, 16])] == [-640, 640]
 
 
 def test_step_rounds_half_up():
