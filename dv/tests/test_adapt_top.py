@@ -412,7 +412,7 @@ def test_coefficient_at_limit(testbench, variant):
     folder, meta = make_case(f"adapt_{variant}_limit", variant, "--length", "50", "--snr", "60", "--seed", "3",
                              "--preset", "1", "--ctrl", "0",
                              "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_DFE}",
-                             "--reg", f"0x{REG_STEP_DFE:X}=0xAAAA", "--reg", f"0x{REG_LEAK:X}={1 << 16}")
+                             "--reg", f"0x{REG_STEP_DFE:X}=0xAAAA", "--reg", f"0x{REG_LEAK:X}={(1 << 20) | (1 << 16)}")
     steps = Schedule()
     steps.coef(40, coef_address(1, 0, 0), 30000)
     for tap in range(1, post + 1):

@@ -190,7 +190,7 @@ module jj_commit_formal
     for (int adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin
       active_word[12+adapt_class][15:0] = ctrl.step_sched[adapt_class];
     end
-    active_word[18][19:0] = ctrl.leak;
+    active_word[18][$bits(ctrl.leak)-1:0] = ctrl.leak;
     active_word[19] = {
       ctrl.timing.gear_time,
       ctrl.timing.rho,
@@ -241,12 +241,12 @@ module jj_commit_formal
       9:       return 32'h0000_0010;
       10:      return 32'h0000_0002;
       11:      return 32'h1000_0400;
-      12:      return 32'h0000_7864;
+      12:      return 32'h0000_9864;
       13:      return 32'h0000_CA86;
       14:      return 32'h0000_ECA8;
       15:      return 32'h0000_ECA8;
-      16:      return 32'h0000_A975;
-      18:      return 32'h0001_0000;
+      16:      return 32'h0000_B975;
+      18:      return 32'h001E_0000;
       19:      return 32'h1010_2759;
       20:      return 32'h0010_443A;
       21:      return 32'h1080_FF20;
