@@ -215,3 +215,82 @@ design as it stands.
      - Serious
      - An uncommitted flag skips the load at core reset release and sets cfg_hold until a commit.
      - ``tests/test_regs_top.py::test_regs_top[cfg_hold]`` and the register unit testbench.
+
+3 Review of the Startup and Adaptation Redesign
+===============================================
+
+The first startup design did not link, and adapted coefficients lost 1.48 dB (EDGE) and 2.10 dB (REACH)
+of SER. The startup and adaptation sections of the architecture plan were redesigned (guard bits, a
+slicer gain rule on the sign of the target, a tail leak tied to the step, cable-length presets after the
+sum point, and a slave echo phase after its reference phase) and reviewed once more against the
+requirements, the plan and this specification. The plan was fixed for every case below before the RTL
+was written. The last column states what each named run showed at the time of writing.
+
+.. list-table:: Findings on the redesign
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 18
+     - Both ends are enabled in the same clock at a mid length. The slave settles its gain fast and
+       starts to transmit during the master's gain phase or echo dwell, so the master's cancellers train
+       in zero mode against a full far end. A master that fails while the slave is past its reference
+       phase leaves the slave transmitting into the master's new echo phase.
+     - Serious
+     - The slave leaves its reference phase no earlier than ``SEQ_FAREND.tx_wait`` units after the
+       first far-end energy of its attempt (default 64, above the master's gain timeout plus echo dwell
+       of 48). Loss of the far end fails the attempt in every phase in which it must be sending (code
+       10), and in reference mode presence is the correlation of the slicer input with the reference
+       (Interface Specification, sections 11 and 12.4).
+     - Sequencer unit testbench (transmit wait, far-end loss by level and by correlation, both roles),
+       mutant row 42 and ``tests/test_link.py::test_open_cable`` (the slave fails with code 10).
+       ``tests/test_link.py::test_link_up`` (both ends enabled in the same clock),
+       ``::test_slave_enabled_first`` and ``::test_master_failure_during_slave_startup`` (``make
+       link``) do not link yet and are listed as known issues.
+   * - 19
+     - The master reads its length bin from the estimator window in which the far end first appears,
+       partly filled, so about half of all link-ups read the level 3 dB or more low.
+     - Serious
+     - The estimator restarts on the first window with far-end energy, and the exit and the bin come
+       from the next full window with the echo-only level stored at dwell end subtracted (section
+       12.3).
+     - ``tests/test_seq_top.py::test_bins_at_every_length`` (``make link``, master and slave at nine
+       lengths, far end starting at a random clock of a window) and the sequencer unit testbench. The
+       design and the model agree on every line level.
+   * - 20
+     - The slave's echo phase with FFE, gain and DFE frozen and the timing loop coasting never meets
+       the reference threshold again, because the equalizer froze just under it and the integrator
+       error drifts the phase.
+     - Serious
+     - The timing loop keeps tracking on reference symbols, the cancellers train alone until the MSE is
+       under the timing threshold and then FFE, gain and DFE join, the reference generator flywheels,
+       and the exit is on the reference threshold (section 12.1).
+     - Sequencer unit testbench (join), reference generator unit testbench (flywheel) and the
+       sequencer bound proof, which covers the slave's echo phase. The slave's echo phase at 100 m
+       and 150 m is reached only by a link-up, which does not come up yet (known issue).
+   * - 21
+     - A 1 m cable with both ends at gain code 0 clips the ADC now and then in five-level data, three
+       overload windows in a row fail the attempt with code 8, and every retrain ends the same way.
+     - Serious
+     - An overload at the minimum code raises an event, the interrupt bit ``ovl_min`` and the counter
+       ``OVL_MIN``, and the link stays up. The gain-step limit still fails the attempt (section 12.6).
+     - ``tests/test_seq_top.py::test_overload_at_minimum_gain`` (events counted, no failure, every
+       clock against the model) and the sequencer bound proof, rerun on the new design.
+       ``tests/test_link.py::test_saturation_1m`` (``make link``, 10^6 quartets with the ADC clipping)
+       needs a link-up and is listed as a known issue.
+   * - 22
+     - The tail-weighted design that adaptation should reach measured 0.55 dB against the 0.5 dB REACH
+       target, so guard bits and a tuned leak reach at best a miss, and a point of 10^6 quartets near
+       1e-4 holds only about ten error bursts.
+     - Serious
+     - A floating-point study of the exact hybrid finds a tail weighting per variant, checks the
+       fixed-point widths and sets the tail leak offset. SER points run until 30 independent error
+       events. If no slicer-fed tail reaches the REACH target, the tail is fed from the best survivor.
+     - ``make ser`` and ``make ser-loop`` (section 10.9): EDGE 0.99 dB at the link phase with designed
+       coefficients, REACH 1.47 dB with a slicer-fed tail and 1.39 to 1.45 dB with a survivor-fed
+       tail, so no tail feed reaches the REACH target and the survivor-fed tail was not built. The
+       fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid (README, section 5).
