@@ -125,16 +125,31 @@ make ci
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
-| `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
+| `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
+| `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
+| `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0, the monitor cases), outside CI |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
+| `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
 | `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
+
+Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
+and two mutants at a time. The pool hands out the two link-ups and the longest proofs first. Each
+testbench is verilated once per variant, source digest and option set under `build/`, and every test
+file that uses it shares the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
+are plusargs, so both cases of such a unit share one build. The C++ compiler runs through ccache
+(`OBJCACHE`), with its store in `build/ccache`. Sources are passed to Verilator relative to the
+repository root, so the copies made by `make mutants` generate the same C++ for every unchanged file
+and compile it from the cache. The initial process of the top-level testbench verilates to one C++
+file of about 40 MB, which gcc had not compiled at -O1 after 11.8 CPU minutes. Generated files above
+8 MB are therefore compiled at -O0 in that build. The process runs once per test and mostly waits on
+clocks. The link testbench does its per-clock work in its initial process, so it keeps its levels.
 
 ## 5 Measured Results
 
@@ -174,20 +189,28 @@ Each run is described in full in the section of the specification or the test it
 | Master failure injected as the slave enters its echo phase (a `COMMIT.retrain` of the master), EDGE 100 m | the slave failed with code 10 after 4,098 clocks, as specified, and both restarted; no link-up followed (see known issues). The run was stopped after 1.45 million clocks. The test now injects 4,096 clocks into the slave's echo phase, which was not run | both restart and link up | `make link` (`test_link.py::test_master_failure_during_slave_startup`) |
 | Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's decision phase | not run with the new startup | pass | `make link` (`test_link.py`) |
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and REACH slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load) | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in all 12 runs, and every pair's bin lies in the generator's range over the sampling phases; expected failure on the missing bin load. REACH at 125, 150 and 160 m not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m and REACH at 125, 150 and 160 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in every run; every bin lies in the generator's range over the sampling phases at EDGE lengths, but at REACH lengths the bins are one shorter on some pairs (slave at 150 m: two pairs bin 6 against 7; master at 125, 150 and 160 m: one to three pairs one bin shorter, line levels 1 to 4 codes above the generator's); expected failure on the missing bin load | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
 | Sequencer bound, link-up or failure within L x U clocks of the first gain clock of an attempt | proved on the new startup design (k-induction, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
 | SNR at SER 1e-4, floating-point full trellis, EDGE 100 m | 20.62 dB | reference | `make ser` |
 | SNR at SER 1e-4, floating-point full trellis, REACH 150 m | 23.73 dB | reference | `make ser` |
+| Sequencer bound, link-up or failure within L x U clocks of an attempt start | proved (k-induction, depth 70, unit of 4 clocks, 4-bit fields) | proved | `make formal` (`test_formal.py`, task seq) |
+| SNR at SER 1e-4, floating-point full trellis, seeds 1 to 3, EDGE 100 m and REACH 150 m | 20.54 and 23.80 dB (spans 0.09 and 0.20 dB, at least 30 events per point) | reference | `make ser` |
+| Loss of the floating-point hybrid, designed tail-weighted FFE (weight 0.4 and 0.05), slicer-fed tail, link phase, seeds 1 to 3, EDGE and REACH | 0.99 dB (span 0.09 dB), met with no margin, and 1.47 dB (span 0.03 dB), missed | 1.0 and 0.5 dB | `make ser` |
+| Loss of the same hybrid with the path and metric formats of the specification, seed 1, EDGE and REACH | 0.95 and 1.56 dB (+0.03 and 0.00 dB against floating point) | none | `make ser` |
+| Loss of the same hybrid without the timing pair's precursor hold, best phase, seed 1, EDGE and REACH | 0.42 dB, met, and 0.80 dB, missed | 1.0 and 0.5 dB | `make ser` |
+| Loss of the REACH hybrid with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
+| Loss of the floating-point hybrid, plain MMSE FFE, slicer-fed tail, seed 1, EDGE and REACH | 3.26 and 5.39 dB | none | `make ser` |
+| Float adaptive loop, tail leak offset -2, data-mode shifts FFE 9 and DFE 11, over the designed set, seed 1, EDGE and REACH | 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB) and 0.72 dB from a flat FFE (0.20 dB from the designed set) | none | `make ser-loop` |
+| SNR at SER 1e-4 of the float loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1, EDGE and REACH | 22.34 and 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | SNR at SER 1e-4, floating-point full trellis, mean of three noise seeds, EDGE and REACH | 20.58 and 23.98 dB (spans 0.11 and 0.65 dB) | reference | `make ser-fixed` |
 | Loss of the bit-exact EDGE hybrid, adapted coefficients, tail leak 1 | 1.48 dB (22.06 dB, span 0.10 dB over three seeds), missed | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, adapted coefficients, tail leak 1 | 2.10 dB (26.08 dB, span 0.31 dB over three seeds), missed | 0.5 dB | `make ser-fixed` |
 | Run time of the SER runs above, EDGE and REACH, without the echo case | 642 and 1,140 s (3 workers, shared machine) | none | `make ser-fixed` |
-| Loss of the floating-point hybrid, plain MMSE FFE, EDGE and REACH | 2.10 and 3.55 dB | none | `make ser` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Whole block at full size, EDGE, one module per unit: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth` |
 | Whole block at full size, REACH | not finished (see known issues) | positive at 8 ns | `make synth` |
@@ -198,7 +221,30 @@ Each run is described in full in the section of the specification or the test it
 | Worst setup slack after synthesis and after floorplan, monitor EDGE and REACH | 3.13 and 3.15 ns (15,916 and 15,839 cells) | positive at 8 ns | `syn/run_synth.sh monitor edge DIR` (and `reach`) |
 | Proofs (alignment FIFO, commit, decoder metrics, bounds, legal output, update lane at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | 30 passed, 1 skipped (full-width REACH metric proof, see known issues), 18 min with 3 jobs beside the tests | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 27 killed, 2 proved equivalent, 1 waived (row 33), of 30 | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` (lint, elab, test, formal, mutants), clean clone with an empty HOME, before the scheduling and build changes of section 4 | 4,194 s (about 70 min), passed, missed | 30 min | `bash .ci/run` |
+
+The stage figures below were measured one test file or proof at a time on the same 8-core machine
+while other builds ran on it (load average 7 to 16), with three pytest workers, one compile job per
+build and a cold compiler cache unless stated. They are upper bounds for an idle machine. Not measured
+in this series: the lint stage time, the link testbench builds and the two link-ups (about 11 min
+each to the watchdog in the whole run above), the REACH top-level tests, `make regress` and `make link`
+in full, and the whole `make ci` on 8 or on 2 cores.
+
+| Stage | Measured | Target | Command |
+|---|---|---|---|
+| Unit testbenches (`test_units.py`, 32 cases, before the shared seed and role builds) | 575 s, of which builds 1,119 s summed over the workers (canceller 242 and 180 s, register block 201 and 155 s) and simulations about 180 s | none | `pytest -n 3 --durations=0 dv/units/test_units.py` |
+| Decoder unit tests and unit lint tests | 125 s | none | `pytest -n 3 --durations=0 dv/units --ignore=dv/units/test_units.py` |
+| Model tests (191) | 119 s | none | `pytest -n 3 --durations=0 dv/tests/test_model_*.py` |
+| Top-level testbench build, EDGE, one compile job, every generated file in one group at -O1 | 2,247 s | none | `pytest dv/tests/test_top.py -k "gain and edge"` |
+| Top-level testbench build, EDGE, files above 8 MB at -O0, one compile job, cold cache | 701 s | none | `test_top.build("edge")` with an empty `JJ_BUILD` and `CCACHE_DIR` |
+| Top-level testbench build, REACH, files above 8 MB at -O0, make step after verilation with two jobs | 153 s | none | `make -f jj_large_files.mk -j 2` in the build folder |
+| Top-level tests of CI, EDGE, one worker, testbench built | 27 cases in 244 s, the longest 17 s | none | `pytest -m "not regress and not link_long" -k edge dv/tests/test_top.py dv/tests/test_seq_top.py dv/tests/test_monitor_top.py dv/tests/test_adapt_top.py` |
+| Register top testbench build at -O0, one job | 414 s (EDGE), 230 s (REACH, cache partly warm) | none | `pytest dv/tests/test_regs_top.py` |
+| Proofs, one at a time, 31 cases | 1,760 s in all. `acs_bound` tasks `edge_bounds` 751 s and `reach_bounds` 594 s (k-induction at depth 3, nearly all of it in the induction step), every other proof 112 s or less | none | `pytest dv/formal/...` per case |
+| Front-end mutants 1 to 3, one job | 592 s (2 killed, 1 proved equivalent), 40 of 51 compiles of the mutant copies from the compiler cache | none | `python3 dv/mutants/run_mutants.py --unit frontend --jobs 1` |
+| `regress` cases, EDGE, one worker | link attempts at 1 m 94 and 90 s, convergence from reset at 1, 50 and 100 m 130, 205 and 117 s, all expected failures | none | `pytest -m regress -k edge dv/tests/test_seq_top.py dv/tests/test_adapt_top.py` |
+| Lint and elaboration after the front-end change | `make lint` reports only the unused-signal warnings of the pending cable-length bin fields, `make elab` passes in 176 s | clean | `make lint`, `make elab` |
+| `make regress` in full | not measured. `make link` alone holds 16 cases that each run about 11 min to the watchdog while no link comes up, about 90 min with two jobs | none | `make regress` |
 
 Per unit, the EDGE block splits into the canceller (709,760 cells, worst slack 5.63 ns), FFE with sum
 (110,944, 5.44 ns), decoder (54,508, 5.46 ns), tail DFE (34,337, 6.07 ns), front end (5,925), registers
@@ -261,7 +307,8 @@ but a release needs none.
 | Line level of the first attempt after reset | In the EDGE open-cable slave case (`test_seq_top.py::test_open_cable[edge-0-timeouts]`, seed 61) `LINE_LEVEL` of pair 1 reads 78 after the first attempt, where the model gives 77 (qdb of sig 82 at gain code 31). The second and third attempts agree with the model on every pair. The estimator results are not traced, so the cause is not located. |
 | Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
 | Automatic-mode model and the new lane arithmetic | `jj_auto_model.py` runs the update lanes through the functions of `jj_rx_model.py` on a bank of used bits. The lane model with guard bits, the symmetric leak and the gain rule on the target sign keeps full-precision values and a separate used bank, so the automatic-mode path must adopt them once both are in one tree. The bin load then also clears the guard bits. |
-| REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
+| REACH with the new startup | The REACH link testbench was not built against the new startup, so the REACH link-ups were not run. |
+| Bins at REACH lengths | At 125, 150 and 160 m the line levels read 1 to 4 codes above the generator's expectation on some pairs, so they take the next shorter bin (slave at 150 m: two pairs at 174, on the 140 m threshold, bin 6 against 7; master: one to three pairs per length). The model and the design agree on every bin, so the margin lies in the thresholds or the level rule (`test_seq_top.py::test_bins_at_every_length`, `make link`). |
 | Unmapped addresses of the register test | `tb_jj_regs_top.sv` draws unmapped addresses from 0x12C to 0x13F and from 0x16C up, which now hold `SEQ_FAREND`, `BIN_THRESH0`, `BIN_THRESH1` and `BIN_STATUS` to `CORR_23`. It was not run with the new register map. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
@@ -271,7 +318,7 @@ but a release needs none.
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
-| CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
+| CI run time | The last whole run missed the 30-minute aim (about 70 min), and the whole CI has not been run since the changes of section 4, on 8 or on 2 cores. The two link-ups still run to their watchdog (about 11 min each), and the two `acs_bound` bounds proofs take 10 to 13 min each, so on 2 cores these four cases alone hold both cores for about 22 min. The link testbench builds were not measured. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Outputs of the sequencer and monitor | Every output of both units leaves a flip-flop, with three exceptions. The sequencer's `run_next` and `trellis_next` are the look-ahead that the decoder registers into `rx_valid`. The monitor's `armed`, `bad_windows` and path-break event status fields are gated by the run and trellis flops. |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
