@@ -290,7 +290,7 @@ but a release needs none.
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0). The default tables do not use it. The FFE, gain and DFE steps are exact at every shift. |
-| Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. The model in this tree also keeps the unsigned tail leak offset and the earlier reset values of `STEP_FFE`, `STEP_DFE` and `LEAK`, so it disagrees with the RTL on the tail leak and on those resets. The commit proof (`dv/formal/commit`) takes the leak enable bit in its active word but was not run for it (next row). |
+| Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. The model's tail leak shift and its `STEP_FFE`, `STEP_DFE` and `LEAK` resets follow the signed offset and enable of the RTL. The commit proof (`dv/formal/commit`) takes the leak enable bit in its active word but was not run for it (next row). |
 | Commit proof elaboration | `test_formal.py -k commit` fails at elaboration on this tree, because `commit.sby` does not read `jj_preset_pkg` (used by the reset thresholds of `jj_shadow_regs`) and the harness leaves the `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1` ports unconnected. The proof is therefore not run, and those registers are outside it. |
 | Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
 | Mutant figure | The mutant figure in section 5 predates the removal of row 30 (its line is gone with the symbol lane) and rows 36 to 41. Only the rows of the FFE-sum, engine, canceller and tail DFE units were rerun (`run_mutants.py --unit`), with 13 killed and rows 7 and 40 proved equivalent. |
