@@ -38,7 +38,7 @@ UNNAMED = {
     ("MON_EVENTS", "propagation runs"): "PROP_RUNS",
     ("MON_ALARMS", "link fails"): "LINK_FAILS",
     ("MON_ALARMS", "MSE alarms"): "MSE_ALARMS",
-    ("BIN_STATUS", "bins of pairs 0..3 at the last load"): "BIN",
+    ("BIN_STATUS", "bin of pairs 0..3 at the last load"): "BIN",
     ("LINE_LEVEL", "line levels L_p at the last load"): "LEVEL",
     ("OVL_MIN", "minimum-gain overload events"): "COUNT",
 }
