@@ -534,7 +534,7 @@ package jj_tb_regs_model;
     endfunction
 
     function void write_irq_mask(logic [31:0] data, logic [3:0] strb);
-      if (strb[0]) irq_mask = data[NumEvents-1:0];
+      irq_mask = NumEvents'(merge(32'(irq_mask), data, strb, (32'd1 << NumEvents) - 1));
     endfunction
 
     function void write_coef(int key, int value);
