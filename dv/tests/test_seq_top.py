@@ -303,12 +303,11 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
-# Known issue: with the new startup both roles reach the trellis phase at 1 m, but the design loads
-# no bin entry into the DFE and the slicer gain at the first timing clock, so the trace leaves the
-# model there, and no lag lines the decoded quartets up with the far end (best 200 and 92 of 512
-# matches in the last run); the master then retrains on link fail.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no bin load at the timing phase, and the decoded data of "
-                                      "the 1 m link does not line up with the far end", strict=False)
+# Known issue: the EDGE slave reaches the trellis phase at 1 m and the model matches the design in every
+# clock, but no lag lines the decoded quartets up with the far end (best 130 of 512 in the last run), and
+# TIMING_STATUS ends at the integrator's limit after 17,489 phase steps.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: the decoded data of the 1 m link does not line up with the "
+                                      "far end, in the model as in the design", strict=False)
 
 
 def link_case(name, variant, master, *extra, length=1):

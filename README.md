@@ -185,10 +185,10 @@ Each run is described in full in the section of the specification or the test it
 | Open cable at both ends of the back-to-back pair, EDGE | pass: the slave fails with code 10 (far-end loss in its timing phase) every 39,941 clocks, the master with code 2 (echo timeout) after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Master failure injected as the slave enters its echo phase (a `COMMIT.retrain` of the master), EDGE 100 m | the slave failed with code 10 after 4,098 clocks, as specified, and both restarted; no link-up followed (see known issues). The run was stopped after 1.45 million clocks. The test now injects 4,096 clocks into the slave's echo phase, which was not run | both restart and link up | `make link` (`test_link.py::test_master_failure_during_slave_startup`) |
 | Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's decision phase | not run with the new startup | pass | `make link` (`test_link.py`) |
-| Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable as master and overload at gain code 0 match in every traced clock; every slave run, and every master run that reaches the timing phase, leaves the model at the first timing clock (no bin load, see known issues) | exact | `make test` and `make link` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); EDGE slave expected failure (bin load); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable in both roles, overload at gain code 0 and the 1 m slave link (164,000 clocks) match in every traced clock; the 50 m bin cases match up to the bin load and then differ in the bins alone (see known issues) | exact | `make test`, `make regress` and `make link` (`test_seq_top.py`) |
+| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | `BIN_STATUS` and `LINE_LEVEL` equal the model's in all 12 runs, and every pair's bin lies in the generator's range over the sampling phases; expected failure on the missing bin load. REACH at 125, 150 and 160 m not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | at 50 m both roles give the model's `LINE_LEVEL`, and the model's one bin lies in the generator's range; `BIN_STATUS` holds a bin per pair (expected failure, see known issues). The other lengths and REACH at 125, 150 and 160 m were not run with the one-bin rule | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -286,18 +286,16 @@ but a release needs none.
 | Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link did not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 now raises an event and keeps the link, which has not been run at the top level. |
-| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. In test mode the top level still matches the bit-exact model (`test_top.py::test_cable_length`, 7 of 7 cases). The model and the automatic-mode and monitor tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
-| Cable-length preset load | The sequencer raises the bin load with the bins of every pair, but the filters that load the DFE postcursors and the slicer gain from `jj_preset_pkg` are not on this branch, and the slicer gain rule needs the gain code of each pair at the filters. |
+| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. At EDGE the CI cases of `test_seq_top.py`, `test_monitor_top.py`, `test_regs_top.py` and `test_top.py` pass against the model and the specification, and the REACH cases of these files were not run on this design. |
+| Cable-length preset load | The filters load the DFE postcursors and the slicer gain of the bin at the bin load, and the traces match the model through it wherever the design's bins equal the model's (the open-cable slave and the 1 m slave link). Only the choice of the bin differs (see one bin for all pairs). |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
 | Slave held in the trellis phase | In the same run the slave stayed in the trellis phase for the last 1.7 million clocks. Its MSE (0.05 symbol squared against its own decisions) stayed under the retrain threshold, and its own training kept the slicer input above the loss-of-signal level while the master was silent in its hold-offs, so the link-fail rule never acted. Its training in turn filled the master's echo-only level, so the master failed its echo phase with code 2 seven times. Nothing in the specification ends this state. |
-| Bin load into the filters | The design chooses the bins and line levels of the model (`BIN_STATUS`, `LINE_LEVEL`), but at the edge that ends the first timing clock it leaves the DFE postcursors and the slicer gain at their preset values, where the specification loads the bin's entry of `jj_preset_pkg`. Every slave run and every master run that reaches the timing phase leaves the model from that clock (`test_seq_top.py`: the open-cable slave, the 1 m links and the bin cases, expected failures). |
-| Line level of the first attempt after reset | In the EDGE open-cable slave case (`test_seq_top.py::test_open_cable[edge-0-timeouts]`, seed 61) `LINE_LEVEL` of pair 1 reads 78 after the first attempt, where the model gives 77 (qdb of sig 82 at gain code 31). The second and third attempts agree with the model on every pair. The estimator results are not traced, so the cause is not located. |
-| Decoded data of the single-block 1 m links | With the new startup both 1 m cases reach the trellis phase (slave after 70,700 clocks, master after 18,486), but no lag lines the decoded quartets up with the far end (best 200 and 92 of 512 matches), and the master retrains on link fail 6,300 clocks later (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, expected failures). The bin load above is missing in these runs. |
-| Automatic-mode model and the new lane arithmetic | `jj_auto_model.py` runs the update lanes through the functions of `jj_rx_model.py` on a bank of used bits. The lane model with guard bits, the symmetric leak and the gain rule on the target sign keeps full-precision values and a separate used bank, so the automatic-mode path must adopt them once both are in one tree. The bin load then also clears the guard bits. |
+| One bin for all pairs | The design gives each pair the bin of its own line level. Section 12.5 of the specification gives every pair the bin of the second-lowest line level, because logical pair 0 trains on +1 and -1 only and reads about 3 dB high. At 50 m the design shows `BIN_STATUS` [2, 3, 3, 2] as master and [2, 2, 0, 2] as slave, where the model gives 3 and 2 in every pair, and the traces leave the model at the bin load (`test_seq_top.py::test_bins_at_every_length`, expected failure). The bin load itself now matches the model wherever the bins agree. |
+| Line level of the first attempt after reset | In the EDGE open-cable slave case `LINE_LEVEL` of pair 1 read 78 after the first attempt where the model gave 77. With the new lane model and the one-bin rule the case passes and the 50 m bin cases match `LINE_LEVEL`, so the difference was not seen again. |
+| Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase after 70,700 clocks and the model matches the design in every clock of the run, but no lag lines the decoded quartets up with the far end (best 130 of 512), and `TIMING_STATUS` ends at the integrator's limit (2,097,151) after 17,489 phase steps (`test_seq_top.py::test_slave_link_1m`, expected failure). The master case and the retrain latency case (also an expected failure) were not examined with the new lane model. |
 | REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
-| Unmapped addresses of the register test | `tb_jj_regs_top.sv` draws unmapped addresses from 0x12C to 0x13F and from 0x16C up, which now hold `SEQ_FAREND`, `BIN_THRESH0`, `BIN_THRESH1` and `BIN_STATUS` to `CORR_23`. It was not run with the new register map. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
