@@ -294,7 +294,7 @@ but a release needs none.
 | Slave held in the trellis phase | In the same run the slave stayed in the trellis phase for the last 1.7 million clocks. Its MSE (0.05 symbol squared against its own decisions) stayed under the retrain threshold, and its own training kept the slicer input above the loss-of-signal level while the master was silent in its hold-offs, so the link-fail rule never acted. Its training in turn filled the master's echo-only level, so the master failed its echo phase with code 2 seven times. Nothing in the specification ends this state. |
 | One bin for all pairs | The design gives each pair the bin of its own line level. Section 12.5 of the specification gives every pair the bin of the second-lowest line level, because logical pair 0 trains on +1 and -1 only and reads about 3 dB high. At 50 m the design shows `BIN_STATUS` [2, 3, 3, 2] as master and [2, 2, 0, 2] as slave, where the model gives 3 and 2 in every pair, and the traces leave the model at the bin load (`test_seq_top.py::test_bins_at_every_length`, expected failure). The bin load itself now matches the model wherever the bins agree. |
 | Line level of the first attempt after reset | In the EDGE open-cable slave case `LINE_LEVEL` of pair 1 read 78 after the first attempt where the model gave 77. With the new lane model and the one-bin rule the case passes and the 50 m bin cases match `LINE_LEVEL`, so the difference was not seen again. |
-| Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase after 70,700 clocks and the model matches the design in every clock of the run, but no lag lines the decoded quartets up with the far end (best 130 of 512), and `TIMING_STATUS` ends at the integrator's limit (2,097,151) after 17,489 phase steps (`test_seq_top.py::test_slave_link_1m`, expected failure). The master case and the retrain latency case (also an expected failure) were not examined with the new lane model. |
+| Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase after 70,700 clocks and the model matches the design in every clock of the run, but no lag lines the decoded quartets up with the far end (best 130 of 512), and `TIMING_STATUS` ends at the integrator's limit (2,097,151) after 17,489 phase steps (`test_seq_top.py::test_slave_link_1m`, expected failure). The EDGE master fails its first attempt with code 9 (overload at the gain-step limit) in the model and the design alike, and its trace leaves the model at the bin load (one bin for all pairs) (`test_master_link_1m`, expected failure). The retrain latency case (also an expected failure) was not examined. |
 | REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
