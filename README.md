@@ -188,7 +188,7 @@ Each run is described in full in the section of the specification or the test it
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable in both roles, overload at gain code 0 and the 1 m slave link (164,000 clocks) match in every traced clock; the 50 m bin cases match up to the bin load and then differ in the bins alone (see known issues) | exact | `make test`, `make regress` and `make link` (`test_seq_top.py`) |
 | Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | at 50 m both roles give the model's `LINE_LEVEL`, and the model's one bin lies in the generator's range; `BIN_STATUS` holds a bin per pair (expected failure, see known issues). The other lengths and REACH at 125, 150 and 160 m were not run with the one-bin rule | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | at 50 and 100 m both roles give the model's `LINE_LEVEL`, and the model's one bin lies in the generator's range; `BIN_STATUS` holds a bin per pair (expected failure, see known issues). The other lengths and REACH at 125, 150 and 160 m were not run with the one-bin rule | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -292,7 +292,7 @@ but a release needs none.
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
 | Slave held in the trellis phase | In the same run the slave stayed in the trellis phase for the last 1.7 million clocks. Its MSE (0.05 symbol squared against its own decisions) stayed under the retrain threshold, and its own training kept the slicer input above the loss-of-signal level while the master was silent in its hold-offs, so the link-fail rule never acted. Its training in turn filled the master's echo-only level, so the master failed its echo phase with code 2 seven times. Nothing in the specification ends this state. |
-| One bin for all pairs | The design gives each pair the bin of its own line level. Section 12.5 of the specification gives every pair the bin of the second-lowest line level, because logical pair 0 trains on +1 and -1 only and reads about 3 dB high. At 50 m the design shows `BIN_STATUS` [2, 3, 3, 2] as master and [2, 2, 0, 2] as slave, where the model gives 3 and 2 in every pair, and the traces leave the model at the bin load (`test_seq_top.py::test_bins_at_every_length`, expected failure). The bin load itself now matches the model wherever the bins agree. |
+| One bin for all pairs | The design gives each pair the bin of its own line level. Section 12.5 of the specification gives every pair the bin of the second-lowest line level, because logical pair 0 trains on +1 and -1 only and reads about 3 dB high. At 50 m the design shows `BIN_STATUS` [2, 3, 3, 2] as master and [2, 2, 0, 2] as slave, where the model gives 3 and 2 in every pair, and at 100 m [4, 4, 2, 4] in both roles against 4, and the traces leave the model at the bin load (`test_seq_top.py::test_bins_at_every_length`, expected failure). The bin load itself now matches the model wherever the bins agree. |
 | Line level of the first attempt after reset | In the EDGE open-cable slave case `LINE_LEVEL` of pair 1 read 78 after the first attempt where the model gave 77. With the new lane model and the one-bin rule the case passes and the 50 m bin cases match `LINE_LEVEL`, so the difference was not seen again. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase after 70,700 clocks and the model matches the design in every clock of the run, but no lag lines the decoded quartets up with the far end (best 130 of 512), and `TIMING_STATUS` ends at the integrator's limit (2,097,151) after 17,489 phase steps (`test_seq_top.py::test_slave_link_1m`, expected failure). The EDGE master fails its first attempt with code 9 (overload at the gain-step limit) in the model and the design alike, and its trace leaves the model at the bin load (one bin for all pairs) (`test_master_link_1m`, expected failure). The retrain latency case (also an expected failure) was not examined. |
 | REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
