@@ -186,9 +186,9 @@ Each run is described in full in the section of the specification or the test it
 | Master failure injected as the slave enters its echo phase (a `COMMIT.retrain` of the master), EDGE 100 m | the slave failed with code 10 after 4,098 clocks, as specified, and both restarted; no link-up followed (see known issues). The run was stopped after 1.45 million clocks. The test now injects 4,096 clocks into the slave's echo phase, which was not run | both restart and link up | `make link` (`test_link.py::test_master_failure_during_slave_startup`) |
 | Link-up at 1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, master retrain, master failure in the slave's decision phase | not run with the new startup | pass | `make link` (`test_link.py`) |
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, slave echo phase, far-end trigger, loss and transmit wait, bins), single block, EDGE | open cable in both roles, overload at gain code 0 and the 1 m slave link (164,000 clocks) match in every traced clock; the 50 m bin cases match up to the bin load and then differ in the bins alone (see known issues) | exact | `make test`, `make regress` and `make link` (`test_seq_top.py`) |
-| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable); REACH slave not run with the new startup | pass | `make test` (`test_seq_top.py::test_open_cable`) |
+| Open cable from enable: failure code, interrupt, hold-off, start clock and restart, attempt limit | EDGE master and slave and REACH slave pass (timeouts and attempt limit, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable) | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs in the echo phase) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, gain codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | at 50 and 100 m both roles give the model's `LINE_LEVEL`, and the model's one bin lies in the generator's range; `BIN_STATUS` holds a bin per pair (expected failure, see known issues). The other lengths and REACH at 125, 150 and 160 m were not run with the one-bin rule | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, EDGE at 1, 10, 25, 50, 75 and 100 m, master and slave, far end starting at a random clock of an estimator window, default registers | at 50 and 100 m both roles give the model's `LINE_LEVEL`, and the model's one bin lies in the generator's range; `BIN_STATUS` holds a bin per pair (expected failure, see known issues). REACH at 150 m gives the model's `LINE_LEVEL` and one bin short of the generator's (see known issues). The other lengths were not run with the one-bin rule | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles, reaching every phase, failure code and request; an interval reference of the monitor) | 106 pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, 20 steps off, with and without noise of 0.1 symbol, seed 1 | lock within 6,051 clocks, settled frequency within 0.12 % of the offset, 12 or 13 wraps of the code, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-Seed1]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -286,7 +286,7 @@ but a release needs none.
 | Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link did not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 now raises an event and keeps the link, which has not been run at the top level. |
-| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. At EDGE the CI cases of `test_seq_top.py`, `test_monitor_top.py`, `test_regs_top.py` and `test_top.py` pass against the model and the specification, and the REACH cases of these files were not run on this design. |
+| Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. The CI cases of `test_seq_top.py`, `test_monitor_top.py`, `test_regs_top.py` and `test_top.py` pass on both variants against the model and the specification. |
 | Cable-length preset load | The filters load the DFE postcursors and the slicer gain of the bin at the bin load, and the traces match the model through it wherever the design's bins equal the model's (the open-cable slave and the 1 m slave link). Only the choice of the bin differs (see one bin for all pairs). |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
@@ -295,7 +295,8 @@ but a release needs none.
 | One bin for all pairs | The design gives each pair the bin of its own line level. Section 12.5 of the specification gives every pair the bin of the second-lowest line level, because logical pair 0 trains on +1 and -1 only and reads about 3 dB high. At 50 m the design shows `BIN_STATUS` [2, 3, 3, 2] as master and [2, 2, 0, 2] as slave, where the model gives 3 and 2 in every pair, and at 100 m [4, 4, 2, 4] in both roles against 4, and the traces leave the model at the bin load (`test_seq_top.py::test_bins_at_every_length`, expected failure). The bin load itself now matches the model wherever the bins agree. |
 | Line level of the first attempt after reset | In the EDGE open-cable slave case `LINE_LEVEL` of pair 1 read 78 after the first attempt where the model gave 77. With the new lane model and the one-bin rule the case passes and the 50 m bin cases match `LINE_LEVEL`, so the difference was not seen again. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase after 70,700 clocks and the model matches the design in every clock of the run, but no lag lines the decoded quartets up with the far end (best 130 of 512), and `TIMING_STATUS` ends at the integrator's limit (2,097,151) after 17,489 phase steps (`test_seq_top.py::test_slave_link_1m`, expected failure). The EDGE master fails its first attempt with code 9 (overload at the gain-step limit) in the model and the design alike, and its trace leaves the model at the bin load (one bin for all pairs) (`test_master_link_1m`, expected failure). The retrain latency case (also an expected failure) was not examined. |
-| REACH with the new startup | The REACH single-block and link testbenches were not built against the new startup, so the REACH open-cable slave case, the bins at 125, 150 and 160 m and the REACH link-ups were not run. |
+| REACH with the new startup | The REACH single-block CI cases pass (open-cable slave, impulse recovery, `test_top.py`). The bins at 125 and 160 m and the REACH link-ups were not run. |
+| Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175 in both roles, so the second-lowest level lands on the last threshold (174) and the model's one bin is 6, where the generator expects bin 7 for every pair other than logical pair 0 (`test_seq_top.py::test_bins_at_every_length[*-150m]`, expected failure with the one-bin issue). The generator's levels or the threshold need a look. |
 | Leak rounding | `lk(c) = floor(c / 2^Lk)` drains a small negative coefficient to 0 by one LSB per update but leaves a positive one below 2^Lk untouched. |
 | Largest step shift on symbol regressors | At a shift of 15 the rounded canceller and DFE steps are biased (rnd half up of -0.5 is 0). The default tables do not use it. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair (`test_link.py::test_saturation_1m`, `make link`) it is an expected failure, because the link does not come up at 1 m, and in the last run the ADC did not clip at the default line gain, so the case also needs more line gain. Overload at gain code 0 is reported with failure code 8 (`make link`). |
