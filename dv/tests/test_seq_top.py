@@ -603,8 +603,10 @@ def bin_params():
             for length in BIN_LENGTHS]
 
 
-# Known issue: see BIN_LOAD_ISSUE. At 50 m (EDGE) the model and the design agree in every clock up to the
-# bin load, with the same line levels, and differ from there on in the bins alone.
+# Known issue: see BIN_LOAD_ISSUE. At 50 and 100 m (EDGE) the model and the design agree in every clock up
+# to the bin load, with the same line levels, and differ from there on in the bins alone. At 150 m (REACH)
+# the model's bin is also one short of the generator's range, because the second-lowest level sits on the
+# last threshold.
 @BIN_LOAD_ISSUE
 @pytest.mark.link_long
 @pytest.mark.parametrize("role,length", bin_params())
