@@ -303,12 +303,14 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
-# Known issue: with the new startup both roles reach the trellis phase at 1 m, but the design loads
-# no bin entry into the DFE and the slicer gain at the first timing clock, so the trace leaves the
-# model there, and no lag lines the decoded quartets up with the far end (best 200 and 92 of 512
-# matches in the last run); the master then retrains on link fail.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no bin load at the timing phase, and the decoded data of "
-                                      "the 1 m link does not line up with the far end", strict=False)
+# Known issue: the EDGE slave reaches the trellis phase at 1 m and the model matches the design in every
+# clock, but no lag lines the decoded quartets up with the far end (best 130 of 512 in the last run), and
+# TIMING_STATUS ends at the integrator's limit after 17,489 phase steps. The EDGE master fails its first
+# attempt with code 9 (overload at the gain-step limit) in the model and the design alike, and its trace
+# leaves the model at the bin load (see BIN_LOAD_ISSUE).
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: the slave's decoded data at 1 m does not line up with the far "
+                                      "end, in the model as in the design, and the master fails with code 9",
+                               strict=False)
 
 
 def link_case(name, variant, master, *extra, length=1):
@@ -601,8 +603,10 @@ def bin_params():
             for length in BIN_LENGTHS]
 
 
-# Known issue: see BIN_LOAD_ISSUE. At 50 m (EDGE) the model and the design agree in every clock up to the
-# bin load, with the same line levels, and differ from there on in the bins alone.
+# Known issue: see BIN_LOAD_ISSUE. At 50 and 100 m (EDGE) the model and the design agree in every clock up
+# to the bin load, with the same line levels, and differ from there on in the bins alone. At 150 m (REACH)
+# the model's bin is also one short of the generator's range, because the second-lowest level sits on the
+# last threshold.
 @BIN_LOAD_ISSUE
 @pytest.mark.link_long
 @pytest.mark.parametrize("role,length", bin_params())
