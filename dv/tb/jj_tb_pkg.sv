@@ -133,7 +133,7 @@ package jj_tb_pkg;
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_FFFF,
-      32'h000F_00FF,
+      32'h001F_00FF,
       32'hFFFF_FFFF,
       32'h01FF_FFFF,
       32'hFFFF_FFFF,

@@ -12,10 +12,11 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS jj_pkg.sv jj_shadow_regs.sv jj_commit_formal.sv --top jj_commit_formal
+read_slang -D SYNTHESIS jj_pkg.sv jj_preset_pkg.sv jj_shadow_regs.sv jj_commit_formal.sv --top jj_commit_formal
 prep -top jj_commit_formal
 
 [files]
 ../../../rtl/pkg/jj_pkg.sv
+../../../rtl/pkg/jj_preset_pkg.sv
 ../../../rtl/reg/jj_shadow_regs.sv
 jj_commit_formal.sv
