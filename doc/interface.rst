@@ -584,15 +584,18 @@ sign is 0 leaves the gain unchanged, with neither step nor leak, and this covers
 mode. The sign of v is not used, because the noise around a zero symbol would lower the gain at every
 zero decision and drive it towards 0 in decision mode.
 
-**Tail leak.** The leak shift of the tail taps f_F to f_16 follows the DFE step shift S of the same
-command, ``Lk = min(S + O, 15)`` for O = 1 to 15, where O is ``LEAK.dfe_offset``. O = 0 turns the tail
-leak off. The fixed point of a leaky sign-error update is set by the ratio of leak to step, so the tail
-keeps one ratio in every schedule stage and in data mode until S + O reaches 15. The decoder
+**Tail leak.** While ``LEAK.dfe_leak_en`` is 1, the leak shift of the tail taps f_F to f_16 follows the
+DFE step shift S of the same command, ``Lk = min(max(S + O, 1), 15)``, where O is ``LEAK.dfe_offset``
+read as a two's complement number from -8 to +7. While ``LEAK.dfe_leak_en`` is 0 the tail taps take no
+leak. The fixed point of a leaky sign-error update is set by the ratio of leak to step, so the tail
+keeps one ratio in every schedule stage and in data mode while S + O stays within 1 to 15. The decoder
 postcursors f_1 to f_(F-1) never leak. So the FFE, the slicer gain and the tail taps of the DFE are the
 only coefficients that leak. The cancellers never leak, because the echo path is fixed and
 uncorrelated with the far end, and the echo and NEXT fields of ``LEAK`` are reserved. O is a fixed
-register value. Whether it should also follow the error level of the estimator (section 6.13) is
-decided by the floating-point study of the adaptive loop, which also sets the default of O.
+register value and does not follow the error level of the estimator (section 6.13). In the
+floating-point study of the adaptive loop (``make ser-loop``), the adapted tail energy at a fixed
+offset moved by about 1 dB over 20.5 to 22.5 dB SNR, less than the 2 to 3 dB of one step of O. The
+same study set the default O = -2 for both variants, which gives an effective tail weight near 0.25.
 
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
 are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
@@ -919,14 +922,14 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME      RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                        (0x7864)
+                                        (0x9864)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
 0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xECA8)
 0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xECA8)
-0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xA975)
+0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xB975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
-0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, [19:16] dfe_offset (0x0001_0000), 0 for
-                                        no leak
+0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, 0 for no leak, [19:16] dfe_offset (0xE),
+                                        [20] dfe_leak_en (1)
 0x080    OVL_FLAGS      RO      core    [3:0] last-window flag per pair
 0x084    OVL_EVENTS     RO      core    [15:0] overload windows, saturating
 0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
@@ -969,7 +972,7 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [11:8] mse_alarm per pair, [15:12] bad windows
 0x164    MON_EVENTS     RO      core    [15:0] impulses, [31:16] propagation runs, saturating
 0x168    MON_ALARMS     RO      core    [15:0] link fails, [31:16] MSE alarms, saturating
-0x16C    BIN_STATUS     RO      core    [2:0], [6:4], [10:8], [14:12] bins of pairs 0..3 at the last load
+0x16C    BIN_STATUS     RO      core    [2:0], [6:4], [10:8], [14:12] bin of pairs 0..3 at the last load
 0x170    LINE_LEVEL     RO      core    [7:0], [15:8], [23:16], [31:24] line levels L_p at the last load
 0x174    OVL_MIN        RO      core    [15:0] minimum-gain overload events, saturating
 0x178    CORR_01        RO      core    [15:0] corr_0, [31:16] corr_1, each signed
@@ -994,8 +997,11 @@ counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 onc
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak fields are read by the engine as the active configuration,
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
-and ``LEAK.dfe_offset`` is the offset of the tail leak from the DFE step shift (section 6.10). Bits
-[15:8] of ``LEAK`` are reserved, because the cancellers never leak. The threshold fields thresh_i of
+and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step shift, which acts while
+``LEAK.dfe_leak_en`` is 1 (section 6.10). Bits [15:8] of ``LEAK`` are reserved, because the cancellers
+never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
+and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
+floating-point study of the adaptive loop (``make ser-loop``). The training stages keep their values. The threshold fields thresh_i of
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.
 
@@ -1790,9 +1796,9 @@ earliest, also when ``tx_wait`` is 0. Only the slave uses it, in the exit of its
 12.5 Cable-length presets
 -------------------------
 
-At the move into the timing phase the sequencer chooses a cable-length bin for every pair from its
-far-end level referred to the line, and the filters load the DFE postcursors and the slicer gain of that
-bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
+At the move into the timing phase the sequencer chooses one cable-length bin for the four pairs from
+their far-end levels referred to the line, and the filters load the DFE postcursors and the slicer gain
+of that bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
 x >= 1, let e = floor(log2 x) and m the four bits of x below its leading one (``floor(x / 2^(e-4)) mod
 16`` when e >= 4, and ``(x * 2^(4-e)) mod 16`` when e < 4). Then qdb(x) = 12 e + T[m], with T from the
 table below (round(40 log10(1 + m/16))).
@@ -1805,10 +1811,13 @@ T[m]   0   1   2   3   4   5   6   6   7   8   8   9   10  10  11  11
 The line level of pair p is ``L_p = qdb(level_p) + 32 - g_p`` (8 bits, 1 to 223), with g_p the gain
 code of pair p held in the clock of the move. level_p is the F_p of the confirming done on the master
 (section 12.3) and the sig_p held in the clock of the move on the slave, which is the result of the last
-window that ended in its gain phase, or 0 when none did. The bin of pair p is the number of i from 0 to
-6 with L_p < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``.
-The thresholds decrease with i, so bin 0 is the shortest cable. When ``BIN_THRESH1.force_en`` is 1,
-every pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
+window that ended in its gain phase, or 0 when none did. Let L be the second smallest of L_0 to L_3
+(with equal values counted separately). Every pair takes the same bin, the number of i from 0 to 6 with
+L < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``. The
+thresholds decrease with i, so bin 0 is the shortest cable. The bin is not chosen per pair because
+logical pair 0 carries only the symbols +1 and -1 in training, so its level reads about 3 dB above the
+cable's and would place that pair two to three bins short. When ``BIN_THRESH1.force_en`` is 1, every
+pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
 ``jj_preset_pkg::PresetThresh[v]`` for variant v.
 
 The bin load request is raised in the first clock of the timing phase with the bins of the four pairs
