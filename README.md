@@ -290,7 +290,7 @@ but a release needs none.
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0). The default tables do not use it. The FFE, gain and DFE steps are exact at every shift. |
-| Lanes at the top level | The bit-exact model, the register references of the top-level testbench and the commit proof follow the signed tail leak offset with its enable and the new reset values (`STEP_FFE` 0x9864, `STEP_DFE` 0xB975, `LEAK` 0x001E_0000). Against the RTL before the engine took the new rule, every CI case of `test_adapt_top.py` and `test_top.py` passed (`test_coefficient_at_limit` included) except `test_apb_random` and `test_resets_alone`, which failed on those three reset values alone. Against the RTL with the new rule these cases were not all rerun. |
+| Lanes at the top level | The bit-exact model, the register references of the top-level testbench and the commit proof follow the signed tail leak offset with its enable and the new reset values (`STEP_FFE` 0x9864, `STEP_DFE` 0xB975, `LEAK` 0x001E_0000). Against the RTL before the engine took the new rule, every CI case of `test_adapt_top.py` and `test_top.py` passed (`test_coefficient_at_limit` included) except `test_apb_random` and `test_resets_alone`, which failed on those three reset values alone. Against the RTL with the new rule the commit proof, the model tests and the adapt, regs and tail DFE unit testbenches pass, and the top-level cases were still running when this row was written. |
 | Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
 | Tail leak offset | The default offset of -2 with the tail leak enabled comes from the floating-point study of the adaptive loop (`make ser-loop`). `jj_ser_fixed.py` still writes its leak setting of 1 to `LEAK[19:16]` alone, which under the new rule leaves `dfe_leak_en` at 0 and the tail without leak, so the bit-exact SER figures of `make ser-fixed` do not yet use the new rule and were not rerun. |
 | Mutant figure | The mutant figure in section 5 predates the removal of row 30 (its line is gone with the symbol lane) and rows 36 to 41. Only the rows of the FFE-sum, engine, canceller and tail DFE units were rerun (`run_mutants.py --unit`), with 13 killed and rows 7 and 40 proved equivalent. |
