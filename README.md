@@ -296,7 +296,9 @@ but a release needs none.
 | Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0). The default tables do not use it. The FFE, gain and DFE steps are exact at every shift. |
 | Lanes at the top level | The guard bits, symmetric leak, gain rule, tied tail leak and length preset pass their unit testbenches and the lane proof, but the bit-exact model and the top-level tests (`make test`, `test_adapt_top.py`, `test_top.py`) still follow the earlier lane rules and were not run against this RTL. The model's tail leak shift and its `STEP_FFE`, `STEP_DFE` and `LEAK` resets follow the signed offset and enable of the RTL. The commit proof (`dv/formal/commit`) takes the leak enable bit in its active word but was not run for it (next row). |
 | Commit proof elaboration | `test_formal.py -k commit` fails at elaboration on this tree, because `commit.sby` does not read `jj_preset_pkg` (used by the reset thresholds of `jj_shadow_regs`) and the harness leaves the `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1` ports unconnected. The proof is therefore not run, and those registers are outside it. |
+| Lanes at the top level | The bit-exact model, the register references of the top-level testbench and the commit proof follow the signed tail leak offset with its enable and the new reset values (`STEP_FFE` 0x9864, `STEP_DFE` 0xB975, `LEAK` 0x001E_0000). Against the RTL before the engine took the new rule, every CI case of `test_adapt_top.py` and `test_top.py` passed (`test_coefficient_at_limit` included) except `test_apb_random` and `test_resets_alone`, which failed on those three reset values alone. Against the RTL with the new rule the commit proof, the model tests and the adapt, regs and tail DFE unit testbenches pass, and the top-level cases were still running when this row was written. |
 | Length preset source | The top ties `bin_load` and `bin` of the adaptation command to 0 until the sequencer drives them, so the preset is exercised only by the FFE-sum and tail DFE unit testbenches. |
+| Tail leak offset | The default offset of -2 with the tail leak enabled comes from the floating-point study of the adaptive loop (`make ser-loop`). `jj_ser_fixed.py` still writes its leak setting of 1 to `LEAK[19:16]` alone, which under the new rule leaves `dfe_leak_en` at 0 and the tail without leak, so the bit-exact SER figures of `make ser-fixed` do not yet use the new rule and were not rerun. |
 | Mutant figure | The mutant figure in section 5 predates the removal of row 30 (its line is gone with the symbol lane) and rows 36 to 41. Only the rows of the FFE-sum, engine, canceller and tail DFE units were rerun (`run_mutants.py --unit`), with 13 killed and rows 7 and 40 proved equivalent. |
 | Synthesis of the lanes | The canceller and FFE figures in section 5 predate the guard bits, the canceller lanes without leak and the shared lane module. |
 | Data-mode rate check | The top-level rate test accepts a missed update while the coefficient sits at its limit without checking the update's direction. |
