@@ -289,7 +289,8 @@ LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=False, reason="no link-up: the slave leaves its decision phase on the data detector 226 "
         "clocks after entry (trellis at 83,198 clocks) while the master still sends training, and the "
-        "master's timing phase times out (code 3 at 199,710 clocks)")),
+        "master's timing phase times out (code 3 at 199,710 clocks); the slave then stays in trellis and "
+        "every later master attempt times out in its echo phase (code 2)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm"),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
