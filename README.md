@@ -234,7 +234,7 @@ but a release needs none.
 | Startup redesign at the top level | The sequencer, estimator, monitor, reference generator and registers follow the new startup sequence of the specification and pass their unit testbenches and the sequencer bound proof. The bit-exact model and the top-level tests (`test_seq_top.py`, `test_link.py`, `test_monitor_top.py`, `test_top.py`) were written for the previous sequence and were not run on this design, so mismatches are expected until they follow the specification. |
 | Cable-length preset load | The sequencer raises the bin load with the bins of every pair, but the filters that load the DFE postcursors and the slicer gain from `jj_preset_pkg` are not on this branch, and the slicer gain rule needs the gain code of each pair at the filters. |
 | Back-to-back link-up, EDGE 100 m at +200 ppm | Expected failure (`test_link.py::test_link_up`). With the common bin rule the master leaves its gain phase at 15,387 clocks and waits in its echo phase, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks when the transmit wait elapses. The master then confirms the far end and enters timing at 68,639 clocks. The slave's echo phase lasts 16,386 clocks (the dwell) and ends at 82,972 clocks, and its decision phase exits on the data detector after 226 clocks although the master still sends training, so the slave reaches trellis at 83,198 clocks and decodes errors. The master's timing phase does not reach the timing threshold and times out with code 3 at 199,710 clocks. The slave stays in trellis through the master's 16-unit silence (no link-fail request), so every later master attempt trains its echo with the slave's signal present, reads no far-end rise after its dwell and times out in its echo phase with code 2 (at 489,505 and 782,372 clocks, run seen to 851,968 clocks). The MSE at these exits was not read, and no default was changed. |
-| Back-to-back link-up, REACH 150 m at -200 ppm | Not run with the common bin rule. Its testbench build had not finished when the work stopped. |
+| Back-to-back link-up, REACH 150 m at -200 ppm | Expected failure (`test_link.py::test_link_up`), run seen to 524,288 clocks. The slave's align phase times out with code 4 in its first three attempts (at 82,972, 158,753 and 234,534 clocks). The master times out in its echo phase with code 2 at 276,506 clocks and restarts. The slave's fourth attempt aligns, and its transmit wait, counted from the far end of its own attempt, lets it transmit at 322,087 clocks, inside the dwell of the master's new echo phase (from 311,326 clocks). The slave's echo phase lasts 53,250 clocks, its decision phase exits on the data detector after about 100 clocks while the master still sends training, and it reaches trellis at 375,458 clocks with 3 of 64 quartets matching, while the master stays in its echo phase. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends and the bin thresholds are first values. Link runs will set them. |
 | Event counter path | The sequencer proof lists `rtl/mon/jj_event_count.sv` in `dv/formal/seq/seq.sby`, which must follow the counter when it moves to `rtl/wrap`. The unit tests find it in either folder. |
 | ADC saturation on a 1 m cable | From a loaded equalizer in test mode, 1 m at gain code 0 with the ADC clipping now and then decodes without error (`test_monitor_top.py::test_saturation_short_cable`). On a linked pair with 12 dB of extra line gain and 10^6 quartets (`test_link.py::test_saturation_1m`, both variants, `make link`) it stays an expected failure and was not run with the new startup, which reports overload at gain code 0 as an event (`OVL_MIN`) instead of failure code 8. |
