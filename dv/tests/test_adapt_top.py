@@ -745,10 +745,6 @@ FORCE_BIN       = {"edge": 5, "reach": 6}
 LOAD_UNITS      = 48
 
 
-# Known issue, listed in the README: the length preset reaches the filters only from the sequencer's
-# bin load, which the filter side of the design leaves tied off until the sequencer drives it.
-@pytest.mark.xfail(reason="known issue: the sequencer does not yet drive the bin load of the filters",
-                   strict=False)
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_bin_load(testbench, variant):
     """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
