@@ -162,13 +162,11 @@ ser-loop:
 clean:
 	rm -rf $(BUILD)
 
-# both variants run even when the first misses its target
+# both variants share one pool of workers
 ser-fixed:
 	@mkdir -p $(BUILD)/ser
-	@status=0; for v in $(VARIANTS); do \
-	  $(PYTHON) dv/model/jj_ser_fixed.py --variant $$v --out $(BUILD)/ser/fixed_$$v.txt \
-	    --cache $(BUILD)/ser/fixed || status=1; \
-	done; exit $$status
+	$(SER_ENV) $(PYTHON) dv/model/jj_ser_fixed.py --variant edge,reach --workers $(SER_WORKERS) \
+	  --out '$(BUILD)/ser/fixed_{variant}.txt' --cache $(BUILD)/ser/fixed
 
 # fast loop over every leak, then the bit-exact adaptation at a few
 ser-leak:

@@ -10,7 +10,9 @@ import json
 import multiprocessing
 import os
 import pathlib
+import queue
 import sys
+import threading
 import time
 
 import numpy as np
@@ -25,12 +27,15 @@ import jj_trellis as trellis  # noqa: E402
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
-QUARTETS         = 1_000_000     # counted quartets per point and seed
-CHUNKS           = 6             # independent runs of the model per point
+QUARTETS         = 1_000_000     # counted quartets per point and seed, at least
+CHUNKS           = 6             # independent runs of the model per million quartets
 WARMUP           = 1024          # quartets dropped at the start of each run
 WORKERS          = 3
 SEEDS            = (1, 2, 3)     # noise seeds of the measurement
-ADAPT_SEED       = 101           # noise seed of the adaptation run
+ADAPT_SEED       = 101           # adaptation noise seed is ADAPT_SEED - 1 + measurement seed
+MIN_EVENTS       = 30            # error events per point
+MAX_QUARTETS     = 4_000_000     # a point stops here even short of MIN_EVENTS
+EXTEND_SER       = 1e-5          # a point under this after its first million is not extended
 SNR_GRID         = 0.25          # dB
 TARGET_SER       = floating.TARGET_SER
 HOPELESS_SER     = 0.1           # the walk stops when every point so far is above this
@@ -51,21 +56,23 @@ SWITCH_LEAD      = 512           # decision mode starts this long before coded d
 ALIGN_DELAY      = 2             # echo file tap 0 lines up with canceller tap 0
 FULL_STREAMS     = 64
 FULL_SYMBOLS     = 16384
-RECORD           = 3             # raise when a change here alters a cached result
+RECORD           = 4             # raise when a change here alters a cached result
 
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
-# The FFE data-mode shift is 7, not the reset 10, because rnd_10 of any
-# 10-bit sample is zero and the FFE would never move in data mode. The REACH
-# gain preset puts its cursor near symbol level 1, where the reset gain gives
-# about 0.5 and the acquisition fails.
+# Data-mode shifts FFE 9, gain 12 and DFE 11 are those of the equalizer
+# study. LEAK.DFE = 1 (leak shift = DFE shift + 1) is the strongest tail leak
+# that an unsigned offset field allows, and the nearest to the study's -2.
+# The REACH gain preset puts its cursor near symbol level 1, where the reset
+# gain gives about 0.5 and the acquisition fails.
+DATA_STEPS = {model.REG_STEP_FFE: 0x9864, model.REG_STEP_GAIN: 0xCA86, model.REG_STEP_DFE: 0xB975,
+              model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}
+
 VARIANTS = {
-    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 1, "loss_start": 1.25,
-              "gain_preset": 8192, "adapt_snr": 21.0,
-              "steps": {model.REG_STEP_FFE: 0x7864, model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}},
-    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 1, "loss_start": 2.0,
-              "gain_preset": 16384, "adapt_snr": 24.25,
-              "steps": {model.REG_STEP_FFE: 0x7864, model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}},
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 1, "loss_start": 1.5,
+              "echo_start": 0.75, "gain_preset": 8192, "adapt_snr": 21.0, "steps": DATA_STEPS},
+    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 1, "loss_start": 2.5,
+              "echo_start": 1.75, "gain_preset": 16384, "adapt_snr": 24.25, "steps": DATA_STEPS},
 }
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -304,12 +311,15 @@ def run_frozen(job):
     eq_high = (1 << (model.EQ_W - 1)) - 1
     sum_high = (1 << (model.SUM_W - 1)) - 1
     full_scale = (adc == -(1 << (cable.ADC_BITS - 1))) | (adc == (1 << (cable.ADC_BITS - 1)) - 1)
+    events, longest = floating.count_events(wrong.any(axis=1)[None, :], decoder.variant_figures(variant)["depth"])
     return {
         "quartets": counted,
         "symbols": counted * model.NUM_PAIRS,
         "errors": int(wrong.sum()),
         "pair_errors": wrong.sum(axis=0).tolist(),
         "quartet_errors": int(wrong.any(axis=1).sum()),
+        "events": events,
+        "longest": longest,
         "path_breaks": int(breaks.sum()),
         "adc_clips": int(full_scale.sum()),
         "saturations": int((np.abs(result["s"]) >= sum_high).sum() + (np.abs(result["z"]) >= eq_high).sum()
@@ -318,7 +328,9 @@ def run_frozen(job):
 
 
 def total_of(results):
-    total = {name: sum(result[name] for result in results) for name in results[0] if name != "pair_errors"}
+    total = {name: sum(result[name] for result in results) for name in results[0]
+             if name not in ("pair_errors", "longest")}
+    total["longest"] = max(result.get("longest", 0) for result in results)
     total["pair_errors"] = [sum(values) for values in zip(*(result["pair_errors"] for result in results))]
     total["ser"] = total["errors"] / total["symbols"]
     return total
@@ -358,6 +370,7 @@ class Store:
         self.path = pathlib.Path(folder) / f"fixed_{variant}_{model_key()}.json"
         self.path.parent.mkdir(parents=True, exist_ok=True)
         self.data = json.loads(self.path.read_text()) if self.path.exists() else {}
+        self.lock = threading.Lock()
 
     @staticmethod
     def key(*inputs):
@@ -369,6 +382,10 @@ class Store:
         return None if value is None else _decode(value)
 
     def put(self, key, value):
+        with self.lock:
+            self._put(key, value)
+
+    def _put(self, key, value):
         stored = json.loads(self.path.read_text()) if self.path.exists() else {}
         stored.update(self.data)
         stored[key] = _encode(value)
@@ -383,63 +400,133 @@ def point_inputs(point):
                    if isinstance(value, np.ndarray) else value) for name, value in point.items()}
 
 
+
+# -----------------------------------------------------------------------------
+# Jobs on the workers
+# -----------------------------------------------------------------------------
+def adapt_job(job):
+    point, leak, clocks_scale, seed = job
+    began = time.time()
+    run = adapt(point, leak, clocks_scale, seed)
+    return {"coefficients": run["coefficients"], "final_error_rms": run["final_error_rms"],
+            "locked_fraction": run["locked_fraction"], "clocks": run["clocks"], "seconds": time.time() - began}
+
+
+def frozen_job(job):
+    began = time.time()
+    result = run_frozen(job)
+    result["seconds"] = time.time() - began
+    return result
+
+
+def float_job(job):
+    return floating.walk_curve(job)
+
+
+class Scheduler:
+    """Worker pool fed from a priority queue, lowest priority tuple first."""
+
+    def __init__(self, pool, workers):
+        self.pool = pool
+        self.queue = queue.PriorityQueue()
+        self.order = iter(range(1 << 62))
+        self.lock = threading.Lock()
+        for _ in range(workers if pool else 0):
+            threading.Thread(target=self._serve, daemon=True).start()
+
+    def _serve(self):
+        while True:
+            _, _, function, argument, box = self.queue.get()
+            try:
+                box["value"] = self.pool.apply(function, (argument,))
+            except BaseException as error:  # handed to the waiting walk
+                box["error"] = error
+            box["done"].set()
+
+    def submit(self, priority, function, argument):
+        box = {"done": threading.Event()}
+        if self.pool is None:
+            box["value"] = function(argument)
+            box["done"].set()
+            return box
+        with self.lock:
+            order = next(self.order)
+        self.queue.put((priority, order, function, argument, box))
+        return box
+
+    @staticmethod
+    def result(box):
+        box["done"].wait()
+        if "error" in box:
+            raise box["error"]
+        return box["value"]
+
+
 # -----------------------------------------------------------------------------
 # Measurement
 # -----------------------------------------------------------------------------
 class Study:
-    """Adapted coefficients and frozen-run SER of one variant, with a cache."""
+    """Adapted coefficients and frozen-run SER of one variant, with a cache.
 
-    def __init__(self, variant, leak, quartets, pool=None, store=None, log=print, clocks_scale=1.0):
+    Every SNR point adapts again at its own SNR, on the channel and sampling
+    phase of the variant's adaptation SNR, so only the noise varies.
+    """
+
+    def __init__(self, variant, leak, quartets, scheduler, store, log=print, clocks_scale=1.0,
+                 max_quartets=MAX_QUARTETS):
         self.variant = variant
         self.clocks_scale = clocks_scale
         self.leak = leak
         self.quartets = quartets
-        self.pool = pool
+        self.max_quartets = max(quartets, max_quartets)
+        self.scheduler = scheduler
         self.store = store
         self.log = log
 
-    def adaptation(self, echo):
-        """The one adapted set of the variant, at its adaptation SNR."""
-        snr_db = VARIANTS[self.variant]["adapt_snr"]
-        point = link_point(self.variant, snr_db, echo)
-        key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), ADAPT_SEED,
+    def point(self, snr_db, echo):
+        point = link_point(self.variant, VARIANTS[self.variant]["adapt_snr"], echo)
+        _, power = floating.channel_phases(VARIANTS[self.variant]["length"])
+        return dict(point, snr_db=snr_db, noise_variance=power / 10.0 ** (snr_db / 10.0))
+
+    def adaptation(self, snr_db, seed, echo, priority):
+        point = self.point(snr_db, echo)
+        adapt_seed = ADAPT_SEED - 1 + seed
+        key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), adapt_seed,
                         self.clocks_scale, VARIANTS[self.variant])
-        found = self.store.get(key) if self.store else None
+        found = self.store.get(key)
         if found is None:
-            began = time.time()
-            run = adapt(point, self.leak, self.clocks_scale)
-            found = {"coefficients": run["coefficients"], "final_error_rms": run["final_error_rms"],
-                     "locked_fraction": run["locked_fraction"], "clocks": run["clocks"],
-                     "seconds": time.time() - began}
-            if self.store:
-                self.store.put(key, found)
-            self.log(f"  adapted at {snr_db:.2f} dB{' with echo and NEXT' if echo else ''} in "
-                     f"{found['seconds']:.0f} s, final error RMS "
+            found = Scheduler.result(self.scheduler.submit(priority, adapt_job,
+                                                           (point, self.leak, self.clocks_scale, adapt_seed)))
+            self.store.put(key, found)
+            self.log(f"  {self.variant} seed {seed}: adapted at {snr_db:.2f} dB{' with echo and NEXT' if echo else ''}"
+                     f" in {found['seconds']:.0f} s, final error RMS "
                      + " ".join(f"{value:.3f}" for value in found["final_error_rms"]))
         return point, found
 
-    def measure(self, snr_db, seed, echo=False):
-        point, adapted = self.adaptation(echo)
-        _, power = floating.channel_phases(VARIANTS[self.variant]["length"])
-        point = dict(point, snr_db=snr_db, noise_variance=power / 10.0 ** (snr_db / 10.0))
+    def measure(self, snr_db, seed, echo=False, priority=(0,)):
+        """Runs of CHUNKS chunks until MIN_EVENTS, or the point is sparse, or max_quartets."""
+        point, adapted = self.adaptation(snr_db, seed, echo, priority)
         counted = -(-self.quartets // CHUNKS)
-        jobs = [(point, adapted["coefficients"], counted, seed, chunk) for chunk in range(CHUNKS)]
-        keys = [Store.key("frozen", point_inputs(point), self.leak, counted, seed, chunk, WARMUP,
-                          adapted["coefficients"]) for chunk in range(CHUNKS)]
-        results = [self.store.get(key) if self.store else None for key in keys]
-        missing = [index for index, found in enumerate(results) if found is None]
-        if missing:
-            began = time.time()
-            todo = [jobs[index] for index in missing]
-            done = self.pool.map(run_frozen, todo, chunksize=1) if self.pool else [run_frozen(job) for job in todo]
-            for index, value in zip(missing, done):
-                results[index] = value
-                if self.store:
-                    self.store.put(keys[index], value)
+        results = []
+        while True:
+            chunks = range(len(results), len(results) + CHUNKS)
+            keys = [Store.key("frozen", point_inputs(point), self.leak, counted, seed, chunk, WARMUP,
+                              adapted["coefficients"]) for chunk in chunks]
+            found = [self.store.get(key) for key in keys]
+            boxes = [None if value is not None else
+                     self.scheduler.submit(priority, frozen_job, (point, adapted["coefficients"], counted, seed, chunk))
+                     for value, chunk in zip(found, chunks)]
+            for index, box in enumerate(boxes):
+                if box is not None:
+                    found[index] = Scheduler.result(box)
+                    self.store.put(keys[index], found[index])
+            results += found
             total = total_of(results)
-            self.log(f"  seed {seed} {snr_db:6.2f} dB{' echo' if echo else ''}  SER {total['ser']:.3e} "
-                     f"({total['errors']} errors, {total['path_breaks']} breaks) ({time.time() - began:.0f} s)")
-        total = total_of(results)
+            if (total["events"] >= MIN_EVENTS or total["ser"] < EXTEND_SER
+                    or total["quartets"] + CHUNKS * counted > self.max_quartets):
+                break
+        self.log(f"  {self.variant} seed {seed} {snr_db:6.2f} dB{' echo' if echo else ''}  SER {total['ser']:.3e} "
+                 f"({total['errors']} errors, {total['events']} events, {total['quartets'] / 1e6:.2f} M quartets)")
         total["adapted"] = adapted
         total["point"] = point
         return total
@@ -500,19 +587,6 @@ def bracket(measure, start_db, symbols, limit=24):
     return points, value, bounded
 
 
-def float_reference(variant, seed, folder):
-    """Floating-point full-trellis SNR at the target for one seed."""
-    figures = VARIANTS[variant]
-    cache = floating.Cache(folder)
-
-    def measure(snr_db):
-        ser, _, _ = cache.point(figures["length"], snr_db, "full", floating.POSTCURSORS, floating.FULL_DEPTH, 0.0,
-                                FULL_STREAMS, FULL_SYMBOLS, seed)
-        return ser
-
-    counted = FULL_STREAMS * 4 * (FULL_SYMBOLS - floating.FULL_DEPTH - floating.WARMUP)
-    return bracket(measure, figures["float_start"], counted)
-
 
 # -----------------------------------------------------------------------------
 # Report
@@ -530,35 +604,50 @@ def summary(values):
     return float(np.mean(found)), float(max(found) - min(found))
 
 
-def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, adapted_rows, elapsed):
+def report_text(variant, leak, quartets, max_quartets, state, elapsed):
+    """Report of one variant. Walks still running show as 'running'."""
     figures = VARIANTS[variant]
     length = figures["length"]
+    depth = decoder.variant_figures(variant)["depth"]
     lines = [
         f"variant {variant}, cable {length} m, cable key {floating.cable_key()}, model key {model_key()}",
         f"bit-exact adaptation (jj_rx_model.adapt) and path (jj_rx_model.simulate), tail leak LEAK.DFE = {leak}, "
         f"other leaks 0, slicer gain preset {figures['gain_preset']}, timing hold on pair {TIMING_PAIR}",
         "step tables and STEP_TIME at reset except "
-        + (", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in figures.get("steps", {}).items())
-           or "none"),
+        + ", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in figures.get("steps", {}).items()),
         f"adaptation: {ACQUIRE_CLOCKS} clocks decision mode on training symbols, {TRAIN_CLOCKS} reference mode, "
         f"{DATA_CLOCKS} data mode on coded data (with echo, {CANCEL_CLOCKS} clocks of canceller training in "
-        f"zero mode and {RELOCK_CLOCKS} of reference mode before data mode), "
-        f"noise seed {ADAPT_SEED}, once at {figures['adapt_snr']:.2f} dB, then frozen for every SNR and seed",
-        f"frozen runs: {CHUNKS} runs x {-(-quartets // CHUNKS)} quartets per point after {WARMUP} warm-up "
-        f"quartets, SER per 1D symbol, target {TARGET_SER:g}",
+        f"zero mode and {RELOCK_CLOCKS} of reference mode before data mode), again at the SNR of every point, "
+        f"noise seed {ADAPT_SEED - 1} + measurement seed",
+        f"channel and sampling phase of {figures['adapt_snr']:.2f} dB at every point, only the noise varies",
+        f"frozen runs of {-(-quartets // CHUNKS)} quartets after {WARMUP} warm-up quartets, {CHUNKS} per million, "
+        f"until {MIN_EVENTS} error events (at most {max_quartets / 1e6:g} M quartets; a point under SER "
+        f"{EXTEND_SER:g} after its first million is not extended), SER per 1D symbol, target {TARGET_SER:g}",
+        f"event: erroneous quartets with fewer than {depth} (survivor depth) error-free quartets between them; "
+        f"float reference likewise with depth {floating.FULL_DEPTH}",
         "far-end channel without the transformer high-pass (ideal baseline-wander restore), PGA override, DC "
         "restore off",
-        f"float reference: full trellis, 16 postcursors inside, depth {floating.FULL_DEPTH}, "
-        f"{FULL_STREAMS} x {FULL_SYMBOLS} quartets per point",
+        f"float reference: full trellis, 16 postcursors inside, depth {floating.FULL_DEPTH}, jj_float walk "
+        f"({floating.MIN_QUARTETS / 1e6:g} M quartets and {floating.MIN_EVENTS} events per point, at most "
+        f"{floating.MAX_BATCHES} batches)",
         "",
         f"{'seed':>4s} {'float SNR@1e-4':>15s} {'hybrid SNR@1e-4':>16s} {'loss dB':>8s}",
     ]
-    for (seed, float_snr, float_bounded), (_, hybrid_snr, hybrid_bounded) in zip(reference, hybrid):
+    reference, hybrid = [], []
+    for seed in state["seeds"]:
+        curve = state["float"].get(seed)
+        walk = state["line"].get(seed)
+        float_snr = curve["snr"] if curve else None
+        hybrid_snr = walk["snr"] if walk and "snr" in walk else None
+        reference.append(float_snr)
+        hybrid.append(hybrid_snr)
         loss = "-" if float_snr is None or hybrid_snr is None else f"{hybrid_snr - float_snr:.2f}"
-        lines.append(f"{seed:4d} {format_snr(float_snr, float_bounded):>15s} "
-                     f"{format_snr(hybrid_snr, hybrid_bounded):>16s} {loss:>8s}")
-    float_mean, float_spread = summary([row[1] for row in reference])
-    hybrid_mean, hybrid_spread = summary([row[1] for row in hybrid])
+        float_text = format_snr(float_snr, curve["bounded"]) if curve else "running"
+        hybrid_text = (format_snr(hybrid_snr, walk["bounded"]) if walk and "snr" in walk
+                       else "failed" if walk and "failed" in walk else "running")
+        lines.append(f"{seed:4d} {float_text:>15s} {hybrid_text:>16s} {loss:>8s}")
+    float_mean, float_spread = summary(reference)
+    hybrid_mean, hybrid_spread = summary(hybrid)
     verdict = "unknown"
     if float_mean is not None and hybrid_mean is not None:
         loss = hybrid_mean - float_mean
@@ -568,40 +657,50 @@ def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, ad
     lines.append(f"loss target {figures['target_db']:.1f} dB: {verdict}")
     lines.append("* upper point had no errors and was counted as one error")
 
-    if echo_rows:
+    if state["echo"]:
         lines.append("")
         lines.append("with echo and NEXT from the cable model, cancelled by the adapted cancellers (not the target)")
-        for seed, snr_db, bounded in echo_rows:
-            lines.append(f"{seed:4d} {'':>15s} {format_snr(snr_db, bounded):>16s}")
+        for seed, walk in sorted(state["echo"].items()):
+            text = (format_snr(walk["snr"], walk["bounded"]) if "snr" in walk
+                    else "failed" if "failed" in walk else "running")
+            lines.append(f"{seed:4d} {'':>15s} {text:>16s}")
 
     lines.append("")
-    lines.append(f"{'case':>6s} {'seed':>4s} {'SNR dB':>7s} {'phase':>5s} {'lag':>3s} {'code':>4s} "
-                 f"{'symbols':>9s} {'errors':>7s} {'SER':>9s} {'errors by pair':>24s} {'breaks':>6s} "
-                 f"{'clips':>5s} {'sat':>4s}")
-    for case, seed, snr_db, total in adapted_rows:
-        point = total["point"]
-        lines.append(f"{case:>6s} {seed:4d} {snr_db:7.2f} {point['phase']:5d} {point['lag']:3d} {point['code']:4d} "
-                     f"{total['symbols']:9d} {total['errors']:7d} {total['ser']:9.2e} "
-                     f"{' '.join(str(value) for value in total['pair_errors']):>24s} {total['path_breaks']:6d} "
-                     f"{total['adc_clips']:5d} {total['saturations']:4d}")
+    lines.append("float reference points (SNR dB, SER, events, M quartets)")
+    for seed, curve in sorted(state["float"].items()):
+        lines.append(f"{seed:4d} " + "  ".join(
+            f"{snr:.2f}: {point['ser']:.2e} {point['events']} {point['quartets'] / 1e6:.1f}"
+            for snr, point in sorted(curve["points"].items())))
 
-    shown = {}
-    for case, _, _, total in adapted_rows:
-        shown.setdefault((case, figures["adapt_snr"]), total)
     lines.append("")
-    lines.append("adapted coefficients (pair 0 is the timing pair, pair 1 shown as well)")
-    for (case, snr_db), total in sorted(shown.items()):
+    lines.append(f"{'case':>6s} {'seed':>4s} {'SNR dB':>7s} {'quartets':>9s} {'errors':>7s} {'SER':>9s} "
+                 f"{'events':>6s} {'long':>4s} {'errors by pair':>24s} {'breaks':>6s} {'clips':>5s} {'sat':>4s} "
+                 f"{'error RMS after adaptation':>27s}")
+    rows = [("line", seed, snr, total) for seed, walk in state["line"].items() for snr, total in walk["points"].items()]
+    rows += [("echo", seed, snr, total) for seed, walk in state["echo"].items() for snr, total in walk["points"].items()]
+    cpu = 0.0
+    for case, seed, snr_db, total in sorted(rows, key=lambda row: row[:3]):
         adapted = total["adapted"]
-        coefficients = adapted["coefficients"]
-        lines.append(f"{case} {snr_db:.2f} dB: error RMS after adaptation "
-                     + " ".join(f"{value:.3f}" for value in adapted["final_error_rms"])
-                     + f", locked {adapted['locked_fraction']:.2f} of the run, {adapted['seconds']:.0f} s")
+        cpu += adapted["seconds"] + total["seconds"]
+        lines.append(f"{case:>6s} {seed:4d} {snr_db:7.2f} {total['quartets']:9d} {total['errors']:7d} "
+                     f"{total['ser']:9.2e} {total['events']:6d} {total['longest']:4d} "
+                     f"{' '.join(str(value) for value in total['pair_errors']):>24s} {total['path_breaks']:6d} "
+                     f"{total['adc_clips']:5d} {total['saturations']:4d} "
+                     f"{' '.join(f'{value:.3f}' for value in adapted['final_error_rms']):>27s}")
+
+    lines.append("")
+    lines.append("adapted coefficients of the first point of seed 1 (pair 0 is the timing pair, pair 1 shown as well)")
+    for case, seed, snr_db, total in sorted(rows, key=lambda row: row[:3])[:1]:
+        coefficients = total["adapted"]["coefficients"]
+        lines.append(f"{case} seed {seed} {snr_db:.2f} dB, locked {total['adapted']['locked_fraction']:.2f} "
+                     "of the adaptation run")
         for pair in (0, 1):
             lines.append(f"  pair {pair} FFE {' '.join(str(value) for value in coefficients['ffe'][pair])}, "
                          f"gain {coefficients['gain'][pair]}")
             lines.append(f"  pair {pair} DFE f1..f16 {' '.join(str(value) for value in coefficients['dfe'][pair][1:])}")
     lines.append("")
-    lines.append(f"run time {elapsed:.0f} s")
+    lines.append(f"wall time {elapsed:.0f} s, worker time of the hybrid points {cpu:.0f} s "
+                 "(cached points count the time they first took)")
     return "\n".join(lines) + "\n", verdict
 
 
@@ -610,10 +709,11 @@ def report_text(variant, leak, quartets, seeds, reference, hybrid, echo_rows, ad
 # -----------------------------------------------------------------------------
 def main(argv=None):
     parser = argparse.ArgumentParser(description="SER of the bit-exact hybrid with adapted coefficients")
-    parser.add_argument("--variant", choices=sorted(VARIANTS), required=True)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--leak", type=int, default=-1, help="LEAK.DFE (default: the variant's reset value)")
+    parser.add_argument("--variant", required=True, help="edge, reach or both, comma-separated")
+    parser.add_argument("--out", required=True, help="report path, {variant} is replaced")
+    parser.add_argument("--leak", type=int, default=-1, help="LEAK.DFE (default: the variant's value)")
     parser.add_argument("--quartets", type=int, default=QUARTETS, help="counted quartets per SNR point and seed")
+    parser.add_argument("--max-quartets", type=int, default=MAX_QUARTETS)
     parser.add_argument("--seeds", default=",".join(str(seed) for seed in SEEDS))
     parser.add_argument("--echo-seeds", default="1", help="seeds of the run with echo and NEXT, empty for none")
     parser.add_argument("--cache", default=str(DEFAULT_CACHE))
@@ -621,63 +721,96 @@ def main(argv=None):
     parser.add_argument("--clocks-scale", type=float, default=1.0, help="shorten the adaptation (quick checks)")
     arguments = parser.parse_args(argv)
 
-    variant = arguments.variant
-    figures = VARIANTS[variant]
-    leak = figures["leak"] if arguments.leak < 0 else arguments.leak
+    variants = [name for name in arguments.variant.split(",") if name]
+    for name in variants:
+        if name not in VARIANTS:
+            parser.error(f"unknown variant {name}")
     seeds = [int(value) for value in arguments.seeds.split(",") if value]
     echo_seeds = [int(value) for value in arguments.echo_seeds.split(",") if value]
     started = time.time()
+    report_lock = threading.Lock()
 
     def log(text):
         print(text, flush=True)
 
-    float_folder = pathlib.Path(arguments.cache) / "float"
-    reference = []
-    for seed in seeds:
-        _, snr_db, bounded = float_reference(variant, seed, float_folder)
-        reference.append((seed, snr_db, bounded))
-        log(f"{variant}: float full trellis, seed {seed}: {format_snr(snr_db, bounded)} dB")
+    states = {name: {"seeds": seeds, "float": {}, "line": {}, "echo": {}} for name in variants}
+    leaks = {name: VARIANTS[name]["leak"] if arguments.leak < 0 else arguments.leak for name in variants}
+    verdicts = {}
 
-    store = Store(arguments.cache, variant)
-    hybrid, echo_rows, adapted_rows = [], [], []
-    with multiprocessing.Pool(max(1, min(arguments.workers, WORKERS))) as pool:
-        study = Study(variant, leak, arguments.quartets, pool, store, log, arguments.clocks_scale)
-        symbols = arguments.quartets * model.NUM_PAIRS
-        for seed, float_snr, _ in reference:
-            start = (float_snr if float_snr is not None else figures["float_start"]) + figures["loss_start"]
-            found = [row[1] for row in hybrid if row[1] is not None]
-            if found:
-                start = found[-1]
-            totals = {}
+    def write(name):
+        with report_lock:
+            text, verdict = report_text(name, leaks[name], arguments.quartets, arguments.max_quartets, states[name],
+                                        time.time() - started)
+            out = pathlib.Path(arguments.out.replace("{variant}", name))
+            out.parent.mkdir(parents=True, exist_ok=True)
+            out.write_text(text)
+            verdicts[name] = verdict
+            return text
 
-            def measure(snr_db, seed=seed, totals=totals):
-                totals[snr_db] = study.measure(snr_db, seed)
-                return totals[snr_db]["ser"]
+    workers = max(1, min(arguments.workers, WORKERS))
+    float_cache = floating.StudyCache(pathlib.Path(arguments.cache) / "float")
+    with multiprocessing.Pool(workers) as pool:
+        scheduler = Scheduler(pool, workers)
 
-            log(f"{variant}: bit-exact hybrid, leak {leak}, seed {seed}")
-            _, snr_db, bounded = bracket(measure, start, symbols)
-            hybrid.append((seed, snr_db, bounded))
-            adapted_rows += [("line", seed, key, value) for key, value in sorted(totals.items())]
-        for seed in echo_seeds:
-            start = (hybrid[0][1] or figures["float_start"]) + 0.25
-            totals = {}
+        # priority: float walks, then seed by seed with the variants side by side, echo last
+        def float_walk(name, seed):
+            spec = floating._spec(name, "full", seed)
+            curve = Scheduler.result(scheduler.submit((0, seed), float_job,
+                                                      (spec, VARIANTS[name]["float_start"], float_cache.data)))
+            with report_lock:
+                float_cache.merge(curve.pop("fresh"))
+            states[name]["float"][seed] = curve
+            log(f"{name}: float full trellis, seed {seed}: {format_snr(curve['snr'], curve['bounded'])} dB")
+            write(name)
 
-            def measure(snr_db, seed=seed, totals=totals):
-                totals[snr_db] = study.measure(snr_db, seed, echo=True)
-                return totals[snr_db]["ser"]
+        def hybrid_walk(name, study, seed, echo):
+            walk = {"points": {}}
+            states[name]["echo" if echo else "line"][seed] = walk
+            figures = VARIANTS[name]
+            start = figures["float_start"] + figures["loss_start"] + (figures["echo_start"] if echo else 0.0)
+            priority = (2 if echo else 1, seed, variants.index(name))
 
-            log(f"{variant}: bit-exact hybrid with echo and NEXT, seed {seed}")
-            _, snr_db, bounded = bracket(measure, start, symbols)
-            echo_rows.append((seed, snr_db, bounded))
-            adapted_rows += [("echo", seed, key, value) for key, value in sorted(totals.items())]
+            def measure(snr_db):
+                walk["points"][snr_db] = study.measure(snr_db, seed, echo, priority)
+                write(name)
+                return walk["points"][snr_db]["ser"]
 
-    text, verdict = report_text(variant, leak, arguments.quartets, seeds, reference, hybrid, echo_rows,
-                                adapted_rows, time.time() - started)
-    out = pathlib.Path(arguments.out)
-    out.parent.mkdir(parents=True, exist_ok=True)
-    out.write_text(text)
-    print(text, end="")
-    return 0 if verdict == "met" else 1
+            try:
+                _, snr_db, bounded = bracket(measure, start, arguments.quartets * model.NUM_PAIRS)
+            except Exception as error:
+                walk["failed"] = f"{type(error).__name__}: {error}"
+                log(f"{name}: seed {seed}{' echo' if echo else ''} failed, {walk['failed']}")
+                write(name)
+                raise
+            walk.update(snr=snr_db, bounded=bounded)
+            log(f"{name}: bit-exact hybrid{' with echo and NEXT' if echo else ''}, seed {seed}: "
+                f"{format_snr(snr_db, bounded)} dB")
+            write(name)
+
+        def variant_walks(name):
+            store = Store(arguments.cache, name)
+            study = Study(name, leaks[name], arguments.quartets, scheduler, store, log, arguments.clocks_scale,
+                          arguments.max_quartets)
+            threads = [threading.Thread(target=hybrid_walk, args=(name, study, seed, False)) for seed in seeds]
+            for thread in threads:
+                thread.start()
+            for thread in threads:
+                thread.join()
+            for seed in echo_seeds:
+                hybrid_walk(name, study, seed, True)
+
+        threads = [threading.Thread(target=float_walk, args=(name, seed)) for name in variants for seed in seeds]
+        threads += [threading.Thread(target=variant_walks, args=(name,)) for name in variants]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+    status = 0
+    for name in variants:
+        print(write(name), end="")
+        status |= verdicts[name] != "met"
+    return status
 
 
 if __name__ == "__main__":

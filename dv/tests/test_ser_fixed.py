@@ -51,7 +51,20 @@ def direct_count(point, seed, chunk, counted):
     result = model.simulate(adc, local, ser.path_config(point), reset_set(), "edge")
     decided = result["rx_index"][ser.WARMUP:ser.WARMUP + counted]
     sent = far[ser.WARMUP - LAG:ser.WARMUP - LAG + counted]
-    return int((decided != sent).sum())
+    return decided != sent
+
+
+def direct_events(wrong, gap):
+    """Events counted quartet by quartet: a new event starts after gap or more clean quartets."""
+    events, clean = 0, None
+    for bad in wrong.any(axis=1):
+        if bad:
+            if clean is None or clean >= gap:
+                events += 1
+            clean = 0
+        elif clean is not None:
+            clean += 1
+    return events
 
 
 # -----------------------------------------------------------------------------
@@ -68,7 +81,10 @@ def test_clean_at_high_snr():
 def test_count_matches_direct_count():
     point = flat_point(9.0)
     total = ser.run_frozen((point, reset_set(), QUARTETS, 5, 2))
-    assert total["errors"] == direct_count(point, 5, 2, QUARTETS)
+    wrong = direct_count(point, 5, 2, QUARTETS)
+    assert total["errors"] == int(wrong.sum())
+    assert total["events"] == direct_events(wrong, decoder.variant_figures("edge")["depth"])
+    assert 0 < total["events"] <= total["quartet_errors"]
     assert 1e-3 < total["errors"] / total["symbols"] < 0.5
     assert sum(total["pair_errors"]) == total["errors"]
     assert total["quartet_errors"] <= total["errors"] <= 4 * total["quartet_errors"]
