@@ -206,7 +206,7 @@ Each run is described in full in the section of the specification or the test it
 | Float adaptive loop, tail leak offset -2, data-mode shifts FFE 9 and DFE 11, over the designed set, seed 1, EDGE and REACH | 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB) and 0.72 dB from a flat FFE (0.20 dB from the designed set) | none | `make ser-loop` |
 | SNR at SER 1e-4 of the float loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1, EDGE and REACH | 22.34 and 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | SNR at SER 1e-4, floating-point full trellis, seeds 1 to 3, EDGE and REACH | 20.54 dB (20.59, 20.53, 20.50, span 0.09 dB) and 23.80 dB (23.69, 23.89, 23.82, span 0.20 dB), 31 to 101 events per point | reference | `make ser-fixed` |
-| Loss of the bit-exact EDGE hybrid, adapted again at every point, data-mode shifts FFE 9, gain 12 and DFE 11, `LEAK.DFE` 1 | 1.06 and 1.13 dB on seeds 1 and 2 (21.65 and 21.66 dB, span 0.01 dB, 38 to 51 events at the bracketing points), missed; seed 3 not finished | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted again at every point, data-mode shifts FFE 9, gain 12 and DFE 11, `LEAK.DFE` 1 | 1.06 and 1.12 dB on seeds 1 and 2 (21.65 and 21.66 dB, span 0.01 dB, 38 to 51 events at the bracketing points), missed; seed 3 not finished | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, same settings | seed 1: 1.78 dB (25.47 dB, 33 and 19 events at the bracketing points), missed; seeds 2 and 3 not run, so no mean or spread | 0.5 dB | `make ser-fixed` |
 | Run time of the bit-exact runs above (3 workers at nice 10, machine load about 18) | EDGE seed 1 in 31 min and seed 2 in 50 min, REACH seed 1 in 50 min, the walks side by side; 64 to 158 s per adaptation | none | `make ser-fixed` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
@@ -266,7 +266,7 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| EDGE and REACH SER targets | Missed with adapted coefficients on the seeds that finished (two on EDGE, one on REACH). The bit-exact hybrid, adapted again at the SNR of every point with the data-mode shifts of the equalizer study, loses 1.06 and 1.13 dB (EDGE, target 1.0 dB) and 1.78 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder of the same seed (`make ser-fixed`). The tail leak ran at `LEAK.DFE` 1 (leak shift one above the DFE shift), the strongest leak that the model's unsigned offset field allows, because the signed offset of -2 that the study recommends is not in the model yet. EDGE seed 3 and REACH seeds 2 and 3 did not finish in the time given to the run. REACH errors come in long bursts (about 58 wrong symbols per event, up to 172 quartets), so its upper bracketing point holds only 19 events in 3 M quartets, short of the 30 that each point needs. An event is a run of wrong quartets with fewer than the survivor depth (16 EDGE, 24 REACH; 32 for the reference) of correct quartets between them. A point runs in steps of 10^6 quartets until 30 events, and stops at 3 M quartets or when its SER is under 1e-5 after the first step. |
+| EDGE and REACH SER targets | Missed with adapted coefficients on the seeds that finished (two on EDGE, one on REACH). The bit-exact hybrid, adapted again at the SNR of every point with the data-mode shifts of the equalizer study, loses 1.06 and 1.12 dB (EDGE, target 1.0 dB) and 1.78 dB (REACH, target 0.5 dB) to the floating-point full-trellis decoder of the same seed (`make ser-fixed`). The tail leak ran at `LEAK.DFE` 1 (leak shift one above the DFE shift), the strongest leak that the model's unsigned offset field allows, because the signed offset of -2 that the study recommends is not in the model yet. EDGE seed 3 and REACH seeds 2 and 3 did not finish in the time given to the run. REACH errors come in long bursts (about 58 wrong symbols per event, up to 172 quartets), so its upper bracketing point holds only 19 events in 3 M quartets, short of the 30 that each point needs. An event is a run of wrong quartets with fewer than the survivor depth (16 EDGE, 24 REACH; 32 for the reference) of correct quartets between them. A point runs in steps of 10^6 quartets until 30 events, and stops at 3 M quartets or when its SER is under 1e-5 after the first step. |
 | SER with echo and NEXT | Not measured. After the line trains with the local transmitter silent, the cancellers train in zero mode with the far end as noise (`jj_ser_fixed.py`). The residual stays near 0.3 to 0.4 symbol RMS after 131,072 clocks, so the reference generator does not lock again. Reference mode itself cannot train them, because the uncancelled echo (about 2 symbols RMS at 100 m) breaks the lock within one 256-observation window. The echo case of `make ser-fixed` is queued after the line walks and did not start in the last run. |
 | Adaptation start on REACH | From the reset slicer gain (8192) the REACH cursor reaches the slicer at about 0.5 symbol, decision-directed acquisition settles on a wrong solution and the reference generator never locks. The SER runs preset the gain to 16384 for REACH. |
 | Convergence from reset coefficients | Fails, reported as an expected failure (`test_adapt_top.py::test_converge_from_reset`, 1, 50 and 100 m EDGE, 150 m REACH, DUT as master, 30 dB SNR, MSE margin 3 dB over the floating-point MMSE design). With the preset equalizer the reference generator locks only at 1 m; a decision-directed phase with the gain held first lets it lock at 50 and 100 m. In the decision-directed data phase the slicer gain then collapses on some pairs (at 100 m two pairs reach gain 0, the other two end 5.8 and 8.6 dB above the MMSE figure), and at 1 m the lock is lost during reference-directed training. Holding the gain in the data phase as well was tried and was worse (22 to 29 dB above). No acquisition sequence that meets the target has been found. The DUT as slave is not covered. |
