@@ -34,7 +34,7 @@ WORKERS          = 3
 SEEDS            = (1, 2, 3)     # noise seeds of the measurement
 ADAPT_SEED       = 101           # adaptation noise seed is ADAPT_SEED - 1 + measurement seed
 MIN_EVENTS       = 30            # error events per point
-MAX_QUARTETS     = 4_000_000     # a point stops here even short of MIN_EVENTS
+MAX_QUARTETS     = 3_000_000     # a point stops here even short of MIN_EVENTS
 EXTEND_SER       = 1e-5          # a point under this after its first million is not extended
 SNR_GRID         = 0.25          # dB
 TARGET_SER       = floating.TARGET_SER
@@ -523,7 +523,7 @@ class Study:
             results += found
             total = total_of(results)
             if (total["events"] >= MIN_EVENTS or total["ser"] < EXTEND_SER
-                    or total["quartets"] + CHUNKS * counted > self.max_quartets):
+                    or total["quartets"] >= self.max_quartets):
                 break
         self.log(f"  {self.variant} seed {seed} {snr_db:6.2f} dB{' echo' if echo else ''}  SER {total['ser']:.3e} "
                  f"({total['errors']} errors, {total['events']} events, {total['quartets'] / 1e6:.2f} M quartets)")
