@@ -60,18 +60,18 @@ RECORD           = 4             # raise when a change here alters a cached resu
 
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
-# Data-mode shifts FFE 9, gain 12 and DFE 11 are those of the equalizer
-# study. LEAK.DFE = 1 (leak shift = DFE shift + 1) is the strongest tail leak
-# that an unsigned offset field allows, and the nearest to the study's -2.
+# Data-mode shifts FFE 9, gain 12 and DFE 11 and the tail leak are those of
+# the equalizer study. The leak value is LEAK[20:16]: 0x1E enables the tail
+# leak with an offset of -2 from the DFE step shift.
 # The REACH gain preset puts its cursor near symbol level 1, where the reset
 # gain gives about 0.5 and the acquisition fails.
 DATA_STEPS = {model.REG_STEP_FFE: 0x9864, model.REG_STEP_GAIN: 0xCA86, model.REG_STEP_DFE: 0xB975,
               model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}
 
 VARIANTS = {
-    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 1, "loss_start": 1.5,
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 0x1E, "loss_start": 1.5,
               "echo_start": 0.75, "gain_preset": 8192, "adapt_snr": 21.0, "steps": DATA_STEPS},
-    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 1, "loss_start": 2.5,
+    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 0x1E, "loss_start": 2.5,
               "echo_start": 1.75, "gain_preset": 16384, "adapt_snr": 24.25, "steps": DATA_STEPS},
 }
 
@@ -711,7 +711,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="SER of the bit-exact hybrid with adapted coefficients")
     parser.add_argument("--variant", required=True, help="edge, reach or both, comma-separated")
     parser.add_argument("--out", required=True, help="report path, {variant} is replaced")
-    parser.add_argument("--leak", type=int, default=-1, help="LEAK.DFE (default: the variant's value)")
+    parser.add_argument("--leak", type=int, default=-1, help="LEAK[20:16], tail leak enable and offset (default: the variant's value)")
     parser.add_argument("--quartets", type=int, default=QUARTETS, help="counted quartets per SNR point and seed")
     parser.add_argument("--max-quartets", type=int, default=MAX_QUARTETS)
     parser.add_argument("--seeds", default=",".join(str(seed) for seed in SEEDS))
