@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab test link formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab elab-units test link formal mutants ser ser-fixed ser-leak synth-units synth clean
 
 all: lint elab test
 
@@ -59,10 +59,17 @@ lint-format:
 # Elaboration checks
 # -----------------------------------------------------------------------------
 
-# The last select fails when a cell other than a flip-flop drives an output port.
-# It follows only the output pins of cells, so the search stops at the first
-# cell. An output tied straight to an input or to a constant has no driving
-# cell, so the step does not see it.
+# Output checks. The output bits are split and followed through their
+# aliases, because an output assigned from a slice of a wider register has no
+# cell of its own. The selects fail on a driver other than a flip-flop, on an
+# input passed straight through, and on an output bit that no cell drives.
+OUT_PINS    := Q,Y,X,CO,RD_DATA,DATA
+OUT_DRIVERS := o:* %a %ci:+[$(OUT_PINS)] w:* %d
+OUT_FLOPS   := t:\$$dff t:\$$adff t:\$$aldff %u %u
+OUT_SPLIT   := splitnets -ports o:* %a
+OUT_CHECK   := select -assert-none $(OUT_DRIVERS) $(OUT_FLOPS) %d; \
+  select -assert-none o:* %a i:* %i; \
+  select -assert-none o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -73,10 +80,34 @@ elab:
 	    hierarchy -check -top jj_dsp; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert; \
-	    flatten; opt_clean; \
-	    select -assert-none o:* %ci*:+[Q,Y,RD_DATA] w:* %d \
-	      t:\$$dff t:\$$adff t:\$$aldff %u %u %d" || exit 1; \
+	    flatten; opt_clean; $(OUT_SPLIT); \
+	    $(OUT_CHECK)" || exit 1; \
 	done
+
+# Unit outputs of the top. Every instance placed in jj_dsp is kept as one
+# flattened module and the top is deleted before the output checks. The
+# failing ports are listed in units-VARIANT.txt.
+elab-units:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; for v in $(VARIANTS); do \
+	  echo "yosys elab-units: $$v"; \
+	  list=$(BUILD)/elab/units-$$v.txt; \
+	  rm -f $$list $$list.*; \
+	  yosys -q -l $(BUILD)/elab/units-$$v.log -p "read_slang -f $(RTL_F) --top jj_dsp \
+	    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) --keep-hierarchy; \
+	    hierarchy -check -top jj_dsp; proc; opt_clean; \
+	    setattr -mod -set keep_hierarchy 1 *\$$jj_dsp.u_* *\$$jj_dsp.u_*.* %d; \
+	    select -assert-min 17 A:keep_hierarchy; \
+	    flatten; opt_clean; delete jj_dsp; $(OUT_SPLIT); \
+	    tee -q -o $$list.logic select -list o:* $(OUT_DRIVERS) $(OUT_FLOPS) %d %co:+[$(OUT_PINS)] %a %i; \
+	    tee -q -o $$list.input select -list o:* o:* %a i:* %i %a %i; \
+	    tee -q -o $$list.open select -list o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d; \
+	    $(OUT_CHECK)" \
+	    > /dev/null 2>&1 || { \
+	    [ -f $$list.open ] || { echo "error: yosys failed, see $(BUILD)/elab/units-$$v.log"; exit 1; }; \
+	    cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' -e 's/\[[0-9]*\]$$//' | sort -u > $$list; \
+	    echo "unit outputs not driven by a flip-flop ($$v):"; sed 's/^/  /' $$list; fail=1; }; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Tests

@@ -108,6 +108,7 @@ make ci
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
+| `make elab-units` | Yosys keeps every unit of the top as one module and lists the unit outputs not driven by a flip-flop, both variants (outside CI) |
 | `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long back-to-back link runs (other offsets, 1 m and 50 m, phase wrap, latency at three link-ups, master retrain, overload at gain code 0, the monitor cases), outside CI |
@@ -130,6 +131,7 @@ Each run is described in full in the section of the specification or the test it
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
+| Unit outputs of the top not driven straight by a flip-flop, EDGE and REACH | 28 ports in 11 units, the same in both variants (see known issues), fails | none | `make elab-units` |
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
@@ -212,6 +214,7 @@ but a release needs none.
 | Whole-block synthesis of REACH, and layout (`make synth`, `make pnr`) | The REACH synthesis of the whole block had not finished when this was written (the first attempt was stopped by the out-of-memory killer at 7.2 GB on a shared machine). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
+| Unit outputs without a register | `make elab-units` fails on 28 unit outputs that leave their unit from logic: `u_reset_sync` (`core_rst_warn`, `apb_rst_warn`), `u_regs` (`retrain_req`, `count_clear`, `trellis_en_next`, `auto_next`, the `coef_req` valid bit), `u_seq` (`run_next`, `trellis_next`, `phase`, `seq_pulse`, `seq_ctrl`, whose `master_target` is the `master` input passed through), `u_tail_dfe` (`feedback`), `u_ref_gen` (`locked`, `ref_symbol`), `u_adapt` (`adapt_cmd`, `dc_cmd`, `stage`), `u_deskew` (`done`, `done_valid`), `u_monitor` (`mse`, `sig`, `est_done`, `hold`, `link_fail`, `status`) and `u_timing` (`freq`, `active`). Most are a register gated by `run`. The target stays out of `make elab` and CI until they are registered or given a reason. |
 | Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
 | `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
 | AGC test with the detector off | `test_top.py::test_gain_override_and_agc` runs with `MON_CFG.imp_en` = 0, because the testbench's own gain reference does not model the impulse hold. The hold's effect on the AGC is checked by `test_monitor_top.py` and the front-end unit testbench. |
