@@ -166,7 +166,12 @@ synth-units:
 	@for u in timing deskew seq err_est; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
-# whole-block synthesis and timing at the slow corner, one variant after the other
+# Whole-block synthesis and timing at the slow corner, one variant after the
+# other. The address space of each run is capped, so that a run that outgrows
+# a shared machine stops instead of the kernel killing another job.
+SYN_MEM ?= 16000000000
 synth:
+	@mkdir -p $(SYN_BUILD)
 	@for v in edge reach; do \
-	  syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
+	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
+	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done

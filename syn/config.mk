@@ -36,7 +36,9 @@ endif
 export PLATFORM              = asap7
 export DESIGN_NAME           = $(JJ_TOP)
 export DESIGN_NICKNAME       = $(JJ_UNIT)_$(JJ_VARIANT_NAME)
-export VERILOG_FILES         = $(JJ_RTL) $(wildcard $(JJ_SYN_DIR)/wrappers/*.sv)
+# the wrappers come from the same tree as the RTL, so that a copy of the
+# sources brings the wrappers that match it
+export VERILOG_FILES         = $(JJ_RTL) $(wildcard $(JJ_ROOT)/syn/wrappers/*.sv)
 export VERILOG_TOP_PARAMS    = VARIANT $(JJ_VARIANT)
 export SDC_FILE              = $(JJ_SYN_DIR)/constraint.sdc
 
@@ -51,10 +53,11 @@ export SYNTH_ARGS            = -noabc
 # are slower than the flow's Kogge-Stone carry map.
 export ADDER_MAP_FILE        =
 
-# The top keeps each of its units as a module, so that the cell area of every
-# unit can be read from the report. JJ_SYN_FLAT=1 flattens the whole block.
+# The top keeps each of its units as a module, and the canceller keeps the FIR
+# and the lanes of every path, so that the cell area of every unit can be read
+# from the report. JJ_SYN_FLAT=1 flattens the whole target.
 JJ_SYN_FLAT                  ?= 0
-ifeq ($(JJ_UNIT)$(JJ_SYN_FLAT),dsp0)
+ifneq ($(filter dsp0 canceller0,$(JJ_UNIT)$(JJ_SYN_FLAT)),)
   export SYNTH_HIERARCHICAL      = 1
   export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
   export SYNTH_CANONICALIZE_TCL  = $(JJ_SYN_DIR)/keep_units.tcl

@@ -171,6 +171,46 @@ foreach unit [lsort [dict keys $unit_pins]] {
   }
 }
 
+# cells, area and flip-flops of each unit, and of each FIR and lane part kept
+# inside a unit
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set counted 0
+foreach inst [$block getInsts] {
+  set path [split [$inst getName] /]
+  set keys [list top]
+  if { [llength $path] > 1 } {
+    set keys [list [lindex $path 0]]
+    set part own
+    if { [llength $path] > 2 && [regexp {(^|\.)(u_fir|u_lanes)$} [lindex $path 1] -> dot kind] } {
+      set part $kind
+    }
+    lappend keys "[lindex $path 0] $part"
+  }
+  set master [$inst getMaster]
+  set name [$master getName]
+  if { ![info exists master_area($name)] } {
+    set master_area($name) [expr { double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+    set master_flop($name) [regexp {DFF} $name]
+  }
+  foreach key $keys {
+    if { ![info exists cell_count($key)] } {
+      set cell_count($key) 0
+      set cell_area($key) 0.0
+      set flop_count($key) 0
+    }
+    incr cell_count($key)
+    set cell_area($key) [expr { $cell_area($key) + $master_area($name) }]
+    incr flop_count($key) $master_flop($name)
+  }
+  incr counted
+}
+puts "jj_timing counted_cells $counted"
+foreach key [lsort [array names cell_count]] {
+  set label [expr { [llength $key] == 1 ? "size" : "part" }]
+  puts "jj_timing $label $key $cell_count($key) [format %.1f $cell_area($key)] $flop_count($key)"
+}
+
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1 \
   -from [all_registers] -to [all_registers]
@@ -198,6 +238,7 @@ endpoint=$(field worst_end)
 depth=$(field worst_depth)
 internal=$(field internal_slack)
 internal_depth=$(field internal_depth)
+counted=$(field counted_cells)
 cells=$(sed -nE 's/^ *([0-9]+)( +[0-9.eE+-]+)? +cells$/\1/p' "$stat" 2> /dev/null | tail -n 1)
 area=$(sed -nE "s/^ *Chip area for (top )?module '.*': ([0-9.]+)$/\2/p" "$stat" 2> /dev/null | tail -n 1)
 
@@ -207,12 +248,19 @@ if [ "$stage" = floorplan ]; then
   fp_area=$(sed -nE 's/^Design area ([0-9.]+) um\^2.*/\1/p' "$log_dir/2_1_floorplan.log" 2> /dev/null | tail -n 1)
 fi
 
-for value in slack startpoint endpoint depth internal internal_depth cells area fp_area; do
+for value in slack startpoint endpoint depth internal internal_depth counted cells area fp_area; do
   if [ -z "${!value}" ] || [ "${!value}" = none ]; then
     echo "error: $value missing from the reports" >&2
     exit 1
   fi
 done
+
+# Before the floorplan every cell of the report belongs to a unit, so the
+# unit sums must add up to the count of synth_stat.txt.
+if [ "$stage" = synth ] && [ "$counted" != "$cells" ]; then
+  echo "error: $counted cells in the database against $cells in synth_stat.txt" >&2
+  exit 1
+fi
 
 if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
   verdict=violated
@@ -237,3 +285,7 @@ printf '%-15s %s\n' \
 
 # unit, worst slack of the paths ending in it, start, end
 sed -n 's/^jj_timing unit /unit           /p' "$timing_log"
+
+# unit or part, cells, area in um2, flip-flops
+sed -n 's/^jj_timing size /unit_size      /p' "$timing_log"
+sed -n 's/^jj_timing part /unit_part      /p' "$timing_log"
