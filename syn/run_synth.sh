@@ -9,7 +9,7 @@ set -euo pipefail
 usage() {
   echo "usage: $0 UNIT VARIANT BUILD_DIR [synth|floorplan]" >&2
   echo "  UNIT     decoder, tail_dfe, ffe_sum, regs, canceller, timing, deskew, seq," >&2
-  echo "           err_est, monitor or dsp" >&2
+  echo "           err_est, monitor, frontend, pair_map, ref_gen, adapt or dsp" >&2
   echo "  VARIANT  edge or reach" >&2
   exit 2
 }
@@ -22,7 +22,8 @@ build=$3
 stage=${4:-floorplan}
 
 case $unit in
-  decoder | tail_dfe | ffe_sum | regs | canceller | timing | deskew | seq | err_est | monitor | dsp) ;;
+  decoder | tail_dfe | ffe_sum | regs | canceller | timing | deskew | seq | err_est | monitor) ;;
+  frontend | pair_map | ref_gen | adapt | dsp) ;;
   *) usage ;;
 esac
 

@@ -1,0 +1,27 @@
+// =============================================================================
+// jj_syn_ref_gen.sv
+// Synthesis top for the reference generator
+// =============================================================================
+
+module jj_syn_ref_gen
+  import jj_pkg::*;
+#(
+    parameter  int      VARIANT = VariantEdge,
+    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              run,
+    input  logic                              master,
+    input  logic                              restart,
+    input  logic [NumPairs-1:0][PairIdxW-1:0] map_phys,
+    input  logic [NumPairs-1:0]               map_invert,
+    input  logic [NumPairs-1:0][   SkewW-1:0] skew,
+    input  logic [NumPairs-1:0][    SymW-1:0] tentative,
+    output logic [NumPairs-1:0][    SymW-1:0] ref_symbol,
+    output logic                              locked
+);
+
+  jj_ref_gen #(.CFG(CFG)) u_ref_gen (.*);
+
+endmodule
