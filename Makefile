@@ -15,7 +15,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab elab-units test link formal mutants ser ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-formal ci-sim all lint lint-verilator lint-slang lint-format elab elab-units test link formal mutants ser ser-fixed ser-leak synth-units synth synth-block clean
 
 all: lint elab test
 
@@ -166,11 +166,21 @@ synth-units:
 	@for u in timing deskew seq err_est; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
-# Whole-block synthesis and timing at the slow corner, one variant after the
-# other. The address space of each run is capped, so that a run that outgrows
-# a shared machine stops instead of the kernel killing another job.
-SYN_MEM ?= 16000000000
+# Full-size synthesis and timing at the slow corner, unit by unit, both
+# variants, one run at a time. The whole block in one run outgrew a shared
+# 24 GB machine. The address space of each run is capped, so that a run that
+# outgrows the machine stops itself, and its run time and peak memory are kept.
+SYN_MEM   ?= 16000000000
+SYN_UNITS := canceller ffe_sum tail_dfe decoder seq monitor deskew frontend regs timing \
+  pair_map ref_gen adapt
 synth:
+	@mkdir -p $(SYN_BUILD)
+	@for v in edge reach; do for u in $(SYN_UNITS); do \
+	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_$${u}_$$v.txt \
+	    syn/run_synth.sh $$u $$v $(SYN_BUILD) synth || exit 1; done; done
+
+# the whole block in one run, for a machine with the memory to spare
+synth-block:
 	@mkdir -p $(SYN_BUILD)
 	@for v in edge reach; do \
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
