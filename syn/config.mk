@@ -36,14 +36,7 @@ endif
 export PLATFORM              = asap7
 export DESIGN_NAME           = $(JJ_TOP)
 export DESIGN_NICKNAME       = $(JJ_UNIT)_$(JJ_VARIANT_NAME)
-# A wrapper is taken from the tree of the RTL when that tree has it, so that a
-# copy of the sources is built with the wrappers that match it.
-JJ_WRAPPER_NAMES             := $(sort $(notdir $(wildcard $(JJ_SYN_DIR)/wrappers/*.sv \
-  $(JJ_ROOT)/syn/wrappers/*.sv)))
-JJ_WRAPPERS                  := $(foreach name,$(JJ_WRAPPER_NAMES), \
-  $(firstword $(wildcard $(JJ_ROOT)/syn/wrappers/$(name)) $(JJ_SYN_DIR)/wrappers/$(name)))
-
-export VERILOG_FILES         = $(JJ_RTL) $(JJ_WRAPPERS)
+export VERILOG_FILES         = $(JJ_RTL) $(wildcard $(JJ_SYN_DIR)/wrappers/*.sv)
 export VERILOG_TOP_PARAMS    = VARIANT $(JJ_VARIANT)
 export SDC_FILE              = $(JJ_SYN_DIR)/constraint.sdc
 

@@ -29,6 +29,7 @@ module jj_syn_regs
     output logic                                       trellis_en_next,
     output logic                                       cfg_hold,
     output logic                                       retrain_req,
+    output logic                                       count_clear,
     input  jj_status_t                                 status,
     input  logic       [  NumPairs-1:0][GainCodeW-1:0] pga_gain,
     input  logic       [    PhaseW-1:0]                phase_code,
