@@ -117,7 +117,8 @@ make ci
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
-| `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
+| `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
+| `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 ## 5 Measured Results
