@@ -98,7 +98,8 @@ The features below are built and covered by the tests of `make test`.
 ## 4 Build and Test
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys, Python 3 with
-NumPy, pytest and pytest-xdist. The test command, which CI runs through `bash .ci/run`, is:
+NumPy, pytest and pytest-xdist. The synthesis targets also need the OpenROAD flow with the ASAP7
+platform (`FLOW_HOME`), `prlimit` and GNU time. The test command, which CI runs through `bash .ci/run`, is:
 
 ```
 make ci
