@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab elab-units test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth synth-block clean
 
 all: lint elab test
 
@@ -65,10 +65,17 @@ lint-format:
 # Elaboration checks
 # -----------------------------------------------------------------------------
 
-# The last select fails when a cell other than a flip-flop drives an output port.
-# It follows only the output pins of cells, so the search stops at the first
-# cell. An output tied straight to an input or to a constant has no driving
-# cell, so the step does not see it.
+# Output checks. The output bits are split and followed through their
+# aliases, because an output assigned from a slice of a wider register has no
+# cell of its own. The selects fail on a driver other than a flip-flop, on an
+# input passed straight through, and on an output bit that no cell drives.
+OUT_PINS    := Q,Y,X,CO,RD_DATA,DATA
+OUT_DRIVERS := o:* %a %ci:+[$(OUT_PINS)] w:* %d
+OUT_FLOPS   := t:\$$dff t:\$$adff t:\$$aldff %u %u
+OUT_SPLIT   := splitnets -ports o:* %a
+OUT_CHECK   := select -assert-none $(OUT_DRIVERS) $(OUT_FLOPS) %d; \
+  select -assert-none o:* %a i:* %i; \
+  select -assert-none o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -79,10 +86,34 @@ elab:
 	    hierarchy -check -top jj_dsp; proc; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert; \
-	    flatten; opt_clean; \
-	    select -assert-none o:* %ci*:+[Q,Y,RD_DATA] w:* %d \
-	      t:\$$dff t:\$$adff t:\$$aldff %u %u %d" || exit 1; \
+	    flatten; opt_clean; $(OUT_SPLIT); \
+	    $(OUT_CHECK)" || exit 1; \
 	done
+
+# Unit outputs of the top. Every instance placed in jj_dsp is kept as one
+# flattened module and the top is deleted before the output checks. The
+# failing ports are listed in units-VARIANT.txt.
+elab-units:
+	@mkdir -p $(BUILD)/elab
+	@fail=0; for v in $(VARIANTS); do \
+	  echo "yosys elab-units: $$v"; \
+	  list=$(BUILD)/elab/units-$$v.txt; \
+	  rm -f $$list $$list.*; \
+	  yosys -q -l $(BUILD)/elab/units-$$v.log -p "read_slang -f $(RTL_F) --top jj_dsp \
+	    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) --keep-hierarchy; \
+	    hierarchy -check -top jj_dsp; proc; opt_clean; \
+	    setattr -mod -set keep_hierarchy 1 *\$$jj_dsp.u_* *\$$jj_dsp.u_*.* %d; \
+	    select -assert-min 17 A:keep_hierarchy; \
+	    flatten; opt_clean; delete jj_dsp; $(OUT_SPLIT); \
+	    tee -q -o $$list.logic select -list o:* $(OUT_DRIVERS) $(OUT_FLOPS) %d %co:+[$(OUT_PINS)] %a %i; \
+	    tee -q -o $$list.input select -list o:* o:* %a i:* %i %a %i; \
+	    tee -q -o $$list.open select -list o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d; \
+	    $(OUT_CHECK)" \
+	    > /dev/null 2>&1 || { \
+	    [ -f $$list.open ] || { echo "error: yosys failed, see $(BUILD)/elab/units-$$v.log"; exit 1; }; \
+	    cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' -e 's/\[[0-9]*\]$$//' | sort -u > $$list; \
+	    echo "unit outputs not driven by a flip-flop ($$v):"; sed 's/^/  /' $$list; fail=1; }; \
+	done; exit $$fail
 
 # -----------------------------------------------------------------------------
 # Tests
@@ -189,7 +220,22 @@ synth-units:
 	@for u in timing deskew seq err_est; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
-# whole-block synthesis and timing at the slow corner, one variant after the other
+# Full-size synthesis and timing at the slow corner, unit by unit, both
+# variants, one run at a time. The whole block in one run outgrew a shared
+# 24 GB machine. The address space of each run is capped, so that a run that
+# outgrows the machine stops itself, and its run time and peak memory are kept.
+SYN_MEM   ?= 16000000000
+SYN_UNITS := canceller ffe_sum tail_dfe decoder seq monitor deskew frontend regs timing \
+  pair_map ref_gen adapt
 synth:
+	@mkdir -p $(SYN_BUILD)
+	@for v in edge reach; do for u in $(SYN_UNITS); do \
+	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_$${u}_$$v.txt \
+	    syn/run_synth.sh $$u $$v $(SYN_BUILD) synth || exit 1; done; done
+
+# the whole block in one run, for a machine with the memory to spare
+synth-block:
+	@mkdir -p $(SYN_BUILD)
 	@for v in edge reach; do \
-	  syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
+	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
+	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done

@@ -115,7 +115,8 @@ The features below are built and covered by the tests of `make test`.
 ## 4 Build and Test
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys, Python 3 with
-NumPy, pytest and pytest-xdist. The test command, which CI runs through `bash .ci/run`, is:
+NumPy, pytest and pytest-xdist. The synthesis targets also need the OpenROAD flow with the ASAP7
+platform (`FLOW_HOME`), `prlimit` and GNU time. The test command, which CI runs through `bash .ci/run`, is:
 
 ```
 make ci
@@ -126,6 +127,8 @@ make ci
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
 | `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
+| `make elab-units` | Yosys keeps every unit of the top as one module and lists the unit outputs not driven by a flip-flop, both variants (outside CI) |
+| `make ci`      | `lint`, `elab`, `test`, `formal` and `mutants` in turn                          |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
 | `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
@@ -136,7 +139,8 @@ make ci
 | `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
 | `make ser-leak` | Tail leak study with a fast adaptive loop (outside CI)                        |
-| `make synth`   | Synthesis and timing of the whole block at full size, both variants, one module per unit (outside CI) |
+| `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
+| `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
@@ -162,6 +166,7 @@ Each run is described in full in the section of the specification or the test it
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
+| Unit outputs of the top not driven straight by a flip-flop, EDGE and REACH | 28 ports in 11 units, the same in both variants (see known issues), fails | none | `make elab-units` |
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
@@ -216,8 +221,9 @@ Each run is described in full in the section of the specification or the test it
 | Loss of the bit-exact REACH hybrid, same settings | seed 1: 1.78 dB (25.47 dB, 33 and 19 events at the bracketing points), missed; seeds 2 and 3 not run, so no mean or spread | 0.5 dB | `make ser-fixed` |
 | Run time of the bit-exact runs above (3 workers at nice 10, machine load about 18) | EDGE seed 1 in 31 min and seed 2 in 50 min, REACH seed 1 in 50 min, the walks side by side; 64 to 158 s per adaptation | none | `make ser-fixed` |
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
-| Whole block at full size, EDGE, one module per unit: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth` |
-| Whole block at full size, REACH | not finished (see known issues) | positive at 8 ns | `make synth` |
+| Whole block at full size in one run, EDGE, one module per unit, before the timing loop, deskew search, sequencer and monitor: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
+| Whole block at full size in one run, REACH | stopped by the out-of-memory killer at 7.4 GB (see known issues) | positive at 8 ns | `make synth-block` |
+| REACH at full size, unit by unit, commit `06048ee`: worst setup slack at the slow corner after synthesis (data pins), cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2), 1,293,440 cells and 149,001 um2 in 12 units, register block not run | positive at 8 ns | `make synth` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
@@ -257,7 +263,11 @@ engine (641), as listed in `syn/README.rst`, section 7. The canceller holds 1,28
 555 cells (62.3 um2). Of these, 18 flip-flops hold the coefficient. The select of 0, plus or minus c or
 plus or minus 2c and the tap's share of the adder tree take about 37 um2. The tap's share of its update
 lane (the slot select, step shift, leak and saturating add) takes 159 cells (17.1 um2). Synthesis
-inserted 55 buffers per tap on high-fanout nets, and they are counted in those parts.
+inserted 55 buffers per tap on high-fanout nets, and they are counted in those parts. In the REACH unit run of commit
+`06048ee` (`make synth`, `syn/README.rst` section 6.1), which keeps the FIR and lanes of every canceller path
+apart, one of the 1,536 taps costs 633 cells (71.1 um2). The coefficient's 18 flip-flops with their write
+and readback logic and the tap's share of the symbol lines take 161.6 cells (20.3 um2), the select and
+adder tree share 286.2 cells (30.9 um2), and the lane share 185.3 cells (19.8 um2).
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
 high-pass. The bit-exact figures use coefficients adapted once per variant by the bit-exact model and then
@@ -337,4 +347,11 @@ but a release needs none.
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Outputs of the sequencer and monitor | Every output of both units leaves a flip-flop, with three exceptions. The sequencer's `run_next` and `trellis_next` are the look-ahead that the decoder registers into `rx_valid`. The monitor's `armed`, `bad_windows` and path-break event status fields are gated by the run and trellis flops. |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
+| Whole-block synthesis of REACH, and layout (`make synth-block`, `make pnr`) | The whole REACH block in one run was stopped twice by the kernel's out-of-memory killer on the shared 24 GB machine (7.2 and 7.4 GB), the second time while running alone with other jobs holding 8 to 11 GB. `make synth` therefore runs unit by unit, which times no path between two units. The register block's wrapper lacked `count_clear` at commit `06048ee`, so its REACH figure is missing. Layout (`make pnr`) is not built. |
+| CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
+| Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
+| Unit outputs without a register | `make elab-units` fails on 28 unit outputs that leave their unit from logic: `u_reset_sync` (`core_rst_warn`, `apb_rst_warn`), `u_regs` (`retrain_req`, `count_clear`, `trellis_en_next`, `auto_next`, the `coef_req` valid bit), `u_seq` (`run_next`, `trellis_next`, `phase`, `seq_pulse`, `seq_ctrl`, whose `master_target` is the `master` input passed through), `u_tail_dfe` (`feedback`), `u_ref_gen` (`locked`, `ref_symbol`), `u_adapt` (`adapt_cmd`, `dc_cmd`, `stage`), `u_deskew` (`done`, `done_valid`), `u_monitor` (`mse`, `sig`, `est_done`, `hold`, `link_fail`, `status`) and `u_timing` (`freq`, `active`). Most are a register gated by `run`. The target stays out of `make elab` and CI until they are registered or given a reason. |
+| Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
+| `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
+| AGC test with the detector off | `test_top.py::test_gain_override_and_agc` runs with `MON_CFG.imp_en` = 0, because the testbench's own gain reference does not model the impulse hold. The hold's effect on the AGC is checked by `test_monitor_top.py` and the front-end unit testbench. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
