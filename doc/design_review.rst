@@ -46,9 +46,9 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
        phase, defined overload response.
      - ``tests/test_link.py::test_link_up[reach-150m-minus200ppm]`` checks that neither end counts an
        overload, but it cannot reach data start because the link does not come up (known issue).
-       ``tests/test_link.py::test_overload_at_minimum_gain`` (1 m with 12 dB of extra line gain) reports
-       failure code 8 with the interrupt. ADC saturation on a 1 m cable with link-up waits for the
-       link.
+       An overload at gain code 0 now raises an event and keeps the link (finding 21 below,
+       ``tests/test_seq_top.py::test_overload_at_minimum_gain``). ADC saturation on a 1 m cable with
+       link-up waits for the link.
    * - 4
      - A master retraining alone exits the echo phase at once on far-end energy with zero cancellers
        and repeats forever.
@@ -99,11 +99,11 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Serious
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
-     - ``make ser`` (floating point), ``make ser-leak`` and ``make ser-fixed`` (bit-exact). With the
-       tail-weighted FFE designed from the known channel the EDGE loss was 0.44 dB and the REACH loss
-       0.55 dB. With coefficients from the bit-exact adaptation and the best tail leak found, the
-       losses are 1.48 dB (EDGE) and 2.10 dB (REACH), both listed as known issues. On our 100 m
-       channel the plain hybrid loses 2.10 dB, more than the published figure.
+     - ``make ser`` and ``make ser-loop`` (floating point) and ``make ser-fixed`` (bit-exact). At the
+       link phase, with the timing pair's precursor hold, the designed tail-weighted hybrid loses
+       0.99 dB (EDGE) and 1.47 dB (REACH), and the bit-exact hybrid on adapted coefficients loses 1.06
+       and 1.12 dB (EDGE, two seeds) and 1.78 dB (REACH, one seed), all listed as known issues. The
+       tail leak is tied to the step with the offset that the floating-point loop chose (finding 22).
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious

@@ -1256,7 +1256,7 @@ The package ``jj_preset_pkg`` holds the preset that each pair loads at the move 
 It is generated from the cable model of this section and the number formats of section 4 by
 ``python3 dv/model/jj_preset_gen.py``, which also checks the committed package (``--check``). Each of
 eight bins holds the 16 postcursors of the tail DFE (section 6.5) and the slicer gain for an FFE at its
-flat preset (c_2 = 8192, every other tap 0). The sequencer picks the bin from the pair's line level
+flat preset (c_2 = 8192, every other tap 0). The sequencer picks one bin for all pairs from their line levels
 (section 12). The loaded slicer gain is ``rnd_15(PresetGain[v][b] * PresetCodeScale[code])``, limited
 to 65535, where code is the pair's gain code, so the gain follows the PGA law of section 10.5 and the
 entry is independent of the code. The first index of every array is the variant (0 EDGE,
@@ -1490,8 +1490,9 @@ at -13.93 dB. FFE training shifts of 2 to 4 in place of 4, 6 and 8 leave the fla
 schedule, and REACH needs an FFE preset per cable-length bin, like the DFE and gain presets of the plan.
 
 The loss to the reference therefore splits as listed in the following table, on seed 1. The last row is
-the bit-exact figure of ``make ser-fixed``, a mean of three seeds with the lanes as they were before the
-guard bits and the symmetric leak, so its step from the float loop is only indicative.
+the bit-exact figure of ``make ser-fixed`` on seed 1 with the lanes of this specification, adapted again at
+every point with the data-mode shifts above but a tail leak offset of +1, so its step from the float loop
+is only indicative.
 
 =======================================================  ===========  ===========
 Step                                                     EDGE dB      REACH dB
@@ -1501,7 +1502,7 @@ Hybrid, designed, no timing hold, best phase             21.01        24.49
 Hybrid, designed, link phase with the hold               21.51        25.25
 Float loop from a flat FFE, offset -2, shifts 9 and 11   21.65        25.97
 Float loop from the designed set, offset -2              -            25.45
-Bit-exact, adapted, tail leak 1, earlier lanes           22.06        26.08
+Bit-exact, adapted, tail leak offset +1                  21.65        25.47
 =======================================================  ===========  ===========
 
 The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
