@@ -162,7 +162,8 @@ Each run is described in full in the section of the specification or the test it
 | Echo energy beyond the canceller span after the FFE, 100 m and 150 m | 28.9 and 29.8 dB below the far end | none | `python3 dv/model/jj_float.py echo-span` |
 | Whole block at full size in one run, EDGE, one module per unit, before the timing loop, deskew search, sequencer and monitor: cells, area, worst setup slack at the slow corner after synthesis (data pins) | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
 | Whole block at full size in one run, REACH | stopped by the out-of-memory killer at 7.4 GB (see known issues) | positive at 8 ns | `make synth-block` |
-| REACH at full size, unit by unit, commit `06048ee`: worst setup slack at the slow corner after synthesis (data pins), cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2), 1,293,440 cells and 149,001 um2 in 12 units, register block not run | positive at 8 ns | `make synth` |
+| REACH at full size, unit by unit, commit `06048ee`: worst setup slack at the slow corner after synthesis (data pins), cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2), 1,300,815 cells and 150,066 um2 in 13 units | positive at 8 ns | `make synth` |
+| EDGE at full size, unit by unit, commit `06048ee`, every unit but the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units, canceller not run | positive at 8 ns | `make synth` |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
@@ -218,7 +219,7 @@ but a release needs none.
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
-| Whole-block synthesis of REACH, and layout (`make synth-block`, `make pnr`) | The whole REACH block in one run was stopped twice by the kernel's out-of-memory killer on the shared 24 GB machine (7.2 and 7.4 GB), the second time while running alone with other jobs holding 8 to 11 GB. `make synth` therefore runs unit by unit, which times no path between two units. The register block's wrapper lacked `count_clear` at commit `06048ee`, so its REACH figure is missing. Layout (`make pnr`) is not built. |
+| Whole-block synthesis of REACH, and layout (`make synth-block`, `make pnr`) | The whole REACH block in one run was stopped twice by the kernel's out-of-memory killer on the shared 24 GB machine (7.2 and 7.4 GB), the second time while running alone with other jobs holding 8 to 11 GB. `make synth` therefore runs unit by unit, which times no path between two units. The EDGE canceller was not run at this commit for lack of time (about 75 minutes a run). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
 | Synthesis of the new units | The timing loop, deskew search, sequencer, estimator and monitor were synthesized alone (`syn/README.rst`, section 6), but the `make synth` figures of the whole block above predate them all. The deskew search holds 3,520 flip-flops. |
 | Unit outputs without a register | `make elab-units` fails on 28 unit outputs that leave their unit from logic: `u_reset_sync` (`core_rst_warn`, `apb_rst_warn`), `u_regs` (`retrain_req`, `count_clear`, `trellis_en_next`, `auto_next`, the `coef_req` valid bit), `u_seq` (`run_next`, `trellis_next`, `phase`, `seq_pulse`, `seq_ctrl`, whose `master_target` is the `master` input passed through), `u_tail_dfe` (`feedback`), `u_ref_gen` (`locked`, `ref_symbol`), `u_adapt` (`adapt_cmd`, `dc_cmd`, `stage`), `u_deskew` (`done`, `done_valid`), `u_monitor` (`mse`, `sig`, `est_done`, `hold`, `link_fail`, `status`) and `u_timing` (`freq`, `active`). Most are a register gated by `run`. The target stays out of `make elab` and CI until they are registered or given a reason. |
