@@ -133,7 +133,7 @@ Each run is described in full in the section of the specification or the test it
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, output ports not driven by a flip-flop | none | none | `make elab` |
-| Unit outputs of the top not driven straight by a flip-flop, EDGE and REACH | 28 ports in 11 units, the same in both variants (see known issues), fails | none | `make elab-units` |
+| Unit outputs of the top not driven straight by a flip-flop, EDGE and REACH | 28 ports in 11 units at commit `06048ee` and 20 in 10 units at `b5fc1aa`, the same in both variants (see known issues), fails | none | `make elab-units` |
 | Unit, model and top-level tests | 359 passed, 8 expected failures (the convergence and link-up cases, see known issues), 55 min with 5 jobs beside the proofs | all pass | `make test` |
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_latency_two_starts`) |
 | Bit-exact match of every decision, gain code and phase code | every traced clock matches | exact | `make test` (`test_top.py`) |
@@ -222,7 +222,7 @@ but a release needs none.
 | Whole-block synthesis of REACH, and layout (`make synth-block`, `make pnr`) | The whole REACH block in one run was stopped twice by the kernel's out-of-memory killer on the shared 24 GB machine (7.2 and 7.4 GB), the second time while running alone with other jobs holding 8 to 11 GB. `make synth` therefore runs unit by unit, which times no path between two units. The EDGE canceller was not run at this commit for lack of time (about 75 minutes a run). Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim is missed (about 70 min). The proofs run beside the tests (18 min), but the test stage takes 55 min: two back-to-back link-ups run to their limit because the link does not come up, and each testbench build takes several minutes. The mutant stage takes about 15 min. |
 | Synthesis wrappers | The wrappers in `syn/wrappers/` are elaborated by no CI target, so a port added to a unit leaves its wrapper stale until a synthesis run fails (the register wrapper lacked `count_clear` until the runs of commit `06048ee`). The deskew search holds 3,520 flip-flops. |
-| Unit outputs without a register | `make elab-units` fails on 28 unit outputs that leave their unit from logic: `u_reset_sync` (`core_rst_warn`, `apb_rst_warn`), `u_regs` (`retrain_req`, `count_clear`, `trellis_en_next`, `auto_next`, the `coef_req` valid bit), `u_seq` (`run_next`, `trellis_next`, `phase`, `seq_pulse`, `seq_ctrl`, whose `master_target` is the `master` input passed through), `u_tail_dfe` (`feedback`), `u_ref_gen` (`locked`, `ref_symbol`), `u_adapt` (`adapt_cmd`, `dc_cmd`, `stage`), `u_deskew` (`done`, `done_valid`), `u_monitor` (`mse`, `sig`, `est_done`, `hold`, `link_fail`, `status`) and `u_timing` (`freq`, `active`). Most are a register gated by `run`. The target stays out of `make elab` and CI until they are registered or given a reason. |
+| Unit outputs without a register | `make elab-units` fails on 28 unit outputs that leave their unit from logic: `u_reset_sync` (`core_rst_warn`, `apb_rst_warn`), `u_regs` (`retrain_req`, `count_clear`, `trellis_en_next`, `auto_next`, the `coef_req` valid bit), `u_seq` (`run_next`, `trellis_next`, `phase`, `seq_pulse`, `seq_ctrl`, whose `master_target` is the `master` input passed through), `u_tail_dfe` (`feedback`), `u_ref_gen` (`locked`, `ref_symbol`), `u_adapt` (`adapt_cmd`, `dc_cmd`, `stage`), `u_deskew` (`done`, `done_valid`), `u_monitor` (`mse`, `sig`, `est_done`, `hold`, `link_fail`, `status`) and `u_timing` (`freq`, `active`). Most are a register gated by `run`. These are the ports of commit `06048ee`. At commit `b5fc1aa`, with the new lanes and sequencer, 20 remain, because the monitor's five ports and the sequencer's `phase`, `seq_pulse` and `seq_ctrl` are registered there. The target stays out of `make elab` and CI until they are registered or given a reason. |
 | Cross-unit chain of link fail | The monitor's link-fail request and the sequencer's one-clock requests leave their units without a register, so the chain from the estimator through the sequencer to the units that take the requests is timed only in a whole-block run, which has not been made since. |
 | `COMMIT.clear` while the APB reset is due | The clear is blocked, as a retrain is, but the specification does not give the response of such a transfer, and no test covers it. |
 | AGC test with the detector off | `test_top.py::test_gain_override_and_agc` runs with `MON_CFG.imp_en` = 0, because the testbench's own gain reference does not model the impulse hold. The hold's effect on the AGC is checked by `test_monitor_top.py` and the front-end unit testbench. |
