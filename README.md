@@ -164,7 +164,7 @@ Each run is described in full in the section of the specification or the test it
 | Whole block at full size in one run, REACH | stopped by the out-of-memory killer at 7.4 GB (see known issues) | positive at 8 ns | `make synth-block` |
 | REACH at full size, unit by unit, commit `06048ee`: worst setup slack at the slow corner after synthesis (data pins), cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2), 1,300,815 cells and 150,066 um2 in 13 units | positive at 8 ns | `make synth` |
 | EDGE at full size, unit by unit, commit `06048ee`, every unit but the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units, canceller not run | positive at 8 ns | `make synth` |
-| Tail DFE, EDGE, merged lanes and sequencer, commit `b5fc1aa`, other units not run there | 44,754 cells, worst slack 3.90 ns | positive at 8 ns | `make synth` (`syn/run_synth.sh tail_dfe edge DIR synth`) |
+| Tail DFE and FFE with sum, EDGE, merged lanes and sequencer, commit `b5fc1aa`, other units not run there | 44,754 and 133,179 cells, worst slack 3.90 and 3.75 ns | positive at 8 ns | `make synth` (`syn/run_synth.sh UNIT edge DIR synth`) |
 | Worst setup slack at the slow corner after floorplan, decoder EDGE and REACH | 3.73 and 3.75 ns | positive at 8 ns | `syn/run_synth.sh decoder edge DIR` (and `reach`) |
 | Worst setup slack after floorplan, tail DFE, FFE with sum, registers | 4.84, 4.06, 3.89 ns | positive at 8 ns | `syn/run_synth.sh UNIT edge DIR` (and `reach`) |
 | Worst setup slack after synthesis, canceller EDGE | 5.43 ns (513,352 cells) | positive at 8 ns | `syn/run_synth.sh canceller edge DIR synth` |
