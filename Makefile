@@ -34,7 +34,7 @@ ci:
 	  echo "ci stage mutants: $$(( $$(date +%s) - start )) s"
 
 ci-pool:
-	JJ_BUILD=$(abspath $(BUILD))/ci $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --durations=40 dv \
+	JJ_BUILD=$(abspath $(BUILD))/ci $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv \
 	  -m "$(CI_MARKS)"
 
 # -----------------------------------------------------------------------------
@@ -120,23 +120,23 @@ elab-units:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load dv --ignore=dv/formal \
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
 	  -m "$(CI_MARKS)"
 
 # every case left out of CI: the regress marker, then the long link runs
 regress:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load dv --ignore=dv/formal \
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
 	  -m regress
 	$(MAKE) link
 
 # the long back-to-back link runs, two at a time
 LINK_JOBS ?= 2
 link:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load \
+	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load --maxschedchunk 1 \
 	  dv/tests/test_link.py dv/tests/test_seq_top.py -m link_long
 
 formal:
-	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist load dv/formal
+	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist load --maxschedchunk 1 dv/formal
 
 mutants:
 	JJ_BUILD=$(abspath $(BUILD))/mutants $(PYTHON) dv/mutants/run_mutants.py --build $(abspath $(BUILD))/mutants \

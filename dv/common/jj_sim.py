@@ -124,11 +124,12 @@ def _make_overrides(out_dir, top, level):
     return path
 
 
-def build(name, top, sources, params=None, defines=None, extra=None, filelists=None, large_files=None):
+def build(name, top, sources, params=None, defines=None, extra=None, filelists=None, large_files=None,
+          build_jobs=None):
     """Build a Verilator binary once per source digest and return its path.
 
     With large_files set (for example "-O0"), every generated C++ file above LARGE_FILE bytes is
-    compiled at that level instead of OPT_FAST."""
+    compiled at that level instead of OPT_FAST. build_jobs overrides the share of the machine."""
     params = params or {}
     defines = defines or []
     extra = list(extra or [])
@@ -148,14 +149,18 @@ def build(name, top, sources, params=None, defines=None, extra=None, filelists=N
             return binary
         if out_dir.exists():
             shutil.rmtree(out_dir)
-        command = ["verilator", *args, "-j", str(jobs()), "--build-jobs", str(jobs()),
-                   "--Mdir", str(out_dir)]
+        count = build_jobs or jobs()
+        # Verilator concatenates the generated files into as many groups as it has build jobs,
+        # so a single job would compile the whole model as one file.
+        command = ["verilator", *args, "-j", str(count), "--build-jobs", str(count),
+                   "--output-groups", str(max(4 * count, 8)), "--Mdir", str(out_dir)]
         make_flags = []
         if large_files:
             # Verilate only, then run make with the overrides. With one output group every file
             # is concatenated into one, so at least two keep the large files apart.
             command[command.index("--binary")] = "--main"
-            command[1:1] = ["--exe", "--output-groups", str(max(2, jobs()))]
+            command[command.index("--output-groups") + 1] = str(max(2, count))
+            command[1:1] = ["--exe"]
             while "-MAKEFLAGS" in command:
                 index = command.index("-MAKEFLAGS")
                 make_flags += command[index + 1].split()
@@ -169,7 +174,7 @@ def build(name, top, sources, params=None, defines=None, extra=None, filelists=N
         log = result.stdout + result.stderr
         if result.returncode == 0 and large_files:
             overrides = _make_overrides(out_dir, top, large_files)
-            result = subprocess.run(["make", "-C", str(out_dir), "-f", overrides.name, "-j", str(jobs()),
+            result = subprocess.run(["make", "-C", str(out_dir), "-f", overrides.name, "-j", str(count),
                                      *make_flags], capture_output=True, text=True, env=env)
             log += result.stdout + result.stderr
         (out_dir.parent / f"{out_dir.name}.log").write_text(log)
