@@ -11,7 +11,9 @@ for folder in ("common", "model", "tests"):
     sys.path.insert(0, str(ROOT / folder))
 
 # Cases that run for minutes are handed out first, so that with --dist load no
-# worker starts one of them after the short cases have run out.
+# worker starts one of them after the short cases have run out. The first
+# batch gives every worker two neighbouring cases, so each long case is
+# followed by a short one and no two long cases share a worker.
 LONG_FIRST = (
     "test_link.py::test_link_up",
     "test_formal_decoder.py::test_proof[acs_bound-edge_bounds]",
@@ -25,6 +27,14 @@ def pytest_configure(config):
 
 
 def pytest_collection_modifyitems(config, items):
-    def rank(item):
-        return 0 if any(item.nodeid.split("/")[-1].startswith(name) for name in LONG_FIRST) else 1
-    items.sort(key=rank)
+    def is_long(item):
+        return any(item.nodeid.split("/")[-1].startswith(name) for name in LONG_FIRST)
+
+    long_cases = [item for item in items if is_long(item)]
+    short_cases = [item for item in items if not is_long(item)]
+    ordered = []
+    for item in long_cases:
+        ordered.append(item)
+        if short_cases:
+            ordered.append(short_cases.pop(0))
+    items[:] = ordered + short_cases
