@@ -285,16 +285,13 @@ def no_overload(report):
 # -----------------------------------------------------------------------------
 # Link-up at the target length of each variant
 # -----------------------------------------------------------------------------
-# Known issue, from the EDGE 100 m run at +200 ppm with both ends enabled in the same clock: the
-# slave failed align twice, then entered its decision phase and at once the trellis phase while
-# the master was still in align, decoded 13,997 of 20,000 quartets wrong with its frequency
-# integrator at its limit, and stayed in the trellis phase to the end, because its MSE stayed below
-# the retrain threshold and its own echo kept the signal above the loss level. Its training filled
-# the master's echo-only level, so the master failed its echo phase (code 2) seven times. The design
-# also loads no bin entry at the timing phase. Every other case that needs a link-up is listed for
-# the same run, and the REACH cases were not run with the new startup.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no master link-up within 2^21 periods at EDGE 100 m, the "
-                                      "slave stuck in the trellis phase with wrong data (REACH not run)",
+# Known issue: no master and slave link up on the new startup. In the EDGE 100 m run at +200 ppm the
+# slave left its decision phase on a false data detect while the master still sent training, and the
+# master's timing phase timed out. In the REACH 150 m run at -200 ppm the slave's align phase timed out
+# three times. Every case that needs a link-up is listed for these runs.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
+                                      "(EDGE 100 m: false data detect of the slave, master timing timeout; "
+                                      "REACH 150 m: slave align timeouts)",
                                strict=False)
 
 LINK_CASES = [
