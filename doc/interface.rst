@@ -685,6 +685,7 @@ loop is engaged.
 The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
 c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
 
+
 6.12 Deskew search
 ------------------
 
@@ -1572,7 +1573,7 @@ of 16 units exceeds the default loss time of 5 units, so the rule on the phase a
 transmitter long enough.
 
 The slave leaves its reference phase, and so starts to transmit, no earlier than ``SEQ_FAREND.tx_wait``
-units after the first far-end energy of its attempt (section 12.4). The default of 64 units exceeds the
+units after the last onset of far-end energy (section 12.4). The default of 64 units exceeds the
 master's gain timeout plus its echo dwell (32 + 16 units at the defaults), so the master's echo training
 always sees a silent far end. The master's echo timeout of 255 units covers the slave's acquisition up to
 its echo phase. The testbench models these rules.
@@ -1786,13 +1787,18 @@ The loss count is 0 in the first clock of every phase. At every checked counted 
 window reaches ``SEQ_CFG.retrain_windows`` (0 acts as 1), the attempt fails with code 10 in that clock.
 In the trellis phase the link-fail rule of the monitor decides instead (section 13.4).
 
-**Transmit wait.** The first far-end energy of an attempt is the first clock of the gain to decision
-phases of the attempt in which the estimator's done flag is 1 and sig_p >= ``SEQ_THRESH1.signal`` on
-every pair. The wait count is 0 in that clock and increments in every later clock of the attempt,
-saturating at 2^18 - 1. The wait has elapsed in every clock after the first far-end energy whose wait
-count is at least ``SEQ_FAREND.tx_wait`` x U, so it elapses in the clock after the energy at the
-earliest, also when ``tx_wait`` is 0. Only the slave uses it, in the exit of its reference phase.
-``SEQ_STATUS.tx_ready`` shows it.
+**Transmit wait.** The wait is counted from the last onset of far-end energy, so that it also covers a
+far end that restarts its attempt during this one. An energy window is a clock of the gain to decision
+phases in which the estimator's done flag is 1 and sig_p >= ``SEQ_THRESH1.signal`` on every pair, and a
+silent window is such a clock with the done flag at 1 and sig_p below that level on some pair. An onset
+is the first energy window of the attempt or the first energy window after a silent window. The wait
+count is 0 in the onset clock and increments in every later clock of the attempt, saturating at
+2^18 - 1. A silent window clears it, and it stays 0 until the next onset. The wait has elapsed in every
+clock after an onset whose wait count is at least ``SEQ_FAREND.tx_wait`` x U and that has had no silent
+window since, so it elapses in the clock after the onset at the earliest, also when ``tx_wait`` is 0.
+Only the slave uses it, in the exit of its reference phase. ``SEQ_STATUS.tx_ready`` shows it. A master
+that fails or retrains is silent for its hold-off (section 11), which the slave sees as silent windows,
+so the slave's wait starts again when the master's new gain phase begins to transmit.
 
 12.5 Cable-length presets
 -------------------------

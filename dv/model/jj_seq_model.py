@@ -498,13 +498,16 @@ class Sequencer:
             self.shown = True
         shown = self.shown
 
-        # transmit wait from the first far-end energy of the attempt
+        # transmit wait from the last onset of far-end energy, restarted by a window without it
         wait = self.wait_count
         elapsed = self.energy_seen and wait >= unit * fields["tx_wait"]
-        if (phase != TRELLIS and not self.energy_seen and inputs["done"]
-                and all(value >= signal for value in sig)):
-            self.energy_seen = True
-            wait = 0
+        if phase != TRELLIS and inputs["done"]:
+            if not all(value >= signal for value in sig):
+                self.energy_seen = False
+                self.wait_count = 0
+            elif not self.energy_seen:
+                self.energy_seen = True
+                wait = 0
         if self.energy_seen:
             self.wait_count = min(WAIT_MAX, wait + 1)
 

@@ -144,10 +144,13 @@ def reference_sequencer(fields, unit, stream):
             if counted:
                 memory["counted"] = True
 
-            # transmit wait, which elapses from the clock after the first far-end energy
+            # transmit wait, which elapses from the clock after the last onset of far-end energy
             memory["tx_ready"] = int(memory["energy"] is not None and memory["energy"] >= unit * fields["tx_wait"])
-            if memory["energy"] is None and phase <= 6 and inp["done"] and all_at_least(inp["sig"], signal):
-                memory["energy"] = 0
+            if phase <= 6 and inp["done"]:
+                if not all_at_least(inp["sig"], signal):
+                    memory["energy"] = None
+                elif memory["energy"] is None:
+                    memory["energy"] = 0
 
             # far-end loss
             loss_fail = False
@@ -680,6 +683,23 @@ def test_slave_waits_before_transmitting():
     reference = phase_clocks(got, sq.REFERENCE)
     assert reference[-1] == first_energy + 20 * SMALL_UNIT
     assert sq.Sequencer(fields, SMALL_UNIT).tx_ready == 0
+    assert got[reference[-1] + 1]["state"] == sq.ECHO
+
+
+def test_slave_wait_restarts_after_a_silent_window():
+    # one window without the far end in the reference phase restarts the wait from the next onset
+    fields = directed_fields(tx_wait=20)
+    stream = walk_stream(800, 0, data_hit=False, mse=[100] * 4)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    steady, _ = compare_walk(fields, stream)
+    entry = phase_clocks(steady, sq.REFERENCE)[0]
+    silent = next(clock for clock in range(entry + 2, 800) if stream[clock]["done"])
+    stream[silent]["sig"] = [999, 999, 100, 999]
+    got, _ = compare_walk(fields, stream)
+    reference = phase_clocks(got, sq.REFERENCE)
+    assert reference[-1] == silent + 8 + 20 * SMALL_UNIT
+    assert reference[-1] > phase_clocks(steady, sq.REFERENCE)[-1]
     assert got[reference[-1] + 1]["state"] == sq.ECHO
 
 

@@ -121,6 +121,7 @@ module jj_seq_farend
 
   logic             energy_seen;
   logic             energy_first;
+  logic             energy_gone;
   logic             seen_next;
   logic [WaitW-1:0] wait_count;
   logic [WaitW-1:0] wait_next;
@@ -129,10 +130,14 @@ module jj_seq_farend
   assign energy_first = training && est_done && sig_all && !energy_seen;
   assign wait_needed  = {tx_wait, {UnitLog2{1'b0}}};
 
+  // A window without the far end on every pair restarts the wait, so a far end
+  // that restarts its own attempt gets the whole wait again.
+  assign energy_gone  = training && est_done && !sig_all;
+
   always_comb begin
-    seen_next = energy_seen || energy_first;
+    seen_next = (energy_seen && !energy_gone) || energy_first;
     wait_next = '0;
-    if (energy_seen) begin
+    if (energy_seen && !energy_gone) begin
       wait_next = (wait_count == '1) ? wait_count : wait_count + 1'b1;
     end else if (energy_first) begin
       wait_next = WaitW'(1);
@@ -166,6 +171,9 @@ module jj_seq_farend
 
   wait_after_energy :
   assert property (@(posedge clk) disable iff (!rst_n) tx_ready |-> energy_seen);
+
+  wait_restarts_on_silence :
+  assert property (@(posedge clk) disable iff (!rst_n) energy_gone |=> !energy_seen && !tx_ready);
 
   loss_only_when_checked :
   assert property (@(posedge clk) disable iff (!rst_n) loss |-> checked && absent);

@@ -517,9 +517,14 @@ module tb_jj_seq;
 
     // transmit wait
     energy_first = training && est_done && all_sig && !ref_energy_seen;
-    if (ref_energy_seen)
+    if (training && est_done && !all_sig) begin
+      ref_energy_seen = 0;
+      ref_wait = 0;
+    end else if (ref_energy_seen) begin
       ref_wait = (ref_wait == (1 << (8 + UnitLog2)) - 1) ? ref_wait : ref_wait + 1;
-    else if (energy_first) ref_wait = 1;
+    end else if (energy_first) begin
+      ref_wait = 1;
+    end
     ref_energy_seen = ref_energy_seen || energy_first;
     if (next == Start && ref_state != Start) begin
       ref_energy_seen = 0;
@@ -1045,6 +1050,24 @@ module tb_jj_seq;
     expect_equal("slave timing hold", seq_ctrl.timing_hold, 1);
     if (seen_wait_block < 4 * Unit)
       report("reference phase held by the wait", seen_wait_block, 4 * Unit);
+    go_idle();
+
+    // a window without the far end restarts the wait from the next onset
+    cfg.timeout_reference = 8'd120;
+    master = 1'b0;
+    enable = 1'b1;
+    wait_phase(Reference, limit_clocks);
+    env_far_absent = 1;
+    do next_clock(); while (!est_done);
+    env_far_absent = 0;
+    expect_equal("wait cleared by a silent window", tx_ready, 0);
+    do next_clock(); while (!est_done);
+    phase_length(length);
+    if (length < cfg.tx_wait * Unit)
+      report("reference phase after the far end's new onset", length, cfg.tx_wait * Unit);
+    expect_equal("echo after the restarted wait", phase, Echo);
+    wait_phase(Trellis, limit_clocks);
+    cfg.timeout_reference = 8'd60;
     cfg.tx_wait = 8'd20;
 
     // bad windows alone never retrain, the monitor decides link fail

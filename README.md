@@ -68,7 +68,8 @@ The features below are built and covered by the tests of `make test`.
   one attempt timer that is never restarted, a start clock that presets the coefficients, failure codes
   with an interrupt and a hold-off. The master's echo phase stores the echo-only level at the end of its
   dwell and confirms the far end on a full window after a restart. The slave leaves its reference
-  phase only after a minimum transmit wait from the first far-end energy, and its echo phase trains the
+  phase only after a minimum transmit wait from the last onset of far-end energy, which a window
+  without the far end restarts, and its echo phase trains the
   cancellers alone until the MSE passes the timing threshold, with the reference generator on its
   flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
   decision mode and by the correlation with the reference in reference mode. At the move into the timing
