@@ -685,6 +685,17 @@ loop is engaged.
 The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
 c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
 
+**Gain defaults.** ``ki_acq`` resets to 3 and ``gear_time`` to 32, from back-to-back runs of the
+REACH case at 150 m (``test_link.py::test_link_up[reach-150m-minus200ppm]``, seeds 1 to 4, the first
+60,000 to 80,000 clocks of each, and seed 1 at the opposite offset). At 150 m the detector output is
+bounded above by the rho term and reaches far below it at a late phase, so a fast integrator is driven
+past the offset. With ``ki_acq`` at 5, f ran to about -870 ppm (seed 1) and -900 ppm (seed 4) and
+stayed there in the tracking gear. The slave then slipped one symbol every 1,500 clocks or less, and the
+deskew search and the reference generator locked only between slips. With 3, f settled at the offset in
+all five runs and in the first attempt of the full run of seed 1, and the timing phase ended 7,170 to 22,530
+clocks after it began wherever every pair met its threshold. ``kp_acq`` stays at 9, because at 7 the phase drifted against
++200 ppm for the whole run. The lower ``ki_acq`` slows the frequency pull-in, so the acquisition gear
+lasts 32 units, within which every closed-loop case of ``tb_jj_timing_loop`` locks.
 
 6.12 Deskew search
 ------------------
@@ -937,8 +948,8 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x08C    PHASE_CODE     RO      POR     [6:0] live phase code
 0x090    PATH_BREAKS    RO      core    [15:0] decoder path breaks, saturating
 0x094    ADAPT_STATUS   RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
-0x100    TIMING_CFG     RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (5), [11:8] kp_trk (7),
-                                        [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (16)
+0x100    TIMING_CFG     RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (3), [11:8] kp_trk (7),
+                                        [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (32)
 0x104    SEQ_CFG        RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
                                         ovl_steps (4), [15:12] retrain_windows (4), [23:16]
                                         data_count (16), [24] map_ovr (0)

@@ -383,7 +383,7 @@
  * Timing loop, sequencer and deskew search
  * ----------------------------------------------------------------------------- */
 
-#define JJ_DSP_TIMING_CFG_RESET           0x10102759u
+#define JJ_DSP_TIMING_CFG_RESET           0x20102739u
 #define JJ_DSP_TIMING_CFG_KP_ACQ_SHIFT    0u
 #define JJ_DSP_TIMING_CFG_KP_ACQ_MASK     0x0000000Fu
 #define JJ_DSP_TIMING_CFG_KI_ACQ_SHIFT    4u

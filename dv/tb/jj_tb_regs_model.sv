@@ -209,7 +209,7 @@ package jj_tb_regs_model;
       32'h0000_B975,
       32'h0000_0000,
       32'h001E_0000,
-      32'h1010_2759,  // kp 9 and 7, ki 5 and 2, rho 16, gear time 16
+      32'h2010_2739,  // kp 9 and 7, ki 3 and 2, rho 16, gear time 32
       32'h0010_443A,  // window 10, persistence 3, steps 4, retrain windows 4, data count 16
       32'h1080_FF20,  // gain 32, echo 255, timing 128, align 16
       32'h0780_8080,  // reference 128, decision 128, attempt 1920

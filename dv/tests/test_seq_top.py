@@ -418,10 +418,10 @@ def test_retrain_latency(testbench, variant):
 # -----------------------------------------------------------------------------
 # Timing loop in test mode
 # -----------------------------------------------------------------------------
-# The loop runs in the acquisition gear for 1024 x gear_time clocks (16384 at the default), then
+# The loop runs in the acquisition gear for 1024 x gear_time clocks (32768 at the default), then
 # tracks. The code must come within 2 steps of the lock point inside the first 2048 clocks, and in
 # the tracking gear its mean must lie within one step of it and every code within 3 steps.
-GEAR_CLOCKS    = 16 * 1024
+GEAR_CLOCKS    = 32 * 1024
 TRACK_SETTLE   = 2048
 ACQUIRE_LIMIT  = 2048
 

@@ -134,11 +134,11 @@ module jj_shadow_regs
       timing_en    : 1'b0,
       timing       : '{
           kp_acq    : 4'd9,
-          ki_acq    : 4'd5,
+          ki_acq    : 4'd3,
           kp_trk    : 4'd7,
           ki_trk    : 4'd2,
           rho       : 8'd16,
-          gear_time : 8'd16
+          gear_time : 8'd32
       },
       seq          : '{
           mse_win_log2      : 4'd10,

@@ -253,7 +253,7 @@ module jj_commit_formal
       15:      return 32'h0000_ECA8;
       16:      return 32'h0000_B975;
       18:      return 32'h001E_0000;
-      19:      return 32'h1010_2759;
+      19:      return 32'h2010_2739;
       20:      return 32'h0010_443A;
       21:      return 32'h1080_FF20;
       22:      return 32'h0780_8080;

@@ -94,7 +94,7 @@ module tb_jj_regs;
     regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
     regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h001F_00FF, 32'h001E_0000};
     regs[30] = '{16'h094, "ADAPT_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
-    regs[31] = '{16'h100, "TIMING_CFG", AccessRw, 0, 19, 32'hFFFF_FFFF, 32'h1010_2759};
+    regs[31] = '{16'h100, "TIMING_CFG", AccessRw, 0, 19, 32'hFFFF_FFFF, 32'h2010_2739};
     regs[32] = '{16'h104, "SEQ_CFG", AccessRw, 0, 20, 32'h01FF_FFFF, 32'h0010_443A};
     regs[33] = '{16'h108, "SEQ_TIMEOUT0", AccessRw, 0, 21, 32'hFFFF_FFFF, 32'h1080_FF20};
     regs[34] = '{16'h10C, "SEQ_TIMEOUT1", AccessRw, 0, 22, 32'hFFFF_FFFF, 32'h0780_8080};
@@ -1506,12 +1506,12 @@ module tb_jj_regs;
     write_reg(16'h044, 32'h2, result);
     write_reg(16'h05C, 32'hA975, result);
     write_reg(16'h064, 32'h0, result);
-    write_reg(16'h100, 32'h1010_2759, result);
+    write_reg(16'h100, 32'h2010_2739, result);
     write_reg(16'h10C, 32'h0780_8080, result);
     write_reg(16'h008, 32'h1, result);
     tick();
     expect_active(RegAdaptCtrl, 32'h2, "returned to reset value");
-    expect_active(RegTimingCfg, 32'h1010_2759, "returned to reset value");
+    expect_active(RegTimingCfg, 32'h2010_2739, "returned to reset value");
   endtask
 
   // accesses in the first clock after an APB reset

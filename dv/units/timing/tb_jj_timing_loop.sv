@@ -360,11 +360,11 @@ module tb_jj_timing_loop;
     void'($urandom(seed));
 
     cfg.kp_acq    = 4'd9;
-    cfg.ki_acq    = 4'd5;
+    cfg.ki_acq    = 4'd3;
     cfg.kp_trk    = 4'd7;
     cfg.ki_trk    = 4'd2;
     cfg.rho       = 8'd16;
-    cfg.gear_time = 8'd16;
+    cfg.gear_time = 8'd32;
     begin
       int value;
       if ($value$plusargs("kp_acq=%d", value)) cfg.kp_acq = TimingShiftW'(value);

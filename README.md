@@ -200,7 +200,7 @@ The table below lists the functional results.
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles; an interval reference of the monitor) | pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
 | Sequencer bound, trellis phase, hold-off or idle within L x U clocks of the first gain clock of an attempt | proved on the new startup (k-induction, unit of 4 clocks, 4-bit fields), covers reached for far-end loss and the slave's echo phase | proved | `make formal` (`test_formal.py`, task seq) |
-| Timing loop, closed loop on a sampled pulse at +200 and -200 ppm | lock within 6,051 clocks, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing-*]`) |
+| Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, default gains (`ki_acq` 3, gear time 32 units) | lock within 11,409 clocks, f within 5 % of the offset within 43,624 clocks, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-*]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
 
 ### 5.3 Equalizer and SER
