@@ -287,11 +287,12 @@ def no_overload(report):
 # -----------------------------------------------------------------------------
 # Known issue: no master and slave link up on the new startup. In the EDGE 100 m run at +200 ppm the
 # slave left its decision phase on a false data detect while the master still sent training, and the
-# master's timing phase timed out. In the REACH 150 m run at -200 ppm the slave's align phase timed out
-# three times. Every case that needs a link-up is listed for these runs.
+# master's timing phase timed out. In the REACH 150 m run at -200 ppm the slave failed its timing and
+# align phases on one pair's equalizer and an early timing exit, then met the same false data detect.
+# Every case that needs a link-up is listed for these runs.
 LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
                                       "(EDGE 100 m: false data detect of the slave, master timing timeout; "
-                                      "REACH 150 m: slave align timeouts)",
+                                      "REACH 150 m: slave timing and align timeouts, false data detect)",
                                strict=False)
 
 LINK_CASES = [
@@ -301,10 +302,10 @@ LINK_CASES = [
         "master's timing phase times out (code 3 at 199,710 clocks); the slave then stays in trellis and "
         "every later master attempt times out in its echo phase (code 2)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
-        strict=False, reason="no link-up: the slave's align phase times out (code 4) in its first three "
-        "attempts, the fourth reaches its echo phase at 322,087 clocks inside the master's echo dwell, and the "
-        "slave leaves its decision phase on the data detector into trellis at 375,458 clocks while the master "
-        "still waits in its echo phase")),
+        strict=False, reason="no link-up: the slave's loop holds -200 ppm, but one pair's equalizer settles "
+        "at an MSE near 0.13 (code 3) or the timing exit comes before the frequency pull-in (code 4); its fifth "
+        "attempt transmits after the restarted master's echo dwell, then leaves its decision phase on the data "
+        "detector after 172 clocks, and the master's timing phase fails with code 3 at 557,089 clocks")),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
 ]

@@ -252,10 +252,10 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed. One back-to-back run of each CI case was made on the new startup, and no default was changed after it (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks when its transmit wait elapses, and the master enters timing at 68,639 clocks. The slave's echo phase ends on its dwell at 82,972 clocks, and its decision phase exits on the data detector after 226 clocks although the master still sends training, so the slave reaches trellis with wrong decisions. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The slave then stays in trellis while the master is silent, and every later master attempt fails its echo phase with code 2 against the slave's signal. REACH 150 m at -200 ppm: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
-| Faults seen in the link runs | Five faults were found and not fixed: the slave's data detector fires on training (its slicer input reaches 1.5 symbol), the master's timing phase does not converge at 100 m, a slave in the trellis phase does not see the far end fall silent (its own echo holds the signal level and its MSE against its own decisions stays under the retrain threshold), the transmit wait does not protect a master that restarts, and the REACH align phase times out in 16 units. |
+| Link-up from enable | Missed. One back-to-back run of each CI case was made on the new startup (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks when its transmit wait elapses, and the master enters timing at 68,639 clocks. The slave's echo phase ends on its dwell at 82,972 clocks, and its decision phase exits on the data detector after 226 clocks although the master still sends training, so the slave reaches trellis with wrong decisions. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The slave then stays in trellis while the master is silent, and every later master attempt fails its echo phase with code 2 against the slave's signal. REACH 150 m at -200 ppm, run again after the transmit-wait rule and the timing-loop defaults of this change (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
+| Faults seen in the link runs | Not fixed: the slave's data detector fires on training (its slicer input reaches 1.5 symbol), the master's timing phase does not converge at 100 m or at 150 m, and a slave in the trellis phase does not see the far end fall silent (its own echo holds the signal level and its MSE against its own decisions stays under the retrain threshold). Two REACH faults remain after this change. One or two pairs other than the timing pair can settle in the timing phase with FFE precursor taps of the wrong sign (normalized first precursor -0.4 to -0.6, MSE 0.1 to 0.15 symbol squared, against about 0.015 on the other pairs), seen at -200 ppm (seed 1, default start) and +200 ppm, so the timing phase times out or the deskew search finds no run on logical pair 0. The timing exit can also be taken while f is still far from the offset (-70 ppm in the second attempt of the seed-1 run), and the align phase then times out. Requiring the acquisition gear to have ended before a slave's timing exit was considered and not built. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. The REACH align timeouts of the earlier run came from the timing loop, whose frequency ran to about -870 ppm, and the transmit wait did not cover a master that restarts. Both are fixed. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
-| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values. No link run has set them. |
+| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values. No link run has set them. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
