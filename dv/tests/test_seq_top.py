@@ -433,9 +433,9 @@ def test_timing_loop_test_mode(testbench, variant):
                              "--timing-start", "-10", "--snr", str(SNR_DB), "--seed", "83")
     timing = meta["timing"]
     cycles = GEAR_CLOCKS + TRACK_SETTLE + 8192
-    code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", f"+cycles={cycles}",
-                                                                 "+max_errors=-1"], log=folder / "tb.log")
-    ok, text = tb_passed(code, output)
+    # the run needs more clocks than the default budget of test_top
+    ok, text, _ = run_case(binary, variant, folder, meta, ["+test=data", f"+cycles={cycles}", "+max_errors=-1"],
+                           cycles + 4096)
     trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
     codes = trace[:, 18].astype(np.float64)
     lock = timing["lock"]
