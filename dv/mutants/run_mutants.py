@@ -104,8 +104,13 @@ def main():
     # one compile job per mutant while every core runs a mutant
     jobs = max(1, min(args.jobs, len(rows)))
     build_jobs = max(1, jj_sim.cores() // jobs)
+    # Rows with an equivalence proof run for minutes after their test passes, so they start first
+    # and no proof is left alone at the end of the stage.
+    order = sorted(rows, key=lambda row: row["id"] not in equivalence.PROOFS)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, root, build_jobs), rows))
+        runs = pool.map(lambda row: run_one(row, root, build_jobs), order)
+        finished = {row["id"]: verdict for row, verdict in runs}
+    results = [(row, finished[row["id"]]) for row in rows]
 
     failures = 0
     print(f"{'id':>3}  {'unit':<10} {'kind':<8} verdict")
