@@ -144,7 +144,10 @@ def check(testbench_ok, testbench_text, model_ok=True, model_text=""):
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-CABLE_CASES = [(variant, length) for variant, figures in VARIANTS.items() for length in figures["lengths"]]
+# CI keeps the target length of each variant, and make regress runs the others.
+TARGET_LENGTH = {"edge": 100, "reach": 150}
+CABLE_CASES = [pytest.param(variant, length, marks=() if length == TARGET_LENGTH[variant] else pytest.mark.regress)
+               for variant, figures in VARIANTS.items() for length in figures["lengths"]]
 
 
 @pytest.mark.parametrize("variant,length", CABLE_CASES)
