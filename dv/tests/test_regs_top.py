@@ -36,11 +36,15 @@ TESTS = [
 FAST_BUILD = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 
+def build(variant):
+    sources = jj_sim.read_filelist("rtl/jj_dsp.f") + TB_FILES
+    return jj_sim.build(f"regs_top_{variant}", "tb_jj_regs_top", sources,
+                        params={"VARIANT": VARIANTS[variant]}, extra=FAST_BUILD)
+
+
 @pytest.fixture(scope="module", params=list(VARIANTS), ids=list(VARIANTS))
 def binary(request):
-    sources = jj_sim.read_filelist("rtl/jj_dsp.f") + TB_FILES
-    return jj_sim.build(f"regs_top_{request.param}", "tb_jj_regs_top", sources,
-                        params={"VARIANT": VARIANTS[request.param]}, extra=FAST_BUILD)
+    return build(request.param)
 
 
 @pytest.mark.parametrize("name,seed,limit", TESTS,

@@ -130,7 +130,7 @@ make ci
 | `make elab-units` | Yosys keeps every unit of the top as one module and lists the unit outputs not driven by a flip-flop, both variants (outside CI) |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
-| `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
+| `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode, the cable lengths of `test_top.py` other than EDGE 100 m and REACH 150 m), then `make link`, outside CI (run time in section 5) |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
@@ -142,7 +142,9 @@ make ci
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
-and two mutants at a time. The pool hands out the two link-ups and the longest proofs first. Each
+and two mutants at a time. The pool hands out the two link-ups, the longest proofs and the builds of
+the top-level and register testbenches first (`test_builds.py`), and the cases that use those builds
+last, so that no worker waits on a build lock while other cases are left. Each
 testbench is verilated once per variant, source digest and option set under `build/`, and every test
 file that uses it shares the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
 are plusargs, so both cases of such a unit share one build. The C++ compiler runs through ccache
@@ -154,7 +156,9 @@ file of about 40 MB, which gcc had not compiled at -O1 after 11.8 CPU minutes. G
 clocks. The link testbench does its per-clock work in its initial process, so it keeps its levels, and
 it is compiled in parallel groups with half the machine's cores, because one group at -O2 took close
 to an hour. The first batch of the pool gives each worker two neighbouring cases, so every long case
-(the two link-ups and the two `acs_bound` bounds proofs) is followed by a short one.
+(the two link-ups, the two `acs_bound` bounds proofs and the four shared builds) is followed by a short
+one. The mutants with an equivalence proof start first, because their proofs run for minutes after
+the test has passed.
 
 ## 5 Measured Results
 
