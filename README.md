@@ -174,11 +174,11 @@ The table below lists the checks that CI runs.
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants, Verible format | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
-| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s | all pass | `make test` |
+| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s, and the same on 2 cores in 4,451 s. Both runs were made before five cable lengths moved to `make regress` and the four build cases of `test_builds.py` were added, and the new selection has not been run as a whole | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,516 s (about 42 min), passed, at commit `6c9e7bd` (lint and elaboration 63 s, tests and proofs 1,661 s, mutants 792 s), missed. Load average 6.9 at the start from the end of other builds | 30 min | `bash .ci/run` |
-| CI run time on 2 cores | not measured (see known issues) | 100 min | `taskset -c 0,1 bash .ci/run` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. For this branch the time is estimated at about 6,050 s (101 min), which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
 
@@ -272,7 +272,7 @@ but a release needs none.
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 20 outputs of 11 units are not flip-flops (`make elab-units`), among them the sequencer's `run_next` and `trellis_next`, which the decoder registers into `rx_valid`, the adaptation command, the reference symbols and the monitor's status. `make elab` checks the block outputs only. The sequencer's requests and the monitor's link-fail request are registered. |
 | Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and the synthesis wrappers of the sequencer, adaptation engine, monitor and reference generator no longer elaborate against this release, because no CI target reads them. Layout (`make pnr`) is not built. |
-| CI run time | The 30-minute aim on 8 cores is missed: 2,516 s at commit `6c9e7bd`. The two link-ups run to their watchdog (1,070 and 1,225 s) because no link comes up, and the two `acs_bound` bounds proofs take about 840 s each, so the pool cannot end before about 21 min after its builds. The 2-core figure was not measured. On 2 cores those four cases alone hold both cores for about 67 min, so the 100-minute aim is at risk. |
+| CI run time | Both aims are missed. On 8 cores the CI took 2,516 s at commit `6c9e7bd`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
