@@ -144,9 +144,9 @@ make ci
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
 and two mutants at a time. The pool hands out the two link-ups, the longest proofs and the builds of
 the top-level and register testbenches first (`test_builds.py`), and the cases that use those builds
-last, so that no worker waits on a build lock while other cases are left. Each
-testbench is verilated once per variant, source digest and option set under `build/`, and every test
-file that uses it shares the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
+last, so that no worker waits on a build lock while other cases are left. Each testbench is verilated
+once per variant, source digest and option set under `build/`, and every test file that uses it shares
+the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
 are plusargs, so both cases of such a unit share one build. The C++ compiler runs through ccache
 (`OBJCACHE`), with its store in `build/ccache`. Sources are passed to Verilator relative to the
 repository root, so the copies made by `make mutants` generate the same C++ for every unchanged file
