@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab elab-units test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth synth-block clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab elab-units test regress link formal mutants ser ser-loop ser-fixed synth-units synth synth-block clean
 
 all: lint elab test
 
@@ -193,23 +193,11 @@ ser-loop:
 clean:
 	rm -rf $(BUILD)
 
-# both variants share one pool of workers
+# both variants share one pool of workers, REACH first because its points run longest
 ser-fixed:
 	@mkdir -p $(BUILD)/ser
-	$(SER_ENV) $(PYTHON) dv/model/jj_ser_fixed.py --variant edge,reach --workers $(SER_WORKERS) \
+	$(SER_ENV) $(PYTHON) dv/model/jj_ser_fixed.py --variant reach,edge --workers $(SER_WORKERS) \
 	  --out '$(BUILD)/ser/fixed_{variant}.txt' --cache $(BUILD)/ser/fixed
-
-# fast loop over every leak, then the bit-exact adaptation at a few
-ser-leak:
-	@mkdir -p $(BUILD)/ser
-	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --quartets 60000 \
-	  --out $(BUILD)/ser/leak_fast_edge.txt
-	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --quartets 60000 \
-	  --out $(BUILD)/ser/leak_fast_reach.txt
-	$(PYTHON) dv/model/jj_leak_study.py --variant edge --snr 21.0 --measure-snr 22.0 --exact \
-	  --leaks 0,1,3,5,7,9 --quartets 240000 --out $(BUILD)/ser/leak_exact_edge.txt
-	$(PYTHON) dv/model/jj_leak_study.py --variant reach --snr 24.25 --measure-snr 26.0 --exact \
-	  --leaks 0,1,3,5,7,9 --quartets 240000 --out $(BUILD)/ser/leak_exact_reach.txt
 
 # unit synthesis and timing at the slow corner, outside the repository
 SYN_BUILD ?= $(abspath ..)/jj_dsp_syn

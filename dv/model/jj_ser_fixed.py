@@ -34,8 +34,9 @@ WORKERS          = 3
 SEEDS            = (1, 2, 3)     # noise seeds of the measurement
 ADAPT_SEED       = 101           # adaptation noise seed is ADAPT_SEED - 1 + measurement seed
 MIN_EVENTS       = 30            # error events per point
-MAX_QUARTETS     = 3_000_000     # a point stops here even short of MIN_EVENTS
+MAX_QUARTETS     = 8_000_000     # a point stops here even short of MIN_EVENTS
 EXTEND_SER       = 1e-5          # a point under this after its first million is not extended
+FLOAT_MAX_BATCHES = 16           # float reference points that bracket the target, at most
 SNR_GRID         = 0.25          # dB
 TARGET_SER       = floating.TARGET_SER
 HOPELESS_SER     = 0.1           # the walk stops when every point so far is above this
@@ -60,19 +61,19 @@ RECORD           = 4             # raise when a change here alters a cached resu
 
 ENABLE = {"ffe": 1, "gain": 2, "echo": 4, "next": 8, "dfe": 16}
 
-# Data-mode shifts FFE 9, gain 12 and DFE 11 and the tail leak are those of
-# the equalizer study. The leak value is LEAK[20:16]: 0x1E enables the tail
-# leak with an offset of -2 from the DFE step shift.
+# The line runs keep every step table and leak field at its reset value. The
+# echo run alone trains the cancellers at shifts 10, 12 and 13, because at
+# the reset shifts they drift while the far end sends.
+RESET_LEAK = (model.SHADOW[model.REG_LEAK][1] >> 16) & 0x1F
+ECHO_STEPS = {model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}
+
 # The REACH gain preset puts its cursor near symbol level 1, where the reset
 # gain gives about 0.5 and the acquisition fails.
-DATA_STEPS = {model.REG_STEP_FFE: 0x9864, model.REG_STEP_GAIN: 0xCA86, model.REG_STEP_DFE: 0xB975,
-              model.REG_STEP_ECHO: 0xEDCA, model.REG_STEP_NEXT: 0xEDCA}
-
 VARIANTS = {
-    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "leak": 0x1E, "loss_start": 1.5,
-              "echo_start": 0.75, "gain_preset": 8192, "adapt_snr": 21.0, "steps": DATA_STEPS},
-    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "leak": 0x1E, "loss_start": 2.5,
-              "echo_start": 1.75, "gain_preset": 16384, "adapt_snr": 24.25, "steps": DATA_STEPS},
+    "edge":  {"length": 100, "target_db": 1.0, "float_start": 20.5, "loss_start": 0.75,
+              "echo_start": 0.75, "gain_preset": 8192, "adapt_snr": 21.0},
+    "reach": {"length": 150, "target_db": 0.5, "float_start": 23.5, "loss_start": 1.75,
+              "echo_start": 1.75, "gain_preset": 16384, "adapt_snr": 24.25},
 }
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -241,7 +242,8 @@ def adaptation_inputs(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
         model.REG_GAIN_OVR:   1 << 31 | sum(point["code"] << (8 * pair) for pair in range(model.NUM_PAIRS)),
         model.REG_LEAK:       int(leak) << 16,
     }
-    registers.update(VARIANTS[point["variant"]].get("steps", {}))
+    if point["echo"]:
+        registers.update(ECHO_STEPS)
     return received(point, far, local, rng), local, registers, plan
 
 
@@ -256,11 +258,11 @@ def adapt(point, leak, clocks_scale=1.0, seed=ADAPT_SEED):
     """Adapt from the reset coefficients with the bit-exact model and return the final set.
 
     Every coefficient starts at its reset value except the slicer gain, which
-    takes the variant's preset (scaled when echo lowers the PGA code). With echo and NEXT the cancellers train
-    first, then the run acquires in decision mode on the training symbols,
-    trains in reference mode and ends in data mode on coded data with the
-    data-mode steps. The receiver is the slave, so the far end runs the
-    master polynomial.
+    takes the variant's preset (scaled when echo lowers the PGA code). The
+    run acquires in decision mode on the training symbols, trains in
+    reference mode, and ends in data mode on coded data. With echo and NEXT
+    the cancellers train and the line relocks before data mode. The receiver
+    is the slave, so the far end runs the master polynomial.
     """
     adc, local, registers, plan = adaptation_inputs(point, leak, clocks_scale, seed)
     preset = model.reset_coefficients(point["variant"])
@@ -423,6 +425,26 @@ def float_job(job):
     return floating.walk_curve(job)
 
 
+def float_extend_job(job):
+    """Further batches of one float reference point until it qualifies or holds FLOAT_MAX_BATCHES."""
+    spec, snr_db, point, stored = job
+    total = dict(point)
+    fresh = {}
+    for batch in range(point["batches"], FLOAT_MAX_BATCHES):
+        if qualified(total, floating.MIN_QUARTETS):
+            break
+        key = floating.spec_key(spec, snr_db, batch)
+        if key not in stored:
+            fresh[key] = floating.measure_batch(spec, snr_db, batch)
+        result = stored.get(key, fresh.get(key))
+        for name in ("errors", "symbols", "quartets", "events"):
+            total[name] += result[name]
+        total["longest"] = max(total["longest"], result["longest"])
+        total["batches"] = batch + 1
+    total["ser"] = total["errors"] / total["symbols"]
+    return total, fresh
+
+
 class Scheduler:
     """Worker pool fed from a priority queue, lowest priority tuple first."""
 
@@ -492,7 +514,7 @@ class Study:
         point = self.point(snr_db, echo)
         adapt_seed = ADAPT_SEED - 1 + seed
         key = Store.key("adapt", point_inputs(point), self.leak, adaptation_plan(echo), adapt_seed,
-                        self.clocks_scale, VARIANTS[self.variant])
+                        self.clocks_scale, gain_preset(point), ECHO_STEPS if echo else {})
         found = self.store.get(key)
         if found is None:
             found = Scheduler.result(self.scheduler.submit(priority, adapt_job,
@@ -503,8 +525,12 @@ class Study:
                      + " ".join(f"{value:.3f}" for value in found["final_error_rms"]))
         return point, found
 
-    def measure(self, snr_db, seed, echo=False, priority=(0,)):
-        """Runs of CHUNKS chunks until MIN_EVENTS, or the point is sparse, or max_quartets."""
+    def measure(self, snr_db, seed, echo=False, priority=(0,), extend=False):
+        """Runs of CHUNKS chunks until the point qualifies or holds max_quartets.
+
+        Without extend a point under EXTEND_SER after its first round also
+        stops, short of MIN_EVENTS.
+        """
         point, adapted = self.adaptation(snr_db, seed, echo, priority)
         counted = -(-self.quartets // CHUNKS)
         results = []
@@ -522,26 +548,54 @@ class Study:
                     self.store.put(keys[index], found[index])
             results += found
             total = total_of(results)
-            if (total["events"] >= MIN_EVENTS or total["ser"] < EXTEND_SER
+            if (qualified(total, self.quartets) or (not extend and total["ser"] < EXTEND_SER)
                     or total["quartets"] >= self.max_quartets):
                 break
+        total["qualified"] = qualified(total, self.quartets)
         self.log(f"  {self.variant} seed {seed} {snr_db:6.2f} dB{' echo' if echo else ''}  SER {total['ser']:.3e} "
-                 f"({total['errors']} errors, {total['events']} events, {total['quartets'] / 1e6:.2f} M quartets)")
+                 f"({total['errors']} errors, {total['events']} events, {total['quartets'] / 1e6:.2f} M quartets"
+                 f"{'' if total['qualified'] else ', short'})")
         total["adapted"] = adapted
         total["point"] = point
         return total
+
+
+def qualified(total, quartets=QUARTETS):
+    return total["events"] >= MIN_EVENTS and total["quartets"] >= quartets
+
+
+def bracketing(points):
+    """The highest SNR with SER at or above the target and the next SNR above it, or ()."""
+    ordered = sorted(points.items())
+    for (low, low_point), (high, high_point) in zip(ordered, ordered[1:]):
+        if low_point["ser"] >= TARGET_SER > high_point["ser"]:
+            return low, high
+    return ()
+
+
+def crossing(points, quartets=QUARTETS):
+    """SNR at TARGET_SER from the qualified points {snr: total} only.
+
+    Returns (snr or None, the two points used). Short points are left out, so
+    the bracket may widen to the next qualified point on either side.
+    """
+    usable = {snr: point for snr, point in points.items() if qualified(point, quartets)}
+    used = bracketing(usable)
+    if not used:
+        return None, ()
+    snr_db, _ = floating.snr_at_target([(snr, usable[snr]["ser"]) for snr in used], 0.0)
+    return snr_db, used
 
 
 def snap(snr_db):
     return round(snr_db / SNR_GRID) * SNR_GRID
 
 
-def bracket(measure, start_db, symbols, limit=24):
+def bracket(measure, start_db, limit=24):
     """Walk the grid from start_db until TARGET_SER lies between neighbouring grid points.
 
     The walk takes longer strides while the SER is far above the target and
-    then halves the bracket. Returns (points {snr: ser}, snr at target or
-    None, bounded flag).
+    then halves the bracket. Returns the points {snr: ser}.
     """
     points = {}
 
@@ -583,18 +637,15 @@ def bracket(measure, start_db, symbols, limit=24):
             break
         at(snap((low + high) / 2.0) if snap((low + high) / 2.0) not in (low, high) else low + SNR_GRID)
 
-    value, bounded = floating.snr_at_target(sorted(points.items()), 1.0 / symbols)
-    return points, value, bounded
+    return points
 
 
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-def format_snr(snr_db, bounded=False):
-    if snr_db is None:
-        return "not found"
-    return f"{snr_db:.2f}" + ("*" if bounded else "")
+def format_snr(snr_db):
+    return "not found" if snr_db is None else f"{snr_db:.2f}"
 
 
 def summary(values):
@@ -604,6 +655,11 @@ def summary(values):
     return float(np.mean(found)), float(max(found) - min(found))
 
 
+def point_text(snr_db, point):
+    return (f"{snr_db:.2f}: {point['ser']:.2e} {point['events']} {point['quartets'] / 1e6:.1f}"
+            + ("" if point.get("qualified", True) else " short"))
+
+
 def report_text(variant, leak, quartets, max_quartets, state, elapsed):
     """Report of one variant. Walks still running show as 'running'."""
     figures = VARIANTS[variant]
@@ -611,25 +667,28 @@ def report_text(variant, leak, quartets, max_quartets, state, elapsed):
     depth = decoder.variant_figures(variant)["depth"]
     lines = [
         f"variant {variant}, cable {length} m, cable key {floating.cable_key()}, model key {model_key()}",
-        f"bit-exact adaptation (jj_rx_model.adapt) and path (jj_rx_model.simulate), tail leak LEAK.DFE = {leak}, "
-        f"other leaks 0, slicer gain preset {figures['gain_preset']}, timing hold on pair {TIMING_PAIR}",
-        "step tables and STEP_TIME at reset except "
-        + ", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in figures.get("steps", {}).items()),
+        f"bit-exact adaptation (jj_rx_model.adapt) and path (jj_rx_model.simulate), LEAK[20:16] = 0x{leak:02X}, "
+        f"slicer gain preset {figures['gain_preset']}, timing hold on pair {TIMING_PAIR}",
+        "STEP_TIME, step tables and the other LEAK fields at their reset values "
+        + ", ".join(f"(STEP_{name.upper()} 0x{model.SHADOW[model.STEP_REGISTERS[name]][1]:04X})"
+                    for name in ("ffe", "gain", "dfe")),
         f"adaptation: {ACQUIRE_CLOCKS} clocks decision mode on training symbols, {TRAIN_CLOCKS} reference mode, "
-        f"{DATA_CLOCKS} data mode on coded data (with echo, {CANCEL_CLOCKS} clocks of canceller training in "
-        f"zero mode and {RELOCK_CLOCKS} of reference mode before data mode), again at the SNR of every point, "
+        f"{DATA_CLOCKS} data mode on coded data, again at the SNR of every point, "
         f"noise seed {ADAPT_SEED - 1} + measurement seed",
         f"channel and sampling phase of {figures['adapt_snr']:.2f} dB at every point, only the noise varies",
         f"frozen runs of {-(-quartets // CHUNKS)} quartets after {WARMUP} warm-up quartets, {CHUNKS} per million, "
         f"until {MIN_EVENTS} error events (at most {max_quartets / 1e6:g} M quartets; a point under SER "
-        f"{EXTEND_SER:g} after its first million is not extended), SER per 1D symbol, target {TARGET_SER:g}",
+        f"{EXTEND_SER:g} after its first million stops unless it brackets the target), SER per 1D symbol, "
+        f"target {TARGET_SER:g}",
         f"event: erroneous quartets with fewer than {depth} (survivor depth) error-free quartets between them; "
         f"float reference likewise with depth {floating.FULL_DEPTH}",
+        f"a point short of {MIN_EVENTS} events or {quartets / 1e6:g} M quartets is marked short and never used; "
+        "the figure interpolates log SER between the nearest qualified points on either side of the target",
         "far-end channel without the transformer high-pass (ideal baseline-wander restore), PGA override, DC "
         "restore off",
         f"float reference: full trellis, 16 postcursors inside, depth {floating.FULL_DEPTH}, jj_float walk "
         f"({floating.MIN_QUARTETS / 1e6:g} M quartets and {floating.MIN_EVENTS} events per point, at most "
-        f"{floating.MAX_BATCHES} batches)",
+        f"{floating.MAX_BATCHES} batches, bracketing points up to {FLOAT_MAX_BATCHES})",
         "",
         f"{'seed':>4s} {'float SNR@1e-4':>15s} {'hybrid SNR@1e-4':>16s} {'loss dB':>8s}",
     ]
@@ -638,12 +697,12 @@ def report_text(variant, leak, quartets, max_quartets, state, elapsed):
         curve = state["float"].get(seed)
         walk = state["line"].get(seed)
         float_snr = curve["snr"] if curve else None
-        hybrid_snr = walk["snr"] if walk and "snr" in walk else None
+        hybrid_snr = walk.get("snr") if walk else None
         reference.append(float_snr)
         hybrid.append(hybrid_snr)
         loss = "-" if float_snr is None or hybrid_snr is None else f"{hybrid_snr - float_snr:.2f}"
-        float_text = format_snr(float_snr, curve["bounded"]) if curve else "running"
-        hybrid_text = (format_snr(hybrid_snr, walk["bounded"]) if walk and "snr" in walk
+        float_text = format_snr(float_snr) if curve else "running"
+        hybrid_text = (format_snr(hybrid_snr) if walk and "used" in walk
                        else "failed" if walk and "failed" in walk else "running")
         lines.append(f"{seed:4d} {float_text:>15s} {hybrid_text:>16s} {loss:>8s}")
     float_mean, float_spread = summary(reference)
@@ -655,27 +714,36 @@ def report_text(variant, leak, quartets, max_quartets, state, elapsed):
         lines.append(f"{'mean':>4s} {float_mean:15.2f} {hybrid_mean:16.2f} {loss:8.2f}")
         lines.append(f"{'span':>4s} {float_spread:15.2f} {hybrid_spread:16.2f}")
     lines.append(f"loss target {figures['target_db']:.1f} dB: {verdict}")
-    lines.append("* upper point had no errors and was counted as one error")
+
+    lines.append("")
+    lines.append("points used for the figures (SNR dB: SER, events, M quartets)")
+    for seed in state["seeds"]:
+        for label, found in (("float", state["float"].get(seed)), ("hybrid", state["line"].get(seed))):
+            if found and found.get("used"):
+                lines.append(f"{seed:4d} {label:>6s} " + "  ".join(point_text(snr, found["points"][snr])
+                                                                   for snr in found["used"]))
 
     if state["echo"]:
         lines.append("")
-        lines.append("with echo and NEXT from the cable model, cancelled by the adapted cancellers (not the target)")
+        lines.append("with echo and NEXT from the cable model, cancelled by the adapted cancellers (not the target), "
+                     f"{CANCEL_CLOCKS} clocks of canceller training in zero mode and {RELOCK_CLOCKS} of reference "
+                     "mode before data mode, "
+                     + ", ".join(f"0x{offset:03X} = 0x{word:04X}" for offset, word in ECHO_STEPS.items()))
         for seed, walk in sorted(state["echo"].items()):
-            text = (format_snr(walk["snr"], walk["bounded"]) if "snr" in walk
-                    else "failed" if "failed" in walk else "running")
+            text = (format_snr(walk["snr"]) if "used" in walk else "failed" if "failed" in walk else "running")
             lines.append(f"{seed:4d} {'':>15s} {text:>16s}")
 
     lines.append("")
-    lines.append("float reference points (SNR dB, SER, events, M quartets)")
+    lines.append("float reference points (SNR dB: SER, events, M quartets)")
     for seed, curve in sorted(state["float"].items()):
         lines.append(f"{seed:4d} " + "  ".join(
-            f"{snr:.2f}: {point['ser']:.2e} {point['events']} {point['quartets'] / 1e6:.1f}"
+            point_text(snr, dict(point, qualified=qualified(point, floating.MIN_QUARTETS)))
             for snr, point in sorted(curve["points"].items())))
 
     lines.append("")
     lines.append(f"{'case':>6s} {'seed':>4s} {'SNR dB':>7s} {'quartets':>9s} {'errors':>7s} {'SER':>9s} "
-                 f"{'events':>6s} {'long':>4s} {'errors by pair':>24s} {'breaks':>6s} {'clips':>5s} {'sat':>4s} "
-                 f"{'error RMS after adaptation':>27s}")
+                 f"{'events':>6s} {'use':>5s} {'long':>4s} {'errors by pair':>24s} {'breaks':>6s} {'clips':>5s} "
+                 f"{'sat':>4s} {'error RMS after adaptation':>27s}")
     rows = [("line", seed, snr, total) for seed, walk in state["line"].items() for snr, total in walk["points"].items()]
     rows += [("echo", seed, snr, total) for seed, walk in state["echo"].items() for snr, total in walk["points"].items()]
     cpu = 0.0
@@ -683,7 +751,8 @@ def report_text(variant, leak, quartets, max_quartets, state, elapsed):
         adapted = total["adapted"]
         cpu += adapted["seconds"] + total["seconds"]
         lines.append(f"{case:>6s} {seed:4d} {snr_db:7.2f} {total['quartets']:9d} {total['errors']:7d} "
-                     f"{total['ser']:9.2e} {total['events']:6d} {total['longest']:4d} "
+                     f"{total['ser']:9.2e} {total['events']:6d} {'ok' if total['qualified'] else 'short':>5s} "
+                     f"{total['longest']:4d} "
                      f"{' '.join(str(value) for value in total['pair_errors']):>24s} {total['path_breaks']:6d} "
                      f"{total['adc_clips']:5d} {total['saturations']:4d} "
                      f"{' '.join(f'{value:.3f}' for value in adapted['final_error_rms']):>27s}")
@@ -711,11 +780,11 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="SER of the bit-exact hybrid with adapted coefficients")
     parser.add_argument("--variant", required=True, help="edge, reach or both, comma-separated")
     parser.add_argument("--out", required=True, help="report path, {variant} is replaced")
-    parser.add_argument("--leak", type=int, default=-1, help="LEAK[20:16], tail leak enable and offset (default: the variant's value)")
+    parser.add_argument("--leak", type=int, default=-1, help="LEAK[20:16], tail leak enable and offset (default: reset value)")
     parser.add_argument("--quartets", type=int, default=QUARTETS, help="counted quartets per SNR point and seed")
     parser.add_argument("--max-quartets", type=int, default=MAX_QUARTETS)
     parser.add_argument("--seeds", default=",".join(str(seed) for seed in SEEDS))
-    parser.add_argument("--echo-seeds", default="1", help="seeds of the run with echo and NEXT, empty for none")
+    parser.add_argument("--echo-seeds", default="", help="seeds of the run with echo and NEXT (not the target)")
     parser.add_argument("--cache", default=str(DEFAULT_CACHE))
     parser.add_argument("--workers", type=int, default=WORKERS)
     parser.add_argument("--clocks-scale", type=float, default=1.0, help="shorten the adaptation (quick checks)")
@@ -734,7 +803,7 @@ def main(argv=None):
         print(text, flush=True)
 
     states = {name: {"seeds": seeds, "float": {}, "line": {}, "echo": {}} for name in variants}
-    leaks = {name: VARIANTS[name]["leak"] if arguments.leak < 0 else arguments.leak for name in variants}
+    leaks = {name: RESET_LEAK if arguments.leak < 0 else arguments.leak for name in variants}
     verdicts = {}
 
     def write(name):
@@ -759,8 +828,18 @@ def main(argv=None):
                                                       (spec, VARIANTS[name]["float_start"], float_cache.data)))
             with report_lock:
                 float_cache.merge(curve.pop("fresh"))
+
+            # more batches for a short point at the bracket
+            for snr_db in bracketing(curve["points"]):
+                if not qualified(curve["points"][snr_db], floating.MIN_QUARTETS):
+                    point, fresh = Scheduler.result(scheduler.submit(
+                        (0, seed), float_extend_job, (spec, snr_db, curve["points"][snr_db], float_cache.data)))
+                    with report_lock:
+                        float_cache.merge(fresh)
+                    curve["points"][snr_db] = point
+            curve["snr"], curve["used"] = crossing(curve["points"], floating.MIN_QUARTETS)
             states[name]["float"][seed] = curve
-            log(f"{name}: float full trellis, seed {seed}: {format_snr(curve['snr'], curve['bounded'])} dB")
+            log(f"{name}: float full trellis, seed {seed}: {format_snr(curve['snr'])} dB")
             write(name)
 
         def hybrid_walk(name, study, seed, echo):
@@ -770,21 +849,26 @@ def main(argv=None):
             start = figures["float_start"] + figures["loss_start"] + (figures["echo_start"] if echo else 0.0)
             priority = (2 if echo else 1, seed, variants.index(name))
 
-            def measure(snr_db):
-                walk["points"][snr_db] = study.measure(snr_db, seed, echo, priority)
+            def measure(snr_db, extend=False):
+                walk["points"][snr_db] = study.measure(snr_db, seed, echo, priority, extend)
                 write(name)
                 return walk["points"][snr_db]["ser"]
 
             try:
-                _, snr_db, bounded = bracket(measure, start, arguments.quartets * model.NUM_PAIRS)
+                bracket(measure, start)
+
+                # a sparse point at the bracket runs on to MIN_EVENTS
+                for snr_db in bracketing(walk["points"]):
+                    if not walk["points"][snr_db]["qualified"]:
+                        measure(snr_db, extend=True)
             except Exception as error:
                 walk["failed"] = f"{type(error).__name__}: {error}"
                 log(f"{name}: seed {seed}{' echo' if echo else ''} failed, {walk['failed']}")
                 write(name)
                 raise
-            walk.update(snr=snr_db, bounded=bounded)
+            walk["snr"], walk["used"] = crossing(walk["points"], arguments.quartets)
             log(f"{name}: bit-exact hybrid{' with echo and NEXT' if echo else ''}, seed {seed}: "
-                f"{format_snr(snr_db, bounded)} dB")
+                f"{format_snr(walk['snr'])} dB")
             write(name)
 
         def variant_walks(name):

@@ -100,10 +100,39 @@ def test_totals_and_bracket():
     def measure(snr_db):
         return 10.0 ** (-4.0 - (snr_db - 20.4))
 
-    points, snr_db, bounded = ser.bracket(measure, 19.0, 4_000_000)
-    assert not bounded
-    assert abs(snr_db - 20.4) < 1e-9
-    assert min(points) < 20.4 < max(points)
+    points = ser.bracket(measure, 19.0)
+    low, high = ser.bracketing({snr: {"ser": ser_value} for snr, ser_value in points.items()})
+    assert high - low == ser.SNR_GRID
+    assert low < 20.4 < high
+
+
+def test_short_points_left_out():
+    def point(ser_value, events, quartets=ser.QUARTETS):
+        return {"ser": ser_value, "events": events, "quartets": quartets}
+
+    # 1e-4 crossed at 21.5 dB on a log-linear curve of one decade per dB
+    points = {21.0: point(10 ** -3.5, 400), 21.25: point(10 ** -3.75, 200), 21.75: point(10 ** -4.25, 29),
+              22.0: point(10 ** -4.5, 30)}
+    snr_db, used = ser.crossing(points)
+    assert used == (21.25, 22.0)
+    assert abs(snr_db - 21.5) < 1e-9
+
+    points[22.0] = point(10 ** -4.5, 30, ser.QUARTETS - 1)
+    assert ser.crossing(points) == (None, ())
+    points[21.75]["events"] = 30
+    assert ser.crossing(points)[1] == (21.25, 21.75)
+
+
+def test_line_run_registers_at_reset():
+    point = flat_point(30.0)
+    registers = ser.adaptation_inputs(point, ser.RESET_LEAK, clocks_scale=0.01)[2]
+    assert registers[model.REG_LEAK] == model.SHADOW[model.REG_LEAK][1]
+    for offset in model.STEP_REGISTERS.values():
+        assert offset not in registers
+    assert model.SHADOW[model.REG_STEP_FFE][1] >> 12 == 9
+    assert model.SHADOW[model.REG_STEP_GAIN][1] >> 12 == 12
+    assert model.SHADOW[model.REG_STEP_DFE][1] >> 12 == 11
+    assert ser.RESET_LEAK == 0x1E
 
 
 # -----------------------------------------------------------------------------
