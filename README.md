@@ -135,8 +135,7 @@ make ci
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
 | `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
-| `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients (outside CI)            |
-| `make ser-leak` | Tail leak study with a fast adaptive loop of the previous lanes (outside CI)  |
+| `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients at the reset steps and tail leak (outside CI). With `make ser-loop`, which sweeps the tail leak offset, it replaces the leak study of the previous lanes (`make ser-leak`) |
 | `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
 | `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
