@@ -218,7 +218,7 @@ the survivor depth. The table below lists the figures.
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets), so its loss is above 0.66 dB. Its next point and seeds 2 and 3 had no qualified point yet | 1.0 dB | `make ser-fixed` |
-| Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 32 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 had an SER of 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets), so its loss is above 1.56 dB and the target is missed on that seed. Its 25.50 dB point held 19 events in 2.0 M quartets, short of 30, and seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 32 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 reached 1e-4 at 25.44 dB, a loss of 1.75 dB, missed, between 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets) and 9.07e-5 at 25.50 dB (36 events in 4.0 M quartets). Seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
 | Run time of `make ser-fixed` at commit `9cd7c99`, 2 workers on two cores shared with other builds (load average 15 to 26) | float references of both variants and three seeds in 24 min, one adaptation in 434 to 518 s, 10^6 quartets of the frozen path in 16 to 27 worker minutes. The six hybrid walks had not finished 2 h after the start | none | `make ser-fixed` |
 | Echo energy beyond the canceller span after the FFE, EDGE and REACH | 30.4 and 31.8 dB below the symbol power | none | `make ser-loop` |
 
@@ -260,7 +260,7 @@ but a release needs none.
 | Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
 | Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175, so the second-lowest level lands on the last threshold (174) and the one bin is 6 where the generator expects 7 (`test_seq_top.py::test_bins_at_every_length`, `make link`, expected failure). The EDGE bin cases were run before the one-bin rule reached the design and were not run after it. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
-| SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no figure yet, because `make ser-fixed` had not finished. On seed 1 REACH still had an SER of 1.35e-4 at 25.25 dB, 1.56 dB above its reference, so REACH misses on that seed. EDGE had 2.33e-4 at 21.25 dB, 0.66 dB above its reference, which does not decide its target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
+| SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE had 2.33e-4 at 21.25 dB, 0.66 dB above its reference, which does not decide its target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits at the top level | The RTL shows only the used coefficient values at the observation points of the test plan, so the traces cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against the slow reference. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
