@@ -217,8 +217,8 @@ the survivor depth. The table below lists the figures.
 | REACH with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
-| Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets), so its loss is above 0.66 dB. Its next point and seeds 2 and 3 had no qualified point yet | 1.0 dB | `make ser-fixed` |
-| Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 32 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 reached 1e-4 at 25.44 dB, a loss of 1.75 dB, missed, between 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets) and 9.07e-5 at 25.50 dB (36 events in 4.0 M quartets). Seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets), so its loss is above 0.66 dB. Its next point and seeds 2 and 3 had no qualified point yet | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 31 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 reached 1e-4 at 25.44 dB, a loss of 1.75 dB, missed, between 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets) and 9.07e-5 at 25.50 dB (36 events in 4.0 M quartets). Seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
 | Run time of `make ser-fixed` at commit `9cd7c99`, 2 workers on two cores shared with other builds (load average 15 to 26) | float references of both variants and three seeds in 24 min, one adaptation in 434 to 518 s, 10^6 quartets of the frozen path in 16 to 27 worker minutes. The six hybrid walks had not finished 2 h after the start | none | `make ser-fixed` |
 | Echo energy beyond the canceller span after the FFE, EDGE and REACH | 30.4 and 31.8 dB below the symbol power | none | `make ser-loop` |
 
