@@ -949,7 +949,7 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         ovl_settle (8), [31:24] holdoff (16)
 0x114    SEQ_THRESH0    RW      shadow  [15:0] timing (1638), [31:16] reference (655)
 0x118    SEQ_THRESH1    RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
-0x11C    SEQ_AGC        RW      shadow  [9:0] master_target (64)
+0x11C    SEQ_AGC        RW      shadow  [9:0] master_target (16)
 0x120    DESKEW_CFG     RW      shadow  [3:0] win_log2 (8), [15:8] min_corr (64)
 0x124    MON_CFG        RW      shadow  [7:0] imp_level (48), [13:8] imp_count (8), [23:16]
                                         imp_length (96), [27:24] prop_run (8), [28] imp_en (1)
@@ -1262,7 +1262,7 @@ to 65535, where code is the pair's gain code, so the gain follows the PGA law of
 entry is independent of the code. The first index of every array is the variant (0 EDGE,
 1 REACH). The constants are listed in the following table.
 
-===================  =====================  ==========================  ==============================
+===================  =====================  ==========================  =====================================
 Constant             Shape                  Format                      Content
 ===================  =====================  ==========================  =====================================
 ``PresetDfe``        [2][NumBins][16]       dfe_coef_w, dfe_coef_frac   postcursor n at index n - 1
@@ -1299,45 +1299,52 @@ Symbol mean square                           0.5 (training of logical pairs 1 to
 Noise                                        30 dB SNR
 Cursor window offset from the peak           -1.5 to +0.5 symbol in steps of 1/16, chosen per bin
 Mean cursor at the slicer                    1.0
-Thresholds                                   line levels of 20, 40, ..., 140 m at gain code 16
+Thresholds                                   shared line levels of 20, 40, ..., 140 m at gain code 16
 ===========================================  =======================================================
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
-2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. A
-threshold is the line level of its length for the training of logical pairs 1 to 3, with the mean square
-averaged over the phases. Logical pair 0 never sends zero, so its mean square is 1 and it reads 12 codes
-(3 dB) higher, which is two to three bins shorter at 50 m and beyond. The level also reaches its limit
-of 65535 on a short cable at a high gain code. A master, whose code is set on its own echo (19 to 23
-in the table below), then reads bin 1 on a cable shorter than 20 m, and at a code of 24 or more it would
-read bin 2.
+2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. The
+generator applies the rule of section 12.5. Each logical pair has its own gain code and line level, with
+mean square 1 on logical pair 0, which never sends zero, and 0.5 on logical pairs 1 to 3, and the second
+smallest of the four line levels picks the bin. A threshold is that shared level at its length with every
+pair at gain code 16, averaged over the phases. Logical pair 0 reads 12 codes (3 dB) above the others, so
+the shared level is the level of logical pairs 1 to 3.
+
+The level reaches its limit when the line level is 223 - g or more, with g the pair's gain code. The
+strongest far end (1 m) gives the line level 213 on logical pairs 1 to 3, so the shared level never
+reaches the limit at codes of 10 or below, which the defaults give on every cable in the table below.
+Logical pair 0 reads at the limit at 1 and 10 m, which does not change the shared level.
 
 One estimator window of 1024 clocks reads the line level up to 5 codes below and 3 codes above its mean
-(40 windows of the training sequence at 25, 50, 100 and 150 m and three phases each). A bin test
-therefore accepts every bin that a line level in that range gives. The generator provides
-``expected_bin(length, role, code, phase, logical_pair)`` and ``acceptable_bins`` with the same
-arguments, and ``--bins`` prints the table below.
+(40 windows of the training sequence at 25, 50, 100 and 150 m and three phases each). The second
+smallest of four values rises and falls with each of them, so the shared level stays in the same range.
+A bin test therefore accepts every bin that a shared level in that range gives, at any sampling phase
+when the phase is not known. The generator provides ``expected_bin(length, role, code, phase,
+logical_pair)`` and ``acceptable_bins`` with the same arguments. With logical_pair None they apply the
+one-bin rule, and code can then hold the four codes of logical pairs 0 to 3. ``--bins`` prints the table
+below.
 
-The expected line level and bin of logical pairs 1 to 3 are listed in the following table, with the
-mean level over the phases, the far end alone on the master and no noise. The gain codes are those that
-the register defaults give in the generator's own AGC model (slave on the far end, master on its echo
-and NEXT, phase 0). The window columns give the bins that one estimator window can read, and the last
-column gives the bins of logical pair 0 on the slave.
+The expected line levels and bins are listed in the following table, with the mean level over the
+phases, the far end alone on the master and no noise. The gain codes are those that the register
+defaults give in the generator's own AGC model (slave on the far end, master on its echo and NEXT,
+phase 0), for logical pair 0 and for logical pairs 1 to 3. The line column gives the shared level, and
+the window columns the bins that one estimator window can give.
 
-========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
-Length    Slave code  Slave line  Slave bin   Master code  Master      Master bin  Pair 0
-                                  (window)                 line        (window)    (window)
-========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
-1 m       1           213         0 (0)       20           203         1 (1)       0 (0)
-10 m      6           210         0 (0-1)     22           201         1 (1)       0 (0)
-25 m      7           204         1 (0-2)     19           204         1 (1-2)     0 (0)
-50 m      16          197         2 (1-3)     23           197         2 (1-3)     0 (0-1)
-75 m      16          190         3 (3-4)     19           190         3 (3-4)     1 (1-2)
-100 m     22          184         4 (4-6)     19           183         4 (4-5)     2 (2-3)
-125 m     27          178         6 (5-7)     20           178         6 (5-7)     3 (3-4)
-150 m     31          172         7 (6-7)     22           172         7 (6-7)     4 (4-5)
-160 m     31          170         7 (6-7)     21           170         7 (7)       4 (4-6)
-========  ==========  ==========  ==========  ===========  ==========  ==========  ==========
-=======
+========  ==========  ==========  ==========  ===========  ==========  ==========
+Length    Slave       Slave line  Slave bin   Master       Master      Master bin
+          codes                   (window)    codes        line        (window)
+========  ==========  ==========  ==========  ===========  ==========  ==========
+1 m       0, 1        213         0 (0-1)     0, 0         213         0 (0-1)
+10 m      0, 6        210         0 (0-1)     0, 0         210         0 (0-1)
+25 m      0, 7        204         1 (0-2)     0, 0         205         1 (0-2)
+50 m      4, 16       197         2 (1-3)     0, 0         197         2 (1-3)
+75 m      13, 16      190         3 (2-4)     0, 0         190         3 (2-4)
+100 m     16, 22      184         4 (4-6)     0, 0         184         4 (4-6)
+125 m     17, 27      178         6 (5-7)     0, 0         178         6 (5-7)
+150 m     23, 31      172         7 (6-7)     0, 0         172         7 (6-7)
+160 m     25, 31      170         7 (7)       0, 0         170         7 (7)
+========  ==========  ==========  ==========  ===========  ==========  ==========
+
 10.9 Equalizer Study
 --------------------
 
@@ -1636,6 +1643,14 @@ The other controls follow the rules below.
   otherwise, so the generator keeps its lock while the slave's own echo corrupts the decisions.
 * In the gain phase the AGC target is ``SEQ_AGC.master_target`` when the role of the attempt is master and
   ``AGC_CFG.target`` on a slave, so both ends leave headroom for their own echo and for five-level data.
+
+The master sets its codes on its own echo and NEXT while the far end is silent, so its target must leave
+room for the strongest far end. The default master target of 16 is one below the largest target (17) at
+which, for every pair and sampling phase, the code that the AGC reaches on the echo of the master's
+training is no higher than the highest code at which a 1 m far end sending five-level data, together with
+the echo and NEXT of the master's own data, trips no overload window (``python3 dv/model/jj_preset_gen.py
+--agc``). That headroom is code 0 to 3 at 1 m, and the master settles at code 0 to 2 on every cable of
+section 10.8. An overload at code 0 is an event and not a failure (section 12.6).
 
 The slicer gain class adapts from the timing phase on at both ends. **Join.** In the slave's echo phase
 the cancellers first train alone. The join bit is 0 in the first clock of the phase and becomes 1 at the

@@ -26,15 +26,18 @@ is then set to put the mean cursor at CURSOR_TARGET, and f_n = g mean(h_n),
 which is the least-squares postcursor for that gain.
 
 Both variants hold the same entries, because until the trellis phase the tail
-DFE of either cancels all 16 postcursors at the three-level slicer. The
-thresholds are the line levels of 20, 40, ..., 140 m at code 16, for the
-training of logical pairs 1 to 3 and the level averaged over the phases.
+DFE of either cancels all 16 postcursors at the three-level slicer.
+
+The bin follows the rule of the sequencer: the second-lowest of the four
+line levels, with logical pair 0 on its +-1 training. The thresholds are that
+shared level at 20, 40, ..., 140 m at code 16, averaged over the phases.
 
 Commands:
     python3 dv/model/jj_preset_gen.py            write rtl/pkg/jj_preset_pkg.sv
     python3 dv/model/jj_preset_gen.py --check    fail when the committed package differs
     python3 dv/model/jj_preset_gen.py --bins     expected bin and line level per length
     python3 dv/model/jj_preset_gen.py --report   floating-point check of the loaded preset
+    python3 dv/model/jj_preset_gen.py --agc      master gain codes against the 1 m headroom
 """
 
 import argparse
@@ -84,10 +87,18 @@ RESET_GAIN       = 8192          # slicer gain at reset
 
 # AGC defaults of the register map
 AGC_TARGET_SLAVE  = 72
-AGC_TARGET_MASTER = 64
+AGC_TARGET_MASTER = 16
 AGC_HYSTERESIS    = 8
 AGC_WINDOW        = 1024
 TIMING_RHO        = 16            # TIMING_CFG.rho, residual precursor at lock in 1/128 symbol
+OVL_THRESH        = 4             # OVL_CFG.thresh, full-scale samples per window
+OVL_WINDOW        = 1024
+
+# master headroom check
+HEADROOM_LENGTH   = 1             # m, the strongest far end
+HEADROOM_SYMBOLS  = 4096
+HEADROOM_PHASES   = range(0, 128, 8)
+HEADROOM_TARGETS  = range(8, 41)
 
 # report
 REPORT_CASES     = ((0, 1), (0, 50), (0, 100), (1, 150))
@@ -228,14 +239,32 @@ def estimator_level(value):
     return min(LEVEL_MAX, int(np.floor(value)))
 
 
+def pair_power(logical_pair):
+    return PAIR0_POWER if logical_pair == 0 else TRAINING_POWER
+
+
+def shared_level(levels):
+    """Second smallest of the four line levels, equal values counted separately, as the sequencer takes it."""
+    return sorted(int(level) for level in levels)[1]
+
+
+def pair_line_levels(length, codes, snr_db=None):
+    """Line levels of logical pairs 0 to 3, each at its own code: (mean over the phases, [4, phases])."""
+    mean, per_phase = [], []
+    for logical_pair, code in enumerate(codes):
+        levels = far_levels(length, code, pair_power(logical_pair), snr_db)
+        mean.append(line_level(estimator_level(levels.mean()), code))
+        per_phase.append([line_level(estimator_level(value), code) for value in levels])
+    return mean, np.array(per_phase)
+
+
 @functools.lru_cache(maxsize=None)
 def thresholds():
-    """Default thresholds, the line levels of 20, 40, ..., 140 m at the reference code."""
+    """Default thresholds, the shared line level of 20, 40, ..., 140 m with every pair at the reference code."""
     result = []
     for index in range(num_bins() - 1):
-        length = BIN_METERS * (index + 1)
-        level = estimator_level(far_levels(length, REFERENCE_CODE).mean())
-        result.append(line_level(level, REFERENCE_CODE))
+        mean, _ = pair_line_levels(BIN_METERS * (index + 1), [REFERENCE_CODE] * 4)
+        result.append(shared_level(mean))
     if any(later >= earlier for earlier, later in zip(result, result[1:])):
         raise RuntimeError(f"thresholds do not decrease: {result}")
     return tuple(result)
@@ -283,6 +312,97 @@ def settled_code(length, role, pair=1, phase=0):
     return _agc_settle(lambda code: cable.adc_convert(line, code), target)
 
 
+def near_end_line(length, symbols, pair, phase):
+    """Echo and NEXT of physical pair 'pair' at one phase, volts, for local symbols [n, 4]."""
+    count = symbols.shape[0]
+    echo = cable.symbol_taps(cable.echo_response(length)[pair], 0, cable.ECHO_TAPS)[phase]
+    line = np.convolve(symbols[:, pair], echo)[:count]
+    for offset in range(3):
+        source = (pair + 1 + offset) % 4
+        path = cable.symbol_taps(cable.next_response(length)[pair, offset], 0, cable.NEXT_TAPS)[phase]
+        line = line + np.convolve(symbols[:, source], path)[:count]
+    return line
+
+
+def headroom_code(line):
+    """Highest code at which no overload window of the line reaches the overload threshold, -1 if none."""
+    windows = line.size // OVL_WINDOW
+    for code in range(num_codes() - 1, -1, -1):
+        adc = cable.adc_convert(line[:windows * OVL_WINDOW], code).reshape(windows, OVL_WINDOW)
+        full = (adc >= (1 << (cable.ADC_BITS - 1)) - 1) | (adc <= -(1 << (cable.ADC_BITS - 1)))
+        if full.sum(axis=1).max() < OVL_THRESH:
+            return code
+    return -1
+
+
+@functools.lru_cache(maxsize=1)
+def master_headroom():
+    """Rows (pair, echo phase, headroom code, settled code per target) of a master at HEADROOM_LENGTH.
+
+    The headroom code is the lowest, over the far end's phases, of the highest
+    code at which the far end sending five-level data plus the echo and NEXT of
+    the master's own data trips no overload window. The settled code is the AGC
+    result on the echo and NEXT of the master's training with the far end silent.
+    """
+    rng = np.random.default_rng(7)
+    lead = cable.ECHO_TAPS
+    local, _ = trellis.encode(rng, HEADROOM_SYMBOLS + lead)
+    remote, _ = trellis.encode(rng, HEADROOM_SYMBOLS + lead)
+    training = trellis.tsg_symbols("master", AGC_WINDOW + lead).astype(np.float64)
+    taps, _ = far_channel(HEADROOM_LENGTH, True)
+    far = {(pair, phase): np.convolve(remote[:, pair].astype(np.float64), taps[phase])[lead:HEADROOM_SYMBOLS + lead]
+           for pair in range(4) for phase in HEADROOM_PHASES}
+    rows = []
+    for pair in range(4):
+        for phase in HEADROOM_PHASES:
+            near = near_end_line(HEADROOM_LENGTH, local.astype(np.float64), pair, phase)[lead:]
+            room = min(headroom_code(near + far[(pair, far_phase)]) for far_phase in HEADROOM_PHASES)
+            echo = near_end_line(HEADROOM_LENGTH, training, pair, phase)[lead:]
+            settled = [_agc_settle(lambda code: cable.adc_convert(echo, code), target) for target in HEADROOM_TARGETS]
+            rows.append((pair, phase, room, settled))
+    return rows
+
+
+def master_target_limit():
+    """Largest master target whose settled code stays within the headroom at every pair and phase.
+
+    A headroom below code 0 counts as code 0, because an overload at the
+    minimum code is an event and not a failure.
+    """
+    best = None
+    for index, target in enumerate(HEADROOM_TARGETS):
+        if all(settled[index] <= max(0, room) for _, _, room, settled in master_headroom()):
+            best = target
+        else:
+            break
+    return best
+
+
+def agc_lines():
+    rows = master_headroom()
+    lines = [f"master at {HEADROOM_LENGTH} m, far end sending five-level data at phases "
+             f"{HEADROOM_PHASES.start} to {HEADROOM_PHASES.stop - 1} in steps of {HEADROOM_PHASES.step}, "
+             f"overload at {OVL_THRESH} full-scale samples in {OVL_WINDOW}",
+             f"{'pair':>4}  {'phase':>5}  {'headroom':>8}  {'code at target':>14}"]
+    for pair, phase, room, settled in rows:
+        at_default = settled[list(HEADROOM_TARGETS).index(AGC_TARGET_MASTER)]
+        lines.append(f"{pair:>4}  {phase:>5}  {room:>8}  {at_default:>14}")
+    lines += ["", f"default master target {AGC_TARGET_MASTER}, largest target within the headroom "
+              f"{master_target_limit()}", "",
+              f"master codes at the default target over the echo phases",
+              f"{'length':>6}  {'pair 0':>6}  {'pair 1':>6}  {'pair 2':>6}  {'pair 3':>6}"]
+    training = trellis.tsg_symbols("master", AGC_WINDOW + cable.ECHO_TAPS).astype(np.float64)
+    for length in TABLE_LENGTHS:
+        spans = []
+        for pair in range(4):
+            codes = [_agc_settle(lambda code: cable.adc_convert(
+                near_end_line(length, training, pair, phase)[cable.ECHO_TAPS:], code), AGC_TARGET_MASTER)
+                for phase in HEADROOM_PHASES]
+            spans.append(f"{min(codes)}-{max(codes)}")
+        lines.append(f"{length:>6}  " + "  ".join(f"{span:>6}" for span in spans))
+    return lines
+
+
 def level_detail(length, role, code=None, phase=None, logical_pair=1, snr_db=None):
     """Expected code, level, line level and bin of one pair.
 
@@ -307,14 +427,57 @@ def level_detail(length, role, code=None, phase=None, logical_pair=1, snr_db=Non
             "saturated": bool(levels.max() > LEVEL_MAX)}
 
 
-def expected_bin(length, role, code=None, phase=None, logical_pair=1, snr_db=None):
-    """Bin that the model expects a pair to read (see level_detail)."""
+def pair_codes(length, role, code=None, phase=None):
+    """Codes of logical pairs 0 to 3: the role's settled codes (None), one code for all, or four codes."""
+    if code is None:
+        return [settled_code(length, role, 0 if pair == 0 else 1, 0 if phase is None else phase)
+                for pair in range(4)]
+    if np.ndim(code) == 0:
+        return [int(code)] * 4
+    codes = [int(value) for value in code]
+    if len(codes) != 4:
+        raise ValueError(f"four codes expected, not {codes}")
+    return codes
+
+
+def shared_detail(length, role, code=None, phase=None, snr_db=None):
+    """Line levels, shared level and bin of the one-bin rule over the four pairs.
+
+    code is None (the role's settled codes), one code for every pair or the
+    codes of logical pairs 0 to 3. phase None takes the mean level over the
+    phases. 'bins' gives the lowest and highest bin of single phases, and
+    'window_bins' the bins of a shared level LEVEL_BELOW codes below to
+    LEVEL_ABOVE codes above the level of the phase, or of any phase when
+    phase is None. Every pair's window stays in that range, and the second
+    smallest of four values rises and falls with each of them, so the shared
+    level does as well.
+    """
+    codes = pair_codes(length, role, code, phase)
+    mean, per_phase = pair_line_levels(length, codes, snr_db)
+    lines = mean if phase is None else [int(value) for value in per_phase[:, phase]]
+    shared = shared_level(lines)
+    phase_shared = np.sort(per_phase, axis=0)[1]
+    phase_bins = [bin_of(value, thresholds()) for value in phase_shared]
+    centres = [shared] + (list(phase_shared) if phase is None else [])
+    low = bin_of(max(centres) + LEVEL_ABOVE, thresholds())
+    high = bin_of(min(centres) - LEVEL_BELOW, thresholds())
+    return {"codes": codes, "line_levels": lines, "line_level": shared, "bin": bin_of(shared, thresholds()),
+            "bins": (min(phase_bins), max(phase_bins)), "window_bins": (low, high)}
+
+
+def expected_bin(length, role, code=None, phase=None, logical_pair=None, snr_db=None):
+    """Bin of the one-bin rule (logical_pair None) or of one pair's own level (see level_detail)."""
+    if logical_pair is None:
+        return shared_detail(length, role, code, phase, snr_db)["bin"]
     return level_detail(length, role, code, phase, logical_pair, snr_db)["bin"]
 
 
-def acceptable_bins(length, role, code=None, phase=None, logical_pair=1, snr_db=None):
-    """Bins that one estimator window can read, LEVEL_BELOW codes below to LEVEL_ABOVE above the mean."""
-    low, high = level_detail(length, role, code, phase, logical_pair, snr_db)["window_bins"]
+def acceptable_bins(length, role, code=None, phase=None, logical_pair=None, snr_db=None):
+    """Bins that one estimator window can give, LEVEL_BELOW codes below to LEVEL_ABOVE above the level."""
+    if logical_pair is None:
+        low, high = shared_detail(length, role, code, phase, snr_db)["window_bins"]
+    else:
+        low, high = level_detail(length, role, code, phase, logical_pair, snr_db)["window_bins"]
     return set(range(low, high + 1))
 
 
@@ -498,20 +661,21 @@ def package_text():
 # -----------------------------------------------------------------------------
 def bin_table_lines():
     lines = [f"thresholds {list(thresholds())}",
-             "mean level over the phases at the role's settled code, 'phases' the bins over the phases, "
-             f"'window' the bins of one estimator window ({LEVEL_BELOW} codes below to {LEVEL_ABOVE} above)",
-             f"{'length':>6}  {'role':6}  {'code':>4}  {'level':>5}  {'line':>4}  {'bin':>3}  {'phases':>6}  "
-             f"{'window':>6}  {'pair 0':>6}  {'window':>6}"]
+             "one bin for the four pairs from the second-lowest line level, mean level over the phases at the "
+             "role's settled codes,",
+             f"'phases' the bins over the phases, 'window' the bins of one estimator window ({LEVEL_BELOW} codes "
+             f"below to {LEVEL_ABOVE} above) at any phase",
+             f"{'length':>6}  {'role':6}  {'codes':>6}  {'levels':>11}  {'shared':>6}  {'bin':>3}  {'phases':>6}  "
+             f"{'window':>6}"]
     for length in TABLE_LENGTHS:
         for role in ("master", "slave"):
-            detail = level_detail(length, role)
-            pair0 = level_detail(length, role, logical_pair=0)
-            ranges = (detail["bins"], detail["window_bins"], pair0["window_bins"])
-            spans = [f"{low}-{high}" for low, high in ranges]
-            flag = "  limited" if detail["saturated"] else ""
-            lines.append(f"{length:>6}  {role:6}  {detail['code']:>4}  {detail['level']:>5}  "
-                         f"{detail['line_level']:>4}  {detail['bin']:>3}  {spans[0]:>6}  {spans[1]:>6}  "
-                         f"{pair0['bin']:>6}  {spans[2]:>6}{flag}")
+            detail = shared_detail(length, role)
+            codes = f"{detail['codes'][0]}/{detail['codes'][1]}"
+            levels = "/".join(str(value) for value in detail["line_levels"][:2])
+            spans = [f"{low}-{high}" for low, high in (detail["bins"], detail["window_bins"])]
+            limited = any(level_detail(length, role, logical_pair=pair)["saturated"] for pair in (0, 1))
+            lines.append(f"{length:>6}  {role:6}  {codes:>6}  {levels:>11}  {detail['line_level']:>6}  "
+                         f"{detail['bin']:>3}  {spans[0]:>6}  {spans[1]:>6}" + ("  limited" if limited else ""))
     return lines
 
 
@@ -723,6 +887,7 @@ def main():
     group.add_argument("--check", action="store_true", help="compare with the committed package")
     group.add_argument("--bins", action="store_true", help="print the expected bins")
     group.add_argument("--report", action="store_true", help="print the floating-point check")
+    group.add_argument("--agc", action="store_true", help="print the master codes against the 1 m headroom")
     parser.add_argument("--package", type=pathlib.Path, default=PACKAGE_PATH, help="package file")
     arguments = parser.parse_args()
 
@@ -731,6 +896,9 @@ def main():
         return 0
     if arguments.report:
         print("\n".join(report_lines()))
+        return 0
+    if arguments.agc:
+        print("\n".join(agc_lines()))
         return 0
 
     path = arguments.package

@@ -216,7 +216,7 @@ package jj_tb_regs_model;
       32'h1008_0410,  // echo dwell 16, gain settle 4, overload settle 8, hold-off 16
       32'h028F_0666,  // timing 1638, reference 655
       32'h0666_1000,  // retrain 4096, signal 1638
-      32'h0000_0040,
+      32'h0000_0010,
       32'h0000_4008,  // window 8, minimum correlation 64
       32'h1860_0830,  // level 48, count 8, length 96, run 8, detector on
       32'h0000_0800,  // MSE alarm 2048

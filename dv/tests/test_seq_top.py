@@ -259,13 +259,6 @@ OPEN_CASES = {
 }
 
 
-# Known issue: the design gives each pair the bin of its own line level, where section 12.5 of the
-# specification gives every pair the bin of the second-lowest level, so a run whose pairs read
-# different bins leaves the model from the first timing clock.
-BIN_LOAD_ISSUE = pytest.mark.xfail(reason="known issue: the design chooses one bin per pair, not the bin of the "
-                                          "second-lowest line level for every pair", strict=False)
-
-
 @pytest.mark.parametrize("variant,master,kind", [("edge", 1, "timeouts"), ("edge", 1, "attempt_limit"),
                                                   ("edge", 0, "timeouts"),
                                                   ("reach", 0, "attempt_limit")])
@@ -473,10 +466,11 @@ def test_overload_persistence(testbench, variant):
     short = (2 * window, window - 100)
     lasting = (8 * window, 5 * window)
     mask = 0b0101
+    # The master target of 64 keeps the codes well above 0, so the lasting disturbance can step them down.
     folder, meta = make_case(f"{variant}_overload", variant, "--auto", "1", "--length", "1", "--echo", "1",
                              "--master", "1", "--snr", str(SNR_DB), "--seed", "91",
                              *reg(REG_AGC_CFG, AGC_FAST), *reg(REG_OVL_CFG, 4 | (10 << 16)),
-                             *reg(REG_SEQ_DWELL, fields(64, 1, 8, 2)))
+                             *reg(REG_SEQ_AGC, 64), *reg(REG_SEQ_DWELL, fields(64, 1, 8, 2)))
     cycles = 36 * UNIT
     ok, text, output = run_case(binary, variant, folder, meta,
                                 ["+test=auto", "+far_start=-1", f"+cycles={cycles}", "+max_errors=-1",
@@ -590,33 +584,31 @@ def test_overload_at_minimum_gain(testbench, variant):
 # -----------------------------------------------------------------------------
 # Cable-length bins
 # -----------------------------------------------------------------------------
-# Lengths of the generator's bin listing, both roles, at the default registers. The master's far end
-# starts at a random clock of the second estimator window after the echo dwell of 16 units, the
-# slave's within one window of link_enable.
+# Lengths of the generator's bin listing, both roles, at the default registers. EDGE runs up to 100 m and
+# REACH at every length. The master's far end starts at a random clock of the second estimator window
+# after the echo dwell of 16 units, the slave's within one window of link_enable.
 BIN_LENGTHS   = (1, 10, 25, 50, 75, 100, 125, 150, 160)
+EDGE_REACH_M  = 100
 ECHO_DWELL    = 16 * UNIT
 ESTIMATOR_WIN = 1 << 10
 
 
 def bin_params():
-    return [pytest.param(role, length, id=f"{role}-{length}m") for role in ("master", "slave")
-            for length in BIN_LENGTHS]
+    return [pytest.param(variant, role, length, id=f"{variant}-{role}-{length}m")
+            for variant in ("edge", "reach") for role in ("master", "slave") for length in BIN_LENGTHS
+            if variant == "reach" or length <= EDGE_REACH_M]
 
 
-# Known issue: see BIN_LOAD_ISSUE. At 50 and 100 m (EDGE) the model and the design agree in every clock up
-# to the bin load, with the same line levels, and differ from there on in the bins alone. At 150 m (REACH)
-# the model's bin is also one short of the generator's range, because the second-lowest level sits on the
-# last threshold.
-@BIN_LOAD_ISSUE
 @pytest.mark.link_long
-@pytest.mark.parametrize("role,length", bin_params())
-def test_bins_at_every_length(testbench, role, length):
+@pytest.mark.parametrize("variant,role,length", bin_params())
+def test_bins_at_every_length(testbench, variant, role, length):
     sys.path.insert(0, str(MODEL.parent))
     import jj_preset_gen as preset
-    variant = "reach" if length > 100 else "edge"
     binary = testbench(variant)
     master = int(role == "master")
-    rng = np.random.default_rng(1000 + length * 2 + master)
+    # the cases of the variant that the length was first run on keep their seed
+    first_variant = "reach" if length > EDGE_REACH_M else "edge"
+    rng = np.random.default_rng(1000 + length * 2 + master + 7 * (variant != first_variant))
     offset = int(rng.integers(0, ESTIMATOR_WIN))
     folder, meta = make_case(f"{variant}_bins_{role}_{length}", variant, "--auto", "1", "--length", str(length),
                              "--echo", "1", "--master", str(master), "--skew", WIRE_SKEW, "--map", WIRE_MAP,
@@ -650,21 +642,18 @@ def test_bins_at_every_length(testbench, role, length):
         model_bins, model_levels = loads[-1]["bins"], loads[-1]["levels"]
         if seen_bins != model_bins or seen_levels != model_levels:
             problems.append(f"BIN_STATUS {seen_bins} LINE_LEVEL {seen_levels}, model {model_bins} {model_levels}")
-        # One bin for every pair. The bin of the second-lowest line level is the second-highest of
-        # the four pairs' bins, so its range over the sampling phases runs from the second-highest
-        # lowest bin to the second-highest highest bin of the generator's per-pair ranges.
         if len(set(model_bins)) != 1:
             problems.append(f"model bins {model_bins} differ between pairs")
-        ranges = []
-        for physical in range(4):
-            logical = meta["map_phys"].index(physical)
-            detail = preset.level_detail(length, role, code=loads[-1]["load_codes"][physical], logical_pair=logical)
-            ranges.append(detail["bins"])
-        low = sorted(bins[0] for bins in ranges)[-2]
-        high = sorted(bins[1] for bins in ranges)[-2]
-        if not low <= model_bins[0] <= high:
-            problems.append(f"bin {model_bins[0]} from line levels {model_levels}, the generator expects bins {low} "
-                            f"to {high} from the per-pair ranges {ranges} at {length} m")
+
+        # the generator's one-bin rule at the codes of the load, logical pairs in order
+        load_codes = loads[-1]["load_codes"]
+        logical_codes = [load_codes[meta["map_phys"][logical]] for logical in range(4)]
+        accepted = preset.acceptable_bins(length, role, code=logical_codes)
+        expected = preset.expected_bin(length, role, code=logical_codes)
+        print(f"generator: codes {logical_codes}, bin {expected}, window bins {sorted(accepted)}")
+        if model_bins[0] not in accepted:
+            problems.append(f"bin {model_bins[0]} from line levels {model_levels}, the generator accepts bins "
+                            f"{sorted(accepted)} (expected {expected}) at {length} m with codes {logical_codes}")
     print(f"{role} {length} m, far end offset {offset}: bins {seen_bins}, line levels {seen_levels}, codes {codes}")
     if not ok:
         problems.append("testbench:\n" + text)

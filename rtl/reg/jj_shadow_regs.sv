@@ -162,7 +162,7 @@ module jj_shadow_regs
           mse_reference     : 16'd655,
           mse_retrain       : 16'd4096,
           signal_level      : 16'd1638,
-          agc_master_target : 10'd64,
+          agc_master_target : 10'd16,
           tx_wait           : 8'd64,
           presence          : 12'd24,
           bin_thresh        : preset_thresh(CFG.variant == VariantReach),

@@ -101,7 +101,7 @@ module tb_jj_regs;
     regs[35] = '{16'h110, "SEQ_DWELL", AccessRw, 0, 23, 32'hFFFF_FFFF, 32'h1008_0410};
     regs[36] = '{16'h114, "SEQ_THRESH0", AccessRw, 0, 24, 32'hFFFF_FFFF, 32'h028F_0666};
     regs[37] = '{16'h118, "SEQ_THRESH1", AccessRw, 0, 25, 32'hFFFF_FFFF, 32'h0666_1000};
-    regs[38] = '{16'h11C, "SEQ_AGC", AccessRw, 0, 26, 32'h0000_03FF, 32'h0000_0040};
+    regs[38] = '{16'h11C, "SEQ_AGC", AccessRw, 0, 26, 32'h0000_03FF, 32'h0000_0010};
     regs[39] = '{16'h120, "DESKEW_CFG", AccessRw, 0, 27, 32'h0000_FF0F, 32'h0000_4008};
     regs[40] = '{16'h140, "SEQ_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[41] = '{16'h144, "SEQ_COUNT", AccessRo, 1, -1, 32'h0, 32'h0};
