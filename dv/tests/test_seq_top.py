@@ -296,14 +296,13 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
-# Known issue: the EDGE slave reaches the trellis phase at 1 m and the model matches the design in every
-# clock, but no lag lines the decoded quartets up with the far end (best 130 of 512 in the last run), and
-# TIMING_STATUS ends at the integrator's limit after 17,489 phase steps. The EDGE master fails its first
-# attempt with code 9 (overload at the gain-step limit) in the model and the design alike, and its trace
-# leaves the model at the bin load (see BIN_LOAD_ISSUE).
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: the slave's decoded data at 1 m does not line up with the far "
-                                      "end, in the model as in the design, and the master fails with code 9",
-                               strict=False)
+# Known issue: at 1 m both EDGE ends reach the trellis phase and match the model in every clock, but no lag
+# lines the decoded quartets up with the far end. The slave's TIMING_STATUS ends at the integrator's limit
+# (best 130 of 512 quartets). The master, at gain code 0 from its target of 16, raises no overload event and
+# fails no attempt. It links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared and matches the
+# far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: the decoded data at 1 m does not line up with the far end, "
+                                      "in the model as in the design", strict=False)
 
 
 def link_case(name, variant, master, *extra, length=1):
