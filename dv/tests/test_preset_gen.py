@@ -162,6 +162,18 @@ def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
         assert min(levels) >= expected - preset.LEVEL_BELOW and max(levels) <= expected + preset.LEVEL_ABOVE
 
 
+@pytest.mark.parametrize("length", [25, 100, 150])
+def test_shared_window_levels_stay_in_acceptable_bins(length):
+    """Windows of the four logical pairs, each at its own code, through the one-bin rule."""
+    for phase in (0, 64):
+        codes = preset.pair_codes(length, "slave", None, phase)
+        windows = [preset.window_line_levels(length, code, phase, pair) for pair, code in enumerate(codes)]
+        accepted = preset.acceptable_bins(length, "slave", codes, phase)
+        read = {preset.bin_of(preset.shared_level(levels), preset.thresholds()) for levels in zip(*windows)}
+        assert preset.expected_bin(length, "slave", codes, phase) in accepted
+        assert read <= accepted, (phase, codes, sorted(read), sorted(accepted))
+
+
 WINDOW_BIN_CASES = [pytest.param(variant, length, logical_pair, id=f"{name}-pair{logical_pair}",
                                  marks=[pytest.mark.xfail(reason="at 150 m a window that reads bin 6 leaves "
                                                                  "logical pair 0 with about 6 % wrong decisions",
