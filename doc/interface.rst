@@ -1311,8 +1311,9 @@ pair at gain code 16, averaged over the phases. Logical pair 0 reads 12 codes (3
 the shared level is the level of logical pairs 1 to 3.
 
 The level reaches its limit when the line level is 223 - g or more, with g the pair's gain code. The
-strongest far end (1 m) gives the line level 213 on logical pairs 1 to 3, so the shared level never
-reaches the limit at codes of 10 or below, which the defaults give on every cable in the table below.
+strongest far end (1 m) gives the mean line level 213 on logical pairs 1 to 3, so the mean shared level
+stays below the limit at codes of 9 or below. The defaults give codes of 7 or below on cables up to 25 m
+(table below).
 Logical pair 0 reads at the limit at 1 and 10 m, which does not change the shared level.
 
 One estimator window of 1024 clocks reads the line level up to 5 codes below and 3 codes above its mean
