@@ -188,11 +188,11 @@ The table below lists the functional results.
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, length preset load with a forced bin | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
 | Convergence from the length preset in test mode, EDGE 100 m, master and slave, slicer MSE against the floating-point MMSE design | 4.6 to 5.3 dB (master) and 4.8 to 5.3 dB (slave) above the design, missed, expected failure; 1 and 50 m (EDGE) and 150 m (REACH) not run | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
-| Bit-exact match in automatic mode with the new startup (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins and bin load), single block | the CI cases of both variants match in every traced clock (open cable in both roles, overload persistence, timing loop), and the 1 m slave link matches over 164,000 clocks | exact | `make test` and `make regress` (`test_seq_top.py`) |
+| Bit-exact match in automatic mode with the new startup (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins and bin load), single block | the CI cases of both variants match in every traced clock (open cable in both roles, overload persistence, timing loop), the 1 m slave link matches over 164,000 clocks, and the EDGE 1 m master link at the master target of 16 over 163,870 clocks | exact | `make test` and `make regress` (`test_seq_top.py`) |
 | Open cable from enable, single block: failure code, interrupt, hold-off, start clock and restart, attempt limit | pass in both roles, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
-| Cable-length bins, master and slave, far end starting at a random clock of an estimator window | EDGE 50 and 100 m: `LINE_LEVEL` equal to the model's; measured before the one-bin rule reached the design. REACH 150 m: the model's one bin is 6 where the generator expects 7 (see known issues). Other lengths not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
+| Cable-length bins, master and slave, far end starting at a random clock of an estimator window, one bin for every pair from the second-lowest line level | EDGE 1 to 100 m, both roles (12 cases): `BIN_STATUS` and `LINE_LEVEL` equal to the model's, and the bin equal to the generator's expected bin except at 25 m, where both roles read bin 0 against 1 (line levels 207 and 208 against 205 and 204), inside the accepted bins 0 to 2. Masters at 1, 10 and 25 m read bin 0 at gain code 0. REACH 1, 10, 25, 50, 125, 150 and 160 m, both roles (14 cases): equal to the model's and inside the accepted bins, bin 0 at 1 to 25 m, 2 at 50 m, 5 (master) and 6 (slave) at 125 m against the expected 6, 6 at 150 m (shared level 174, on the last threshold) against the expected 7, and 7 at 160 m. REACH 75 and 100 m were not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
 | Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
@@ -258,9 +258,9 @@ but a release needs none.
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
-| Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
-| Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175, so the second-lowest level lands on the last threshold (174) and the one bin is 6 where the generator expects 7 (`test_seq_top.py::test_bins_at_every_length`, `make link`, expected failure). The EDGE bin cases were run before the one-bin rule reached the design and were not run after it. |
-| Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
+| Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
+| Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
+| Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m and match the model in every clock, but no lag lines their decoded quartets up with the far end (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). The master now stays at gain code 0, raises no overload event and fails no attempt, links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared, and matches the far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised. The slave case was not rerun, and its timing integrator ended at its limit in its last run. The cause was not found. `test_retrain_latency` needs an aligned slave link at 1 m first, and it was not run. |
 | SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients loses 1.06 and 1.12 dB (EDGE, two seeds) and 1.78 dB (REACH, one seed). Those runs used a tail leak offset of +1 under the previous unsigned rule, because the signed offset of -2 reached the model later. `make ser-fixed` now uses -2 and has not been rerun, and its REACH point at 25.50 dB holds 19 events, short of 30. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits at the top level | The RTL shows only the used coefficient values at the observation points of the test plan, so the traces cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against the slow reference. |
