@@ -249,8 +249,8 @@ module jj_commit_formal
       11:      return 32'h1000_0400;
       12:      return 32'h0000_9864;
       13:      return 32'h0000_CA86;
-      14:      return 32'h0000_ECA8;
-      15:      return 32'h0000_ECA8;
+      14:      return 32'h0000_FDCA;
+      15:      return 32'h0000_FDCA;
       16:      return 32'h0000_B975;
       18:      return 32'h001E_0000;
       19:      return 32'h1010_2759;
