@@ -313,10 +313,10 @@ def length_bin_of(variant, length, role, codes):
 
 
 @pytest.mark.regress
-# Known issue, listed in the README: at EDGE 100 m the slicer MSE settles 4.6 to 5.3 dB (master) and
-# 4.8 to 5.3 dB (slave) above the float MMSE design. The other cases were not run.
-@pytest.mark.xfail(reason="known issue: slicer MSE 4.6 to 5.3 dB above the float MMSE at EDGE 100 m, "
-                          "margin 3 dB", strict=False)
+# Known issue, listed in the README, with the figures per case.
+@pytest.mark.xfail(reason="known issue: slicer MSE above the float MMSE by 4.21 to 4.94 dB (EDGE 100 m master) "
+                          "and 2.66 to 2.91 dB (EDGE 50 m master, windows above the 3 dB margin), "
+                          "other cases not run on these step tables", strict=False)
 @pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length, role):
     binary = testbench(variant)
@@ -367,10 +367,14 @@ def test_converge_from_reset(testbench, variant, length, role):
     compared = int(segment.get("compared", 0)) if segment else 0
     if compared < DATA_COUNT:
         problems.append(f"{compared} quartets compared, {DATA_COUNT} required")
-    report_line(f"converge {variant} {length} m {role}", plan["end"], seconds + model_seconds, not problems,
-                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, bin {length_bin}, MSE settled at period "
-                f"{converged}, scored from period {plan['score_from']}, gain codes {codes}, "
-                f"MSE excess dB {np.round(excess_db, 2).tolist()})")
+    summary = (f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, bin {length_bin}, MSE settled at period "
+               f"{converged}, scored from period {plan['score_from']}, gain codes {codes}, "
+               f"MSE excess dB {np.round(excess_db, 2).tolist()})")
+    report_line(f"converge {variant} {length} m {role}", plan["end"], seconds + model_seconds, not problems, summary)
+
+    # xdist hides the printed line, so the figures also go next to the case
+    (folder / "converge.txt").write_text(f"{variant} {length} m {role}: {summary}\n" + "".join(
+        problem + "\n" for problem in problems))
     assert not problems, "\n".join(problems)
 
 
