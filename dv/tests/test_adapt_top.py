@@ -203,14 +203,23 @@ CANCEL         = EN_ECHO | EN_NEXT
 ROLES          = {"master": 1, "slave": 0}
 STAGE_TWO      = 0
 
-CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master"),
+# Known issues, listed in the README with the figures per case
+MISSED_100M    = pytest.mark.xfail(reason="known issue: slicer MSE 4.21 to 4.94 dB above the float MMSE, "
+                                          "margin 3 dB", strict=False)
+MISSED_50M     = pytest.mark.xfail(reason="known issue: slicer MSE 2.66 to 2.91 dB above the float MMSE, with "
+                                          "windows above the 3 dB margin, so it never settles", strict=False)
+NOT_RUN        = pytest.mark.xfail(reason="known issue: not run on the canceller tables 10, 12, 13 and 15 "
+                                          "(EDGE 100 m slave was 4.8 to 5.3 dB above on the previous tables)",
+                                   strict=False)
+
+CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master", marks=MISSED_100M),
                   pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),
-                  pytest.param("edge", 50, "master", id="edge-50m-master", marks=pytest.mark.regress),
-                  pytest.param("reach", 150, "master", id="reach-150m-master", marks=pytest.mark.regress),
+                  pytest.param("edge", 50, "master", id="edge-50m-master", marks=[pytest.mark.regress, MISSED_50M]),
+                  pytest.param("reach", 150, "master", id="reach-150m-master", marks=[pytest.mark.regress, NOT_RUN]),
                   pytest.param("edge", 1, "slave", id="edge-1m-slave", marks=pytest.mark.regress),
-                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=pytest.mark.regress),
-                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=pytest.mark.regress),
-                  pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=pytest.mark.regress)]
+                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=[pytest.mark.regress, NOT_RUN]),
+                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=[pytest.mark.regress, NOT_RUN]),
+                  pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=[pytest.mark.regress, NOT_RUN])]
 
 
 def converged_period(e, reference, stop, window=1024):
@@ -313,10 +322,6 @@ def length_bin_of(variant, length, role, codes):
 
 
 @pytest.mark.regress
-# Known issue, listed in the README, with the figures per case.
-@pytest.mark.xfail(reason="known issue: slicer MSE above the float MMSE by 4.21 to 4.94 dB (EDGE 100 m master) "
-                          "and 2.66 to 2.91 dB (EDGE 50 m master, windows above the 3 dB margin), "
-                          "other cases not run on these step tables", strict=False)
 @pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length, role):
     binary = testbench(variant)
