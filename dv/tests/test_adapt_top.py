@@ -208,8 +208,9 @@ MISSED_100M    = pytest.mark.xfail(reason="known issue: slicer MSE 4.21 to 4.94 
                                           "margin 3 dB", strict=False)
 MISSED_50M     = pytest.mark.xfail(reason="known issue: slicer MSE 2.66 to 2.91 dB above the float MMSE, with "
                                           "windows above the 3 dB margin, so it never settles", strict=False)
-NOT_RUN        = pytest.mark.xfail(reason="known issue: not run on the canceller tables 10, 12, 13 and 15 "
-                                          "(EDGE 100 m slave was 4.8 to 5.3 dB above on the previous tables)",
+MISSED_SLAVE   = pytest.mark.xfail(reason="known issue: slicer MSE 2.61 to 3.06 dB (50 m) and 3.99 to 4.92 dB "
+                                          "(100 m) above the float MMSE, margin 3 dB", strict=False)
+NOT_RUN        = pytest.mark.xfail(reason="known issue: REACH not run on the canceller tables 10, 12, 13 and 15",
                                    strict=False)
 
 CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master", marks=MISSED_100M),
@@ -217,8 +218,8 @@ CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master", mar
                   pytest.param("edge", 50, "master", id="edge-50m-master", marks=[pytest.mark.regress, MISSED_50M]),
                   pytest.param("reach", 150, "master", id="reach-150m-master", marks=[pytest.mark.regress, NOT_RUN]),
                   pytest.param("edge", 1, "slave", id="edge-1m-slave", marks=pytest.mark.regress),
-                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=[pytest.mark.regress, NOT_RUN]),
-                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=[pytest.mark.regress, NOT_RUN]),
+                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=[pytest.mark.regress, MISSED_SLAVE]),
+                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=[pytest.mark.regress, MISSED_SLAVE]),
                   pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=[pytest.mark.regress, NOT_RUN])]
 
 

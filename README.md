@@ -187,7 +187,7 @@ The table below lists the functional results.
 | Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, length preset load with a forced bin | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
-| Convergence from the length preset in test mode, slicer MSE against the floating-point MMSE design, per pair, canceller tables 10, 12, 13 and 15 | EDGE 1 m master 2.29, 2.42, 2.44 and 2.11 dB (settled at period 285,696) and slave 2.41, 2.46, 2.45 and 2.33 dB (settled at period 293,888), both pass. EDGE 100 m master 4.21, 4.94, 4.94 and 4.92 dB and EDGE 50 m master 2.66, 2.91, 2.83 and 2.86 dB with single 1,024-clock windows above 3 dB, both missed (expected failures). The EDGE 50 m and 100 m slave cases and both REACH cases were not run on these tables | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
+| Convergence from the length preset in test mode, slicer MSE against the floating-point MMSE design, per pair, canceller tables 10, 12, 13 and 15 | EDGE 1 m master 2.29, 2.42, 2.44 and 2.11 dB (settled at period 285,696) and slave 2.41, 2.46, 2.45 and 2.33 dB (settled at period 293,888), both pass. EDGE 100 m master 4.21, 4.94, 4.94 and 4.92 dB and EDGE 50 m master 2.66, 2.91, 2.83 and 2.86 dB with single 1,024-clock windows above 3 dB, both missed (expected failures). EDGE 50 m slave 2.61, 2.86, 3.06 and 2.84 dB and EDGE 100 m slave 3.99, 4.65, 4.92 and 4.77 dB, missed (expected failures). Both REACH cases were not run on these tables, because their build did not finish in the session | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
 | Bit-exact match in automatic mode with the new startup (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins and bin load), single block | the CI cases of both variants match in every traced clock (open cable in both roles, overload persistence, timing loop), and the 1 m slave link matches over 164,000 clocks | exact | `make test` and `make regress` (`test_seq_top.py`) |
 | Open cable from enable, single block: failure code, interrupt, hold-off, start clock and restart, attempt limit | pass in both roles, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
@@ -255,7 +255,7 @@ but a release needs none.
 | Faults seen in the link runs | Five faults were found and not fixed: the slave's data detector fires on training (its slicer input reaches 1.5 symbol), the master's timing phase does not converge at 100 m, a slave in the trellis phase does not see the far end fall silent (its own echo holds the signal level and its MSE against its own decisions stays under the retrain threshold), the transmit wait does not protect a master that restarts, and the REACH align phase times out in 16 units. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values. No link run has set them. |
-| Convergence from the length preset | Missed at EDGE 50 m and 100 m (master), not run for the EDGE 50 m and 100 m slave and for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
+| Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. These figures are for the previous canceller tables (shifts 8, 10, 12 and 14). The tables now reset to 10, 12, 13 and 15, and the drift at stages 0 and 1 was not measured again. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
 | Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
