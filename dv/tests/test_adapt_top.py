@@ -203,14 +203,24 @@ CANCEL         = EN_ECHO | EN_NEXT
 ROLES          = {"master": 1, "slave": 0}
 STAGE_TWO      = 0
 
-CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master"),
+# Known issues, listed in the README with the figures per case
+MISSED_100M    = pytest.mark.xfail(reason="known issue: slicer MSE 4.21 to 4.94 dB above the float MMSE, "
+                                          "margin 3 dB", strict=False)
+MISSED_50M     = pytest.mark.xfail(reason="known issue: slicer MSE 2.66 to 2.91 dB above the float MMSE, with "
+                                          "windows above the 3 dB margin, so it never settles", strict=False)
+MISSED_SLAVE   = pytest.mark.xfail(reason="known issue: slicer MSE 2.61 to 3.06 dB (50 m) and 3.99 to 4.92 dB "
+                                          "(100 m) above the float MMSE, margin 3 dB", strict=False)
+NOT_RUN        = pytest.mark.xfail(reason="known issue: REACH not run on the canceller tables 10, 12, 13 and 15",
+                                   strict=False)
+
+CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master", marks=MISSED_100M),
                   pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),
-                  pytest.param("edge", 50, "master", id="edge-50m-master", marks=pytest.mark.regress),
-                  pytest.param("reach", 150, "master", id="reach-150m-master", marks=pytest.mark.regress),
+                  pytest.param("edge", 50, "master", id="edge-50m-master", marks=[pytest.mark.regress, MISSED_50M]),
+                  pytest.param("reach", 150, "master", id="reach-150m-master", marks=[pytest.mark.regress, NOT_RUN]),
                   pytest.param("edge", 1, "slave", id="edge-1m-slave", marks=pytest.mark.regress),
-                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=pytest.mark.regress),
-                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=pytest.mark.regress),
-                  pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=pytest.mark.regress)]
+                  pytest.param("edge", 50, "slave", id="edge-50m-slave", marks=[pytest.mark.regress, MISSED_SLAVE]),
+                  pytest.param("edge", 100, "slave", id="edge-100m-slave", marks=[pytest.mark.regress, MISSED_SLAVE]),
+                  pytest.param("reach", 150, "slave", id="reach-150m-slave", marks=[pytest.mark.regress, NOT_RUN])]
 
 
 def converged_period(e, reference, stop, window=1024):
@@ -313,10 +323,6 @@ def length_bin_of(variant, length, role, codes):
 
 
 @pytest.mark.regress
-# Known issue, listed in the README: at EDGE 100 m the slicer MSE settles 4.6 to 5.3 dB (master) and
-# 4.8 to 5.3 dB (slave) above the float MMSE design. The other cases were not run.
-@pytest.mark.xfail(reason="known issue: slicer MSE 4.6 to 5.3 dB above the float MMSE at EDGE 100 m, "
-                          "margin 3 dB", strict=False)
 @pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length, role):
     binary = testbench(variant)
@@ -367,10 +373,14 @@ def test_converge_from_reset(testbench, variant, length, role):
     compared = int(segment.get("compared", 0)) if segment else 0
     if compared < DATA_COUNT:
         problems.append(f"{compared} quartets compared, {DATA_COUNT} required")
-    report_line(f"converge {variant} {length} m {role}", plan["end"], seconds + model_seconds, not problems,
-                f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, bin {length_bin}, MSE settled at period "
-                f"{converged}, scored from period {plan['score_from']}, gain codes {codes}, "
-                f"MSE excess dB {np.round(excess_db, 2).tolist()})")
+    summary = (f"(testbench {seconds:.1f} s, model {model_seconds:.1f} s, bin {length_bin}, MSE settled at period "
+               f"{converged}, scored from period {plan['score_from']}, gain codes {codes}, "
+               f"MSE excess dB {np.round(excess_db, 2).tolist()})")
+    report_line(f"converge {variant} {length} m {role}", plan["end"], seconds + model_seconds, not problems, summary)
+
+    # xdist hides the printed line, so the figures also go next to the case
+    (folder / "converge.txt").write_text(f"{variant} {length} m {role}: {summary}\n" + "".join(
+        problem + "\n" for problem in problems))
     assert not problems, "\n".join(problems)
 
 
