@@ -154,10 +154,11 @@ Slave phase hold                               Slave in data mode for a long run
 4 Observation Points
 ====================
 
-The top-level testbench observes the used value of every coefficient at the hierarchical names below,
-which the RTL keeps. The guard bits of the held values (interface specification, section 6.10) have no
-observation point, so the top-level checks see them only through the used bits they carry into. Every
-other check uses the ports and the registers.
+The top-level testbench observes every coefficient at the hierarchical names below, which the RTL
+keeps. The used values are those the filters see. The held values are the flip-flops of the coefficient
+stores, guard bits included (interface specification, section 6.10), so every lane result is seen bit
+for bit. The cancellers have no guard bits, so their used values are their held values. Every other
+check uses the ports and the registers.
 
 =====================================================  ========================================================
 Name under ``jj_dsp``                                  Contents
@@ -167,6 +168,11 @@ Name under ``jj_dsp``                                  Contents
 ``u_canceller.g_pair[p].u_echo.coef[j]``               Echo tap j of pair p, 18 bits, signed
 ``u_canceller.g_pair[p].u_next.g_path[q].coef[j]``     NEXT path q, tap j, of pair p, 18 bits, signed
 ``u_tail_dfe.coef[p][n]``                              Tail DFE postcursor n (1 to 16) of pair p, 14 bits
+``u_ffe_sum.ffe_held[p][i]``                           Held value of FFE tap i of pair p, 31 bits, signed
+``u_ffe_sum.gain_held[p][0]``                          Held value of the slicer gain of pair p, 22 bits,
+                                                       unsigned
+``u_tail_dfe.held[p][n]``                              Held value of tail DFE postcursor n of pair p, 23 bits,
+                                                       signed
 =====================================================  ========================================================
 
 5 Trace Format
@@ -192,13 +198,15 @@ Column   Contents
 23       Data of that write, or 0
 24-28    Checksums of the FFE, gain, echo, NEXT and DFE used values in this clock
 29       irq
+30-32    Checksums of the FFE, gain and DFE held values in this clock
 =======  ==================================================================================
 
-A checksum is the sum over every coefficient of its class of (index + 1) times its used value, with the
+A checksum is the sum over every coefficient of its class of (index + 1) times its value, with the
 value signed (unsigned for the gain) and the index p x 16 + i (FFE), p (gain), p x T + j (echo),
-p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE).
+p x 192 + 64 q + j (NEXT) and p x 16 + n - 1 (DFE). The used checksum takes the used value u and the
+held checksum the held value C of section 6.10 of the interface specification.
 
-A trace in automatic mode (``CTRL.auto`` = 1) has columns 0 to 28 above and then the four below. Its first line is the
+A trace in automatic mode (``CTRL.auto`` = 1) has columns 0 to 28 above and then the seven below. Its first line is the
 clock in which ``link_enable`` is first 1 at the port, after the configuration has been written and
 committed, and column 0 counts clocks from there, because the path starts and stops with the sequencer.
 Columns 1 to 8 hold the port values in every clock, also while the path is stopped. The model replays
@@ -212,10 +220,12 @@ Column   Contents
 30       master_select at the port
 31       rx_status
 32       irq
+33-35    Checksums of the FFE, gain and DFE held values in this clock
 =======  ==================================================================================
 
-The back-to-back testbench writes one such trace for each of its two blocks, so the model replays the
-slave's recorded ADC samples with the phase codes that the slave produced.
+The back-to-back testbench writes columns 0 to 32 of such a trace for each of its two blocks, so the
+model replays the slave's recorded ADC samples with the phase codes that the slave produced. These
+traces carry no held checksums, and their replay (``replay --link``) compares no guard bits.
 
 The irq column is compared with ``IRQ_STATUS`` taken as 0 in the first line of the trace, in both modes.
 No interrupt register (``IRQ_STATUS`` or ``IRQ_MASK``) is written while a trace is recorded.

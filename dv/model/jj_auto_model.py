@@ -20,7 +20,7 @@ the used values held in clock 0 with clear guard bits (reset values when
 None), and phase_initial is the phase code held in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
-"rx_status", "checksums" [n, 5], "seq_phase" (the phase held, 8 for the
+"rx_status", "checksums" and "held_checksums" [n, 5], "seq_phase" (the phase held, 8 for the
 hold-off), "running", and "attempts", a list of dicts with the first clock
 c0, the number of clocks the path ran, the failure code or None, the
 clock and valid flag of every search done, and the applied map and found
@@ -28,20 +28,22 @@ flag of the deskew search when the path stopped.
 
 Trace replay::
 
-    report = replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None)
+    report = replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, link=False)
     report, result = replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10)
 
-replay() takes a 33-column automatic-mode trace (or a 30-column test-mode
+replay() takes a 36-column automatic-mode trace (or a 33-column test-mode
 one, passed on to jj_rx_model.replay_test()) and its regs.txt. It replays
 columns 1 to 8, 29 and 30 and the coefficient writes of columns 22 and 23,
 and compares rx_valid, rx_symbol while valid, pga_gain, phase_code (from
 clock 1), rx_status, the CTRL, ADAPT_CTRL and FREEZE words, the checksums
-and irq in every clock. IRQ_MASK is the value regs.txt leaves, and
-IRQ_STATUS is taken as 0 in the first clock. report holds "passed", "compared" and "mismatches" per
+of the used and of the held values and irq in every clock. With link set
+it takes the 33-column trace of the back-to-back testbench, which has no
+held checksums. IRQ_MASK is the value regs.txt leaves, and IRQ_STATUS is
+taken as 0 in the first clock. report holds "passed", "compared" and "mismatches" per
 signal, "first" (the first mismatching clocks as (clock, signal, text)),
 "first_by_signal" and "attempts". From the command line::
 
-    python3 dv/model/jj_rx_model.py replay TRACE REGS --variant edge [--retrain CLOCK]
+    python3 dv/model/jj_rx_model.py replay TRACE REGS --variant edge [--retrain CLOCK] [--link]
 
 exits with 0 on a match, 1 on a mismatch and 2 when the files cannot be
 replayed.
@@ -459,8 +461,8 @@ class Block:
         self.rep_low, self.rep_high = -(1 << (rm.REP_W - 1)), (1 << (rm.REP_W - 1)) - 1
         self.registers_map = map_of_registers(config)
 
-        # The lanes update the held values in bank. The filters, the decoder
-        # postcursors and the checksums read the used values in used_bank.
+        # The lanes update the held values in bank. The filters and the decoder
+        # postcursors read the used values in used_bank.
         start = rm.reset_coefficients(variant) if coefficients is None else coefficients
         self.bank, self.held, self.starts = rm.coefficient_bank(rm.full_coefficients(start), variant)
         self.guard = rm.guard_bank(variant)
@@ -481,6 +483,9 @@ class Block:
 
     def checksum(self):
         return np.add.reduceat(self.weight_bank * self.used_bank, self.class_starts)
+
+    def held_checksum(self):
+        return np.add.reduceat(self.weight_bank * self.bank, self.class_starts)
 
     def _tables(self):
         if self.presets is None:
@@ -543,6 +548,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     codes = list(stopped_codes)
     previous_codes = list(codes)
     running_sum = block.checksum()
+    running_held = block.held_checksum()
     status = 0
 
     out_valid = np.zeros(n, dtype=bool)
@@ -551,6 +557,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_phase = np.zeros(n, dtype=np.int64)
     out_status = np.zeros(n, dtype=np.int64)
     out_sums = np.zeros((n, len(rm.CHECKSUM_ORDER)), dtype=np.int64)
+    out_held = np.zeros((n, len(rm.CHECKSUM_ORDER)), dtype=np.int64)
     out_seq = np.zeros(n, dtype=np.int64)
     out_running = np.zeros(n, dtype=bool)
     out_hold = np.zeros(n, dtype=np.int64)
@@ -597,6 +604,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_phase[clock] = loop.code
         out_status[clock] = status
         out_sums[clock] = running_sum
+        out_held[clock] = running_held
         out_seq[clock] = state
         out_running[clock] = running
         out_seq_status[clock] = sequencer.status_word()
@@ -696,6 +704,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         if changed:
             block.refresh()
             running_sum = block.checksum()
+            running_held = block.held_checksum()
         previous_codes = codes
         codes = next_codes
 
@@ -714,7 +723,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     path_breaks = mon.counter_series(events[:, mon.IRQ_PATH_BREAK], clears)
     prop_runs = mon.counter_series(prop_event, clears)
     return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
-            "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
+            "checksums": out_sums, "held_checksums": out_held, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
             "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
@@ -724,17 +733,19 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
 # -----------------------------------------------------------------------------
 # Trace replay
 # -----------------------------------------------------------------------------
-AUTO_COLUMNS    = 33
+AUTO_COLUMNS    = 36
 COL_LINK_ENABLE = 29
 COL_MASTER      = 30
 COL_RX_STATUS   = 31
 COL_IRQ         = 32
+COL_HELD        = slice(33, 36)
+LINK_COLUMNS    = 33
 CONTROL_COLUMNS = ((rm.COL_CTRL, rm.REG_CTRL), (rm.COL_ADAPT_CTRL, rm.REG_ADAPT_CTRL), (rm.COL_FREEZE, rm.REG_FREEZE))
 
 
-def read_auto_trace(path):
-    """A 33-column automatic-mode trace as an int array [n, 33]."""
-    trace = rm.read_trace(path, AUTO_COLUMNS)
+def read_auto_trace(path, columns=AUTO_COLUMNS):
+    """An automatic-mode trace as an int array [n, 36], or [n, 33] from the back-to-back testbench."""
+    trace = rm.read_trace(path, columns)
     ports = trace[:, COL_LINK_ENABLE:COL_MASTER + 1]
     if np.any((ports != 0) & (ports != 1)):
         raise ValueError(f"{path}: link_enable and master_select must be 0 or 1")
@@ -744,7 +755,10 @@ def read_auto_trace(path):
 
 
 def compare_auto(trace, result, registers, limit=10):
-    """Compare a trace [n, 33] with run_auto() results, as rm.compare_trace() does."""
+    """Compare a trace [n, 36] with run_auto() results, as rm.compare_trace() does.
+
+    A trace of the back-to-back testbench [n, 33] has no held checksums, and the report says so.
+    """
     n = trace.shape[0]
     clocks = np.arange(n)
     expected_words = np.array([registers[offset] for _, offset in CONTROL_COLUMNS], dtype=np.int64)
@@ -756,6 +770,7 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": result["rx_status"],
         "config":    np.tile(expected_words, (n, 1)),
         "coef":      result["checksums"],
+        "held":      result["held_checksums"][:, rm.HELD_ORDER],
         "irq":       result["irq"],
     }
     traced = {
@@ -766,6 +781,7 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": trace[:, COL_RX_STATUS],
         "config":    trace[:, rm.COL_CTRL:rm.COL_FREEZE + 1],
         "coef":      trace[:, rm.COL_CHECKSUMS],
+        "held":      trace[:, COL_HELD],
         "irq":       trace[:, COL_IRQ],
     }
     masks = {
@@ -776,9 +792,13 @@ def compare_auto(trace, result, registers, limit=10):
         "rx_status": np.ones(n, dtype=bool),
         "config":    np.ones(n, dtype=bool),
         "coef":      np.ones(n, dtype=bool),
+        "held":      np.ones(n, dtype=bool),
         "irq":       np.ones(n, dtype=bool),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "first_by_signal": {}, "problems": []}
+    if trace.shape[1] < AUTO_COLUMNS:
+        del model["held"], traced["held"], masks["held"]
+        report["problems"].append("no held checksums in the trace, guard bits not compared")
     for signal in model:
         differs = model[signal] != traced[signal]
         if differs.ndim > 1:
@@ -798,7 +818,7 @@ def compare_auto(trace, result, registers, limit=10):
 
 
 def replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit=10):
-    """Replay an automatic-mode trace array [n, 33] with the active words and coefficients of its start."""
+    """Replay an automatic-mode trace array [n, 36] with the active words and coefficients of its start."""
     trace = np.asarray(trace, dtype=np.int64)
     writes = rm.trace_writes(trace, variant)
     result = run_auto(trace[:, rm.COL_ADC], trace[:, rm.COL_TX], trace[:, COL_LINK_ENABLE], trace[:, COL_MASTER],
@@ -810,19 +830,20 @@ def replay_auto(trace, registers, variant, coefficients=None, retrains=(), limit
     return report, result
 
 
-def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, check=False):
+def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, check=False, link=False):
     """Replay a trace file against its regs.txt and return the report.
 
-    A 33-column trace is replayed in automatic mode, a 30-column one in test
+    A 36-column trace is replayed in automatic mode, a 33-column one in test
     mode (master gives master_select there, as in jj_rx_model.run_case()).
+    link reads a 33-column automatic-mode trace of the back-to-back testbench.
     """
     columns = rm.trace_columns(trace_path)
-    if columns == rm.TRACE_COLUMNS:
+    if columns == rm.TRACE_COLUMNS and not link:
         report = rm.replay_test(trace_path, regs_path, variant, limit, check, master)
         report["mode"] = "test"
         return report
     active, coefficients, regs = rm.replay_regs(regs_path, variant)
-    trace = read_auto_trace(trace_path)
+    trace = read_auto_trace(trace_path, LINK_COLUMNS if link else AUTO_COLUMNS)
     report, _ = replay_auto(trace, active, variant, coefficients, retrains, limit)
     report["mode"] = "automatic"
     report["engine"] = True
@@ -850,13 +871,15 @@ def print_auto_report(report, stream=sys.stdout):
     for clock, signal, detail in report["first"]:
         where = "regs" if clock < 0 else f"clock {clock}"
         print(f"  {where}: {signal} {detail}", file=stream)
+    for problem in report["problems"]:
+        print(f"  {problem}", file=stream)
     print("PASS" if report["passed"] else "FAIL", file=stream)
 
 
 def main(argv=None):
     import argparse
     parser = argparse.ArgumentParser(prog="jj_rx_model.py replay",
-                                     description="Replay a 30- or 33-column trace against the bit-exact model.")
+                                     description="Replay a 33- or 36-column trace against the bit-exact model.")
     parser.add_argument("trace")
     parser.add_argument("regs")
     parser.add_argument("--variant", required=True, choices=sorted(rm.FIGURES))
@@ -864,9 +887,12 @@ def main(argv=None):
     parser.add_argument("--retrain", type=int, action="append", default=[],
                         help="clock of a COMMIT.retrain write (repeatable)")
     parser.add_argument("--master", type=int, choices=(0, 1), help="master_select of a test-mode trace")
+    parser.add_argument("--link", action="store_true",
+                        help="33-column automatic-mode trace of the back-to-back testbench, without held checksums")
     args = parser.parse_args(argv)
     try:
-        report = replay(args.trace, args.regs, args.variant, args.limit, args.retrain, args.master)
+        report = replay(args.trace, args.regs, args.variant, args.limit, args.retrain, args.master,
+                        link=args.link)
     except (OSError, ValueError, AssertionError) as error:
         print(f"FAIL: {error}", file=sys.stderr)
         return 2

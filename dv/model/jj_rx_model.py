@@ -1379,8 +1379,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     rep_low, rep_high = -(1 << (REP_W - 1)), (1 << (REP_W - 1)) - 1
     adc_low, adc_high = -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1
 
-    # The trace checksums cover the used values, the only ones the RTL shows. The
-    # held checksums cover the guard bits as well, for the model's own checks.
+    # checksums of the used and of the held values
     running = np.add.reduceat(weight_bank * used_bank, class_starts)
     running_held = np.add.reduceat(weight_bank * bank, class_starts)
     dc = np.zeros(NUM_PAIRS, dtype=np.int64)
@@ -1802,7 +1801,7 @@ def slicer_mse(e, start=0, stop=None):
 # -----------------------------------------------------------------------------
 # Trace comparison
 # -----------------------------------------------------------------------------
-TRACE_COLUMNS  = 30
+TRACE_COLUMNS  = 33
 COL_ADC        = slice(1, 5)
 COL_TX         = slice(5, 9)
 COL_VALID      = 9
@@ -1816,6 +1815,9 @@ COL_WRITE_WORD = 22
 COL_WRITE_DATA = 23
 COL_CHECKSUMS  = slice(24, 29)
 COL_IRQ        = 29
+COL_HELD       = slice(30, 33)
+HELD_CLASSES   = ("ffe", "gain", "dfe")
+HELD_ORDER     = [CLASS_ORDER[name] for name in HELD_CLASSES]
 NO_WRITE       = -1
 CTRL_AUTO      = 5
 CTRL_TIMING_EN = 6
@@ -1897,7 +1899,7 @@ def trace_config(trace, config):
 
 
 def compare_trace(trace, result, config, limit=10):
-    """Compare a trace [n, 30] with simulate() results."""
+    """Compare a trace [n, 33] with simulate() results."""
     n = trace.shape[0]
     clocks = np.arange(n)
     trace_valid = trace[:, COL_VALID].astype(bool)
@@ -1905,6 +1907,8 @@ def compare_trace(trace, result, config, limit=10):
     trace_pga = trace[:, COL_PGA]
     trace_phase = trace[:, COL_PHASE]
     trace_sums = trace[:, COL_CHECKSUMS]
+    trace_held = trace[:, COL_HELD]
+    model_held = result["held_checksums"][:, HELD_ORDER]
     trace_irq = trace[:, COL_IRQ]
 
     checks = {
@@ -1913,6 +1917,7 @@ def compare_trace(trace, result, config, limit=10):
         "pga":      (np.ones(n, dtype=bool), np.any(trace_pga != result["pga"], axis=1)),
         "phase":    (clocks >= 1, trace_phase != result["phase"]),
         "coef":     (np.ones(n, dtype=bool), np.any(trace_sums != result["checksums"], axis=1)),
+        "held":     (np.ones(n, dtype=bool), np.any(trace_held != model_held, axis=1)),
         "irq":      (np.ones(n, dtype=bool), trace_irq != result["irq"]),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": []}
@@ -1932,6 +1937,11 @@ def compare_trace(trace, result, config, limit=10):
                                    f"model {int(result['checksums'][clock, column])}"
                                    for column, name in enumerate(CHECKSUM_ORDER)
                                    if trace_sums[clock, column] != result["checksums"][clock, column])
+            elif signal == "held":
+                detail = ", ".join(f"{name} trace {int(trace_held[clock, column])} "
+                                   f"model {int(model_held[clock, column])}"
+                                   for column, name in enumerate(HELD_CLASSES)
+                                   if trace_held[clock, column] != model_held[clock, column])
             elif signal == "irq":
                 detail = f"trace {int(trace_irq[clock])} model {int(result['irq'][clock])}"
             else:
@@ -1977,7 +1987,7 @@ def run_case(case_dir, variant, limit=10, check=False, master=None):
 
 
 def replay_test(trace_path, regs_path, variant, limit=10, check=False, master=None):
-    """Replay a 30-column test-mode trace against its regs.txt and return the report."""
+    """Replay a 33-column test-mode trace against its regs.txt and return the report."""
     active, coefficients, regs = replay_test_regs(regs_path, variant)
     config = decode_config(active)
     config["irq_mask"] = active.get(REG_IRQ_MASK, 0)

@@ -43,6 +43,15 @@ module tb_jj_dsp
   localparam int NumCoefs = DfeBase + 4 * DfeTaps;
   localparam int DfeFirst = (VARIANT == 1) ? 3 : 2;
 
+  // held values with their guard bits
+  localparam jj_pkg::jj_cfg_t Cfg = jj_pkg::variant_cfg(VARIANT);
+  localparam int FfeHeldW = Cfg.ffe_coef_w + Cfg.ffe_guard_w;
+  localparam int GainHeldW = Cfg.gain_w + Cfg.gain_guard_w;
+  localparam int DfeHeldW = Cfg.dfe_coef_w + Cfg.dfe_guard_w;
+  localparam int HeldFfe = 0;
+  localparam int HeldGain = 1;
+  localparam int HeldDfe = 2;
+
   // transmitter modes
   localparam int TxSilent = 0;
   localparam int TxTraining = 1;
@@ -1117,6 +1126,7 @@ module tb_jj_dsp
   bit            coef_changed      [NumCoefs];
   bit            coef_seen = 0;
   longint        checksum          [       5];
+  longint        held_checksum     [       3];
   int            class_moves       [       5];
   int            frozen_clocks     [       5];
   int            coef_faults = 0;
@@ -1236,6 +1246,26 @@ module tb_jj_dsp
     end
   endfunction
 
+  // checksums of the held values
+  function automatic void sum_held();
+    logic [ FfeHeldW-1:0] ffe;
+    logic [GainHeldW-1:0] gain;
+    logic [ DfeHeldW-1:0] dfe;
+    for (int index = 0; index < 3; index++) held_checksum[index] = 0;
+    for (int pair = 0; pair < 4; pair++) begin
+      for (int tap = 0; tap < FfeTaps; tap++) begin
+        ffe = dut.u_ffe_sum.ffe_held[pair][tap];
+        held_checksum[HeldFfe] += longint'(pair * FfeTaps + tap + 1) * longint'(signed'(ffe));
+      end
+      gain = dut.u_ffe_sum.gain_held[pair][0];
+      held_checksum[HeldGain] += longint'(pair + 1) * longint'(gain);
+      for (int tap = 1; tap <= DfeTaps; tap++) begin
+        dfe = dut.u_tail_dfe.held[pair][tap];
+        held_checksum[HeldDfe] += longint'(pair * DfeTaps + tap) * longint'(signed'(dfe));
+      end
+    end
+  endfunction
+
   function automatic void check_move(int id, int update, int segment, bit running_update, int phase,
                                      logic [31:0] adapt, logic [31:0] freeze);
     int cls;
@@ -1323,6 +1353,7 @@ module tb_jj_dsp
     for (int id = 0; id < NumCoefs; id++) begin
       checksum[class_table[id]] += weight_table[id] * longint'(coef_now[id]);
     end
+    sum_held();
     update = clock - 1;
     running_update = path_runs(update, segment);
     adapt = held_adapt[(update+15)%16];
@@ -1490,11 +1521,12 @@ module tb_jj_dsp
                 int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
                 signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
                 int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-        $fwrite(trace_handle, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+        $fwrite(trace_handle, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 held_ctrl[cycle%16], held_adapt[cycle%16], held_freeze[cycle%16],
                 (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
                 checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
-                checksum[CoefDfe], int'(irq));
+                checksum[CoefDfe], int'(irq), held_checksum[HeldFfe], held_checksum[HeldGain],
+                held_checksum[HeldDfe]);
       end else if (trace_handle != 0) begin
         $fclose(trace_handle);
         trace_handle = 0;
@@ -1516,7 +1548,7 @@ module tb_jj_dsp
   int         trellis_since = -1;
   int         phase_lines = 0;
 
-  // one line per clock from auto_start, four columns after the test-mode set
+  // one line per clock from auto_start, four port columns, then the held checksums
   function automatic void write_auto_trace();
     if (auto_start < 0 || cycle < auto_start || trace_name[0] == "") return;
     if (cycle == auto_start) begin
@@ -1532,11 +1564,12 @@ module tb_jj_dsp
             ), int'(rx_valid), signed_symbol(rx_symbol[0]), signed_symbol(rx_symbol[1]),
             signed_symbol(rx_symbol[2]), signed_symbol(rx_symbol[3]), int'(pga_gain[0]),
             int'(pga_gain[1]), int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-    $fwrite(auto_trace, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+    $fwrite(auto_trace, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
             held_ctrl[cycle%16], held_adapt[cycle%16], held_freeze[cycle%16],
             (store_clock == cycle) ? store_word : -1, (store_clock == cycle) ? store_data : 0,
             checksum[CoefFfe], checksum[CoefGain], checksum[CoefEcho], checksum[CoefNext],
-            checksum[CoefDfe], int'(link_enable), int'(master_select), int'(rx_status), int'(irq));
+            checksum[CoefDfe], int'(link_enable), int'(master_select), int'(rx_status), int'(irq),
+            held_checksum[HeldFfe], held_checksum[HeldGain], held_checksum[HeldDfe]);
   endfunction
 
   // rx_status in clock n shows the phase of clock n - 1, so a trellis segment

@@ -470,12 +470,17 @@ def test_freeze_each_class(testbench, variant):
     if frozen != [span] * 5:
         problems.append(f"frozen clocks per class {frozen}, {span} expected for each")
     sums = trace[:, model.COL_CHECKSUMS]
+    held = trace[:, model.COL_HELD]
     for index, name in enumerate(order):
         first = 512 + index * span + 2
         window = sums[first:first + span - 1]
         column = CLASS_INDEX[name]
         if np.any(window[:, column] != window[0, column]):
             problems.append(f"{name} checksum moved while frozen")
+        if name in model.HELD_CLASSES:
+            held_window = held[first:first + span - 1, model.HELD_CLASSES.index(name)]
+            if np.any(held_window != held_window[0]):
+                problems.append(f"{name} held checksum moved while frozen")
         others = [other for other in range(5) if other != column and not np.all(window[:, other] == window[0, other])]
         if not others:
             problems.append(f"no other class moved while {name} was frozen")

@@ -887,7 +887,8 @@ def make_case(folder, variant, n, rng):
     result = rm.simulate(adc, tx, config, coefficients, variant, phase_initial=3)
     table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
                              result["phase"], np.full(n, 7), np.full(n, 2), np.zeros(n, dtype=np.int64),
-                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"]])
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"],
+                             result["held_checksums"][:, rm.HELD_ORDER]])
     return table, result
 
 
@@ -906,9 +907,10 @@ def test_case_comparison(tmp_path, variant):
     assert report["passed"], report
     assert report["compared"]["rx"] == 1500 - dm.lat_total(variant)
     assert report["compared"]["pga"] == 1500 and report["compared"]["phase"] == 1499
-    assert report["compared"]["coef"] == 1500 and not report["engine"]
+    assert report["compared"]["coef"] == 1500 and report["compared"]["held"] == 1500 and not report["engine"]
 
-    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40), (24, 5), (26, 1300), (28, 0), (29, 800)):
+    for column, clock in ((10, 700), (9, 20), (15, 900), (18, 40), (24, 5), (26, 1300), (28, 0), (29, 800),
+                          (30, 300), (31, 1100), (32, 60)):
         corrupted = table.copy()
         corrupted[clock, column] = corrupted[clock, column] + 1 if column != 9 else 1
         write_trace(tmp_path, corrupted)
@@ -921,7 +923,7 @@ def test_case_comparison(tmp_path, variant):
     with pytest.raises(ValueError):
         rm.run_case(tmp_path, variant)
     write_trace(tmp_path, table[:, :19])
-    with pytest.raises(ValueError, match="19 columns, 30 expected"):
+    with pytest.raises(ValueError, match="19 columns, 33 expected"):
         rm.run_case(tmp_path, variant)
     assert rm.main(["--variant", variant, "--case", str(tmp_path)]) != 0
 
@@ -1938,7 +1940,7 @@ def adaptive_case(folder, variant, n, rng, master=1):
     result = rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master)
     table = np.column_stack([clocks, adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
                              result["phase"], ctrl, adapt, freeze, write_index, write_data, result["checksums"],
-                             result["irq"]])
+                             result["irq"], result["held_checksums"][:, rm.HELD_ORDER]])
     (pathlib.Path(folder) / "meta.json").write_text(f'{{"variant": "{variant}", "master": {master}}}\n')
     return table, result
 
@@ -1953,7 +1955,7 @@ def test_case_with_adaptation(tmp_path, variant):
     write_trace(tmp_path, table)
     report = rm.run_case(tmp_path, variant)
     assert report["passed"], report
-    assert report["engine"] and report["compared"]["coef"] == n
+    assert report["engine"] and report["compared"]["coef"] == n and report["compared"]["held"] == n
 
     # a checksum, a stored write and a per-clock word each show up from their clock on
     for column, clock, value in ((27, 600, 1), (23, 200, 1), (20, 500, 0x1F2 - 0x1F6), (21, 410, -0x10)):
@@ -1963,6 +1965,16 @@ def test_case_with_adaptation(tmp_path, variant):
         report = rm.run_case(tmp_path, variant)
         assert not report["passed"]
         assert report["first"][0][0] >= clock and report["mismatches"]["coef"] > 0
+
+    # one guard bit off in a held checksum is seen there alone
+    for column, clock in ((30, 650), (31, 450), (32, 300)):
+        corrupted = table.copy()
+        corrupted[clock, column] += 1
+        write_trace(tmp_path, corrupted)
+        report = rm.run_case(tmp_path, variant)
+        assert not report["passed"]
+        assert report["mismatches"]["held"] == 1 and report["mismatches"]["coef"] == 0
+        assert report["first"][0][:2] == (clock, "held")
 
     # the run must not stop inside the trace, and reference mode needs master_select
     stopped = table.copy()

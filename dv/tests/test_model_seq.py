@@ -1387,6 +1387,7 @@ def write_auto_case(folder, registers, result, adc, tx, link, master):
     rows[:, am.COL_MASTER] = master
     rows[:, am.COL_RX_STATUS] = result["rx_status"]
     rows[:, am.COL_IRQ] = result["irq"]
+    rows[:, am.COL_HELD] = result["held_checksums"][:, rm.HELD_ORDER]
     folder = pathlib.Path(folder)
     (folder / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in rows) + "\n")
     lines = [f"W 0x{offset:04X} 0x{value:08X}" for offset, value in registers.items()
@@ -1410,29 +1411,39 @@ def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
     rows = write_auto_case(tmp_path, registers, result, adc, tx, link, 0)
     report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
     assert report["passed"] and report["compared"]["regs"] == 1 and report["compared"]["irq"] == n
-    assert report["compared"]["rx_status"] == n and report["mismatches"]["pga"] == 0
+    assert report["compared"]["rx_status"] == n and report["compared"]["held"] == n
+    assert report["mismatches"]["pga"] == 0
     assert not result["running"][6003:].any() and result["running"][5000]
     assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 0
 
+    # the back-to-back testbench leaves out the held checksums
+    (tmp_path / "link.txt").write_text("\n".join(" ".join(str(v) for v in row[:am.LINK_COLUMNS]) for row in rows) + "\n")
+    report = am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge", link=True)
+    assert report["passed"] and "held" not in report["compared"] and report["problems"]
+    with pytest.raises(ValueError, match="CTRL"):
+        am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge")
+
     rows[4321, am.COL_RX_STATUS] ^= 2
     rows[5000, rm.COL_PHASE] = (rows[5000, rm.COL_PHASE] + 1) % 128
+    rows[5500, am.COL_HELD.start + 2] += 1
     (tmp_path / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in rows) + "\n")
     report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
     assert not report["passed"]
     assert report["mismatches"]["rx_status"] == 1 and report["mismatches"]["phase"] == 1
-    assert [entry[:2] for entry in report["first"]] == [(4321, "rx_status"), (5000, "phase")]
+    assert report["mismatches"]["held"] == 1 and report["mismatches"]["coef"] == 0
+    assert [entry[:2] for entry in report["first"]] == [(4321, "rx_status"), (5000, "phase"), (5500, "held")]
     assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 1
 
 
 def test_replay_refuses_broken_traces(tmp_path):
     (tmp_path / "regs.txt").write_text("W 0x0008 0x00000001\n")
-    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 33) + "\n")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * am.AUTO_COLUMNS) + "\n")
     with pytest.raises(ValueError, match="link_enable"):
         am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
-    (tmp_path / "trace.txt").write_text(" ".join(["0"] * 32) + "\n")
+    (tmp_path / "trace.txt").write_text(" ".join(["0"] * (am.AUTO_COLUMNS - 1)) + "\n")
     with pytest.raises(ValueError, match="columns"):
         am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge")
-    row = ["0"] * 33
+    row = ["0"] * am.AUTO_COLUMNS
     row[am.COL_LINK_ENABLE] = "1"
     (tmp_path / "trace.txt").write_text(" ".join(row) + "\n")
     (tmp_path / "regs.txt").write_text("W 0x0004 0x00000001\nW 0x0008 0x00000001\n")
@@ -1460,7 +1471,8 @@ def test_test_mode_replay_with_the_timing_loop(tmp_path):
 
     table = np.column_stack([np.arange(n), adc, tx, result["valid"].astype(int), result["rx"], result["pga"],
                              result["phase"], np.full(n, ctrl), np.full(n, 2), np.zeros(n, dtype=np.int64),
-                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"]])
+                             np.full(n, -1), np.zeros(n, dtype=np.int64), result["checksums"], result["irq"],
+                             result["held_checksums"][:, rm.HELD_ORDER]])
     (tmp_path / "trace.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in table) + "\n")
     report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge", master=0)
     assert report["passed"] and report["mode"] == "test" and report["compared"]["phase"] == n - 1

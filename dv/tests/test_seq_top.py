@@ -108,8 +108,11 @@ def latencies(output):
 
 
 def load_trace(folder):
+    sys.path.insert(0, str(MODEL.parent))
+    import jj_auto_model as auto_model
     trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
-    assert trace.shape[1] == 33, f"automatic-mode trace has {trace.shape[1]} columns, 33 expected"
+    assert trace.shape[1] == auto_model.AUTO_COLUMNS, \
+        f"automatic-mode trace has {trace.shape[1]} columns, {auto_model.AUTO_COLUMNS} expected"
     return trace
 
 
@@ -117,7 +120,7 @@ def load_trace(folder):
 # Model comparison
 # -----------------------------------------------------------------------------
 def run_auto_model(variant, folder, output=""):
-    """The model must replay the 33-column trace and agree with every clock."""
+    """The model must replay the automatic-mode trace and agree with every clock."""
     if not MODEL.exists():
         return False, f"bit-exact model {MODEL} is missing"
     command = [sys.executable, str(MODEL), "replay", str(folder / "trace.txt"), str(folder / "regs.txt"),
