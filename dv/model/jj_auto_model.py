@@ -723,7 +723,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     path_breaks = mon.counter_series(events[:, mon.IRQ_PATH_BREAK], clears)
     prop_runs = mon.counter_series(prop_event, clears)
     return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
-            "checksums": out_sums, "held_checksums": out_held, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
+            "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
+            "held_checksums": out_held,
             "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,

@@ -1417,7 +1417,8 @@ def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
     assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 0
 
     # the back-to-back testbench leaves out the held checksums
-    (tmp_path / "link.txt").write_text("\n".join(" ".join(str(v) for v in row[:am.LINK_COLUMNS]) for row in rows) + "\n")
+    link_rows = rows[:, :am.LINK_COLUMNS]
+    (tmp_path / "link.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in link_rows) + "\n")
     report = am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge", link=True)
     assert report["passed"] and "held" not in report["compared"] and report["problems"]
     with pytest.raises(ValueError, match="CTRL"):
