@@ -184,7 +184,7 @@ The table below lists the functional results.
 |---|---|---|---|
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_top.py`) |
 | Bit-exact match of every decision, gain code and phase code in test mode | every traced clock matches, both variants | exact | `make test` (`test_top.py`) |
-| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
+| Bit-exact match of every coefficient after every lane update, the used value of every class and the held value with its guard bits of the FFE, slicer gain and tail DFE (checksums of each in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, length preset load with a forced bin | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
 | Convergence from the length preset in test mode, EDGE 100 m, master and slave, slicer MSE against the floating-point MMSE design | 4.6 to 5.3 dB (master) and 4.8 to 5.3 dB (slave) above the design, missed, expected failure; 1 and 50 m (EDGE) and 150 m (REACH) not run | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
@@ -263,7 +263,7 @@ but a release needs none.
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
 | SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients loses 1.06 and 1.12 dB (EDGE, two seeds) and 1.78 dB (REACH, one seed). Those runs used a tail leak offset of +1 under the previous unsigned rule, because the signed offset of -2 reached the model later. `make ser-fixed` now uses -2 and has not been rerun, and its REACH point at 25.50 dB holds 19 events, short of 30. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
-| Guard bits at the top level | The RTL shows only the used coefficient values at the observation points of the test plan, so the traces cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against the slow reference. |
+| Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 20 outputs of 11 units are not flip-flops (`make elab-units`), among them the sequencer's `run_next` and `trellis_next`, which the decoder registers into `rx_valid`, the adaptation command, the reference symbols and the monitor's status. `make elab` checks the block outputs only. The sequencer's requests and the monitor's link-fail request are registered. |
