@@ -176,7 +176,7 @@ The table below lists the checks that CI runs.
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s, and the same on 2 cores in 4,451 s. Both runs were made before five cable lengths moved to `make regress` and the four build cases of `test_builds.py` were added, and the new selection has not been run as a whole | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs | at most 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Row 44, added after that run, was run alone (`run_mutants.py --unit adapt_top`) and killed, with 0 of 2,566 used checksums and 2,565 held checksums differing | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,516 s (about 42 min), passed, at commit `6c9e7bd` (lint and elaboration 63 s, tests and proofs 1,661 s, mutants 792 s), missed. Load average 6.9 at the start from the end of other builds | 30 min | `bash .ci/run` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. For this branch the time is estimated at about 6,050 s (101 min), which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
 
@@ -188,7 +188,7 @@ The table below lists the functional results.
 |---|---|---|---|
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_top.py`) |
 | Bit-exact match of every decision, gain code and phase code in test mode | every traced clock matches, both variants | exact | `make test` (`test_top.py`) |
-| Bit-exact match of every used coefficient value after every lane update (checksum of each class in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
+| Bit-exact match of every coefficient after every lane update, the used value of every class and the held value with its guard bits of the FFE, slicer gain and tail DFE (checksums of each in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, length preset load with a forced bin | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
 | Convergence from the length preset in test mode, slicer MSE against the floating-point MMSE design, per pair, canceller tables 10, 12, 13 and 15 | EDGE 1 m master 2.29, 2.42, 2.44 and 2.11 dB (settled at period 285,696) and slave 2.41, 2.46, 2.45 and 2.33 dB (settled at period 293,888), both pass. EDGE 100 m master 4.21, 4.94, 4.94 and 4.92 dB and EDGE 50 m master 2.66, 2.91, 2.83 and 2.86 dB with single 1,024-clock windows above 3 dB, both missed (expected failures). EDGE 50 m slave 2.61, 2.86, 3.06 and 2.84 dB and EDGE 100 m slave 3.99, 4.65, 4.92 and 4.77 dB, missed (expected failures). Both REACH cases were not run on these tables | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
@@ -267,7 +267,7 @@ but a release needs none.
 | Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m and match the model in every clock, but no lag lines their decoded quartets up with the far end (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). The master now stays at gain code 0, raises no overload event and fails no attempt, links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared, and matches the far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised. The slave case was not rerun, and its timing integrator ended at its limit in its last run. The cause was not found. `test_retrain_latency` needs an aligned slave link at 1 m first, and it was not run. |
 | SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE had 2.33e-4 at 21.25 dB, 0.66 dB above its reference, which does not decide its target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
-| Guard bits at the top level | The RTL shows only the used coefficient values at the observation points of the test plan, so the traces cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against the slow reference. |
+| Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 20 outputs of 11 units are not flip-flops (`make elab-units`), among them the sequencer's `run_next` and `trellis_next`, which the decoder registers into `rx_valid`, the adaptation command, the reference symbols and the monitor's status. `make elab` checks the block outputs only. The sequencer's requests and the monitor's link-fail request are registered. |
