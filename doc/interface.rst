@@ -1565,11 +1565,12 @@ attempt). Each end uses the generator of its own role (section 8.3). Both ends s
 report ``loc_rcvr_ok``, and how PHY control learns the far end's ``loc_rcvr_ok`` is outside the block.
 
 Whenever ``loc_rcvr_ok`` drops or a failure is reported, PHY control silences the local transmitter for
-longer than the far end's loss time, which is ``SEQ_CFG.retrain_windows`` estimator windows plus one
-window (section 12.4 in startup, section 13.4 in the trellis phase). A failure or retrain of one end
-therefore restarts the other. The phase of ``rx_status`` reads idle during the hold-off, whose default
-of 16 units exceeds the default loss time of 5 units, so the rule on the phase alone silences the
-transmitter long enough.
+longer than the far end's loss time. In startup this is ``SEQ_CFG.retrain_windows`` estimator windows
+plus one window (section 12.4). In the trellis phase it is the same time for a silent far end (section
+13.4), and 32 x ``SEQ_CFG.retrain_windows`` data windows plus one for a far end that no longer sends
+coded data (section 12.4). A failure or retrain of one end therefore restarts the other. The phase of
+``rx_status`` reads idle during the hold-off, whose default of 16 units exceeds the default loss times of
+5 units and 8,256 clocks, so the rule on the phase alone silences the transmitter long enough.
 
 The slave leaves its reference phase, and so starts to transmit, no earlier than ``SEQ_FAREND.tx_wait``
 units after the first far-end energy of its attempt (section 12.4). The default of 64 units exceeds the
@@ -1745,14 +1746,20 @@ reference   The estimator shows mse_p < ``SEQ_THRESH0.reference`` on every pair 
 echo        Slave: n >= D - 1 and the estimator shows mse_p <                       decision
 (slave)     ``SEQ_THRESH0.reference`` on every pair
 decision    The far end sends coded data: within one data window, the count of      trellis
-            clocks in which some pair has abs(d_p) >= 192 reaches
-            ``SEQ_CFG.data_count`` (0 acts as 1, above 64 never)
+            clocks in which abs(d_p) >= 192 reaches ``SEQ_CFG.data_count`` (0
+            acts as 1, above 64 never) on every pair
 trellis     Retrain (section 12.2)                                                  hold-off
 ==========  ======================================================================  ==============
 
 D is the echo dwell ``SEQ_DWELL.echo_dwell`` x U (0 acts as 1 unit) at both ends. Data windows are 64
-clocks long, the first starting with the first clock of the decision phase, and the count restarts with
-every window. Training symbols never exceed magnitude 1, so only coded data reaches the count.
+clocks long, the first starting with the first clock of the decision or trellis phase, and the count of
+each pair restarts with every window. Training symbols never exceed magnitude 1, so coded data reaches
+the count on every pair, in about a third of the clocks (21 of 64) when the data is uniformly drawn. The
+count is kept per pair because a three-level signal with a large residual on one pair crosses 1.5 symbol
+on that pair alone in many clocks. The default of 16 was checked on the slave of the EDGE 100 m
+back-to-back run (``test_link.py::test_link_up``, its trace replayed through the bit-exact model). Over
+266 data windows of its decision phase, with the master still sending training, the smallest of the four
+counts of a window never exceeded 11 and the largest single count was 19.
 
 **Master echo phase.** The cancellers train with the zero target for the dwell, while the far end is
 silent (section 11). The echo-only level E_p of every pair is 0 in the first clock of the phase, and at
@@ -1784,7 +1791,19 @@ on every pair:
 The loss count is 0 in the first clock of every phase. At every checked counted done it increments
 (saturating at 15) when the far end is absent and becomes 0 otherwise. When the count including that
 window reaches ``SEQ_CFG.retrain_windows`` (0 acts as 1), the attempt fails with code 10 in that clock.
-In the trellis phase the link-fail rule of the monitor decides instead (section 13.4).
+The trellis phase has no such check and uses the rule below, together with the link-fail rule of the
+monitor (section 13.4).
+
+**Coded data in the trellis phase.** In the trellis phase the far end sends coded data (section 11). A
+data window (section 12.3) shows coded data when the count of every pair has reached
+``SEQ_CFG.data_count`` (0 acts as 1) in its last clock. The quiet count is 0 in the first clock of the
+phase. In the last clock of every data window it becomes 0 when the window shows coded data and
+increments (saturating at 511) otherwise. When the count including that window reaches 32 x
+``SEQ_CFG.retrain_windows`` (0 acts as 1), the attempt fails with code 10 in that clock. A far end that
+has gone silent or back to training symbols fails the rule, and the local echo cannot mask it, because
+a residual echo large enough to cross 1.5 symbol on every pair would also fail the MSE rule of the
+monitor. At the default estimator window the rule takes twice as long as the loss of signal of the
+monitor, so a far end that falls silent is normally seen first as a retrain (section 13.4).
 
 **Transmit wait.** The first far-end energy of an attempt is the first clock of the gain to decision
 phases of the attempt in which the estimator's done flag is 1 and sig_p >= ``SEQ_THRESH1.signal`` on

@@ -622,12 +622,12 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         if running:
             window_end, event, flags = path.overload(r)
             e_vis, d_vis, b_vis, r_vis = path.visible(r)
-            data_hit = bool(np.any(np.abs(d_vis) >= seq.DATA_LEVEL))
+            data_hits = [abs(int(value)) >= seq.DATA_LEVEL for value in d_vis]
             locked = path.generator.locked
         else:
             window_end, event, flags = False, False, None
             e_vis = d_vis = b_vis = r_vis = zero_words
-            data_hit = False
+            data_hits = [False] * rm.NUM_PAIRS
             locked = False
         search_done, search_valid = search.status()
         if search_done:
@@ -641,7 +641,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
             "window_end": window_end, "event": event, "flags": flags or zero_words,
             "mse": estimator.mse, "sig": estimator.sig, "corr": estimator.corr, "done": estimator.done,
-            "locked": locked, "search_done": search_done, "search_valid": search_valid, "data_hit": data_hit,
+            "locked": locked, "search_done": search_done, "search_valid": search_valid, "data_hits": data_hits,
             "retrain": clock in retrain_clocks and running, "link_fail": seen["link_fail"],
         })
         if sequencer.pending["startup_fail"] and attempts:

@@ -19,6 +19,8 @@ MSE_LOG2_MIN = 4
 MSE_LOG2_MAX = 14
 DATA_WINDOW  = 64
 DATA_LEVEL   = 192
+DATA_LOSS_MAX = 511
+DATA_LOSS_WINDOWS = 32
 ATTEMPTS_MAX = 255
 COUNT_MAX    = 0xFFFF
 LINK_TIME_MAX = 0xFFFF_FFFF
@@ -383,7 +385,8 @@ class Sequencer:
         self.phase_count = 0
         self.gain_settle = 0
         self.shown = False
-        self.data_hits = 0
+        self.data_counts = [0] * NUM_PAIRS
+        self.data_loss = 0
         self.applied = False
         self.loss = 0
         self.join = 0
@@ -427,7 +430,7 @@ class Sequencer:
         clock), previous_codes, window_end and event (overload window
         visible in this clock), flags (OVL_FLAGS of this clock), mse, sig,
         corr and done (estimator held in this clock), locked, search_done,
-        search_valid, data_hit (some pair with abs(d) >= 192 in this clock),
+        search_valid, data_hits (per pair, abs(d) >= 192 in this clock),
         retrain (COMMIT.retrain in this clock) and link_fail (the monitor's
         request raised in this clock).
         Returns the requests and events raised in this clock.
@@ -526,6 +529,16 @@ class Sequencer:
             if absent and self.loss >= at_least_one(fields["retrain_windows"]):
                 failure = failure or FAIL_FAR_END
 
+        # coded data on every pair within a data window, and its loss in the trellis phase
+        slot = n % DATA_WINDOW
+        self.data_counts = [(0 if slot == 0 else count) + int(bool(hit))
+                            for count, hit in zip(self.data_counts, inputs["data_hits"])]
+        data_seen = all(count >= at_least_one(fields["data_count"]) for count in self.data_counts)
+        if phase == TRELLIS and slot == DATA_WINDOW - 1:
+            self.data_loss = 0 if data_seen else min(DATA_LOSS_MAX, self.data_loss + 1)
+            if not data_seen and self.data_loss >= DATA_LOSS_WINDOWS * at_least_one(fields["retrain_windows"]):
+                failure = failure or FAIL_FAR_END
+
         # overload from the phase after the gain phase on
         step_pairs = None
         if phase != GAIN:
@@ -583,11 +596,8 @@ class Sequencer:
             if (shown and inputs["locked"] and all(value < fields["thresh_reference"] for value in mse)
                     and (role or elapsed)):
                 next_phase = next_phase_of(REFERENCE, role)
-        elif phase == DECISION:
-            hits = (0 if n % DATA_WINDOW == 0 else self.data_hits) + int(inputs["data_hit"])
-            self.data_hits = hits
-            if hits >= at_least_one(fields["data_count"]):
-                next_phase = TRELLIS
+        elif phase == DECISION and data_seen:
+            next_phase = TRELLIS
 
         # join of the slave's echo phase
         join_next = self.join

@@ -69,8 +69,12 @@ def exit_slave_echo(memory, inp, fields, unit):
         all_below(inp["mse"], fields["thresh_reference"])
 
 
+def coded_everywhere(memory, fields):
+    return min(memory["hits"]) >= one(fields["data_count"])
+
+
 def exit_decision(memory, inp, fields, unit):
-    return memory["hits"] >= one(fields["data_count"])
+    return coded_everywhere(memory, fields)
 
 
 def qdb_reference(value):
@@ -138,8 +142,9 @@ def reference_sequencer(fields, unit, stream):
             if phase == 1:
                 memory["settle_count"] = 0 if (n == 0 or inp["codes"] != memory["codes_before"]) \
                     else memory["settle_count"] + 1
-            if phase == 6:
-                memory["hits"] = (0 if n % 64 == 0 else memory["hits"]) + int(inp["data_hit"])
+            # data windows of 64 clocks restart with the phase
+            memory["hits"] = [(0 if n % 64 == 0 else before) + int(bool(hit))
+                              for before, hit in zip(memory["hits"], inp["data_hits"])]
             counted = bool(inp["done"]) and n >= 2
             if counted:
                 memory["counted"] = True
@@ -159,6 +164,10 @@ def reference_sequencer(fields, unit, stream):
                     gone = max(inp["sig"]) < signal
                 memory["loss"] = min(15, memory["loss"] + 1) if gone else 0
                 loss_fail = gone and memory["loss"] >= one(fields["retrain_windows"])
+            if phase == 7 and n % 64 == 63:
+                quiet = not coded_everywhere(memory, fields)
+                memory["quiet"] = min(511, memory["quiet"] + 1) if quiet else 0
+                loss_fail = quiet and memory["quiet"] >= 32 * one(fields["retrain_windows"])
 
             overload = []
             if phase != 1:
@@ -261,8 +270,8 @@ def reference_sequencer(fields, unit, stream):
         elif kind == "gain":
             memory["attempts"] = min(255, memory["attempts"] + 1)
             memory.update(state=1, a=0, k=0, steps=0, settle=0, energy=None, tx_ready=0)
-            memory.update(n=0, counted=False, applied=False, hits=0, settle_count=0, loss=0, join=0, join_next=0,
-                          echo=[0, 0, 0, 0], confirm=False, far=[0, 0, 0, 0])
+            memory.update(n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0, quiet=0, join=0,
+                          join_next=0, echo=[0, 0, 0, 0], confirm=False, far=[0, 0, 0, 0])
         elif kind == "stay" and state == HOLD:
             memory["hold"] += 1
         elif kind in ("fail", "retrain"):
@@ -273,8 +282,8 @@ def reference_sequencer(fields, unit, stream):
             if kind == "fail":
                 memory["code"] = value
         elif kind == "exit":
-            memory.update(state=value, n=0, counted=False, applied=False, hits=0, settle_count=0, loss=0, join=0,
-                          join_next=0, echo=[0, 0, 0, 0], confirm=False)
+            memory.update(state=value, n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0,
+                          quiet=0, join=0, join_next=0, echo=[0, 0, 0, 0], confirm=False)
         record["link_time"] = memory["link_time"]
         record["attempts"] = memory["attempts"]
         record["code"] = memory["code"]
@@ -301,10 +310,13 @@ def random_stream(rng, n, master=None):
     role = int(rng.integers(0, 2)) if master is None else master
     codes = [16, 16, 16, 16]
     locked = 0
+    data_rate = 0.6
     stream = []
     for clock in range(n):
         if master is None and rng.random() < 0.0005:
             role ^= 1
+        if rng.random() < 0.003:
+            data_rate = 0.6 - data_rate
         if rng.random() < 0.02:
             codes = list(codes)
             codes[int(rng.integers(0, 4))] = int(rng.integers(0, 3))
@@ -319,7 +331,7 @@ def random_stream(rng, n, master=None):
             "sig": [int(v) for v in rng.integers(200, 1000, 4)],
             "corr": [int(v) for v in rng.integers(-10, 80, 4)],
             "done": bool(rng.random() < 0.1), "locked": locked, "search_done": bool(rng.random() < 0.02),
-            "search_valid": bool(rng.random() < 0.5), "data_hit": bool(rng.random() < 0.3),
+            "search_valid": bool(rng.random() < 0.5), "data_hits": [bool(hit) for hit in rng.random(4) < data_rate],
             "retrain": bool(rng.random() < 0.001), "link_fail": bool(rng.random() < 0.002),
         })
     return stream
@@ -390,7 +402,7 @@ def test_random_walks_reach_every_rule():
 def walk_stream(n, master, **changes):
     inp = {"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
            "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "corr": [99] * 4, "done": False, "locked": 1,
-           "search_done": False, "search_valid": False, "data_hit": True, "retrain": False, "link_fail": False}
+           "search_done": False, "search_valid": False, "data_hits": [True] * 4, "retrain": False, "link_fail": False}
     inp.update(changes)
     return [dict(inp) for _ in range(n)]
 
@@ -410,8 +422,66 @@ def test_sequencer_walks_every_phase(master):
     assert visited(got) == [0, START] + ORDER[master]
 
 
+@pytest.mark.parametrize("master", [1, 0])
+def test_decision_exit_needs_coded_data_on_every_pair(master):
+    # three pairs full of five-level decisions and one pair without: the decision phase never ends
+    fields = random_fields(np.random.default_rng(7))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=20, tx_wait=0, force_en=0)
+    stream = walk_stream(700, master, data_hits=[True, True, False, True])
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 10 == 0
+        if master and clock < 12:
+            inp["sig"] = [200] * 4
+    got, _ = compare_walk(fields, stream)
+    assert visited(got)[-1] == 6
+    decision = [clock for clock, record in enumerate(got) if record["state"] == 6]
+    assert len(decision) > 3 * 64
+
+    # twenty hits on every pair within one window of 64 clocks end it
+    for inp in stream[decision[0] + 130:]:
+        inp["data_hits"] = [True] * 4
+    got, _ = compare_walk(fields, stream)
+    first = [clock for clock, record in enumerate(got) if record["state"] == 7][0]
+    window_start = decision[0] + 128
+    assert first == window_start + 2 + 20, (first, window_start)
+
+
+@pytest.mark.parametrize("master", [1, 0])
+@pytest.mark.parametrize("windows", [0, 1, 3])
+def test_trellis_loses_the_far_end_without_coded_data(master, windows):
+    fields = random_fields(np.random.default_rng(7))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=8, tx_wait=0, force_en=0,
+                  retrain_windows=windows, holdoff=40)
+    needed = 32 * one(windows) * 64
+    stream = walk_stream(needed + 1200, master)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 10 == 0
+        if master and clock < 12:
+            inp["sig"] = [200] * 4
+    got, _ = compare_walk(fields, stream)
+    trellis = [clock for clock, record in enumerate(got) if record["state"] == 7][0]
+
+    # seven hits a window on one pair are short of the count, the signal level stays up
+    stop = trellis + 100
+    for inp in stream[stop:]:
+        inp["data_hits"] = [True, True, True, False]
+    for clock in range(stop, len(stream), 64):
+        for inp in stream[clock:clock + 7]:
+            inp["data_hits"] = [True] * 4
+    got, _ = compare_walk(fields, stream)
+    failed = [clock for clock, record in enumerate(got) if record["requests"]["startup_fail"]][0]
+    assert got[failed]["code"] == 10
+    # the window of the stop is still coded, every later one counts
+    first_quiet_end = trellis + 64 * ((stop - trellis) // 64 + 1) + 63
+    assert failed == first_quiet_end + 64 * (32 * one(windows) - 1) + 1
+    assert got[failed - 1]["state"] == 7 and got[failed]["state"] == HOLD
+    assert got[failed]["requests"]["link_down"] == 1
+
+
 def quiet_stream(n, master=0):
-    return walk_stream(n, master, mse=[9999] * 4, sig=[0] * 4, corr=[0] * 4, locked=0, data_hit=False)
+    return walk_stream(n, master, mse=[9999] * 4, sig=[0] * 4, corr=[0] * 4, locked=0, data_hits=[False] * 4)
 
 
 def test_timeout_at_exactly_t_units():
@@ -584,7 +654,7 @@ def phase_clocks(records, phase):
 def test_far_end_loss_fails_with_code_10(phase, master, quiet):
     # the far end leaves once the phase is reached; two absent windows in a row fail with code 10
     fields = directed_fields(thresh_reference=300, presence=24)
-    stream = far_end_stream(600, master, data_hit=False, mse=[100] * 4)
+    stream = far_end_stream(600, master, data_hits=[False] * 4, mse=[100] * 4)
     reached = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], phase)
     assert reached, f"phase {phase} not reached"
     for inp in stream[reached[0]:]:
@@ -597,7 +667,7 @@ def test_far_end_loss_fails_with_code_10(phase, master, quiet):
 
 def test_master_echo_waits_without_a_loss_check():
     fields = directed_fields()
-    stream = walk_stream(300, 1, sig=[500] * 4, data_hit=False)
+    stream = walk_stream(300, 1, sig=[500] * 4, data_hits=[False] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     got, _ = compare_walk(fields, stream)
@@ -608,7 +678,7 @@ def test_master_echo_trigger_confirm_and_bins():
     # echo-only level 300 through the dwell, then the far end adds 600: the first full window after
     # the dwell triggers a restart, the next one confirms and the bins use F = sig - E
     fields = directed_fields(thresh_signal=400, bin_thresh=[200, 150, 120, 100, 80, 60, 40])
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hit=False, codes=[10, 11, 12, 13])
+    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4, codes=[10, 11, 12, 13])
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
@@ -652,7 +722,7 @@ def test_one_bin_from_the_second_lowest_level():
 
 def test_master_echo_confirm_fails_and_waits_again():
     fields = directed_fields(thresh_signal=400)
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hit=False)
+    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
@@ -672,7 +742,7 @@ def test_master_echo_confirm_fails_and_waits_again():
 def test_slave_waits_before_transmitting():
     # the reference phase of a slave holds its exit until tx_wait units after the first far-end energy
     fields = directed_fields(tx_wait=20)
-    stream = walk_stream(800, 0, data_hit=False, mse=[100] * 4)
+    stream = walk_stream(800, 0, data_hits=[False] * 4, mse=[100] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     got, sequencer = compare_walk(fields, stream)
@@ -685,7 +755,7 @@ def test_slave_waits_before_transmitting():
 
 def test_slave_echo_joins_then_exits():
     fields = directed_fields(thresh_timing=500, thresh_reference=300)
-    stream = walk_stream(800, 0, data_hit=False, mse=[400] * 4)
+    stream = walk_stream(800, 0, data_hits=[False] * 4, mse=[400] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
         inp["mse"] = [100] * 4
@@ -704,7 +774,7 @@ def test_slave_echo_joins_then_exits():
 
 def test_requests_one_clock_after_their_cause():
     fields = directed_fields(map_ovr=0)
-    stream = far_end_stream(300, 0, data_hit=False)
+    stream = far_end_stream(300, 0, data_hits=[False] * 4)
     got, _ = compare_walk(fields, stream)
     timing = phase_clocks(got, sq.TIMING)
     assert got[timing[0]]["requests"]["bin_load"] == 1 and got[timing[0]]["requests"]["window_restart"] == 1

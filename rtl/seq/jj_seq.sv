@@ -55,6 +55,7 @@ module jj_seq
   localparam int AttemptW = SeqAttemptW + UnitLog2;
   localparam int DataSlotW = 6;
   localparam int DataCountW = DataSlotW + 1;
+  localparam int DataLossW = 9;
   localparam int TimeW = 32;
   localparam logic signed [EqW-1:0] DataLevel = EqW'(3 <<< (CFG.eq_frac - 1));
 
@@ -265,25 +266,33 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Data windows of the decision phase
+  // Data windows of the decision and trellis phases
   // ---------------------------------------------------------------------------
 
-  logic [ DataSlotW-1:0] data_slot;
-  logic [DataCountW-1:0] data_prev;
-  logic [DataCountW-1:0] data_count;
-  logic                  data_hit;
-  logic [           7:0] data_needed;
+  logic [DataSlotW-1:0]                 data_slot;
+  logic [ NumPairs-1:0][DataCountW-1:0] data_prev;
+  logic [ NumPairs-1:0][DataCountW-1:0] data_count;
+  logic [ NumPairs-1:0]                 data_hit;
+  logic [          7:0]                 data_needed;
+  logic                                 data_seen;
+  logic                                 data_window_end;
+  logic [DataLossW-1:0]                 data_loss_count;
+  logic [DataLossW-1:0]                 data_loss_total;
+  logic [DataLossW-1:0]                 data_loss_needed;
+  logic                                 data_checked;
+  logic                                 data_loss;
+
+  assign data_needed = (cfg.data_count == '0) ? 8'd1 : cfg.data_count;
 
   always_comb begin
-    data_hit = 1'b0;
+    data_seen = 1'b1;
     for (int pair = 0; pair < NumPairs; pair++) begin
-      data_hit = data_hit || $signed(slicer_input[pair]) >= DataLevel ||
+      data_hit[pair] = $signed(slicer_input[pair]) >= DataLevel ||
           $signed(slicer_input[pair]) <= -DataLevel;
+      data_count[pair] = ((data_slot == '0) ? '0 : data_prev[pair]) + DataCountW'(data_hit[pair]);
+      data_seen = data_seen && 8'(data_count[pair]) >= data_needed;
     end
   end
-
-  assign data_count  = ((data_slot == '0) ? '0 : data_prev) + DataCountW'(data_hit);
-  assign data_needed = (cfg.data_count == '0) ? 8'd1 : cfg.data_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,6 +304,23 @@ module jj_seq
     end else begin
       data_slot <= data_slot + 1'b1;
       data_prev <= data_count;
+    end
+  end
+
+  // far end lost in the trellis phase, 32 data windows per retrain window
+  assign data_window_end = data_slot == '1;
+  assign data_checked = state == StateTrellis && data_window_end;
+  assign data_loss_total = (data_loss_count == '1) ? data_loss_count : data_loss_count + 1'b1;
+  assign data_loss_needed = {(cfg.retrain_windows == '0) ? 4'd1 : cfg.retrain_windows, 5'd0};
+  assign data_loss = data_checked && !data_seen && data_loss_total >= data_loss_needed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_loss_count <= '0;
+    end else if (phase_move) begin
+      data_loss_count <= '0;
+    end else if (data_checked) begin
+      data_loss_count <= data_seen ? '0 : data_loss_total;
     end
   end
 
@@ -357,7 +383,7 @@ module jj_seq
   state_e     exit_state;
 
   assign stop_request = !enable || master != role;
-  assign fail_now = attempt_expired || phase_expired || far_loss || ovl_fail;
+  assign fail_now = attempt_expired || phase_expired || far_loss || data_loss || ovl_fail;
   assign retrain_now = running && (retrain_req || (state == StateTrellis && link_fail));
 
   always_comb begin
@@ -365,7 +391,7 @@ module jj_seq
       fail_reason = FailAttempt;
     end else if (phase_expired) begin
       fail_reason = fail_code_e'(state);
-    end else if (far_loss) begin
+    end else if (far_loss || data_loss) begin
       fail_reason = FailFarEnd;
     end else begin
       fail_reason = FailOverloadSteps;
@@ -397,7 +423,7 @@ module jj_seq
         exit_state = role ? StateDecision : StateEcho;
       end
       StateDecision: begin
-        exit_now   = 8'(data_count) >= data_needed;
+        exit_now   = data_seen;
         exit_state = StateTrellis;
       end
       default: ;
@@ -700,6 +726,9 @@ module jj_seq
 
   join_only_in_slave_echo :
   assert property (@(posedge clk) disable iff (!rst_n) join_now |-> echo_slave);
+
+  data_loss_only_in_trellis :
+  assert property (@(posedge clk) disable iff (!rst_n) data_loss |-> state == StateTrellis);
 `endif
 
 endmodule

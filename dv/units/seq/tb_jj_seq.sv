@@ -160,7 +160,8 @@ module tb_jj_seq;
   longint     ref_settle;
   bit         ref_est_seen;
   bit         ref_applied;
-  int         ref_data;
+  int         ref_data          [NumPairs];
+  int         ref_data_loss;
   int         ref_persist;
   int         ref_steps;
   longint     ref_ovl_settle;
@@ -222,7 +223,7 @@ module tb_jj_seq;
     ref_settle        = 0;
     ref_est_seen      = 0;
     ref_applied       = 0;
-    ref_data          = 0;
+    ref_data_loss     = 0;
     ref_persist       = 0;
     ref_steps         = 0;
     ref_ovl_settle    = 0;
@@ -248,6 +249,7 @@ module tb_jj_seq;
     ref_join          = 0;
     for (int pair = 0; pair < NumPairs; pair++) begin
       ref_gain_prev[pair] = 0;
+      ref_data[pair]      = 0;
       ref_echo[pair]      = 0;
       ref_bin[pair]       = 0;
       ref_level[pair]     = 0;
@@ -305,7 +307,9 @@ module tb_jj_seq;
     bit                        timing_ok = 1;
     bit                        reference_ok = 1;
     bit                        codes_changed = 0;
-    bit                        hit = 0;
+    bit                        data_seen = 1;
+    bit                        data_checked;
+    int                        data_loss_total;
     bit                        exit_phase = 0;
     bit                        checked = 0;
     bit                        absent = 0;
@@ -316,7 +320,7 @@ module tb_jj_seq;
     logic       [NumPairs-1:0] step_pairs = '0;
     int                        exit_to = 0;
     int                        next;
-    int                        data_now;
+    int                        data_now                                              [NumPairs];
     longint                    settle_now;
     longint                    dwell;
     seq_pulse_t                pulse_next;
@@ -334,8 +338,10 @@ module tb_jj_seq;
       if (int'(mse[pair]) >= MseTiming) timing_ok = 0;
       if (int'(mse[pair]) >= MseReference) reference_ok = 0;
       if (int'(gain_code[pair]) != ref_gain_prev[pair]) codes_changed = 1;
-      if (int'($signed(slicer_input[pair])) >= DataLevel) hit = 1;
-      if (int'($signed(slicer_input[pair])) <= -DataLevel) hit = 1;
+      data_now[pair] = ((ref_n % DataWindow) == 0 ? 0 : ref_data[pair]) +
+          int'(int'($signed(slicer_input[pair])) >= DataLevel ||
+               int'($signed(slicer_input[pair])) <= -DataLevel);
+      if (data_now[pair] < one_if_zero(cfg.data_count)) data_seen = 0;
       if (ovl_flags[pair] && gain_code[pair] == 0) floor_flag = 1;
       if (ovl_flags[pair] && gain_code[pair] != 0) begin
         above_flag = 1;
@@ -343,7 +349,8 @@ module tb_jj_seq;
       end
     end
     settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
-    data_now   = ((ref_n % DataWindow) == 0 ? 0 : ref_data) + int'(hit);
+    data_checked = ref_state == Trellis && (ref_n % DataWindow) == DataWindow - 1;
+    data_loss_total = (ref_data_loss == 511) ? 511 : ref_data_loss + 1;
 
     // presence check of the far end
     if (counted && (ref_state == Timing || ref_state == Align || ref_state == Decision)) begin
@@ -389,6 +396,11 @@ module tb_jj_seq;
       if (code == 0 && checked && absent && loss_total >= one_if_zero(cfg.retrain_windows)) begin
         code = FailFarEnd;
       end
+      if (code == 0 && data_checked && !data_seen && data_loss_total >= 32 * one_if_zero(
+              cfg.retrain_windows
+          )) begin
+        code = FailFarEnd;
+      end
       if (code == 0 && trigger && above_flag && ref_steps >= int'(cfg.ovl_steps)) begin
         code = FailOverloadSteps;
       end
@@ -419,7 +431,7 @@ module tb_jj_seq;
           exit_to = ref_role ? Decision : Echo;
         end
         Decision: begin
-          exit_phase = data_now >= one_if_zero(cfg.data_count);
+          exit_phase = data_seen;
           exit_to = Trellis;
         end
         default: ;
@@ -538,7 +550,8 @@ module tb_jj_seq;
       ref_loss = 0;
       ref_est_seen = 0;
       ref_applied = 0;
-      ref_data = 0;
+      ref_data_loss = 0;
+      for (int pair = 0; pair < NumPairs; pair++) ref_data[pair] = 0;
     end else begin
       if (ref_state == Echo && ref_role && counted && ref_n <= dwell) begin
         for (int pair = 0; pair < NumPairs; pair++) ref_echo[pair] = int'(sig[pair]);
@@ -547,7 +560,8 @@ module tb_jj_seq;
       if (checked) ref_loss = absent ? loss_total : 0;
       if (counted) ref_est_seen = 1;
       if (ref_state == Align && search_done && search_valid) ref_applied = 1;
-      ref_data = data_now;
+      if (data_checked) ref_data_loss = data_seen ? 0 : data_loss_total;
+      for (int pair = 0; pair < NumPairs; pair++) ref_data[pair] = data_now[pair];
     end
     ref_settle = settle_now;
     for (int pair = 0; pair < NumPairs; pair++) ref_gain_prev[pair] = int'(gain_code[pair]);
@@ -590,6 +604,7 @@ module tb_jj_seq;
   bit                                 env_lock_allowed;
   int                                 env_lock_delay;
   bit                                 env_data;
+  logic [NumPairs-1:0]                env_data_pairs;
   int                                 env_ovl_windows;
   logic [         3:0]                env_ovl_pairs;
   int                                 env_floor_pair;
@@ -627,6 +642,7 @@ module tb_jj_seq;
   int                                 seen_bin_load;
   int                                 seen_ovl_min;
   int                                 seen_wait_block;
+  int                                 seen_trellis_loss;
   int                                 env_phase_before;
 
   function automatic void environment_reset();
@@ -657,6 +673,7 @@ module tb_jj_seq;
     env_lock_allowed   = 1;
     env_lock_delay     = 30;
     env_data           = 1;
+    env_data_pairs     = '1;
     env_ovl_windows    = 0;
     env_ovl_pairs      = 4'b0101;
     env_floor_pair     = -1;
@@ -770,10 +787,13 @@ module tb_jj_seq;
       if ($urandom_range(0, 9) == 0) magnitude = DataLevel - 1;
       slicer_input[pair] = EqW'(random_sign(magnitude));
     end
-    if (env_data && (p == Decision || p == Trellis) && $urandom_range(0, 1) != 0) begin
-      int pair = $urandom_range(0, NumPairs - 1);
-      int magnitude = ($urandom_range(0, 3) == 0) ? DataLevel : $urandom_range(DataLevel, 2047);
-      slicer_input[pair] = EqW'(random_sign(magnitude));
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      if (env_data && env_data_pairs[pair] && (p == Decision || p == Trellis) && $urandom_range(
+              0, 1
+          ) != 0) begin
+        int magnitude = ($urandom_range(0, 3) == 0) ? DataLevel : $urandom_range(DataLevel, 2047);
+        slicer_input[pair] = EqW'(random_sign(magnitude));
+      end
     end
 
     // overload windows, flags held from one window end to the next
@@ -1142,6 +1162,42 @@ module tb_jj_seq;
     go_idle();
   endtask
 
+  // a far end that stops sending coded data in the trellis phase fails with code 10
+  task automatic trellis_data_loss(bit role);
+    longint count = 0;
+    longint limit = 32 * one_if_zero(cfg.retrain_windows) * DataWindow;
+    walk(role);
+    clocks($urandom_range(0, 3 * DataWindow));
+    env_data = 0;
+    while (!fail_event && count < limit + 2 * DataWindow) begin
+      next_clock();
+      count++;
+    end
+    expect_equal("data loss in the trellis phase", fail_code, FailFarEnd);
+    expect_equal("data loss in time", fail_event, 1);
+    if (count < limit - DataWindow) report("data loss too early", count, limit - DataWindow);
+    seen_trellis_loss++;
+    env_data = 1;
+    go_idle();
+  endtask
+
+  // coded data on three pairs only keeps the decision phase, the fourth pair ends it
+  task automatic decision_needs_every_pair(bit role);
+    cfg.timeout_decision = 8'd0;
+    cfg.attempt_limit = 16'hFFFF;
+    env_data_pairs = 4'b1011;
+    master = role;
+    enable = 1'b1;
+    wait_phase(Decision, limit_clocks);
+    clocks(8 * DataWindow);
+    expect_equal("decision kept without data on one pair", phase, Decision);
+    env_data_pairs = '1;
+    wait_phase(Trellis, 3 * DataWindow);
+    expect_equal("decision left with data on every pair", phase, Trellis);
+    go_idle();
+    base_config();
+  endtask
+
   task automatic timeouts();
     for (int target = Gain; target <= Decision; target++) phase_timeout(target, 1'b1);
     phase_timeout(Echo, 1'b0);
@@ -1156,6 +1212,11 @@ module tb_jj_seq;
         far_end_loss(SlaveWalk[index], 1'b0);
       end
     end
+
+    trellis_data_loss(1'b1);
+    trellis_data_loss(1'b0);
+    decision_needs_every_pair(1'b1);
+    decision_needs_every_pair(1'b0);
 
     // a field of 0 disables the timeout, so the attempt limit ends the attempt
     cfg.timeout_reference = 8'd0;
@@ -1448,6 +1509,7 @@ module tb_jj_seq;
     seen_bin_load = 0;
     seen_ovl_min = 0;
     seen_wait_block = 0;
+    seen_trellis_loss = 0;
     env_phase_before = 0;
     base_config();
     limit_clocks = longint'(cfg.attempt_limit) * Unit;
@@ -1473,6 +1535,7 @@ module tb_jj_seq;
     if (seen_join == 0) report("join of the slave's echo phase never seen", 0, 1);
     if (seen_bin_load == 0) report("bin load never seen", 0, 1);
     if (seen_ovl_min == 0) report("minimum-gain overload never seen", 0, 1);
+    if (seen_trellis_loss != 2) report("data loss in the trellis phase", seen_trellis_loss, 2);
 
     random_run(60000);
     // At the default unit the random run leaves the gain phase too rarely to
