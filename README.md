@@ -172,7 +172,7 @@ The table below lists the checks that CI runs.
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs | at most 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Rows 44 and 45 (sequencer data windows) were added later and killed in a run of the sequencer rows alone (`python3 dv/mutants/run_mutants.py --unit seq`), and the whole table of 39 rows was not rerun | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,516 s (about 42 min), passed, at commit `6c9e7bd` (lint and elaboration 63 s, tests and proofs 1,661 s, mutants 792 s), missed. Load average 6.9 at the start from the end of other builds | 30 min | `bash .ci/run` |
 | CI run time on 2 cores | not measured (see known issues) | 100 min | `taskset -c 0,1 bash .ci/run` |
 
@@ -198,6 +198,7 @@ The table below lists the functional results.
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles; an interval reference of the monitor) | pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
+| Decision exit on five-level decisions of every pair, and code 10 for a trellis phase without coded data (three pairs of data keep the decision phase, a far end that stops sending data in the trellis phase of either role) | pass, the unit testbench against its own reference at units of 4 and 1,024 clocks, and the model against its second implementation | pass | `make test` (`test_units.py::test_unit[seq-*]`, `test_model_seq.py`) |
 | Sequencer bound, trellis phase, hold-off or idle within L x U clocks of the first gain clock of an attempt | proved on the new startup (k-induction, unit of 4 clocks, 4-bit fields), covers reached for far-end loss and the slave's echo phase | proved | `make formal` (`test_formal.py`, task seq) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm | lock within 6,051 clocks, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing-*]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -251,13 +252,14 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed. One back-to-back run of each CI case was made on the new startup, and no default was changed after it (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks when its transmit wait elapses, and the master enters timing at 68,639 clocks. The slave's echo phase ends on its dwell at 82,972 clocks, and its decision phase exits on the data detector after 226 clocks although the master still sends training, so the slave reaches trellis with wrong decisions. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The slave then stays in trellis while the master is silent, and every later master attempt fails its echo phase with code 2 against the slave's signal. REACH 150 m at -200 ppm: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
-| Faults seen in the link runs | Five faults were found and not fixed: the slave's data detector fires on training (its slicer input reaches 1.5 symbol), the master's timing phase does not converge at 100 m, a slave in the trellis phase does not see the far end fall silent (its own echo holds the signal level and its MSE against its own decisions stays under the retrain threshold), the transmit wait does not protect a master that restarts, and the REACH align phase times out in 16 units. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm, run to 215,000 clocks on the per-pair data detector: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training, until its decision timeout (code 6 at 214,041 clocks). The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. Before the per-pair detector, the slave left its decision phase on a false data detect after 314 clocks. REACH 150 m at -200 ppm, run once before these changes: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
+| Faults seen in the link runs | Two of the five faults of the first runs are fixed: the data detector of the decision phase counts five-level decisions on every pair, and a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4). The master's timing phase at 100 m, the transmit wait against a restarting master and the REACH align timeouts remain. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
-| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values. No link run has set them. |
+| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. |
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
+| Slave decision phase | In the EDGE 100 m run the slave's MSE rises from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moves at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. A replay shows the mean of the timing detector turning positive at the move from reference to decision mode, while the frequency integrator barely moves, so the proportional path pushes the phase. At that move the step schedule restarts at stage 0. That cause was not tested, because the recorded samples follow the design's own phase code and a replay cannot close the timing loop. |
 | Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
 | Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175, so the second-lowest level lands on the last threshold (174) and the one bin is 6 where the generator expects 7 (`test_seq_top.py::test_bins_at_every_length`, `make link`, expected failure). The EDGE bin cases were run before the one-bin rule reached the design and were not run after it. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
