@@ -71,7 +71,9 @@ The features below are built and covered by the tests of `make test`.
   phase only after a minimum transmit wait from the first far-end energy, and its echo phase trains the
   cancellers alone until the MSE passes the timing threshold, with the reference generator on its
   flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
-  decision mode and by the correlation with the reference in reference mode. At the move into the timing
+  decision mode, by the correlation with the reference in reference mode and, in the trellis phase, by
+  the absence of five-level decisions. The decision phase ends on five-level decisions counted on every
+  pair. At the move into the timing
   phase every pair takes the cable-length bin of the second-lowest line level of the four, and the bin
   load request goes to the filters. Overload is handled within the phase. At gain code 0 it raises an event, an interrupt and a
   count, and the link stays up. Every output is a flip-flop except the run and trellis look-ahead
@@ -193,7 +195,7 @@ The table below lists the functional results.
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window | EDGE 50 and 100 m: `LINE_LEVEL` equal to the model's; measured before the one-bin rule reached the design. REACH 150 m: the model's one bin is 6 where the generator expects 7 (see known issues). Other lengths not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool. The EDGE case on the per-pair data detector ran to its watchdog in 1,187 s on two cores shared with other runs | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
@@ -252,8 +254,8 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm, run to 215,000 clocks on the per-pair data detector: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training, until its decision timeout (code 6 at 214,041 clocks). The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. Before the per-pair detector, the slave left its decision phase on a false data detect after 314 clocks. REACH 150 m at -200 ppm, run once before these changes: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
-| Faults seen in the link runs | Two of the five faults of the first runs are fixed: the data detector of the decision phase counts five-level decisions on every pair, and a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4). The master's timing phase at 100 m, the transmit wait against a restarting master and the REACH align timeouts remain. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm on the per-pair data detector, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training, until its decision timeout (code 6 at 214,041 clocks). The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The case ran to its watchdog in nine such attempts of each end (master code 3, slave code 6), each pair of failures restarting both ends. Before the per-pair detector, the slave left its decision phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, run once before these changes: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
+| Faults seen in the link runs | Two of the five faults of the first runs are fixed: the data detector of the decision phase counts five-level decisions on every pair, and a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4). The master's timing phase at 100 m, the transmit wait against a restarting master and the REACH align timeouts remain. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. |
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
