@@ -261,7 +261,7 @@ but a release needs none.
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
-| Slave decision phase | In the EDGE 100 m run the slave's MSE rises from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moves at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. A replay shows the mean of the timing detector turning positive at the move from reference to decision mode, while the frequency integrator barely moves, so the proportional path pushes the phase. At that move the step schedule restarts at stage 0. That cause was not tested, because the recorded samples follow the design's own phase code and a replay cannot close the timing loop. |
+| Slave decision phase | In the EDGE 100 m run the slave's MSE rises from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moves at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. The cause is the step schedule, which restarts at stage 0 when the error mode changes from reference to decision (specification section 6.10). A diagnostic copy of the design outside the repository, in which that one move keeps the dwell count, was run for 150,000 clocks of the same case: the phase code kept 0.025 to 0.027 steps per clock and the MSE of the decision phase fell to 0.008 to 0.018, with the model changed in the same way matching that trace in every clock. The rule belongs to the adaptation engine and was not changed here. |
 | Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
 | Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175, so the second-lowest level lands on the last threshold (174) and the one bin is 6 where the generator expects 7 (`test_seq_top.py::test_bins_at_every_length`, `make link`, expected failure). The EDGE bin cases were run before the one-bin rule reached the design and were not run after it. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
