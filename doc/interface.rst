@@ -604,8 +604,11 @@ input, so these taps must not remove it.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
 stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
-``ADAPT_CTRL.mode`` differs from that of the clock before, and it increments in every other clock in
-which the path runs, saturating at 2^21 - 1. The stage of a clock is 0 while its dwell count is below
+``ADAPT_CTRL.mode`` differs from that of the clock before, except that a move from reference mode (1)
+to decision mode (2 or 3) keeps the count. The count increments in every other clock in which the path
+runs, saturating at 2^21 - 1. A slave moving from its reference phase to its decision phase therefore
+keeps the stage reached against the reference, because the stage-0 steps let its coefficients and
+timing drift on the training signal. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. The dwell count
 is also 0 in the clock after a schedule restart request of the sequencer (section 12). In data mode the
 stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,

@@ -247,7 +247,7 @@ class Path:
         x = self.x
         self.r = r
         ctl_before = self.ctl_before
-        if ctl_before is None or ctl["mode"] != ctl_before["mode"]:
+        if ctl_before is None or rm.schedule_restarts(ctl_before["mode"], ctl["mode"]):
             self.dwell = 0
         stage = int(rm.schedule_stages([self.dwell], [ctl["data_mode"]], block.config["step_t1"],
                                        block.config["step_t2"])[0])

@@ -1018,9 +1018,20 @@ def dwell_counts(mode):
     mode = np.asarray(mode, dtype=np.int64)
     clocks = np.arange(mode.size)
     change = np.ones(mode.size, dtype=bool)
-    change[1:] = mode[1:] != mode[:-1]
+    kept = (mode[:-1] == MODE_REFERENCE) & (mode[1:] != MODE_ZERO)
+    change[1:] = (mode[1:] != mode[:-1]) & ~kept
     start = np.maximum.accumulate(np.where(change, clocks, 0))
     return np.minimum(clocks - start, DWELL_MAX)
+
+
+def schedule_restarts(mode_before, mode):
+    """True when a move between the modes of two clocks restarts the dwell count.
+
+    Leaving reference mode for decision mode (2, or 3 which acts as 2) keeps the count.
+    """
+    if mode == mode_before:
+        return False
+    return not (mode_before == MODE_REFERENCE and mode != MODE_ZERO)
 
 
 def schedule_stages(dwell, data_mode, t1, t2):

@@ -1085,7 +1085,9 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     dwell = 0
     for c in range(-1, n):
         mode = field(adapt[c + 1], 0, 2)
-        if c <= 0 or mode != field(adapt[c], 0, 2):
+        mode_before = field(adapt[c], 0, 2)
+        into_decision = mode_before == 1 and mode >= 2
+        if c <= 0 or (mode != mode_before and not into_decision):
             dwell = 0
         else:
             dwell = min(dwell + 1, 2 ** 21 - 1)
@@ -1715,7 +1717,7 @@ def test_data_mode_activity_four_of_sixteen():
 
 def test_dwell_restarts_on_mode_change():
     mode = np.array([2] * 5 + [0] * 3 + [0] * 2 + [1] + [2] * 4)
-    assert rm.dwell_counts(mode).tolist() == [0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 0, 0, 1, 2, 3]
+    assert rm.dwell_counts(mode).tolist() == [0, 1, 2, 3, 4, 0, 1, 2, 3, 4, 0, 1, 2, 3, 4]
     # the data-mode bit alone does not restart it
     adapt = np.array([2, 2, 6, 6, 2, 2])
     config = rm.decode_words(0, adapt, 0)
@@ -1723,6 +1725,26 @@ def test_dwell_restarts_on_mode_change():
     assert rm.schedule_stages([0, 1, 2, 3, 4, 5], config["data_mode"], 0, 0).tolist() == [2, 2, 3, 3, 2, 2]
     long = rm.dwell_counts(np.full(2 ** 21 + 5, 2))
     assert long[2 ** 21 - 1] == 2 ** 21 - 1 and long[-1] == 2 ** 21 - 1
+
+
+def test_dwell_kept_from_reference_to_decision():
+    # reference to decision (2 or 3) keeps the count, every other move restarts it
+    mode = np.array([1, 1, 1, 2, 2, 1, 1, 3, 3, 2, 2, 0, 0, 1, 1, 0, 0, 2])
+    assert rm.dwell_counts(mode).tolist() == [0, 1, 2, 3, 4, 0, 1, 2, 3, 0, 1, 0, 1, 0, 1, 0, 1, 0]
+    kept = {(1, 2), (1, 3)}
+    for before in range(4):
+        for now in range(4):
+            restarts = before != now and (before, now) not in kept
+            assert rm.schedule_restarts(before, now) == restarts, (before, now)
+
+    # the per-clock rule of the automatic model agrees with the vector count
+    rng = np.random.default_rng(7)
+    mode = rng.choice(4, size=2000, p=[0.2, 0.4, 0.3, 0.1])
+    mode = np.repeat(mode, rng.integers(1, 9, size=mode.size))
+    dwell = [0]
+    for before, now in zip(mode[:-1].tolist(), mode[1:].tolist()):
+        dwell.append(0 if rm.schedule_restarts(before, now) else dwell[-1] + 1)
+    assert rm.dwell_counts(mode).tolist() == dwell
 
 
 def test_stage_boundaries():

@@ -88,9 +88,16 @@ module jj_adapt
   logic      [DwellW-1:0] dwell;
   logic      [DwellW-1:0] stage_limit1;
   logic      [DwellW-1:0] stage_limit2;
+  logic                   mode_kept;
 
-  // dwell_next_q holds the count this clock takes unless the mode changed
-  assign dwell = (run && ctrl.adapt_mode == mode_q) ? dwell_next_q : '0;
+  // The move from reference to decision mode continues the schedule. A restart
+  // there puts the slave's decision phase back on the stage-0 steps, and its
+  // coefficients and timing drift.
+  assign mode_kept = ctrl.adapt_mode == mode_q ||
+      (mode_q == ErrReference && ctrl.adapt_mode != ErrZero);
+
+  // dwell_next_q holds the count this clock takes unless the schedule restarts
+  assign dwell = (run && mode_kept) ? dwell_next_q : '0;
   assign stage_limit1 = DwellW'({ctrl.step_time1, StepTimeScale'(0)});
   assign stage_limit2 = DwellW'({ctrl.step_time2, StepTimeScale'(0)});
 
@@ -229,6 +236,17 @@ module jj_adapt
   ) && ctrl.adapt_mode == $past(
       ctrl.adapt_mode
   ) |-> dwell > $past(
+      dwell
+  ) || dwell == DwellMax);
+
+  dwell_kept_into_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) run && $past(
+      run
+  ) && !$past(
+      dwell_restart
+  ) && $past(
+      ctrl.adapt_mode
+  ) == ErrReference && ctrl.adapt_mode == ErrDecision |-> dwell > $past(
       dwell
   ) || dwell == DwellMax);
 

@@ -25,6 +25,7 @@ module tb_jj_adapt;
   localparam int FreezeBit[Classes] = '{0, 3, 1, 2, 4};
   localparam int FreezeDcBit = 5;
   localparam logic [1:0] ModeReference = 2'd1;
+  localparam logic [1:0] ModeZero = 2'd0;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -128,6 +129,7 @@ module tb_jj_adapt;
   int seen_class_off = 0;
   int seen_data_idle = 0;
   int seen_mode_restart = 0;
+  int seen_mode_kept = 0;
   int seen_hold                [NumPairs];
   int seen_sign                [       3];
   int seen_dc_on = 0;
@@ -157,12 +159,21 @@ module tb_jj_adapt;
     int phase;
     bit active;
     bit reference_ok;
+    bit mode_restart;
+
+    // leaving reference mode for decision mode keeps the count
+    mode_restart = ctrl.adapt_mode != previous_ctrl.adapt_mode &&
+        !(previous_ctrl.adapt_mode == ModeReference && ctrl.adapt_mode != ModeZero);
 
     if (run) begin
       clock_index = previous_run ? clock_index + 1 : 0;
-      if (clock_index == 0 || ctrl.adapt_mode != previous_ctrl.adapt_mode || previous_restart) begin
+      if (clock_index != 0 && previous_dwell != 0 && !previous_restart &&
+          ctrl.adapt_mode != previous_ctrl.adapt_mode && !mode_restart) begin
+        seen_mode_kept++;
+      end
+      if (clock_index == 0 || mode_restart || previous_restart) begin
         if (clock_index != 0 && previous_dwell != 0) begin
-          if (ctrl.adapt_mode != previous_ctrl.adapt_mode) seen_mode_restart++;
+          if (mode_restart) seen_mode_restart++;
           else seen_dwell_restart++;
         end
         model_dwell = 0;
@@ -408,6 +419,30 @@ module tb_jj_adapt;
     stop(2);
   endtask
 
+  // reference to decision keeps the stage, decision back to reference restarts it
+  task automatic stage_across_modes();
+    ctrl_next.data_mode  = 1'b0;
+    ctrl_next.adapt_mode = ErrReference;
+    ctrl_next.step_time1 = 16'd1;
+    ctrl_next.step_time2 = 16'd3;
+    restart_rate         = 0;
+    stop(2);
+    for (int t = 0; t < 130; t++) begin
+      int start = (t < 60) ? 0 : (t < 100) ? 60 : 100;
+      int expected = (t - start < 16) ? 0 : (t - start < 48) ? 1 : 2;
+      case (t)
+        30, 80:  ctrl_next.adapt_mode = ErrDecision;
+        60:      ctrl_next.adapt_mode = ErrReference;
+        100:     ctrl_next.adapt_mode = ErrZero;
+        default: ;
+      endcase
+      clock_step(1'b1, t - ErrorVisible);
+      if (int'(stage) != expected)
+        mismatch($sformatf("stage across modes at c0+%0d", t), stage, expected);
+    end
+    stop(2);
+  endtask
+
   // the dwell count saturates at 2^21 - 1 instead of wrapping to stage 0
   task automatic dwell_saturation();
     ctrl_next.data_mode  = 1'b0;
@@ -449,6 +484,7 @@ module tb_jj_adapt;
     slot_pattern(1'b1);
     slot_pattern(1'b0);
     stage_steps();
+    stage_across_modes();
 
     for (int segment = 0; segment < 300; segment++) begin
       ctrl_next = random_ctrl(ctrl_next);
@@ -468,8 +504,8 @@ module tb_jj_adapt;
              seen_stage[2], seen_stage[3]);
     $display("gated by freeze %0d lock %0d class %0d, data-mode idle %0d, mode restarts %0d",
              seen_freeze_gate, seen_lock_gate, seen_class_off, seen_data_idle, seen_mode_restart);
-    $display("dwell restarts by request %0d, gated by hold %0d, DC gated by hold %0d",
-             seen_dwell_restart, seen_hold_gate, seen_dc_hold_gate);
+    $display("dwell restarts by request %0d, kept %0d, gated by hold %0d, DC gated by hold %0d",
+             seen_dwell_restart, seen_mode_kept, seen_hold_gate, seen_dc_hold_gate);
     $display("holds %0d %0d %0d %0d, signs %0d %0d %0d, DC on %0d lock gate %0d, stops %0d",
              seen_hold[0], seen_hold[1], seen_hold[2], seen_hold[3], seen_sign[0], seen_sign[1],
              seen_sign[2], seen_dc_on, seen_dc_lock_gate, seen_stop_after_run);
@@ -477,9 +513,9 @@ module tb_jj_adapt;
     for (int p = 0; p < NumPairs; p++) if (seen_hold[p] == 0) errors++;
     for (int i = 0; i < 3; i++) if (seen_sign[i] == 0) errors++;
     if (seen_freeze_gate == 0 || seen_lock_gate == 0 || seen_class_off == 0 || seen_data_idle == 0
-        || seen_mode_restart == 0 || seen_dc_on == 0 || seen_dc_lock_gate == 0
-        || seen_stop_after_run == 0 || seen_dwell_restart == 0 || seen_hold_gate == 0
-        || seen_dc_hold_gate == 0) begin
+        || seen_mode_restart == 0 || seen_mode_kept == 0 || seen_dc_on == 0
+        || seen_dc_lock_gate == 0 || seen_stop_after_run == 0 || seen_dwell_restart == 0
+        || seen_hold_gate == 0 || seen_dc_hold_gate == 0) begin
       errors++;
       $display("a rule was not exercised");
     end
