@@ -286,20 +286,20 @@ def no_overload(report):
 # Link-up at the target length of each variant
 # -----------------------------------------------------------------------------
 # Known issue: no master and slave link up on the new startup. In the EDGE 100 m run at +200 ppm the
-# master's timing phase times out, and the slave waits in its decision phase until its own timeout. In
-# the REACH 150 m run at -200 ppm the slave's align phase timed out three times. Every case that needs a
-# link-up is listed for these runs.
+# master's timing phase times out, and the slave waits in its decision phase until the master falls
+# silent. In the REACH 150 m run at -200 ppm the slave's align phase timed out three times. Every case
+# that needs a link-up is listed for these runs.
 LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
-                                      "(EDGE 100 m: master timing timeout, slave decision timeout; "
+                                      "(EDGE 100 m: master timing timeout, slave far-end loss; "
                                       "REACH 150 m: slave align timeouts)",
                                strict=False)
 
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=False, reason="no link-up: the master's timing phase times out (code 3 at 199,710 clocks) "
-        "with its MSE at 0.11 to 0.13, and the slave waits in its decision phase from 82,970 clocks, where "
-        "its MSE rises from 0.03 to 0.2 and its phase code runs at 0.044 to 0.05 steps per clock, until "
-        "its decision timeout (code 6 at 214,041 clocks)")),
+        "with its MSE at 0.11 to 0.13, and the slave waits in its decision phase from 82,970 clocks, with its "
+        "phase code at 0.025 to 0.026 steps per clock, until it loses the silent master (code 10 at 203,803 "
+        "clocks)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=False, reason="no link-up: the slave's align phase times out (code 4) in its first three "
         "attempts, the fourth reaches its echo phase at 322,087 clocks inside the master's echo dwell, and the "

@@ -195,7 +195,7 @@ The table below lists the functional results.
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window | EDGE 50 and 100 m: `LINE_LEVEL` equal to the model's; measured before the one-bin rule reached the design. REACH 150 m: the model's one bin is 6 where the generator expects 7 (see known issues). Other lengths not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool. The EDGE case on the per-pair data detector ran to its watchdog in 1,187 s on two cores shared with other runs | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool. The EDGE case on the per-pair data detector ran to its watchdog in 1,187 s on two cores shared with other runs, and with the schedule kept into decision mode in 1,380 s, of which 673 s were simulation and the rest the build | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
@@ -254,14 +254,14 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm on the per-pair data detector, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training, until its decision timeout (code 6 at 214,041 clocks). The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The case ran to its watchdog in nine such attempts of each end (master code 3, slave code 6), each pair of failures restarting both ends. Before the per-pair detector, the slave left its decision phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, run once before these changes: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, run once before these changes: the slave's align phase times out (code 4) in three attempts, and in the fourth its transmit wait, counted from its own attempt, lets it transmit inside the echo dwell of a master that had restarted. |
 | Faults seen in the link runs | Two of the five faults of the first runs are fixed: the data detector of the decision phase counts five-level decisions on every pair, and a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4). The master's timing phase at 100 m, the transmit wait against a restarting master and the REACH align timeouts remain. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. |
 | Convergence from the length preset | Missed (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failure). In test mode at EDGE 100 m the slicer MSE settles near 0.014 symbol squared against 0.0045 for the design, with the reference locked and 20,000 quartets decoded without error. Model replays give about 0.018 without the tail leak and 0.015 with smaller data-mode steps. The 1 m, 50 m and REACH cases were not run. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
-| Slave decision phase | In the EDGE 100 m run the slave's MSE rises from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moves at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. The cause is the step schedule, which restarts at stage 0 when the error mode changes from reference to decision (specification section 6.10). A diagnostic copy of the design outside the repository, in which that one move keeps the dwell count, was run for 150,000 clocks of the same case: the phase code kept 0.025 to 0.027 steps per clock and the MSE of the decision phase fell to 0.008 to 0.018, with the model changed in the same way matching that trace in every clock. The rule belongs to the adaptation engine and was not changed here. |
+| Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level saturates at 65535, so a master at its echo-set gain code reads bin 1 on every cable shorter than 20 m. |
 | Bin at 150 m | At REACH 150 m the line levels of logical pairs 1 to 3 read 171 to 175, so the second-lowest level lands on the last threshold (174) and the one bin is 6 where the generator expects 7 (`test_seq_top.py::test_bins_at_every_length`, `make link`, expected failure). The EDGE bin cases were run before the one-bin rule reached the design and were not run after it. |
 | Decoded data of the single-block 1 m links | The EDGE slave reaches the trellis phase and matches the model in every clock, but no lag lines its decoded quartets up with the far end and the timing integrator ends at its limit. The EDGE master fails its first attempt with code 9 (gain-step limit), because it sets its gain on its own echo and the far end then overloads it (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). `test_retrain_latency` is an expected failure that was not examined. |
