@@ -174,7 +174,7 @@ The table below lists the checks that CI runs.
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Rows 44 and 45 (sequencer data windows) were added later and killed in a run of the sequencer rows alone (`python3 dv/mutants/run_mutants.py --unit seq`), and the whole table of 39 rows was not rerun | at most 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Rows 44 and 45 (sequencer data windows) were added later and killed in a run of the sequencer rows alone (`python3 dv/mutants/run_mutants.py --unit seq`). Row 46 (dwell count kept into decision mode) was added after that and killed, with rows 26, 27 and 38, in a run of the adaptation rows alone (`python3 dv/mutants/run_mutants.py --unit adapt`, 49 s on one job). The whole table of 40 rows was not rerun | at most 2 waived | `make mutants` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,516 s (about 42 min), passed, at commit `6c9e7bd` (lint and elaboration 63 s, tests and proofs 1,661 s, mutants 792 s), missed. Load average 6.9 at the start from the end of other builds | 30 min | `bash .ci/run` |
 | CI run time on 2 cores | not measured (see known issues) | 100 min | `taskset -c 0,1 bash .ci/run` |
 
