@@ -286,21 +286,20 @@ def no_overload(report):
 # Link-up at the target length of each variant
 # -----------------------------------------------------------------------------
 # Known issue: no master and slave link up on the new startup. In the EDGE 100 m run at +200 ppm the
-# slave left its decision phase on a false data detect while the master still sent training, and the
-# master's timing phase timed out. In the REACH 150 m run at -200 ppm the slave failed its timing and
-# align phases on one pair's equalizer and an early timing exit, then met the same false data detect.
-# Every case that needs a link-up is listed for these runs.
+# master's timing phase times out, and the slave waits in its decision phase until the master falls
+# silent. In the REACH 150 m run at -200 ppm the slave failed its timing and align phases on one pair's
+# equalizer and an early timing exit. Every case that needs a link-up is listed for these runs.
 LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
-                                      "(EDGE 100 m: false data detect of the slave, master timing timeout; "
-                                      "REACH 150 m: slave timing and align timeouts, false data detect)",
+                                      "(EDGE 100 m: master timing timeout, slave far-end loss; "
+                                      "REACH 150 m: slave timing and align timeouts)",
                                strict=False)
 
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
-        strict=False, reason="no link-up: the slave leaves its decision phase on the data detector 226 "
-        "clocks after entry (trellis at 83,198 clocks) while the master still sends training, and the "
-        "master's timing phase times out (code 3 at 199,710 clocks); the slave then stays in trellis and "
-        "every later master attempt times out in its echo phase (code 2)")),
+        strict=False, reason="no link-up: the master's timing phase times out (code 3 at 199,710 clocks) "
+        "with its MSE at 0.11 to 0.13, and the slave waits in its decision phase from 82,970 clocks, with its "
+        "phase code at 0.025 to 0.026 steps per clock, until it loses the silent master (code 10 at 203,803 "
+        "clocks)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=False, reason="no link-up: the slave's loop holds -200 ppm, but one pair's equalizer settles "
         "at an MSE near 0.13 (code 3) or the timing exit comes before the frequency pull-in (code 4); its fifth "

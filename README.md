@@ -72,7 +72,9 @@ The features below are built and covered by the tests of `make test`.
   without the far end restarts, and its echo phase trains the
   cancellers alone until the MSE passes the timing threshold, with the reference generator on its
   flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
-  decision mode and by the correlation with the reference in reference mode. At the move into the timing
+  decision mode, by the correlation with the reference in reference mode and, in the trellis phase, by
+  the absence of five-level decisions. The decision phase ends on five-level decisions counted on every
+  pair. At the move into the timing
   phase every pair takes the cable-length bin of the second-lowest line level of the four, and the bin
   load request goes to the filters. Overload is handled within the phase. At gain code 0 it raises an event, an interrupt and a
   count, and the link stays up. Every output is a flip-flop except the run and trellis look-ahead
@@ -197,11 +199,12 @@ The table below lists the functional results.
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window, one bin for every pair from the second-lowest line level | EDGE 1 to 100 m, both roles (12 cases): `BIN_STATUS` and `LINE_LEVEL` equal to the model's, and the bin equal to the generator's expected bin except at 25 m, where both roles read bin 0 against 1 (line levels 207 and 208 against 205 and 204), inside the accepted bins 0 to 2. Masters at 1, 10 and 25 m read bin 0 at gain code 0. REACH 1, 10, 25, 50, 125, 150 and 160 m, both roles (14 cases): equal to the model's and inside the accepted bins, bin 0 at 1 to 25 m, 2 at 50 m, 5 (master) and 6 (slave) at 125 m against the expected 6, 6 at 150 m (shared level 174, on the last threshold) against the expected 7, and 7 at 160 m. REACH 75 and 100 m were not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool. The EDGE case on the per-pair data detector ran to its watchdog in 1,187 s on two cores shared with other runs, and with the schedule kept into decision mode in 1,380 s, of which 673 s were simulation and the rest the build | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
 | Sequencer and monitor models against a second implementation (a priority-table walk of the phase rules over random streams of both roles; an interval reference of the monitor) | pass | pass | `make test` (`test_model_seq.py`, `test_model_monitor.py`) |
+| Decision exit on five-level decisions of every pair, and code 10 for a trellis phase without coded data (three pairs of data keep the decision phase, a far end that stops sending data in the trellis phase of either role) | pass, the unit testbench against its own reference at units of 4 and 1,024 clocks, and the model against its second implementation | pass | `make test` (`test_units.py::test_unit[seq-*]`, `test_model_seq.py`) |
 | Sequencer bound, trellis phase, hold-off or idle within L x U clocks of the first gain clock of an attempt | proved on the new startup (k-induction, unit of 4 clocks, 4-bit fields), covers reached for far-end loss and the slave's echo phase | proved | `make formal` (`test_formal.py`, task seq) |
 | Timing loop, closed loop on a sampled pulse at +200 and -200 ppm, default gains (`ki_acq` 3, gear time 32 units) | lock within 11,409 clocks, f within 5 % of the offset within 43,624 clocks, one step per clock | lock, one step per clock | `make test` (`test_units.py::test_unit[timing_loop-*]`) |
 | Deskew search time, default window | 406 clocks from start to done | inside the link-up budget | `make test` (`test_units.py::test_unit[deskew-*]`) |
@@ -255,13 +258,14 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed. One back-to-back run of each CI case was made on the new startup (`test_link.py::test_link_up`, expected failures). EDGE 100 m at +200 ppm: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks when its transmit wait elapses, and the master enters timing at 68,639 clocks. The slave's echo phase ends on its dwell at 82,972 clocks, and its decision phase exits on the data detector after 226 clocks although the master still sends training, so the slave reaches trellis with wrong decisions. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks. The slave then stays in trellis while the master is silent, and every later master attempt fails its echo phase with code 2 against the slave's signal. REACH 150 m at -200 ppm, run again after the transmit-wait rule and the timing-loop defaults of this change (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
-| Faults seen in the link runs | Not fixed: the slave's data detector fires on training (its slicer input reaches 1.5 symbol), the master's timing phase does not converge at 100 m or at 150 m, and a slave in the trellis phase does not see the far end fall silent (its own echo holds the signal level and its MSE against its own decisions stays under the retrain threshold). Two REACH faults remain after this change. One or two pairs other than the timing pair can settle in the timing phase with FFE precursor taps of the wrong sign (normalized first precursor -0.4 to -0.6, MSE 0.1 to 0.15 symbol squared, against about 0.015 on the other pairs), seen at -200 ppm (seed 1, default start) and +200 ppm, so the timing phase times out or the deskew search finds no run on logical pair 0. The timing exit can also be taken while f is still far from the offset (-70 ppm in the second attempt of the seed-1 run), and the align phase then times out. Requiring the acquisition gear to have ended before a slave's timing exit was considered and not built. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. The REACH align timeouts of the earlier run came from the timing loop, whose frequency ran to about -870 ppm, and the transmit wait did not cover a master that restarts. Both are fixed. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, with the transmit-wait rule and the timing-loop defaults (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
+| Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). Two REACH faults remain. One or two pairs other than the timing pair can settle in the timing phase with FFE precursor taps of the wrong sign (normalized first precursor -0.4 to -0.6, MSE 0.1 to 0.15 symbol squared, against about 0.015 on the other pairs), seen at -200 ppm (seed 1, default start) and +200 ppm, so the timing phase times out or the deskew search finds no run on logical pair 0. The timing exit can also be taken while f is still far from the offset (-70 ppm in the second attempt of the seed-1 run), and the align phase then times out. Requiring the acquisition gear to have ended before a slave's timing exit was considered and not built. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
-| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values. No link run has set them. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
+| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
 | Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. These figures are for the previous canceller tables (shifts 8, 10, 12 and 14). The tables now reset to 10, 12, 13 and 15, and the drift at stages 0 and 1 was not measured again. The convergence test runs its training phases at the stage-2 steps. |
 | Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
+| Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
 | Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m and match the model in every clock, but no lag lines their decoded quartets up with the far end (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). The master now stays at gain code 0, raises no overload event and fails no attempt, links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared, and matches the far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised. The slave case was not rerun, and its timing integrator ended at its limit in its last run. The cause was not found. `test_retrain_latency` needs an aligned slave link at 1 m first, and it was not run. |
