@@ -101,9 +101,12 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
        the step schedule.
      - ``make ser`` and ``make ser-loop`` (floating point) and ``make ser-fixed`` (bit-exact). At the
        link phase, with the timing pair's precursor hold, the designed tail-weighted hybrid loses
-       0.99 dB (EDGE) and 1.47 dB (REACH), and the bit-exact hybrid on adapted coefficients loses 1.06
-       and 1.12 dB (EDGE, two seeds) and 1.78 dB (REACH, one seed), all listed as known issues. The
-       tail leak is tied to the step with the offset that the floating-point loop chose (finding 22).
+       0.99 dB (EDGE) and 1.47 dB (REACH). The bit-exact hybrid on adapted coefficients with the
+       tail leak offset of -2 loses 1.75 dB (REACH, seed 1), and the other seeds had not finished
+       (README, section 5.3). All are listed as known issues. The tail leak is tied to the step with
+       the offset that the floating-point loop chose (finding 22). The held values with their guard
+       bits are traced and compared with the model in every clock (``tests/test_adapt_top.py``, mutant
+       row 47).
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious
@@ -246,8 +249,11 @@ was written. The last column states what each named run showed at the time of wr
        of 48). Loss of the far end fails the attempt in every phase in which it must be sending (code
        10), and in reference mode presence is the correlation of the slicer input with the reference
        (Interface Specification, sections 11 and 12.4).
-     - Sequencer unit testbench (transmit wait, far-end loss by level and by correlation, both roles),
-       mutant row 42 and ``tests/test_link.py::test_open_cable`` (the slave fails with code 10).
+     - Sequencer unit testbench (transmit wait, its restart at a new onset of far-end energy after a
+       silent window, far-end loss by level and by correlation, both roles), mutant rows 42 and 44,
+       ``tests/test_model_seq.py`` and ``tests/test_link.py::test_open_cable`` (the slave fails with
+       code 10). The restart was added after a REACH link run in which a slave whose attempt started
+       early transmitted into the echo dwell of a restarted master.
        ``tests/test_link.py::test_link_up`` (both ends enabled in the same clock),
        ``::test_slave_enabled_first`` and ``::test_master_failure_during_slave_startup`` (``make
        link``) do not link yet and are listed as known issues.
@@ -258,9 +264,11 @@ was written. The last column states what each named run showed at the time of wr
      - The estimator restarts on the first window with far-end energy, and the exit and the bin come
        from the next full window with the echo-only level stored at dwell end subtracted (section
        12.3).
-     - ``tests/test_seq_top.py::test_bins_at_every_length`` (``make link``, master and slave at nine
-       lengths, far end starting at a random clock of a window) and the sequencer unit testbench. The
-       design and the model agree on every line level.
+     - ``tests/test_seq_top.py::test_bins_at_every_length`` (``make link``, master and slave at every
+       specified length of each variant, far end starting at a random clock of a window) and the
+       sequencer unit testbench. The design and the model agree on every line level in the 26 cases
+       run, and the bin lies inside the accepted bins of the generator, which allow one estimator
+       window of spread (known issue "Bin tolerance"). REACH 75 and 100 m were not run.
    * - 20
      - The slave's echo phase with FFE, gain and DFE frozen and the timing loop coasting never meets
        the reference threshold again, because the equalizer froze just under it and the integrator
@@ -293,4 +301,5 @@ was written. The last column states what each named run showed at the time of wr
      - ``make ser`` and ``make ser-loop`` (section 10.9): EDGE 0.99 dB at the link phase with designed
        coefficients, REACH 1.47 dB with a slicer-fed tail and 1.39 to 1.45 dB with a survivor-fed
        tail, so no tail feed reaches the REACH target and the survivor-fed tail was not built. The
-       fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid (README, section 5).
+       fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid and uses a point only
+       with 30 events and 10^6 quartets (README, section 5.3).
