@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab elab-units test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth synth-block clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-fixed ser-leak synth-units synth synth-block clean
 
 all: lint elab test
 
@@ -89,31 +89,53 @@ elab:
 	    flatten; opt_clean; $(OUT_SPLIT); \
 	    $(OUT_CHECK)" || exit 1; \
 	done
+	@$(MAKE) --no-print-directory unit-outputs
 
 # Unit outputs of the top. Every instance placed in jj_dsp is kept as one
 # flattened module and the top is deleted before the output checks. The
-# failing ports are listed in units-VARIANT.txt.
+# ports that are not driven by a flip-flop are written to units-VARIANT.txt
+# and must match UNIT_WAIVERS exactly, so a new combinational output and a
+# waiver that no longer applies both fail.
+UNIT_WAIVERS := rtl/lint/unit_outputs.txt
+
+define unit_scan
+  list=$(BUILD)/elab/units-$$v.txt; \
+  rm -f $$list $$list.*; \
+  yosys -q -l $(BUILD)/elab/units-$$v.log -p "read_slang -f $(RTL_F) --top jj_dsp \
+    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) --keep-hierarchy; \
+    hierarchy -check -top jj_dsp; proc; opt_clean; \
+    setattr -mod -set keep_hierarchy 1 *\$$jj_dsp.u_* *\$$jj_dsp.u_*.* %d; \
+    select -assert-min 17 A:keep_hierarchy; \
+    flatten; opt_clean; delete jj_dsp; $(OUT_SPLIT); \
+    tee -q -o $$list.logic select -list o:* $(OUT_DRIVERS) $(OUT_FLOPS) %d %co:+[$(OUT_PINS)] %a %i; \
+    tee -q -o $$list.input select -list o:* o:* %a i:* %i %a %i; \
+    tee -q -o $$list.open select -list o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d" \
+    > /dev/null 2>&1 && [ -f $$list.open ] || { \
+    echo "error: yosys failed, see $(BUILD)/elab/units-$$v.log"; exit 1; }; \
+  cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' -e 's/\[[0-9]*\]$$//' | sort -u > $$list
+endef
+
+unit-outputs:
+	@mkdir -p $(BUILD)/elab
+	@sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(UNIT_WAIVERS) | awk '{ print $$1 }' | sort -u \
+	  > $(BUILD)/elab/unit-waivers.txt
+	@fail=0; for v in $(VARIANTS); do \
+	  echo "yosys unit outputs: $$v"; \
+	  $(unit_scan); \
+	  extra=$$(comm -23 $$list $(BUILD)/elab/unit-waivers.txt); \
+	  stale=$$(comm -13 $$list $(BUILD)/elab/unit-waivers.txt); \
+	  [ -z "$$extra" ] || { echo "unit outputs not driven by a flip-flop ($$v):"; echo "$$extra" | sed 's/^/  /'; fail=1; }; \
+	  [ -z "$$stale" ] || { echo "waived unit outputs now driven by a flip-flop ($$v):"; echo "$$stale" | sed 's/^/  /'; fail=1; }; \
+	done; exit $$fail
+
+# every unit output that is not a flip-flop, waived or not, outside CI
 elab-units:
 	@mkdir -p $(BUILD)/elab
-	@fail=0; for v in $(VARIANTS); do \
+	@for v in $(VARIANTS); do \
 	  echo "yosys elab-units: $$v"; \
-	  list=$(BUILD)/elab/units-$$v.txt; \
-	  rm -f $$list $$list.*; \
-	  yosys -q -l $(BUILD)/elab/units-$$v.log -p "read_slang -f $(RTL_F) --top jj_dsp \
-	    -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) --keep-hierarchy; \
-	    hierarchy -check -top jj_dsp; proc; opt_clean; \
-	    setattr -mod -set keep_hierarchy 1 *\$$jj_dsp.u_* *\$$jj_dsp.u_*.* %d; \
-	    select -assert-min 17 A:keep_hierarchy; \
-	    flatten; opt_clean; delete jj_dsp; $(OUT_SPLIT); \
-	    tee -q -o $$list.logic select -list o:* $(OUT_DRIVERS) $(OUT_FLOPS) %d %co:+[$(OUT_PINS)] %a %i; \
-	    tee -q -o $$list.input select -list o:* o:* %a i:* %i %a %i; \
-	    tee -q -o $$list.open select -list o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d; \
-	    $(OUT_CHECK)" \
-	    > /dev/null 2>&1 || { \
-	    [ -f $$list.open ] || { echo "error: yosys failed, see $(BUILD)/elab/units-$$v.log"; exit 1; }; \
-	    cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' -e 's/\[[0-9]*\]$$//' | sort -u > $$list; \
-	    echo "unit outputs not driven by a flip-flop ($$v):"; sed 's/^/  /' $$list; fail=1; }; \
-	done; exit $$fail
+	  $(unit_scan); \
+	  echo "unit outputs not driven by a flip-flop ($$v):"; sed 's/^/  /' $$list; \
+	done
 
 # -----------------------------------------------------------------------------
 # Tests

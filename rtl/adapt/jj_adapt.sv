@@ -12,6 +12,7 @@ module jj_adapt
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  logic                                             run,
+    input  logic                                             run_next,
     input  logic                                             hold,
     // verilator lint_off UNUSEDSIGNAL
     input  jj_ctrl_t                                         ctrl,
@@ -172,18 +173,18 @@ module jj_adapt
         tail_leak(ctrl.step_sched[AdaptDfe][stage], ctrl.leak[AdaptDfe], ctrl.dfe_leak_en);
   end
 
+  // The command is built in the clock before its use, so it is gated with the
+  // run state that clock will have. Without the gate the first stopped clock
+  // would still carry an enabled command.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       command_q <= '0;
     end else begin
-      command_q <= command_next;
+      command_q <= run_next ? command_next : '0;
     end
   end
 
-  // The register is built in the clock before, so the run state of the clock
-  // that uses it gates it here. Without the gate the first stopped clock
-  // would still carry an enabled command.
-  assign adapt_cmd = run ? command_q : '0;
+  assign adapt_cmd = command_q;
 
   // ---------------------------------------------------------------------------
   // DC restore, controls of this clock
@@ -201,6 +202,9 @@ module jj_adapt
     assert (CFG.num_pairs == NumPairs && NumSlots == 2 ** SlotW)
     else $fatal(1, "jj_adapt sizes out of range");
   end
+
+  run_follows_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> run == $past(run_next));
 
   slot_steps_by_one :
   assert property (@(posedge clk) disable iff (!rst_n) run && $past(

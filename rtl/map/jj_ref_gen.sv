@@ -12,6 +12,7 @@ module jj_ref_gen
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              run,
+    input  logic                              run_next,
     input  logic                              master,
     input  logic                              restart,
     input  logic                              flywheel,
@@ -197,6 +198,7 @@ module jj_ref_gen
   symbol_t   [NumPairs-1:0]                         reference_next;
   symbol_t   [NumPairs-1:0]                         reference_q;
   logic                                             locked_q;
+  logic                                             locked_out;
 
   // frame bit i holds the index k + MaxSkew - i of the sample k presented next
   assign extended_next = extend(history_next, master);
@@ -221,20 +223,22 @@ module jj_ref_gen
     end
   end
 
+  // The outputs are built in the clock before their use, so the run state of
+  // that clock gates them. A stopped path must read unlocked at once.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reference_q <= '0;
       locked_q    <= 1'b0;
+      locked_out  <= 1'b0;
     end else begin
-      reference_q <= reference_next;
+      reference_q <= run_next ? reference_next : '0;
       locked_q    <= state_next == Locked;
+      locked_out  <= run_next && state_next == Locked;
     end
   end
 
-  // The registers hold the result of the clock before, so the run state of
-  // this clock gates them. A stopped path must read unlocked at once.
-  assign locked     = run && locked_q;
-  assign ref_symbol = run ? reference_q : '0;
+  assign locked     = locked_out;
+  assign ref_symbol = reference_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -245,6 +249,9 @@ module jj_ref_gen
     assert (CFG.num_pairs == NumPairs && Lookahead < TsgTapMaster && Lookahead < TsgTapSlave)
     else $fatal(1, "jj_ref_gen sizes out of range");
   end
+
+  run_follows_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> run == $past(run_next));
 
   lock_from_verify :
   assert property (@(posedge clk) disable iff (!rst_n) locked_q && !$past(

@@ -12,6 +12,8 @@ module jj_monitor
     input  logic                                     rst_n,
     input  logic                                     run,
     input  logic                                     trellis,
+    input  logic                                     run_next,
+    input  logic                                     trellis_next,
     input  mon_cfg_t                                 cfg,
     input  seq_cfg_t                                 seq_cfg,
     input  logic                                     window_restart,
@@ -178,6 +180,7 @@ module jj_monitor
   logic                  window_counted;
   logic                  link_fail_now;
   logic [BadWindowW-1:0] bad_count;
+  logic [BadWindowW-1:0] bad_count_next;
   logic [BadWindowW-1:0] bad_total;
   logic [BadWindowW-1:0] bad_needed;
 
@@ -189,6 +192,16 @@ module jj_monitor
       : BadWindowW'(seq_cfg.retrain_windows);
   assign link_fail_now = window_counted && window_bad && bad_total >= bad_needed;
 
+  always_comb begin
+    if (!trellis_now) begin
+      bad_count_next = '0;
+    end else if (window_counted) begin
+      bad_count_next = window_bad ? bad_total : '0;
+    end else begin
+      bad_count_next = bad_count;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trellis_before  <= 1'b0;
@@ -199,11 +212,22 @@ module jj_monitor
       trellis_before  <= trellis_now;
       trellis_earlier <= trellis_before;
       link_fail       <= link_fail_now;
-      if (!trellis_now) begin
-        bad_count <= '0;
-      end else if (window_counted) begin
-        bad_count <= window_bad ? bad_total : '0;
-      end
+      bad_count       <= bad_count_next;
+    end
+  end
+
+  // Armed flag and bad-window count as the status reads them, registered with
+  // the run and trellis state of the clock that shows them
+  logic                  armed_shown;
+  logic [BadWindowW-1:0] bad_shown;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_shown <= 1'b0;
+      bad_shown   <= '0;
+    end else begin
+      armed_shown <= run_next && trellis_next;
+      bad_shown   <= (run_next && trellis_next) ? bad_count_next : '0;
     end
   end
 
@@ -265,10 +289,10 @@ module jj_monitor
     status.imp_flag         = imp_flag;
     status.hold             = hold;
     status.rearmed          = rearmed;
-    status.armed            = trellis_now;
+    status.armed            = armed_shown;
     status.los              = los;
     status.mse_alarm        = mse_alarm;
-    status.bad_windows      = trellis_now ? bad_count : '0;
+    status.bad_windows      = bad_shown;
     status.impulse_event    = impulse_event;
     status.prop_event       = prop_event;
     status.mse_alarm_event  = mse_alarm_event;
@@ -286,6 +310,9 @@ module jj_monitor
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  armed_follows_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> armed_shown == trellis_now);
+
   link_fail_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) link_fail |-> $past(
       trellis_now && est_done

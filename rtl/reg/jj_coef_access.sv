@@ -14,6 +14,8 @@ module jj_coef_access
     input  logic                       rst_n,
     input  logic                       apb_rst_warn,
     input  logic                       core_rst_warn,
+    input  logic                       core_rst_warn_next_n,
+    input  logic                       apb_rst_warn_next_n,
     // transfer in its accepting clock
     input  logic                       start,
     input  logic      [  ApbAddrW-4:0] index,
@@ -108,12 +110,15 @@ module jj_coef_access
 
   assign issue = start && !setup_error;
 
+  // Requests are held back while either reset is due, so no unit stores a
+  // write that the APB side is about to abort or refuse. The warnings of the
+  // next clock gate the flop, so the request leaves the unit registered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request  <= '0;
       next_tag <= '0;
     end else begin
-      request.valid <= issue;
+      request.valid <= issue && apb_rst_warn_next_n && core_rst_warn_next_n;
       if (issue) begin
         request.write <= write;
         request.tag   <= next_tag;
@@ -126,12 +131,7 @@ module jj_coef_access
     end
   end
 
-  // Requests are held back while either reset is due, so no unit stores a
-  // write that the APB side is about to abort or refuse.
-  always_comb begin
-    coef_req       = request;
-    coef_req.valid = request.valid && !apb_rst_warn && !core_rst_warn;
-  end
+  assign coef_req = request;
 
   // ---------------------------------------------------------------------------
   // Readback merge
@@ -220,6 +220,10 @@ module jj_coef_access
 
   request_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) request.valid |=> !request.valid);
+
+  request_outside_warning :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      request.valid |-> !apb_rst_warn && !core_rst_warn);
 
   request_starts_wait :
   assert property (@(posedge clk) disable iff (!rst_n) request.valid |-> pending);

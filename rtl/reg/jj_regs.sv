@@ -15,6 +15,8 @@ module jj_regs
     input  logic                                       apb_rst_n,
     input  logic                                       core_rst_warn,
     input  logic                                       apb_rst_warn,
+    input  logic                                       core_rst_warn_next_n,
+    input  logic                                       apb_rst_warn_next_n,
     // APB4
     input  logic                                       psel,
     input  logic                                       penable,
@@ -479,23 +481,25 @@ module jj_regs
       .coef_req_t(coef_req_t),
       .coef_rsp_t(coef_rsp_t)
   ) u_coef_access (
-      .clk               (clk),
-      .rst_n             (apb_rst_n),
-      .apb_rst_warn      (apb_rst_warn),
-      .core_rst_warn     (core_rst_warn),
-      .start             (accept && window),
-      .index             (paddr[ApbAddrW-2:2]),
-      .write             (pwrite),
-      .wdata             (pwdata),
-      .strb              (pstrb),
-      .setup_error       (coef_setup_error),
-      .done              (coef_done),
-      .done_error        (coef_done_error),
-      .done_rdata        (coef_done_rdata),
-      .coef_req          (coef_req),
-      .ffe_coef_rsp      (ffe_coef_rsp),
-      .canceller_coef_rsp(canceller_coef_rsp),
-      .dfe_coef_rsp      (dfe_coef_rsp)
+      .clk                 (clk),
+      .rst_n               (apb_rst_n),
+      .apb_rst_warn        (apb_rst_warn),
+      .core_rst_warn       (core_rst_warn),
+      .core_rst_warn_next_n(core_rst_warn_next_n),
+      .apb_rst_warn_next_n (apb_rst_warn_next_n),
+      .start               (accept && window),
+      .index               (paddr[ApbAddrW-2:2]),
+      .write               (pwrite),
+      .wdata               (pwdata),
+      .strb                (pstrb),
+      .setup_error         (coef_setup_error),
+      .done                (coef_done),
+      .done_error          (coef_done_error),
+      .done_rdata          (coef_done_rdata),
+      .coef_req            (coef_req),
+      .ffe_coef_rsp        (ffe_coef_rsp),
+      .canceller_coef_rsp  (canceller_coef_rsp),
+      .dfe_coef_rsp        (dfe_coef_rsp)
   );
 
   // ---------------------------------------------------------------------------

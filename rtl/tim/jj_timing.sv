@@ -11,6 +11,7 @@ module jj_timing
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        run,
+    input  logic                                        run_next,
     input  logic                                        master,
     input  logic                                        enable,
     input  logic                                        freeze,
@@ -166,6 +167,8 @@ module jj_timing
   theta_t    theta_next;
   freq_sum_t freq_sum;
   freq_t     freq_next;
+  freq_t     freq_d;
+  freq_t     freq_shown;
 
   assign prop_term   = theta_t'(signed'(detect_q)) << (ShiftW + 1)'(kp + PropShift);
   assign theta_coast = theta_q + theta_t'(signed'(freq_q));
@@ -193,13 +196,25 @@ module jj_timing
     end
   end
 
+  always_comb begin
+    if (!run) begin
+      freq_d = '0;
+    end else if (running) begin
+      freq_d = freq_next;
+    end else begin
+      freq_d = freq_q;
+    end
+  end
+
+  // The shown copy reads 0 from the first stopped clock on, while the
+  // integrator clears at the end of that clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_q <= '0;
-    end else if (!run) begin
-      freq_q <= '0;
-    end else if (running) begin
-      freq_q <= freq_next;
+      freq_q     <= '0;
+      freq_shown <= '0;
+    end else begin
+      freq_q     <= freq_d;
+      freq_shown <= run_next ? freq_d : '0;
     end
   end
 
@@ -210,14 +225,16 @@ module jj_timing
   assign active = engaged;
   assign target = theta_q[ThetaW-1-:PhaseW];
 
-  // the register clears at the end of the first stopped clock, which already reads 0
-  assign freq   = run ? freq_q : '0;
+  assign freq   = freq_shown;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  run_follows_look_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> run == $past(run_next));
+
   freq_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) freq_q >= FreqMin && freq_q <= FreqMax);
 

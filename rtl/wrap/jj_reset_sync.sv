@@ -11,7 +11,9 @@ module jj_reset_sync (
     output logic core_rst_n,
     output logic apb_rst_n,
     output logic core_rst_warn,
-    output logic apb_rst_warn
+    output logic apb_rst_warn,
+    output logic core_rst_warn_next_n,
+    output logic apb_rst_warn_next_n
 );
 
   localparam int NumDomains = 2;
@@ -54,26 +56,35 @@ module jj_reset_sync (
   logic [NumDomains-1:0] sync_first;
   logic [NumDomains-1:0] sync_second;
   logic [NumDomains-1:0] hold_n;
+  logic [NumDomains-1:0] warn;
 
   assign domain_in_n[Core] = rst_n;
   assign domain_in_n[Apb]  = presetn;
 
+  // The warning is its own flop. !sync_second || !hold_n of the next clock
+  // reduces to !sync_first of this one, and all three clear together.
   always_ff @(posedge clk or negedge por_async_n) begin
     if (!por_async_n) begin
       sync_first  <= '0;
       sync_second <= '0;
       hold_n      <= '0;
+      warn        <= '1;
     end else begin
       sync_first  <= domain_in_n;
       sync_second <= sync_first;
       hold_n      <= sync_first | sync_second;
+      warn        <= ~sync_first;
     end
   end
 
-  assign core_rst_n    = hold_n[Core];
-  assign apb_rst_n     = hold_n[Apb];
-  assign core_rst_warn = !sync_second[Core] || !hold_n[Core];
-  assign apb_rst_warn  = !sync_second[Apb] || !hold_n[Apb];
+  assign core_rst_n           = hold_n[Core];
+  assign apb_rst_n            = hold_n[Apb];
+  assign core_rst_warn        = warn[Core];
+  assign apb_rst_warn         = warn[Apb];
+
+  // warnings of the next clock, for flops that must drop a request with them
+  assign core_rst_warn_next_n = sync_first[Core];
+  assign apb_rst_warn_next_n  = sync_first[Apb];
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -88,6 +99,10 @@ module jj_reset_sync (
     ) && por_rst_n |-> $past(
         !sync_second[domain]
     ));
+
+    warn_matches_stages :
+    assert property (@(posedge clk) disable iff (!por_async_n)
+        warn[domain] == (!sync_second[domain] || !hold_n[domain]));
 
     release_follows_input :
     assert property (@(posedge clk) disable iff (!por_async_n) $rose(

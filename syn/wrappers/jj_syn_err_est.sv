@@ -16,8 +16,10 @@ module jj_syn_err_est
     input  logic [WinLog2W-1:0]               win_log2,
     input  logic [NumPairs-1:0][CFG.eq_w-1:0] error,
     input  logic [NumPairs-1:0][CFG.eq_w-1:0] slicer_input,
+    input  logic [NumPairs-1:0][    SymW-1:0] ref_symbol,
     output logic [NumPairs-1:0][    MseW-1:0] mse,
     output logic [NumPairs-1:0][    MseW-1:0] sig,
+    output logic [NumPairs-1:0][   CorrW-1:0] corr,
     output logic                              done
 );
 

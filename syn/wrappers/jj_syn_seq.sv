@@ -22,6 +22,7 @@ module jj_syn_seq
     input  logic       [ NumPairs-1:0]                ovl_flags,
     input  logic       [ NumPairs-1:0][     MseW-1:0] mse,
     input  logic       [ NumPairs-1:0][     MseW-1:0] sig,
+    input  logic       [ NumPairs-1:0][    CorrW-1:0] corr,
     input  logic                                      est_done,
     input  logic       [ NumPairs-1:0][ CFG.eq_w-1:0] slicer_input,
     input  logic                                      ref_locked,
@@ -29,18 +30,24 @@ module jj_syn_seq
     input  logic                                      search_valid,
     output seq_ctrl_t                                 seq_ctrl,
     output seq_pulse_t                                seq_pulse,
+    output logic       [ NumPairs-1:0][     BinW-1:0] bin_codes,
+    output logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels,
     output logic                                      run_next,
     output logic                                      trellis_next,
     output seq_phase_e                                phase,
     output logic                                      fail,
     output logic       [FailCodeW-1:0]                fail_code,
+    output logic                                      join_now,
+    output logic                                      tx_ready,
     output logic       [          7:0]                attempts,
     output logic       [ CounterW-1:0]                fail_count,
     output logic       [ CounterW-1:0]                retrain_count,
+    output logic       [ CounterW-1:0]                ovl_min_count,
     output logic       [         31:0]                link_time,
     output logic                                      link_up,
     output logic                                      link_down,
-    output logic                                      fail_event
+    output logic                                      fail_event,
+    output logic                                      ovl_min_event
 );
 
   jj_seq #(.CFG(CFG)) u_seq (.*);

@@ -33,6 +33,7 @@ module tb_jj_adapt;
   logic                                clk = 1'b0;
   logic                                rst_n = 1'b0;
   logic                                run = 1'b0;
+  logic                                run_lookahead = 1'b0;
   logic                                hold = 1'b0;
   jj_ctrl_t                            ctrl;
   logic                                dwell_restart = 1'b0;
@@ -50,6 +51,7 @@ module tb_jj_adapt;
       .clk          (clk),
       .rst_n        (rst_n),
       .run          (run),
+      .run_next     (run_lookahead),
       .hold         (hold),
       .ctrl         (ctrl),
       .dwell_restart(dwell_restart),
@@ -309,6 +311,8 @@ module tb_jj_adapt;
 
   // one clock: drive the inputs of the new clock, then check its outputs
   task automatic clock_step(bit run_next, int error_sample);
+    // the engine registers its command with the run state of the coming clock
+    run_lookahead = run_next;
     @(posedge clk);
     #1;
     run = run_next;

@@ -29,6 +29,8 @@ module tb_jj_monitor;
   logic                                  rst_n = 1'b0;
   logic                                  run = 1'b0;
   logic                                  trellis = 1'b0;
+  logic                                  trellis_request = 1'b0;
+  logic                                  run_request = 1'b0;
   mon_cfg_t                              cfg;
   seq_cfg_t                              seq_cfg;
   logic                                  window_restart = 1'b0;
@@ -55,6 +57,8 @@ module tb_jj_monitor;
       .rst_n         (rst_n),
       .run           (run),
       .trellis       (trellis),
+      .run_next      (run_request),
+      .trellis_next  (trellis_request),
       .cfg           (cfg),
       .seq_cfg       (seq_cfg),
       .window_restart(window_restart),
@@ -476,7 +480,6 @@ module tb_jj_monitor;
   bit     alternate_mismatch = 1'b0;
   bit     always_valid = 1'b0;
   bit     clears_on = 1'b1;
-  bit     run_request = 1'b0;
 
   function automatic logic [EqW-1:0] small_word(int spread);
     return EqW'($urandom_range(0, 2 * spread) - spread);
@@ -544,7 +547,7 @@ module tb_jj_monitor;
     window_restart = $urandom_range(0, restart_rate - 1) == 0;
     count_clear    = clears_on && $urandom_range(0, clear_rate - 1) == 0;
     if (toggle_controls) begin
-      if ($urandom_range(0, 500) == 0) trellis = !trellis;
+      if ($urandom_range(0, 500) == 0) trellis_request = !trellis_request;
       if ($urandom_range(0, 900) == 0) cfg.imp_en = !cfg.imp_en;
     end
   endtask
@@ -553,7 +556,8 @@ module tb_jj_monitor;
   task automatic next_clock();
     @(posedge clk);
     #2;
-    run = run_request;
+    run     = run_request;
+    trellis = trellis_request;
     drive_controls();
     drive_path();
   endtask
@@ -633,7 +637,7 @@ module tb_jj_monitor;
     clocks(3);
 
     // defaults in data mode: bursts, then a lasting disturbance
-    trellis = 1'b1;
+    trellis_request = 1'b1;
     run_request = 1'b1;
     toggle_controls = 1'b0;
     scene = Burst;
@@ -651,7 +655,7 @@ module tb_jj_monitor;
       if ($urandom_range(0, 40) == 0) core_reset();
       stop_and_configure($urandom_range(0, 2) != 0);
       if ($urandom_range(0, 3) == 0) begin
-        trellis = $urandom_range(0, 1);
+        trellis_request = $urandom_range(0, 1);
       end
       case ($urandom_range(
           0, 9
@@ -670,7 +674,7 @@ module tb_jj_monitor;
     default_config();
     cfg.prop_run = 4'd1;
     stop_and_configure(1'b0);
-    trellis = 1'b1;
+    trellis_request = 1'b1;
     toggle_controls = 1'b0;
     scene = Quiet;
     break_rate = 1;

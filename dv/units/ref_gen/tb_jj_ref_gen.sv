@@ -35,6 +35,7 @@ module tb_jj_ref_gen;
   logic                              clk = 1'b0;
   logic                              rst_n = 1'b0;
   logic                              run = 1'b0;
+  logic                              run_lookahead = 1'b0;
   logic                              master = Master[0];
   logic                              restart = 1'b0;
   logic                              flywheel = 1'b0;
@@ -51,6 +52,7 @@ module tb_jj_ref_gen;
       .clk       (clk),
       .rst_n     (rst_n),
       .run       (run),
+      .run_next  (run_lookahead),
       .master    (master),
       .restart   (restart),
       .flywheel  (flywheel),
@@ -303,6 +305,7 @@ module tb_jj_ref_gen;
     for (int t = 0; t < length; t++) begin
       int j = t - TentativeDelay;
       int k = t - ReferenceDelay;
+      run_lookahead = 1'b1;
       @(posedge clk);
       #1;
       run      = 1'b1;
@@ -395,6 +398,7 @@ module tb_jj_ref_gen;
     end
 
     // stop, and the lock must fall at once
+    run_lookahead = 1'b0;
     @(posedge clk);
     #1;
     run = 1'b0;

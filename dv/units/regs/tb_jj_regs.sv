@@ -249,6 +249,13 @@ module tb_jj_regs;
   assign core_rst_warn = !core_sync2 || !core_rst_n;
   assign apb_rst_warn  = !apb_sync2 || !apb_rst_n;
 
+  // warnings of the next clock, from the stages and the input the next edge samples
+  logic core_rst_warn_next_n;
+  logic apb_rst_warn_next_n;
+
+  assign core_rst_warn_next_n = core_sync1 && (core_sync2 || rst_n_in);
+  assign apb_rst_warn_next_n  = apb_sync1 && (apb_sync2 || presetn_in);
+
   // ---------------------------------------------------------------------------
   // Device under test and unit models
   // ---------------------------------------------------------------------------
@@ -285,36 +292,38 @@ module tb_jj_regs;
       .coef_req_t(coef_req_t),
       .coef_rsp_t(coef_rsp_t)
   ) dut (
-      .clk               (clk),
-      .core_rst_n        (core_rst_n),
-      .apb_rst_n         (apb_rst_n),
-      .core_rst_warn     (core_rst_warn),
-      .apb_rst_warn      (apb_rst_warn),
-      .psel              (psel),
-      .penable           (penable),
-      .pwrite            (pwrite),
-      .paddr             (paddr),
-      .pwdata            (pwdata),
-      .pstrb             (pstrb),
-      .pprot             (pprot),
-      .prdata            (prdata),
-      .pready            (pready),
-      .pslverr           (pslverr),
-      .ctrl              (ctrl),
-      .auto_next         (auto_next),
-      .trellis_en_next   (trellis_en_next),
-      .cfg_hold          (cfg_hold),
-      .retrain_req       (retrain_req),
-      .count_clear       (count_clear),
-      .status            (status),
-      .pga_gain          (pga_gain),
-      .phase_code        (phase_code),
-      .rx_status         (rx_status),
-      .coef_req          (coef_req),
-      .ffe_coef_rsp      (ffe_coef_rsp),
-      .canceller_coef_rsp(canceller_coef_rsp),
-      .dfe_coef_rsp      (dfe_coef_rsp),
-      .irq               (irq)
+      .clk                 (clk),
+      .core_rst_n          (core_rst_n),
+      .apb_rst_n           (apb_rst_n),
+      .core_rst_warn       (core_rst_warn),
+      .apb_rst_warn        (apb_rst_warn),
+      .core_rst_warn_next_n(core_rst_warn_next_n),
+      .apb_rst_warn_next_n (apb_rst_warn_next_n),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .ctrl                (ctrl),
+      .auto_next           (auto_next),
+      .trellis_en_next     (trellis_en_next),
+      .cfg_hold            (cfg_hold),
+      .retrain_req         (retrain_req),
+      .count_clear         (count_clear),
+      .status              (status),
+      .pga_gain            (pga_gain),
+      .phase_code          (phase_code),
+      .rx_status           (rx_status),
+      .coef_req            (coef_req),
+      .ffe_coef_rsp        (ffe_coef_rsp),
+      .canceller_coef_rsp  (canceller_coef_rsp),
+      .dfe_coef_rsp        (dfe_coef_rsp),
+      .irq                 (irq)
   );
 
   jj_coef_unit_model #(

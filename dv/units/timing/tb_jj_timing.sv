@@ -31,6 +31,7 @@ module tb_jj_timing;
   logic                                    rst_n = 1'b0;
   logic                                    por_rst_n = 1'b0;
   logic                                    run = 1'b0;
+  logic                                    run_lookahead = 1'b0;
   logic                                    master = 1'b0;
   logic                                    enable = 1'b0;
   logic                                    freeze = 1'b0;
@@ -51,6 +52,7 @@ module tb_jj_timing;
       .clk         (clk),
       .rst_n       (rst_n),
       .run         (run),
+      .run_next    (run_lookahead),
       .master      (master),
       .enable      (enable),
       .freeze      (freeze),
@@ -307,6 +309,7 @@ module tb_jj_timing;
     model_reset();
     m_code = 0;
 
+    run_lookahead = $urandom_range(0, 9) < 8;
     repeat (3) @(posedge clk);
     #1;
     por_rst_n = 1'b1;
@@ -316,7 +319,7 @@ module tb_jj_timing;
       // new segment of steady controls
       if (segment_left == 0) begin
         segment_left = $urandom_range(20, 4000);
-        run          = $urandom_range(0, 9) < 8;
+        run          = run_lookahead;
         master       = $urandom_range(0, 9) < 1;
         enable       = $urandom_range(0, 9) < 8;
         freeze       = $urandom_range(0, 19) < 1;
@@ -332,6 +335,7 @@ module tb_jj_timing;
           @(negedge clk);
           rst_n  = 1'b0;
           run    = 1'b0;
+          run_lookahead = 1'b0;
           ovr_en = 1'b0;
           model_reset();
           cov_core_reset++;
@@ -344,8 +348,8 @@ module tb_jj_timing;
         end
       end else begin
         segment_left--;
+        run = run_lookahead;
         // rare single-clock changes inside a segment
-        if ($urandom_range(0, 2999) == 0) run = !run;
         if ($urandom_range(0, 4999) == 0) freeze = !freeze;
         if ($urandom_range(0, 4999) == 0) ovr_en = !ovr_en;
         if ($urandom_range(0, 1999) == 0) enable = !enable;
@@ -357,6 +361,16 @@ module tb_jj_timing;
       #1;
       model_outputs();
       check_outputs(i);
+
+      // The loop registers its frequency output with the run state of the
+      // next clock, so that state is drawn here.
+      if (segment_left == 0) begin
+        run_lookahead = $urandom_range(0, 9) < 8;
+      end else if ($urandom_range(0, 2999) == 0) begin
+        run_lookahead = !run;
+      end else begin
+        run_lookahead = run;
+      end
       @(posedge clk);
       model_edge();
       #1;

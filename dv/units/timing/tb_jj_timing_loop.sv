@@ -48,6 +48,7 @@ module tb_jj_timing_loop;
   logic                                    rst_n = 1'b0;
   logic                                    por_rst_n = 1'b0;
   logic                                    run = 1'b0;
+  logic                                    run_lookahead = 1'b0;
   logic                                    enable = 1'b0;
   logic                                    ovr_en = 1'b0;
   logic        [     PhaseW-1:0]           ovr_value = '0;
@@ -66,6 +67,7 @@ module tb_jj_timing_loop;
       .clk         (clk),
       .rst_n       (rst_n),
       .run         (run),
+      .run_next    (run_lookahead),
       .master      (1'b0),
       .enable      (enable),
       .freeze      (1'b0),
@@ -211,6 +213,7 @@ module tb_jj_timing_loop;
     @(negedge clk);
     rst_n = 1'b0;
     run = 1'b0;
+    run_lookahead = 1'b0;
     enable = 1'b0;
     repeat (2) @(posedge clk);
     #1;
@@ -221,6 +224,7 @@ module tb_jj_timing_loop;
     repeat (Steps) @(posedge clk);
     #1;
     ovr_en = 1'b0;
+    run_lookahead = 1'b1;
     @(posedge clk);
     #1;
 
@@ -312,6 +316,7 @@ module tb_jj_timing_loop;
         slicer_input = '0;
         feedback     = '0;
       end
+      run_lookahead = k < CaseClocks - 1;
       @(posedge clk);
       #1;
     end

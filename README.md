@@ -108,7 +108,8 @@ The features below are built and covered by the tests of `make test`.
 - Reference generator that locks to the far end's training sequence from the tentative decisions. It
   detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
   of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
-- Every block output is driven straight from a flip-flop, and `make elab` checks this.
+- Every block output is driven straight from a flip-flop, and so is every unit output of the top except
+  those listed with their reasons in `rtl/lint/unit_outputs.txt`. `make elab` checks both.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
 
@@ -125,9 +126,9 @@ make ci
 | Target         | What it runs                                                                  |
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
-| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
+| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop, and every unit output of the top driven by a flip-flop or listed in `rtl/lint/unit_outputs.txt` |
 | `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
-| `make elab-units` | Yosys keeps every unit of the top as one module and lists the unit outputs not driven by a flip-flop, both variants (outside CI) |
+| `make elab-units` | Lists every unit output of the top not driven by a flip-flop, listed or not, both variants (outside CI) |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
 | `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode), then `make link`, outside CI (run time in section 5) |
@@ -169,7 +170,7 @@ The table below lists the checks that CI runs.
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants, Verible format | clean | clean | `make lint` |
-| Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
+| Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs | at most 2 waived | `make mutants` |
