@@ -50,10 +50,18 @@ lint-verilator:
 	    -GVARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || exit 1; \
 	done
 
+# The synthesis wrappers connect their unit with .*, so a port change of the
+# unit breaks them. They are elaborated here because no other CI target reads them.
+SYN_WRAPPERS := $(sort $(wildcard syn/wrappers/*.sv))
+
 lint-slang:
 	@for v in $(VARIANTS); do \
 	  echo "slang: $$v"; \
 	  slang -q -f $(RTL_F) --top jj_dsp -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || exit 1; \
+	  for w in $(SYN_WRAPPERS); do \
+	    slang -q -f $(RTL_F) $$w --top $$(basename $$w .sv) \
+	      -G VARIANT=$$( [ $$v = reach ] && echo 1 || echo 0 ) || { echo "error: $$w ($$v)"; exit 1; }; \
+	  done; \
 	done
 
 lint-format:
@@ -112,7 +120,20 @@ define unit_scan
     tee -q -o $$list.open select -list o:* $(OUT_DRIVERS) %co:+[$(OUT_PINS)] %a %d" \
     > /dev/null 2>&1 && [ -f $$list.open ] || { \
     echo "error: yosys failed, see $(BUILD)/elab/units-$$v.log"; exit 1; }; \
-  cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' -e 's/\[[0-9]*\]$$//' | sort -u > $$list
+  cat $$list.logic $$list.input $$list.open | sed -e 's/^.*\.//' | sort -u > $$list.bits; \
+  sed -e 's/\[[0-9]*\]$$//' $$list.bits | sort -u > $$list
+endef
+
+# A waiver names a whole port (u_seq/run_next) or one bit of it
+# (u_monitor/status[80]). Prints the unwaived ports and the unused waivers.
+define unit_compare
+  awk 'NR == FNR { waived[$$1] = 1; port = $$1; if (sub(/\[[0-9]+\]$$/, "", port)) by_bit[port] = 1; next } \
+    { port = $$0; sub(/\[[0-9]+\]$$/, "", port); \
+      if (port in waived) used[port] = 1; \
+      else if ($$0 in waived) used[$$0] = 1; \
+      else print "  " ((port in by_bit) ? $$0 : port); } \
+    END { for (name in waived) if (!(name in used)) print "  " name " (waived, now a flip-flop)"; }' \
+    $(BUILD)/elab/unit-waivers.txt $$list.bits | sort -u
 endef
 
 unit-outputs:
@@ -122,10 +143,8 @@ unit-outputs:
 	@fail=0; for v in $(VARIANTS); do \
 	  echo "yosys unit outputs: $$v"; \
 	  $(unit_scan); \
-	  extra=$$(comm -23 $$list $(BUILD)/elab/unit-waivers.txt); \
-	  stale=$$(comm -13 $$list $(BUILD)/elab/unit-waivers.txt); \
-	  [ -z "$$extra" ] || { echo "unit outputs not driven by a flip-flop ($$v):"; echo "$$extra" | sed 's/^/  /'; fail=1; }; \
-	  [ -z "$$stale" ] || { echo "waived unit outputs now driven by a flip-flop ($$v):"; echo "$$stale" | sed 's/^/  /'; fail=1; }; \
+	  result=$$($(unit_compare)); \
+	  [ -z "$$result" ] || { echo "unit outputs not matching $(UNIT_WAIVERS) ($$v):"; echo "$$result"; fail=1; }; \
 	done; exit $$fail
 
 # every unit output that is not a flip-flop, waived or not, outside CI

@@ -125,7 +125,7 @@ make ci
 
 | Target         | What it runs                                                                  |
 |----------------|-------------------------------------------------------------------------------|
-| `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
+| `make lint`    | Verilator -Wall and slang on both variants, slang on every synthesis wrapper, Verible format check |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop, and every unit output of the top driven by a flip-flop or listed in `rtl/lint/unit_outputs.txt` |
 | `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
 | `make elab-units` | Lists every unit output of the top not driven by a flip-flop, listed or not, both variants (outside CI) |
@@ -169,7 +169,7 @@ The table below lists the checks that CI runs.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
-| Lint, Verilator -Wall and slang, both variants, Verible format | clean | clean | `make lint` |
+| Lint, Verilator -Wall and slang, both variants, slang on the synthesis wrappers, Verible format | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
