@@ -234,9 +234,10 @@ delay or clock tree and time data pins only. The table below lists them.
 | REACH at full size, unit by unit, RTL of commit `06048ee` (before this release's lanes and startup), worst setup slack and cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2, 76 min, 5.6 GB peak), 1,300,815 cells and 150,066 um2 in 13 units | positive at 8 ns | `make synth` |
 | EDGE at full size, unit by unit, same RTL, without the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units; the EDGE canceller was not run | positive at 8 ns | `make synth` |
 | EDGE tail DFE and FFE with sum on the lanes of this release (commit `b5fc1aa`) | 44,754 cells, 3.90 ns and 133,179 cells, 3.75 ns (32 % and 19 % more cells than at `06048ee`, guard bits and the length preset); no other unit was run on this RTL | positive at 8 ns | `make synth` |
+| EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
 | Whole REACH block in one run | stopped twice by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
 | Whole EDGE block in one run, before the timing loop, deskew search, sequencer and monitor | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
-| Unit outputs of the top not driven by a flip-flop, both variants | 20 ports of 11 units (listed by the target) | none | `make elab-units` |
+| Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
 
 In the REACH unit run of commit `06048ee`, which keeps the FIR and lanes of every canceller path
 apart, one of the 1,536 canceller taps costs 633 cells (71.1 um2). The coefficient's 18 flip-flops with
@@ -267,8 +268,8 @@ but a release needs none.
 | Guard bits at the top level | The RTL shows only the used coefficient values at the observation points of the test plan, so the traces cover the guard bits only through the used bits they carry into. The model's held values are checked bit for bit against the slow reference. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 20 outputs of 11 units are not flip-flops (`make elab-units`), among them the sequencer's `run_next` and `trellis_next`, which the decoder registers into `rx_valid`, the adaptation command, the reference symbols and the monitor's status. `make elab` checks the block outputs only. The sequencer's requests and the monitor's link-fail request are registered. |
-| Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and the synthesis wrappers of the sequencer, adaptation engine, monitor and reference generator no longer elaborate against this release, because no CI target reads them. Layout (`make pnr`) is not built. |
+| Unit outputs | 12 ports and one bit of 7 units are not flip-flops, and their paths into the next unit are timed by no synthesis run. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and of the units changed for registered outputs only the small ones were run, for EDGE (`syn/README.rst` section 6.3). Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | The 30-minute aim on 8 cores is missed: 2,516 s at commit `6c9e7bd`. The two link-ups run to their watchdog (1,070 and 1,225 s) because no link comes up, and the two `acs_bound` bounds proofs take about 840 s each, so the pool cannot end before about 21 min after its builds. The 2-core figure was not measured. On 2 cores those four cases alone hold both cores for about 67 min, so the 100-minute aim is at risk. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
