@@ -111,7 +111,8 @@ The features below are built and covered by the tests of `make test`.
 - Reference generator that locks to the far end's training sequence from the tentative decisions. It
   detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
   of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
-- Every block output is driven straight from a flip-flop, and `make elab` checks this.
+- Every block output is driven straight from a flip-flop, and so is every unit output of the top except
+  those listed with their reasons in `rtl/lint/unit_outputs.txt`. `make elab` checks both.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
   synchronizers for `link_enable` and `master_select`.
 
@@ -127,10 +128,10 @@ make ci
 
 | Target         | What it runs                                                                  |
 |----------------|-------------------------------------------------------------------------------|
-| `make lint`    | Verilator -Wall and slang on both variants, Verible format check             |
-| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop |
+| `make lint`    | Verilator -Wall and slang on both variants, slang on every synthesis wrapper, Verible format check |
+| `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop, and every unit output of the top driven by a flip-flop or listed in `rtl/lint/unit_outputs.txt` |
 | `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
-| `make elab-units` | Yosys keeps every unit of the top as one module and lists the unit outputs not driven by a flip-flop, both variants (outside CI) |
+| `make elab-units` | Lists every unit output of the top not driven by a flip-flop, listed or not, both variants (outside CI) |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
 | `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode, the cable lengths of `test_top.py` other than EDGE 100 m and REACH 150 m), then `make link`, outside CI (run time in section 5) |
@@ -174,8 +175,8 @@ The table below lists the checks that CI runs.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
-| Lint, Verilator -Wall and slang, both variants, Verible format | clean | clean | `make lint` |
-| Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop | none | none | `make elab` |
+| Lint, Verilator -Wall and slang, both variants, slang on the synthesis wrappers, Verible format | clean | clean | `make lint` |
+| Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s, and the same on 2 cores in 4,451 s. Both runs were made before five cable lengths moved to `make regress` and the four build cases of `test_builds.py` were added, and the new selection has not been run as a whole | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Row 44, added after that run, was run alone (`run_mutants.py --unit adapt_top`) and killed, with 0 of 2,566 used checksums and 2,565 held checksums differing | at most 2 waived | `make mutants` |
@@ -240,9 +241,10 @@ delay or clock tree and time data pins only. The table below lists them.
 | REACH at full size, unit by unit, RTL of commit `06048ee` (before this release's lanes and startup), worst setup slack and cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2, 76 min, 5.6 GB peak), 1,300,815 cells and 150,066 um2 in 13 units | positive at 8 ns | `make synth` |
 | EDGE at full size, unit by unit, same RTL, without the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units; the EDGE canceller was not run | positive at 8 ns | `make synth` |
 | EDGE tail DFE and FFE with sum on the lanes of this release (commit `b5fc1aa`) | 44,754 cells, 3.90 ns and 133,179 cells, 3.75 ns (32 % and 19 % more cells than at `06048ee`, guard bits and the length preset); no other unit was run on this RTL | positive at 8 ns | `make synth` |
+| EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
 | Whole REACH block in one run | stopped twice by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
 | Whole EDGE block in one run, before the timing loop, deskew search, sequencer and monitor | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
-| Unit outputs of the top not driven by a flip-flop, both variants | 20 ports of 11 units (listed by the target) | none | `make elab-units` |
+| Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
 
 In the REACH unit run of commit `06048ee`, which keeps the FIR and lanes of every canceller path
 apart, one of the 1,536 canceller taps costs 633 cells (71.1 um2). The coefficient's 18 flip-flops with
@@ -274,8 +276,8 @@ but a release needs none.
 | Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 20 outputs of 11 units are not flip-flops (`make elab-units`), among them the sequencer's `run_next` and `trellis_next`, which the decoder registers into `rx_valid`, the adaptation command, the reference symbols and the monitor's status. `make elab` checks the block outputs only. The sequencer's requests and the monitor's link-fail request are registered. |
-| Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and the synthesis wrappers of the sequencer, adaptation engine, monitor and reference generator no longer elaborate against this release, because no CI target reads them. Layout (`make pnr`) is not built. |
+| Unit outputs | 12 ports and one bit of 7 units are not flip-flops, and their paths into the next unit are timed by no synthesis run. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and of the units changed for registered outputs only the small ones were run, for EDGE (`syn/README.rst` section 6.3). Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | Both aims are missed. On 8 cores the CI took 2,516 s at commit `6c9e7bd`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
