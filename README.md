@@ -226,9 +226,9 @@ the survivor depth. The table below lists the figures.
 | REACH with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
-| Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets), so its loss is above 0.66 dB. Its next point and seeds 2 and 3 had no qualified point yet | 1.0 dB | `make ser-fixed` |
+| Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets) and 1.60e-4 at 21.50 dB (52 events in 10^6 quartets), so its loss is above 0.91 dB, and the run stopped before its next point. Seeds 2 and 3 had no qualified point | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 31 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 reached 1e-4 at 25.44 dB, a loss of 1.75 dB, missed, between 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets) and 9.07e-5 at 25.50 dB (36 events in 4.0 M quartets). Seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
-| Run time of `make ser-fixed` at commit `9cd7c99`, 2 workers on two cores shared with other builds (load average 15 to 26) | float references of both variants and three seeds in 24 min, one adaptation in 434 to 518 s, 10^6 quartets of the frozen path in 16 to 27 worker minutes. The six hybrid walks had not finished 2 h after the start | none | `make ser-fixed` |
+| Run time of `make ser-fixed` at commit `9cd7c99`, 2 workers on two cores shared with other builds (load average 15 to 26) | float references of both variants and three seeds in 24 min, one adaptation in 434 to 518 s, 10^6 quartets of the frozen path in 16 to 27 worker minutes. The six hybrid walks had not finished 2 h after the start, when the run was stopped | none | `make ser-fixed` |
 | Echo energy beyond the canceller span after the FFE, EDGE and REACH | 30.4 and 31.8 dB below the symbol power | none | `make ser-loop` |
 
 ### 5.4 Synthesis
@@ -242,16 +242,16 @@ delay or clock tree and time data pins only. The table below lists them.
 | EDGE at full size, unit by unit, same RTL, without the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units; the EDGE canceller was not run | positive at 8 ns | `make synth` |
 | EDGE tail DFE and FFE with sum on the lanes of this release (commit `b5fc1aa`) | 44,754 cells, 3.90 ns and 133,179 cells, 3.75 ns (32 % and 19 % more cells than at `06048ee`, guard bits and the length preset); no other unit was run on this RTL | positive at 8 ns | `make synth` |
 | EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
-| Whole REACH block in one run | stopped twice by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
+| Whole REACH block in one run, commit `31b5f09` (lanes with guard bits and the new startup, before the registered unit outputs and the later startup changes), every unit at full size, paths between units timed | every path met, worst 4.19 ns (`run` to an FFE coefficient), 1,249,269 cells, 143,859 um2 and 55,387 flip-flops; canceller 889,390 cells and 5.23 ns, FFE with sum 131,146 cells, decoder 109,849 cells; 1 h 58 min, 6.4 GB peak. Two earlier runs were stopped by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
 | Whole EDGE block in one run, before the timing loop, deskew search, sequencer and monitor | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
 | Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
 
-In the REACH unit run of commit `06048ee`, which keeps the FIR and lanes of every canceller path
-apart, one of the 1,536 canceller taps costs 633 cells (71.1 um2). The coefficient's 18 flip-flops with
-their write and readback logic and the tap's share of the symbol lines take 161.6 cells (20.3 um2), the
-select and adder tree share 286.2 cells (30.9 um2), and the lane share, which still held the leak,
-185.3 cells (19.8 um2). The canceller lanes of this release have no leak shifter, bias adder or leak
-subtract, and they have not been synthesized. `syn/README.rst` gives every unit's figures.
+In the whole REACH block of commit `31b5f09`, which keeps the FIR and lanes of every canceller path
+apart, one of the 1,536 canceller taps costs 579.0 cells (64.7 um2). The coefficient's flip-flops with
+their write and readback logic and the tap's share of the symbol lines and sums take 151.2 cells
+(19.7 um2), the select and adder tree share 287.6 cells (31.1 um2), and the lane, which no longer holds
+a leak, 140.2 cells (13.9 um2). At commit `06048ee` the same tap cost 633 cells, of which the lane with
+its leak took 185.3. `syn/README.rst` gives every unit's figures.
 
 ## 6 Known Issues
 
@@ -271,13 +271,13 @@ but a release needs none.
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
 | Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m and match the model in every clock, but no lag lines their decoded quartets up with the far end (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures). The master now stays at gain code 0, raises no overload event and fails no attempt, links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared, and matches the far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised. The slave case was not rerun, and its timing integrator ended at its limit in its last run. The cause was not found. `test_retrain_latency` needs an aligned slave link at 1 m first, and it was not run. |
-| SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE had 2.33e-4 at 21.25 dB, 0.66 dB above its reference, which does not decide its target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
+| SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 12 ports and one bit of 7 units are not flip-flops, and their paths into the next unit are timed by no synthesis run. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
-| Synthesis | The whole REACH block in one run was stopped twice by the out-of-memory killer, so `make synth` runs unit by unit and times no path between two units. The unit figures are for the RTL before this release's lanes and startup, except the EDGE tail DFE and FFE with sum. The EDGE canceller was not run, the canceller lanes without leak were not synthesized, and of the units changed for registered outputs only the small ones were run, for EDGE (`syn/README.rst` section 6.3). Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
+| Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH block of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Synthesis | The whole REACH block of commit `31b5f09` meets 8 ns in one run (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). The whole EDGE block was last synthesized before the timing loop, deskew search, sequencer and monitor existed. `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | Both aims are missed. On 8 cores the CI took 2,516 s at commit `6c9e7bd`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
