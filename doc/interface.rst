@@ -1516,10 +1516,11 @@ at -13.93 dB. FFE training shifts of 2 to 4 in place of 4, 6 and 8 leave the fla
 -13.86 dB. The REACH FFE therefore converges too slowly from flat within the 376,832 clocks of this
 schedule, and REACH needs an FFE preset per cable-length bin, like the DFE and gain presets of the plan.
 
-The loss to the reference therefore splits as listed in the following table, on seed 1. The last row is
-the bit-exact figure of ``make ser-fixed`` on seed 1 with the lanes of this specification, adapted again at
-every point with the data-mode shifts above but a tail leak offset of +1, so its step from the float loop
-is only indicative.
+The loss to the reference therefore splits as listed in the following table, on seed 1. The last two
+rows are bit-exact figures of ``make ser-fixed`` on seed 1 with the lanes of this specification, adapted
+again at every point with the data-mode shifts above. The first of them used a tail leak offset of +1,
+so its step from the float loop is only indicative. With the offset of -2 the EDGE run stopped at
+21.50 dB, where the SER was still 1.6e-4.
 
 =======================================================  ===========  ===========
 Step                                                     EDGE dB      REACH dB
@@ -1530,6 +1531,7 @@ Hybrid, designed, link phase with the hold               21.51        25.25
 Float loop from a flat FFE, offset -2, shifts 9 and 11   21.65        25.97
 Float loop from the designed set, offset -2              -            25.45
 Bit-exact, adapted, tail leak offset +1                  21.65        25.47
+Bit-exact, adapted, tail leak offset -2                  above 21.50  25.44
 =======================================================  ===========  ===========
 
 The recommended settings are a tail leak offset of -2 (leak shift = DFE step shift - 2) in every stage
