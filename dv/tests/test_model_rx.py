@@ -799,8 +799,8 @@ def test_reset_values():
     config = rm.reset_config()
     assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
     assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
-    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [8, 10, 12, 14],
-                               "next": [8, 10, 12, 14], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
+    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [10, 12, 13, 15],
+                               "next": [10, 12, 13, 15], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
     assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 0x1E}
     assert [rm.tail_leak(step, config["leak"]["dfe"]) for step in config["steps"]["dfe"]] == [3, 5, 7, 9]
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4

@@ -260,7 +260,7 @@ module jj_commit_formal
       23:      return 32'h1008_0410;
       24:      return 32'h028F_0666;
       25:      return 32'h0666_1000;
-      26:      return 32'h0000_0040;
+      26:      return 32'h0000_0010;
       27:      return 32'h0000_4008;
       28:      return 32'h1860_0830;
       29:      return 32'h0000_0800;
