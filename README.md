@@ -200,7 +200,7 @@ The table below lists the functional results.
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window, one bin for every pair from the second-lowest line level | EDGE 1 to 100 m, both roles (12 cases): `BIN_STATUS` and `LINE_LEVEL` equal to the model's, and the bin equal to the generator's expected bin except at 25 m, where both roles read bin 0 against 1 (line levels 207 and 208 against 205 and 204), inside the accepted bins 0 to 2. Masters at 1, 10 and 25 m read bin 0 at gain code 0. REACH 1, 10, 25, 50, 125, 150 and 160 m, both roles (14 cases): equal to the model's and inside the accepted bins, bin 0 at 1 to 25 m, 2 at 50 m, 5 (master) and 6 (slave) at 125 m against the expected 6, 6 at 150 m (shared level 174, on the last threshold) against the expected 7, and 7 at 160 m. REACH 75 and 100 m were not run | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues); each runs to its watchdog in 1,070 s (EDGE) and 1,225 s (REACH) of the CI pool. The EDGE case on the per-pair data detector ran to its watchdog in 1,187 s on two cores shared with other runs, and with the schedule kept into decision mode in 1,380 s, of which 673 s were simulation and the rest the build | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues). In the CI run of the merged design both run to the end of the link limit (2,097,150 master clocks): EDGE in 1,151 s with nine failed attempts of each end, the master in its timing phase and the slave in its decision phase, and REACH in 1,286 s with seven failed attempts of the master and 16 of the slave, neither end reaching the trellis phase | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
@@ -260,7 +260,7 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, with the transmit-wait rule and the timing-loop defaults (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to the clock (master timing failure at 199,711 clocks, slave far-end loss at 203,806) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, with the transmit-wait rule and the timing-loop defaults (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
 | Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). Two REACH faults remain. One or two pairs other than the timing pair can settle in the timing phase with FFE precursor taps of the wrong sign (normalized first precursor -0.4 to -0.6, MSE 0.1 to 0.15 symbol squared, against about 0.015 on the other pairs), seen at -200 ppm (seed 1, default start) and +200 ppm, so the timing phase times out or the deskew search finds no run on logical pair 0. The timing exit can also be taken while f is still far from the offset (-70 ppm in the second attempt of the seed-1 run), and the align phase then times out. Requiring the acquisition gear to have ended before a slave's timing exit was considered and not built. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
