@@ -177,10 +177,10 @@ The table below lists the checks that CI runs.
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants, slang on the synthesis wrappers, Verible format | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
-| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 474 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,661 s, and the same on 2 cores in 4,451 s. Both runs were made before five cable lengths moved to `make regress` and the four build cases of `test_builds.py` were added, and the new selection has not been run as a whole | all pass | `make test` |
+| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 488 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,307 s at commit `a0bdaf9`. On 2 cores the selection of commit `31b5f09` took 4,451 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 33 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 37, in 792 s with 8 jobs. Row 44, added after that run, was run alone (`run_mutants.py --unit adapt_top`) and killed, with 0 of 2,566 used checksums and 2,565 held checksums differing | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,516 s (about 42 min), passed, at commit `6c9e7bd` (lint and elaboration 63 s, tests and proofs 1,661 s, mutants 792 s), missed. Load average 6.9 at the start from the end of other builds | 30 min | `bash .ci/run` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 40 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 44, in 684 s with 8 jobs, at commit `a0bdaf9` | at most 2 waived | `make mutants` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,131 s (about 36 min), passed, at commit `a0bdaf9` (lint and elaboration 140 s, tests and proofs 1,307 s, mutants 684 s), missed. Load average 1.1 at the start, with a synthesis run on one core throughout | 30 min | `bash .ci/run` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. For this branch the time is estimated at about 6,050 s (101 min), which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
@@ -243,7 +243,7 @@ delay or clock tree and time data pins only. The table below lists them.
 | EDGE tail DFE and FFE with sum on the lanes of this release (commit `b5fc1aa`) | 44,754 cells, 3.90 ns and 133,179 cells, 3.75 ns (32 % and 19 % more cells than at `06048ee`, guard bits and the length preset); no other unit was run on this RTL | positive at 8 ns | `make synth` |
 | EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
 | Whole REACH block in one run, commit `31b5f09` (lanes with guard bits and the new startup, before the registered unit outputs and the later startup changes), every unit at full size, paths between units timed | every path met, worst 4.19 ns (`run` to an FFE coefficient), 1,249,269 cells, 143,859 um2 and 55,387 flip-flops; canceller 889,390 cells and 5.23 ns, FFE with sum 131,146 cells, decoder 109,849 cells; 1 h 58 min, 6.4 GB peak. Two earlier runs were stopped by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
-| Whole EDGE block in one run, before the timing loop, deskew search, sequencer and monitor | 924,993 cells, 106,010 um2, 5.42 ns | positive at 8 ns | `make synth-block` |
+| Whole EDGE block in one run, commit `31b5f09`, every unit at full size, paths between units timed | every path met, worst 4.32 ns (`run` to an FFE coefficient), 1,041,427 cells, 119,909 um2 and 45,231 flip-flops; canceller 739,258 cells; 1 h 22 min, 5.4 GB peak | positive at 8 ns | `make synth-block` |
 | Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
 
 In the whole REACH block of commit `31b5f09`, which keeps the FIR and lanes of every canceller path
@@ -276,9 +276,9 @@ but a release needs none.
 | Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH block of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
-| Synthesis | The whole REACH block of commit `31b5f09` meets 8 ns in one run (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). The whole EDGE block was last synthesized before the timing loop, deskew search, sequencer and monitor existed. `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
-| CI run time | Both aims are missed. On 8 cores the CI took 2,516 s at commit `6c9e7bd`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
+| Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Synthesis | The whole REACH and EDGE blocks of commit `31b5f09` meet 8 ns in one run each (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
+| CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
