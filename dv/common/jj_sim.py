@@ -124,6 +124,18 @@ def _make_overrides(out_dir, top, level):
     return path
 
 
+# What a finished Verilator build no longer needs: the generated C++ and its objects.
+# A top-level build leaves about 300 MB of them; the compiler cache keeps the objects.
+_INTERMEDIATE = (".o", ".a", ".cpp", ".h", ".d", ".gch", ".pch")
+
+
+def prune(out_dir, binary):
+    """Delete the intermediate files of a finished build, keeping the binary and the makefiles."""
+    for path in out_dir.iterdir():
+        if path != binary and path.is_file() and path.name.endswith(_INTERMEDIATE):
+            path.unlink()
+
+
 def build(name, top, sources, params=None, defines=None, extra=None, filelists=None, large_files=None,
           build_jobs=None):
     """Build a Verilator binary once per source digest and return its path.
@@ -180,6 +192,7 @@ def build(name, top, sources, params=None, defines=None, extra=None, filelists=N
         (out_dir.parent / f"{out_dir.name}.log").write_text(log)
         if result.returncode != 0 or not binary.exists():
             raise RuntimeError(f"verilator build of {name} failed\n{log[-12000:]}")
+        prune(out_dir, binary)
         with open(build_root() / "build_times.txt", "a") as handle:
             handle.write(f"{out_dir.name} {time.monotonic() - start:.1f}\n")
     return binary

@@ -81,6 +81,7 @@ def build(variant):
             result = subprocess.run(command, cwd=REPO, capture_output=True, text=True)
             if result.returncode != 0 or not binary.exists():
                 pytest.fail(f"verilator build failed\n{result.stdout[-3000:]}\n{result.stderr[-6000:]}")
+            jj_sim.prune(out_dir, binary)
     _BINARIES[variant] = binary
     return binary
 
