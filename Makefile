@@ -23,19 +23,19 @@ DV_SV    := $(shell find dv -name '*.sv' | sort)
 all: lint elab test
 
 # Every stage takes its job count from nproc, so a 2-core machine is never
-# oversubscribed. The tests and the proofs share one pytest pool, which hands
-# out the longest cases first.
+# oversubscribed. The tests, the proofs and the mutant rows share one pytest
+# pool, which hands out the longest cases first. The pool prints the mutant
+# table at its end and fails on a row that is neither killed, proved nor
+# waived, on a row without a result and on more than two waivers.
 ci:
 	@start=$$(date +%s); $(MAKE) --no-print-directory -j$(NPROC) --output-sync lint elab || exit 1; \
 	  echo "ci stage lint and elab: $$(( $$(date +%s) - start )) s"
 	@start=$$(date +%s); $(MAKE) --no-print-directory ci-pool || exit 1; \
-	  echo "ci stage tests and proofs: $$(( $$(date +%s) - start )) s"
-	@start=$$(date +%s); $(MAKE) --no-print-directory mutants || exit 1; \
-	  echo "ci stage mutants: $$(( $$(date +%s) - start )) s"
+	  echo "ci stage tests, proofs and mutants: $$(( $$(date +%s) - start )) s"
 
 ci-pool:
 	JJ_BUILD=$(abspath $(BUILD))/ci $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv \
-	  -m "$(CI_MARKS)"
+	  -m "$(CI_MARKS)" --mutants all
 
 # -----------------------------------------------------------------------------
 # Lint

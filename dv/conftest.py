@@ -6,14 +6,22 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 ROOT = Path(__file__).resolve().parent
-for folder in ("common", "model", "tests"):
+for folder in ("common", "model", "tests", "mutants"):
     sys.path.insert(0, str(ROOT / folder))
 
-# Cases that run for minutes are handed out first, so that with --dist load no
-# worker starts one of them after the short cases have run out. The first
-# batch gives every worker two neighbouring cases, so each long case is
-# followed by a short one and no two long cases share a worker. The shared
+import equivalence  # noqa: E402
+import run_mutants  # noqa: E402
+
+MUTANT_FILE = ROOT / "mutants" / "test_mutants.py"
+MUTANT_SUMMARY = pytest.StashKey[list]()
+
+# Cases that run for minutes are handed out first, in the order below, so that
+# with --dist load no worker starts one of them after the short cases have run
+# out. Every worker holds its running case and the next one, so each long case
+# is followed by a short one and no two long cases share a worker. The shared
 # testbench builds are among them, and the cases that use those builds come
 # last, so that no worker waits on a build lock while other cases are left.
 LONG_FIRST = (
@@ -32,24 +40,99 @@ SHARED_BUILD_LAST = (
 )
 
 
+def pytest_addoption(parser):
+    parser.addoption("--mutants", default=None, metavar="ROWS",
+                     help="also run the mutant rows (deliberate test bugs): all, or a comma list of row ids")
+
+
 def pytest_configure(config):
     config.addinivalue_line("markers", "link_long: back-to-back link runs left to make link")
     config.addinivalue_line("markers", "regress: long cases left to make regress")
 
 
-def pytest_collection_modifyitems(config, items):
-    def is_long(item):
-        return any(item.nodeid.split("/")[-1].startswith(name) for name in LONG_FIRST)
+def pytest_ignore_collect(collection_path, config):
+    if collection_path == MUTANT_FILE and config.getoption("mutants") is None:
+        return True
+    return None
 
+
+# -----------------------------------------------------------------------------
+# Pool order
+# -----------------------------------------------------------------------------
+def mutant_row(item):
+    callspec = getattr(item, "callspec", None)
+    if item.path != MUTANT_FILE or callspec is None:
+        return None
+    return callspec.params["row"]
+
+
+def rank(item):
+    """Place of a long case in the pool, or None for the others."""
+    name = item.nodeid.split("/")[-1]
+    for index, prefix in enumerate(LONG_FIRST):
+        if name.startswith(prefix):
+            return index
+    row = mutant_row(item)
+    if row is None:
+        return None
+    if row["id"] in equivalence.PROOFS:
+        return len(LONG_FIRST)
+    if row["test"].split("::")[0].split("/")[-1] in SHARED_BUILD_LAST:
+        return len(LONG_FIRST) + 1
+    return None
+
+
+def pytest_collection_modifyitems(config, items):
     def uses_shared_build(item):
         return item.nodeid.split("::")[0].split("/")[-1] in SHARED_BUILD_LAST
 
-    long_cases = [item for item in items if is_long(item)]
-    short_cases = [item for item in items if not is_long(item)]
+    # The mutant rows with an equivalence proof or a top-level test rank with
+    # the long cases. The other rows take minutes each, so they follow the
+    # long cases as a group and never wait behind one as its neighbour.
+    long_cases = sorted((item for item in items if rank(item) is not None), key=rank)
+    mutants = [item for item in items if rank(item) is None and mutant_row(item) is not None]
+    short_cases = [item for item in items if rank(item) is None and mutant_row(item) is None]
     short_cases.sort(key=uses_shared_build)
     ordered = []
     for item in long_cases:
         ordered.append(item)
         if short_cases:
             ordered.append(short_cases.pop(0))
-    items[:] = ordered + short_cases
+    items[:] = ordered + mutants + short_cases
+
+
+# -----------------------------------------------------------------------------
+# Mutant summary
+# -----------------------------------------------------------------------------
+def summary_wanted(config):
+    return config.getoption("mutants") is not None and not hasattr(config, "workerinput")
+
+
+def pytest_sessionstart(session):
+    if not summary_wanted(session.config):
+        return
+    for path in run_mutants.pool_root().glob("m*.result"):
+        path.unlink()
+
+
+# A row without a result file fails the run, so a deselected or lost row is never a pass.
+def pytest_sessionfinish(session, exitstatus):
+    config = session.config
+    if not summary_wanted(config):
+        return
+    rows = run_mutants.load_rows(config.getoption("mutants"))
+    root = run_mutants.pool_root()
+    verdicts = {row["id"]: run_mutants.read_result(root, row) for row in rows}
+    lines, failed = run_mutants.summary(rows, verdicts, run_mutants.load_waivers())
+    config.stash[MUTANT_SUMMARY] = lines
+    if failed and session.exitstatus in (pytest.ExitCode.OK, pytest.ExitCode.NO_TESTS_COLLECTED):
+        session.exitstatus = pytest.ExitCode.TESTS_FAILED
+
+
+def pytest_terminal_summary(terminalreporter, exitstatus, config):
+    lines = config.stash.get(MUTANT_SUMMARY, None)
+    if lines is None:
+        return
+    terminalreporter.section("mutants (deliberate test bugs)")
+    for line in lines:
+        terminalreporter.write_line(line)
