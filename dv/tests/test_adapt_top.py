@@ -107,6 +107,9 @@ def run_tb(binary, variant, folder, plusargs, budget, init_seed=1):
     result = subprocess.run(command, capture_output=True, text=True, timeout=3600)
     output = result.stdout + result.stderr
     (folder / "tb.log").write_text(" ".join(command) + "\n" + output)
+    if not any(line.startswith("TB RESULT ") for line in output.splitlines()):
+        pytest.fail(f"the testbench ended without its result line (exit {result.returncode}), "
+                    f"see {folder}/tb.log")
     ok, text = tb_passed(result.returncode, output)
     return ok, text, output, time.monotonic() - start
 
@@ -205,13 +208,15 @@ STAGE_TWO      = 0
 
 # Known issues, listed in the README with the figures per case
 MISSED_100M    = pytest.mark.xfail(reason="known issue: slicer MSE 4.21 to 4.94 dB above the float MMSE, "
-                                          "margin 3 dB", strict=False)
+                                          "margin 3 dB", strict=False, raises=AssertionError)
 MISSED_50M     = pytest.mark.xfail(reason="known issue: slicer MSE 2.66 to 2.91 dB above the float MMSE, with "
-                                          "windows above the 3 dB margin, so it never settles", strict=False)
+                                          "windows above the 3 dB margin, so it never settles", strict=False,
+                                   raises=AssertionError)
 MISSED_SLAVE   = pytest.mark.xfail(reason="known issue: slicer MSE 2.61 to 3.06 dB (50 m) and 3.99 to 4.92 dB "
-                                          "(100 m) above the float MMSE, margin 3 dB", strict=False)
+                                          "(100 m) above the float MMSE, margin 3 dB", strict=False,
+                                   raises=AssertionError)
 NOT_RUN        = pytest.mark.xfail(reason="known issue: REACH not run on the canceller tables 10, 12, 13 and 15",
-                                   strict=False)
+                                   strict=False, raises=AssertionError)
 
 CONVERGE_CASES = [pytest.param("edge", 100, "master", id="edge-100m-master", marks=MISSED_100M),
                   pytest.param("edge", 1, "master", id="edge-1m-master", marks=pytest.mark.regress),

@@ -139,6 +139,11 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     (folder / "result.json").write_text(json.dumps(record, indent=1) + "\n")
     if returncode is None:
         pytest.fail(f"{name}: no result within {RUN_TIMEOUT} s, see {folder}/run.log")
+
+    # A run without its closing line crashed or stopped, which the expected failures must not hide.
+    if returncode < 0 or not (report["passed"] or "TEST FAILED" in output):
+        pytest.fail(f"{name}: the simulation ended without its report (exit {returncode}), "
+                    f"see {folder}/run.log")
     return report
 
 
@@ -292,16 +297,18 @@ def no_overload(report):
 LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
                                       "(EDGE 100 m: master timing timeout, slave far-end loss; "
                                       "REACH 150 m: slave timing and align timeouts)",
-                               strict=False)
+                               strict=False, raises=AssertionError)
 
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
-        strict=False, reason="no link-up: the master's timing phase times out (code 3 at 199,710 clocks) "
+        strict=False, raises=AssertionError,
+        reason="no link-up: the master's timing phase times out (code 3 at 199,710 clocks) "
         "with its MSE at 0.11 to 0.13, and the slave waits in its decision phase from 82,970 clocks, with its "
         "phase code at 0.025 to 0.026 steps per clock, until it loses the silent master (code 10 at 203,803 "
         "clocks)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
-        strict=False, reason="no link-up: the slave's loop holds -200 ppm, but one pair's equalizer settles "
+        strict=False, raises=AssertionError,
+        reason="no link-up: the slave's loop holds -200 ppm, but one pair's equalizer settles "
         "at an MSE near 0.13 (code 3) or the timing exit comes before the frequency pull-in (code 4); its fifth "
         "attempt transmits after the restarted master's echo dwell, then leaves its decision phase on the data "
         "detector after 172 clocks, and the master's timing phase fails with code 3 at 557,089 clocks")),
@@ -466,23 +473,23 @@ POLL_CLOCKS   = 64
 
 BURST_ISSUE = pytest.mark.xfail(
     reason="known issue: the burst is applied to a linked pair, and no case links up from the "
-           "preset coefficients yet", strict=False)
+           "preset coefficients yet", strict=False, raises=AssertionError)
 TRELLIS_ISSUE = pytest.mark.xfail(
     reason="known issue: the burst is timed to the trellis phase, which no link reaches yet",
-    strict=False)
+    strict=False, raises=AssertionError)
 DISTURB_ISSUE = pytest.mark.xfail(
     reason="known issue: the disturbance starts after error-free data, and no case links up yet",
-    strict=False)
+    strict=False, raises=AssertionError)
 CUT_ISSUE = pytest.mark.xfail(
     reason="known issue: the cut needs a link-up before and after it, and no case links up yet",
-    strict=False)
+    strict=False, raises=AssertionError)
 SATURATION_ISSUE = pytest.mark.xfail(
     reason="known issue: no link-up at 1 m (master times out in echo, slave in timing), and at the "
            "default line gain the ADC did not clip in the last run, so the case also needs a line "
-           "gain that clips once the link comes up", strict=False)
+           "gain that clips once the link comes up", strict=False, raises=AssertionError)
 SLAVE_RETRAIN_ISSUE = pytest.mark.xfail(
     reason="known issue: the slave retrain needs a first link-up, and no case links up yet",
-    strict=False)
+    strict=False, raises=AssertionError)
 
 
 def counts(report, side):

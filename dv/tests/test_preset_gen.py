@@ -109,7 +109,8 @@ def test_slave_decisions_at_lock_phase(variant, length, logical_pair):
 
 
 @pytest.mark.xfail(reason="a single entry per bin leaves 10 to 40 % wrong decisions at about half of the "
-                          "phases, which a master keeps for the whole timing phase", strict=False)
+                          "phases, which a master keeps for the whole timing phase", strict=False,
+                   raises=AssertionError)
 @pytest.mark.parametrize("variant, length", CASES, ids=CASE_IDS)
 def test_master_decisions_at_every_phase(variant, length):
     result = preset.simulate(length, "master", variant, logical_pair=1, phases=range(0, 128, 8), symbols=4096)
@@ -118,7 +119,7 @@ def test_master_decisions_at_every_phase(variant, length):
 
 @pytest.mark.xfail(reason="logical pair 0 sends no zeros, reads 12 level codes high and takes a bin two "
                           "to three bins short when each pair picks its bin from its own level",
-                   strict=False)
+                   strict=False, raises=AssertionError)
 @pytest.mark.parametrize("variant, length", CASES[1:], ids=CASE_IDS[1:])
 def test_pair0_own_level_at_lock_phase(variant, length):
     phase = preset.lock_phase(length)
@@ -177,7 +178,7 @@ def test_shared_window_levels_stay_in_acceptable_bins(length):
 WINDOW_BIN_CASES = [pytest.param(variant, length, logical_pair, id=f"{name}-pair{logical_pair}",
                                  marks=[pytest.mark.xfail(reason="at 150 m a window that reads bin 6 leaves "
                                                                  "logical pair 0 with about 6 % wrong decisions",
-                                                          strict=False)]
+                                                          strict=False, raises=AssertionError)]
                                  if (length, logical_pair) == (150, 0) else [])
                     for (variant, length), name in zip(CASES, CASE_IDS) for logical_pair in (1, 0)]
 

@@ -130,6 +130,8 @@ def run_auto_model(variant, folder, output=""):
             command += ["--retrain", line.split("access=")[1].split()[0]]
     result = subprocess.run(command, capture_output=True, text=True, timeout=1800)
     (folder / "model.log").write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
+    if "Traceback (most recent call last)" in result.stderr:
+        pytest.fail(f"the automatic-mode model stopped on an exception, see {folder}/model.log")
     return result.returncode == 0, (result.stdout + result.stderr)[-3000:]
 
 
@@ -142,6 +144,9 @@ def run_case(binary, variant, folder, meta, plusargs, budget):
     result = subprocess.run(command, capture_output=True, text=True, timeout=3000)
     output = result.stdout + result.stderr
     (folder / "tb.log").write_text(" ".join(command) + "\n" + output)
+    if not any(line.startswith("TB RESULT ") for line in output.splitlines()):
+        pytest.fail(f"the testbench ended without its result line (exit {result.returncode}), "
+                    f"see {folder}/tb.log")
     ok, text = tb_passed(result.returncode, output)
     return ok, text, output
 
@@ -305,7 +310,7 @@ LINK_DWELL = fields(4, 1, 8, 2)
 # fails no attempt. It links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared and matches the
 # far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised.
 LINK_ISSUE = pytest.mark.xfail(reason="known issue: the decoded data at 1 m does not line up with the far end, "
-                                      "in the model as in the design", strict=False)
+                                      "in the model as in the design", strict=False, raises=AssertionError)
 
 
 def link_case(name, variant, master, *extra, length=1):
