@@ -130,7 +130,7 @@ make ci
 |----------------|-------------------------------------------------------------------------------|
 | `make lint`    | Verilator -Wall and slang on both variants, slang on every synthesis wrapper, Verible format check |
 | `make elab`    | Yosys reads the whole design for both variants, no latch, loop or multiple driver, every output port driven by a flip-flop, and every unit output of the top driven by a flip-flop or listed in `rtl/lint/unit_outputs.txt` |
-| `make ci`      | `lint` and `elab` side by side, then the tests of `make test` and the proofs of `make formal` in one pytest pool, then `mutants` |
+| `make ci`      | `lint` and `elab` side by side, then the tests of `make test`, the proofs of `make formal` and the rows of `make mutants` in one pytest pool (`make ci-pool`) |
 | `make elab-units` | Lists every unit output of the top not driven by a flip-flop, listed or not, both variants (outside CI) |
 | `make test`    | Unit testbenches, top-level tests against the bit-exact model, model tests, the two CI link-ups |
 | `make link`    | The long runs marked `link_long` in `test_link.py` and `test_seq_top.py` (other offsets, 1 m and 50 m, slave enabled first, phase wrap, latency at three link-ups, retrain of either end, master failure in the slave's startup, open cable, clipping at 1 m, the monitor cases, the cable-length bins, overload at gain code 0), outside CI |
@@ -144,9 +144,10 @@ make ci
 | `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
 
-Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers
-and two mutants at a time. The pool hands out the two link-ups, the longest proofs and the builds of
-the top-level and register testbenches first (`test_builds.py`), and the cases that use those builds
+Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers.
+The pool hands out the two link-ups, the two `acs_bound` bounds proofs, the builds of the top-level and
+register testbenches (`test_builds.py`) and the mutant rows with an equivalence proof or a top-level
+test first, in that order. The other mutant rows follow, and the cases that use the shared builds come
 last, so that no worker waits on a build lock while other cases are left. Each testbench is verilated
 once per variant, source digest and option set under `build/`, and every test file that uses it shares
 the binary. Unit parameters that only steer the testbench (`Seed`, `Master`)
@@ -158,10 +159,11 @@ file of about 40 MB, which gcc had not compiled at -O1 after 11.8 CPU minutes. G
 8 MB are therefore compiled at -O0 in that build. The process runs once per test and mostly waits on
 clocks. The link testbench does its per-clock work in its initial process, so it keeps its levels, and
 it is compiled in parallel groups with half the machine's cores, because one group at -O2 took close
-to an hour. The first batch of the pool gives each worker two neighbouring cases, so every long case
-(the two link-ups, the two `acs_bound` bounds proofs and the four shared builds) is followed by a short
-one. The mutants with an equivalence proof start first, because their proofs run for minutes after
-the test has passed.
+to an hour. Every worker holds the case it runs and the next one, so every long case is followed by a
+short one. Each mutant row is one pytest item of `dv/mutants/test_mutants.py`, collected only with
+`--mutants all` or a list of row ids, and it runs exactly as in `make mutants` with one compile job. The
+pool prints the mutant table at its end, and it fails on a row that is neither killed, proved
+equivalent nor waived, on a selected row without a result and on more than two waived rows.
 
 ## 5 Measured Results
 
@@ -179,9 +181,9 @@ The table below lists the checks that CI runs.
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 488 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,307 s at commit `a0bdaf9`. On 2 cores the selection of commit `31b5f09` took 4,451 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 40 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 44, in 684 s with 8 jobs, at commit `a0bdaf9` | at most 2 waived | `make mutants` |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,131 s (about 36 min), passed, at commit `a0bdaf9` (lint and elaboration 140 s, tests and proofs 1,307 s, mutants 684 s), missed. Load average 1.1 at the start, with a synthesis run on one core throughout | 30 min | `bash .ci/run` |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. For this branch the time is estimated at about 6,050 s (101 min), which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 40 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 44, in 684 s with 8 jobs, at commit `a0bdaf9`. As pool items on 2 workers, rows 1, 3, 12, 13 and 14 were killed and row 2 proved equivalent in 177 s at commit `4071df5` (row 2 alone 172 s), with the same table | at most 2 waived | `make mutants`, and `pytest -n 2 dv/mutants/test_mutants.py --mutants 1,2,3,12,13,14` for the pool items |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,131 s (about 36 min), passed, at commit `a0bdaf9` (lint and elaboration 140 s, tests and proofs 1,307 s, mutants 684 s), missed. Load average 1.1 at the start, with a synthesis run on one core throughout. With the mutant rows in the test pool the time is estimated at about 1,450 to 1,650 s, which was not measured (see known issues) | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. With the mutant rows in the test pool the time is estimated at about 5,800 to 6,000 s, which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
 
@@ -278,7 +280,7 @@ but a release needs none.
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
 | Synthesis | The whole REACH and EDGE blocks of commit `31b5f09` meet 8 ns in one run each (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
-| CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
+| CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. From the stage times above the 8-core CI is estimated at about 1,450 to 1,650 s (24 to 28 min). Its lower bound is the lint stage with the REACH link-up item (1,297 s). The 2-core CI is estimated at about 5,800 to 6,000 s (97 to 100 min), because on 2 cores the pool had little idle time to fill. Both are estimates. The whole CI was not run with the mutant rows in the pool, only single rows (section 5.1). On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
@@ -286,7 +288,7 @@ but a release needs none.
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
-| Expected failures and errors | The link cases are marked as expected failures without naming the exception, so a build error of the link testbench would also read as an expected failure. The durations that `make ci` prints show whether the two link-ups ran to their watchdog. The convergence cases are marked the same way, so a stopped or failed testbench build also reads as an expected failure. |
+| Expected failures and errors | The expected failures of the link-up, convergence, 1 m link and preset cases accept only an `AssertionError`, so a build error, a missing file, a time-out or any other exception fails CI. A simulation that ends on a signal or without its closing line (`TEST PASSED` or `TEST FAILED` of the link testbench, `TB RESULT` of the top-level testbench) fails as well, and so does an exception of the model replay in the 1 m link cases. Within a run that reports, each case still gathers every failed check into one assertion. A design assertion in an expected link-up failure (fewer than the 50 errors that stop the run) or a mismatch against the model in an expected convergence or 1 m link failure therefore still reads as the expected failure. The new rule was checked with a missing file and with stand-in simulators that crash or report a miss, and the eight preset checks still fail as expected, but the two CI link-ups were not run again. The durations that `make ci` prints show whether the link-ups ran to their watchdog. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
