@@ -20,10 +20,11 @@ MUTANT_SUMMARY = pytest.StashKey[list]()
 
 # Cases that run for minutes are handed out first, in the order below, so that
 # with --dist load no worker starts one of them after the short cases have run
-# out. Every worker holds its running case and the next one, so each long case
-# is followed by a short one and no two long cases share a worker. The shared
-# testbench builds are among them, and the cases that use those builds come
-# last, so that no worker waits on a build lock while other cases are left.
+# out. Every worker holds its running case and the next one, and the list
+# alternates long and short cases, so a long case seldom waits behind another
+# one. The shared testbench builds are among them, and the cases that use
+# those builds come last, so that no worker waits on a build lock while other
+# cases are left.
 LONG_FIRST = (
     "test_link.py::test_link_up",
     "test_formal_decoder.py::test_proof[acs_bound-edge_bounds]",
