@@ -106,7 +106,8 @@ def pytest_collection_modifyitems(config, items):
 # Mutant summary
 # -----------------------------------------------------------------------------
 def summary_wanted(config):
-    return config.getoption("mutants") is not None and not hasattr(config, "workerinput")
+    return (config.getoption("mutants") is not None and not config.option.collectonly
+            and not hasattr(config, "workerinput"))
 
 
 def pytest_sessionstart(session):
