@@ -182,8 +182,8 @@ The table below lists the checks that CI runs.
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 488 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 10 expected failures (the two CI link-ups and eight checks of the preset table, see known issues), together with the proofs in one pool of 8 workers in 1,307 s at commit `a0bdaf9`. On 2 cores the selection of commit `31b5f09` took 4,451 s | all pass | `make test` |
 | Proofs (alignment FIFO, commit, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 848 and 837 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 40 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 44, in 684 s with 8 jobs, at commit `a0bdaf9`. As pool items on 2 workers, rows 1, 3, 12, 13 and 14 were killed and row 2 proved equivalent in 177 s at commit `4071df5` (row 2 alone 172 s), with the same table | at most 2 waived | `make mutants`, and `pytest -n 2 dv/mutants/test_mutants.py --mutants 1,2,3,12,13,14` for the pool items |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,131 s (about 36 min), passed, at commit `a0bdaf9` (lint and elaboration 140 s, tests and proofs 1,307 s, mutants 684 s), missed. Load average 1.1 at the start, with a synthesis run on one core throughout. With the mutant rows in the test pool the time is estimated at about 1,450 to 1,650 s, which was not measured (see known issues) | 30 min | `bash .ci/run` |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. With the mutant rows in the test pool the time is estimated at about 5,800 to 6,000 s, which was not measured (see known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 2,131 s (about 36 min), passed, at commit `a0bdaf9` (lint and elaboration 140 s, tests and proofs 1,307 s, mutants 684 s), missed. Load average 1.1 at the start, with a synthesis run on one core throughout. The CI with the mutant rows in the test pool was not run (estimate in the known issues) | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | 6,448 s (about 107 min), passed, at commit `31b5f09` (lint and elaboration 72 s, tests and proofs 4,451 s, mutants 1,925 s), missed. Cores 6 and 7 of this machine held by the run alone, load average 2.2 at the start, other builds on the other six cores. The CI with the mutant rows in the test pool was not run (estimate in the known issues) | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
 
