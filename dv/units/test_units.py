@@ -8,6 +8,7 @@ import pytest
 import jj_sim
 
 EVENT_COUNT = ["rtl/wrap/jj_event_count.sv"]
+WINDOW_COUNT = ["rtl/wrap/jj_window_count.sv"]
 
 PKG = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
 LANES = ["rtl/wrap/jj_update_lane.sv", "rtl/wrap/jj_update_bank.sv"]
@@ -69,13 +70,16 @@ UNITS = {
                         "dv/units/deskew/tb_jj_deskew.sv"],
                "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
     "seq": ("tb_jj_seq",
-            lambda: EVENT_COUNT + unit_list("rtl/seq/seq.f") + ["dv/units/seq/tb_jj_seq.sv"],
+            lambda: EVENT_COUNT + WINDOW_COUNT + unit_list("rtl/seq/seq.f")
+            + ["dv/units/seq/tb_jj_seq.sv"],
             "PASS tb_jj_seq", [{"UnitLog2": 2}, {"UnitLog2": 10}]),
     "err_est": ("tb_jj_err_est",
-                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/seq/tb_jj_err_est.sv"],
+                lambda: EVENT_COUNT + WINDOW_COUNT + unit_list("rtl/mon/mon.f")
+                + ["dv/units/seq/tb_jj_err_est.sv"],
                 "PASS tb_jj_err_est", [{"VARIANT": 0}, {"VARIANT": 1}]),
     "monitor": ("tb_jj_monitor",
-                lambda: EVENT_COUNT + unit_list("rtl/mon/mon.f") + ["dv/units/monitor/tb_jj_monitor.sv"],
+                lambda: EVENT_COUNT + WINDOW_COUNT + unit_list("rtl/mon/mon.f")
+                + ["dv/units/monitor/tb_jj_monitor.sv"],
                 "PASS tb_jj_monitor", [{"VARIANT": 0}, {"VARIANT": 1}]),
 }
 

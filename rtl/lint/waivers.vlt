@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/seq/jj_seq.sv" -match "*'cfg'*"
 
 // the monitor takes the whole sequencer struct and reads its window size, retrain count and thresholds
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mon/jj_monitor.sv" -match "*'seq_cfg'*"
+
+// the sequencer's loss counters act only on the limit, and only the monitor shows its count
+lint_off -rule PINCONNECTEMPTY -file "*rtl/seq/jj_seq*.sv" -match "*'count_next'*"

@@ -179,40 +179,37 @@ module jj_monitor
   logic                  trellis_earlier;
   logic                  window_counted;
   logic                  link_fail_now;
-  logic [BadWindowW-1:0] bad_count;
   logic [BadWindowW-1:0] bad_count_next;
-  logic [BadWindowW-1:0] bad_total;
   logic [BadWindowW-1:0] bad_needed;
 
   // The phase's window restart reaches the estimator in the first trellis
   // clock, so a window that ends in it belongs to the decision phase.
   assign window_counted = est_done && trellis_now && trellis_before && trellis_earlier;
-  assign bad_total = (bad_count == '1) ? bad_count : bad_count + 1'b1;
   assign bad_needed = (seq_cfg.retrain_windows == '0) ? BadWindowW'(1)
       : BadWindowW'(seq_cfg.retrain_windows);
-  assign link_fail_now = window_counted && window_bad && bad_total >= bad_needed;
 
-  always_comb begin
-    if (!trellis_now) begin
-      bad_count_next = '0;
-    end else if (window_counted) begin
-      bad_count_next = window_bad ? bad_total : '0;
-    end else begin
-      bad_count_next = bad_count;
-    end
-  end
+  jj_window_count #(
+      .CountW(BadWindowW)
+  ) u_bad_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (!trellis_now),
+      .window_done(window_counted),
+      .condition  (window_bad),
+      .limit      (bad_needed),
+      .count_next (bad_count_next),
+      .reached    (link_fail_now)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trellis_before  <= 1'b0;
       trellis_earlier <= 1'b0;
-      bad_count       <= '0;
       link_fail       <= 1'b0;
     end else begin
       trellis_before  <= trellis_now;
       trellis_earlier <= trellis_before;
       link_fail       <= link_fail_now;
-      bad_count       <= bad_count_next;
     end
   end
 

@@ -276,8 +276,6 @@ module jj_seq
   logic [          7:0]                 data_needed;
   logic                                 data_seen;
   logic                                 data_window_end;
-  logic [DataLossW-1:0]                 data_loss_count;
-  logic [DataLossW-1:0]                 data_loss_total;
   logic [DataLossW-1:0]                 data_loss_needed;
   logic                                 data_checked;
   logic                                 data_loss;
@@ -310,19 +308,20 @@ module jj_seq
   // far end lost in the trellis phase, 32 data windows per retrain window
   assign data_window_end = data_slot == '1;
   assign data_checked = state == StateTrellis && data_window_end;
-  assign data_loss_total = (data_loss_count == '1) ? data_loss_count : data_loss_count + 1'b1;
   assign data_loss_needed = {(cfg.retrain_windows == '0) ? 4'd1 : cfg.retrain_windows, 5'd0};
-  assign data_loss = data_checked && !data_seen && data_loss_total >= data_loss_needed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_loss_count <= '0;
-    end else if (phase_move) begin
-      data_loss_count <= '0;
-    end else if (data_checked) begin
-      data_loss_count <= data_seen ? '0 : data_loss_total;
-    end
-  end
+  jj_window_count #(
+      .CountW(DataLossW)
+  ) u_data_loss_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (phase_move),
+      .window_done(data_checked),
+      .condition  (!data_seen),
+      .limit      (data_loss_needed),
+      .count_next (),
+      .reached    (data_loss)
+  );
 
   // ---------------------------------------------------------------------------
   // Overload

@@ -93,27 +93,26 @@ module jj_seq_farend
   // Presence and loss
   // ---------------------------------------------------------------------------
 
-  logic [LossW-1:0] loss_count;
-  logic [LossW-1:0] loss_total;
   logic [LossW-1:0] loss_needed;
   logic             checked;
   logic             absent;
 
   assign checked = counted_done && (check_signal || check_corr);
   assign absent = check_signal ? sig_none : corr_none;
-  assign loss_total = (loss_count == '1) ? loss_count : loss_count + 1'b1;
   assign loss_needed = (retrain_windows == '0) ? LossW'(1) : LossW'(retrain_windows);
-  assign loss = checked && absent && loss_total >= loss_needed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      loss_count <= '0;
-    end else if (phase_move) begin
-      loss_count <= '0;
-    end else if (checked) begin
-      loss_count <= absent ? loss_total : '0;
-    end
-  end
+  jj_window_count #(
+      .CountW(LossW)
+  ) u_loss_count (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (phase_move),
+      .window_done(checked),
+      .condition  (absent),
+      .limit      (loss_needed),
+      .count_next (),
+      .reached    (loss)
+  );
 
   // ---------------------------------------------------------------------------
   // Transmit wait

@@ -5,3 +5,4 @@ rtl/wrap/jj_coef_regs.sv
 rtl/wrap/jj_update_lane.sv
 rtl/wrap/jj_update_bank.sv
 rtl/wrap/jj_event_count.sv
+rtl/wrap/jj_window_count.sv

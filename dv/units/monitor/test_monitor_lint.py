@@ -12,7 +12,8 @@ import pytest
 REPO = Path(__file__).resolve().parents[3]
 
 # make lint reaches the monitor only once the whole top elaborates
-SOURCES = (["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/wrap/jj_event_count.sv"]
+SOURCES = (["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/wrap/jj_event_count.sv",
+            "rtl/wrap/jj_window_count.sv"]
            + (REPO / "rtl/mon/mon.f").read_text().split()
            + ["dv/units/monitor/jj_monitor_lint.sv"])
 TOP = "jj_monitor_lint"

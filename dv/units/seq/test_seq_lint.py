@@ -14,6 +14,7 @@ REPO = Path(__file__).resolve().parents[3]
 # make lint reaches these units only once the whole top elaborates
 SOURCES = (["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv"]
            + [str(path.relative_to(REPO)) for path in sorted(REPO.glob("rtl/*/jj_event_count.sv"))]
+           + ["rtl/wrap/jj_window_count.sv"]
            + ["rtl/mon/jj_err_est.sv", "rtl/seq/jj_seq_bin.sv", "rtl/seq/jj_seq_ovl.sv",
               "rtl/seq/jj_seq_farend.sv", "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"])
 TOP = "jj_seq_lint"
