@@ -303,3 +303,31 @@ was written. The last column states what each named run showed at the time of wr
        tail, so no tail feed reaches the REACH target and the survivor-fed tail was not built. The
        fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid and uses a point only
        with 30 events and 10^6 quartets (README, section 5.3).
+
+4 Review of the Startup RTL
+===========================
+
+A review of the startup RTL compared the loss and link-fail rules of the sequencer and the monitor.
+The finding below was fixed in the RTL without a change of cycle behaviour.
+
+.. list-table:: Findings on the startup RTL
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - The far-end loss count, the trellis data-loss count and the monitor's bad-window count each
+       carried their own copy of one rule (count consecutive windows in which a condition holds,
+       return to 0 on a window where it does not, report when the count including the window reaches
+       a limit), so a fix to one copy could miss the others.
+     - Minor
+     - One counter module (``rtl/wrap/jj_window_count.sv``) serves all three. Width and limit are set
+       where it is placed, and the clear and the counted window stay local rules.
+     - ``units/test_units.py`` (sequencer, estimator and monitor unit testbenches, both parameter
+       sets), the sequencer bound proof, the CI cases of ``tests/test_seq_top.py`` (every traced clock
+       against the bit-exact model), every case of ``tests/test_monitor_top.py``, and mutant row 51
+       (a deliberate test bug in the limit compare), which the sequencer unit testbench kills.
