@@ -180,16 +180,30 @@ def run_phase(arguments):
         ser = symbol_errors(result["d"], sent, clocks)
         rows.append({"case": name, "phase": phase, "bin": chosen, "class": picked,
                      "exit": int(below[0]) if below.size else None, "mse_end": float(worst[-1]),
-                     "ser": ser})
+                     "mse_pairs": rm.slicer_mse(result["e"], clocks - WINDOW, clocks).tolist(), "ser": ser})
     return rows
 
 
 # -----------------------------------------------------------------------------
 # Replay of a recorded master trace
 # -----------------------------------------------------------------------------
+def quiet_cancellers(shift):
+    """Run the cancellers at one step shift whenever FFE, gain and DFE adapt with them."""
+    original = rm.lane_plan
+
+    def plan(table, slot, enabled, stage, hold, steps, leaks, first):
+        if "ffe" in enabled and "echo" in enabled:
+            steps = dict(steps, echo=[shift] * 4, next=[shift] * 4)
+        return original(table, slot, enabled, stage, hold, steps, leaks, first)
+
+    rm.lane_plan = plan
+
+
 def replay_class(arguments):
     """Master trace of the link testbench in automatic mode, with one class entry in every bin."""
-    path, clocks, index, chosen = arguments
+    path, clocks, index, chosen, shift = arguments
+    if shift is not None:
+        quiet_cancellers(shift)
     trace = am.read_auto_trace(path, am.LINK_COLUMNS)[:clocks]
     registers = rm.RegisterFile("edge").active
     registers[rm.REG_CTRL] = int(trace[0, rm.COL_CTRL])
@@ -212,12 +226,14 @@ def replay_class(arguments):
             "match": status_match}
 
 
-def replay_lines(path, clocks, chosen, jobs):
-    work = [(path, clocks, None, chosen)] + [(path, clocks, index, chosen) for index in range(CLASSES)]
+def replay_lines(path, clocks, chosen, jobs, shift=None, only=None):
+    indices = [None] + list(range(CLASSES)) if only is None else [only]
+    work = [(path, clocks, index, chosen, shift) for index in indices]
     with ProcessPoolExecutor(max_workers=max(1, jobs)) as pool:
         results = list(pool.map(replay_class, work))
     lines = [f"replay of {path}, {clocks} clocks, class entries of bin {chosen} with the data-mode steps and "
-             "no tail leak, worst-pair MSE (2^-14 symbol squared) every 4096 clocks of the timing phase"]
+             "no tail leak, worst-pair MSE (2^-14 symbol squared) every 4096 clocks from the timing phase on",
+             f"canceller step shift from the timing phase on: {'reset schedule' if shift is None else shift}"]
     for row in results:
         name = "reset" if row["class"] is None else f"class {row['class']}"
         match = "" if row["match"] is None else f", status equal to the trace: {row['match']}"
@@ -235,17 +251,24 @@ def main():
     parser.add_argument("--phase-step", type=int, default=8)
     parser.add_argument("--clocks", type=int, default=32768)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--phases", help="comma-separated phases in place of the grid")
+    parser.add_argument("--pairs", action="store_true", help="also print every pair's SER and last-window MSE")
     parser.add_argument("--cases", default=",".join(name for name, _, _ in CASES),
                         help="comma-separated case names")
     parser.add_argument("--trace", help="replay this master trace of the link testbench instead")
     parser.add_argument("--bin", type=int, default=5, help="bin of the class entries in the replay")
+    parser.add_argument("--canceller-shift", type=int, help="canceller step shift from the timing phase on")
+    parser.add_argument("--only-class", type=int, help="replay this class entry alone")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JJ_BUILD_JOBS", "2")))
     options = parser.parse_args()
     if options.trace:
-        print("\n".join(replay_lines(options.trace, options.clocks, options.bin, options.jobs)))
+        print("\n".join(replay_lines(options.trace, options.clocks, options.bin, options.jobs,
+                                     options.canceller_shift, options.only_class)))
         return
 
     phases = range(0, pg.cable.OVERSAMPLE, options.phase_step)
+    if options.phases:
+        phases = [int(value) for value in options.phases.split(",")]
     names = options.cases.split(",")
     cases = [case for case in CASES if case[0] in names]
     work = [(options.length, phase, options.clocks, options.seed, names) for phase in phases]
@@ -271,6 +294,10 @@ def main():
             cells.append(f"{max(row['ser']):6.3f}/{'-' if row['exit'] is None else row['exit']:>4}")
         picked = next((row["class"] for row in result if row["class"] is not None), "-")
         print(f"{result[0]['phase']:>5}  {result[0]['bin']:>3}  {picked:>5}  " + "  ".join(f"{c:>12}" for c in cells))
+        if options.pairs:
+            for row in result:
+                print(f"{'':>5}  {row['case']:12}  ser {' '.join(f'{v:.3f}' for v in row['ser'])}  "
+                      f"mse {' '.join(f'{v:.4f}' for v in row['mse_pairs'])}")
 
 
 if __name__ == "__main__":

@@ -266,7 +266,7 @@ but a release needs none.
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
 | Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
 | Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. These figures are for the previous canceller tables (shifts 8, 10, 12 and 14). The tables now reset to 10, 12, 13 and 15, and the drift at stages 0 and 1 was not measured again. The convergence test runs its training phases at the stage-2 steps. |
-| Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset. |
+| Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset, which was not tried here. `python3 dv/model/jj_phase_study.py` runs the bit-exact adaptation path through the master's timing phase at EDGE 100 m on the far end alone (transformer high-pass included, 30 dB SNR, 16 phases, 32,768 clocks each, FFE, gain and DFE in decision mode, no echo). A phase passes when every pair meets the timing threshold in some window and ends with at most 1e-2 symbol errors against the sent symbols. No setting studied passes at every phase, and no design change was built. From the bin preset with the reset schedule 9 of 16 phases pass (0 and 80 to 120 fail). With the data-mode step shifts in every stage and the tail leak off, every phase meets the threshold in its first window but only 8 pass. At phases 96, 104 and 112 (`--phases 96,104,112 --pairs`) logical pair 0 settles with its cursor split over two symbols, so its three-level decisions of the binary training read -1, 0 and +1 at an MSE of 0.006 to 0.017 symbol squared and a symbol error rate of 0.5. The MSE exit does not see this, and the deskew search cannot lock on such a pair. At 96 and 104 the other pairs also end with 26 to 39 % symbol errors at an MSE of 0.08 to 0.09, under the threshold, and at 112 they end without errors. An entry designed for each phase alone passes at 14 of 16 phases with those steps (72 and 80 fail) and at 7 with the reset schedule. Eight entries per bin, one for each eighth of the bin's cursor window, with the entry picked by the smallest ratio of error to signal in one frozen window, pass at 12 of 16 with those steps and at 7 with the reset schedule. In 65,536 clocks (`--clocks 65536`) they pass at 13 of 16 with those steps, and at none with the same steps and the tail leak on. The master trace of the link case was recorded with `run_link` of `test_link.py` (EDGE, 100 m, +200 ppm, `max_clocks=210000`, `JJ_LINK_TRACE=210000`) and replayed through the model for its first 200,000 clocks (`--trace`). The model matched its status in every clock, and no entry of bin 5 with those steps brought every pair under the timing threshold of 0.1 symbol squared. Every run failed with code 3 at trace clock 199,690, as the recorded run did, with the worst pair ending the phase at 0.11 to 0.13 symbol squared for classes 3 to 7, 0.14 to 0.71 for classes 0 to 2 and 0.11 with the reset preset and schedule. The echo residual and the canceller steps of the real phase, which the far-end study leaves out, therefore set a floor of their own. With class 5 and the cancellers also at a step shift of 15 from the timing phase on (`--trace TRACE --canceller-shift 15 --only-class 5`), the master left its timing phase after one window, at clock 69,644, but the align phase then timed out with code 4 at clock 86,028. Decisions that meet the MSE exit are therefore not yet good enough for the lock of the deskew search. |
 | Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
