@@ -600,7 +600,9 @@ same study set the default O = -2 for both variants, which gives an effective ta
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
 are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
 timing phase on (section 12.1). The timing detector measures the residual precursor at the slicer
-input, so these taps must not remove it.
+input, so these taps must not remove it. In the slave's timing phase FFE taps 0 and 1 of every pair
+are held (the precursor hold of section 12.1), and the taps of the other pairs adapt from the align
+phase on.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
 stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
@@ -687,6 +689,15 @@ loop is engaged.
 
 The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
 c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
+
+**Acquisition flag.** The flag is 1 in clock c when the loop was engaged in clock c - 1 with a gear
+count below 1024 x ``TIMING_CFG.gear_time``, and 0 otherwise (also after a core reset). It holds the
+slave's timing exit (section 12.3) until the acquisition gear has ended. The proportional path alone
+brings the residual precursor of the timing pair near rho / 128 long before the integrator reaches the
+offset, so without the flag the MSE rule can end the phase with f still far from it (-70 ppm against
+-200 ppm in a REACH 150 m run), and the align phase then times out. On a master, with the loop
+overridden and with ``gear_time`` = 0 the flag stays 0. A slave's timing phase therefore lasts at
+least ``gear_time`` units, and ``SEQ_TIMEOUT0.timing`` (128 units at reset) must be larger.
 
 **Gain defaults.** ``ki_acq`` resets to 3 and ``gear_time`` to 32, from back-to-back runs of the
 REACH case at 150 m (``test_link.py::test_link_up[reach-150m-minus200ppm]``, seeds 1 to 4, the first
@@ -1662,6 +1673,13 @@ The other controls follow the rules below.
 * On a slave ``ADAPT_CTRL.timing_hold`` acts as 1 in every phase after the gain phase, because the
   detector measures the residual precursor that FFE taps 0 and 1 of the timing pair would remove. On a
   master it acts as 0.
+* On a slave the precursor hold is 1 in the timing phase and 0 in every other phase, and on a master it
+  is 0. While it is 1, FFE taps 0 and 1 of every pair are held (section 6.10). The sampling phase
+  slides while the loop acquires, and a pair other than the timing pair whose precursor taps follow
+  that slide can settle far from the right taps. In a REACH 150 m run at -200 ppm one such pair ended
+  its timing phase with taps 0 and 1 at -0.11 and -0.44 of the cursor tap and an MSE of 0.12 symbol
+  squared, against about +0.02, -0.14 and 0.012 on the other two, and the phase timed out. With the
+  hold those taps start from 0 in the align phase, at a phase that the loop has locked.
 * The flywheel input of the reference generator (section 6.9) is 1 in the slave's echo phase and 0
   otherwise, so the generator keeps its lock while the slave's own echo corrupts the decisions.
 * In the gain phase the AGC target is ``SEQ_AGC.master_target`` when the role of the attempt is master and
@@ -1773,7 +1791,8 @@ gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  
 echo        Master: the far-end energy is confirmed (below)                         timing
 (master)
 timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair        align
-            and sig_p >= ``SEQ_THRESH1.signal`` on every pair (no exit on silence)
+            and sig_p >= ``SEQ_THRESH1.signal`` on every pair (no exit on silence),
+            and the acquisition flag of the timing loop (section 6.11) is 0
 align       The reference generator is locked and a valid search result has         reference
             been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
             reference generator is locked

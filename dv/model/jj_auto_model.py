@@ -370,7 +370,10 @@ class Path:
                 enabled = tuple(name for name in rm.CLASSES
                                 if (enables >> rm.ENABLE_BIT[name]) & 1 and not (frozen >> rm.FREEZE_BIT[name]) & 1)
                 slot = r % rm.SLOTS
-                hold = block.timing_pair if ctl_before["timing_hold"] else None
+                if ctl_before["precursor_hold"]:
+                    hold = tuple(range(rm.NUM_PAIRS))
+                else:
+                    hold = block.timing_pair if ctl_before["timing_hold"] else None
                 key = (slot, enabled, self.stage_before, hold)
                 plan = block.plans.get(key)
                 if plan is None:
@@ -649,7 +652,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "enabled": le_sync == 1, "master": ms_sync, "codes": codes, "previous_codes": previous_codes,
             "window_end": window_end, "event": event, "flags": flags or zero_words,
             "mse": estimator.mse, "sig": estimator.sig, "corr": estimator.corr, "done": estimator.done,
-            "locked": locked, "search_done": search_done, "search_valid": search_valid, "data_hits": data_hits,
+            "locked": locked, "search_done": search_done, "search_valid": search_valid,
+            "timing_acquire": loop.acquiring, "data_hits": data_hits,
             "retrain": clock in retrain_clocks and running, "link_fail": seen["link_fail"],
         })
         if sequencer.pending["startup_fail"] and attempts:

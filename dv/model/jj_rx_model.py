@@ -1287,7 +1287,7 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
     ffe = klass == CLASS_ORDER["ffe"]
     chosen &= ~(ffe & (table["tap"] == FFE_CURSOR))
     if hold is not None:
-        chosen &= ~(ffe & (table["pair"] == hold) & (table["tap"] < FFE_CURSOR))
+        chosen &= ~(ffe & np.isin(table["pair"], hold) & (table["tap"] < FFE_CURSOR))
     names = [CLASSES[value] for value in klass[chosen]]
     shifts = {"ffe": leaks["ffe"], "gain": leaks["gain"], "echo": 0, "next": 0,
               "dfe": tail_leak(steps["dfe"][stage], leaks["dfe"])}
@@ -1359,6 +1359,13 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         return np.concatenate([values, np.full(total + 1 - values.size, values[-1])]).tolist()
 
     ctl = {field: extend(controls[field]) for field in CONTROL_FIELDS}
+
+    # The precursor hold of a slave's timing phase has no register, so only
+    # an automatic-mode comparison gives it, as a per-clock series.
+    precursor = per_clock(config.get("precursor_hold", 0), n).astype(np.int64)
+    held_before = (config.get("before", {}) or {}).get("precursor_hold", precursor[0])
+    ctl["precursor_hold"] = extend(np.concatenate([[int(held_before)], precursor]))
+
     dwell = dwell_counts(np.asarray(ctl["mode"][1:]))
     stage_list = [int(v) for v in np.concatenate([
         schedule_stages([0], [ctl["data_mode"][0]], config["step_t1"], config["step_t2"]),
@@ -1503,7 +1510,10 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
             enabled = tuple(name for name in CLASSES
                             if (enables >> ENABLE_BIT[name]) & 1 and not (frozen >> FREEZE_BIT[name]) & 1)
             slot = clock % SLOTS
-            hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
+            if ctl["precursor_hold"][before]:
+                hold = tuple(range(NUM_PAIRS))
+            else:
+                hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
             key = (slot, enabled, stage_list[before], hold)
             plan = plans.get(key)
             if plan is None:

@@ -301,20 +301,22 @@ def controls(phase, master, settle, join=0):
     """Controls of a clock from its phase, the role of the attempt, the settle flag and the join bit."""
     if phase not in ORDER_MASTER:
         return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
-                "trellis_en": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0, "flywheel": 0}
+                "trellis_en": 0, "data_mode": 0, "timing_hold": 0, "precursor_hold": 0, "timing_en": 0,
+                "flywheel": 0}
     after_gain = int(phase != GAIN)
     return {
-        "run":         1,
-        "mode":        mode_of(phase, master),
-        "adapt_en":    classes_of(phase, master, join),
-        "agc_en":      int(phase == GAIN),
-        "dc_en":       after_gain,
-        "loc_ok":      int(phase in (DECISION, TRELLIS)),
-        "trellis_en":  int(phase == TRELLIS),
-        "data_mode":   int(phase == TRELLIS and not settle),
-        "timing_hold": int(not master and after_gain),
-        "timing_en":   after_gain,
-        "flywheel":    int(phase == ECHO and not master),
+        "run":            1,
+        "mode":           mode_of(phase, master),
+        "adapt_en":       classes_of(phase, master, join),
+        "agc_en":         int(phase == GAIN),
+        "dc_en":          after_gain,
+        "loc_ok":         int(phase in (DECISION, TRELLIS)),
+        "trellis_en":     int(phase == TRELLIS),
+        "data_mode":      int(phase == TRELLIS and not settle),
+        "timing_hold":    int(not master and after_gain),
+        "precursor_hold": int(not master and phase == TIMING),
+        "timing_en":      after_gain,
+        "flywheel":       int(phase == ECHO and not master),
     }
 
 
@@ -430,7 +432,8 @@ class Sequencer:
         clock), previous_codes, window_end and event (overload window
         visible in this clock), flags (OVL_FLAGS of this clock), mse, sig,
         corr and done (estimator held in this clock), locked, search_done,
-        search_valid, data_hits (per pair, abs(d) >= 192 in this clock),
+        search_valid, timing_acquire (the timing loop's acquisition flag
+        held in this clock), data_hits (per pair, abs(d) >= 192 in this clock),
         retrain (COMMIT.retrain in this clock) and link_fail (the monitor's
         request raised in this clock).
         Returns the requests and events raised in this clock.
@@ -590,7 +593,8 @@ class Sequencer:
             if n >= dwell - 1 and shown and all(value < fields["thresh_reference"] for value in mse):
                 next_phase = DECISION
         elif phase == TIMING:
-            if shown and all(value < fields["thresh_timing"] for value in mse) and all(value >= signal for value in sig):
+            if (shown and all(value < fields["thresh_timing"] for value in mse) and all(value >= signal for value in sig)
+                    and not inputs["timing_acquire"]):
                 next_phase = ALIGN
         elif phase == ALIGN:
             if inputs["locked"] and (fields["map_ovr"] or self.applied):

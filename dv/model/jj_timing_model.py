@@ -49,7 +49,7 @@ def detector(d, a, d_before, a_before, rho):
 
 
 class TimingLoop:
-    """Phase accumulator theta, frequency integrator f, gear count and the phase code."""
+    """Phase accumulator theta, frequency integrator f, gear count, phase code and acquisition flag."""
 
     def __init__(self, fields, code):
         self.fields = dict(fields)
@@ -59,6 +59,7 @@ class TimingLoop:
         self.gear = 0
         self.ran = False
         self.unfrozen = False
+        self.acquiring = False
 
     def gains(self):
         """(Kp, Ki) for the gear count of the current clock."""
@@ -98,6 +99,7 @@ class TimingLoop:
                 self.f = 0
         self.ran = bool(loop_runs)
         self.unfrozen = bool(loop_runs) and not freeze
+        self.acquiring = bool(loop_runs) and self.gear < GEAR_UNIT * self.fields["gear_time"]
         self.code = phase_step(self.code, target)
         return self.code
 

@@ -52,7 +52,7 @@ def exit_gain(memory, inp, fields, unit):
 
 def exit_timing(memory, inp, fields, unit):
     return shown(memory) and all_below(inp["mse"], fields["thresh_timing"]) and \
-        all_at_least(inp["sig"], fields["thresh_signal"])
+        all_at_least(inp["sig"], fields["thresh_signal"]) and not inp["timing_acquire"]
 
 
 def exit_align(memory, inp, fields, unit):
@@ -334,7 +334,8 @@ def random_stream(rng, n, master=None):
             "sig": [int(v) for v in rng.integers(200, 1000, 4)],
             "corr": [int(v) for v in rng.integers(-10, 80, 4)],
             "done": bool(rng.random() < 0.1), "locked": locked, "search_done": bool(rng.random() < 0.02),
-            "search_valid": bool(rng.random() < 0.5), "data_hits": [bool(hit) for hit in rng.random(4) < data_rate],
+            "search_valid": bool(rng.random() < 0.5), "timing_acquire": bool(rng.random() < 0.3),
+            "data_hits": [bool(hit) for hit in rng.random(4) < data_rate],
             "retrain": bool(rng.random() < 0.001), "link_fail": bool(rng.random() < 0.002),
         })
     return stream
@@ -405,7 +406,8 @@ def test_random_walks_reach_every_rule():
 def walk_stream(n, master, **changes):
     inp = {"enabled": True, "master": master, "codes": [16] * 4, "window_end": False, "event": False,
            "flags": [0] * 4, "mse": [0] * 4, "sig": [999] * 4, "corr": [99] * 4, "done": False, "locked": 1,
-           "search_done": False, "search_valid": False, "data_hits": [True] * 4, "retrain": False, "link_fail": False}
+           "search_done": False, "search_valid": False, "timing_acquire": False, "data_hits": [True] * 4,
+           "retrain": False, "link_fail": False}
     inp.update(changes)
     return [dict(inp) for _ in range(n)]
 
@@ -618,6 +620,9 @@ def test_controls_of_each_phase():
     assert sq.controls(sq.TRELLIS, 0, True)["data_mode"] == 0
     assert sq.controls(sq.TIMING, 0, False)["timing_hold"] == 1
     assert sq.controls(sq.TIMING, 1, False)["timing_hold"] == 0
+    assert sq.controls(sq.TIMING, 0, False)["precursor_hold"] == 1
+    assert sq.controls(sq.TIMING, 1, False)["precursor_hold"] == 0
+    assert sq.controls(sq.ALIGN, 0, False)["precursor_hold"] == 0
     assert sq.controls(sq.GAIN, 0, False)["timing_en"] == 0 and sq.controls(sq.ECHO, 0, False)["timing_en"] == 1
     assert sq.controls(sq.DECISION, 1, False)["loc_ok"] == 1
     assert sq.controls(sq.REFERENCE, 1, False)["loc_ok"] == 0
@@ -1313,6 +1318,7 @@ def test_attempts_match_test_mode_path(master):
         config["before"]["mode"] = sq.MODE_DECISION
         config["timing_en"] = (ctrl >> 6) & 1
         config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
+        config["precursor_hold"] = [sq.controls(int(phase), master, False)["precursor_hold"] for phase in phases[:stop]]
         writes = bin_writes(attempt) if master == 0 or sq.TIMING in phases[:stop] else {}
         expected = rm.simulate(adc[span], tx[span], config, rm.reset_coefficients("edge"), "edge",
                                phase_initial=int(result["phase"][c0]), master=master, use_engine=True,
@@ -1384,6 +1390,7 @@ def test_schedule_restart_after_gain_down_matches_test_mode():
         config["before"]["mode"] = sq.MODE_DECISION
         config["timing_en"] = (ctrl >> 6) & 1
         config["timing_fields"] = tm.timing_fields(registers[rm.REG_TIMING_CFG])
+        config["precursor_hold"] = [sq.controls(int(phase), 0, False)["precursor_hold"] for phase in phases]
         expected = rm.simulate(adc[c0:], tx[c0:], config, rm.reset_coefficients("edge"), "edge",
                                phase_initial=int(result["phase"][c0]), master=0, use_engine=True,
                                writes=bin_writes(result["attempts"][0]))
@@ -1418,7 +1425,11 @@ def test_link_up_decodes_far_end_data(master):
     adc, tx, far = training_stimulus(n, master, data_from, phys=(2, 0, 3, 1), invert=(0, 1, 0, 1),
                                      skew=(0, 3, 1, 5), far_from=22000 if master else 0)
     tx[:] = 0
-    registers = auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1})
+
+    # an acquisition gear of 2 units, so that the slave's timing exit falls inside the trace
+    timing_word = (rm.SHADOW[rm.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (2 << 24)
+    registers = auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1,
+                                rm.REG_TIMING_CFG: timing_word})
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), registers, "edge",
                          keep_words=True, presets=IDEAL_PRESETS)
     phases = [int(p) for p in result["seq_phase"]]
