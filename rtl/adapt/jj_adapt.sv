@@ -162,9 +162,10 @@ module jj_adapt
     command_next.slot = phase_next[SlotW-1:0];
 
     for (int p = 0; p < NumPairs; p++) begin
-      command_next.err_sign[p]    = run ? error_sign(error[p]) : 2'sd0;
+      command_next.err_sign[p] = run ? error_sign(error[p]) : 2'sd0;
       command_next.target_sign[p] = run ? symbol_sign(error_target[p]) : 2'sd0;
-      command_next.hold_timing[p] = ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p);
+      command_next.hold_timing[p] = (ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p))
+                                    || ctrl.precursor_hold;
     end
 
     for (int c = 0; c < NumLaneClasses; c++) begin

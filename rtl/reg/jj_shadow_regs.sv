@@ -124,6 +124,7 @@ module jj_shadow_regs
       data_mode    : 1'b0,
       adapt_en     : '0,
       timing_hold  : 1'b0,
+      precursor_hold : 1'b0,
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,

@@ -28,6 +28,7 @@ module jj_seq
     input  logic                                      ref_locked,
     input  logic                                      search_done,
     input  logic                                      search_valid,
+    input  logic                                      timing_acquire,
     output seq_ctrl_t                                 seq_ctrl,
     output seq_pulse_t                                seq_pulse,
     output logic       [ NumPairs-1:0][     BinW-1:0] bin_codes,
@@ -411,7 +412,7 @@ module jj_seq
         exit_state = role ? StateTiming : StateDecision;
       end
       StateTiming: begin
-        exit_now   = est_valid && mse_timing_ok && sig_present;
+        exit_now   = est_valid && mse_timing_ok && sig_present && !timing_acquire;
         exit_state = StateAlign;
       end
       StateAlign: begin
@@ -583,9 +584,12 @@ module jj_seq
       end
       default: ;
     endcase
-    ctrl_next.dc_en       = state_next inside {[StateEcho : StateTrellis]};
-    ctrl_next.timing_run  = ctrl_next.dc_en;
-    ctrl_next.timing_hold = !role_next && ctrl_next.dc_en;
+    ctrl_next.dc_en          = state_next inside {[StateEcho : StateTrellis]};
+    ctrl_next.timing_run     = ctrl_next.dc_en;
+    ctrl_next.timing_hold    = !role_next && ctrl_next.dc_en;
+
+    // A slave's other pairs would otherwise follow the sampling phase while the loop pulls in.
+    ctrl_next.precursor_hold = !role_next && state_next == StateTiming;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

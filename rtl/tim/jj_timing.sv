@@ -22,6 +22,7 @@ module jj_timing
     input  logic        [   NumPairs-1:0][    SymW-1:0] feedback,
     input  logic        [     PhaseW-1:0]               phase_code,
     output logic                                        active,
+    output logic                                        acquire,
     output logic        [     PhaseW-1:0]               target,
     output logic signed [TimingFreqW-1:0]               freq
 );
@@ -156,6 +157,17 @@ module jj_timing
     end
   end
 
+  // acquisition gear of the clock before, for the sequencer's timing exit
+  logic acquire_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquire_q <= 1'b0;
+    end else begin
+      acquire_q <= engaged && !tracking;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Loop filter
   // ---------------------------------------------------------------------------
@@ -223,9 +235,10 @@ module jj_timing
   // ---------------------------------------------------------------------------
 
   assign active = engaged;
+  assign acquire = acquire_q;
   assign target = theta_q[ThetaW-1-:PhaseW];
 
-  assign freq   = freq_shown;
+  assign freq = freq_shown;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -243,6 +256,9 @@ module jj_timing
 
   master_never_active :
   assert property (@(posedge clk) disable iff (!rst_n) master |-> !active);
+
+  acquire_needs_engaged :
+  assert property (@(posedge clk) disable iff (!rst_n) acquire |-> $past(engaged));
 
   idle_theta_follows_code :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -187,6 +187,8 @@ module jj_dsp
   logic        [ NumPairs-1:0][BinLevelW-1:0] seq_line_levels;
   logic        [ NumPairs-1:0][    CorrW-1:0] est_corr;
 
+  logic                                       timing_acquire;
+
   assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
 
   jj_seq #(
@@ -211,6 +213,7 @@ module jj_dsp
       .ref_locked    (ref_locked),
       .search_done   (search_done),
       .search_valid  (search_valid),
+      .timing_acquire(timing_acquire),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
       .bin_codes     (seq_bins),
@@ -253,15 +256,16 @@ module jj_dsp
   always_comb begin
     ctrl_eff = ctrl;
     if (ctrl.auto_mode) begin
-      ctrl_eff.run         = run;
-      ctrl_eff.agc_en      = seq_ctrl.agc_en;
-      ctrl_eff.dc_en       = seq_ctrl.dc_en;
-      ctrl_eff.loc_ok      = seq_ctrl.loc_ok;
-      ctrl_eff.trellis_en  = seq_ctrl.trellis_en;
-      ctrl_eff.adapt_mode  = seq_ctrl.adapt_mode;
-      ctrl_eff.data_mode   = seq_ctrl.data_mode;
-      ctrl_eff.adapt_en    = seq_ctrl.adapt_en;
-      ctrl_eff.timing_hold = seq_ctrl.timing_hold;
+      ctrl_eff.run            = run;
+      ctrl_eff.agc_en         = seq_ctrl.agc_en;
+      ctrl_eff.dc_en          = seq_ctrl.dc_en;
+      ctrl_eff.loc_ok         = seq_ctrl.loc_ok;
+      ctrl_eff.trellis_en     = seq_ctrl.trellis_en;
+      ctrl_eff.adapt_mode     = seq_ctrl.adapt_mode;
+      ctrl_eff.data_mode      = seq_ctrl.data_mode;
+      ctrl_eff.adapt_en       = seq_ctrl.adapt_en;
+      ctrl_eff.timing_hold    = seq_ctrl.timing_hold;
+      ctrl_eff.precursor_hold = seq_ctrl.precursor_hold;
       if (seq_ctrl.master_target) begin
         ctrl_eff.agc_target = ctrl.seq.agc_master_target;
       end
@@ -572,6 +576,7 @@ module jj_dsp
       .feedback    (feedback),
       .phase_code  (phase_code),
       .active      (loop_active),
+      .acquire     (timing_acquire),
       .target      (loop_target),
       .freq        (timing_freq)
   );

@@ -28,6 +28,7 @@ module jj_syn_seq
     input  logic                                      ref_locked,
     input  logic                                      search_done,
     input  logic                                      search_valid,
+    input  logic                                      timing_acquire,
     output seq_ctrl_t                                 seq_ctrl,
     output seq_pulse_t                                seq_pulse,
     output logic       [ NumPairs-1:0][     BinW-1:0] bin_codes,

@@ -23,6 +23,7 @@ module jj_syn_timing
     input  timing_cfg_t                                 cfg,
     input  logic        [   NumPairs-1:0][CFG.eq_w-1:0] slicer_input,
     input  logic        [   NumPairs-1:0][    SymW-1:0] feedback,
+    output logic                                        acquire,
     output logic        [     PhaseW-1:0]               phase_code,
     output logic signed [TimingFreqW-1:0]               freq
 );
@@ -48,6 +49,7 @@ module jj_syn_timing
       .feedback    (feedback),
       .phase_code  (phase_code),
       .active      (loop_active),
+      .acquire     (acquire),
       .target      (loop_target),
       .freq        (freq)
   );

@@ -23,7 +23,8 @@ module jj_seq_formal
     input logic     [NumPairs-1:0][JJ_CFG_EDGE.eq_w-1:0] slicer_input,
     input logic                                          ref_locked,
     input logic                                          search_done,
-    input logic                                          search_valid
+    input logic                                          search_valid,
+    input logic                                          timing_acquire
 );
 
   localparam jj_cfg_t CFG = JJ_CFG_EDGE;
@@ -91,6 +92,7 @@ module jj_seq_formal
       .ref_locked    (ref_locked),
       .search_done   (search_done),
       .search_valid  (search_valid),
+      .timing_acquire(timing_acquire),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
       .bin_codes     (bin_codes),

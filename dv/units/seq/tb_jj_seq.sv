@@ -64,6 +64,7 @@ module tb_jj_seq;
   logic                                      ref_locked = 1'b0;
   logic                                      search_done = 1'b0;
   logic                                      search_valid = 1'b0;
+  logic                                      timing_acquire = 1'b0;
   seq_ctrl_t                                 seq_ctrl;
   seq_pulse_t                                seq_pulse;
   logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
@@ -108,6 +109,7 @@ module tb_jj_seq;
       .ref_locked    (ref_locked),
       .search_done   (search_done),
       .search_valid  (search_valid),
+      .timing_acquire(timing_acquire),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
       .bin_codes     (bin_codes),
@@ -281,9 +283,10 @@ module tb_jj_seq;
       end
       default: ;
     endcase
-    expected.dc_en       = state >= Echo && state <= Trellis;
-    expected.timing_run  = expected.dc_en;
-    expected.timing_hold = !role && expected.dc_en;
+    expected.dc_en          = state >= Echo && state <= Trellis;
+    expected.timing_run     = expected.dc_en;
+    expected.timing_hold    = !role && expected.dc_en;
+    expected.precursor_hold = !role && state == Timing;
     return expected;
   endfunction
 
@@ -419,7 +422,7 @@ module tb_jj_seq;
           exit_to = ref_role ? Timing : Decision;
         end
         Timing: begin
-          exit_phase = est_shown && timing_ok && all_sig;
+          exit_phase = est_shown && timing_ok && all_sig && !timing_acquire;
           exit_to = Align;
         end
         Align: begin
@@ -770,10 +773,14 @@ module tb_jj_seq;
         sig  = '0;
         corr = '0;
       end
-      slicer_input = '0;
-      ref_locked   = 1'b0;
+      slicer_input   = '0;
+      ref_locked     = 1'b0;
+      timing_acquire = 1'b0;
       return;
     end
+
+    // acquisition gear of the timing loop, a quarter of the running clocks
+    timing_acquire = $urandom_range(0, 3) == 0;
 
     // deskew search
     if (env_search_left == 0) begin

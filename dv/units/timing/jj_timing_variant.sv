@@ -22,6 +22,7 @@ module jj_timing_variant
     input  timing_cfg_t                                                  cfg,
     input  logic        [   NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] slicer_input,
     input  logic        [   NumPairs-1:0][                     SymW-1:0] feedback,
+    output logic                                                         acquire,
     output logic        [     PhaseW-1:0]                                phase_code,
     output logic signed [TimingFreqW-1:0]                                freq
 );
@@ -46,6 +47,7 @@ module jj_timing_variant
       .feedback    (feedback),
       .phase_code  (phase_code),
       .active      (loop_active),
+      .acquire     (acquire),
       .target      (loop_target),
       .freq        (freq)
   );

@@ -43,6 +43,7 @@ module tb_jj_timing;
   logic        [   NumPairs-1:0][SymW-1:0] feedback = '0;
   logic        [     PhaseW-1:0]           phase_code;
   logic                                    loop_active;
+  logic                                    loop_acquire;
   logic        [     PhaseW-1:0]           loop_target;
   logic signed [TimingFreqW-1:0]           freq;
 
@@ -63,6 +64,7 @@ module tb_jj_timing;
       .feedback    (feedback),
       .phase_code  (phase_code),
       .active      (loop_active),
+      .acquire     (loop_acquire),
       .target      (loop_target),
       .freq        (freq)
   );
@@ -86,6 +88,7 @@ module tb_jj_timing;
   longint m_theta;
   int     m_freq;
   int     m_gear;
+  bit     m_acquire;
   int     m_code;
   int     m_detect;
   bit     m_path;
@@ -104,12 +107,13 @@ module tb_jj_timing;
   endfunction
 
   function automatic void model_reset();
-    m_theta  = 0;
-    m_freq   = 0;
-    m_gear   = 0;
-    m_detect = 0;
-    m_path   = 0;
-    m_clock  = 0;
+    m_theta   = 0;
+    m_freq    = 0;
+    m_gear    = 0;
+    m_acquire = 0;
+    m_detect  = 0;
+    m_path    = 0;
+    m_clock   = 0;
     foreach (m_word_prev[p]) begin
       m_word_prev[p]   = 0;
       m_symbol_prev[p] = 0;
@@ -138,6 +142,7 @@ module tb_jj_timing;
   int cov_override = 0;
   int cov_running = 0;
   int cov_core_reset = 0;
+  int cov_acquire = 0;
 
   int errors = 0;
 
@@ -169,9 +174,13 @@ module tb_jj_timing;
     kp        = tracking ? int'(cfg.kp_trk) : int'(cfg.kp_acq);
     ki        = tracking ? int'(cfg.ki_trk) : int'(cfg.ki_acq);
 
+    // acquisition flag seen in the next clock
+    m_acquire = exp_active && !tracking;
+    if (m_acquire) cov_acquire++;
+
     // output stage
-    target    = ovr_en ? int'(ovr_value) : exp_active ? exp_target : m_code;
-    delta     = (target - m_code + 128) % 128;
+    target = ovr_en ? int'(ovr_value) : exp_active ? exp_target : m_code;
+    delta  = (target - m_code + 128) % 128;
     if (delta >= 1 && delta <= 64) begin
       if (m_code == 127) cov_wrap_up++;
       m_code = (m_code + 1) % 128;
@@ -290,12 +299,13 @@ module tb_jj_timing;
   task automatic check_outputs(int clock);
     bit bad;
     bad = loop_active !== exp_active || int'(loop_target) != exp_target || int'(freq) != exp_freq
-        || int'(phase_code) != m_code;
+        || int'(phase_code) != m_code || loop_acquire !== m_acquire;
     if (bad) begin
       errors++;
       if (errors <= MaxErrors) begin
-        $display("%0d: active %0d/%0d target %0d/%0d freq %0d/%0d code %0d/%0d", clock, loop_active,
-                 exp_active, loop_target, exp_target, freq, exp_freq, phase_code, m_code);
+        $display("%0d: active %0d/%0d target %0d/%0d freq %0d/%0d code %0d/%0d acquire %0d/%0d",
+                 clock, loop_active, exp_active, loop_target, exp_target, freq, exp_freq,
+                 phase_code, m_code, loop_acquire, m_acquire);
       end
     end
   endtask
@@ -376,13 +386,13 @@ module tb_jj_timing;
       #1;
     end
 
-    $display("running %0d frozen %0d master %0d override %0d core resets %0d", cov_running,
-             cov_frozen, cov_master, cov_override, cov_core_reset);
+    $display("running %0d frozen %0d master %0d override %0d core resets %0d acquire %0d",
+             cov_running, cov_frozen, cov_master, cov_override, cov_core_reset, cov_acquire);
     $display("f limits high %0d low %0d, gear switches %0d, wraps up %0d down %0d", cov_sat_high,
              cov_sat_low, cov_gear_switch, cov_wrap_up, cov_wrap_down);
     if (cov_sat_high == 0 || cov_sat_low == 0 || cov_gear_switch == 0 || cov_wrap_up == 0
         || cov_wrap_down == 0 || cov_frozen == 0 || cov_master == 0 || cov_override == 0
-        || cov_core_reset == 0) begin
+        || cov_core_reset == 0 || cov_acquire == 0) begin
       $display("FAILED: a case was not reached");
       errors++;
     end

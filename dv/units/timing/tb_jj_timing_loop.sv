@@ -58,6 +58,7 @@ module tb_jj_timing_loop;
   logic        [   NumPairs-1:0][SymW-1:0] feedback = '0;
   logic        [     PhaseW-1:0]           phase_code;
   logic                                    loop_active;
+  logic                                    loop_acquire;
   logic        [     PhaseW-1:0]           loop_target;
   logic signed [TimingFreqW-1:0]           freq;
 
@@ -78,6 +79,7 @@ module tb_jj_timing_loop;
       .feedback    (feedback),
       .phase_code  (phase_code),
       .active      (loop_active),
+      .acquire     (loop_acquire),
       .target      (loop_target),
       .freq        (freq)
   );
