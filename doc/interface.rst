@@ -694,7 +694,7 @@ c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
 count below 1024 x ``TIMING_CFG.gear_time``, and 0 otherwise (also after a core reset). It holds the
 slave's timing exit (section 12.3) until the acquisition gear has ended. The proportional path alone
 brings the residual precursor of the timing pair near rho / 128 long before the integrator reaches the
-offset, so without the flag the MSE rule can end the phase with f still far from it (-70 ppm against
+offset, so without the flag the MSE rule can end the phase with f still far from it (-74 ppm against
 -200 ppm in a REACH 150 m run), and the align phase then times out. On a master, with the loop
 overridden and with ``gear_time`` = 0 the flag stays 0. A slave's timing phase therefore lasts at
 least ``gear_time`` units, and ``SEQ_TIMEOUT0.timing`` (128 units at reset) must be larger.
