@@ -383,8 +383,9 @@ def test_link_rides_a_burst_and_retrains_on_loss_of_signal():
     rng = np.random.default_rng(9)
     adc[burst:burst + 64] = np.clip(adc[burst:burst + 64] + rng.normal(0, 200, (64, 4)).astype(np.int64), -512, 511)
     adc[silence:] = rng.integers(-3, 4, (n - silence, 4))
-    # a dwell of 2 units and a transmit wait of 1 unit
-    registers = tsq.auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1})
+    # a dwell of 2 units, a transmit wait of 1 unit and an acquisition gear of 2 units
+    registers = tsq.auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1,
+                                    rm.REG_TIMING_CFG: tsq.short_gear_word()})
     registers[rm.REG_IRQ_MASK] = 0x1FF
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), registers, "edge",
                          presets=tsq.IDEAL_PRESETS)

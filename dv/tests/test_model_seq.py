@@ -1257,6 +1257,11 @@ def auto_registers(changes=None):
     return registers
 
 
+def short_gear_word(units=2):
+    """TIMING_CFG with a short acquisition gear, so that a slave's timing exit falls inside a short trace."""
+    return (rm.SHADOW[rm.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (units << 24)
+
+
 def phase_words(phases, master, timing_pair=0):
     ctrl, adapt = [], []
     for phase in phases:
@@ -1426,10 +1431,8 @@ def test_link_up_decodes_far_end_data(master):
                                      skew=(0, 3, 1, 5), far_from=22000 if master else 0)
     tx[:] = 0
 
-    # an acquisition gear of 2 units, so that the slave's timing exit falls inside the trace
-    timing_word = (rm.SHADOW[rm.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (2 << 24)
     registers = auto_registers({rm.REG_SEQ_DWELL: 0x1008_0402, sq.REG_SEQ_FAREND: (24 << 16) | 1,
-                                rm.REG_TIMING_CFG: timing_word})
+                                rm.REG_TIMING_CFG: short_gear_word()})
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.full(n, master), registers, "edge",
                          keep_words=True, presets=IDEAL_PRESETS)
     phases = [int(p) for p in result["seq_phase"]]
