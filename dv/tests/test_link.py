@@ -301,10 +301,9 @@ LINK_CASES = [
         "phase code at 0.025 to 0.026 steps per clock, until it loses the silent master (code 10 at 203,803 "
         "clocks)")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
-        strict=False, reason="no link-up: the slave's loop holds -200 ppm, but one pair's equalizer settles "
-        "at an MSE near 0.13 (code 3) or the timing exit comes before the frequency pull-in (code 4); its fifth "
-        "attempt transmits after the restarted master's echo dwell, then leaves its decision phase on the data "
-        "detector after 172 clocks, and the master's timing phase fails with code 3 at 557,089 clocks")),
+        strict=False, reason="no link-up: the slave reaches its decision phase in every attempt (the first at "
+        "116,764 clocks), but the master's timing phase fails with code 3 (199,710 clocks in the first), as in "
+        "the EDGE case, and the slave then loses the far end (code 10)")),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
 ]

@@ -260,8 +260,8 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to within three clocks (master timing failure at 199,711 clocks, slave far-end loss at 203,806, as the testbench reports the phase change) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm, with the transmit-wait rule and the timing-loop defaults (seed 1, to the watchdog): the slave's loop held -200 ppm, but its first attempt failed the timing phase (code 3) with one pair's MSE near 0.13 symbol squared, its second and fourth the align phase (code 4) after a timing exit taken before the loop had pulled in, and its third lost the far end (code 10) when the master's echo phase timed out (code 2 at 276,506 clocks). The fifth started to transmit at 424,487 clocks, 97,000 clocks after the restarted master's echo dwell had ended, and left its decision phase on the data detector after 172 clocks. The master's timing phase then failed with code 3 at 557,089 clocks, and its five later attempts failed their echo phase with code 2 against the slave, which stayed in trellis. |
-| Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). The two REACH faults of the slave's timing phase each have a rule now (specification sections 6.10, 6.11 and 12.1). The two-DUT link case has not yet been run on the changed design, so the row above still describes the previous one, and the top-level bit-exact cases have not been rerun either. Traced runs of `test_link.py::test_link_up[reach-150m-minus200ppm]` (seed 1 to 330,000 clocks, seeds 2 to 4 and seed 1 at +200 ppm to 160,000 clocks, `JJ_LINK_TRACE`) were replayed through the model, which matched the slave of the previous design in every clock. In the first attempt of seed 1 the FFE taps 0 and 1 of pairs 1 and 3 moved while the loop pulled in. Pair 1 recovered, but pair 3 ended at -0.11 and -0.44 of the cursor tap with an MSE near 0.12 symbol squared against 0.011 to 0.018 on the others, and the phase timed out. In the second attempt pair 2 drifted the same way (0.098 at the exit), the exit came 7,170 clocks into the phase with f at -74 ppm, and the align phase timed out. The other four traces passed their first timing phase without the fault. With taps 0 and 1 of every pair held in the slave's timing phase and the exit held by the acquisition flag, the replay of the first attempt stays exact until 18 clocks into the reference phase. Every pair reads 0.016 to 0.029 at the exit, which comes 32,770 clocks into the phase with f at -202 ppm, and the deskew search finds the wired map. In the second attempt the replay stays exact for 23,566 clocks, until the traced run left its align phase, with every pair at 0.017 to 0.035 and f at -154 ppm at that point, so it does not show whether f reaches the offset by the end of the gear. Replays of seeds 2 to 4 and of +200 ppm depart from their traces about 30,000 clocks into the phase, where the traced slave left it, so they give no figure for the changed design. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to within three clocks (master timing failure at 199,711 clocks, slave far-end loss at 203,806, as the testbench reports the phase change) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm (seed 1), with the precursor hold and the acquisition flag of the slave's timing phase: the slave passes timing (20,507 to 53,277 clocks, the same clocks as the model's replay), align (505 clocks), reference and echo, starts to transmit at 66,586 clocks and enters its decision phase at 116,764 clocks. The master enters timing at 68,639 clocks and fails it with code 3 at 199,710 clocks, as in the EDGE case, and the slave then loses the far end (code 10 at 204,829 clocks). The first five attempts of the run ended the same way, each slave attempt reaching its decision phase, and neither end reached the trellis phase. Before these rules the slave failed its timing phase (code 3), its align phase after an early timing exit (code 4) or lost the master in its echo phase. |
+| Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). The two REACH faults of the slave's timing phase each have a rule now (specification sections 6.10, 6.11 and 12.1), and the link run of the changed design is described in the row above. Traced runs of `test_link.py::test_link_up[reach-150m-minus200ppm]` (seed 1 to 330,000 clocks, seeds 2 to 4 and seed 1 at +200 ppm to 160,000 clocks, `JJ_LINK_TRACE`) were replayed through the model, which matched the slave of the previous design in every clock. In the first attempt of seed 1 the FFE taps 0 and 1 of pairs 1 and 3 moved while the loop pulled in. Pair 1 recovered, but pair 3 ended at -0.11 and -0.44 of the cursor tap with an MSE near 0.12 symbol squared against 0.011 to 0.018 on the others, and the phase timed out. In the second attempt pair 2 drifted the same way (0.098 at the exit), the exit came 7,170 clocks into the phase with f at -74 ppm, and the align phase timed out. The other four traces passed their first timing phase without the fault. With taps 0 and 1 of every pair held in the slave's timing phase and the exit held by the acquisition flag, the replay of the first attempt stays exact until 18 clocks into the reference phase. Every pair reads 0.016 to 0.029 at the exit, which comes 32,770 clocks into the phase with f at -202 ppm, and the deskew search finds the wired map. In the second attempt the replay stays exact for 23,566 clocks, until the traced run left its align phase, with every pair at 0.017 to 0.035 and f at -154 ppm at that point, so it does not show whether f reaches the offset by the end of the gear. Replays of seeds 2 to 4 and of +200 ppm depart from their traces about 30,000 clocks into the phase, where the traced slave left it, so they give no figure for the changed design. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
 | Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
