@@ -260,7 +260,7 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to within three clocks (master timing failure at 199,711 clocks, slave far-end loss at 203,806, as the testbench reports the phase change) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm (seed 1), with the precursor hold and the acquisition flag of the slave's timing phase: the slave passes timing (20,507 to 53,277 clocks, the same clocks as the model's replay), align (505 clocks), reference and echo, starts to transmit at 66,586 clocks and enters its decision phase at 116,764 clocks. The master enters timing at 68,639 clocks and fails it with code 3 at 199,710 clocks, as in the EDGE case, and the slave then loses the far end (code 10 at 204,829 clocks). The run went to the watchdog (2,097,226 master clocks, `make link` case, 1,029 s). The master's nine attempts each failed their timing phase with code 3, and nine slave attempts reached their decision phase and then failed with code 10. The tenth slave attempt, which began while the master sat in its hold-off, left its timing phase at the end of the gear (2,042,963 clocks) and failed its align phase with code 4 at 2,059,346 clocks, and this failure was not studied. Neither end reached the trellis phase. Before these rules the slave failed its timing phase (code 3), its align phase after an early timing exit (code 4) or lost the master in its echo phase. |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to within three clocks (master timing failure at 199,711 clocks, slave far-end loss at 203,806, as the testbench reports the phase change) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm (seed 1), with the precursor hold and the acquisition flag of the slave's timing phase: the slave passes timing (20,507 to 53,277 clocks, the same clocks as the model's replay), align (505 clocks), reference and echo, starts to transmit at 66,586 clocks and enters its decision phase at 116,764 clocks. The master enters timing at 68,639 clocks and fails it with code 3 at 199,710 clocks, as in the EDGE case, and the slave then loses the far end (code 10 at 204,829 clocks). The run went to the watchdog (2,097,226 master clocks, `make link` case, 1,029 s). The master's nine attempts each failed their timing phase with code 3, and nine slave attempts reached their decision phase and then failed with code 10. The tenth slave attempt, which began 4,087 clocks after the master's tenth, left its timing phase at the end of the gear (2,042,963 clocks) and failed its align phase with code 4 at 2,059,346 clocks, and this failure was not studied. Neither end reached the trellis phase. Before these rules the slave failed its timing phase (code 3), its align phase after an early timing exit (code 4) or lost the master in its echo phase. |
 | Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). The two REACH faults of the slave's timing phase each have a rule now (specification sections 6.10, 6.11 and 12.1), and the link run of the changed design is described in the row above. Traced runs of `test_link.py::test_link_up[reach-150m-minus200ppm]` (seed 1 to 330,000 clocks, seeds 2 to 4 and seed 1 at +200 ppm to 160,000 clocks, `JJ_LINK_TRACE`) were replayed through the model, which matched the slave of the previous design in every clock. In the first attempt of seed 1 the FFE taps 0 and 1 of pairs 1 and 3 moved while the loop pulled in. Pair 1 recovered, but pair 3 ended at -0.11 and -0.44 of the cursor tap with an MSE near 0.12 symbol squared against 0.011 to 0.018 on the others, and the phase timed out. In the second attempt pair 2 drifted the same way (0.098 at the exit), the exit came 7,170 clocks into the phase with f at -74 ppm, and the align phase timed out. The other four traces passed their first timing phase without the fault. With taps 0 and 1 of every pair held in the slave's timing phase and the exit held by the acquisition flag, the replay of the first attempt stays exact until 18 clocks into the reference phase. Every pair reads 0.016 to 0.029 at the exit, which comes 32,770 clocks into the phase with f at -202 ppm, and the deskew search finds the wired map. In the second attempt the replay stays exact for 23,566 clocks, until the traced run left its align phase, with every pair at 0.017 to 0.035 and f at -154 ppm at that point, so it does not show whether f reaches the offset by the end of the gear. Replays of seeds 2 to 4 and of +200 ppm depart from their traces about 30,000 clocks into the phase, where the traced slave left it, so they give no figure for the changed design. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
