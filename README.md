@@ -246,6 +246,7 @@ delay or clock tree and time data pins only. The table below lists them.
 | EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
 | Whole REACH block in one run, commit `31b5f09` (lanes with guard bits and the new startup, before the registered unit outputs and the later startup changes), every unit at full size, paths between units timed | every path met, worst 4.19 ns (`run` to an FFE coefficient), 1,249,269 cells, 143,859 um2 and 55,387 flip-flops; canceller 889,390 cells and 5.23 ns, FFE with sum 131,146 cells, decoder 109,849 cells; 1 h 58 min, 6.4 GB peak. Two earlier runs were stopped by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
 | Whole EDGE block in one run, commit `31b5f09`, every unit at full size, paths between units timed | every path met, worst 4.32 ns (`run` to an FFE coefficient), 1,041,427 cells, 119,909 um2 and 45,231 flip-flops; canceller 739,258 cells; 1 h 22 min, 5.4 GB peak | positive at 8 ns | `make synth-block` |
+| Whole REACH and EDGE blocks in one run each, commit `70b38dd` (registered unit outputs, data detector, trellis far-end rule, transmit-wait restart, schedule rule, new reset values) | every path met in both. REACH worst 4.92 ns (adaptation command to an FFE coefficient), 1,243,150 cells, 143,455 um2, 55,448 flip-flops, 1 h 20 min, 6.4 GB peak. EDGE worst 4.94 ns (`psel` to the sequencer's transmit-ready flip-flop), 1,045,295 cells, 120,226 um2, 45,292 flip-flops, 1 h 03 min, 5.4 GB peak. Both ran at the same time. Per unit in `syn/README.rst` section 7 | positive at 8 ns | `make synth-block` |
 | Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
 
 In the whole REACH block of commit `31b5f09`, which keeps the FIR and lanes of every canceller path
@@ -279,7 +280,7 @@ but a release needs none.
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
-| Synthesis | The whole REACH and EDGE blocks of commit `31b5f09` meet 8 ns in one run each (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
+| Synthesis | The whole REACH and EDGE blocks of commit `70b38dd` meet 8 ns in one run each (section 5.4). The commits after it (the shared window counter, the registered unit outputs that followed, the slave's precursor hold and the acquisition flag of the timing exit) were not synthesized as a whole block. `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. From the stage times above the 8-core CI is estimated at about 1,450 to 1,650 s (24 to 28 min). Its lower bound is the lint stage with the REACH link-up item (1,297 s). The 2-core CI is estimated at about 5,800 to 6,000 s (97 to 100 min), because on 2 cores the pool had little idle time to fill. Both are estimates. The whole CI was not run with the mutant rows in the pool, only single rows (section 5.1). On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
