@@ -57,7 +57,9 @@ File                                            Coverage
                                                 (EDGE 100 m, REACH 150 m) and one timed to the trellis
                                                 phase, a lasting fall to 0 dB, a cable cut and its return,
                                                 and 10^6 quartets at 1 m with the line gain raised until
-                                                the ADC clips
+                                                the ADC clips, and the first 80,000 clocks of both traces
+                                                of the EDGE 100 m run against the model, held values
+                                                included
 ``dv/tests/test_seq_top.py``                    Automatic mode of the single block: open cable with each
                                                 phase timeout, the far-end loss and the attempt limit,
                                                 link-up at 1 m as slave and as master with a crossed,
@@ -223,9 +225,11 @@ Column   Contents
 33-35    Checksums of the FFE, gain and DFE held values in this clock
 =======  ==================================================================================
 
-The back-to-back testbench writes columns 0 to 32 of such a trace for each of its two blocks, so the
-model replays the slave's recorded ADC samples with the phase codes that the slave produced. These
-traces carry no held checksums, and their replay (``replay --link``) compares no guard bits.
+The back-to-back testbench writes all 36 columns of such a trace for each of its two blocks, so the
+model replays the slave's recorded ADC samples with the phase codes that the slave produced, and its
+replay (``replay --link``) compares the held values with their guard bits in every clock. The
+configuration columns hold the words committed before ``link_enable`` rises, and the write columns are
+always -1 and 0, because no coefficient is written during a link run.
 
 The irq column is compared with ``IRQ_STATUS`` taken as 0 in the first line of the trace, in both modes.
 No interrupt register (``IRQ_STATUS`` or ``IRQ_MASK``) is written while a trace is recorded.

@@ -37,8 +37,8 @@ columns 1 to 8, 29 and 30 and the coefficient writes of columns 22 and 23,
 and compares rx_valid, rx_symbol while valid, pga_gain, phase_code (from
 clock 1), rx_status, the CTRL, ADAPT_CTRL and FREEZE words, the checksums
 of the used and of the held values and irq in every clock. With link set
-it takes the 33-column trace of the back-to-back testbench, which has no
-held checksums. IRQ_MASK is the value regs.txt leaves, and IRQ_STATUS is
+the trace must be a 36-column one, as each end of the back-to-back
+testbench writes. IRQ_MASK is the value regs.txt leaves, and IRQ_STATUS is
 taken as 0 in the first clock. report holds "passed", "compared" and "mismatches" per
 signal, "first" (the first mismatching clocks as (clock, signal, text)),
 "first_by_signal" and "attempts". From the command line::
@@ -740,12 +740,11 @@ COL_MASTER      = 30
 COL_RX_STATUS   = 31
 COL_IRQ         = 32
 COL_HELD        = slice(33, 36)
-LINK_COLUMNS    = 33
 CONTROL_COLUMNS = ((rm.COL_CTRL, rm.REG_CTRL), (rm.COL_ADAPT_CTRL, rm.REG_ADAPT_CTRL), (rm.COL_FREEZE, rm.REG_FREEZE))
 
 
 def read_auto_trace(path, columns=AUTO_COLUMNS):
-    """An automatic-mode trace as an int array [n, 36], or [n, 33] from the back-to-back testbench."""
+    """An automatic-mode trace as an int array [n, 36]."""
     trace = rm.read_trace(path, columns)
     ports = trace[:, COL_LINK_ENABLE:COL_MASTER + 1]
     if np.any((ports != 0) & (ports != 1)):
@@ -756,10 +755,9 @@ def read_auto_trace(path, columns=AUTO_COLUMNS):
 
 
 def compare_auto(trace, result, registers, limit=10):
-    """Compare a trace [n, 36] with run_auto() results, as rm.compare_trace() does.
-
-    A trace of the back-to-back testbench [n, 33] has no held checksums, and the report says so.
-    """
+    """Compare a trace [n, 36] with run_auto() results, as rm.compare_trace() does."""
+    if trace.shape[1] != AUTO_COLUMNS:
+        raise ValueError(f"{trace.shape[1]} trace columns, {AUTO_COLUMNS} expected")
     n = trace.shape[0]
     clocks = np.arange(n)
     expected_words = np.array([registers[offset] for _, offset in CONTROL_COLUMNS], dtype=np.int64)
@@ -797,9 +795,6 @@ def compare_auto(trace, result, registers, limit=10):
         "irq":       np.ones(n, dtype=bool),
     }
     report = {"clocks": n, "compared": {}, "mismatches": {}, "first": [], "first_by_signal": {}, "problems": []}
-    if trace.shape[1] < AUTO_COLUMNS:
-        del model["held"], traced["held"], masks["held"]
-        report["problems"].append("no held checksums in the trace, guard bits not compared")
     for signal in model:
         differs = model[signal] != traced[signal]
         if differs.ndim > 1:
@@ -836,7 +831,8 @@ def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, c
 
     A 36-column trace is replayed in automatic mode, a 33-column one in test
     mode (master gives master_select there, as in jj_rx_model.run_case()).
-    link reads a 33-column automatic-mode trace of the back-to-back testbench.
+    link refuses any trace other than a 36-column automatic-mode one, as the
+    back-to-back testbench writes.
     """
     columns = rm.trace_columns(trace_path)
     if columns == rm.TRACE_COLUMNS and not link:
@@ -844,7 +840,7 @@ def replay(trace_path, regs_path, variant, limit=10, retrains=(), master=None, c
         report["mode"] = "test"
         return report
     active, coefficients, regs = rm.replay_regs(regs_path, variant)
-    trace = read_auto_trace(trace_path, LINK_COLUMNS if link else AUTO_COLUMNS)
+    trace = read_auto_trace(trace_path)
     report, _ = replay_auto(trace, active, variant, coefficients, retrains, limit)
     report["mode"] = "automatic"
     report["engine"] = True
@@ -889,7 +885,7 @@ def main(argv=None):
                         help="clock of a COMMIT.retrain write (repeatable)")
     parser.add_argument("--master", type=int, choices=(0, 1), help="master_select of a test-mode trace")
     parser.add_argument("--link", action="store_true",
-                        help="33-column automatic-mode trace of the back-to-back testbench, without held checksums")
+                        help="36-column automatic-mode trace of one end of the back-to-back testbench")
     args = parser.parse_args(argv)
     try:
         report = replay(args.trace, args.regs, args.variant, args.limit, args.retrain, args.master,

@@ -46,6 +46,15 @@ module jj_tb_link_end
 
   localparam int EchoTaps = (VARIANT == 1) ? 192 : 128;
   localparam int NextTaps = 64;
+
+  // held values with their guard bits
+  localparam jj_pkg::jj_cfg_t Cfg = jj_pkg::variant_cfg(VARIANT);
+  localparam int FfeHeldW = Cfg.ffe_coef_w + Cfg.ffe_guard_w;
+  localparam int GainHeldW = Cfg.gain_w + Cfg.gain_guard_w;
+  localparam int DfeHeldW = Cfg.dfe_coef_w + Cfg.dfe_guard_w;
+  localparam int HeldFfe = 0;
+  localparam int HeldGain = 1;
+  localparam int HeldDfe = 2;
   localparam string Role = MASTER ? "master" : "slave";
 
   localparam logic [15:0] ReportAddr[LinkReportWords] = '{
@@ -368,6 +377,7 @@ module jj_tb_link_end
   int     trace_handle = 0;
   int     trace_lines = 0;
   longint checksum         [5];
+  longint held_checksum    [3];
 
   initial begin
     if (!$value$plusargs({"trace_", Role, "=%s"}, trace_name)) trace_name = "";
@@ -430,6 +440,26 @@ module jj_tb_link_end
     end
   endfunction
 
+  // sum of (index + 1) times the held value per class, guard bits included
+  function automatic void sum_held();
+    logic [ FfeHeldW-1:0] ffe;
+    logic [GainHeldW-1:0] gain;
+    logic [ DfeHeldW-1:0] dfe;
+    for (int index = 0; index < 3; index++) held_checksum[index] = 0;
+    for (int pair = 0; pair < 4; pair++) begin
+      for (int tap = 0; tap < 16; tap++) begin
+        ffe = dut.u_ffe_sum.ffe_held[pair][tap];
+        held_checksum[HeldFfe] += longint'(pair * 16 + tap + 1) * longint'(signed'(ffe));
+      end
+      gain = dut.u_ffe_sum.gain_held[pair][0];
+      held_checksum[HeldGain] += longint'(pair + 1) * longint'(gain);
+      for (int tap = 1; tap <= 16; tap++) begin
+        dfe = dut.u_tail_dfe.held[pair][tap];
+        held_checksum[HeldDfe] += longint'(pair * 16 + tap) * longint'(signed'(dfe));
+      end
+    end
+  endfunction
+
   // one line per clock from the first clock with link_enable at 1, written at
   // the edge that ends the clock
   always @(posedge clk) begin
@@ -443,6 +473,7 @@ module jj_tb_link_end
       end
       if (trace_handle != 0) begin
         sum_coefficients();
+        sum_held();
         $fwrite(trace_handle, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", trace_lines,
                 int'(signed'(adc_sample[0])), int'(signed'(adc_sample[1])),
                 int'(signed'(adc_sample[2])), int'(signed'(adc_sample[3])), symbol_value(
@@ -452,10 +483,12 @@ module jj_tb_link_end
                 symbol_value(rx_symbol[0]), symbol_value(rx_symbol[1]), symbol_value(rx_symbol[2]),
                 symbol_value(rx_symbol[3]), int'(pga_gain[0]), int'(pga_gain[1]),
                 int'(pga_gain[2]), int'(pga_gain[3]), int'(phase_code));
-        $fwrite(trace_handle, " %0d %0d %0d -1 0 %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
-                active_ctrl, active_adapt, active_freeze, checksum[CoefFfe], checksum[CoefGain],
+        $fwrite(trace_handle, " %0d %0d %0d -1 0 %0d %0d %0d %0d %0d %0d %0d %0d %0d", active_ctrl,
+                active_adapt, active_freeze, checksum[CoefFfe], checksum[CoefGain],
                 checksum[CoefEcho], checksum[CoefNext], checksum[CoefDfe], int'(link_enable),
                 int'(master_select), int'(rx_status), int'(irq));
+        $fwrite(trace_handle, " %0d %0d %0d\n", held_checksum[HeldFfe], held_checksum[HeldGain],
+                held_checksum[HeldDfe]);
         trace_lines++;
         if (trace_lines == trace_clocks) begin
           $fclose(trace_handle);

@@ -755,7 +755,7 @@ def test_channel_replay():
         lines = paths[side].read_text().splitlines()
         assert len(lines) == clocks, f"{side} trace holds {len(lines)} lines, {clocks} asked"
         columns = {len(line.split()) for line in lines}
-        assert columns == {33}, f"{side} trace lines hold {columns} columns"
+        assert columns == {36}, f"{side} trace lines hold {columns} columns"
         first = [int(value) for value in lines[0].split()]
         assert first[0] == 0 and first[29] == 1 and first[30] == (side == "master"), lines[0]
     start = max(enable.values()) + 400
@@ -763,3 +763,77 @@ def test_channel_replay():
         mismatches = replay_end(receiver, far_end, enable, paths, 200, start, start + 600)
         large = [item for item in mismatches if item[3] > 1]
         assert not large and len(mismatches) <= 3, f"{receiver}: {mismatches[:10]}"
+
+
+# -----------------------------------------------------------------------------
+# Both traces of a link run against the bit-exact model
+# -----------------------------------------------------------------------------
+# The slave adapts FFE, gain and DFE from its timing phase on, and the master
+# from its own timing phase, which it enters near clock 68,600 at 100 m.
+HELD_TRACE_CLOCKS = 80000
+COL_HELD_FFE      = 33
+COL_HELD_GAIN     = 34
+COL_USED_FFE      = 24
+COL_USED_GAIN     = 25
+CONFIG_LINE       = re.compile(r"TB CONFIG (\w+) 0x([0-9a-fA-F]+) 0x([0-9a-fA-F]+)")
+
+
+def link_regs(output, side, path):
+    """regs.txt of one end, in the order in which the link testbench configures it."""
+    lines = ["W 0x0004 0x00000020", "W 0x0014 0x000001FF"]
+    for match in CONFIG_LINE.finditer(output):
+        if match.group(1) == side:
+            lines.append(f"W 0x{int(match.group(2), 16):04X} 0x{int(match.group(3), 16):08X}")
+    lines.append("W 0x0008 0x00000001")
+    path.write_text("\n".join(lines) + "\n")
+    return path
+
+
+def guard_only_clock(rows):
+    """First clock after which the held FFE or gain checksum moves while the used one stays."""
+    for used, held in ((COL_USED_FFE, COL_HELD_FFE), (COL_USED_GAIN, COL_HELD_GAIN)):
+        moved = np.flatnonzero((np.diff(rows[:, held]) != 0) & (np.diff(rows[:, used]) == 0))
+        if moved.size:
+            return int(moved[0]) + 1, held
+    return None, None
+
+
+@pytest.mark.link_long
+def test_held_values_in_link_traces():
+    """The model replays each end's trace and matches the held values with their guard bits.
+
+    A copy of the slave's trace with one held checksum moved by 1, in a clock
+    where only guard bits changed, must fail the replay on that clock alone.
+    """
+    import jj_auto_model as auto_model
+    folder = BUILD / "link" / "held_trace"
+    folder.mkdir(parents=True, exist_ok=True)
+    traces = {side: folder / f"trace_{side}.txt" for side in ("master", "slave")}
+    report = run_link("held_trace", "edge", 100, 200,
+                      plusargs=[f"run_clocks={HELD_TRACE_CLOCKS + 200}", f"trace_clocks={HELD_TRACE_CLOCKS}",
+                                f"trace_master={traces['master']}", f"trace_slave={traces['slave']}"])
+    text = describe(report)
+    assert report["returncode"] == 0 and not report["failures"] and report["passed"], text
+    for side in ("master", "slave"):
+        regs = link_regs(report["output"], side, folder / f"regs_{side}.txt")
+        replay = auto_model.replay(traces[side], regs, "edge", link=True)
+        assert replay["clocks"] == HELD_TRACE_CLOCKS, f"{side}: {replay['clocks']} clocks traced"
+        assert replay["compared"]["held"] == HELD_TRACE_CLOCKS, f"{side}: {replay['compared']}"
+        assert replay["passed"], f"{side}: {replay['mismatches']} first {replay['first']}"
+        rows = np.loadtxt(traces[side], dtype=np.int64, ndmin=2)
+        held = rows[:, auto_model.COL_HELD]
+        assert np.unique(held, axis=0).shape[0] > 1, f"{side}: the held values never moved in the trace"
+
+    # one held value disturbed in a scratch copy of the slave's trace
+    rows = np.loadtxt(traces["slave"], dtype=np.int64, ndmin=2)
+    clock, column = guard_only_clock(rows)
+    assert clock is not None, "no clock in the slave's trace moved guard bits alone"
+    rows = rows[:clock + 64].copy()
+    rows[clock, column] += 1
+    disturbed = folder / "trace_slave_disturbed.txt"
+    disturbed.write_text("\n".join(" ".join(str(value) for value in row) for row in rows) + "\n")
+    replay = auto_model.replay(disturbed, folder / "regs_slave.txt", "edge", link=True)
+    assert not replay["passed"], f"disturbed clock {clock}: {replay['mismatches']}"
+    assert replay["mismatches"]["held"] == 1 and replay["first_by_signal"]["held"][0][0] == clock, \
+        f"disturbed clock {clock}: {replay['mismatches']} first {replay['first']}"
+    assert sum(replay["mismatches"].values()) == 1, f"disturbed clock {clock}: {replay['mismatches']}"

@@ -1506,13 +1506,17 @@ def test_replay_of_a_trace_and_its_mismatch_report(tmp_path):
     assert not result["running"][6003:].any() and result["running"][5000]
     assert rm.main(["replay", str(tmp_path / "trace.txt"), str(tmp_path / "regs.txt"), "--variant", "edge"]) == 0
 
-    # the back-to-back testbench leaves out the held checksums
-    link_rows = rows[:, :am.LINK_COLUMNS]
-    (tmp_path / "link.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in link_rows) + "\n")
-    report = am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge", link=True)
-    assert report["passed"] and "held" not in report["compared"] and report["problems"]
+    # a link trace compares the held checksums, and one without them is refused
+    report = am.replay(tmp_path / "trace.txt", tmp_path / "regs.txt", "edge", link=True)
+    assert report["passed"] and report["compared"]["held"] == n
+    short_rows = rows[:, :rm.TRACE_COLUMNS]
+    (tmp_path / "link.txt").write_text("\n".join(" ".join(str(v) for v in row) for row in short_rows) + "\n")
+    with pytest.raises(ValueError, match="columns"):
+        am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge", link=True)
     with pytest.raises(ValueError, match="CTRL"):
         am.replay(tmp_path / "link.txt", tmp_path / "regs.txt", "edge")
+    assert rm.main(["replay", str(tmp_path / "link.txt"), str(tmp_path / "regs.txt"), "--variant", "edge",
+                    "--link"]) == 2
 
     rows[4321, am.COL_RX_STATUS] ^= 2
     rows[5000, rm.COL_PHASE] = (rows[5000, rm.COL_PHASE] + 1) % 128
