@@ -270,7 +270,7 @@ but a release needs none.
 | Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
-| Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m, match the model in every clock and line their decoded quartets up with the far end at lag 37, which is the cursor delay of 7 plus the specified latency of 30 (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures, rerun with the far-end dump). The master links at clock 14,010 and misses 135 of 149,797 compared quartets, all within 5,400 clocks of trellis enable, and the test fails on its error limit of 0. The slave links at clock 79,035, and its frequency integrator (`TIMING_STATUS`) then runs from -2,192 at link-up to 2,096,963 at the end, 188 below its limit, so the phase code moves 28 to 58 steps in every 1,000 clocks and only 36 to 44 % of the quartets are right in every span of 10,000. Its lag search sees 319 of 512 and reports no lag. What the testbench sends agrees with sections 6.6, 8 and 11 of the specification (training generators with their seeds and signs, trellis tables, every dumped data quartet on a legal path, map, inversion and skew), and its lag window (cursor delay plus 0 to 96) holds the specified latency. An independently written 1 m channel with the master's registers, fed through the model (a study outside the make targets, not committed), decoded at the same lag with quartet errors only in the first 500 to 4,000 clocks after trellis enable. The remaining faults are the runaway of the slave's timing loop in the trellis phase and the error burst after the master's trellis enable, which the model shares with the RTL. `test_retrain_latency` needs an error-free slave link at 1 m first, and it was not run. |
+| Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m, match the model in every clock and line their decoded quartets up with the far end at lag 37, which is the cursor delay of 7 plus the specified latency of 30 (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures, rerun with the far-end dump). The master links at clock 14,010 and misses 135 of 149,797 compared quartets, all within 5,400 clocks of trellis enable, and the test fails on its error limit of 0. The slave links at clock 79,035, and its frequency integrator (`TIMING_STATUS`) then runs from -2,192 at link-up to 2,096,963 at the end, 188 below its limit, so the phase code moves on by 630 to 1,690 steps (5 to 13 symbol periods) in every span of 10,000 clocks after link-up, against 28 in the span before it, and only 36 to 44 % of the quartets are right in every span of 10,000. Its lag search sees 319 of 512 and reports no lag. What the testbench sends agrees with sections 6.6, 8 and 11 of the specification (training generators with their seeds and signs, trellis tables, every dumped data quartet on a legal path, map, inversion and skew), and its lag window (cursor delay plus 0 to 96) holds the specified latency. An independently written 1 m channel with the master's registers, fed through the model (a study outside the make targets, not committed), decoded at the same lag with quartet errors only in the first 500 to 4,000 clocks after trellis enable. The remaining faults are the runaway of the slave's timing loop in the trellis phase and the error burst after the master's trellis enable, which the model shares with the RTL. `test_retrain_latency` needs an error-free slave link at 1 m first, and it was not run. |
 | SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
