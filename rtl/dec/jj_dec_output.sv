@@ -17,7 +17,8 @@ module jj_dec_output
     input  logic [NumStates-1:0][NumPairs-1:0][SymW-1:0] oldest_symbol,
     input  logic [NumStates-1:0][  StateW-1:0]           oldest_state,
     output logic [ NumPairs-1:0][    SymW-1:0]           rx_symbol,
-    output logic                                         path_break
+    output logic                                         path_break,
+    output logic                                         path_break_next
 );
 
   localparam int PmW = CFG.pm_w;
@@ -184,6 +185,8 @@ module jj_dec_output
   // quartet now on the port is valid and restarts from the best survivor otherwise, which covers
   // every first emission.
   state_t kept_state;
+
+  assign path_break_next = run && valid && choice_break[kept_state];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

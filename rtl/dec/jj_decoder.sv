@@ -19,7 +19,8 @@ module jj_decoder
     input  logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_logical,
     output logic [NumPairs-1:0][        SymW-1:0]                     rx_symbol,
     output logic                                                      rx_valid,
-    output logic                                                      path_break
+    output logic                                                      path_break,
+    output logic                                                      break_event_next
 );
 
   localparam int Latency = lat_total(CFG);
@@ -52,11 +53,15 @@ module jj_decoder
 
   // rx_valid leaves a flop, so it is formed from the run and trellis enable that the
   // inputs take at the next edge and from the age the counter reaches there
+  logic rx_valid_next;
+
+  assign rx_valid_next = run_next && trellis_en_next && run && age >= AgeW'(Latency - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_valid <= 1'b0;
     end else begin
-      rx_valid <= run_next && trellis_en_next && run && age >= AgeW'(Latency - 1);
+      rx_valid <= rx_valid_next;
     end
   end
 
@@ -110,19 +115,25 @@ module jj_decoder
   // Output stage
   // ---------------------------------------------------------------------------
 
+  logic path_break_next;
+
   jj_dec_output #(
       .CFG(CFG)
   ) u_output (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .valid        (rx_valid),
-      .path_metric  (path_metric),
-      .oldest_symbol(oldest_symbol),
-      .oldest_state (oldest_state),
-      .rx_symbol    (rx_symbol),
-      .path_break   (path_break)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .valid          (rx_valid),
+      .path_metric    (path_metric),
+      .oldest_symbol  (oldest_symbol),
+      .oldest_state   (oldest_state),
+      .rx_symbol      (rx_symbol),
+      .path_break     (path_break),
+      .path_break_next(path_break_next)
   );
+
+  // path break event of the next clock, registered by the monitor
+  assign break_event_next = rx_valid_next && path_break_next;
 
   // ---------------------------------------------------------------------------
   // Configuration checks
@@ -167,6 +178,11 @@ module jj_decoder
       run_next
   ) && trellis_en == $past(
       trellis_en_next
+  ));
+
+  break_event_leads :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (rx_valid && path_break) == $past(
+      break_event_next
   ));
 
   valid_after_latency :

@@ -25,6 +25,7 @@ module jj_monitor
     input  logic        [NumPairs-1:0][    SymW-1:0] rx_symbol,
     input  logic                                     rx_valid,
     input  logic                                     path_break,
+    input  logic                                     break_event_next,
     output logic        [NumPairs-1:0][    MseW-1:0] mse,
     output logic        [NumPairs-1:0][    MseW-1:0] sig,
     output logic        [NumPairs-1:0][   CorrW-1:0] corr,
@@ -113,7 +114,14 @@ module jj_monitor
       .prop_event  (prop_event)
   );
 
-  assign path_break_event = path_break && rx_valid;
+  // registered from the decoder's look-ahead, so the event matches path_break && rx_valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_break_event <= 1'b0;
+    end else begin
+      path_break_event <= break_event_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Window results
@@ -321,6 +329,11 @@ module jj_monitor
   // a window cannot end in a clock whose clock before restarted it
   no_done_inside_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hold ##1 hold |=> !est_done);
+
+  path_break_event_of_flops :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> path_break_event == (path_break && rx_valid));
 
   counted_done_after_trellis :
   assert property (@(posedge clk) disable iff (!rst_n) window_counted |-> $past(trellis_now, 2));

@@ -471,21 +471,23 @@ module jj_dsp
   // ---------------------------------------------------------------------------
 
   logic path_break;
+  logic break_event_next;
 
   jj_decoder #(
       .CFG(CFG)
   ) u_decoder (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .run            (run),
-      .trellis_en     (ctrl_eff.trellis_en),
-      .run_next       (run_next),
-      .trellis_en_next(trellis_en_next),
-      .y_logical      (y_logical),
-      .post_logical   (post_logical),
-      .rx_symbol      (rx_symbol),
-      .rx_valid       (rx_valid),
-      .path_break     (path_break)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .run             (run),
+      .trellis_en      (ctrl_eff.trellis_en),
+      .run_next        (run_next),
+      .trellis_en_next (trellis_en_next),
+      .y_logical       (y_logical),
+      .post_logical    (post_logical),
+      .rx_symbol       (rx_symbol),
+      .rx_valid        (rx_valid),
+      .path_break      (path_break),
+      .break_event_next(break_event_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -518,30 +520,31 @@ module jj_dsp
   jj_monitor #(
       .CFG(CFG)
   ) u_monitor (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .run           (run),
-      .trellis       (ctrl_eff.trellis_en),
-      .run_next      (run_next),
-      .trellis_next  (trellis_en_next),
-      .cfg           (ctrl.mon),
-      .seq_cfg       (ctrl.seq),
-      .window_restart(seq_pulse.window_restart),
-      .count_clear   (count_clear),
-      .error         (slicer_error),
-      .slicer_input  (slicer_input),
-      .ref_symbol    (ref_symbol),
-      .tent_logical  (tent_logical),
-      .rx_symbol     (rx_symbol),
-      .rx_valid      (rx_valid),
-      .path_break    (path_break),
-      .mse           (est_mse),
-      .sig           (est_sig),
-      .corr          (est_corr),
-      .est_done      (est_done),
-      .hold          (mon_hold),
-      .link_fail     (mon_link_fail),
-      .status        (mon_status)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .run             (run),
+      .trellis         (ctrl_eff.trellis_en),
+      .run_next        (run_next),
+      .trellis_next    (trellis_en_next),
+      .cfg             (ctrl.mon),
+      .seq_cfg         (ctrl.seq),
+      .window_restart  (seq_pulse.window_restart),
+      .count_clear     (count_clear),
+      .error           (slicer_error),
+      .slicer_input    (slicer_input),
+      .ref_symbol      (ref_symbol),
+      .tent_logical    (tent_logical),
+      .rx_symbol       (rx_symbol),
+      .rx_valid        (rx_valid),
+      .path_break      (path_break),
+      .break_event_next(break_event_next),
+      .mse             (est_mse),
+      .sig             (est_sig),
+      .corr            (est_corr),
+      .est_done        (est_done),
+      .hold            (mon_hold),
+      .link_fail       (mon_link_fail),
+      .status          (mon_status)
   );
 
   // ---------------------------------------------------------------------------

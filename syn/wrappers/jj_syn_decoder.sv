@@ -19,7 +19,8 @@ module jj_syn_decoder
     input  logic [NumPairs-1:0][CFG.dec_post-1:0][CFG.dfe_coef_w-1:0] post_logical,
     output logic [NumPairs-1:0][        SymW-1:0]                     rx_symbol,
     output logic                                                      rx_valid,
-    output logic                                                      path_break
+    output logic                                                      path_break,
+    output logic                                                      break_event_next
 );
 
   jj_decoder #(.CFG(CFG)) u_decoder (.*);

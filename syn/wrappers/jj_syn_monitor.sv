@@ -26,6 +26,7 @@ module jj_syn_monitor
     input  logic        [NumPairs-1:0][    SymW-1:0] rx_symbol,
     input  logic                                     rx_valid,
     input  logic                                     path_break,
+    input  logic                                     break_event_next,
     output logic        [NumPairs-1:0][    MseW-1:0] mse,
     output logic        [NumPairs-1:0][    MseW-1:0] sig,
     output logic        [NumPairs-1:0][   CorrW-1:0] corr,

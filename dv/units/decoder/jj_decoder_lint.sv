@@ -22,23 +22,25 @@ VARIANT
 ).dfe_coef_w-1:0] post_logical,
     output logic [NumPairs-1:0][SymW-1:0] rx_symbol,
     output logic rx_valid,
-    output logic path_break
+    output logic path_break,
+    output logic break_event_next
 );
 
   jj_decoder #(
       .CFG(variant_cfg(VARIANT))
   ) u_decoder (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .run            (run),
-      .trellis_en     (trellis_en),
-      .run_next       (run_next),
-      .trellis_en_next(trellis_en_next),
-      .y_logical      (y_logical),
-      .post_logical   (post_logical),
-      .rx_symbol      (rx_symbol),
-      .rx_valid       (rx_valid),
-      .path_break     (path_break)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .trellis_en      (trellis_en),
+      .run_next        (run_next),
+      .trellis_en_next (trellis_en_next),
+      .y_logical       (y_logical),
+      .post_logical    (post_logical),
+      .rx_symbol       (rx_symbol),
+      .rx_valid        (rx_valid),
+      .path_break      (path_break),
+      .break_event_next(break_event_next)
   );
 
 endmodule

@@ -28,21 +28,23 @@ module tb_jj_decoder;
   logic [NumPairs-1:0][SymW-1:0]            rx_symbol;
   logic                                     rx_valid;
   logic                                     path_break;
+  logic                                     break_event_next;
 
   jj_decoder #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .run            (run),
-      .trellis_en     (trellis_en),
-      .run_next       (run_next),
-      .trellis_en_next(trellis_en_next),
-      .y_logical      (y_logical),
-      .post_logical   (post_logical),
-      .rx_symbol      (rx_symbol),
-      .rx_valid       (rx_valid),
-      .path_break     (path_break)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .trellis_en      (trellis_en),
+      .run_next        (run_next),
+      .trellis_en_next (trellis_en_next),
+      .y_logical       (y_logical),
+      .post_logical    (post_logical),
+      .rx_symbol       (rx_symbol),
+      .rx_valid        (rx_valid),
+      .path_break      (path_break),
+      .break_event_next(break_event_next)
   );
 
   initial clk = 1'b0;

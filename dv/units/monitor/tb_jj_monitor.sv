@@ -42,6 +42,9 @@ module tb_jj_monitor;
   logic        [NumPairs-1:0][ SymW-1:0] rx_symbol = '0;
   logic                                  rx_valid = 1'b0;
   logic                                  path_break = 1'b0;
+  logic                                  valid_draw = 1'b0;
+  logic                                  break_draw = 1'b0;
+  logic                                  break_event_next;
   logic        [NumPairs-1:0][ MseW-1:0] mse;
   logic        [NumPairs-1:0][ MseW-1:0] sig;
   logic        [NumPairs-1:0][CorrW-1:0] corr;
@@ -53,33 +56,37 @@ module tb_jj_monitor;
   jj_monitor #(
       .CFG(CFG)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .run           (run),
-      .trellis       (trellis),
-      .run_next      (run_request),
-      .trellis_next  (trellis_request),
-      .cfg           (cfg),
-      .seq_cfg       (seq_cfg),
-      .window_restart(window_restart),
-      .count_clear   (count_clear),
-      .error         (error),
-      .slicer_input  (slicer_input),
-      .ref_symbol    (ref_symbol),
-      .tent_logical  (tent_logical),
-      .rx_symbol     (rx_symbol),
-      .rx_valid      (rx_valid),
-      .path_break    (path_break),
-      .mse           (mse),
-      .sig           (sig),
-      .corr          (corr),
-      .est_done      (est_done),
-      .hold          (hold),
-      .link_fail     (link_fail),
-      .status        (status)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run             (run),
+      .trellis         (trellis),
+      .run_next        (run_request),
+      .trellis_next    (trellis_request),
+      .cfg             (cfg),
+      .seq_cfg         (seq_cfg),
+      .window_restart  (window_restart),
+      .count_clear     (count_clear),
+      .error           (error),
+      .slicer_input    (slicer_input),
+      .ref_symbol      (ref_symbol),
+      .tent_logical    (tent_logical),
+      .rx_symbol       (rx_symbol),
+      .rx_valid        (rx_valid),
+      .path_break      (path_break),
+      .break_event_next(break_event_next),
+      .mse             (mse),
+      .sig             (sig),
+      .corr            (corr),
+      .est_done        (est_done),
+      .hold            (hold),
+      .link_fail       (link_fail),
+      .status          (status)
   );
 
   always #4 clk = ~clk;
+
+  // rx_valid and path_break are drawn one clock ahead for the decoder's look-ahead
+  assign break_event_next = run_request && trellis_request && valid_draw && break_draw;
 
   int errors = 0;
   longint checks = 0;
@@ -526,7 +533,8 @@ module tb_jj_monitor;
     for (int pair = 0; pair < NumPairs; pair++) begin
       tent_logical[pair] = SymW'($urandom_range(0, 4) - 2);
     end
-    rx_valid = run && trellis && (always_valid || $urandom_range(0, 15) != 0);
+    rx_valid   = run && trellis && valid_draw;
+    valid_draw = always_valid || $urandom_range(0, 15) != 0;
     if (alternate_mismatch) begin
       mismatch_left = (mismatch_left == 0) ? 1 : 0;
     end else if (mismatch_left == 0 && $urandom_range(0, 40) == 0) begin
@@ -540,7 +548,8 @@ module tb_jj_monitor;
       end
     end
     if (!alternate_mismatch && mismatch_left > 0) mismatch_left--;
-    path_break = (break_rate == 1) || $urandom_range(0, break_rate - 1) == 0;
+    path_break = break_draw;
+    break_draw = (break_rate == 1) || $urandom_range(0, break_rate - 1) == 0;
   endtask
 
   task automatic drive_controls();
