@@ -997,18 +997,21 @@ Offset   Name           Access  Domain  Fields (reset value)
 In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
 ``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
 Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
-automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit, it is refused with
-PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
-``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
-``PATH_BREAKS``, ``SEQ_COUNT``, ``OVL_MIN``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its
-access clock. A count taken at the same edge is kept, so its counter then reads 1. ``OVL_EVENTS`` takes
-an overload window at the edge that ends clock c0 + k + 1 of its last sample k, one clock before the
+automatic mode only, in the clock after its access clock, and needs ``pstrb[0]``. Like a commit, it is
+refused with PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is
+due. ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
+``PATH_BREAKS``, ``SEQ_COUNT``, ``OVL_MIN``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends the
+clock after its access clock, so a read whose setup clock directly follows the write still returns the
+counts before the clear. A count taken at the same edge as the clear is kept, and its counter then reads
+one. The retrain and clear requests are registered, because ``psel`` and ``penable`` of the access clock
+decide whether the write takes place. ``OVL_EVENTS`` takes an overload window at the edge that ends clock c0 + k + 1 of its last sample k, one clock before the
 event is raised. The counters of the sequencer take their events at the edge that ends the event clock
 (section 12.6).
-The bits of one COMMIT write act together in its access clock, and each follows its own rule. A write of 7
-therefore commits the shadows, requests a retrain and clears the counters at one edge. The retrain is
-decided on the mode held in the access clock, before the commit takes effect, and a retrain it causes is
-counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
+Each bit of one COMMIT write follows its own rule. A write of 7 therefore commits the shadows at the edge
+that ends its access clock, and requests a retrain and clears the counters one clock later. The retrain
+is decided on the mode held in that later clock, after the commit has taken effect, so a write that
+clears ``CTRL.auto`` and requests a retrain stops the sequencer without a retrain. A retrain that the
+write causes is counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak fields are read by the engine as the active configuration,
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
@@ -1708,9 +1711,9 @@ takes effect at the edge that ends clock c.
 * **Hold-off.** The path is stopped and the phase reads idle. The hold-off lasts ``SEQ_DWELL.holdoff`` x U
   clocks (0 acts as 1 unit), and its last clock starts a new attempt. The fail flag is 0 in a hold-off
   that follows a retrain.
-* **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail
-  request of the monitor (section 13.4) in the trellis phase, moves the sequencer to the hold-off and
-  raises the retrain event. It is not a failure.
+* **Retrain.** A write of 1 to ``COMMIT.retrain`` whose request (section 9.3) falls in any phase from
+  gain to trellis, or the link-fail request of the monitor (section 13.4) in the trellis phase, moves
+  the sequencer to the hold-off and raises the retrain event. It is not a failure.
 
 When several rules apply in one clock, the first of this order wins: the attempt limit, the phase
 timeout, the far-end loss (section 12.4), the overload failure (section 12.6), a retrain, the exit of

@@ -15,9 +15,10 @@ values of every clock of the trace, from the clock in which link_enable is
 first 1 at the port. registers maps every shadowed offset to its active word
 (rm.SHADOW offsets, as returned by jj_rx_model.replay_regs()). writes maps a
 clock to the APB coefficient writes stored in it, [(class name, pair, index,
-value)], retrains lists the clocks of COMMIT.retrain writes, coefficients are
-the used values held in clock 0 with clear guard bits (reset values when
-None), and phase_initial is the phase code held in clock 0.
+value)], retrains lists the access clocks of COMMIT.retrain writes (each acts
+one clock later), coefficients are the used values held in clock 0 with clear
+guard bits (reset values when None), and phase_initial is the phase code held
+in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" and "held_checksums" [n, 5], "seq_phase" (the phase held, 8 for the
@@ -512,7 +513,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     """Run a whole automatic-mode trace (see the module docstring).
 
     keep_words adds the y [R, 4] and y_log [R, 4] words by sample of each attempt to its entry. clears
-    lists the clocks of COMMIT.clear writes. presets replaces the preset tables of the package (see
+    lists the access clocks of COMMIT.clear writes, and like retrains they act one clock later. presets replaces the preset tables of the package (see
     jj_seq_model.preset_tables()).
     """
     block = Block(adc, tx, registers, variant, coefficients, presets)
@@ -522,7 +523,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     if link_enable.shape != (n,) or master_select.shape != (n,):
         raise ValueError("link_enable and master_select must have one value per clock")
     writes = writes or {}
-    retrain_clocks = {int(clock) for clock in retrains}
+    retrain_clocks = {int(clock) + 1 for clock in retrains}
     write_plan = {int(clock): [(block.write_flat(name, pair, index), int(value) << rm.GUARD_BITS[name])
                                for name, pair, index, value in items] for clock, items in writes.items()}
 
@@ -541,7 +542,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     sequencer = seq.Sequencer(seq.seq_fields(block.registers))
     watch = mon.Monitor(config["monitor"])
     estimator = watch.estimator
-    clear_clocks = {int(clock) for clock in clears}
+    clear_clocks = {int(clock) + 1 for clock in clears}
     loop = timing.TimingLoop(block.timing_fields, phase_initial)
     search = deskew.DeskewSearch(0, block.deskew_fields)
     stopped_codes = override_codes if override_en else [rm.GAIN_RESET] * rm.NUM_PAIRS
@@ -720,8 +721,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     events[:, mon.IRQ_PATH_BREAK] = mon.path_break_events(out_valid, out_break)
     events[:, mon.IRQ_PROPAGATION] = prop_event
     irq, irq_status = mon.irq_line(events, int(block.registers.get(rm.REG_IRQ_MASK, 0)))
-    path_breaks = mon.counter_series(events[:, mon.IRQ_PATH_BREAK], clears)
-    prop_runs = mon.counter_series(prop_event, clears)
+    path_breaks = mon.counter_series(events[:, mon.IRQ_PATH_BREAK], sorted(clear_clocks))
+    prop_runs = mon.counter_series(prop_event, sorted(clear_clocks))
     return {"valid": out_valid, "rx": out_rx, "pga": out_pga, "phase": out_phase, "rx_status": out_status,
             "checksums": out_sums, "seq_phase": out_seq, "running": out_running, "attempts": attempts,
             "held_checksums": out_held,
@@ -886,7 +887,7 @@ def main(argv=None):
     parser.add_argument("--variant", required=True, choices=sorted(rm.FIGURES))
     parser.add_argument("--limit", type=int, default=10, help="mismatches listed")
     parser.add_argument("--retrain", type=int, action="append", default=[],
-                        help="clock of a COMMIT.retrain write (repeatable)")
+                        help="access clock of a COMMIT.retrain write, acting one clock later (repeatable)")
     parser.add_argument("--master", type=int, choices=(0, 1), help="master_select of a test-mode trace")
     parser.add_argument("--link", action="store_true",
                         help="33-column automatic-mode trace of the back-to-back testbench, without held checksums")

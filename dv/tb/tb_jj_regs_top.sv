@@ -241,6 +241,8 @@ module tb_jj_regs_top
   int                                          ovl_over_q             [          $];
   int                                          ovl_events_model = 0;
   int                                          last_clear_done = -1;
+  int                                          count_low_before       [NumCounters];
+  bit                                          count_known_before     [NumCounters];
   int                                          ovl_flags_model = 0;
   bit                                          ovl_unknown = 1'b0;
 
@@ -320,9 +322,11 @@ module tb_jj_regs_top
           ovl_flags_model = ovl_over_q[0];
           if (ovl_over_q[0] != 0) begin
             model.irq_status[0] = Bit1;
-            // the count was taken at the edge before the event clock, so a clear in
-            // the event clock removes it
-            if (ovl_events_model < 65535 && last_clear_done != n - 1) ovl_events_model++;
+            // The count was taken at the edge before the event clock, so a clear that acts
+            // in the event clock or the one after removes it. A clear acts in the clock after
+            // its access clock.
+            if (ovl_events_model < 65535 && last_clear_done != n - 2 && last_clear_done != n - 1)
+              ovl_events_model++;
           end
           void'(ovl_ends_q.pop_front());
           void'(ovl_over_q.pop_front());
@@ -865,6 +869,28 @@ module tb_jj_regs_top
 
   function automatic void check_counter(xfer_t t, counter_e index, logic [15:0] value);
     bit quiet;
+    // a read set up in the clock in which the clear acts returns the count before it
+    if (t.setup == last_clear_done + 1) begin
+      if (count_known_before[index] && int'(value) != count_low_before[index])
+        fail($sformatf(
+             "%s, expected %s %0d before the clear",
+             describe(
+                 t
+             ),
+             CounterName[index],
+             count_low_before[index]
+             ));
+      else if (!count_known_before[index] && int'(value) < count_low_before[index])
+        fail($sformatf(
+             "%s, %s fell below %0d before the clear",
+             describe(
+                 t
+             ),
+             CounterName[index],
+             count_low_before[index]
+             ));
+      return;
+    end
     if (count_known[index] && int'(value) != count_low[index])
       fail($sformatf("%s, expected %s %0d", describe(t), CounterName[index], count_low[index]));
     else if (!count_known[index] && int'(value) < count_low[index])
@@ -919,18 +945,23 @@ module tb_jj_regs_top
     end
   endfunction
 
-  // COMMIT.clear at the edge that ends its access clock; events of that clock count after it
+  // COMMIT.clear at the edge that ends the clock after its access clock, and events of
+  // that clock count after it
   function automatic void apply_clear(xfer_t t);
     n_clears++;
     last_clear_done = t.done;
     if (!ovl_unknown && !seq_ran) ovl_events_model = 0;
     for (int c = 0; c < NumCounters; c++) begin
-      count_low[c] = 0;
+      count_low_before[c]   = count_low[c];
+      count_known_before[c] = count_known[c];
+      count_low[c]          = 0;
     end
     count_known[CntPathBreaks] = 1'b1;
     for (int d = 0; d < 5; d++)
     if (hist_rx_valid[hist_index(t.done-d)]) count_known[CntPathBreaks] = 1'b0;
     for (int c = CntImpulses; c < NumCounters; c++) count_known[c] = !monitor_active(t.done);
+    // a count at the edge that ends the access clock is read before the clear
+    for (int c = 0; c < NumCounters; c++) count_known_before[c] &= count_known[c];
   endfunction
 
   function automatic void check_xfer(xfer_t t);

@@ -313,9 +313,17 @@ module jj_regs
   assign commit_write = write_to(SelCommit, write_select, write_complete) && write_mask[0];
   assign commit = commit_write && pwdata[0];
 
-  // Like a commit, retrain and clear requests are held back while the APB reset is due.
-  assign retrain_req = commit_write && pwdata[1] && !apb_rst_warn;
-  assign count_clear = commit_write && pwdata[2] && !apb_rst_warn;
+  // Retrain and clear leave flops one clock after the access clock, because psel and penable
+  // of that clock decide the write. Like a commit, they are held back while the APB reset is due.
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      retrain_req <= 1'b0;
+      count_clear <= 1'b0;
+    end else begin
+      retrain_req <= commit_write && pwdata[1] && !apb_rst_warn;
+      count_clear <= commit_write && pwdata[2] && !apb_rst_warn;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Shadow and active configuration
@@ -598,15 +606,21 @@ module jj_regs
   assert property (@(posedge clk) disable iff (!core_rst_n) rx_status[RxStatusW-1:5] == '0);
 
   retrain_only_on_commit_word :
-  assert property (@(posedge clk) disable iff (!apb_rst_n)
-      retrain_req |-> write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[1]);
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !core_rst_n) $past(
+      apb_rst_n
+  ) && retrain_req |-> $past(
+      write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[1]
+  ));
 
   clear_only_on_commit_word :
-  assert property (@(posedge clk) disable iff (!apb_rst_n)
-      count_clear |-> write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[2]);
+  assert property (@(posedge clk) disable iff (!apb_rst_n || !core_rst_n) $past(
+      apb_rst_n
+  ) && count_clear |-> $past(
+      write_select == SelCommit && pready && !pslverr && pstrb[0] && pwdata[2]
+  ));
 
   clear_blocked_at_apb_reset :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) apb_rst_warn |-> !count_clear);
+  assert property (@(posedge clk) disable iff (!apb_rst_n) apb_rst_warn |=> !count_clear);
 `endif
 
 endmodule

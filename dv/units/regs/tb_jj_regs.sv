@@ -921,14 +921,32 @@ module tb_jj_regs;
     core_run_last     <= core_rst_n;
   end
 
-  // retrain requests against the model, in the access clock of the write
+  // Requests of the access clock, seen in the clock after it. The request flops have no
+  // reset edge before the first clock, so the checks start at clock 1.
+  logic model_retrain_last;
+  logic model_clear_last;
+  logic model_commit_last;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      model_retrain_last <= 1'b0;
+      model_clear_last   <= 1'b0;
+      model_commit_last  <= 1'b0;
+    end else begin
+      model_retrain_last <= model_retrain;
+      model_clear_last   <= model_clear;
+      model_commit_last  <= model_commit;
+    end
+  end
+
+  // retrain requests against the model
   longint retrain_cycles[$];
 
   always @(posedge clk) begin
     if (apb_rst_n) begin
-      check(retrain_req == model_retrain, $sformatf(
-            "retrain_req %0d, expected %0d", retrain_req, model_retrain));
-    end else begin
+      check(retrain_req == model_retrain_last, $sformatf(
+            "retrain_req %0d, expected %0d", retrain_req, model_retrain_last));
+    end else if (cycle > 0) begin
       check(!retrain_req, "retrain_req during the APB reset");
     end
     if (retrain_req) begin
@@ -937,20 +955,20 @@ module tb_jj_regs;
     end
   end
 
-  // counter clear requests against the model, in the access clock of the write
+  // counter clear requests against the model
   longint clear_cycles[$];
 
   always @(posedge clk) begin
     if (apb_rst_n) begin
-      check(count_clear == model_clear, $sformatf(
-            "count_clear %0d, expected %0d", count_clear, model_clear));
-    end else begin
+      check(count_clear == model_clear_last, $sformatf(
+            "count_clear %0d, expected %0d", count_clear, model_clear_last));
+    end else if (cycle > 0) begin
       check(!count_clear, "count_clear during the APB reset");
     end
     if (count_clear) begin
       clear_cycles.push_back(cycle);
       cover_clear++;
-      if (model_commit) cover_clear_with_commit++;
+      if (model_commit_last) cover_clear_with_commit++;
       if (retrain_req) cover_clear_with_retrain++;
     end
   end
@@ -1674,7 +1692,7 @@ module tb_jj_regs;
     check(retrains_since(start) == 1, $sformatf(
           "%0d retrain requests for one write", retrains_since(start)));
     if (retrains_since(start) == 1) begin
-      check(retrain_cycles[$] == result.done_cycle, $sformatf(
+      check(retrain_cycles[$] == result.done_cycle + 1, $sformatf(
             "retrain request in clock %0d, access clock %0d", retrain_cycles[$], result.done_cycle
             ));
     end
@@ -1850,7 +1868,7 @@ module tb_jj_regs;
     settle();
     dc_active = active_image(ctrl, regs[15].shadow);
 
-    // alone, in the access clock, shadows left uncommitted
+    // alone, in the clock after the access clock, shadows left uncommitted
     write_reg(16'h040, 32'h55, result);
     start = cycle;
     write_reg(16'h008, 32'h4, result);
@@ -1859,7 +1877,7 @@ module tb_jj_regs;
     check(clears_since(start) == 1, $sformatf(
           "%0d clear requests for one write", clears_since(start)));
     if (clears_since(start) == 1) begin
-      check(clear_cycles[$] == result.done_cycle, $sformatf(
+      check(clear_cycles[$] == result.done_cycle + 1, $sformatf(
             "clear request in clock %0d, access clock %0d", clear_cycles[$], result.done_cycle));
     end
     check(retrains_since(start) == 0, "clear raised a retrain request");
@@ -1878,18 +1896,18 @@ module tb_jj_regs;
     tick();
     check(clears_since(start) == 0, "clear request without a write of 1 to bit 2 with pstrb[0]");
 
-    // with a commit, with a retrain and with both, all in one access clock
+    // with a commit, with a retrain and with both, from one access clock
     for (int data = 5; data <= 7; data++) begin
       write_reg(16'h040, 32'(data), result);
       start = cycle;
       write_reg(16'h008, 32'(data), result);
       expect_ok(result, $sformatf("COMMIT write of %0d", data));
       tick();
-      check(clears_since(start) == 1 && clear_cycles[$] == result.done_cycle, $sformatf(
-            "COMMIT write of %0d: clear not in its access clock", data));
+      check(clears_since(start) == 1 && clear_cycles[$] == result.done_cycle + 1, $sformatf(
+            "COMMIT write of %0d: clear not in the clock after its access clock", data));
       if (data[1]) begin
-        check(retrains_since(start) == 1 && retrain_cycles[$] == result.done_cycle, $sformatf(
-              "COMMIT write of %0d: retrain not in its access clock", data));
+        check(retrains_since(start) == 1 && retrain_cycles[$] == result.done_cycle + 1, $sformatf(
+              "COMMIT write of %0d: retrain not in the clock after its access clock", data));
       end else begin
         check(retrains_since(start) == 0, $sformatf("COMMIT write of %0d: retrain", data));
       end
