@@ -71,11 +71,12 @@ class TimingLoop:
 
         loop_runs is the run condition of the loop in this clock (path, role,
         override, freeze and enable already combined). u is the detector
-        output of the sample whose update falls in this clock.
+        output of the sample whose update falls in this clock. The output
+        stage follows the loop when it was engaged in the clock before.
         """
         if override_en:
             target = int(override)
-        elif loop_runs:
+        elif self.ran:
             target = self.theta >> THETA_FRACTION
         else:
             target = self.code

@@ -929,11 +929,13 @@ def reference_loop(fields, code, path, runs, u, override_en, override, freeze=No
     f = 0
     gear = None
     ran_before = False
+    engaged_before = False
     codes = [code]
     for clock in range(len(runs)):
+        # the output stage takes the loop's target one clock after the loop engages
         if override_en:
             target = override
-        elif runs[clock]:
+        elif engaged_before:
             target = theta // 2 ** 24
         else:
             target = code
@@ -942,6 +944,7 @@ def reference_loop(fields, code, path, runs, u, override_en, override, freeze=No
             # the gear count of this clock counts the clocks before it in which the loop ran
             gear = 0 if gear is None else min(gear + int(ran_before), 2 ** 21 - 1)
         ran_before = bool(runs[clock]) and not frozen
+        engaged_before = bool(runs[clock])
         if runs[clock] and frozen:
             theta = (theta + f) % 2 ** 31
         elif runs[clock]:

@@ -222,7 +222,19 @@ module jj_timing
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign active = engaged;
+  // The output stage follows the loop one clock after it engages and for one clock after
+  // it lets go, because enable, master and the override have no look-ahead here.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= engaged;
+    end
+  end
+
+  assign active = active_q;
   assign target = theta_q[ThetaW-1-:PhaseW];
 
   assign freq   = freq_shown;
@@ -242,7 +254,7 @@ module jj_timing
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> freq == '0);
 
   master_never_active :
-  assert property (@(posedge clk) disable iff (!rst_n) master |-> !active);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(master) |-> !active);
 
   idle_theta_follows_code :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

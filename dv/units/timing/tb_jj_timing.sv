@@ -84,6 +84,8 @@ module tb_jj_timing;
   // ---------------------------------------------------------------------------
 
   longint m_theta;
+  // the output stage follows the loop engaged in the clock before
+  bit     m_active;
   int     m_freq;
   int     m_gear;
   int     m_code;
@@ -110,6 +112,7 @@ module tb_jj_timing;
     m_detect = 0;
     m_path   = 0;
     m_clock  = 0;
+    m_active = 0;
     foreach (m_word_prev[p]) begin
       m_word_prev[p]   = 0;
       m_symbol_prev[p] = 0;
@@ -123,6 +126,7 @@ module tb_jj_timing;
   endfunction
 
   // expected outputs of the current clock
+  bit exp_engaged;
   bit exp_active;
   int exp_target;
   int exp_freq;
@@ -142,9 +146,10 @@ module tb_jj_timing;
   int errors = 0;
 
   task automatic model_outputs();
-    exp_active = run && !master && enable && !ovr_en;
+    exp_engaged = run && !master && enable && !ovr_en;
+    exp_active = m_active;
     exp_target = int'(m_theta >> 24);
-    exp_freq   = run ? m_freq : 0;
+    exp_freq = run ? m_freq : 0;
   endtask
 
   // state of the edge that ends this clock, from the inputs of this clock
@@ -163,8 +168,8 @@ module tb_jj_timing;
     int     code_held;
 
     code_held = m_code;
-    running   = exp_active && !freeze;
-    frozen    = exp_active && freeze;
+    running   = exp_engaged && !freeze;
+    frozen    = exp_engaged && freeze;
     tracking  = m_gear >= 1024 * int'(cfg.gear_time);
     kp        = tracking ? int'(cfg.kp_trk) : int'(cfg.kp_acq);
     ki        = tracking ? int'(cfg.ki_trk) : int'(cfg.ki_acq);
@@ -197,7 +202,8 @@ module tb_jj_timing;
     end
 
     // loop filter, u[k] being applied in clock c0 + k + 10
-    if (!exp_active) begin
+    m_active = exp_engaged;
+    if (!exp_engaged) begin
       m_theta = longint'(code_held) << 24;
     end else if (frozen) begin
       m_theta = (m_theta + longint'(m_freq) + ThetaMod) % ThetaMod;
