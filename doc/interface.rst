@@ -251,11 +251,13 @@ pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resoluti
 * ``x_p[k] = sat_10(a_p[k] - rnd_14(dc_p))``, where dc_p is the value after the updates from the slicer
   errors e_p[m] with m <= k - 9.
 * In the clock in which the error e_p[m] of the tail DFE (section 6.5) is first visible (c0 + m + 9),
-  it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class is
-  enabled in that clock. S is the DC step shift of the schedule stage of that clock (section 6.10). The
-  DC class is enabled while ``CTRL.dc_en`` is 1, ``FREEZE.dc`` and the impulse hold of the monitor
-  (section 13.2) are 0, and, in reference mode, the reference is locked. Otherwise dc_p holds. DC restore has no leakage, because the estimate must hold a
-  real offset.
+  it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class was
+  enabled in the clock before. S is the DC step shift of the schedule stage of the clock before
+  (section 6.10). The DC class is enabled in a clock in which ``CTRL.dc_en`` is 1, ``FREEZE.dc`` and the
+  impulse hold of the monitor (section 13.2) are 0, and, in reference mode, the reference is locked.
+  Otherwise dc_p holds. The DC control reaches the front end through a register of the adaptation engine,
+  like the lane command, because the next values of these controls are not known in the engine. DC
+  restore has no leakage, because the estimate must hold a real offset.
 
 Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
 sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` (values below 4 act as
@@ -614,10 +616,10 @@ keeps the stage reached against the reference, because the stage-0 steps let its
 timing drift on the training signal. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. The dwell count
 is also 0 in the clock after a schedule restart request of the sequencer (section 12). In data mode the
-stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
-and while the path is stopped the stage of a dwell count of 0.
-A command uses the stage of the clock before it, as it does every other control, and the DC restore
-uses the stage of the clock in which it updates.
+stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the clock before,
+which is the stage of the command in use, and in the clock after a stopped clock the stage of a dwell
+count of 0. A command and the DC restore use the stage of the clock before them, as they do every other
+control.
 
 **Requests that meet.** A coefficient read returns the used value held in the clock after its first
 access clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update

@@ -265,12 +265,12 @@ class Path:
                 if current["skew"][pair] != self.map_before["skew"][pair]:
                     self.cleared[pair] = r
 
-        # DC restore and input register
+        # DC restore and input register, with the controls of the clock before
         lag = r - rm.DC_DELAY
-        if (lag >= 0 and ctl["dc_en"] and not (block.freeze >> rm.FREEZE_BIT["dc"]) & 1 and not impulse_hold
-                and (mode != rm.MODE_REFERENCE or locked)):
-            self.dc = _clip(self.dc + np.sign(self.e[pad + lag]) * (block.dc_step >> block.steps["dc"][stage]),
-                            block.dc_low, block.dc_high)
+        if (lag >= 0 and ctl_before["dc_en"] and not (block.freeze >> rm.FREEZE_BIT["dc"]) & 1
+                and not self.hold_before and (ctl_before["mode"] != rm.MODE_REFERENCE or self.lock_before)):
+            self.dc = _clip(self.dc + np.sign(self.e[pad + lag])
+                            * (block.dc_step >> block.steps["dc"][self.stage_before]), block.dc_low, block.dc_high)
         clock = block.c0 + r
         if clock < block.n:
             x[pad + r] = _clip(block.adc[clock] - ((self.dc + (1 << (rm.DC_SHIFT - 1))) >> rm.DC_SHIFT),

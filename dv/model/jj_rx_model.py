@@ -26,7 +26,8 @@ included, and replaces coefficients.
 
 The result holds "window" (final used bits, [5, 4, 256]), "coefficients"
 (the same by class name), "full" (final full-precision values), "e" and "d" (slicer error e_p[k] and slicer input
-d_p[k] per sample, [n, 4], 2^-7 symbol), "lock" and "stage" per clock,
+d_p[k] per sample, [n, 4], 2^-7 symbol), "lock" and "stage" per clock (the
+stage of the clock before, as ADAPT_STATUS shows it),
 "checksums" of the used values and "held_checksums" of the full-precision
 values per clock [n, 5], and "words" (every word of the path).
 The last ten samples see the coefficients held from clock c0 + n on.
@@ -633,11 +634,16 @@ def sum_stage(s, r_echo, r_next, gain):
 # Front end loop and tail DFE
 # -----------------------------------------------------------------------------
 def dc_amounts(config, controls):
-    """DC step applied in each clock from c0 (0 when the DC class is off), without reference mode."""
-    stages = schedule_stages(dwell_counts(controls["mode"][1:]), controls["data_mode"][1:], config["step_t1"],
-                             config["step_t2"])
+    """DC step applied in each clock from c0 (0 when the DC class is off), without reference mode.
+
+    The step of a clock comes from the controls and the stage of the clock before.
+    """
+    stages = np.concatenate([
+        schedule_stages([0], controls["data_mode"][:1], config["step_t1"], config["step_t2"]),
+        schedule_stages(dwell_counts(controls["mode"][1:]), controls["data_mode"][1:], config["step_t1"],
+                        config["step_t2"])])[:-1]
     shifts = np.asarray(config["steps"]["dc"], dtype=np.int64)[stages]
-    enabled = (controls["dc_en"][1:] == 1) & (((controls["freeze"][1:] >> FREEZE_BIT["dc"]) & 1) == 0)
+    enabled = (controls["dc_en"][:-1] == 1) & (((controls["freeze"][:-1] >> FREEZE_BIT["dc"]) & 1) == 0)
     return np.where(enabled, int(config["dc_step"]) >> shifts, 0)
 
 
@@ -1413,11 +1419,12 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
             held_sums[clock] = running_held
         fd_clock[clock] = dfe_coef[:, 1:post + 1]
 
-        # DC restore and input register
+        # DC restore and input register, with the controls of the clock before
         lag = clock - DC_DELAY
-        if (lag >= 0 and ctl["dc_en"][now] and not (ctl["freeze"][now] >> FREEZE_BIT["dc"]) & 1 and not hold
-                and (mode != MODE_REFERENCE or locked)):
-            dc = _clip(dc + np.sign(we[pad + lag]) * (dc_step >> steps["dc"][stage_list[now]]), dc_low, dc_high)
+        before = now - 1
+        if (lag >= 0 and ctl["dc_en"][before] and not (ctl["freeze"][before] >> FREEZE_BIT["dc"]) & 1
+                and not holds[before] and (ctl["mode"][before] != MODE_REFERENCE or locks[before])):
+            dc = _clip(dc + np.sign(we[pad + lag]) * (dc_step >> steps["dc"][stage_list[before]]), dc_low, dc_high)
         wdc[pad + clock] = dc
         if clock < n:
             x[pad + clock] = _clip(adc[clock] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT), adc_low, adc_high)
@@ -1534,7 +1541,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     result["lock"] = locks[1:n + 1].astype(bool)
     result["hold"] = holds[1:].copy()
     result["monitor"] = {name: values[:n].copy() for name, values in watch_events.items()}
-    result["stage"] = np.array(stage_list[1:n + 1], dtype=np.int64)
+    result["stage"] = np.array(stage_list[0:n], dtype=np.int64)
     result["coefficients"] = {name: coef[name].copy() for name in CLASSES}
     result["full"] = {name: full_views[name].copy() for name in CLASSES}
     return result

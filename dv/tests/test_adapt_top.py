@@ -535,8 +535,9 @@ def test_step_schedule(testbench, variant):
     reads = reads_of(output, REG_ADAPT_STAT)
     if len(reads) != len(probes):
         problems.append(f"{len(reads)} ADAPT_STATUS reads completed, {len(probes)} scheduled")
-    wrong = [(clock, data & 3, expected_stage(clock, mode_changes, data_from + 1, t1, t2)) for clock, data in reads
-             if data & 3 != expected_stage(clock, mode_changes, data_from + 1, t1, t2)]
+    # a read returns the stage of the clock before its setup clock
+    wrong = [(clock, data & 3, expected_stage(clock - 1, mode_changes, data_from + 1, t1, t2)) for clock, data in reads
+             if data & 3 != expected_stage(clock - 1, mode_changes, data_from + 1, t1, t2)]
     if wrong:
         problems.append(f"ADAPT_STATUS.stage (clock, read, expected): {wrong[:10]}")
     seen = sorted({data & 3 for _, data in reads})

@@ -1147,13 +1147,14 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
         k = c - 8
         if k >= 0:
             while x_done <= min(k + 2, n - 1):
+                # the DC step of clock u takes the controls, hold, lock and stage of clock u - 1
                 u = x_done
-                mode_u = field(adapt[u + 1], 0, 2)
-                if (u >= 9 and field(ctrl[u + 1], 3, 1) and not field(freeze[u + 1], 5, 1)
-                        and (mode_u != 1 or locks[u]) and not (hold is not None and hold[u])):
+                mode_before = field(adapt[u], 0, 2)
+                if (u >= 9 and field(ctrl[u], 3, 1) and not field(freeze[u], 5, 1)
+                        and (mode_before != 1 or locks[u - 1]) and not (hold is not None and hold[u - 1])):
                     for p in range(4):
                         dc[p] = max(-2 ** 23, min(2 ** 23 - 1, dc[p] + sign(out["e"][u - 9][p])
-                                                  * (dc_step // 2 ** steps["dc"][stage[u + 1]])))
+                                                  * (dc_step // 2 ** steps["dc"][stage[u]])))
                 for p in range(4):
                     out["x"][u][p] = sat(int(adc[u][p]) - rnd(dc[p], 14), 10)
                 x_done += 1
@@ -1762,19 +1763,21 @@ def test_stage_boundaries():
     out = hand_run(45, 100, regs)
     gain = out["held_checksums"][:, 1] // 10
     moved = {clock: int(gain[clock] - gain[clock + 1]) for clock in range(44) if gain[clock] != gain[clock + 1]}
-    assert out["stage"][[15, 16, 31, 32]].tolist() == [0, 1, 1, 2]
+    # the stage of a clock is shown in the clock after it
+    assert out["stage"][[16, 17, 32, 33]].tolist() == [0, 1, 1, 2]
     assert moved == {12: 1024, 16: 1024, 20: 256, 24: 256, 28: 256, 32: 256, 36: 64, 40: 64}
     # clock 44 takes a third stage-2 update, so the gain ends 51 LSBs below its reset value
     assert out["coefficients"]["gain"].tolist() == [8192 - 16 * 2 - 4 * 4 - 3] * 4
 
 
-def test_dc_restore_uses_stage_of_its_clock():
-    # DC steps of 200 >> S with S = 0, 2, 4 over the stages, sign of e = +72 throughout
+def test_dc_restore_uses_stage_of_the_clock_before():
+    # DC steps of 200 >> S with S = 0, 2, 4 over the stages, sign of e = +72 throughout.
+    # Stages 1 and 2 start in clocks 16 and 32, and the DC step follows one clock later.
     regs = {0x004: 0x9, 0x040: 200, 0x044: 0x2, 0x048: (2 << 16) | 1, 0x060: 0x0420}
     out = hand_run(40, 100, regs)
     dc = out["words"]["dc"][:, 0]
-    assert dc[8] == 0 and dc[9] == 200 and dc[15] == 1400
-    assert dc[16] - dc[15] == 50 and dc[32] - dc[31] == 12
+    assert dc[8] == 0 and dc[9] == 200 and dc[16] == 1600
+    assert dc[17] - dc[16] == 50 and dc[32] - dc[31] == 50 and dc[33] - dc[32] == 12
 
 
 def test_freeze_and_timing_hold():

@@ -90,6 +90,7 @@ module jj_adapt
   logic      [DwellW-1:0] stage_limit1;
   logic      [DwellW-1:0] stage_limit2;
   logic                   mode_kept;
+  logic      [StageW-1:0] stage_now;
 
   // The move from reference to decision mode continues the schedule. A restart
   // there puts the slave's decision phase back on the stage-0 steps, and its
@@ -104,13 +105,13 @@ module jj_adapt
 
   always_comb begin
     if (ctrl.data_mode) begin
-      stage = StageData;
+      stage_now = StageData;
     end else if (dwell < stage_limit1) begin
-      stage = StageFirst;
+      stage_now = StageFirst;
     end else if (dwell < stage_limit2) begin
-      stage = StageSecond;
+      stage_now = StageSecond;
     end else begin
-      stage = StageThird;
+      stage_now = StageThird;
     end
   end
 
@@ -170,14 +171,14 @@ module jj_adapt
     for (int c = 0; c < NumLaneClasses; c++) begin
       command_next.enable[c] = active_next && ctrl.adapt_en[c] && !ctrl.freeze[FreezeOfClass[c]]
                                && !hold && reference_ready;
-      command_next.step[c] = ctrl.step_sched[c][stage];
+      command_next.step[c] = ctrl.step_sched[c][stage_now];
     end
 
     // the cancellers never leak
     command_next.leak[AdaptFfe] = ctrl.leak[AdaptFfe];
     command_next.leak[AdaptGain] = ctrl.leak[AdaptGain];
     command_next.leak[AdaptDfe] =
-        tail_leak(ctrl.step_sched[AdaptDfe][stage], ctrl.leak[AdaptDfe], ctrl.dfe_leak_en);
+        tail_leak(ctrl.step_sched[AdaptDfe][stage_now], ctrl.leak[AdaptDfe], ctrl.dfe_leak_en);
   end
 
   // The command is built in the clock before its use, so it is gated with the
@@ -194,11 +195,26 @@ module jj_adapt
   assign adapt_cmd = command_q;
 
   // ---------------------------------------------------------------------------
-  // DC restore, controls of this clock
+  // DC restore and shown stage
   // ---------------------------------------------------------------------------
 
-  assign dc_cmd.enable = run && ctrl.dc_en && !ctrl.freeze[FreezeDc] && !hold && reference_ready;
-  assign dc_cmd.shift = ctrl.step_sched[AdaptDc][stage];
+  // The DC control and the shown stage are registered from the controls of this clock, like the
+  // lane command, because the next values of those controls are not known here. The DC restore,
+  // the lanes and ADAPT_STATUS then all use the stage of the clock before.
+  dc_cmd_t dc_next;
+
+  assign dc_next.enable = run_next && ctrl.dc_en && !ctrl.freeze[FreezeDc] && !hold && reference_ready;
+  assign dc_next.shift = ctrl.step_sched[AdaptDc][stage_now];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_cmd <= '0;
+      stage  <= StageFirst;
+    end else begin
+      dc_cmd <= dc_next;
+      stage  <= stage_now;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -261,13 +277,13 @@ module jj_adapt
   assert property (@(posedge clk) disable iff (!rst_n) hold |=> adapt_cmd.enable == '0);
 
   held_dc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !dc_cmd.enable);
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=> !dc_cmd.enable);
 
   never_presets :
   assert property (@(posedge clk) disable iff (!rst_n) !adapt_cmd.preset);
 
   data_stage :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl.data_mode |-> stage == StageData);
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl.data_mode |=> stage == StageData);
 
   cancellers_never_leak :
   assert property (@(posedge clk) disable iff (!rst_n)

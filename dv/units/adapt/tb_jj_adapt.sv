@@ -76,6 +76,8 @@ module tb_jj_adapt;
   logic     previous_hold = 1'b0;
   logic     previous_restart = 1'b0;
   int       previous_stage = 0;
+  // the first checked clock has no clock before it in the reference
+  bit       previous_seen = 1'b0;
   int       previous_dwell = 0;
   int       clock_index = 0;
   int       model_dwell = 0;
@@ -188,8 +190,9 @@ module tb_jj_adapt;
     end
     model_stage = stage_of(model_dwell, ctrl);
 
+    // the stage output shows the stage of the clock before
     checks++;
-    if (int'(stage) != model_stage) mismatch("stage", stage, model_stage);
+    if (previous_seen && int'(stage) != previous_stage) mismatch("stage", stage, previous_stage);
     seen_stage[model_stage]++;
 
     // command
@@ -260,18 +263,18 @@ module tb_jj_adapt;
       end
     end
 
-    // DC restore of this clock
+    // DC restore, from the controls of the clock before
     begin
-      bit dc_reference_ok = ctrl.adapt_mode != ModeReference || ref_locked;
-      bit expected_dc = run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && !hold && dc_reference_ok;
-      int expected_shift = int'(ctrl.step_sched[DcClass][model_stage]);
+      bit dc_on = previous_ctrl.dc_en && !previous_ctrl.freeze[FreezeDcBit];
+      bit expected_dc = run && dc_on && !previous_hold && reference_ok;
+      int expected_shift = int'(previous_ctrl.step_sched[DcClass][previous_stage]);
       if (dc_cmd.enable != expected_dc) mismatch("DC enable", dc_cmd.enable, expected_dc);
-      if (int'(dc_cmd.shift) != expected_shift) mismatch("DC shift", dc_cmd.shift, expected_shift);
-      if (expected_dc) seen_dc_on++;
-      if (run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && !dc_reference_ok) seen_dc_lock_gate++;
-      if (run && ctrl.dc_en && !ctrl.freeze[FreezeDcBit] && dc_reference_ok && hold) begin
-        seen_dc_hold_gate++;
+      if (previous_seen && int'(dc_cmd.shift) != expected_shift) begin
+        mismatch("DC shift", dc_cmd.shift, expected_shift);
       end
+      if (expected_dc) seen_dc_on++;
+      if (run && dc_on && !reference_ok) seen_dc_lock_gate++;
+      if (run && dc_on && reference_ok && previous_hold) seen_dc_hold_gate++;
     end
 
     previous_ctrl   = ctrl;
@@ -280,6 +283,7 @@ module tb_jj_adapt;
     previous_hold   = hold;
     previous_restart = dwell_restart;
     previous_stage  = model_stage;
+    previous_seen   = 1'b1;
     previous_dwell  = model_dwell;
   endtask
 
@@ -410,9 +414,11 @@ module tb_jj_adapt;
     restart_rate         = 0;
     stop(2);
     for (int t = 0; t < 200; t++) begin
-      int expected = (t < 16) ? 0 : (t < 48) ? 1 : 2;
-      if (t >= 70) expected = (t - 70 < 16) ? 0 : (t - 70 < 48) ? 1 : 2;
-      if (t >= 131) expected = (t - 131 < 16) ? 0 : (t - 131 < 48) ? 1 : 2;
+      // stage of clock t - 1, shown in clock t
+      int earlier = t - 1;
+      int expected = (earlier < 16) ? 0 : (earlier < 48) ? 1 : 2;
+      if (earlier >= 70) expected = (earlier - 70 < 16) ? 0 : (earlier - 70 < 48) ? 1 : 2;
+      if (earlier >= 131) expected = (earlier - 131 < 16) ? 0 : (earlier - 131 < 48) ? 1 : 2;
       if (t == 70) ctrl_next.adapt_mode = ErrZero;
       clock_step(1'b1, t - ErrorVisible);
       if (int'(stage) != expected)
@@ -432,8 +438,10 @@ module tb_jj_adapt;
     restart_rate         = 0;
     stop(2);
     for (int t = 0; t < 130; t++) begin
-      int start = (t < 60) ? 0 : (t < 100) ? 60 : 100;
-      int expected = (t - start < 16) ? 0 : (t - start < 48) ? 1 : 2;
+      // stage of clock t - 1, shown in clock t
+      int earlier = t - 1;
+      int start = (earlier < 60) ? 0 : (earlier < 100) ? 60 : 100;
+      int expected = (earlier - start < 16) ? 0 : (earlier - start < 48) ? 1 : 2;
       case (t)
         30, 80:  ctrl_next.adapt_mode = ErrDecision;
         60:      ctrl_next.adapt_mode = ErrReference;
