@@ -244,7 +244,7 @@ delay or clock tree and time data pins only. The table below lists them.
 | EDGE small units with registered outputs (commit `d769288`), worst setup slack and cells | every unit met: sequencer 2.35 ns (6,175 cells, `cfg` to the `run_next` look-ahead), adaptation engine 3.38 ns (748), monitor 3.88 ns (17,610), reference generator 5.17 ns (1,531), registers 3.52 ns (7,512), timing with phase 4.81 ns (2,607), deskew search 3.39 ns (28,651, unchanged); REACH and the other units not run | positive at 8 ns | `make synth` (its `run_synth.sh` step per unit, EDGE only) |
 | Whole REACH block in one run, commit `31b5f09` (lanes with guard bits and the new startup, before the registered unit outputs and the later startup changes), every unit at full size, paths between units timed | every path met, worst 4.19 ns (`run` to an FFE coefficient), 1,249,269 cells, 143,859 um2 and 55,387 flip-flops; canceller 889,390 cells and 5.23 ns, FFE with sum 131,146 cells, decoder 109,849 cells; 1 h 58 min, 6.4 GB peak. Two earlier runs were stopped by the out-of-memory killer (7.2 and 7.4 GB resident) | positive at 8 ns | `make synth-block` |
 | Whole EDGE block in one run, commit `31b5f09`, every unit at full size, paths between units timed | every path met, worst 4.32 ns (`run` to an FFE coefficient), 1,041,427 cells, 119,909 um2 and 45,231 flip-flops; canceller 739,258 cells; 1 h 22 min, 5.4 GB peak | positive at 8 ns | `make synth-block` |
-| Unit outputs of the top not driven by a flip-flop, both variants | 12 ports and one bit of 7 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 5 left by design, 7 ports and the bit not yet registered (section 6) | none | `make elab` |
+| Unit outputs of the top not driven by a flip-flop, both variants | 8 ports of 5 units, each listed with its reason in `rtl/lint/unit_outputs.txt`: 6 look-aheads and loops left by design, the deskew search's `done` and `done_valid` not registered (section 6) | none | `make elab` |
 
 In the whole REACH block of commit `31b5f09`, which keeps the FIR and lanes of every canceller path
 apart, one of the 1,536 canceller taps costs 579.0 cells (64.7 um2). The coefficient's flip-flops with
@@ -276,7 +276,7 @@ but a release needs none.
 | Guard bits in the link traces | The back-to-back testbench writes no held checksums, so a model replay of its traces (`replay --link`) compares the used coefficient values only. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Unit outputs | 8 ports of 5 units are not flip-flops. Apart from the decoder's new look-ahead, their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and no whole block has been synthesized since. Six are kept by design: the tail DFE feedback closes the decision feedback loop, the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change, and the decoder's `break_event_next` lets the monitor register its path-break event without a clock of delay. The deskew search's `done` and `done_valid` are not registered, because a clear in the done clock withdraws the done and the result check reads `DESKEW_CFG` of that clock, and neither has a next value in the unit. The adaptation engine's `dc_cmd` and `stage`, the timing loop's `active` and the register block's `retrain_req` and `count_clear` are now registered one clock after their controls (specification sections 6.1, 6.8, 6.10 and 9.3), and the bit-exact model follows. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
 | Synthesis | The whole REACH and EDGE blocks of commit `31b5f09` meet 8 ns in one run each (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
