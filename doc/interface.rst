@@ -439,14 +439,15 @@ widths follow the configuration struct at other sizes under the same rule.
 The phase code steps by at most one per clock, modulo 128, toward its target. The target is
 ``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, the top seven bits of the timing loop's phase
 accumulator theta held in the clock when the loop was engaged in the clock before (section 6.11), and the
-current code otherwise. The engaged state reaches the output stage through a register, because the
-loop enable, the role and the override have no look-ahead in the timing unit. The stage therefore
-follows theta from the second clock in which the loop is engaged to the first clock after it lets go,
-and in that last clock it can take one more step. Because theta is loaded with the code held in a clock in which the loop is not engaged, a
-release of the override while the code is still moving can give one step back. With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
-decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
-target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
-power-on reset only, so neither reset alone moves the sampling clock.
+current code otherwise. The engaged state reaches the output stage through a register, because the loop
+enable, the role and the override have no look-ahead in the timing unit. The stage therefore follows
+theta from the second clock in which the loop is engaged to the first clock after it lets go, and in that
+last clock it can take one more step. Because theta is loaded with the code held in a clock in which the
+loop is not engaged, a release of the override while the code is still moving can give one step back.
+With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64, decreases by one
+when delta is 65 to 127, and holds when delta is 0. After a commit that changes the target, the first
+step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by
+the power-on reset only, so neither reset alone moves the sampling clock.
 
 6.9 Reference generator
 -----------------------
