@@ -1961,19 +1961,20 @@ module tb_jj_regs_top
     if (!ok) return;
     read_check(AddrOvlEvents);
 
-    // one clock before, in and one clock after the event clock; the count is taken at
-    // the edge that ends the clock before the event clock, so only the first clear keeps it
-    for (int d = -1; d <= 1; d++) begin
+    // Access clocks two clocks before, one clock before and in the event clock. A clear acts
+    // in the clock after its access clock and the count is taken at the edge that ends the
+    // clock before the event clock, so only the first clear meets the count and keeps it.
+    for (int d = -2; d <= 0; d++) begin
       event_cycle = next_event_at(cyc + 8);
       clear_counters_at(event_cycle + d);
       idle_until(event_cycle + 6);
       read_reg(AddrOvlEvents, data);
-      if (data !== ((d < 0) ? 32'd1 : 32'd0))
+      if (data !== ((d < -1) ? 32'd1 : 32'd0))
         fail($sformatf(
              "OVL_EVENTS %0d after COMMIT.clear %0d clocks from an overload event, expected %0d",
              data,
              d,
-             (d < 0) ? 1 : 0
+             (d < -1) ? 1 : 0
              ));
       read_check(AddrOvlEvents);
     end
@@ -2199,6 +2200,8 @@ module tb_jj_regs_top
       logic [31:0] status_after;
       read_reg(AddrSeqStatus, status_before);
       write_reg(AddrCommit, 32'h4);
+      // the clear acts in the clock after the access clock
+      idle(1);
       expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "after COMMIT.clear");
       read_reg(AddrSeqStatus, status_after);
       if (status_after[23:16] !== status_before[23:16])
@@ -2216,7 +2219,8 @@ module tb_jj_regs_top
     write_reg(AddrCommit, 32'h2, 4'hE);
     expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "retrain without pstrb[0]");
     access (1'b1, AddrCommit, 32'h2, 4'hF, t);
-    retrain_cycle = t.done;
+    // the retrain acts in the clock after the access clock
+    retrain_cycle = t.done + 1;
     idle(4);
     if (rx_status[4:0] !== 5'b0_000_0)
       fail($sformatf("rx_status 0x%02x in the hold-off after a retrain", rx_status));
@@ -2353,6 +2357,8 @@ module tb_jj_regs_top
     // a clear with a pending shadow write leaves it uncommitted
     write_reg(AddrGainOvr, 32'h8406_0708);
     access (1'b1, AddrCommit, 32'h4, 4'h1, t);
+    // the clear acts in the clock after the access clock
+    idle(1);
     read_counters(counts_after);
     for (int f = 0; f < 6; f++)
       if (count_field(counts_after, f) != 0)
