@@ -251,11 +251,13 @@ pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resoluti
 * ``x_p[k] = sat_10(a_p[k] - rnd_14(dc_p))``, where dc_p is the value after the updates from the slicer
   errors e_p[m] with m <= k - 9.
 * In the clock in which the error e_p[m] of the tail DFE (section 6.5) is first visible (c0 + m + 9),
-  it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class is
-  enabled in that clock. S is the DC step shift of the schedule stage of that clock (section 6.10). The
-  DC class is enabled while ``CTRL.dc_en`` is 1, ``FREEZE.dc`` and the impulse hold of the monitor
-  (section 13.2) are 0, and, in reference mode, the reference is locked. Otherwise dc_p holds. DC restore has no leakage, because the estimate must hold a
-  real offset.
+  it updates ``dc_p = sat_24(dc_p + sgn(e_p[m]) * floor(DC_CFG.step / 2^S))`` when the DC class was
+  enabled in the clock before. S is the DC step shift of the schedule stage of the clock before
+  (section 6.10). The DC class is enabled in a clock in which ``CTRL.dc_en`` is 1, ``FREEZE.dc`` and the
+  impulse hold of the monitor (section 13.2) are 0, and, in reference mode, the reference is locked.
+  Otherwise dc_p holds. The DC control reaches the front end through a register of the adaptation engine,
+  like the lane command, because the next values of these controls are not known in the engine. DC
+  restore has no leakage, because the estimate must hold a real offset.
 
 Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
 sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` (values below 4 act as
@@ -436,12 +438,16 @@ widths follow the configuration struct at other sizes under the same rule.
 
 The phase code steps by at most one per clock, modulo 128, toward its target. The target is
 ``PHASE_OVR.value`` while ``PHASE_OVR.enable`` is 1, the top seven bits of the timing loop's phase
-accumulator theta held in the clock while the loop is engaged (section 6.11), and the current code
-otherwise. Because theta is loaded with the code held in a clock in which the loop is not engaged, a
-release of the override while the code is still moving can give one step back. With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64,
-decreases by one when delta is 65 to 127, and holds when delta is 0. After a commit that changes the
-target, the first step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by the
-power-on reset only, so neither reset alone moves the sampling clock.
+accumulator theta held in the clock when the loop was engaged in the clock before (section 6.11), and the
+current code otherwise. The engaged state reaches the output stage through a register, because the loop
+enable, the role and the override have no look-ahead in the timing unit. The stage therefore follows
+theta from the second clock in which the loop is engaged to the first clock after it lets go, and in that
+last clock it can take one more step. Because theta is loaded with the code held in a clock in which the
+loop is not engaged, a release of the override while the code is still moving can give one step back.
+With delta = (target - code) mod 128, the code increases by one when delta is 1 to 64, decreases by one
+when delta is 65 to 127, and holds when delta is 0. After a commit that changes the target, the first
+step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by
+the power-on reset only, so neither reset alone moves the sampling clock.
 
 6.9 Reference generator
 -----------------------
@@ -613,10 +619,10 @@ keeps the stage reached against the reference, because the stage-0 steps let its
 timing drift on the training signal. The stage of a clock is 0 while its dwell count is below
 16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. The dwell count
 is also 0 in the clock after a schedule restart request of the sequencer (section 12). In data mode the
-stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the current clock,
-and while the path is stopped the stage of a dwell count of 0.
-A command uses the stage of the clock before it, as it does every other control, and the DC restore
-uses the stage of the clock in which it updates.
+stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the clock before,
+which is the stage of the command in use, and in the clock after a stopped clock the stage of a dwell
+count of 0. A command and the DC restore use the stage of the clock before them, as they do every other
+control.
 
 **Requests that meet.** A coefficient read returns the used value held in the clock after its first
 access clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update
@@ -684,8 +690,8 @@ clock it is the count of the clock before, plus one when the loop ran in the clo
 not engaged, theta is loaded with the phase code held in that clock in its integer bits and zero
 fraction, and f holds. While the path is stopped f reads 0 in every clock. While the loop is engaged and
 the freeze input is 1, the detector term is left out (``theta' = (theta + f) mod 2^31``), and f and the
-gear count hold. ``TIMING_STATUS`` shows f. The output stage follows theta in every clock in which the
-loop is engaged.
+gear count hold. ``TIMING_STATUS`` shows f. The output stage follows theta in every clock that follows a clock in which
+the loop is engaged (section 6.8).
 
 The phase code therefore follows theta[30:24] by at most one step per clock. u[k] reaches theta in clock
 c0 + k + 11 and the phase code in clock c0 + k + 12. On a master the code holds.
@@ -1008,18 +1014,21 @@ Offset   Name           Access  Domain  Fields (reset value)
 In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
 ``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
 Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
-automatic mode only, in its access clock, and needs ``pstrb[0]``. Like a commit, it is refused with
-PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is due.
-``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
-``PATH_BREAKS``, ``SEQ_COUNT``, ``OVL_MIN``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends its
-access clock. A count taken at the same edge is kept, so its counter then reads 1. ``OVL_EVENTS`` takes
-an overload window at the edge that ends clock c0 + k + 1 of its last sample k, one clock before the
+automatic mode only, in the clock after its access clock, and needs ``pstrb[0]``. Like a commit, it is
+refused with PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is
+due. ``COMMIT.clear`` follows the same rules in both modes. It clears every counter (``OVL_EVENTS``,
+``PATH_BREAKS``, ``SEQ_COUNT``, ``OVL_MIN``, ``MON_EVENTS`` and ``MON_ALARMS``) at the edge that ends the
+clock after its access clock, so a read whose setup clock directly follows the write still returns the
+counts before the clear. A count taken at the same edge as the clear is kept, and its counter then reads
+one. The retrain and clear requests are registered, because ``psel`` and ``penable`` of the access clock
+decide whether the write takes place. ``OVL_EVENTS`` takes an overload window at the edge that ends clock c0 + k + 1 of its last sample k, one clock before the
 event is raised. The counters of the sequencer take their events at the edge that ends the event clock
 (section 12.6).
-The bits of one COMMIT write act together in its access clock, and each follows its own rule. A write of 7
-therefore commits the shadows, requests a retrain and clears the counters at one edge. The retrain is
-decided on the mode held in the access clock, before the commit takes effect, and a retrain it causes is
-counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
+Each bit of one COMMIT write follows its own rule. A write of 7 therefore commits the shadows at the edge
+that ends its access clock, and requests a retrain and clears the counters one clock later. The retrain
+is decided on the mode held in that later clock, after the commit has taken effect, so a write that
+clears ``CTRL.auto`` and requests a retrain stops the sequencer without a retrain. A retrain that the
+write causes is counted in ``SEQ_COUNT.retrains`` after the clear. ``DESKEW_MAP.found`` is 1 once a valid search result
 has been applied since the last map clear request of the sequencer (section 6.12), and ``COMMIT.clear``
 leaves it unchanged. The step tables and leak fields are read by the engine as the active configuration,
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
@@ -1726,9 +1735,9 @@ takes effect at the edge that ends clock c.
 * **Hold-off.** The path is stopped and the phase reads idle. The hold-off lasts ``SEQ_DWELL.holdoff`` x U
   clocks (0 acts as 1 unit), and its last clock starts a new attempt. The fail flag is 0 in a hold-off
   that follows a retrain.
-* **Retrain.** A write of 1 to ``COMMIT.retrain`` in any phase from gain to trellis, or the link-fail
-  request of the monitor (section 13.4) in the trellis phase, moves the sequencer to the hold-off and
-  raises the retrain event. It is not a failure.
+* **Retrain.** A write of 1 to ``COMMIT.retrain`` whose request (section 9.3) falls in any phase from
+  gain to trellis, or the link-fail request of the monitor (section 13.4) in the trellis phase, moves
+  the sequencer to the hold-off and raises the retrain event. It is not a failure.
 
 When several rules apply in one clock, the first of this order wins: the attempt limit, the phase
 timeout, the far-end loss (section 12.4), the overload failure (section 12.6), a retrain, the exit of

@@ -241,6 +241,8 @@ module tb_jj_regs_top
   int                                          ovl_over_q             [          $];
   int                                          ovl_events_model = 0;
   int                                          last_clear_done = -1;
+  int                                          count_low_before       [NumCounters];
+  bit                                          count_known_before     [NumCounters];
   int                                          ovl_flags_model = 0;
   bit                                          ovl_unknown = 1'b0;
 
@@ -320,9 +322,11 @@ module tb_jj_regs_top
           ovl_flags_model = ovl_over_q[0];
           if (ovl_over_q[0] != 0) begin
             model.irq_status[0] = Bit1;
-            // the count was taken at the edge before the event clock, so a clear in
-            // the event clock removes it
-            if (ovl_events_model < 65535 && last_clear_done != n - 1) ovl_events_model++;
+            // The count was taken at the edge before the event clock, so a clear that acts
+            // in the event clock or the one after removes it. A clear acts in the clock after
+            // its access clock.
+            if (ovl_events_model < 65535 && last_clear_done != n - 2 && last_clear_done != n - 1)
+              ovl_events_model++;
           end
           void'(ovl_ends_q.pop_front());
           void'(ovl_over_q.pop_front());
@@ -865,6 +869,28 @@ module tb_jj_regs_top
 
   function automatic void check_counter(xfer_t t, counter_e index, logic [15:0] value);
     bit quiet;
+    // a read set up in the clock in which the clear acts returns the count before it
+    if (t.setup == last_clear_done + 1) begin
+      if (count_known_before[index] && int'(value) != count_low_before[index])
+        fail($sformatf(
+             "%s, expected %s %0d before the clear",
+             describe(
+                 t
+             ),
+             CounterName[index],
+             count_low_before[index]
+             ));
+      else if (!count_known_before[index] && int'(value) < count_low_before[index])
+        fail($sformatf(
+             "%s, %s fell below %0d before the clear",
+             describe(
+                 t
+             ),
+             CounterName[index],
+             count_low_before[index]
+             ));
+      return;
+    end
     if (count_known[index] && int'(value) != count_low[index])
       fail($sformatf("%s, expected %s %0d", describe(t), CounterName[index], count_low[index]));
     else if (!count_known[index] && int'(value) < count_low[index])
@@ -919,18 +945,23 @@ module tb_jj_regs_top
     end
   endfunction
 
-  // COMMIT.clear at the edge that ends its access clock; events of that clock count after it
+  // COMMIT.clear at the edge that ends the clock after its access clock, and events of
+  // that clock count after it
   function automatic void apply_clear(xfer_t t);
     n_clears++;
     last_clear_done = t.done;
     if (!ovl_unknown && !seq_ran) ovl_events_model = 0;
     for (int c = 0; c < NumCounters; c++) begin
-      count_low[c] = 0;
+      count_low_before[c]   = count_low[c];
+      count_known_before[c] = count_known[c];
+      count_low[c]          = 0;
     end
     count_known[CntPathBreaks] = 1'b1;
     for (int d = 0; d < 5; d++)
     if (hist_rx_valid[hist_index(t.done-d)]) count_known[CntPathBreaks] = 1'b0;
     for (int c = CntImpulses; c < NumCounters; c++) count_known[c] = !monitor_active(t.done);
+    // a count at the edge that ends the access clock is read before the clear
+    for (int c = 0; c < NumCounters; c++) count_known_before[c] &= count_known[c];
   endfunction
 
   function automatic void check_xfer(xfer_t t);
@@ -1930,19 +1961,20 @@ module tb_jj_regs_top
     if (!ok) return;
     read_check(AddrOvlEvents);
 
-    // one clock before, in and one clock after the event clock; the count is taken at
-    // the edge that ends the clock before the event clock, so only the first clear keeps it
-    for (int d = -1; d <= 1; d++) begin
+    // Access clocks two clocks before, one clock before and in the event clock. A clear acts
+    // in the clock after its access clock and the count is taken at the edge that ends the
+    // clock before the event clock, so only the first clear meets the count and keeps it.
+    for (int d = -2; d <= 0; d++) begin
       event_cycle = next_event_at(cyc + 8);
       clear_counters_at(event_cycle + d);
       idle_until(event_cycle + 6);
       read_reg(AddrOvlEvents, data);
-      if (data !== ((d < 0) ? 32'd1 : 32'd0))
+      if (data !== ((d < -1) ? 32'd1 : 32'd0))
         fail($sformatf(
              "OVL_EVENTS %0d after COMMIT.clear %0d clocks from an overload event, expected %0d",
              data,
              d,
-             (d < 0) ? 1 : 0
+             (d < -1) ? 1 : 0
              ));
       read_check(AddrOvlEvents);
     end
@@ -2168,6 +2200,8 @@ module tb_jj_regs_top
       logic [31:0] status_after;
       read_reg(AddrSeqStatus, status_before);
       write_reg(AddrCommit, 32'h4);
+      // the clear acts in the clock after the access clock
+      idle(1);
       expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "after COMMIT.clear");
       read_reg(AddrSeqStatus, status_after);
       if (status_after[23:16] !== status_before[23:16])
@@ -2185,7 +2219,8 @@ module tb_jj_regs_top
     write_reg(AddrCommit, 32'h2, 4'hE);
     expect_word(AddrSeqCount, 32'hFFFF_FFFF, 32'h0, "retrain without pstrb[0]");
     access (1'b1, AddrCommit, 32'h2, 4'hF, t);
-    retrain_cycle = t.done;
+    // the retrain acts in the clock after the access clock
+    retrain_cycle = t.done + 1;
     idle(4);
     if (rx_status[4:0] !== 5'b0_000_0)
       fail($sformatf("rx_status 0x%02x in the hold-off after a retrain", rx_status));
@@ -2322,6 +2357,8 @@ module tb_jj_regs_top
     // a clear with a pending shadow write leaves it uncommitted
     write_reg(AddrGainOvr, 32'h8406_0708);
     access (1'b1, AddrCommit, 32'h4, 4'h1, t);
+    // the clear acts in the clock after the access clock
+    idle(1);
     read_counters(counts_after);
     for (int f = 0; f < 6; f++)
       if (count_field(counts_after, f) != 0)
