@@ -77,7 +77,7 @@ def build(variant):
     try:
         return jj_sim.build(f"link_{variant}", "tb_jj_link", [], params={"VARIANT": VARIANTS[variant]["index"]},
                             extra=["--timescale", "1ps/1ps",
-                                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"] + EXTRA_FLAGS,
+                                   "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"] + EXTRA_FLAGS,
                             filelists=[DUT_FILES, TB_LIST], build_jobs=max(2, jj_sim.cores() // 2))
     except RuntimeError as error:
         pytest.fail(str(error)[-4000:])
