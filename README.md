@@ -280,7 +280,7 @@ but a release needs none.
 | Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
 | Unit outputs | 12 ports and one bit of 7 units are not flip-flops. Their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `31b5f09` (section 5.4), and not since. Five are kept by design: the tail DFE feedback closes the decision feedback loop, and the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change. Not registered yet: the adaptation engine's `dc_cmd` and `stage` and the timing loop's `active`, whose controls have no next value in the unit, the deskew search's `done` and `done_valid`, gated with the current clear request, the register block's `retrain_req` and `count_clear`, which need `psel` and `penable` of the completing clock, and the monitor's path-break event bit. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
 | Synthesis | The whole REACH and EDGE blocks of commit `31b5f09` meet 8 ns in one run each (section 5.4), but the commits after it (registered unit outputs, the data detector, the trellis far-end rule, the transmit-wait restart, the schedule rule and the new reset values) were not synthesized as a whole block, and of the units they change only the small ones were run, for EDGE (`syn/README.rst` section 6.3). `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
-| CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s). Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
+| CI run time | Both aims are missed. On 8 cores the CI took 2,131 s at commit `a0bdaf9`, and on 2 cores 6,448 s at commit `31b5f09`. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. For this branch, which starts those rows first, names the killing case of rows 21 and 24 and moves five cable lengths to `make regress`, a replay of the measured row times gives 1,598 s for the mutant stage, and the whole CI is estimated at about 6,050 s (101 min) on 2 cores. That estimate and the effect of the new pool order on 8 cores were not measured. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s), and 367 s in a repeat through `make build-cost`. Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
