@@ -72,14 +72,18 @@ def rank(item):
     name = item.nodeid.split("/")[-1]
     for index, prefix in enumerate(LONG_FIRST):
         if name.startswith(prefix):
-            return index
+            return 2 * index
     row = mutant_row(item)
     if row is None:
         return None
+
+    # The canceller proofs run as long as a link-up, so they start beside the link-ups.
+    if row["id"] in equivalence.PROOFS and row["unit"] == "canceller":
+        return 1
     if row["id"] in equivalence.PROOFS:
-        return len(LONG_FIRST)
+        return 2 * len(LONG_FIRST)
     if row["test"].split("::")[0].split("/")[-1] in SHARED_BUILD_LAST:
-        return len(LONG_FIRST) + 1
+        return 2 * len(LONG_FIRST) + 1
     return None
 
 
