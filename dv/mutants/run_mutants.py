@@ -211,5 +211,6 @@ def main():
     print("\n".join(lines))
     return 1 if failed else 0
 
+
 if __name__ == "__main__":
     sys.exit(main())
