@@ -11,8 +11,8 @@ of five-level symbols per clock. The APB4 register port runs on the same clock. 
 stalls, so every unit has a fixed latency.
 
 The receive path of each physical pair contains the front end (input register, DC restore, overload
-detection and AGC), the FFE, the sum stage that subtracts the echo and NEXT replicas and applies the slicer
-gain, and the tail DFE. The deskew FIFOs and the pair map then move the four pairs into logical order for
+detection and AGC), the sum stage that subtracts the echo and NEXT replicas at ADC scale, the FFE with the
+slicer gain, and the tail DFE. The deskew FIFOs and the pair map then move the four pairs into logical order for
 the eight-state lookahead trellis decoder. The phase-code output stage drives the sampling phase of the
 ADC clock interpolator.
 
@@ -174,10 +174,12 @@ Word                Field (width, frac)        Bits    LSB weight
 ADC sample a, x     adc_w                      10      1 ADC LSB
 FFE coefficient     ffe_coef_w, ffe_coef_frac  16      2^-13 (1.0 = 8192)
 FFE held value      ffe_coef_w + ffe_guard_w   31      2^-28
-Sum point s, v      sum_w, sum_frac            16      2^-4 ADC LSB (v is exact, up to 22 bits)
+Residual w          res_w, sum_frac            14      2^-4 ADC LSB
+FFE output s        sum_w, sum_frac            16      2^-4 ADC LSB
 Canceller coef.     can_coef_w, can_coef_frac  18      2^-8 ADC LSB per symbol unit
+Canceller held      can_coef_w + can_guard_w   27      2^-17 ADC LSB per symbol unit
 Replica             rep_w                      20      2^-4 ADC LSB (sum point scale)
-Slicer gain g       gain_w, gain_shift         16      unsigned, z = v * g / 2^16
+Slicer gain g       gain_w, gain_shift         16      unsigned, z = s * g / 2^16
 Gain held value     gain_w + gain_guard_w      22      unsigned, 2^-6 of one LSB of g
 Equalized z, y, d   eq_w, eq_frac              12      2^-7 symbol (symbol 1.0 = 128)
 Slicer error e      eq_w, eq_frac              12      2^-7 symbol
@@ -189,8 +191,8 @@ DFE held value      dfe_coef_w + dfe_guard_w   23      2^-20 symbol
 Path metric         pm_w                       17      unsigned modulo 2^17
 ==================  =========================  ======  ===================================================
 
-The held values are the full-precision coefficients that the update lanes work on. The FFE, the slicer
-gain and the tail DFE use the top bits of their held values (section 6.10).
+The held values are the full-precision coefficients that the update lanes work on. Every filter uses the
+top bits of its held values (section 6.10).
 
 The following operators are used in this specification, for integers v and k >= 1.
 
@@ -215,7 +217,7 @@ automatic mode the path runs in every clock in which the sequencer holds a phase
 the first clock of an attempt (section 12). Let c0 be the first clock in
 which the path runs. The ADC samples presented in clock c0 + k are samples
 a_p[k] and the transmit symbols presented in clock c0 + k are t_p[k], for k >= 0. Every word of the
-path with a negative sample index (a, t, x, s, v, z, y, d, b, e, y_l and the replicas) is zero, even where
+path with a negative sample index (a, t, x, w, s, z, y, d, b, e, y_l and the replicas) is zero, even where
 a filter tap could reach a sample of index 0 or more. The figures below give the clock in which each word of sample k is first
 visible at the output of its unit.
 
@@ -226,7 +228,7 @@ input register a_p[k]                       c0 + k + 1
 front-end output x_p[k]                     c0 + k + 2
 overload event, flags and count of window   c0 + k + 2
 pga_gain after processing sample k          c0 + k + 3
-replicas of sample k at the sum stage       c0 + k + 5
+replicas of sample k at the sum stage       c0 + k + 2
 equalized z_p[k]                            c0 + k + 7
 y_p[k], d_p[k], tentative decision, error   c0 + k + 9
 logical y_l[k]                              c0 + k + 10
@@ -298,14 +300,21 @@ the code of pair p by one, not below 0, at the edge that ends clock c. It wins o
 same clock, and the gain override and a stopped path win over it. The sequencer raises it only while
 ``CTRL.agc_en`` acts as 0.
 
-6.2 FFE and sum stage
+6.2 Sum stage and FFE
 ---------------------
 
-The FFE of pair p has 16 coefficients c_0 to c_15, with c_2 as the cursor.
+The sum stage subtracts the echo and NEXT replicas of pair p from the front-end output at ADC scale. The
+FFE of pair p has 16 coefficients c_0 to c_15, with c_2 as the cursor, and filters the residual.
 
-* ``s[k] = sat_16(rnd_9(sum over i = 0..15 of c_i * x[k + 2 - i]))``
-* ``v[k] = s[k] - r_echo[k] - r_next[k]`` (exact)
-* ``z[k] = sat_12(rnd_16(v[k] * g))``, where g is the pair's slicer gain
+* ``w[k] = sat_14(16 * x[k] - r_echo[k] - r_next[k])``
+* ``s[k] = sat_16(rnd_13(sum over i = 0..15 of c_i * w[k + 2 - i]))``
+* ``z[k] = sat_12(rnd_16(s[k] * g))``, where g is the pair's slicer gain
+
+The residual is formed in the clock in which x[k] is visible and enters the FFE delay line at the edge
+that ends it, so the sum stage adds no clock to the latency. It saturates, so an untrained canceller
+drives the residual to its limit with the sign of the error kept. The cancellers model only the analog
+echo and NEXT paths, so a change of the FFE (an entry load, the phase-class search or adaptation) leaves
+the cancellation unchanged.
 
 6.3 Echo canceller
 ------------------
@@ -313,11 +322,14 @@ The FFE of pair p has 16 coefficients c_0 to c_15, with c_2 as the cursor.
 The echo canceller of pair p has T coefficients (T = 128 or 192) and uses the local transmit symbols of
 the same pair, delayed by the alignment value A (``ALIGN.delay``, 0 to 7).
 
-* ``r_echo[k] = sat_20(rnd_4(sum over j = 0..T-1 of ce_j * t_p[k + 2 - A - j]))``
+* ``r_echo[k] = sat_20(rnd_4(sum over j = 0..T-1 of ce_j * t_p[k - 1 - A - j]))``
 
-Tap 0 with A = 0 therefore uses the symbol presented two clocks after the ADC sample. The replicas of
-negative sample index are zero, so the canceller outputs are zero in clocks c0 to c0 + 4. Software adds the
-analog echo delay in symbol periods to choose A.
+Tap 0 with A = 0 therefore uses the symbol presented one clock before the ADC sample. The internal
+latency of the canceller is one symbol period, so the shortest analog echo delay that the block supports
+is one period: the echo of the symbol presented in clock c may first reach the sample presented in clock
+c + 1. Software sets A to the analog echo delay in symbol periods minus one, so echo paths that start 1
+to 8 periods after the symbol are covered from their first tap. Echo that reaches the ADC earlier is not
+cancelled. The replica of sample 0 uses only symbols of negative index and is zero.
 
 6.4 NEXT canceller
 ------------------
@@ -325,7 +337,9 @@ analog echo delay in symbol periods to choose A.
 The NEXT canceller of receive pair p has three paths. Path q (0 to 2) is driven by transmit pair
 (p + 1 + q) mod 4 and has 64 coefficients.
 
-* ``r_next[k] = sat_20(rnd_4(sum over q, j of cn_q,j * t_((p+1+q) mod 4)[k + 2 - A - j]))``
+* ``r_next[k] = sat_20(rnd_4(sum over q, j of cn_q,j * t_((p+1+q) mod 4)[k - 1 - A - j]))``
+
+The alignment value and the supported delays are those of the echo canceller.
 
 6.5 Tail DFE
 ------------
@@ -335,15 +349,17 @@ so postcursors F to 16 are cancelled here and postcursors 1 to F-1 are left in y
 
 * ``y[k] = sat_12(z[k] - rnd_4(sum over i = F..16 of f_i * phi[k - i]))``
 * ``d[k] = sat_12(rnd_4(16 * y[k] - sum over i = 1..F-1 of f_i * phi[k - i]))``
-* ``b[k] = clamp(floor((d[k] + 64) / 128), -M, +M)`` is the tentative decision, with M = 2 when
-  ``CTRL.trellis_en`` is 1 and M = 1 otherwise
+* ``b[k] = clamp(floor((d[k] + 64) / 128), -M, +M)`` is the tentative decision, with M = 2 when the
+  five-level control is 1 and M = 1 otherwise
 * ``phi[k]`` is the feedback symbol, r[k] (section 6.9) in reference mode while the reference is
   locked, and b[k] otherwise
 * ``e[k] = sat_12(d[k] - 128 * tau[k])`` is the slicer error, with the target tau[k] = 0 in zero mode, r[k] in
   reference mode while the reference is locked, and b[k] otherwise
 
-M for b[k], the error mode (``ADAPT_CTRL.mode``) and the lock flag for sample k are those held in clock
-c0 + k + 8. The error e[k] is the one error point of the block. It drives the DC restore of the same
+The five-level control is 1 in test mode when ``CTRL.five_level`` or ``CTRL.trellis_en`` is 1, and in
+automatic mode in the decision and trellis phases (section 12.1), so the far end's first coded data is
+decided and fed back with five levels. M for b[k], the error mode (``ADAPT_CTRL.mode``) and the lock flag
+for sample k are those held in clock c0 + k + 8. The error e[k] is the one error point of the block. It drives the DC restore of the same
 pair and, through its sign, every update lane (section 6.10).
 
 6.6 Deskew and pair map
@@ -529,15 +545,17 @@ Class           Guard field     G     Bits of C   Range of C
 ==============  ==============  ====  ==========  ==============================
 FFE             ffe_guard_w     15    31          -2^30 to 2^30 - 1
 Slicer gain     gain_guard_w    6     22          0 to 2^22 - 1
-Echo, NEXT      none            0     18          -2^17 to 2^17 - 1
+Echo, NEXT      can_guard_w     9     27          -2^26 to 2^26 - 1
 Tail DFE        dfe_guard_w     9     23          -2^22 to 2^22 - 1
 ==============  ==============  ====  ==========  ==============================
 
-Each G is the smallest width that meets two rules. P + G is at least 15, so the smallest nonzero
-regressor moves C at every step shift. A coefficient at 1 % of its largest used magnitude (327 for the
-FFE, 655 for the gain, 82 for the DFE, in LSBs of u) still leaks by at least 1 at Lk = 15. The
-cancellers take no leak and their finest training step is one LSB, so they have no guard bits. The
-DC restore is not a lane class. Its estimate already holds 14 bits below the ADC LSB (section 6.1).
+Each G of the FFE, the gain and the DFE is the smallest width that meets two rules. P + G is at least
+15, so the smallest nonzero regressor moves C at every step shift. A coefficient at 1 % of its largest
+used magnitude (327 for the FFE, 655 for the gain, 82 for the DFE, in LSBs of u) still leaks by at least
+1 at Lk = 15. The cancellers take no leak. Their coefficient noise enters before the FFE and reaches the
+slicer through the FFE's white-noise gain, so their lanes take P = 6 and G = 9. A step shift S then
+moves u by 2^(6 - S), from 64 LSB at S = 0 to 2^-9 LSB at S = 15, and every step is exact and
+unbiased. The DC restore is not a lane class. Its estimate already holds 14 bits below the ADC LSB (section 6.1).
 
 **Modes.** ``ADAPT_CTRL.mode`` selects zero mode (0), reference mode (1) or decision mode (2). The
 value 3 acts as 2.
@@ -565,9 +583,8 @@ clock before.
 where reg is the regressor of the coefficient for sample k, P and dir are fixed per class, G is the
 guard width of the class, sat clamps to the range of C in the table above and rnd_0(v) is v. The leak
 rounds towards zero, so positive and negative coefficients drain alike and a coefficient with
-abs(C) < 2^Lk keeps its value. Because P + G >= 15 wherever G is not 0, the step term of the FFE, gain
-and DFE classes is the exact product reg * 2^(P + G - S). In the cancellers a step shift of 15 rounds
-(rnd_15(t * 2^14) is 1 for t = 1 and 0 for t = -1). The new value is held from the next clock on. A
+abs(C) < 2^Lk keeps its value. Because P + G >= 15 in every class, the step term is the exact product
+reg * 2^(P + G - S). The new value is held from the next clock on. A
 held coefficient keeps C, guard bits included.
 
 ======================  ===========================================  ====  ===  =========================
@@ -575,14 +592,18 @@ Class                   Regressor reg for sample k                   P     dir  
 ======================  ===========================================  ====  ===  =========================
 FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
 Slicer gain             sgn(tau_p[k])                                10    -1   ``LEAK.gain``
-Echo tap j              t_p[k + 2 - A - j]                           14    +1   0
-NEXT path q, tap j      t_((p+1+q) mod 4)[k + 2 - A - j]             14    +1   0
+Echo tap j              t_p[k - 1 - A - j]                           6     +1   0
+NEXT path q, tap j      t_((p+1+q) mod 4)[k - 1 - A - j]             6     +1   0
 DFE f_n, n = 1 to F-1   phi_p[k - n]                                 10    +1   0
 DFE f_n, n = F to 16    phi_p[k - n]                                 10    +1   tail leak (below)
 ======================  ===========================================  ====  ===  =========================
 
 The signs follow from the direction of each coefficient's gradient. The FFE and the gain scale the
-signal towards the slicer, while the replicas and the DFE feedback are subtracted from it.
+signal towards the slicer, while the replicas and the DFE feedback are subtracted from it. The regressor
+of a canceller tap is the symbol that reached the residual w[k] through that tap, the sample on the FFE
+cursor for the error e[k]. The exact gradient would filter the symbol by the FFE. The cursor-aligned
+regressor keeps its sign wherever the FFE response, referred to its cursor delay, has a positive real
+part, which the preset generator checks for every entry (section 10.8).
 
 **Slicer gain.** The regressor of the gain lane is the sign of the target tau_p[k], which is the
 tentative decision in decision mode and the reference symbol in reference mode. A command whose target
@@ -606,9 +627,7 @@ same study set the default O = -2 for both variants, which gives an effective ta
 **Holds.** The FFE cursor tap (tap 2) never adapts. FFE taps 0 and 1 of pair ``ADAPT_CTRL.timing_pair``
 are held while ``ADAPT_CTRL.timing_hold`` is 1 in test mode, and on a slave in automatic mode from the
 timing phase on (section 12.1). The timing detector measures the residual precursor at the slicer
-input, so these taps must not remove it. In the slave's timing phase FFE taps 0 and 1 of every pair
-are held (the precursor hold of section 12.1), and the taps of the other pairs adapt from the align
-phase on.
+input, so these taps keep the values of the lock entry (section 12.5), which set the lock point.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
 stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
@@ -633,23 +652,15 @@ holds every coefficient.
 
 **Preset.** A preset request of the sequencer in clock c loads every coefficient with its reset value
 (section 9.4) and clears its guard bits at the edge that ends clock c, whether or not the path runs. It
-wins over an APB write stored at the same edge, over a length preset and over a lane update of the same
+wins over an APB write stored at the same edge, over an entry load and over a lane update of the same
 clock. The sequencer raises it only while the path is stopped.
 
-**Length preset.** A length preset for pair p in clock c (``bin_load[p]`` of the adaptation command,
-raised by the sequencer with the cable-length bin b = ``bin[p]``, section 12) loads, at the edge that
-ends clock c and whether or not the path runs, the coefficients of pair p below, with their guard bits
-cleared.
-
-* ``f_n = PresetDfe[V][b][n - 1]`` for n = 1 to 16
-* ``g = min(rnd_15(PresetGain[V][b] * PresetCodeScale[q_p]), 65535)``
-
-V is 0 for EDGE and 1 for REACH, and q_p is the gain code of pair p presented on ``pga_gain`` in clock c.
-The tables are constants of the generated package ``jj_preset_pkg``. PresetDfe is in used DFE units
-(section 4), PresetGain in slicer gain units and PresetCodeScale in units of 2^-15, with one entry per
-gain code. The FFE, the cancellers and the other pairs keep their values. A preset request in the same
-clock wins over the length preset. The length preset wins over an APB write to a coefficient it loads,
-which still completes, and over a lane update of the same clock.
+**Entry load.** The load path of the sequencer (section 12.5) writes one preset entry into one pair,
+one FFE coefficient and one DFE postcursor per clock. A write of index i for pair p in clock c stores
+``c_i`` and ``f_(i+1)`` of pair p, and with i = 0 also its slicer gain, at the edge that ends clock c,
+whether or not the path runs, with their guard bits cleared. It wins over an APB write to the same
+coefficient stored at that edge, which still completes, and over a lane update of the same clock. A
+preset request in the same clock wins over it.
 
 6.11 Timing recovery
 --------------------
@@ -668,13 +679,20 @@ clock). f saturates at +-(2^21 - 1), which is about +-0.125 step per clock or +-
 0.0256 step per clock of a 200 ppm offset.
 
 **Detector.** With d[k] the slicer input of pair p (section 6.5), a[k] its feedback symbol phi[k], and
-rho = ``TIMING_CFG.rho`` (unsigned), where p is the timing pair held in clock c0 + k + 9 for both d[k] and d[k-1]:
+the bias rho (unsigned, below), where p is the timing pair held in clock c0 + k + 9 for both d[k] and d[k-1]:
 
 * ``u[k] = d[k] * a[k-1] - d[k-1] * a[k] + rho * a[k]^2`` (exact, within 15 bits)
 
 d and a of a negative sample index are 0. The expected value of u is proportional to the residual first
 postcursor minus the residual first precursor plus rho. The tail DFE removes the first postcursor, so the
-loop settles where the residual precursor of the timing pair equals rho / 128 symbol.
+loop settles where the residual precursor of the timing pair equals rho / 128 symbol. rho is
+``TIMING_CFG.rho`` in a clock c = c0 + k + 10 whose gear count is below 1024 x ``TIMING_CFG.gear_time``
+and ``TIMING_CFG1.rho_trk`` after that. The acquisition bias keeps the loop away from the late phases at
+which the detector of a long cable loses its slope. The tracking bias, 0 at reset, lets the loop settle
+where the equalized first precursor of the timing pair is zero, which is the point that the precursor
+taps of the lock entry are designed for (section 12.5). A bias kept in tracking would also grow with the
+symbol power, about three times larger for five-level data than for the training signal, and move the
+lock point when coded data starts.
 
 **Update.** In every clock c = c0 + k + 10 in which the loop runs, the detector output u[k] updates the
 state at the edge that ends clock c:
@@ -748,19 +766,19 @@ lock       Each pair q keeps a run count of consecutive nonzero observations (an
 correlate  The generator runs on from the locked state, one step per observation, so that
            observation j of pair m carries index n = j of the generator frame, and the
            observations of pair m in lock give the sequence before index 0. For every
-           physical pair q, logical pair l and offset delta from -6 to +6, the correlator
+           physical pair q, logical pair l and offset delta from -7 to +7, the correlator
            ``C[q][l][delta]`` accumulates ``b_q[j] * g_l[j + delta]`` over N = 2^W
            observations, where g_l is the symbol of logical pair l after each step of the
            far end's generator (section 8.3) and W is ``DESKEW_CFG.win_log2`` (values below
-           6 act as 6 and above 12 as 12). The 208 correlators run in parallel.
+           6 act as 6 and above 12 as 12). The 240 correlators run in parallel.
 decide     For every physical pair q in parallel, the entries are scanned one per clock in
-           the order l = 0 to 3 and, within l, delta = -6 to +6. The first entry with the
+           the order l = 0 to 3 and, within l, delta = -7 to +7. The first entry with the
            largest magnitude gives l_q, delta_q and the sign sigma_q of its sum. The scan
-           takes 52 clocks.
+           takes 60 clocks.
 =========  ================================================================================
 
 The result is valid when the l_q are all different, every magnitude is at least
-floor(``DESKEW_CFG.min_corr`` x N / 256), and the largest delta_q minus the smallest is at most 6. A
+floor(``DESKEW_CFG.min_corr`` x N / 256), and the largest delta_q minus the smallest is at most 7. A
 valid result sets ``phys_l = q`` and ``invert_l = (sigma_q < 0)`` for l = l_q, and the skew of physical
 pair q to delta_q minus the smallest delta_q, so the latest-arriving pair has skew 0. In the clock after
 the scan ends the search reports done with the valid flag and returns to idle, and a valid result is
@@ -777,8 +795,10 @@ a search, because W is used during the correlation and ``min_corr`` in the done 
 
 The generator polynomial is that of the far end, as for the reference generator. A pair whose FIFO skew
 is s carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives
-the done in clock c + 150 + N at the earliest, clock c + 406 with the default window of 256, which is small
-against the timeout of the align phase.
+the done in clock c + 158 + N at the earliest, clock c + 414 with the default window of 256, which is small
+against the timeout of the align phase. The offsets span 6 symbols of cable skew plus the one symbol by
+which a pair whose best phase class wraps from 7 to 0 takes its cursor one sample later (section 12.5),
+and the FIFO depth of 8 holds the resulting skews of 0 to 7.
 
 6.13 Error and signal estimator
 -------------------------------
@@ -928,7 +948,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 =======  =============  ======  ======  ==============================================================
 0x000    ID             RO      APB     [31:16] 0x4A4A, [15:8] version 0x01, [0] variant (1 = REACH)
 0x004    CTRL           RW      shadow  [0] run, [1] trellis_en, [2] agc_en, [3] dc_en, [4] loc_ok (0),
-                                        [5] auto (1), [6] timing_en (0)
+                                        [5] auto (1), [6] timing_en (0), [7] five_level (0)
 0x008    COMMIT         WO      core    [0] commit, [1] retrain, [2] clear, reads 0
 0x00C    STATUS         RO      core    [0] loc_rcvr_ok, [1] rx_valid, [2] master, [3] link_enable,
                                         [4] cfg_hold
@@ -956,8 +976,8 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
                                         (0x9864)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
-0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xFDCA)
-0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xFDCA)
+0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA542)
+0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA542)
 0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xB975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
 0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, 0 for no leak, [19:16] dfe_offset (0xE),
@@ -1009,10 +1029,16 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x174    OVL_MIN        RO      core    [15:0] minimum-gain overload events, saturating
 0x178    CORR_01        RO      core    [15:0] corr_0, [31:16] corr_1, each signed
 0x17C    CORR_23        RO      core    [15:0] corr_2, [31:16] corr_3, each signed
+0x180    TIMING_CFG1    RW      shadow  [7:0] rho_trk (0)
+0x184    SEARCH_CFG     RW      shadow  [2:0], [6:4], [10:8], [14:12] forced class of pairs 0..3 (0),
+                                        [19:16] force_en per pair (0), [31:24] settle, units of 8
+                                        clocks (8)
+0x188    CLASS_STATUS   RO      core    [3:0], [7:4], [11:8], [15:12] entry of pairs 0..3 at the last
+                                        load (0 to 7 class, 8 lock entry), [16] search running
 =======  =============  ======  ======  ==============================================================
 
-In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``agc_en``, ``dc_en`` and
-``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
+In automatic mode the sequencer replaces ``CTRL.run``, ``trellis_en``, ``five_level``, ``agc_en``,
+``dc_en`` and ``loc_ok``, and ``ADAPT_CTRL.mode``, ``data_mode``, the class enables and ``timing_hold`` (section 12.1).
 Written values are kept and read back, and they act again in test mode. ``COMMIT.retrain`` acts in
 automatic mode only, in the clock after its access clock, and needs ``pstrb[0]``. Like a commit, it is
 refused with PSLVERR while the core reset is due or asserted, and it is blocked while the APB reset is
@@ -1037,10 +1063,11 @@ and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step 
 never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
 and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
 floating-point study of the adaptive loop (``make ser-loop``). ``STEP_ECHO`` and ``STEP_NEXT`` reset to
-the canceller shifts of the same study (10, 12 and 13 in training, 15 in data mode, section 10.9),
-because with shifts of 12 and 14 the step noise of the cancellers is the largest part of the slicer error
-at the end of reference training and in data mode. The training stages of the other classes keep their
-values. The threshold fields thresh_i of
+2, 4 and 5 in training and 10 in data mode. With the lane rule of section 6.10 (P = 6, G = 9) the
+training shifts move a canceller coefficient by the same amounts as the shifts 10, 12 and 13 of the
+earlier lane without guard bits, and the data-mode shift is 32 times finer than its shift of 15, whose
+step noise was the largest part of the slicer error in data mode (section 10.9). The training stages of
+the other classes keep their values. The threshold fields thresh_i of
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.
 
@@ -1117,9 +1144,9 @@ Gain override and AGC step                          Override wins
 Overload attack and AGC level step                  Attack applies, level step skipped
 Preset request and APB coefficient write            Preset value is stored, write completes
 Preset request and lane update                      Preset value is stored
-Preset request and length preset                    Preset value is stored
-Length preset and APB write, same coefficient       Length preset value is stored, write completes
-Length preset and lane update                       Length preset value is stored
+Preset request and entry load write                 Preset value is stored
+Entry load write and APB write, same coefficient    Loaded value is stored, write completes
+Entry load write and lane update                    Loaded value is stored
 Gain override and sequencer gain-down request       Override wins
 Counter clear and a count at the same edge          Counter reads 1
 COMMIT write and APB reset warning clock            No PSLVERR, no bit acts, counters kept
@@ -1651,29 +1678,31 @@ The role of an attempt is the synchronized ``master_select`` in the clock that s
 ------------------------
 
 The phase is reported in ``rx_status[3:1]`` and ``SEQ_STATUS``. The controls of a clock follow from the
-phase, the role and the join bit held in that clock, and replace the fields of ``CTRL`` and
-``ADAPT_CTRL`` named below. The other configuration (step tables, leak, ``FREEZE``, overrides,
+phase, the role, the join bit and the search state held in that clock, and replace the fields of ``CTRL``
+and ``ADAPT_CTRL`` named below. The column five is the five-level control of the tail DFE slicer
+(section 6.5). The other configuration (step tables, leak, ``FREEZE``, overrides,
 ``ALIGN``, ``ADAPT_CTRL.timing_pair``) applies in both modes. The class columns of the table list the
 enabled classes of ``ADAPT_CTRL``.
 
-=====  ==========  ===========  ======================  ======================  ======  ========  ========
-Code   Phase       Error mode   Classes, master         Classes, slave          agc_en  loc_ok    trellis
-=====  ==========  ===========  ======================  ======================  ======  ========  ========
-0      idle        -            path stopped            path stopped            -       0         0
-1      gain        zero         none                    none                    1       0         0
-2      echo        zero (M),    echo, NEXT              echo, NEXT, and FFE,    0       0         0
+=====  ==========  ===========  ======================  ======================  ======  ======  ========  ========
+Code   Phase       Error mode   Classes, master         Classes, slave          agc_en  five    loc_ok    trellis
+=====  ==========  ===========  ======================  ======================  ======  ======  ========  ========
+0      idle        -            path stopped            path stopped            -       0       0         0
+1      gain        zero         none                    none                    1       0       0         0
+2      echo        zero (M),    echo, NEXT              echo, NEXT, and FFE,    0       0       0         0
                    reference                            gain, DFE once joined
                    (S)
-3      timing      decision     all five                FFE, gain, DFE          0       0         0
-4      align       decision     all five                FFE, gain, DFE          0       0         0
-5      reference   reference    all five                FFE, gain, DFE          0       0         0
-6      decision    decision     all five                all five                0       1         0
-7      trellis     decision     all five                all five                0       1         1
-=====  ==========  ===========  ======================  ======================  ======  ========  ========
+3      timing      decision     none                    none                    0       0       0         0
+4      align       decision     none                    none                    0       0       0         0
+5      reference   reference    all five                FFE, gain, DFE          0       0       0         0
+6      decision    decision     all five                all five                0       1       1         0
+7      trellis     decision     all five                all five                0       1       1         1
+=====  ==========  ===========  ======================  ======================  ======  ======  ========  ========
 
 The other controls follow the rules below.
 
-* ``CTRL.dc_en`` acts as 1 in every phase after the gain phase and 0 in the gain phase.
+* ``CTRL.dc_en`` acts as 1 in every phase after the gain phase and 0 in the gain phase, except that it
+  acts as 0 while the phase-class search runs (section 12.5).
 * ``ADAPT_CTRL.data_mode`` acts as 1 in the trellis phase, except during an overload settle interval
   (section 12.6), and 0 in every other phase.
 * The timing loop is enabled (section 6.11) in every phase after the gain phase. It runs on a slave only,
@@ -1682,13 +1711,6 @@ The other controls follow the rules below.
 * On a slave ``ADAPT_CTRL.timing_hold`` acts as 1 in every phase after the gain phase, because the
   detector measures the residual precursor that FFE taps 0 and 1 of the timing pair would remove. On a
   master it acts as 0.
-* On a slave the precursor hold is 1 in the timing phase and 0 in every other phase, and on a master it
-  is 0. While it is 1, FFE taps 0 and 1 of every pair are held (section 6.10). The sampling phase
-  slides while the loop acquires, and a pair other than the timing pair whose precursor taps follow
-  that slide can settle far from the right taps. In a REACH 150 m run at -200 ppm one such pair ended
-  its timing phase with taps 0 and 1 at -0.11 and -0.44 of the cursor tap and an MSE of 0.12 symbol
-  squared, against about +0.02, -0.14 and 0.012 on the other two, and the phase timed out. With the
-  hold those taps start from 0 in the align phase, at a phase that the loop has locked.
 * The flywheel input of the reference generator (section 6.9) is 1 in the slave's echo phase and 0
   otherwise, so the generator keeps its lock while the slave's own echo corrupts the decisions.
 * In the gain phase the AGC target is ``SEQ_AGC.master_target`` when the role of the attempt is master and
@@ -1702,7 +1724,15 @@ the echo and NEXT of the master's own data, trips no overload window (``python3 
 --agc``). That headroom is code 0 to 3 at 1 m, and the master settles at code 0 to 2 on every cable of
 section 10.8. An overload at code 0 is an event and not a failure (section 12.6).
 
-The slicer gain class adapts from the timing phase on at both ends. **Join.** In the slave's echo phase
+Nothing adapts on decisions before the reference has locked. In the timing and align phases every entry
+that the load path placed stays frozen, and only the slave's timing loop and the DC restore run, because
+decision-directed training from a roughly right start can settle in a false solution (a cursor split
+over two symbols, or a third of the decisions wrong) that the MSE exit does not see. Each entry must
+therefore decide well enough by itself for the reference lock and the deskew search, which the preset
+generator checks (section 10.8). From the reference phase on every class trains against the known
+symbols. The master's cancellers, trained against the zero target in its echo phase, are frozen through
+the timing and align phases and adapt again from the reference phase on, so they never train on wrong
+decisions. The slave's cancellers adapt from its echo phase on. **Join.** In the slave's echo phase
 the cancellers first train alone. The join bit is 0 in the first clock of the phase and becomes 1 at the
 edge that ends the first clock of the phase in which the estimator shows mse_p < ``SEQ_THRESH0.timing``
 on every pair (section 12.3). From the next clock on, to the end of the phase, FFE, gain and DFE adapt
@@ -1767,17 +1797,19 @@ Request             Cause (clock c)                                       Raised
 preset, map clear   Move into the start clock                             the start clock
 window restart      Move into the start clock, or from one phase to       c + 1
                     another (gain to trellis), or the far-end trigger
-                    of the master's echo phase (section 12.3)
+                    of the master's echo phase (section 12.3), or the
+                    end of a class settle (section 12.5)
 search start        Move into the align phase, or a search done            c + 1
                     without a valid result in the align phase (not on
                     the move out of it)
 gain-down,          Overload step (section 12.6)                          c + 1
 schedule restart
-bin load            Move into the timing phase                            c + 1, the first timing clock
+entry load          Move into the timing phase, a step of the phase-      c + 1
+                    class search (section 12.5)
 ==================  ====================================================  ============================
 
-The first window of every phase therefore starts in the phase's second clock. The search start is never
-raised when ``SEQ_CFG.map_ovr`` is 1. The far-end trigger and the overload step are taken only in a
+The first window of every phase therefore starts in the phase's second clock. The search start (of the
+deskew search) is never raised when ``SEQ_CFG.map_ovr`` is 1. The far-end trigger and the overload step are taken only in a
 clock whose next clock holds a phase from gain to trellis, so every request other than those of the
 start clock is raised in a clock in which the path runs.
 
@@ -1799,9 +1831,11 @@ gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U  
             the clock before, and it must reach gain_settle x U - 1.
 echo        Master: the far-end energy is confirmed (below)                         timing
 (master)
-timing      The estimator shows mse_p < ``SEQ_THRESH0.timing`` on every pair        align
-            and sig_p >= ``SEQ_THRESH1.signal`` on every pair (no exit on silence),
-            and the acquisition flag of the timing loop (section 6.11) is 0
+timing      A phase-class search ends (section 12.5) with a score below             align
+            ``SEQ_THRESH0.timing`` on every pair and sig_p >=
+            ``SEQ_THRESH1.signal`` on every pair in the last window of the search
+            (no exit on silence), and the acquisition flag of the timing loop
+            (section 6.11) is 0
 align       The reference generator is locked and a valid search result has         reference
             been applied in this phase, or, with ``SEQ_CFG.map_ovr`` = 1, the
             reference generator is locked
@@ -1883,12 +1917,15 @@ Only the slave uses it, in the exit of its reference phase. ``SEQ_STATUS.tx_read
 that fails or retrains is silent for its hold-off (section 11), which the slave sees as silent windows,
 so the slave's wait starts again when the master's new gain phase begins to transmit.
 
-12.5 Cable-length presets
--------------------------
+12.5 Presets and phase-class search
+-----------------------------------
 
 At the move into the timing phase the sequencer chooses one cable-length bin for the four pairs from
-their far-end levels referred to the line, and the filters load the DFE postcursors and the slicer gain
-of that bin. The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
+their far-end levels referred to the line, and the load path places one preset entry of that bin in
+every pair. The master then searches the phase class of every pair, and the slave that of every pair
+other than its timing pair.
+
+The level code of a 16-bit unsigned mean square x is qdb(x), in steps of 0.25 dB. qdb(0) = 0. For
 x >= 1, let e = floor(log2 x) and m the four bits of x below its leading one (``floor(x / 2^(e-4)) mod
 16`` when e >= 4, and ``(x * 2^(4-e)) mod 16`` when e < 4). Then qdb(x) = 12 e + T[m], with T from the
 table below (round(40 log10(1 + m/16))).
@@ -1910,20 +1947,64 @@ cable's and would place that pair two to three bins short. When ``BIN_THRESH1.fo
 pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
 ``jj_preset_pkg::PresetThresh[v]`` for variant v.
 
-The bin load request is raised in the first clock of the timing phase with the bins of the four pairs
-(section 12.2). At the edge that ends that clock the filters of every pair p load:
+**Entries.** The preset tables are the constants of the package ``jj_preset_pkg``, generated by
+``dv/model/jj_preset_gen.py`` from the cable model of section 10 (section 10.8 gives their design). Each
+variant v and bin b has nine entries e. Entries 0 to 7 are the phase classes, which split one symbol
+period of sampling phase into eighths, and entry 8 is the bin's lock entry. An entry holds 16 FFE
+coefficients ``PresetFfe[v][b][e][i]`` (FFE format, cursor on tap 2), 16 DFE postcursors
+``PresetDfe[v][b][e][n-1]`` (DFE format) and a slicer gain ``PresetGain[v][b][e]`` (slicer gain format,
+unsigned). ``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) scales the gain to the gain code, and
+``PresetThresh[2][7]`` holds the default bin thresholds.
 
-* the DFE postcursors ``f_n = PresetDfe[v][bin_p][n-1]`` for n = 1 to 16;
-* the slicer gain ``min(65535, rnd_15(PresetGain[v][bin_p] * PresetCodeScale[g_p]))``, with g_p the
-  gain code of pair p held in the clock of the load.
+**Load path.** One load path serves the four pairs, so the table is read as a ROM, one coefficient of
+each kind per clock. A load request names a set of pairs with one entry each. When the request is
+raised in clock r (section 12.2), the m-th pair p of the set in increasing order (m = 0, 1, 2, 3) writes
+index i = 0 to 15 of its entry e in clock r + 16 m + i:
 
-Guard bits are cleared. A preset request wins over a bin load, and a bin load wins over an APB write and
-a lane update of the same coefficient in the same clock, whose values are discarded. The FFE and the
-cancellers are not loaded, so the master's trained cancellers stay valid and the FFE starts from its
-flat preset on both ends. Section 6.10 gives the filter side. The tables are the constants of the
-package ``jj_preset_pkg``, generated by ``dv/model/jj_preset_gen.py`` from the cable model of section
-10: ``PresetDfe[2][8][16]`` (signed, DFE coefficient format), ``PresetGain[2][8]`` (slicer gain format),
-``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) and ``PresetThresh[2][7]`` (line-level codes).
+* ``c_i = PresetFfe[v][b][e][i]`` and ``f_(i+1) = PresetDfe[v][b][e][i]``;
+* with i = 0 also the slicer gain ``min(65535, rnd_15(PresetGain[v][b][e] * PresetCodeScale[g_p]))``, with
+  g_p the gain code of pair p held in that clock.
+
+Section 6.10 gives the filter side. The cancellers are not loaded, so the master's trained cancellers
+stay valid through every load. A load of s pairs takes 16 s clocks. A new request is raised only after
+the last write of the one before.
+
+**Loads at the move into timing.** In the clock of the move into the timing phase the sequencer causes
+a load of every pair with its start entry, the bin of that clock, and the search state below. A pair p
+whose bit of ``SEARCH_CFG.force_en`` is 1 takes its forced class ``SEARCH_CFG.class_p``. On the master
+every other pair takes class 0. On the slave every other pair takes the lock entry, so that the timing
+pair locks at the phase that the lock entry was designed for, and the other pairs decide on the same
+entry until their own search.
+
+**Phase-class search.** The searched pairs are the pairs whose bit of ``SEARCH_CFG.force_en`` is 0, and
+on the slave also other than ``ADAPT_CTRL.timing_pair``. A search has eight class steps k = 0 to 7 and a
+final step. Each step causes a load (the load of the move into timing is step 0 of the master's first
+search), and its settle lasts 16 s + 8 x ``SEARCH_CFG.settle`` clocks from the clock that causes the load
+(settle 0 acts as 1), with s the number of pairs loaded. Step k loads class k into the searched pairs.
+In the last clock of a class step's settle the window restart is caused (section 12.2), so the class
+window is one full estimator window (section 6.13) of the frozen entry. At the first clock after that
+restart in which the estimator's done flag is 1, the class step ends: for every searched pair p, when k
+is 0 or mse_p is below the score of pair p, the score takes mse_p and the best class of pair p takes k,
+so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
+the pairs that are not searched take their mse_p, every pair's signal level takes sig_p, and the final
+step loads every searched pair with its best class. A step that loads no pair causes no request and
+settles for 8 x ``SEARCH_CFG.settle`` clocks. The search ends in the last clock of the final step's
+settle, and the timing exit (section 12.3) is evaluated in that clock on the scores and signal levels.
+When the exit is not taken, the next search starts in the same clock with its step 0.
+
+On the master the first search starts at the move into timing. On the slave a search starts in the
+first clock of the timing phase in which no search runs, the acquisition flag of the timing loop is 0
+and the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
+timing pair, so the loop has settled on its tracking bias. While a search runs, from the clock that
+causes its step 0 to the clock in which it ends, the DC restore is held (section 12.1) and every lane
+class stays disabled, so each window measures the entry alone. With the default window of 1024 clocks
+and a settle of 64 clocks a search of four pairs takes about 9,900 clocks.
+
+Each entry's slicer gain brings the far end to symbol level, so the windows of the classes compare
+directly. A pair whose best class wraps from 7 to 0 takes its cursor one sample later than a pair of
+the next class down, which the deskew search absorbs as one symbol of skew (section 6.12). The entry of
+every pair at its last load, and whether a search runs, are shown in ``CLASS_STATUS`` from the clock
+after the clock that causes the load. ``CLASS_STATUS`` is 0 after a core reset.
 
 The bins and line levels are held from the edge that ends the clock of the move, so ``BIN_STATUS`` and
 ``LINE_LEVEL`` show those of the last load from the load clock on. Both are 0 after a core reset and

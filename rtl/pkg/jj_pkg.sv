@@ -32,6 +32,7 @@ package jj_pkg;
     int adc_w;
     int ffe_coef_w;
     int ffe_coef_frac;
+    int res_w;
     int sum_w;
     int sum_frac;
     int can_coef_w;
@@ -47,6 +48,7 @@ package jj_pkg;
     int ffe_guard_w;
     int gain_guard_w;
     int dfe_guard_w;
+    int can_guard_w;
     int bm_err_w;
     int bm_err_frac;
     int pm_w;
@@ -68,6 +70,7 @@ package jj_pkg;
       adc_w         : 10,
       ffe_coef_w    : 16,
       ffe_coef_frac : 13,
+      res_w         : 14,
       sum_w         : 16,
       sum_frac      : 4,
       can_coef_w    : 18,
@@ -82,6 +85,7 @@ package jj_pkg;
       ffe_guard_w   : 15,
       gain_guard_w  : 6,
       dfe_guard_w   : 9,
+      can_guard_w   : 9,
       bm_err_w      : 6,
       bm_err_frac   : 5,
       pm_w          : 17
@@ -103,6 +107,7 @@ package jj_pkg;
       adc_w         : 10,
       ffe_coef_w    : 16,
       ffe_coef_frac : 13,
+      res_w         : 14,
       sum_w         : 16,
       sum_frac      : 4,
       can_coef_w    : 18,
@@ -117,6 +122,7 @@ package jj_pkg;
       ffe_guard_w   : 15,
       gain_guard_w  : 6,
       dfe_guard_w   : 9,
+      can_guard_w   : 9,
       bm_err_w      : 6,
       bm_err_frac   : 5,
       pm_w          : 17
@@ -168,8 +174,17 @@ package jj_pkg;
   localparam int BadWindowW = 4;
   localparam int NumBins = 8;
   localparam int BinW = 3;
+  localparam int NumClasses = 8;
+  localparam int ClassW = 3;
+  localparam int PresetEntries = NumClasses + 1;
+  localparam int LockEntry = NumClasses;
+  localparam int EntryW = 4;
+  localparam int PresetIndexW = 4;
   localparam int BinLevelW = 8;
   localparam int PresenceW = 12;
+  localparam int PresetFfeW = 16;
+  localparam int PresetDfeW = 14;
+  localparam int PresetGainW = 16;
   localparam int CorrW = 16;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
@@ -191,10 +206,13 @@ package jj_pkg;
   // adaptation command carrying the error of sample k is broadcast in clock c0 + k + AdaptAge
   localparam int AdaptAge = LatFrontEnd + LatFfe + LatDfe + 1;
 
-  // replica for ADC sample n enters the sum stage in clock n + RepCycle
-  localparam int RepCycle = LatFrontEnd + 3;
-  // echo tap j with alignment k multiplies tx_symbol of clock n + EchoLead - k - j
-  localparam int EchoLead = 2;
+  // replica for ADC sample n meets x[n] at the sum stage in clock n + RepCycle
+  localparam int RepCycle = LatFrontEnd;
+  // echo tap j with alignment k multiplies tx_symbol of clock n - EchoLag - k - j
+  localparam int EchoLag = 1;
+
+  // canceller lane regressor shift, P of the lane rule
+  localparam int CanStepP = 6;
 
   // impulse detector: burst count over the clocks before, hold after the flag ends
   localparam int ImpWindow = 8;
@@ -288,6 +306,7 @@ package jj_pkg;
     logic [TimingShiftW-1:0] ki_trk;
     logic [TimingRhoW-1:0]   rho;
     logic [SeqTimeoutW-1:0]  gear_time;
+    logic [TimingRhoW-1:0]   rho_trk;
   } timing_cfg_t;
 
   // sequencer settings, times in units of 2^SeqUnitLog2 clocks
@@ -326,6 +345,13 @@ package jj_pkg;
     logic [7:0]          min_corr;
   } deskew_cfg_t;
 
+  // phase-class search: forced classes and the settle time per class
+  typedef struct packed {
+    logic [NumPairs-1:0][ClassW-1:0] force_class;
+    logic [NumPairs-1:0]             force_en;
+    logic [7:0]                      settle;
+  } search_cfg_t;
+
   // monitor thresholds
   typedef struct packed {
     logic                  imp_en;
@@ -342,10 +368,12 @@ package jj_pkg;
     timing_cfg_t                          timing;
     seq_cfg_t                             seq;
     deskew_cfg_t                          deskew;
+    search_cfg_t                          search;
     mon_cfg_t                             mon;
     logic                                 run;
     logic                                 loc_ok;
     logic                                 trellis_en;
+    logic                                 five_level;
     logic                                 agc_en;
     logic                                 dc_en;
     logic [AlignW-1:0]                    align_delay;
@@ -361,7 +389,6 @@ package jj_pkg;
     logic                                 data_mode;
     logic [NumLaneClasses-1:0]            adapt_en;
     logic                                 timing_hold;
-    logic                                 precursor_hold;
     logic [PairIdxW-1:0]                  timing_pair;
     logic [StepTimeW-1:0]                 step_time1;
     logic [StepTimeW-1:0]                 step_time2;
@@ -431,6 +458,8 @@ package jj_pkg;
     logic                               tx_ready;
     logic [NumPairs-1:0][BinW-1:0]      seq_bins;
     logic [NumPairs-1:0][BinLevelW-1:0] line_levels;
+    logic [NumPairs-1:0][EntryW-1:0]    seq_entries;
+    logic                               search_running;
     logic                               ovl_min_event;
     logic [CounterW-1:0]                ovl_min_count;
     logic                               deskew_valid;
@@ -475,11 +504,11 @@ package jj_pkg;
     logic                      dc_en;
     logic                      loc_ok;
     logic                      trellis_en;
+    logic                      five_level;
     err_mode_e                 adapt_mode;
     logic                      data_mode;
     logic [NumLaneClasses-1:0] adapt_en;
     logic                      timing_hold;
-    logic                      precursor_hold;
     logic                      timing_run;
     logic                      flywheel;
   } seq_ctrl_t;
@@ -492,8 +521,25 @@ package jj_pkg;
     logic                window_restart;
     logic                search_start;
     logic                map_clear;
-    logic [NumPairs-1:0] bin_load;
   } seq_pulse_t;
+
+  // entry load request of the sequencer, one entry per pair of the set
+  typedef struct packed {
+    logic                            valid;
+    logic [NumPairs-1:0]             pairs;
+    logic [BinW-1:0]                 bin;
+    logic [NumPairs-1:0][EntryW-1:0] entry;
+  } preset_req_t;
+
+  // one write of the load path: FFE tap and DFE postcursor index, gain with index 0
+  typedef struct packed {
+    logic                          valid;
+    logic [PairIdxW-1:0]           pair;
+    logic [PresetIndexW-1:0]       index;
+    logic signed [PresetFfeW-1:0]  ffe;
+    logic signed [PresetDfeW-1:0]  dfe;
+    logic [PresetGainW-1:0]        gain;
+  } preset_wr_t;
 
   // ---------------------------------------------------------------------------
   // Adaptation command, engine to the update lanes, one per clock
@@ -508,8 +554,6 @@ package jj_pkg;
     logic [NumLaneClasses-1:0][LeakW-1:0] leak;
     logic [NumPairs-1:0]                  hold_timing;
     logic                                 preset;
-    logic [NumPairs-1:0]                  bin_load;
-    logic [NumPairs-1:0][BinW-1:0]        bin;
   } adapt_cmd_t;
 
   // DC restore runs every clock on the error as it leaves the tail DFE
