@@ -533,12 +533,12 @@ package jj_pkg;
 
   // one write of the load path: FFE tap and DFE postcursor index, gain with index 0
   typedef struct packed {
-    logic                          valid;
-    logic [PairIdxW-1:0]           pair;
-    logic [PresetIndexW-1:0]       index;
-    logic signed [PresetFfeW-1:0]  ffe;
-    logic signed [PresetDfeW-1:0]  dfe;
-    logic [PresetGainW-1:0]        gain;
+    logic                         valid;
+    logic [PairIdxW-1:0]          pair;
+    logic [PresetIndexW-1:0]      index;
+    logic signed [PresetFfeW-1:0] ffe;
+    logic signed [PresetDfeW-1:0] dfe;
+    logic [PresetGainW-1:0]       gain;
   } preset_wr_t;
 
   // ---------------------------------------------------------------------------

@@ -188,7 +188,9 @@ module jj_dsp
   logic        [ NumPairs-1:0][    CorrW-1:0] est_corr;
 
   logic                                       timing_acquire;
-
+  preset_req_t                                preset_req;
+  logic        [ NumPairs-1:0][   EntryW-1:0] seq_entries;
+  logic                                       search_running;
   assign seq_enable = ctrl.auto_mode && link_enable_sync && !cfg_hold;
 
   jj_seq #(
@@ -214,10 +216,15 @@ module jj_dsp
       .search_done   (search_done),
       .search_valid  (search_valid),
       .timing_acquire(timing_acquire),
+      .search_cfg    (ctrl.search),
+      .timing_pair   (ctrl.timing_pair),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
       .bin_codes     (seq_bins),
       .line_levels   (seq_line_levels),
+      .preset_req    (preset_req),
+      .entries       (seq_entries),
+      .search_running(search_running),
       .run_next      (seq_run_next),
       .trellis_next  (seq_trellis_next),
       .phase         (seq_phase),
@@ -256,16 +263,16 @@ module jj_dsp
   always_comb begin
     ctrl_eff = ctrl;
     if (ctrl.auto_mode) begin
-      ctrl_eff.run            = run;
-      ctrl_eff.agc_en         = seq_ctrl.agc_en;
-      ctrl_eff.dc_en          = seq_ctrl.dc_en;
-      ctrl_eff.loc_ok         = seq_ctrl.loc_ok;
-      ctrl_eff.trellis_en     = seq_ctrl.trellis_en;
-      ctrl_eff.adapt_mode     = seq_ctrl.adapt_mode;
-      ctrl_eff.data_mode      = seq_ctrl.data_mode;
-      ctrl_eff.adapt_en       = seq_ctrl.adapt_en;
-      ctrl_eff.timing_hold    = seq_ctrl.timing_hold;
-      ctrl_eff.precursor_hold = seq_ctrl.precursor_hold;
+      ctrl_eff.run         = run;
+      ctrl_eff.agc_en      = seq_ctrl.agc_en;
+      ctrl_eff.dc_en       = seq_ctrl.dc_en;
+      ctrl_eff.loc_ok      = seq_ctrl.loc_ok;
+      ctrl_eff.trellis_en  = seq_ctrl.trellis_en;
+      ctrl_eff.five_level  = seq_ctrl.five_level;
+      ctrl_eff.adapt_mode  = seq_ctrl.adapt_mode;
+      ctrl_eff.data_mode   = seq_ctrl.data_mode;
+      ctrl_eff.adapt_en    = seq_ctrl.adapt_en;
+      ctrl_eff.timing_hold = seq_ctrl.timing_hold;
       if (seq_ctrl.master_target) begin
         ctrl_eff.agc_target = ctrl.seq.agc_master_target;
       end
@@ -316,14 +323,25 @@ module jj_dsp
 
   adapt_cmd_t                          engine_cmd;
   adapt_cmd_t                          adapt_cmd;
+  preset_wr_t                          preset_wr;
 
-  // sequencer requests reach the lanes in the clock in which they are raised
+  // the preset request reaches the lanes in the clock in which it is raised
   always_comb begin
-    adapt_cmd          = engine_cmd;
-    adapt_cmd.preset   = seq_pulse.preset;
-    adapt_cmd.bin_load = seq_pulse.bin_load;
-    adapt_cmd.bin      = seq_bins;
+    adapt_cmd        = engine_cmd;
+    adapt_cmd.preset = seq_pulse.preset;
   end
+
+  jj_preset_load #(
+      .CFG         (CFG),
+      .preset_req_t(preset_req_t),
+      .preset_wr_t (preset_wr_t)
+  ) u_preset_load (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .preset_req(preset_req),
+      .gain_code (gain_codes),
+      .preset_wr (preset_wr)
+  );
 
   jj_canceller #(
       .CFG        (CFG),
@@ -347,7 +365,8 @@ module jj_dsp
       .CFG        (CFG),
       .coef_req_t (coef_req_t),
       .coef_rsp_t (coef_rsp_t),
-      .adapt_cmd_t(adapt_cmd_t)
+      .adapt_cmd_t(adapt_cmd_t),
+      .preset_wr_t(preset_wr_t)
   ) u_ffe_sum (
       .clk         (clk),
       .rst_n       (core_rst_n),
@@ -359,6 +378,7 @@ module jj_dsp
       .coef_req    (coef_req),
       .coef_rsp    (ffe_coef_rsp),
       .adapt_cmd   (adapt_cmd),
+      .preset_wr   (preset_wr),
       .z           (z)
   );
 
@@ -373,6 +393,10 @@ module jj_dsp
   logic      [NumPairs-1:0][   SymW-1:0]               ref_symbol;
   logic      [NumPairs-1:0][   SymW-1:0]               error_target;
   dfe_mode_t                                           dfe_mode;
+  logic                                                five_level;
+
+  // test mode keeps the five-level slicer of the trellis enable
+  assign five_level         = ctrl_eff.five_level || ctrl_eff.trellis_en;
 
   assign dfe_mode.mode      = ctrl_eff.adapt_mode;
   assign dfe_mode.ref_valid = ref_locked;
@@ -381,13 +405,15 @@ module jj_dsp
       .CFG        (CFG),
       .coef_req_t (coef_req_t),
       .coef_rsp_t (coef_rsp_t),
-      .adapt_cmd_t(adapt_cmd_t)
+      .adapt_cmd_t(adapt_cmd_t),
+      .preset_wr_t(preset_wr_t)
   ) u_tail_dfe (
       .clk         (clk),
       .rst_n       (core_rst_n),
       .run         (run),
-      .five_level  (ctrl_eff.trellis_en),
+      .five_level  (five_level),
       .adapt_cmd   (adapt_cmd),
+      .preset_wr   (preset_wr),
       .dfe_mode    (dfe_mode),
       .ref_symbol  (ref_symbol),
       .z           (z),
@@ -629,6 +655,8 @@ module jj_dsp
     status.tx_ready        = seq_tx_ready;
     status.seq_bins        = seq_bins;
     status.line_levels     = seq_line_levels;
+    status.seq_entries     = seq_entries;
+    status.search_running  = search_running;
     status.ovl_min_event   = seq_ovl_min_event;
     status.ovl_min_count   = seq_ovl_min_count;
     status.deskew_phys     = search_phys;
