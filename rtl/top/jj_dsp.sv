@@ -374,7 +374,6 @@ module jj_dsp
       .x           (x),
       .echo_replica(echo_replica),
       .next_replica(next_replica),
-      .gain_code   (gain_codes),
       .coef_req    (coef_req),
       .coef_rsp    (ffe_coef_rsp),
       .adapt_cmd   (adapt_cmd),
