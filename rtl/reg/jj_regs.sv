@@ -96,6 +96,8 @@ module jj_regs
   localparam logic [ApbAddrW-1:0] AddrSeqFarend = 16'h012C;
   localparam logic [ApbAddrW-1:0] AddrBinThresh0 = 16'h0130;
   localparam logic [ApbAddrW-1:0] AddrBinThresh1 = 16'h0134;
+  localparam logic [ApbAddrW-1:0] AddrTimingCfg1 = 16'h0180;
+  localparam logic [ApbAddrW-1:0] AddrSearchCfg = 16'h0184;
 
   localparam logic [15:0] IdCode = 16'h4A4A;
   localparam logic [7:0] IdVersion = 8'h01;
@@ -143,7 +145,9 @@ module jj_regs
     SelMonThresh,
     SelSeqFarend,
     SelBinThresh0,
-    SelBinThresh1
+    SelBinThresh1,
+    SelTimingCfg1,
+    SelSearchCfg
   } reg_sel_e;
 
   // ---------------------------------------------------------------------------
@@ -202,6 +206,8 @@ module jj_regs
       AddrSeqFarend:   select = SelSeqFarend;
       AddrBinThresh0:  select = SelBinThresh0;
       AddrBinThresh1:  select = SelBinThresh1;
+      AddrTimingCfg1:  select = SelTimingCfg1;
+      AddrSearchCfg:   select = SelSearchCfg;
       default:         select = SelNone;
     endcase
   end
@@ -357,6 +363,8 @@ module jj_regs
   logic [       ApbDataW-1:0]               seq_farend_word;
   logic [       ApbDataW-1:0]               bin_thresh0_word;
   logic [       ApbDataW-1:0]               bin_thresh1_word;
+  logic [       ApbDataW-1:0]               timing_cfg1_word;
+  logic [       ApbDataW-1:0]               search_cfg_word;
   logic [NumAdaptClasses-1:0]               write_step;
   logic                                     uncommitted;
   logic                                     hold_status;
@@ -406,6 +414,8 @@ module jj_regs
       .write_seq_farend (write_to(SelSeqFarend, write_select, write_complete)),
       .write_bin_thresh0(write_to(SelBinThresh0, write_select, write_complete)),
       .write_bin_thresh1(write_to(SelBinThresh1, write_select, write_complete)),
+      .write_timing_cfg1(write_to(SelTimingCfg1, write_select, write_complete)),
+      .write_search_cfg (write_to(SelSearchCfg, write_select, write_complete)),
       .commit           (commit),
       .ctrl_word        (ctrl_word),
       .align_word       (align_word),
@@ -435,6 +445,8 @@ module jj_regs
       .seq_farend_word  (seq_farend_word),
       .bin_thresh0_word (bin_thresh0_word),
       .bin_thresh1_word (bin_thresh1_word),
+      .timing_cfg1_word (timing_cfg1_word),
+      .search_cfg_word  (search_cfg_word),
       .uncommitted      (uncommitted),
       .shadow_loaded    (shadow_loaded),
       .hold_status      (hold_status),
@@ -581,6 +593,8 @@ module jj_regs
       SelSeqFarend:   read_data = seq_farend_word;
       SelBinThresh0:  read_data = bin_thresh0_word;
       SelBinThresh1:  read_data = bin_thresh1_word;
+      SelTimingCfg1:  read_data = timing_cfg1_word;
+      SelSearchCfg:   read_data = search_cfg_word;
       default:        read_data = status_data;
     endcase
   end

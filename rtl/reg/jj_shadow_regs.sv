@@ -44,6 +44,8 @@ module jj_shadow_regs
     input  logic                                         write_seq_farend,
     input  logic                                         write_bin_thresh0,
     input  logic                                         write_bin_thresh1,
+    input  logic                                         write_timing_cfg1,
+    input  logic                                         write_search_cfg,
     input  logic                                         commit,
     // register images of the shadows
     output logic     [       ApbDataW-1:0]               ctrl_word,
@@ -74,6 +76,8 @@ module jj_shadow_regs
     output logic     [       ApbDataW-1:0]               seq_farend_word,
     output logic     [       ApbDataW-1:0]               bin_thresh0_word,
     output logic     [       ApbDataW-1:0]               bin_thresh1_word,
+    output logic     [       ApbDataW-1:0]               timing_cfg1_word,
+    output logic     [       ApbDataW-1:0]               search_cfg_word,
     output logic                                         uncommitted,
     output logic                                         shadow_loaded,
     output logic                                         hold_status,
@@ -102,6 +106,7 @@ module jj_shadow_regs
       run          : 1'b0,
       loc_ok       : 1'b0,
       trellis_en   : 1'b0,
+      five_level   : 1'b0,
       agc_en       : 1'b0,
       dc_en        : 1'b0,
       align_delay  : '0,
@@ -124,11 +129,10 @@ module jj_shadow_regs
       data_mode    : 1'b0,
       adapt_en     : '0,
       timing_hold  : 1'b0,
-      precursor_hold : 1'b0,
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
-      step_sched   : '{16'h0000, 16'hB975, 16'hFDCA, 16'hFDCA, 16'hCA86, 16'h9864},
+      step_sched   : '{16'h0000, 16'hB975, 16'hA542, 16'hA542, 16'hCA86, 16'h9864},
       leak         : 20'hE_0000,
       dfe_leak_en  : 1'b1,
       auto_mode    : 1'b1,
@@ -139,7 +143,8 @@ module jj_shadow_regs
           kp_trk    : 4'd7,
           ki_trk    : 4'd2,
           rho       : 8'd16,
-          gear_time : 8'd32
+          gear_time : 8'd32,
+          rho_trk   : 8'd0
       },
       seq          : '{
           mse_win_log2      : 4'd10,
@@ -171,6 +176,7 @@ module jj_shadow_regs
           bin_force         : '0
       },
       deskew       : '{win_log2 : 4'd8, min_corr : 8'd64},
+      search       : '{force_class : '0, force_en : '0, settle : 8'd8},
       mon          : '{
           imp_en     : 1'b1,
           imp_level  : 8'd48,
@@ -216,6 +222,8 @@ module jj_shadow_regs
     seq_farend_word        = '0;
     bin_thresh0_word       = '0;
     bin_thresh1_word       = '0;
+    timing_cfg1_word       = '0;
+    search_cfg_word        = '0;
 
     ctrl_word[0]           = shadow.run;
     ctrl_word[1]           = shadow.trellis_en;
@@ -224,6 +232,7 @@ module jj_shadow_regs
     ctrl_word[4]           = shadow.loc_ok;
     ctrl_word[5]           = shadow.auto_mode;
     ctrl_word[6]           = shadow.timing_en;
+    ctrl_word[7]           = shadow.five_level;
 
     align_word[AlignW-1:0] = shadow.align_delay;
 
@@ -327,6 +336,14 @@ module jj_shadow_regs
     end
     bin_thresh1_word[26:24] = shadow.seq.bin_force;
     bin_thresh1_word[28]    = shadow.seq.bin_force_en;
+
+    timing_cfg1_word[7:0]   = shadow.timing.rho_trk;
+
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      search_cfg_word[4*pair+:ClassW] = shadow.search.force_class[pair];
+    end
+    search_cfg_word[19:16] = shadow.search.force_en;
+    search_cfg_word[31:24] = shadow.search.settle;
   end
 
   // ---------------------------------------------------------------------------
@@ -368,6 +385,8 @@ module jj_shadow_regs
   logic [ApbDataW-1:0] seq_farend_next;
   logic [ApbDataW-1:0] bin_thresh0_next;
   logic [ApbDataW-1:0] bin_thresh1_next;
+  logic [ApbDataW-1:0] timing_cfg1_next;
+  logic [ApbDataW-1:0] search_cfg_next;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ctrl_next        = merge(ctrl_word, write_data, write_mask);
@@ -398,6 +417,8 @@ module jj_shadow_regs
   assign seq_farend_next  = merge(seq_farend_word, write_data, write_mask);
   assign bin_thresh0_next = merge(bin_thresh0_word, write_data, write_mask);
   assign bin_thresh1_next = merge(bin_thresh1_word, write_data, write_mask);
+  assign timing_cfg1_next = merge(timing_cfg1_word, write_data, write_mask);
+  assign search_cfg_next  = merge(search_cfg_word, write_data, write_mask);
 
   for (genvar adapt_class = 0; adapt_class < NumAdaptClasses; adapt_class++) begin : g_step_next
     assign step_next[adapt_class] = merge(step_word[adapt_class], write_data, write_mask);
@@ -412,7 +433,7 @@ module jj_shadow_regs
       write_timing_cfg || write_seq_cfg || write_timeout0 || write_timeout1 ||
       write_seq_dwell || write_thresh0 || write_thresh1 || write_seq_agc ||
       write_deskew_cfg || write_mon_cfg || write_mon_thresh || write_seq_farend ||
-      write_bin_thresh0 || write_bin_thresh1;
+      write_bin_thresh0 || write_bin_thresh1 || write_timing_cfg1 || write_search_cfg;
 
   // Nothing crosses from the shadows while the APB reset is due, so the core
   // never captures a flip-flop that is being reset at the same edge.
@@ -441,6 +462,7 @@ module jj_shadow_regs
         shadow.loc_ok     <= ctrl_next[4];
         shadow.auto_mode  <= ctrl_next[5];
         shadow.timing_en  <= ctrl_next[6];
+        shadow.five_level <= ctrl_next[7];
       end
 
       if (write_align) begin
@@ -604,6 +626,18 @@ module jj_shadow_regs
       if (write_bin_thresh1) begin
         shadow.seq.bin_force    <= bin_thresh1_next[26:24];
         shadow.seq.bin_force_en <= bin_thresh1_next[28];
+      end
+
+      if (write_timing_cfg1) begin
+        shadow.timing.rho_trk <= timing_cfg1_next[7:0];
+      end
+
+      if (write_search_cfg) begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          shadow.search.force_class[pair] <= search_cfg_next[4*pair+:ClassW];
+        end
+        shadow.search.force_en <= search_cfg_next[19:16];
+        shadow.search.settle   <= search_cfg_next[31:24];
       end
 
       if (shadow_write) begin

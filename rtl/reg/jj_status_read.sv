@@ -41,6 +41,7 @@ module jj_status_read
   localparam logic [ApbAddrW-1:0] AddrOvlMin = 16'h0174;
   localparam logic [ApbAddrW-1:0] AddrCorr01 = 16'h0178;
   localparam logic [ApbAddrW-1:0] AddrCorr23 = 16'h017C;
+  localparam logic [ApbAddrW-1:0] AddrClassStatus = 16'h0188;
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -136,6 +137,12 @@ module jj_status_read
       AddrCorr23: begin
         read_data[15:0]  = status.corr[2];
         read_data[31:16] = status.corr[3];
+      end
+      AddrClassStatus: begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          read_data[4*pair+:EntryW] = status.seq_entries[pair];
+        end
+        read_data[16] = status.search_running;
       end
       default: begin
         hit = 1'b0;

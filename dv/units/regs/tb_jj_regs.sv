@@ -40,8 +40,8 @@ module tb_jj_regs;
     logic [31:0]     reset;
   } reg_info_t;
 
-  localparam int NumRegs = 61;
-  localparam int NumShadow = 33;
+  localparam int NumRegs = 64;
+  localparam int NumShadow = 35;
 
   // threshold resets of the variant, from the preset package
   function automatic logic [31:0] thresh_reset(int first, int count);
@@ -64,7 +64,7 @@ module tb_jj_regs;
         32'h0,
         32'h4A4A_0100 | 32'(VARIANT == VariantReach)
     };
-    regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_007F, 32'h0000_0020};
+    regs[1] = '{16'h004, "CTRL", AccessRw, 0, 0, 32'h0000_00FF, 32'h0000_0020};
     regs[2] = '{16'h008, "COMMIT", AccessWo, 1, -1, 32'h0, 32'h0};
     regs[3] = '{16'h00C, "STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[4] = '{16'h010, "IRQ_STATUS", AccessW1c, 0, -1, 32'h0000_01FF, 32'h0};
@@ -88,8 +88,8 @@ module tb_jj_regs;
     regs[22] = '{16'h048, "STEP_TIME", AccessRw, 0, 11, 32'hFFFF_FFFF, 32'h1000_0400};
     regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_9864};
     regs[24] = '{16'h050, "STEP_GAIN", AccessRw, 0, 13, 32'h0000_FFFF, 32'h0000_CA86};
-    regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_FDCA};
-    regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_FDCA};
+    regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_A542};
+    regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_A542};
     regs[27] = '{16'h05C, "STEP_DFE", AccessRw, 0, 16, 32'h0000_FFFF, 32'h0000_B975};
     regs[28] = '{16'h060, "STEP_DC", AccessRw, 0, 17, 32'h0000_FFFF, 32'h0};
     regs[29] = '{16'h064, "LEAK", AccessRw, 0, 18, 32'h001F_00FF, 32'h001E_0000};
@@ -124,6 +124,9 @@ module tb_jj_regs;
     regs[58] = '{16'h174, "OVL_MIN", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[59] = '{16'h178, "CORR_01", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[60] = '{16'h17C, "CORR_23", AccessRo, 1, -1, 32'h0, 32'h0};
+    regs[61] = '{16'h180, "TIMING_CFG1", AccessRw, 0, 33, 32'h0000_00FF, 32'h0};
+    regs[62] = '{16'h184, "SEARCH_CFG", AccessRw, 0, 34, 32'hFF0F_7777, 32'h0800_0000};
+    regs[63] = '{16'h188, "CLASS_STATUS", AccessRo, 1, -1, 32'h0, 32'h0};
   end
 
   localparam int RegAdaptCtrl = 21;
@@ -151,6 +154,9 @@ module tb_jj_regs;
   localparam int RegOvlMin = 58;
   localparam int RegCorr01 = 59;
   localparam int RegCorr23 = 60;
+  localparam int RegTimingCfg1 = 61;
+  localparam int RegSearchCfg = 62;
+  localparam int RegClassStatus = 63;
   localparam int NumEvents = 9;
 
   localparam int RegCommit = 2;
@@ -411,8 +417,17 @@ module tb_jj_regs;
   bit mon_directed = 1'b0;
   mon_status_t mon_pattern = '0;
 
+  // search status held at a chosen pattern
+  bit class_directed = 1'b0;
+  logic [NumPairs-1:0][EntryW-1:0] entries_pattern = '0;
+  logic running_pattern = 1'b0;
+
   always @(posedge clk) begin
     if (mon_directed) status.mon <= mon_pattern;
+    if (class_directed) begin
+      status.seq_entries    <= entries_pattern;
+      status.search_running <= running_pattern;
+    end
     status.overload_event       <= force_overload || ($urandom % 100 < event_percent);
     status.mon.path_break_event <= force_path_break || ($urandom % 100 < event_percent);
     status.link_up_event        <= force_link_up || ($urandom % 100 < event_percent);
@@ -464,6 +479,10 @@ module tb_jj_regs;
       status.seq_join      <= 1'($urandom);
       status.tx_ready      <= 1'($urandom);
       status.seq_bins      <= (NumPairs * BinW)'($urandom);
+      if (!class_directed) begin
+        status.seq_entries    <= (NumPairs * EntryW)'($urandom);
+        status.search_running <= 1'($urandom);
+      end
       status.line_levels   <= $urandom;
       status.ovl_min_count <= CounterW'($urandom);
       pga_gain             <= (NumPairs * GainCodeW)'({$urandom, $urandom});
@@ -545,6 +564,7 @@ module tb_jj_regs;
         word[4:0] = {value.loc_ok, value.dc_en, value.agc_en, value.trellis_en, value.run};
         word[5]   = value.auto_mode;
         word[6]   = value.timing_en;
+        word[7]   = value.five_level;
       end
       1: word[2:0] = value.align_delay;
       2: begin
@@ -634,6 +654,13 @@ module tb_jj_regs;
         word[26:24] = value.seq.bin_force;
         word[28]    = value.seq.bin_force_en;
       end
+      33: word[7:0] = value.timing.rho_trk;
+      34: begin
+        for (int pair = 0; pair < NumPairs; pair++)
+        word[4*pair+:3] = value.search.force_class[pair];
+        word[19:16] = value.search.force_en;
+        word[31:24] = value.search.settle;
+      end
       default: word = '0;
     endcase
     return word;
@@ -704,6 +731,10 @@ module tb_jj_regs;
       RegOvlMin: word[15:0] = status.ovl_min_count;
       RegCorr01: word = {status.corr[1], status.corr[0]};
       RegCorr23: word = {status.corr[3], status.corr[2]};
+      RegClassStatus: begin
+        for (int pair = 0; pair < NumPairs; pair++) word[4*pair+:4] = status.seq_entries[pair];
+        word[16] = status.search_running;
+      end
       default: word = '0;
     endcase
     return word;
@@ -1417,6 +1448,8 @@ module tb_jj_regs;
     write_reg(16'h064, 32'h000A_BCDE, result);
     write_reg(16'h100, 32'h1234_5678, result);
     write_reg(16'h10C, 32'h0003_0201, result);
+    write_reg(16'h180, 32'h0000_00A7, result);
+    write_reg(16'h184, 32'h5A0B_4213, result);
     write_reg(16'h008, 32'h1, result);
     apb(1, coef_addr(4, 2, 9), 32'h1FFF, 4'hF, result);
 
@@ -1431,7 +1464,12 @@ module tb_jj_regs;
     check(result.error && result.rdata == 0, "SEQ_STATUS during core reset");
     read_reg(16'h14C, result);
     check(result.error && result.rdata == 0, "TIMING_STATUS during core reset");
+    read_reg(16'h188, result);
+    check(result.error && result.rdata == 0, "CLASS_STATUS during core reset");
     expect_read(16'h100, 32'h1234_5678, "shadow during core reset");
+    expect_read(16'h180, 32'hA7, "shadow during core reset");
+    expect_read(16'h184, 32'h5A0B_4213, "shadow during core reset");
+    expect_active(RegSearchCfg, regs[RegSearchCfg].reset, "active during core reset");
     expect_read(16'h044, 32'h51B5, "shadow during core reset");
     read_reg(coef_addr(4, 2, 9), result);
     check(result.error && result.rdata == 0, "coefficient during core reset");
@@ -1459,6 +1497,9 @@ module tb_jj_regs;
     end else if (access == 12) begin
       read_reg(16'h160, result);
       check(result.error && result.rdata == 0, "MON_STATUS in the first clock after rst_n rises");
+    end else if (access == 14) begin
+      read_reg(16'h188, result);
+      check(result.error && result.rdata == 0, "CLASS_STATUS in the first clock after rst_n rises");
     end else begin
       tick();
       check(core_rst_n && !core_rst_warn, "core not released where expected");
@@ -1499,6 +1540,10 @@ module tb_jj_regs;
           read_reg(16'h164, result);
           check(!result.error, "MON_EVENTS in the first released clock");
         end
+        15: begin
+          read_reg(16'h188, result);
+          check(!result.error, "CLASS_STATUS in the first released clock");
+        end
         default: begin
           write_reg(16'h008, 32'h1, result);
           expect_ok(result, "commit in the first released clock");
@@ -1522,6 +1567,10 @@ module tb_jj_regs;
     expect_read(16'h10C, 32'h0003_0201, "readback");
     expect_active(RegTimingCfg, 32'h1234_5678, "loaded at release");
     expect_active(34, 32'h0003_0201, "loaded at release");
+    expect_read(16'h180, 32'hA7, "readback");
+    expect_read(16'h184, 32'h5A0B_4213, "readback");
+    expect_active(RegTimingCfg1, 32'hA7, "loaded at release");
+    expect_active(RegSearchCfg, 32'h5A0B_4213, "loaded at release");
     write_reg(16'h040, 32'h44, result);
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after core reset");
@@ -1535,10 +1584,14 @@ module tb_jj_regs;
     write_reg(16'h064, 32'h0, result);
     write_reg(16'h100, 32'h2010_2739, result);
     write_reg(16'h10C, 32'h0780_8080, result);
+    write_reg(16'h180, 32'h0, result);
+    write_reg(16'h184, 32'h0800_0000, result);
     write_reg(16'h008, 32'h1, result);
     tick();
     expect_active(RegAdaptCtrl, 32'h2, "returned to reset value");
     expect_active(RegTimingCfg, 32'h2010_2739, "returned to reset value");
+    expect_active(RegTimingCfg1, 32'h0, "returned to reset value");
+    expect_active(RegSearchCfg, 32'h0800_0000, "returned to reset value");
   endtask
 
   // accesses in the first clock after an APB reset
@@ -1553,8 +1606,11 @@ module tb_jj_regs;
     write_reg(16'h044, 32'h0000_2096, result);
     write_reg(16'h118, 32'h0ABC_0DEF, result);
     write_reg(16'h120, 32'h0000_2105, result);
+    write_reg(16'h180, 32'h0000_003C, result);
+    write_reg(16'h184, 32'h0105_0321, result);
     write_reg(16'h008, 32'h1, result);
     write_reg(16'h020, 32'h6, result);
+    write_reg(16'h184, 32'h1234_5677, result);
     write_reg(16'h050, 32'h0000_1111, result);
     write_reg(16'h110, 32'h0102_0304, result);
     apb(1, coef_addr(3, 1, 64 + 7), 32'hFFFE_0000, 4'hF, result);
@@ -1612,6 +1668,14 @@ module tb_jj_regs;
         tick();
         check(clears_since(start) == 1, "clear presented at presetn release not requested");
       end
+      7: begin
+        read_reg(16'h184, result);
+        check(!result.error && result.rdata == 32'h0105_0321 && result.waits > 0, $sformatf(
+              "SEARCH_CFG presented at presetn release gave %h after %0d waits",
+              result.rdata,
+              result.waits
+              ));
+      end
       default: begin
         read_reg(coef_addr(3, 1, 64 + 7), result);
         check(!result.error && result.rdata == 32'hFFFE_0000, $sformatf(
@@ -1630,6 +1694,8 @@ module tb_jj_regs;
     expect_read(16'h118, 32'h0ABC_0DEF, "shadow reloaded");
     expect_read(16'h120, 32'h2105, "shadow reloaded");
     expect_read(16'h110, 32'h1008_0410, "uncommitted write lost");
+    expect_read(16'h180, 32'h3C, "shadow reloaded");
+    expect_read(16'h184, 32'h0105_0321, "uncommitted write lost");
     write_reg(16'h040, 32'h21, result);
     write_reg(16'h008, 32'h1, result);
     expect_ok(result, "commit after APB reset");
@@ -1644,6 +1710,10 @@ module tb_jj_regs;
     expect_active(37, 32'h0ABC_0DEF, "kept by commit after APB reset");
     expect_active(RegDeskewCfg, 32'h2105, "kept by commit after APB reset");
     expect_active(35, 32'h1008_0410, "kept by commit after APB reset");
+    expect_active(RegTimingCfg1, 32'h3C, "kept by commit after APB reset");
+    expect_active(RegSearchCfg, 32'h0105_0321, "kept by commit after APB reset");
+    write_reg(16'h180, 32'h0, result);
+    write_reg(16'h184, 32'h0800_0000, result);
     write_reg(16'h118, 32'h0666_1000, result);
     write_reg(16'h120, 32'h0000_4008, result);
     write_reg(16'h064, 32'h0, result);
@@ -2145,6 +2215,137 @@ module tb_jj_regs;
     expect_active(RegMonThresh, 32'h0000_0800, "monitor reset values");
   endtask
 
+  // tracking bias, phase-class search settings and search status
+  task automatic test_search_registers();
+    result_t result;
+    int      targets[$];
+    settle();
+    targets = '{RegTimingCfg1, RegSearchCfg};
+    foreach (targets[target]) begin
+      int index;
+      index = targets[target];
+      check(m_shadow[regs[index].shadow] == regs[index].reset, $sformatf(
+            "%s shadow not at its reset value", regs[index].name));
+      expect_read(regs[index].offset, regs[index].reset, "reset value");
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        logic [31:0] previous;
+        logic [31:0] data;
+        logic [31:0] mask;
+        previous = m_shadow[regs[index].shadow];
+        data = $urandom;
+        mask = byte_mask(4'(strobe)) & regs[index].writable;
+        apb(1, regs[index].offset | 16'($urandom % 4), data, 4'(strobe), result);
+        expect_ok(result, $sformatf("%s write with strobes %h", regs[index].name, strobe));
+        expect_read(regs[index].offset, (previous & ~mask) | (data & mask), "strobed write");
+        expect_read(16'h018, 32'h1, "uncommitted after a strobed write");
+      end
+      apb(1, regs[index].offset, 32'hFFFF_FFFF, 4'hF, result);
+      expect_read(regs[index].offset, regs[index].writable, "reserved bits read 0");
+      expect_active(index, regs[index].reset, "active before commit");
+    end
+    write_reg(16'h004, 32'h0000_00A0, result);
+    expect_read(16'h004, 32'hA0, "CTRL.five_level");
+    check(!ctrl.five_level, "five_level active before commit");
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the search registers");
+    tick();
+    expect_active(RegTimingCfg1, 32'hFF, "committed");
+    expect_active(RegSearchCfg, 32'hFF0F_7777, "committed");
+    check(ctrl.five_level && ctrl.auto_mode && !ctrl.timing_en, "CTRL.five_level committed");
+
+    // one field at a time, read in the active set against the register table
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
+      logic [31:0] single;
+      single = 32'(1) << bit_index;
+      write_reg(regs[RegTimingCfg1].offset, single, result);
+      write_reg(regs[RegSearchCfg].offset, single, result);
+      write_reg(16'h008, 32'h1, result);
+      expect_ok(result, "commit of one search bit");
+      tick();
+      check(ctrl.timing.rho_trk == ((bit_index < 8) ? 8'(single) : 8'h0), $sformatf(
+            "rho_trk %h after bit %0d", ctrl.timing.rho_trk, bit_index));
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        check(
+            ctrl.search.force_class[pair] == 3'(single >> (4 * pair)), $sformatf(
+            "class of pair %0d is %0d after bit %0d", pair, ctrl.search.force_class[pair], bit_index
+            ));
+      end
+      check(
+          ctrl.search.force_en == 4'(single >> 16) && ctrl.search.settle == 8'(single >> 24),
+          $sformatf(
+          "force_en %h settle %h after bit %0d", ctrl.search.force_en, ctrl.search.settle, bit_index
+          ));
+      check(ctrl.timing.rho == 8'd16 && ctrl.timing.gear_time == 8'd32, "TIMING_CFG disturbed");
+    end
+
+    // CLASS_STATUS is read-only and core-backed
+    apb(1, regs[RegClassStatus].offset, $urandom, 4'hF, result);
+    check(result.error, "write to CLASS_STATUS accepted");
+    apb(1, regs[RegClassStatus].offset, $urandom, 4'h0, result);
+    check(result.error, "write without strobes to CLASS_STATUS accepted");
+    for (int read = 0; read < 20; read++) read_reg(regs[RegClassStatus].offset, result);
+
+    // spot values against the table, independent of the model
+    class_directed  = 1'b1;
+    entries_pattern = '{4'd8, 4'd7, 4'd0, 4'd5};
+    running_pattern = 1'b1;
+    repeat (2) tick();
+    expect_read(regs[RegClassStatus].offset, 32'h0001_8705, "CLASS_STATUS spot value");
+    entries_pattern = '{4'd1, 4'd2, 4'd3, 4'd4};
+    running_pattern = 1'b0;
+    repeat (2) tick();
+    expect_read(regs[RegClassStatus].offset, 32'h0000_1234, "CLASS_STATUS spot value");
+    entries_pattern = '1;
+    running_pattern = 1'b1;
+    repeat (2) tick();
+    expect_read(regs[RegClassStatus].offset, 32'h0001_FFFF, "CLASS_STATUS spot value");
+    class_directed = 1'b0;
+
+    // core reset: status refused, shadows kept, active set reset and loaded at release
+    write_reg(regs[RegTimingCfg1].offset, 32'h0000_005A, result);
+    write_reg(regs[RegSearchCfg].offset, 32'h2C03_6170, result);
+    write_reg(16'h008, 32'h1, result);
+    @(negedge clk);
+    rst_n_in = 1'b0;
+    repeat (4) tick();
+    read_reg(regs[RegClassStatus].offset, result);
+    check(result.error && result.rdata == 0, "CLASS_STATUS during core reset");
+    expect_read(regs[RegTimingCfg1].offset, 32'h5A, "TIMING_CFG1 shadow during core reset");
+    expect_read(regs[RegSearchCfg].offset, 32'h2C03_6170, "SEARCH_CFG shadow during core reset");
+    expect_active(RegTimingCfg1, 32'h0, "TIMING_CFG1 in the core reset");
+    expect_active(RegSearchCfg, 32'h0800_0000, "SEARCH_CFG in the core reset");
+    check(!ctrl.five_level, "five_level in the core reset");
+    @(negedge clk);
+    rst_n_in = 1'b1;
+    settle();
+    expect_active(RegTimingCfg1, 32'h5A, "loaded at release");
+    expect_active(RegSearchCfg, 32'h2C03_6170, "loaded at release");
+    check(ctrl.search.force_class == {3'd6, 3'd1, 3'd7, 3'd0}
+          && ctrl.search.force_en == 4'h3 && ctrl.search.settle == 8'h2C &&
+              ctrl.timing.rho_trk == 8'h5A,
+          "search fields loaded at release");
+
+    // APB reset: uncommitted writes lost, shadows reloaded from the active set
+    write_reg(regs[RegTimingCfg1].offset, 32'h0000_0011, result);
+    write_reg(regs[RegSearchCfg].offset, 32'h0000_0000, result);
+    pulse_apb(4);
+    settle();
+    expect_read(regs[RegTimingCfg1].offset, 32'h5A, "TIMING_CFG1 reloaded after APB reset");
+    expect_read(regs[RegSearchCfg].offset, 32'h2C03_6170, "SEARCH_CFG reloaded after APB reset");
+    expect_read(16'h018, 32'h0, "uncommitted flag after APB reset");
+    expect_active(RegSearchCfg, 32'h2C03_6170, "kept over APB reset");
+
+    write_reg(regs[RegTimingCfg1].offset, regs[RegTimingCfg1].reset, result);
+    write_reg(regs[RegSearchCfg].offset, regs[RegSearchCfg].reset, result);
+    write_reg(16'h004, regs[1].reset, result);
+    write_reg(16'h008, 32'h1, result);
+    expect_ok(result, "commit of the search reset values");
+    tick();
+    expect_active(RegTimingCfg1, 32'h0, "search reset values");
+    expect_active(RegSearchCfg, 32'h0800_0000, "search reset values");
+    expect_active(1, 32'h20, "CTRL reset value");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic with resets of each domain alone
   // ---------------------------------------------------------------------------
@@ -2185,7 +2386,7 @@ module tb_jj_regs;
         0: addr = 16'($urandom % 16'h8000);
         1: addr = 16'h001C;
         2:
-        addr = ($urandom % 2) ? 16'h0044 + 16'(4 * ($urandom % 15)) : 16'h0100 + 16'(4 * ($urandom % 28));
+        addr = ($urandom % 2) ? 16'h0044 + 16'(4 * ($urandom % 15)) : 16'h0100 + 16'(4 * ($urandom % 35));
         default: addr = regs[$urandom%NumRegs].offset;
       endcase
       if ($urandom % 4 == 0) data = data & 32'h0000_00FF;
@@ -2308,6 +2509,7 @@ module tb_jj_regs;
     test_adapt_registers();
     test_link_registers();
     test_monitor_registers();
+    test_search_registers();
     test_link_irq();
     test_irq_blocked_at_core_reset();
     test_retrain();
@@ -2317,8 +2519,8 @@ module tb_jj_regs;
       test_core_abort(1, delay);
     end
     for (int delay = 0; delay < 5; delay++) test_apb_abort(delay);
-    for (int access = 0; access < 14; access ++) test_first_after_core(access);
-    for (int access = 0; access < 7; access ++) test_first_after_apb(access);
+    for (int access = 0; access < 16; access ++) test_first_after_core(access);
+    for (int access = 0; access < 8; access ++) test_first_after_apb(access);
     test_commit_at_warn();
     random_traffic(NumRandom);
     compare_storage();
