@@ -71,6 +71,9 @@
 #define JJ_DSP_OVL_MIN_OFFSET             0x174u
 #define JJ_DSP_CORR_01_OFFSET             0x178u
 #define JJ_DSP_CORR_23_OFFSET             0x17Cu
+#define JJ_DSP_TIMING_CFG1_OFFSET         0x180u
+#define JJ_DSP_SEARCH_CFG_OFFSET          0x184u
+#define JJ_DSP_CLASS_STATUS_OFFSET        0x188u
 
 /* -----------------------------------------------------------------------------
  * ID
@@ -106,6 +109,8 @@
 #define JJ_DSP_CTRL_AUTO_MASK             0x00000020u
 #define JJ_DSP_CTRL_TIMING_EN_SHIFT       6u
 #define JJ_DSP_CTRL_TIMING_EN_MASK        0x00000040u
+#define JJ_DSP_CTRL_FIVE_LEVEL_SHIFT      7u
+#define JJ_DSP_CTRL_FIVE_LEVEL_MASK       0x00000080u
 
 /* -----------------------------------------------------------------------------
  * COMMIT, STATUS and interrupt
@@ -298,7 +303,7 @@
 #define JJ_DSP_STEP_GAIN_DATA_SHIFT       12u
 #define JJ_DSP_STEP_GAIN_DATA_MASK        0x0000F000u
 
-#define JJ_DSP_STEP_ECHO_RESET            0x0000FDCAu
+#define JJ_DSP_STEP_ECHO_RESET            0x0000A542u
 #define JJ_DSP_STEP_ECHO_STAGE_0_SHIFT    0u
 #define JJ_DSP_STEP_ECHO_STAGE_0_MASK     0x0000000Fu
 #define JJ_DSP_STEP_ECHO_STAGE_1_SHIFT    4u
@@ -308,7 +313,7 @@
 #define JJ_DSP_STEP_ECHO_DATA_SHIFT       12u
 #define JJ_DSP_STEP_ECHO_DATA_MASK        0x0000F000u
 
-#define JJ_DSP_STEP_NEXT_RESET            0x0000FDCAu
+#define JJ_DSP_STEP_NEXT_RESET            0x0000A542u
 #define JJ_DSP_STEP_NEXT_STAGE_0_SHIFT    0u
 #define JJ_DSP_STEP_NEXT_STAGE_0_MASK     0x0000000Fu
 #define JJ_DSP_STEP_NEXT_STAGE_1_SHIFT    4u
@@ -623,6 +628,41 @@
 #define JJ_DSP_CORR_23_CORR_2_MASK        0x0000FFFFu
 #define JJ_DSP_CORR_23_CORR_3_SHIFT       16u
 #define JJ_DSP_CORR_23_CORR_3_MASK        0xFFFF0000u
+
+/* -----------------------------------------------------------------------------
+ * Tracking bias and phase-class search
+ * ----------------------------------------------------------------------------- */
+
+#define JJ_DSP_TIMING_CFG1_RESET          0x00000000u
+#define JJ_DSP_TIMING_CFG1_RHO_TRK_SHIFT  0u
+#define JJ_DSP_TIMING_CFG1_RHO_TRK_MASK   0x000000FFu
+
+#define JJ_DSP_SEARCH_CFG_RESET           0x08000000u
+#define JJ_DSP_SEARCH_CFG_CLASS_0_SHIFT   0u
+#define JJ_DSP_SEARCH_CFG_CLASS_0_MASK    0x00000007u
+#define JJ_DSP_SEARCH_CFG_CLASS_1_SHIFT   4u
+#define JJ_DSP_SEARCH_CFG_CLASS_1_MASK    0x00000070u
+#define JJ_DSP_SEARCH_CFG_CLASS_2_SHIFT   8u
+#define JJ_DSP_SEARCH_CFG_CLASS_2_MASK    0x00000700u
+#define JJ_DSP_SEARCH_CFG_CLASS_3_SHIFT   12u
+#define JJ_DSP_SEARCH_CFG_CLASS_3_MASK    0x00007000u
+#define JJ_DSP_SEARCH_CFG_FORCE_EN_SHIFT  16u
+#define JJ_DSP_SEARCH_CFG_FORCE_EN_MASK   0x000F0000u
+#define JJ_DSP_SEARCH_CFG_SETTLE_SHIFT    24u
+#define JJ_DSP_SEARCH_CFG_SETTLE_MASK     0xFF000000u
+#define JJ_DSP_SEARCH_CFG_SETTLE_UNIT     8u
+
+#define JJ_DSP_CLASS_STATUS_ENTRY_0_SHIFT 0u
+#define JJ_DSP_CLASS_STATUS_ENTRY_0_MASK  0x0000000Fu
+#define JJ_DSP_CLASS_STATUS_ENTRY_1_SHIFT 4u
+#define JJ_DSP_CLASS_STATUS_ENTRY_1_MASK  0x000000F0u
+#define JJ_DSP_CLASS_STATUS_ENTRY_2_SHIFT 8u
+#define JJ_DSP_CLASS_STATUS_ENTRY_2_MASK  0x00000F00u
+#define JJ_DSP_CLASS_STATUS_ENTRY_3_SHIFT 12u
+#define JJ_DSP_CLASS_STATUS_ENTRY_3_MASK  0x0000F000u
+#define JJ_DSP_CLASS_STATUS_ENTRY_LOCK    8u
+#define JJ_DSP_CLASS_STATUS_SEARCH_RUNNING_SHIFT 16u
+#define JJ_DSP_CLASS_STATUS_SEARCH_RUNNING_MASK 0x00010000u
 
 /* -----------------------------------------------------------------------------
  * Coefficient window

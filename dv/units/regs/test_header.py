@@ -41,6 +41,10 @@ UNNAMED = {
     ("BIN_STATUS", "bin of pairs 0..3 at the last load"): "BIN",
     ("LINE_LEVEL", "line levels L_p at the last load"): "LEVEL",
     ("OVL_MIN", "minimum-gain overload events"): "COUNT",
+    ("SEARCH_CFG", "forced class of pairs 0..3"): "CLASS",
+    ("SEARCH_CFG", "force_en per pair"): "FORCE_EN",
+    ("CLASS_STATUS", "entry of pairs 0..3 at the last load"): "ENTRY",
+    ("CLASS_STATUS", "search running"): "SEARCH_RUNNING",
 }
 
 # Wording between the fields of a row, with the constant each one defines, if any
@@ -58,6 +62,12 @@ WORDING = {
     ("OVL_MIN", r"saturating"): None,
     ("CORR_01", r"each signed"): None,
     ("CORR_23", r"each signed"): None,
+    ("SEARCH_CFG", r"units of (\d+) clocks"): "SETTLE_UNIT",
+}
+
+# Parentheses that describe the values of a field, with the constant each one defines
+VALUE_WORDING = {
+    ("CLASS_STATUS", r"0 to 7 class, (\d+) lock entry"): "ENTRY_LOCK",
 }
 
 NUMBER = r"0x[0-9A-Fa-f_]+|\d+"
@@ -162,6 +172,11 @@ def parse_fields(register, text):
     for item in split_items(text):
         ranges = re.findall(r"\[\d+(?::\d+)?\]", item)
         if not ranges:
+            # wording after a field may end in that field's reset value
+            trailing = re.fullmatch(rf"(.*\S) \(({NUMBER})\)", item)
+            if trailing and fields:
+                resets.append((to_int(trailing.group(2)), fields[-1][2]))
+                item = trailing.group(1)
             constant = wording(register, item)
             if constant:
                 values[constant[0]] = constant[1]
@@ -169,6 +184,11 @@ def parse_fields(register, text):
         description = re.sub(r"^(\s*\[\d+(?::\d+)?\]\s*)+", "", item)
         numbers, names = [], []
         for inside in re.findall(r"\(([^)]*)\)", description):
+            described = [(constant, match) for (name, pattern), constant in VALUE_WORDING.items()
+                         if name == register for match in [re.fullmatch(pattern, inside)] if match]
+            if described:
+                values[described[0][0]] = to_int(described[0][1].group(1))
+                continue
             number, name = parenthesis(register, inside)
             if number is not None:
                 numbers.append(number)
@@ -489,3 +509,22 @@ def test_window_address(tmp_path, cls, pair, tap):
                                  "next": f"{PREFIX}COEF_NEXT_TAP({tap // 64}, {tap % 64})"})
     assert values["address"] == address
     assert values["next"] == tap
+
+
+def test_search_rows_parsed():
+    registers = {register["name"]: register for register in spec_registers()}
+    expected = register_expectations()
+    for name in ("TIMING_CFG1", "SEARCH_CFG"):
+        assert registers[name]["access"] == "RW" and registers[name]["domain"] == "shadow", name
+        assert f"{name}_RESET" in expected, f"{name}: no reset value parsed"
+    assert registers["CLASS_STATUS"]["access"] == "RO"
+    assert registers["CLASS_STATUS"]["domain"] == "core"
+    assert expected["TIMING_CFG1_RESET"] == 0
+    assert expected["SEARCH_CFG_RESET"] == 8 << expected["SEARCH_CFG_SETTLE_SHIFT"]
+    assert expected["SEARCH_CFG_SETTLE_UNIT"] == 8
+    assert expected["CLASS_STATUS_ENTRY_LOCK"] == 8
+    assert expected["STEP_ECHO_RESET"] == expected["STEP_NEXT_RESET"] == 0xA542
+    for key in ("CTRL_FIVE_LEVEL_MASK", "TIMING_CFG1_RHO_TRK_MASK", "SEARCH_CFG_CLASS_3_MASK",
+                "SEARCH_CFG_FORCE_EN_MASK", "CLASS_STATUS_ENTRY_3_MASK",
+                "CLASS_STATUS_SEARCH_RUNNING_MASK"):
+        assert key in expected, f"{key} not parsed"
