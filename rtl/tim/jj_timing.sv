@@ -88,16 +88,23 @@ module jj_timing
 
   // The previous sample of every pair is kept, so u[k] takes both of its
   // samples from the pair selected in the clock that presents d[k].
-  logic [NumPairs-1:0][EqW-1:0] word_prev;
+  logic [NumPairs-1:0][ EqW-1:0] word_prev;
   logic [NumPairs-1:0][SymW-1:0] symbol_prev;
+
+  typedef enum logic [1:0] {
+    SquareZero,
+    SquareOne,
+    SquareFour
+  } square_e;
 
   word_t   word_now;
   word_t   word_old;
   symbol_t symbol_now;
   symbol_t symbol_old;
-  det_t    rho_term;
-  det_t    detect;
-  det_t    detect_q;
+  square_e square;
+  square_e square_q;
+  det_t    slope;
+  det_t    slope_q;
 
   assign word_now   = slicer_input[timing_pair];
   assign word_old   = word_prev[timing_pair];
@@ -106,28 +113,31 @@ module jj_timing
 
   always_comb begin
     case (symbol_now)
-      3'sd1, -3'sd1: rho_term = det_t'(cfg.rho);
-      3'sd2, -3'sd2: rho_term = det_t'(cfg.rho) <<< 2;
-      default:       rho_term = '0;
+      3'sd1, -3'sd1: square = SquareOne;
+      3'sd2, -3'sd2: square = SquareFour;
+      default:       square = SquareZero;
     endcase
   end
 
-  assign detect = scale(word_now, symbol_old) - scale(word_old, symbol_now) + rho_term;
+  assign slope = scale(word_now, symbol_old) - scale(word_old, symbol_now);
 
-  // history and detector word are pipeline state, so a stop clears them
+  // history and detector words are pipeline state, so a stop clears them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_prev   <= '0;
       symbol_prev <= '0;
-      detect_q    <= '0;
+      slope_q     <= '0;
+      square_q    <= SquareZero;
     end else if (!run) begin
       word_prev   <= '0;
       symbol_prev <= '0;
-      detect_q    <= '0;
+      slope_q     <= '0;
+      square_q    <= SquareZero;
     end else begin
       word_prev   <= slicer_input;
       symbol_prev <= feedback;
-      detect_q    <= detect;
+      slope_q     <= slope;
+      square_q    <= square;
     end
   end
 
@@ -143,6 +153,24 @@ module jj_timing
   assign tracking = gear_q >= gear_t'({cfg.gear_time, GearUnitLog2'(0)});
   assign kp       = tracking ? cfg.kp_trk : cfg.kp_acq;
   assign ki       = tracking ? cfg.ki_trk : cfg.ki_acq;
+
+  // The bias joins u[k] in the clock that applies it, because the gear of
+  // that clock selects it.
+  logic [TimingRhoW-1:0] rho;
+  det_t                  rho_term;
+  det_t                  detect_q;
+
+  assign rho = tracking ? cfg.rho_trk : cfg.rho;
+
+  always_comb begin
+    case (square_q)
+      SquareOne:  rho_term = det_t'(rho);
+      SquareFour: rho_term = det_t'(rho) <<< 2;
+      default:    rho_term = '0;
+    endcase
+  end
+
+  assign detect_q = slope_q + rho_term;
 
   // A freeze holds the count, so a short freeze does not restart acquisition.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,6 +287,14 @@ module jj_timing
 `ifndef SYNTHESIS
   run_follows_look_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> run == $past(run_next));
+
+  acquisition_bias :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tracking && square_q == SquareOne |-> detect_q == slope_q + det_t'(cfg.rho));
+
+  tracking_bias :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tracking && square_q == SquareOne |-> detect_q == slope_q + det_t'(cfg.rho_trk));
 
   freq_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) freq_q >= FreqMin && freq_q <= FreqMax);

@@ -92,7 +92,9 @@ module tb_jj_timing;
   int     m_gear;
   bit     m_acquire;
   int     m_code;
-  int     m_detect;
+  // u[k] without its bias, and a[k]^2 that scales the bias
+  int     m_slope;
+  int     m_square;
   bit     m_path;
   int     m_clock;
 
@@ -113,7 +115,8 @@ module tb_jj_timing;
     m_freq    = 0;
     m_gear    = 0;
     m_acquire = 0;
-    m_detect  = 0;
+    m_slope   = 0;
+    m_square  = 0;
     m_path    = 0;
     m_clock   = 0;
     m_active  = 0;
@@ -147,6 +150,7 @@ module tb_jj_timing;
   int cov_running = 0;
   int cov_core_reset = 0;
   int cov_acquire = 0;
+  int cov_tracking_bias = 0;
 
   int errors = 0;
 
@@ -161,7 +165,10 @@ module tb_jj_timing;
   task automatic model_edge();
     int     kp;
     int     ki;
-    int     detect_next;
+    int     rho;
+    int     detect;
+    int     slope_next;
+    int     square_next;
     int     index;
     int     pair;
     int     target;
@@ -179,6 +186,11 @@ module tb_jj_timing;
     kp        = tracking ? int'(cfg.kp_trk) : int'(cfg.kp_acq);
     ki        = tracking ? int'(cfg.ki_trk) : int'(cfg.ki_acq);
 
+    // the bias of the gear of this clock, the clock that applies u[k]
+    rho       = tracking ? int'(cfg.rho_trk) : int'(cfg.rho);
+    detect    = m_slope + rho * m_square;
+    if (running && tracking && m_square != 0 && cfg.rho_trk != cfg.rho) cov_tracking_bias++;
+
     // acquisition flag seen in the next clock
     m_acquire = exp_engaged && !tracking;
     if (m_acquire) cov_acquire++;
@@ -195,14 +207,15 @@ module tb_jj_timing;
     end
 
     // detector u[k] for the sample of this clock, k = clock - c0 - 9
-    detect_next = 0;
+    slope_next  = 0;
+    square_next = 0;
     if (run) begin
       index = m_path ? m_clock - SlicerDelay : -1;
       pair  = int'(timing_pair);
       if (index >= 0) begin
-        detect_next = signed_word(slicer_input[pair]) * m_symbol_prev[pair] -
-            m_word_prev[pair] * signed_symbol(feedback[pair]) +
-            int'(cfg.rho) * signed_symbol(feedback[pair]) * signed_symbol(feedback[pair]);
+        slope_next = signed_word(slicer_input[pair]) * m_symbol_prev[pair] -
+            m_word_prev[pair] * signed_symbol(feedback[pair]);
+        square_next = signed_symbol(feedback[pair]) * signed_symbol(feedback[pair]);
       end
       for (int p = 0; p < NumPairs; p++) begin
         m_word_prev[p]   = (index >= 0) ? signed_word(slicer_input[p]) : 0;
@@ -217,14 +230,14 @@ module tb_jj_timing;
     end else if (frozen) begin
       m_theta = (m_theta + longint'(m_freq) + ThetaMod) % ThetaMod;
     end else begin
-      sum = m_theta + (longint'(m_detect) <<< (kp + 8)) + longint'(m_freq);
+      sum = m_theta + (longint'(detect) <<< (kp + 8)) + longint'(m_freq);
       m_theta = ((sum % ThetaMod) + ThetaMod) % ThetaMod;
     end
 
     if (!run) begin
       m_freq = 0;
     end else if (running) begin
-      sum = longint'(m_freq) + (longint'(m_detect) <<< ki);
+      sum = longint'(m_freq) + (longint'(detect) <<< ki);
       if (sum >= FreqMax) cov_sat_high++;
       if (sum <= -FreqMax) cov_sat_low++;
       m_freq = clamp(sum, FreqMax);
@@ -243,7 +256,8 @@ module tb_jj_timing;
     if (run && ovr_en) cov_override++;
 
     // u[k] of this clock is applied in the next, while the path runs
-    m_detect = run ? detect_next : 0;
+    m_slope  = run ? slope_next : 0;
+    m_square = run ? square_next : 0;
     if (run) begin
       m_clock = m_path ? m_clock + 1 : 1;
       m_path  = 1;
@@ -278,6 +292,7 @@ module tb_jj_timing;
     cfg.kp_trk    = TimingShiftW'($urandom);
     cfg.ki_trk    = TimingShiftW'($urandom);
     cfg.rho       = TimingRhoW'($urandom);
+    cfg.rho_trk   = ($urandom_range(0, 3) == 0) ? cfg.rho : TimingRhoW'($urandom);
     cfg.gear_time = small_gear ? SeqTimeoutW'($urandom_range(0, 2)) : SeqTimeoutW'($urandom);
   endtask
 
@@ -396,9 +411,10 @@ module tb_jj_timing;
              cov_running, cov_frozen, cov_master, cov_override, cov_core_reset, cov_acquire);
     $display("f limits high %0d low %0d, gear switches %0d, wraps up %0d down %0d", cov_sat_high,
              cov_sat_low, cov_gear_switch, cov_wrap_up, cov_wrap_down);
+    $display("tracking updates with their own bias %0d", cov_tracking_bias);
     if (cov_sat_high == 0 || cov_sat_low == 0 || cov_gear_switch == 0 || cov_wrap_up == 0
         || cov_wrap_down == 0 || cov_frozen == 0 || cov_master == 0 || cov_override == 0
-        || cov_core_reset == 0 || cov_acquire == 0) begin
+        || cov_core_reset == 0 || cov_acquire == 0 || cov_tracking_bias == 0) begin
       $display("FAILED: a case was not reached");
       errors++;
     end

@@ -175,6 +175,8 @@ module tb_jj_timing_loop;
   task automatic run_case(int number, case_t setup);
     real epsilon;
     real x_lock;
+    real x_track;
+    int track_start;
     real delay;
     real time_k;
     real position;
@@ -194,6 +196,7 @@ module tb_jj_timing_loop;
     int word;
     int decision;
     int lock_clock;
+    int track_clock;
     int wraps;
     int big_moves;
     int start_code;
@@ -209,7 +212,9 @@ module tb_jj_timing_loop;
     int symbol_queue[$];
 
     epsilon = setup.ppm * 1.0e-6;
-    x_lock  = lock_point(int'(cfg.rho));
+    x_lock = lock_point(int'(cfg.rho));
+    x_track = lock_point(int'(cfg.rho_trk));
+    track_start = 1024 * int'(cfg.gear_time);
 
     // core reset, then park the code with the override
     @(negedge clk);
@@ -236,6 +241,7 @@ module tb_jj_timing_loop;
     foreach (symbols[n]) symbols[n] = $urandom_range(0, 2) - 1;
 
     lock_clock = 0;
+    track_clock = track_start;
     freq_clock = 0;
     mean_lock_clock = 0;
     settled_peak = 0.0;
@@ -281,7 +287,8 @@ module tb_jj_timing_loop;
       word_queue.push_back(word);
       symbol_queue.push_back(decision);
 
-      error_steps = (position - x_lock) * Steps;
+      // the lock point of the tracking bias from the gear switch on
+      error_steps = (position - ((k < track_start) ? x_lock : x_track)) * Steps;
       if (trace && k % 512 == 0) begin
         $display("  %0d: error %0.2f mean %0.2f steps, f %0d", k, error_steps, error_average, freq);
       end
@@ -289,7 +296,8 @@ module tb_jj_timing_loop;
       freq_average += (real'(freq) - freq_window[k%AverageClocks]) / AverageClocks;
       error_window[k%AverageClocks] = error_steps;
       freq_window[k%AverageClocks]  = real'(freq);
-      if (magnitude(error_steps) > LockSteps) lock_clock = k + 1;
+      if (k < track_start && magnitude(error_steps) > LockSteps) lock_clock = k + 1;
+      if (k >= track_start && magnitude(error_steps) > LockSteps) track_clock = k + 1;
       if (k < AverageClocks || magnitude(error_average) > MeanLockSteps) mean_lock_clock = k + 1;
       if (k < AverageClocks || magnitude(
               freq_average - freq_expected
@@ -335,12 +343,18 @@ module tb_jj_timing_loop;
              setup.start_offset);
     $display("  lock at %0d clocks, mean within %0.1f steps at %0d, f within %0.0f%% at %0d",
              lock_clock, MeanLockSteps, mean_lock_clock, 100.0 * FreqTolerance, freq_clock);
+    $display("  lock on the tracking bias at %0d clocks, %0.2f steps from the acquisition point",
+             track_clock, (x_track - x_lock) * Steps);
     $display("  f %0.0f expected %0.0f, error mean %0.2f rms %0.2f peak %0.2f steps", freq_mean,
              freq_expected, error_mean, error_rms, settled_peak);
     $display("  turns of the code %0d, moves larger than one step %0d", wraps, big_moves);
 
-    if (lock_clock > 1024 * int'(cfg.gear_time)) begin
+    if (lock_clock >= track_start) begin
       $display("FAILED case %0d: no lock within the acquisition gear", number);
+      errors++;
+    end
+    if (track_clock >= CaseClocks - SettleWindow) begin
+      $display("FAILED case %0d: no lock on the tracking bias before the settled window", number);
       errors++;
     end
     if (magnitude(freq_mean - freq_expected) > FreqTolerance * magnitude(freq_expected)) begin
@@ -372,6 +386,7 @@ module tb_jj_timing_loop;
     cfg.ki_trk    = 4'd2;
     cfg.rho       = 8'd16;
     cfg.gear_time = 8'd32;
+    cfg.rho_trk   = 8'd0;
     begin
       int value;
       if ($value$plusargs("kp_acq=%d", value)) cfg.kp_acq = TimingShiftW'(value);
@@ -379,10 +394,11 @@ module tb_jj_timing_loop;
       if ($value$plusargs("kp_trk=%d", value)) cfg.kp_trk = TimingShiftW'(value);
       if ($value$plusargs("ki_trk=%d", value)) cfg.ki_trk = TimingShiftW'(value);
       if ($value$plusargs("rho=%d", value)) cfg.rho = TimingRhoW'(value);
+      if ($value$plusargs("rho_trk=%d", value)) cfg.rho_trk = TimingRhoW'(value);
       if ($value$plusargs("gear_time=%d", value)) cfg.gear_time = SeqTimeoutW'(value);
     end
-    $display("gains kp_acq %0d ki_acq %0d kp_trk %0d ki_trk %0d rho %0d gear_time %0d", cfg.kp_acq,
-             cfg.ki_acq, cfg.kp_trk, cfg.ki_trk, cfg.rho, cfg.gear_time);
+    $display("gains kp_acq %0d ki_acq %0d kp_trk %0d ki_trk %0d rho %0d gear_time %0d rho_trk %0d",
+             cfg.kp_acq, cfg.ki_acq, cfg.kp_trk, cfg.ki_trk, cfg.rho, cfg.gear_time, cfg.rho_trk);
 
     cases[0] = '{ppm: 200.0, noise: 0.0, start_offset: 20};
     cases[1] = '{ppm: -200.0, noise: 0.0, start_offset: -20};
