@@ -11,11 +11,11 @@ module jj_commit_formal
     input logic                apb_request,
     input logic [ApbDataW-1:0] write_data,
     input logic [ApbDataW-1:0] write_mask,
-    input logic [        29:0] write_select,
+    input logic [        34:0] write_select,
     input logic                commit
 );
 
-  localparam int NumShadow = 30;
+  localparam int NumShadow = 35;
 
   // ---------------------------------------------------------------------------
   // Reset inputs and synchronizer model
@@ -75,7 +75,7 @@ module jj_commit_formal
   logic                                         trellis_en_next;
   logic     [NumAdaptClasses-1:0][ApbDataW-1:0] step_word;
   logic                                         cfg_hold;
-  logic     [               29:0]               write_enable;
+  logic     [               34:0]               write_enable;
 
   assign write_enable = shadow_loaded ? write_select : '0;
 
@@ -112,9 +112,11 @@ module jj_commit_formal
       .write_deskew_cfg (write_enable[27]),
       .write_mon_cfg    (write_enable[28]),
       .write_mon_thresh (write_enable[29]),
-      .write_seq_farend (1'b0),
-      .write_bin_thresh0(1'b0),
-      .write_bin_thresh1(1'b0),
+      .write_seq_farend (write_enable[30]),
+      .write_bin_thresh0(write_enable[31]),
+      .write_bin_thresh1(write_enable[32]),
+      .write_timing_cfg1(write_enable[33]),
+      .write_search_cfg (write_enable[34]),
       .commit           (commit && shadow_loaded),
       .ctrl_word        (shadow_word[0]),
       .align_word       (shadow_word[1]),
@@ -141,9 +143,11 @@ module jj_commit_formal
       .deskew_cfg_word  (shadow_word[27]),
       .mon_cfg_word     (shadow_word[28]),
       .mon_thresh_word  (shadow_word[29]),
-      .seq_farend_word  (),
-      .bin_thresh0_word (),
-      .bin_thresh1_word (),
+      .seq_farend_word  (shadow_word[30]),
+      .bin_thresh0_word (shadow_word[31]),
+      .bin_thresh1_word (shadow_word[32]),
+      .timing_cfg1_word (shadow_word[33]),
+      .search_cfg_word  (shadow_word[34]),
       .uncommitted      (uncommitted),
       .shadow_loaded    (shadow_loaded),
       .hold_status      (hold_status),
@@ -165,7 +169,8 @@ module jj_commit_formal
 
   always_comb begin
     for (int index = 0; index < NumShadow; index++) active_word[index] = '0;
-    active_word[0][6:0] = {
+    active_word[0][7:0] = {
+      ctrl.five_level,
       ctrl.timing_en,
       ctrl.auto_mode,
       ctrl.loc_ok,
@@ -235,7 +240,32 @@ module jj_commit_formal
       ctrl.mon.imp_level
     };
     active_word[29][15:0] = ctrl.mon.mse_alarm;
+    active_word[30][7:0] = ctrl.seq.tx_wait;
+    active_word[30][27:16] = ctrl.seq.presence;
+    for (int index = 0; index < 4; index++) begin
+      active_word[31][8*index+:8] = ctrl.seq.bin_thresh[index];
+    end
+    for (int index = 0; index < 3; index++) begin
+      active_word[32][8*index+:8] = ctrl.seq.bin_thresh[4+index];
+    end
+    active_word[32][26:24] = ctrl.seq.bin_force;
+    active_word[32][28] = ctrl.seq.bin_force_en;
+    active_word[33][7:0] = ctrl.timing.rho_trk;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      active_word[34][4*pair+:3] = ctrl.search.force_class[pair];
+    end
+    active_word[34][19:16] = ctrl.search.force_en;
+    active_word[34][31:24] = ctrl.search.settle;
   end
+
+  // bin thresholds of the EDGE variant, the shadow block's default
+  function automatic logic [ApbDataW-1:0] thresh_word(int first, int count);
+    logic [ApbDataW-1:0] word = '0;
+    for (int field = 0; field < count; field++) begin
+      word[8*field+:8] = jj_preset_pkg::PresetThresh[0][first+field];
+    end
+    return word;
+  endfunction
 
   function automatic logic [ApbDataW-1:0] reset_word(int index);
     case (index)
@@ -249,8 +279,8 @@ module jj_commit_formal
       11:      return 32'h1000_0400;
       12:      return 32'h0000_9864;
       13:      return 32'h0000_CA86;
-      14:      return 32'h0000_FDCA;
-      15:      return 32'h0000_FDCA;
+      14:      return 32'h0000_A542;
+      15:      return 32'h0000_A542;
       16:      return 32'h0000_B975;
       18:      return 32'h001E_0000;
       19:      return 32'h2010_2739;
@@ -264,6 +294,10 @@ module jj_commit_formal
       27:      return 32'h0000_4008;
       28:      return 32'h1860_0830;
       29:      return 32'h0000_0800;
+      30:      return 32'h0018_0040;
+      31:      return thresh_word(0, 4);
+      32:      return thresh_word(4, 3);
+      34:      return 32'h0800_0000;
       default: return 32'h0;
     endcase
   endfunction
@@ -354,6 +388,12 @@ module jj_commit_formal
     if (past_valid) begin
       commit_seen : cover (past_commit && core_rst_n && active_word[7] != reset_word(7));
       hold_seen : cover (cfg_hold && core_rst_n && uncommitted);
+      search_commit_seen :
+      cover (past_commit && core_rst_n && active_word[34] != reset_word(
+          34
+      ) && active_word[33] != reset_word(
+          33
+      ));
       reload_seen :
       cover (apb_reset_seen && shadow_loaded && apb_rst_n && !apb_rst_warn &&
                            shadow_word[0] != 0 && !uncommitted);
