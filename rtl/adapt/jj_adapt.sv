@@ -165,8 +165,7 @@ module jj_adapt
     for (int p = 0; p < NumPairs; p++) begin
       command_next.err_sign[p] = run ? error_sign(error[p]) : 2'sd0;
       command_next.target_sign[p] = run ? symbol_sign(error_target[p]) : 2'sd0;
-      command_next.hold_timing[p] = (ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p))
-                                    || ctrl.precursor_hold;
+      command_next.hold_timing[p] = ctrl.timing_hold && ctrl.timing_pair == PairIdxW'(p);
     end
 
     for (int c = 0; c < NumLaneClasses; c++) begin

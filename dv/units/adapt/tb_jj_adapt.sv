@@ -210,8 +210,7 @@ module tb_jj_adapt;
       if (int'(adapt_cmd.slot) != phase % 4) mismatch("slot", adapt_cmd.slot, phase % 4);
       for (int p = 0; p < NumPairs; p++) begin
         int expected_sign = sign_of(sample_error(clock_index - ErrorAge, p));
-        bit expected_hold = (previous_ctrl.timing_hold && int'(previous_ctrl.timing_pair) == p)
-            || previous_ctrl.precursor_hold;
+        bit expected_hold = previous_ctrl.timing_hold && int'(previous_ctrl.timing_pair) == p;
         if (int'(adapt_cmd.err_sign[p]) != expected_sign) begin
           mismatch($sformatf("error sign of pair %0d", p), adapt_cmd.err_sign[p], expected_sign);
         end
@@ -317,7 +316,6 @@ module tb_jj_adapt;
     result.dc_en = 1'($urandom);
     result.timing_hold = 1'($urandom);
     result.timing_pair = PairIdxW'($urandom);
-    result.precursor_hold = $urandom_range(0, 3) == 0;
     result.step_time1 = StepTimeW'($urandom_range(0, 4));
     result.step_time2 = StepTimeW'($urandom_range(0, 8));
     for (int c = 0; c < NumAdaptClasses; c++) result.step_sched[c] = step_sched_t'($urandom);
