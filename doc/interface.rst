@@ -786,12 +786,15 @@ applied from the next clock on. An invalid result changes nothing. The applied m
 identity map (``phys_l = l``, no inversion, skew 0) by the sequencer's clear request, and while the path is
 stopped they hold. ``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
 
-While the path is stopped the search is in idle. A stop ends a search in progress without a done, a
-start in a stopped clock is ignored, and a done due in a stopped clock is not reported and changes
-nothing. A clear request also ends a search in progress without a done and wins over a valid done in the
-same clock, and a start in the same clock begins a new search. A start request outside idle is ignored.
-The search is in idle in its done clock, so a start there is taken. ``DESKEW_CFG`` must not change during
-a search, because W is used during the correlation and ``min_corr`` in the done clock.
+While the path is stopped the search is in idle. A stop ends a search in progress without a done, and a
+start in a stopped clock is ignored. A clear request also ends a search in progress without a done, and a
+start in the same clock begins a new search. A start request outside idle is ignored. The search is in
+idle in its done clock, so a start there is taken. The done and valid flags leave flip-flops, so they are
+decided in the last clock of the scan, and a stop or a clear in that clock ends the search without a
+done. A stop or a clear in the done clock itself leaves both flags as reported, but the result is not
+applied, because a stopped path holds the map and a clear wins over a valid done in the same clock.
+``DESKEW_CFG`` must not change during a search, because W is used during the correlation and
+``min_corr`` in the last clock of the scan.
 
 The generator polynomial is that of the far end, as for the reference generator. A pair whose FIFO skew
 is s carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives

@@ -29,7 +29,7 @@ module jj_deskew
   localparam int RunLength = TsgW;
   localparam int CheckLength = 64;
   localparam int CheckMaxMiss = 4;
-  localparam int MaxDelta = 6;
+  localparam int MaxDelta = 7;
   localparam int NumDeltas = 2 * MaxDelta + 1;
   localparam int NumEntries = NumPairs * NumDeltas;
   localparam int WinMin = 6;
@@ -119,7 +119,10 @@ module jj_deskew
   logic                  decide_last;
   logic                  found_candidate;
   logic   [         1:0] qualifies;
+  logic                  scan_end;
+  logic                  result_ok;
   logic                  done_q;
+  logic                  done_valid_q;
 
   // A stop or a clear ends a search at once, without done. A start is taken
   // in idle, or together with a clear.
@@ -189,15 +192,22 @@ module jj_deskew
     end
   end
 
+  // Done and its valid flag leave flip-flops, so a stop or a clear takes
+  // them back only in the last clock of the scan. The result is checked in
+  // that clock on the entries the scan holds after it.
+  assign scan_end = stage_q == StageDecide && decide_last && !abort;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_q <= StageIdle;
-      count_q <= '0;
-      done_q  <= 1'b0;
+      stage_q      <= StageIdle;
+      count_q      <= '0;
+      done_q       <= 1'b0;
+      done_valid_q <= 1'b0;
     end else begin
-      stage_q <= stage_next;
-      count_q <= count_next;
-      done_q  <= stage_q == StageDecide && decide_last && !abort;
+      stage_q      <= stage_next;
+      count_q      <= count_next;
+      done_q       <= scan_end;
+      done_valid_q <= scan_end && result_ok;
     end
   end
 
@@ -361,6 +371,8 @@ module jj_deskew
   logic [NumPairs-1:0][MagW-1:0] best_mag;
   logic [NumPairs-1:0]           best_negative;
   logic [NumPairs-1:0][TagW-1:0] best_tag;
+  logic [NumPairs-1:0][MagW-1:0] final_mag;
+  logic [NumPairs-1:0][TagW-1:0] final_tag;
 
   assign accumulate = stage_q == StageCorrelate && !abort;
   assign scan       = stage_q == StageDecide && !abort;
@@ -382,53 +394,75 @@ module jj_deskew
         .symbols      (entry_symbols),
         .best_mag     (best_mag[q]),
         .best_negative(best_negative[q]),
-        .best_tag     (best_tag[q])
+        .best_tag     (best_tag[q]),
+        .final_mag    (final_mag[q]),
+        .final_tag    (final_tag[q])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Result check
+  // Result check, on the entries held after the clock of the check
   // ---------------------------------------------------------------------------
 
-  logic   [NumPairs-1:0][PairIdxW-1:0] best_logical;
-  delta_t [NumPairs-1:0]               best_delta;
+  logic   [NumPairs-1:0][PairIdxW-1:0] check_logical;
+  delta_t [NumPairs-1:0]               check_delta;
   logic   [ ScaledW-1:0]               scaled;
   logic   [    MagW-1:0]               threshold;
-  delta_t                              lowest;
-  delta_t                              highest;
+  delta_t                              check_lowest;
+  delta_t                              check_highest;
   logic                                distinct;
   logic                                above_floor;
-  logic                                result_valid;
-  map_t                                result_phys;
-  logic   [NumPairs-1:0]               result_invert;
-  logic   [NumPairs-1:0][   SkewW-1:0] result_skew;
 
   // floor(min_corr * N / 256) as a shift
   assign scaled = ScaledW'(cfg.min_corr) << win;
   assign threshold = MagW'(scaled >> CorrShift);
 
-  assign lowest = min_delta(
-      min_delta(best_delta[0], best_delta[1]), min_delta(best_delta[2], best_delta[3])
-  );
-  assign highest = max_delta(
-      max_delta(best_delta[0], best_delta[1]), max_delta(best_delta[2], best_delta[3])
-  );
-
   always_comb begin
     distinct = 1'b1;
     above_floor = 1'b1;
     for (int q = 0; q < NumPairs; q++) begin
-      best_logical[q] = best_tag[q][TagW-1:DeltaW];
-      best_delta[q]   = best_tag[q][DeltaW-1:0];
+      check_logical[q] = final_tag[q][TagW-1:DeltaW];
+      check_delta[q]   = final_tag[q][DeltaW-1:0];
     end
     for (int a = 0; a < NumPairs; a++) begin
       for (int b = a + 1; b < NumPairs; b++) begin
-        if (best_logical[a] == best_logical[b]) distinct = 1'b0;
+        if (check_logical[a] == check_logical[b]) distinct = 1'b0;
       end
-      if (best_mag[a] < threshold) above_floor = 1'b0;
+      if (final_mag[a] < threshold) above_floor = 1'b0;
     end
-    result_valid  = distinct && above_floor && highest - lowest <= DeltaW'(MaxDelta);
+  end
 
+  assign check_lowest = min_delta(
+      min_delta(check_delta[0], check_delta[1]), min_delta(check_delta[2], check_delta[3])
+  );
+  assign check_highest = max_delta(
+      max_delta(check_delta[0], check_delta[1]), max_delta(check_delta[2], check_delta[3])
+  );
+  assign result_ok = distinct && above_floor && check_highest - check_lowest <= DeltaW'(MaxDelta);
+
+  // ---------------------------------------------------------------------------
+  // Result of the done clock
+  // ---------------------------------------------------------------------------
+
+  logic   [NumPairs-1:0][PairIdxW-1:0] best_logical;
+  delta_t [NumPairs-1:0]               best_delta;
+  delta_t                              lowest;
+  map_t                                result_phys;
+  logic   [NumPairs-1:0]               result_invert;
+  logic   [NumPairs-1:0][   SkewW-1:0] result_skew;
+
+  always_comb begin
+    for (int q = 0; q < NumPairs; q++) begin
+      best_logical[q] = best_tag[q][TagW-1:DeltaW];
+      best_delta[q]   = best_tag[q][DeltaW-1:0];
+    end
+  end
+
+  assign lowest = min_delta(
+      min_delta(best_delta[0], best_delta[1]), min_delta(best_delta[2], best_delta[3])
+  );
+
+  always_comb begin
     result_phys   = identity_map();
     result_invert = '0;
     for (int q = 0; q < NumPairs; q++) begin
@@ -447,8 +481,8 @@ module jj_deskew
   logic [NumPairs-1:0][SkewW-1:0] skew_q;
   logic                           found_q;
 
-  assign done       = done_q && !abort;
-  assign done_valid = done && result_valid;
+  assign done       = done_q;
+  assign done_valid = done_valid_q;
 
   // a clear wins over a result, and a stopped path holds the map
   always_ff @(posedge clk or negedge rst_n) begin
@@ -462,7 +496,7 @@ module jj_deskew
       map_invert_q <= '0;
       skew_q       <= '0;
       found_q      <= 1'b0;
-    end else if (done_valid) begin
+    end else if (done_valid_q && run) begin
       map_phys_q   <= result_phys;
       map_invert_q <= result_invert;
       skew_q       <= result_skew;
@@ -504,8 +538,40 @@ module jj_deskew
 
   done_after_scan :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(
-      stage_q == StageDecide && decide_last
+      stage_q == StageDecide && decide_last && !abort
   ) && stage_q != StageDecide);
+
+  // the entries checked in the last scan clock are those held in the done clock
+  check_on_held_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_end |=> final_tag == best_tag
+      && final_mag == best_mag);
+
+  // the rule of the result, on the entries of the done clock
+  delta_t            highest;
+  logic   [MagW-1:0] threshold_before;
+  logic              held_distinct;
+  logic              held_above;
+
+  assign highest = max_delta(
+      max_delta(best_delta[0], best_delta[1]), max_delta(best_delta[2], best_delta[3])
+  );
+
+  always_ff @(posedge clk) threshold_before <= threshold;
+
+  always_comb begin
+    held_distinct = 1'b1;
+    held_above = 1'b1;
+    for (int a = 0; a < NumPairs; a++) begin
+      for (int b = a + 1; b < NumPairs; b++) begin
+        if (best_logical[a] == best_logical[b]) held_distinct = 1'b0;
+      end
+      if (best_mag[a] < threshold_before) held_above = 1'b0;
+    end
+  end
+
+  valid_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> done_valid == (held_distinct &&
+      held_above && highest - lowest <= DeltaW'(MaxDelta)));
 
   done_one_clock :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
@@ -530,10 +596,6 @@ module jj_deskew
   assert property (@(posedge clk) disable iff (!rst_n)
     !found_q |-> map_phys_q == identity_map() && map_invert_q == '0 && skew_q == '0);
 
-  for (genvar q = 0; q < NumPairs; q++) begin : g_check
-    skew_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) skew_q[q] <= SkewW'(MaxDelta));
-  end
 `endif
 
 endmodule

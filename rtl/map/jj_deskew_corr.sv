@@ -6,7 +6,7 @@
 module jj_deskew_corr
   import jj_pkg::*;
 #(
-    parameter  int NumEntries = 52,
+    parameter  int NumEntries = 60,
     parameter  int AccW       = 15,
     parameter  int TagW       = 6,
     localparam int MagW       = AccW - 1
@@ -21,7 +21,9 @@ module jj_deskew_corr
     input  logic [NumEntries-1:0][SymW-1:0] symbols,
     output logic [      MagW-1:0]           best_mag,
     output logic                            best_negative,
-    output logic [      TagW-1:0]           best_tag
+    output logic [      TagW-1:0]           best_tag,
+    output logic [      MagW-1:0]           final_mag,
+    output logic [      TagW-1:0]           final_tag
 );
 
   typedef logic signed [AccW-1:0] acc_t;
@@ -92,6 +94,10 @@ module jj_deskew_corr
   assign best_mag      = best_mag_q;
   assign best_negative = best_negative_q;
   assign best_tag      = best_tag_q;
+
+  // best entry after this clock, for the result check of the last scan clock
+  assign final_mag     = take ? head_mag : best_mag_q;
+  assign final_tag     = take ? scan_tag : best_tag_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

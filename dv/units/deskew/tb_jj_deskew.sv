@@ -17,9 +17,9 @@ module tb_jj_deskew;
   localparam int RunLength = 33;
   localparam int CheckLength = 64;
   localparam int CheckMaxMiss = 4;
-  localparam int MaxDelta = 6;
-  localparam int NumDeltas = 13;
-  localparam int ScanLength = 52;
+  localparam int MaxDelta = 7;
+  localparam int NumDeltas = 15;
+  localparam int ScanLength = 60;
 
   // clocks from the start request to done, without N
   localparam int SearchOverhead = 1 + RunLength + CheckLength + ScanLength;
@@ -28,9 +28,10 @@ module tb_jj_deskew;
   localparam int SeqOffset = 64;
   localparam int MaxErrors = 20;
 
-  // clocks from the start request to a stop in lock, check, correlate, decide
-  // and the done clock, with the default window
-  localparam int StopAfter[5] = '{20, 60, 200, 380, 406};
+  // clocks from the start request to a stop in lock, check, correlate, decide,
+  // the last clock of the scan and the done clock, with the default window
+  localparam int NumStops = 6;
+  localparam int StopAfter[NumStops] = '{20, 60, 200, 380, 413, 414};
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -262,11 +263,12 @@ module tb_jj_deskew;
   function automatic void model_step(int observation[NumPairs]);
     bit launch = run && start && (model_stage == ModelIdle || clear);
     bit abort = !run || clear;
-    bit report = model_done_next && !abort;
 
+    // The done of this clock was decided in the clock before. A clear or a
+    // stop now keeps the result from being applied.
     if (clear) begin
       model_identity();
-    end else if (report && model_valid) begin
+    end else if (model_done_next && model_valid && run) begin
       for (int l = 0; l < NumPairs; l++) begin
         model_phys[l]   = result_phys[l];
         model_invert[l] = result_invert[l];
@@ -408,7 +410,7 @@ module tb_jj_deskew;
 
       #1;
       checks++;
-      expect_done = model_done_next && run && !clear;
+      expect_done = model_done_next;
       if (done !== expect_done) report("done", int'(done), int'(expect_done));
       if (done_valid !== (expect_done && model_valid)) begin
         report("done_valid", int'(done_valid), int'(expect_done && model_valid));
@@ -578,16 +580,22 @@ module tb_jj_deskew;
     tick();
     if (!found || int'(map_phys[0]) != 1) report("map kept after invalid", int'(map_phys[0]), 1);
 
-    // a spread of 7 is refused
-    set_channel('{0, 1, 2, 3}, '{0, 0, 0, 0}, '{3, 9, 2, 3});
+    // a spread of 8 is refused
+    set_channel('{0, 1, 2, 3}, '{0, 0, 0, 0}, '{3, 10, 2, 3});
     search(started);
-    expect_done_at("spread 7", started, 0, 0);
+    expect_done_at("spread 8", started, 0, 0);
 
-    // a spread of exactly 6, with pair 0 at delta -6
-    set_channel('{3, 0, 2, 1}, '{1, 1, 0, 0}, '{0, 6, 5, 3});
+    // a spread of exactly 7, with pair 0 at delta -7
+    set_channel('{3, 0, 2, 1}, '{1, 1, 0, 0}, '{0, 7, 5, 3});
     search(started);
-    expect_done_at("spread 6", started, 0, 1);
-    expect_truth("spread 6");
+    expect_done_at("spread 7 low", started, 0, 1);
+    expect_truth("spread 7 low");
+
+    // a spread of exactly 7, with pair 2 at delta +7
+    set_channel('{0, 2, 1, 3}, '{0, 1, 0, 1}, '{2, 4, 9, 5});
+    search(started);
+    expect_done_at("spread 7 high", started, 0, 1);
+    expect_truth("spread 7 high");
 
     // the magnitude floor
     set_channel('{0, 1, 2, 3}, '{0, 0, 0, 0}, '{0, 0, 0, 0});
@@ -600,7 +608,7 @@ module tb_jj_deskew;
     expect_truth("floor 0");
 
     // A silent pair ties every entry at zero and takes the first, logical 0
-    // at delta -6, which repeats the logical pair of physical pair 0.
+    // at delta -7, which repeats the logical pair of physical pair 0.
     set_channel('{0, 1, 2, -1}, '{0, 0, 0, 0}, '{0, 0, 0, 0});
     search(started);
     expect_done_at("silent pair", started, 0, 0);
@@ -619,15 +627,23 @@ module tb_jj_deskew;
     wrong_rate = 0;
     five_level = 0;
 
-    // a stop in every stage ends the search without done, and the map holds
-    for (int stage = 0; stage < 5; stage++) begin
+    // A stop in every stage up to the last clock of the scan ends the search
+    // without done. A stop in the done clock keeps the done, and the map holds.
+    for (int stage = 0; stage < NumStops; stage++) begin
       set_channel('{1, 0, 3, 2}, '{1, 1, 0, 0}, '{stage, 0, 2, 1});
+      pulse_clear();
       start_next = 1;
+      started = clock_count;
       done_clock = -1;
       idle(StopAfter[stage]);
       run_next = 0;
       idle(3);
-      if (done_clock >= 0) report("done after a stop", int'(done_clock), -1);
+      if (stage < NumStops - 1) begin
+        if (done_clock >= 0) report("done after a stop", int'(done_clock), -1);
+      end else begin
+        expect_done_at("stop in the done clock", started, 0, 1);
+        if (found) report("map applied in a stopped clock", int'(found), 0);
+      end
       run_next = 1;
       idle(2);
       search(started);
@@ -666,6 +682,31 @@ module tb_jj_deskew;
     expect_done_at("start in the done clock", started, 0, 1);
     expect_truth("start in the done clock");
 
+    // a clear in the last clock of the scan ends the search without done
+    set_channel('{1, 2, 3, 0}, '{1, 0, 0, 1}, '{3, 1, 0, 2});
+    start_next = 1;
+    started = clock_count;
+    done_clock = -1;
+    idle(SearchOverhead + 256 - 1);
+    clear_next = 1;
+    idle(3);
+    if (done_clock >= 0) report("done after a clear in the last scan clock", int'(done_clock), -1);
+
+    // a clear in the done clock keeps the done and wins over the result
+    start_next = 1;
+    started = clock_count;
+    done_clock = -1;
+    idle(SearchOverhead + 256);
+    clear_next = 1;
+    idle(3);
+    expect_done_at("clear in the done clock", started, 0, 1);
+    if (found || map_phys != {2'd3, 2'd2, 2'd1, 2'd0}) begin
+      report("result applied with a clear in the done clock", int'(found), 0);
+    end
+    search(started);
+    expect_done_at("after a clear in the done clock", started, 0, 1);
+    expect_truth("after a clear in the done clock");
+
     // random channels, faults, windows, stops and clears
     for (int trial = 0; trial < 60; trial++) begin
       automatic int src [NumPairs] = '{0, 1, 2, 3};
@@ -681,7 +722,7 @@ module tb_jj_deskew;
       if ($urandom_range(0, 7) == 0) src[$urandom_range(0, 3)] = $urandom_range(0, 3);
       for (int q = 0; q < NumPairs; q++) begin
         inv[q]  = 1'($urandom_range(0, 1));
-        lags[q] = $urandom_range(0, ($urandom_range(0, 5) == 0) ? 9 : 6);
+        lags[q] = $urandom_range(0, ($urandom_range(0, 5) == 0) ? 10 : 7);
       end
       set_channel(src, inv, lags);
 
