@@ -74,11 +74,14 @@ package jj_tb_regs_model;
   localparam logic [15:0] AddrOvlMin = 16'h0174;
   localparam logic [15:0] AddrCorr01 = 16'h0178;
   localparam logic [15:0] AddrCorr23 = 16'h017C;
+  localparam logic [15:0] AddrTimingCfg1 = 16'h0180;
+  localparam logic [15:0] AddrSearchCfg = 16'h0184;
+  localparam logic [15:0] AddrClassStatus = 16'h0188;
 
   localparam logic [15:0] CoefBase = 16'h8000;
 
   // shadowed configuration, in map order
-  localparam int NumShadows = 33;
+  localparam int NumShadows = 35;
   localparam int NumEvents = 9;
 
   typedef enum int {
@@ -114,7 +117,9 @@ package jj_tb_regs_model;
     ShMonThresh  = 29,
     ShSeqFarend  = 30,
     ShBinThresh0 = 31,
-    ShBinThresh1 = 32
+    ShBinThresh1 = 32,
+    ShTimingCfg1 = 33,
+    ShSearchCfg  = 34
   } shadow_e;
 
   localparam logic [15:0] ShadowAddr[NumShadows] = '{
@@ -150,11 +155,13 @@ package jj_tb_regs_model;
       AddrMonThresh,
       AddrSeqFarend,
       AddrBinThresh0,
-      AddrBinThresh1
+      AddrBinThresh1,
+      AddrTimingCfg1,
+      AddrSearchCfg
   };
 
   localparam logic [31:0] ShadowMask[NumShadows] = '{
-      32'h0000_007F,  // CTRL
+      32'h0000_00FF,  // CTRL
       32'h0000_0007,  // ALIGN
       32'h0000_0FFF,  // PAIR_MAP
       32'h0000_7777,  // SKEW
@@ -186,7 +193,9 @@ package jj_tb_regs_model;
       32'h0000_FFFF,  // MON_THRESH
       32'h0FFF_00FF,  // SEQ_FAREND
       32'hFFFF_FFFF,  // BIN_THRESH0
-      32'h17FF_FFFF  // BIN_THRESH1
+      32'h17FF_FFFF,  // BIN_THRESH1
+      32'h0000_00FF,  // TIMING_CFG1
+      32'hFF0F_7777  // SEARCH_CFG
   };
 
   localparam logic [31:0] ShadowReset[NumShadows] = '{
@@ -204,8 +213,8 @@ package jj_tb_regs_model;
       32'h1000_0400,  // t1 1024, t2 4096
       32'h0000_9864,
       32'h0000_CA86,
-      32'h0000_FDCA,
-      32'h0000_FDCA,
+      32'h0000_A542,  // 2, 4, 5, data 10
+      32'h0000_A542,
       32'h0000_B975,
       32'h0000_0000,
       32'h001E_0000,
@@ -222,7 +231,9 @@ package jj_tb_regs_model;
       32'h0000_0800,  // MSE alarm 2048
       32'h0018_0040,  // transmit wait 64, presence 24
       32'h0000_0000,  // preset thresholds, see shadow_reset
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0000_0000,  // tracking bias 0
+      32'h0800_0000  // no forced class, settle 8 units of 8 clocks
   };
 
   // Take the bin thresholds from the preset table of the variant, because they
@@ -248,6 +259,7 @@ package jj_tb_regs_model;
   localparam int CtrlLocOk = 4;
   localparam int CtrlAuto = 5;
   localparam int CtrlTimingEn = 6;
+  localparam int CtrlFiveLevel = 7;
 
   // COMMIT fields
   localparam int CommitCommit = 0;
@@ -477,7 +489,7 @@ package jj_tb_regs_model;
         AddrGainCode, AddrPhaseCode, AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus,
         AddrSeqCount, AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
         AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms, AddrBinStatus,
-        AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23:
+        AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23, AddrClassStatus:
         return KindReadOnly;
         default: return KindUnmapped;
       endcase
@@ -491,7 +503,8 @@ package jj_tb_regs_model;
                           AddrPathBreaks, AddrAdaptStatus, AddrSeqStatus, AddrSeqCount,
                           AddrLinkTime, AddrTimingStatus, AddrMse01, AddrMse23, AddrDeskewMap,
                           AddrDeskewSkew, AddrMonStatus, AddrMonEvents, AddrMonAlarms,
-                          AddrBinStatus, AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23};
+                          AddrBinStatus, AddrLineLevel, AddrOvlMin, AddrCorr01, AddrCorr23,
+                          AddrClassStatus};
     endfunction
 
     function logic [31:0] id_value();

@@ -70,6 +70,28 @@ module jj_tb_regs_sva (
     $error("APB: prdata 0x%08x outside a completed read", prdata);
   end
 
+  // Reserved bits of the tracking-bias, search and search-status words read 0.
+  // A read completes in its access clock, whose address is that of the setup.
+  function automatic logic [31:0] reserved_bits(logic [15:0] addr);
+    case ({
+      addr[15:2], 2'b00
+    })
+      16'h0180: return 32'hFFFF_FF00;
+      16'h0184: return 32'h00F0_8888;
+      16'h0188: return 32'hFFFE_0000;
+      default:  return 32'h0;
+    endcase
+  endfunction
+
+  a_search_reserved_zero :
+  assert property (@(posedge clk) disable iff (!presetn) read_done |-> (prdata & reserved_bits(
+      paddr
+  )) == '0)
+  else begin
+    failures++;
+    $error("read of 0x%04x returned reserved bits 0x%08x", paddr, prdata & reserved_bits(paddr));
+  end
+
   // ---------------------------------------------------------------------------
   // Master side
   // ---------------------------------------------------------------------------

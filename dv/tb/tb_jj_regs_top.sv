@@ -857,6 +857,17 @@ module tb_jj_regs_top
       AddrCorr01, AddrCorr23: begin
         // estimator sums of random samples, only the transfer itself is checked
       end
+      AddrClassStatus: begin
+        if ((t.rdata & ~32'h0001_FFFF) !== '0)
+          fail($sformatf("%s, CLASS_STATUS reserved bits set", describe(t)));
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          if (t.rdata[4*pair+:4] > 4'd8)
+            fail($sformatf(
+                 "%s, CLASS_STATUS entry of pair %0d above the lock entry", describe(t), pair));
+        end
+        if (!seq_ran && t.rdata !== '0)
+          fail($sformatf("%s, CLASS_STATUS set without a sequencer run", describe(t)));
+      end
       default: begin
         int index;
         index = model.shadow_index(word);
@@ -1189,7 +1200,7 @@ module tb_jj_regs_top
   // Random traffic
   // ---------------------------------------------------------------------------
 
-  localparam int NumReadOnly = 25;
+  localparam int NumReadOnly = 26;
 
   localparam logic [15:0] ReadOnlyAddr[NumReadOnly] = '{
       AddrId,
@@ -1216,7 +1227,8 @@ module tb_jj_regs_top
       AddrLineLevel,
       AddrOvlMin,
       AddrCorr01,
-      AddrCorr23
+      AddrCorr23,
+      AddrClassStatus
   };
 
   function automatic logic [15:0] random_coef_addr(bit mapped_only);
@@ -1260,7 +1272,7 @@ module tb_jj_regs_top
       0: return 16'h001C;
       1: return 16'(rng.range(16'h068, 16'h07F));
       2:
-      return rng.chance(80) ? 16'(rng.range(16'h180, 16'h7FFF)) : 16'(rng.range(16'h138, 16'h13F));
+      return rng.chance(80) ? 16'(rng.range(16'h18C, 16'h7FFF)) : 16'(rng.range(16'h138, 16'h13F));
       default: return 16'(rng.range(16'h098, 16'h0FF));
     endcase
   endfunction
@@ -1581,6 +1593,21 @@ module tb_jj_regs_top
     for (int i = 0; i < NumReadOnly; i++) read_check(ReadOnlyAddr[i]);
     read_all_shadows();
     random_traffic(100);
+
+    // tracking bias, search settings and search status around the reset
+    write_reg(AddrTimingCfg1, 32'h0000_00C3);
+    write_reg(AddrSearchCfg, 32'h3A05_2617);
+    commit();
+    core_reset_in_traffic(12, 1'b1, 1'b0, AddrClassStatus);
+    wait_core_release();
+    read_check(AddrClassStatus);
+    read_all_shadows();
+    random_traffic(100);
+    core_reset_in_traffic(14, 1'b1, 1'b1, AddrClassStatus);
+    wait_core_release();
+    read_check(AddrClassStatus);
+    read_all_shadows();
+    random_traffic(100);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1616,6 +1643,8 @@ module tb_jj_regs_top
     write_reg(AddrAdaptCtrl, 32'h0000_71F5);
     write_reg(AddrStepDfe, 32'h0000_3333);
     write_reg(AddrLeak, 32'h000F_FFFF);
+    write_reg(AddrTimingCfg1, 32'h0000_0055);
+    write_reg(AddrSearchCfg, 32'h1F0F_7123);
     apb_reset_with_probe(4, AddrCtrl);
     read_all_shadows();
     read_coef_pattern();
@@ -1651,6 +1680,14 @@ module tb_jj_regs_top
     apb_reset_with_probe(3, AddrMonAlarms);
     random_traffic(100);
     apb_reset_with_probe(5, AddrMonStatus);
+    random_traffic(100);
+    apb_reset_with_probe(3, AddrSearchCfg);
+    read_all_shadows();
+    random_traffic(100);
+    apb_reset_with_probe(4, AddrTimingCfg1);
+    read_all_shadows();
+    random_traffic(100);
+    apb_reset_with_probe(4, AddrClassStatus);
     random_traffic(100);
     commit();
     read_all_shadows();
