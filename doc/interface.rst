@@ -2187,3 +2187,8 @@ clear is counted after the clear.
 A SymbiYosys proof of the impulse detector at full widths shows, for every input sequence with a
 constant ``MON_CFG.imp_length``, that a flag lasts at most ``MON_CFG.imp_length`` clocks (0 acts as 1),
 that the hold lasts at most 16 clocks longer and that no flag rises in the clock after one with R = 0.
+A second proof, of the whole monitor at full widths, shows for every input sequence that
+``MON_STATUS.bad_windows`` is 0 in every clock whose trellis state is 0, that a counted done raises it by
+one when the window is bad, saturating at 15, and clears it otherwise, that it holds between counted
+dones, and that the link-fail request is raised exactly in the clock after a counted bad done whose
+count, including that window, reaches ``SEQ_CFG.retrain_windows`` (0 acts as 1).
