@@ -332,6 +332,31 @@ module jj_monitor
       rst_n
   ) |-> path_break_event == (path_break && rx_valid));
 
+  // bad-window count as shown, cleared outside the trellis state and by a good window
+  bad_cleared_unarmed :
+  assert property (@(posedge clk) disable iff (!rst_n) !trellis_now |-> bad_shown == '0);
+
+  bad_steps_on_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && window_counted && window_bad
+  ) && trellis_now |-> bad_shown == (($past(
+      bad_shown
+  ) == '1) ? '1 : $past(
+      bad_shown
+  ) + 1'b1));
+
+  bad_cleared_on_good :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && window_counted && !window_bad
+  ) |-> bad_shown == '0);
+
+  bad_holds_between :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && trellis_now && !window_counted
+  ) && trellis_now |-> bad_shown == $past(
+      bad_shown
+  ));
+
   counted_done_after_trellis :
   assert property (@(posedge clk) disable iff (!rst_n) window_counted |-> $past(trellis_now, 2));
 `endif
