@@ -2320,10 +2320,11 @@ module tb_jj_regs;
     settle();
     expect_active(RegTimingCfg1, 32'h5A, "loaded at release");
     expect_active(RegSearchCfg, 32'h2C03_6170, "loaded at release");
-    check(ctrl.search.force_class == {3'd6, 3'd1, 3'd7, 3'd0}
+    check(
+        ctrl.search.force_class == {3'd6, 3'd1, 3'd7, 3'd0}
           && ctrl.search.force_en == 4'h3 && ctrl.search.settle == 8'h2C &&
               ctrl.timing.rho_trk == 8'h5A,
-          "search fields loaded at release");
+        "search fields loaded at release");
 
     // APB reset: uncommitted writes lost, shadows reloaded from the active set
     write_reg(regs[RegTimingCfg1].offset, 32'h0000_0011, result);
