@@ -29,6 +29,13 @@ WAIT_MAX     = (1 << 18) - 1
 BINS         = 8
 BIN_THRESHOLDS = 7
 LINE_OFFSET  = 32
+CLASSES      = 8
+ENTRIES      = CLASSES + 1
+LOCK_ENTRY   = CLASSES
+TAPS         = 16
+LOAD_CLOCKS  = 16
+SETTLE_UNIT  = 8
+WINDOW_AGE   = 3
 
 # phases as reported in rx_status[3:1]
 IDLE, GAIN, ECHO, TIMING, ALIGN, REFERENCE, DECISION, TRELLIS = range(8)
@@ -60,7 +67,12 @@ REG_LINE_LEVEL  = 0x170
 REG_OVL_MIN     = 0x174
 REG_CORR_01     = 0x178
 REG_CORR_23     = 0x17C
+REG_TIMING_CFG1 = 0x180
+REG_SEARCH_CFG  = 0x184
+REG_CLASS_STATUS = 0x188
 SEQ_FAREND_RESET = (24 << 16) | 64
+SEARCH_CFG_RESET = 8 << 24
+REG_ADAPT_CTRL  = 0x044
 
 # level code steps per quarter dB, round(40 log10(1 + m / 16))
 QDB_STEP = (0, 1, 2, 3, 4, 5, 6, 6, 7, 8, 8, 9, 10, 10, 11, 11)
@@ -77,6 +89,7 @@ def seq_fields(registers):
     farend = registers.get(REG_SEQ_FAREND, SEQ_FAREND_RESET)
     bins0 = registers.get(REG_BIN_THRESH0, 0)
     bins1 = registers.get(REG_BIN_THRESH1, 0)
+    search = registers.get(REG_SEARCH_CFG, SEARCH_CFG_RESET)
     return {
         "mse_win_log2":    cfg & 0xF,
         "ovl_persist":     (cfg >> 4) & 0xF,
@@ -103,7 +116,23 @@ def seq_fields(registers):
                            + [(bins1 >> (8 * index)) & 0xFF for index in range(3)],
         "force_bin":       (bins1 >> 24) & 0x7,
         "force_en":        (bins1 >> 28) & 1,
+        "force_class":     [(search >> (4 * pair)) & 0x7 for pair in range(NUM_PAIRS)],
+        "class_force_en":  [(search >> (16 + pair)) & 1 for pair in range(NUM_PAIRS)],
+        "settle":          (search >> 24) & 0xFF,
+        "timing_pair":     (registers.get(REG_ADAPT_CTRL, 0x2) >> 13) & 0x3,
     }
+
+
+def search_cfg_word(force_class=(0, 0, 0, 0), force_en=(0, 0, 0, 0), settle=8):
+    """SEARCH_CFG from the forced classes, their enables and the settle field."""
+    word = sum((int(value) & 0x7) << (4 * pair) for pair, value in enumerate(force_class))
+    word |= sum((int(value) & 1) << (16 + pair) for pair, value in enumerate(force_en))
+    return word | ((int(settle) & 0xFF) << 24)
+
+
+def class_status_word(entries, running):
+    """CLASS_STATUS from the entry of each pair at its last load and the search flag."""
+    return sum((int(entry) & 0xF) << (4 * pair) for pair, entry in enumerate(entries)) | (int(running) << 16)
 
 
 def bin_thresh_words(thresholds, force_bin=0, force_en=0):
@@ -155,8 +184,8 @@ def shared_level(levels):
 # Preset tables of the generated package
 # -----------------------------------------------------------------------------
 PRESET_PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "jj_preset_pkg.sv"
-PRESET_SHAPES = {"PresetDfe": (2, BINS, 16), "PresetGain": (2, BINS), "PresetCodeScale": (32,),
-                 "PresetThresh": (2, BIN_THRESHOLDS)}
+PRESET_SHAPES = {"PresetFfe": (2, BINS, ENTRIES, TAPS), "PresetDfe": (2, BINS, ENTRIES, TAPS),
+                 "PresetGain": (2, BINS, ENTRIES), "PresetCodeScale": (32,), "PresetThresh": (2, BIN_THRESHOLDS)}
 VARIANT_INDEX = {"edge": 0, "reach": 1}
 SV_NUMBER = re.compile(r"(-?)\s*(?:\d+)?'(s?)([dDhHbB])([0-9a-fA-F_]+)|(-?\d+)")
 _preset_cache = {}
@@ -175,7 +204,7 @@ def _sv_values(text):
 
 
 def package_tables(path=PRESET_PACKAGE):
-    """Every preset table of the package as nested lists, read from its initializers."""
+    """Every preset table of the package as flat lists, read from its initializers."""
     text = re.sub(r"//[^\n]*", "", pathlib.Path(path).read_text())
     tables = {}
     for name, shape in PRESET_SHAPES.items():
@@ -193,15 +222,23 @@ def package_tables(path=PRESET_PACKAGE):
 
 
 def preset_tables(variant, path=PRESET_PACKAGE):
-    """dfe [8][16], gain [8], code_scale [32] and thresh [7] of one variant."""
+    """ffe and dfe [bin][entry][16], gain [bin][entry], code_scale [32] and thresh [7] of one variant."""
     key = (variant, str(path))
     if key not in _preset_cache:
         tables = package_tables(path)
         index = VARIANT_INDEX[variant]
-        dfe = tables["PresetDfe"][index * BINS * 16:(index + 1) * BINS * 16]
+
+        def entries(name):
+            size = BINS * ENTRIES * TAPS
+            flat = tables[name][index * size:(index + 1) * size]
+            return [[flat[(chosen * ENTRIES + entry) * TAPS:(chosen * ENTRIES + entry + 1) * TAPS]
+                     for entry in range(ENTRIES)] for chosen in range(BINS)]
+
+        gain = tables["PresetGain"][index * BINS * ENTRIES:(index + 1) * BINS * ENTRIES]
         _preset_cache[key] = {
-            "dfe":        [dfe[chosen * 16:(chosen + 1) * 16] for chosen in range(BINS)],
-            "gain":       tables["PresetGain"][index * BINS:(index + 1) * BINS],
+            "ffe":        entries("PresetFfe"),
+            "dfe":        entries("PresetDfe"),
+            "gain":       [gain[chosen * ENTRIES:(chosen + 1) * ENTRIES] for chosen in range(BINS)],
             "code_scale": tables["PresetCodeScale"],
             "thresh":     tables["PresetThresh"][index * BIN_THRESHOLDS:(index + 1) * BIN_THRESHOLDS],
         }
@@ -213,10 +250,19 @@ def bin_thresh_resets(tables):
     return {REG_BIN_THRESH0: low, REG_BIN_THRESH1: high}
 
 
-def bin_gain(tables, chosen, code):
-    """Slicer gain of a bin load, min(65535, rnd_15(PresetGain * PresetCodeScale[g]))."""
-    product = int(tables["gain"][chosen]) * int(tables["code_scale"][int(code)])
+def entry_gain(tables, chosen, entry, code):
+    """Slicer gain of an entry load, min(65535, rnd_15(PresetGain * PresetCodeScale[g]))."""
+    product = int(tables["gain"][chosen][entry]) * int(tables["code_scale"][int(code)])
     return min(RESULT_MAX, (product + (1 << 14)) >> 15)
+
+
+def load_writes(request, start):
+    """(clock, pair, entry, index) of every write of a load request raised in clock start."""
+    writes = []
+    for order, pair in enumerate(pair for pair in range(NUM_PAIRS) if request["pairs"][pair]):
+        for index in range(TAPS):
+            writes.append((start + LOAD_CLOCKS * order + index, pair, request["entries"][pair], index))
+    return writes
 
 
 # -----------------------------------------------------------------------------
@@ -280,11 +326,11 @@ class Estimator:
 # Controls
 # -----------------------------------------------------------------------------
 def classes_of(phase, master, join):
-    if phase == GAIN:
+    if phase in (GAIN, TIMING, ALIGN):
         return 0
     if phase == ECHO:
         return CLASSES_CANCEL | (CLASSES_RECEIVE if (not master and join) else 0)
-    if phase in (TIMING, ALIGN, REFERENCE):
+    if phase == REFERENCE:
         return CLASSES_ALL if master else CLASSES_RECEIVE
     return CLASSES_ALL
 
@@ -297,26 +343,27 @@ def mode_of(phase, master):
     return MODE_DECISION
 
 
-def controls(phase, master, settle, join=0):
-    """Controls of a clock from its phase, the role of the attempt, the settle flag and the join bit."""
+def controls(phase, master, settle, join=0, searching=0):
+    """Controls of a clock from its phase, the role of the attempt, the settle flag, the join bit and the
+    search flag."""
     if phase not in ORDER_MASTER:
         return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
-                "trellis_en": 0, "data_mode": 0, "timing_hold": 0, "precursor_hold": 0, "timing_en": 0,
+                "trellis_en": 0, "five_level": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0,
                 "flywheel": 0}
     after_gain = int(phase != GAIN)
     return {
-        "run":            1,
-        "mode":           mode_of(phase, master),
-        "adapt_en":       classes_of(phase, master, join),
-        "agc_en":         int(phase == GAIN),
-        "dc_en":          after_gain,
-        "loc_ok":         int(phase in (DECISION, TRELLIS)),
-        "trellis_en":     int(phase == TRELLIS),
-        "data_mode":      int(phase == TRELLIS and not settle),
-        "timing_hold":    int(not master and after_gain),
-        "precursor_hold": int(not master and phase == TIMING),
-        "timing_en":      after_gain,
-        "flywheel":       int(phase == ECHO and not master),
+        "run":         1,
+        "mode":        mode_of(phase, master),
+        "adapt_en":    0 if searching else classes_of(phase, master, join),
+        "agc_en":      int(phase == GAIN),
+        "dc_en":       int(after_gain and not searching),
+        "loc_ok":      int(phase in (DECISION, TRELLIS)),
+        "trellis_en":  int(phase == TRELLIS),
+        "five_level":  int(phase in (DECISION, TRELLIS)),
+        "data_mode":   int(phase == TRELLIS and not settle),
+        "timing_hold": int(not master and after_gain),
+        "timing_en":   after_gain,
+        "flywheel":    int(phase == ECHO and not master),
     }
 
 
@@ -330,7 +377,7 @@ def next_phase_of(phase, master):
 # -----------------------------------------------------------------------------
 def quiet_requests():
     return {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
-            "gain_down": [0] * NUM_PAIRS, "bin_load": 0, "bins": [0] * NUM_PAIRS, "levels": [0] * NUM_PAIRS,
+            "gain_down": [0] * NUM_PAIRS, "load": None, "bins": None, "levels": None,
             "link_up": 0, "link_down": 0, "startup_fail": 0, "retrain": 0, "ovl_min": 0}
 
 
@@ -356,6 +403,10 @@ class Sequencer:
         self.wait_count = 0
         self.bins = [0] * NUM_PAIRS
         self.levels = [0] * NUM_PAIRS
+        self.entries = [0] * NUM_PAIRS
+        self.search = None
+        self.load_left = 0
+        self.chosen_bin = 0
         self.pending = quiet_requests()
         self._new_phase()
 
@@ -371,6 +422,18 @@ class Sequencer:
     @property
     def settling(self):
         return self.running and self.settle_left > 0
+
+    @property
+    def searching(self):
+        return int(self.running and self.search is not None)
+
+    def controls(self):
+        """Controls of the clock held now."""
+        return controls(self.state, self.role, self.settling, self.join, self.searching)
+
+    def class_status(self):
+        """CLASS_STATUS as held now."""
+        return class_status_word(self.entries, self.searching)
 
     @property
     def tx_ready(self):
@@ -397,6 +460,7 @@ class Sequencer:
 
     def _start_attempt(self):
         self.state = GAIN
+        self.search = None
         self.attempt_count = 0
         self.persist = 0
         self.steps_taken = 0
@@ -411,6 +475,7 @@ class Sequencer:
         self.holdoff_count = 0
         self.settle_left = 0
         self.join = 0
+        self.search = None
         if failure_code:
             self.fail_flag = 1
             self.fail_code = failure_code
@@ -445,6 +510,7 @@ class Sequencer:
         self._count_events(out)
         raised = quiet_requests()
         self.pending = raised
+        self.load_left = max(0, self.load_left - 1)
         self._evaluate(inputs, raised)
         return out
 
@@ -465,6 +531,7 @@ class Sequencer:
                 self.fail_flag = 0
                 self.settle_left = 0
                 self.join = 0
+                self.search = None
             return
 
         if state == IDLE or (state == HOLDOFF and self.holdoff_count == unit * at_least_one(fields["holdoff"]) - 1):
@@ -568,6 +635,9 @@ class Sequencer:
         # link fail of the monitor in the trellis phase
         link_fail = phase == TRELLIS and bool(inputs["link_fail"])
 
+        # phase-class search of the timing phase
+        search_plan = self._search_plan(inputs) if phase == TIMING and self.search is not None else None
+
         # exit of the phase
         next_phase = None
         trigger = False
@@ -593,9 +663,11 @@ class Sequencer:
             if n >= dwell - 1 and shown and all(value < fields["thresh_reference"] for value in mse):
                 next_phase = DECISION
         elif phase == TIMING:
-            if (shown and all(value < fields["thresh_timing"] for value in mse) and all(value >= signal for value in sig)
-                    and not inputs["timing_acquire"]):
-                next_phase = ALIGN
+            if search_plan is not None and search_plan["ended"]:
+                scores, levels = search_plan["scores"], search_plan["levels"]
+                if (all(value < fields["thresh_timing"] for value in scores)
+                        and all(value >= signal for value in levels) and not inputs["timing_acquire"]):
+                    next_phase = ALIGN
         elif phase == ALIGN:
             if inputs["locked"] and (fields["map_ovr"] or self.applied):
                 next_phase = REFERENCE
@@ -646,10 +718,21 @@ class Sequencer:
                 raised["link_up"] = 1
             if next_phase == ALIGN and not fields["map_ovr"]:
                 raised["search_start"] = 1
+            self.search = None
             if next_phase == TIMING:
                 self._choose_bins(role, sig, inputs["codes"], raised)
+                self._move_load(role, raised)
             self.state = next_phase
             self._new_phase()
+            if next_phase == TIMING and role:
+                self._start_search(raised, first=True)
+            return
+
+        if search_plan is not None:
+            self._apply_search(search_plan, raised)
+        elif (phase == TIMING and not role and self.search is None and counted and not inputs["timing_acquire"]
+              and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.load_left <= 1):
+            self._start_search(raised)
 
     def _choose_bins(self, role, sig, codes, raised):
         fields = self.fields
@@ -659,4 +742,92 @@ class Sequencer:
             bins = [fields["force_bin"]] * NUM_PAIRS
         else:
             bins = [choose_bin(shared_level(levels), fields["bin_thresh"])] * NUM_PAIRS
-        raised.update(bin_load=1, bins=bins, levels=levels)
+        self.chosen_bin = bins[0]
+        raised.update(bins=bins, levels=levels)
+
+    # -- loads and the phase-class search
+    def _settle(self):
+        return SETTLE_UNIT * at_least_one(self.fields["settle"])
+
+    def _cause_load(self, entries, raised):
+        """Cause a load of the pairs whose entry is not None; return the settle length."""
+        pairs = [int(entry is not None) for entry in entries]
+        count = sum(pairs)
+        if count == 0:
+            return self._settle()
+        for pair, entry in enumerate(entries):
+            if entry is not None:
+                self.entries[pair] = entry
+        raised["load"] = {"pairs": pairs, "entries": [0 if entry is None else entry for entry in entries],
+                          "bin": self.chosen_bin}
+        self.load_left = LOAD_CLOCKS * count
+        return LOAD_CLOCKS * count + self._settle()
+
+    def _move_load(self, role, raised):
+        fields = self.fields
+        start = 0 if role else LOCK_ENTRY
+        entries = [fields["force_class"][pair] if fields["class_force_en"][pair] else start
+                   for pair in range(NUM_PAIRS)]
+        self.move_settle = self._cause_load(entries, raised)
+
+    def _searched(self):
+        fields = self.fields
+        return [not fields["class_force_en"][pair] and (self.role or pair != fields["timing_pair"])
+                for pair in range(NUM_PAIRS)]
+
+    def _start_search(self, raised, first=False):
+        """Step 0 of a search; the master's first one is the load of the move into timing."""
+        searched = self._searched()
+        if first:
+            length = self.move_settle
+        else:
+            length = self._cause_load([0 if chosen else None for chosen in searched], raised)
+        self.search = {"step": 0, "timer": 1, "length": length, "searched": searched,
+                       "scores": [0] * NUM_PAIRS, "best": [0] * NUM_PAIRS, "levels": [0] * NUM_PAIRS}
+
+    def _search_plan(self, inputs):
+        """What the search does in this clock, applied only while the phase stays."""
+        search = self.search
+        timer = search["timer"]
+        length = search["length"]
+        plan = {"restart": False, "step_end": False, "ended": False, "scores": search["scores"],
+                "levels": search["levels"]}
+        if search["step"] < CLASSES:
+            plan["restart"] = timer == length - 1
+            if timer >= length - 1 + WINDOW_AGE and inputs["done"]:
+                plan["step_end"] = True
+                step = search["step"]
+                scores = list(search["scores"])
+                best = list(search["best"])
+                for pair in range(NUM_PAIRS):
+                    if search["searched"][pair] and (step == 0 or inputs["mse"][pair] < scores[pair]):
+                        scores[pair] = int(inputs["mse"][pair])
+                        best[pair] = step
+                levels = search["levels"]
+                if step == CLASSES - 1:
+                    scores = [score if chosen else int(value)
+                              for score, chosen, value in zip(scores, search["searched"], inputs["mse"])]
+                    levels = [int(value) for value in inputs["sig"]]
+                plan.update(scores=scores, best=best, levels=levels)
+        else:
+            plan["ended"] = timer == length - 1
+        return plan
+
+    def _apply_search(self, plan, raised):
+        search = self.search
+        if plan["restart"]:
+            raised["window_restart"] = 1
+        if plan["ended"]:
+            self._start_search(raised)
+            return
+        if plan["step_end"]:
+            search.update(scores=plan["scores"], best=plan["best"], levels=plan["levels"])
+            search["step"] += 1
+            if search["step"] < CLASSES:
+                entries = [search["step"] if chosen else None for chosen in search["searched"]]
+            else:
+                entries = [best if chosen else None for best, chosen in zip(search["best"], search["searched"])]
+            search["length"] = self._cause_load(entries, raised)
+            search["timer"] = 1
+            return
+        search["timer"] += 1

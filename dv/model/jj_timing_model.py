@@ -21,8 +21,8 @@ KP_EXTRA       = 8
 DETECTOR_AGE   = 10
 
 
-def timing_fields(word):
-    """Fields of TIMING_CFG."""
+def timing_fields(word, word1=0):
+    """Fields of TIMING_CFG and TIMING_CFG1."""
     return {
         "kp_acq":    word & 0xF,
         "ki_acq":    (word >> 4) & 0xF,
@@ -30,6 +30,7 @@ def timing_fields(word):
         "ki_trk":    (word >> 12) & 0xF,
         "rho":       (word >> 16) & 0xFF,
         "gear_time": (word >> 24) & 0xFF,
+        "rho_trk":   word1 & 0xFF,
     }
 
 
@@ -67,6 +68,22 @@ class TimingLoop:
             return self.fields["kp_acq"], self.fields["ki_acq"]
         return self.fields["kp_trk"], self.fields["ki_trk"]
 
+    def gear_now(self, engaged):
+        """Gear count of the coming clock, given whether the loop is engaged in it."""
+        if not engaged:
+            return self.gear
+        if not self.ran:
+            return 0
+        if self.unfrozen:
+            return min(self.gear + 1, GEAR_MAX)
+        return self.gear
+
+    def bias(self, engaged):
+        """rho of the coming clock: the acquisition bias in the acquisition gear, rho_trk after it."""
+        if self.gear_now(engaged) < GEAR_UNIT * self.fields["gear_time"]:
+            return self.fields["rho"]
+        return self.fields.get("rho_trk", 0)
+
     def clock(self, path_runs, loop_runs, u, override_en=0, override=0, freeze=0):
         """Advance one clock and return the code held in the next clock.
 
@@ -83,10 +100,7 @@ class TimingLoop:
             target = self.code
 
         if loop_runs:
-            if not self.ran:
-                self.gear = 0
-            elif self.unfrozen:
-                self.gear = min(self.gear + 1, GEAR_MAX)
+            self.gear = self.gear_now(True)
             kp, ki = self.gains()
             old_f = self.f
             if freeze:
@@ -126,12 +140,14 @@ def phase_trace(n, initial, override_en, override, loop_en, d, a, fields, master
     pair by sample, master the synchronized master_select and freeze the
     loop's freeze input per clock (0 when None).
     """
-    u = detector_series(d, a, fields["rho"])
+    acquire = detector_series(d, a, fields["rho"])
+    track = detector_series(d, a, fields.get("rho_trk", 0))
     loop = TimingLoop(fields, initial)
     codes = [loop.code]
     for clock in range(n - 1):
         runs = bool(loop_en[clock]) and not master and not override_en
         sample = clock - DETECTOR_AGE
+        u = acquire if loop.bias(runs) == fields["rho"] else track
         value = u[sample] if 0 <= sample < len(u) else 0
         held = 0 if freeze is None else int(freeze[clock])
         codes.append(loop.clock(True, runs, value, override_en, override, held))
