@@ -13,12 +13,12 @@ NUM_PAIRS      = 4
 STATE_BITS     = 33
 CHECK_COUNT    = 64
 CHECK_MISSES   = 4
-DELTA_MAX      = 6
+DELTA_MAX      = 7
 DELTAS         = 2 * DELTA_MAX + 1
 SCAN_CLOCKS    = NUM_PAIRS * DELTAS
 WIN_LOG2_MIN   = 6
 WIN_LOG2_MAX   = 12
-SKEW_SPAN      = 6
+SKEW_SPAN      = 7
 PAIR_TAPS      = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
 FAR_END_TAP    = {1: 20, 0: 13}
 
@@ -70,7 +70,7 @@ class BitSequence:
 def decide(correlators, window, min_corr):
     """Scan of the decide stage and the result check.
 
-    correlators is [q][l][delta + 6]. Returns (valid, map) with map in the
+    correlators is [q][l][delta + 7]. Returns (valid, map) with map in the
     layout of identity_map(), or (False, None).
     """
     correlators = np.asarray(correlators, dtype=np.int64)
