@@ -7,7 +7,8 @@
 
 Adaptation study::
 
-    result = adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None)
+    result = adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None,
+                   loads=None)
 
 adc [n, 4] and tx [n, 4] are the ADC samples and local transmit symbols of
 clocks c0 .. c0 + n - 1 (tx all zero for a far-end-only channel). registers
@@ -22,7 +23,8 @@ master is the synchronized master_select. writes maps a clock to APB
 coefficient writes stored in it, [(class name, pair, index, value)].
 Coefficients and writes carry the used bits, as the APB port does. full,
 when given, holds the full-precision start values by class name, guard bits
-included, and replaces coefficients.
+included, and replaces coefficients. loads maps a clock to the writes of
+the load path stored in it, as from entry_load_writes().
 
 The result holds "window" (final used bits, [5, 4, 256]), "coefficients"
 (the same by class name), "full" (final full-precision values), "e" and "d" (slicer error e_p[k] and slicer input
@@ -69,7 +71,8 @@ FFE_CURSOR    = 2
 NEXT_PATHS    = 3
 NEXT_TAPS     = 64
 DFE_TAPS      = 16
-ECHO_LEAD     = 2
+ECHO_LAG      = 1
+REPLICA_CLOCK = 2
 DC_DELAY      = 9
 DFE_LEVEL_LAG = 8
 PGA_DELAY     = 3
@@ -80,6 +83,7 @@ COUNTER_MAX   = 0xFFFF
 MIN_WIN_LOG2  = 4
 
 ADC_W         = 10
+RES_W         = 14
 SUM_W         = 16
 REP_W         = 20
 EQ_W          = 12
@@ -89,7 +93,8 @@ CAN_COEF_W    = 18
 GAIN_W        = 16
 DFE_COEF_W    = 14
 
-FFE_SHIFT     = 9
+SUM_SCALE     = 16
+FFE_SHIFT     = 13
 CAN_SHIFT     = 4
 GAIN_SHIFT    = 16
 DFE_SHIFT     = 4
@@ -184,12 +189,15 @@ REG_DESKEW_SKEW  = 0x15C
 REG_MON_STATUS   = 0x160
 REG_MON_EVENTS   = 0x164
 REG_MON_ALARMS   = 0x168
+REG_TIMING_CFG1  = 0x180
+REG_SEARCH_CFG   = 0x184
+REG_CLASS_STATUS = 0x188
 
 COEF_BASE        = 0x8000
 
 # shadowed registers: (writable mask, reset value)
 SHADOW = {
-    REG_CTRL:      (0x0000_007F, 0x0000_0020),
+    REG_CTRL:      (0x0000_00FF, 0x0000_0020),
     REG_ALIGN:     (0x0000_0007, 0x0000_0000),
     REG_PAIR_MAP:  (0x0000_0FFF, 0x0000_00E4),
     REG_SKEW:      (0x0000_7777, 0x0000_0000),
@@ -203,8 +211,8 @@ SHADOW = {
     REG_STEP_TIME:  (0xFFFF_FFFF, 0x1000_0400),
     REG_STEP_FFE:   (0x0000_FFFF, 0x0000_9864),
     REG_STEP_GAIN:  (0x0000_FFFF, 0x0000_CA86),
-    REG_STEP_ECHO:  (0x0000_FFFF, 0x0000_FDCA),
-    REG_STEP_NEXT:  (0x0000_FFFF, 0x0000_FDCA),
+    REG_STEP_ECHO:  (0x0000_FFFF, 0x0000_A542),
+    REG_STEP_NEXT:  (0x0000_FFFF, 0x0000_A542),
     REG_STEP_DFE:   (0x0000_FFFF, 0x0000_B975),
     REG_STEP_DC:    (0x0000_FFFF, 0x0000_0000),
     REG_LEAK:       (0x001F_00FF, 0x001E_0000),
@@ -222,6 +230,8 @@ SHADOW = {
     seq_model.REG_SEQ_FAREND:  (0x0FFF_00FF, seq_model.SEQ_FAREND_RESET),
     seq_model.REG_BIN_THRESH0: (0xFFFF_FFFF, 0),
     seq_model.REG_BIN_THRESH1: (0x17FF_FFFF, 0),
+    REG_TIMING_CFG1:  (0x0000_00FF, 0x0000_0000),
+    REG_SEARCH_CFG:   (0xFF0F_7777, 0x0800_0000),
 }
 
 # registers that the trace gives per clock
@@ -231,12 +241,12 @@ READ_ONLY = {REG_ID, REG_STATUS, REG_SHADOW_STATE, REG_OVL_FLAGS, REG_OVL_EVENTS
              REG_PHASE_CODE, REG_PATH_BREAKS, REG_ADAPT_STATUS, REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME,
              REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23, REG_DESKEW_MAP, REG_DESKEW_SKEW, REG_MON_STATUS,
              REG_MON_EVENTS, REG_MON_ALARMS, seq_model.REG_BIN_STATUS, seq_model.REG_LINE_LEVEL,
-             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23}
+             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23, REG_CLASS_STATUS}
 
 # live registers of the sequencer and its units, which regs.txt cannot place in time
 LIVE_AUTO = (REG_SEQ_STATUS, REG_SEQ_COUNT, REG_LINK_TIME, REG_TIMING_STATUS, REG_MSE_01, REG_MSE_23,
              REG_DESKEW_MAP, REG_DESKEW_SKEW, seq_model.REG_BIN_STATUS, seq_model.REG_LINE_LEVEL,
-             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23)
+             seq_model.REG_OVL_MIN, seq_model.REG_CORR_01, seq_model.REG_CORR_23, REG_CLASS_STATUS)
 
 # monitor words before the path has run, with the detector's rearm bit at its reset value
 MON_STATUS_STOPPED = 0x0000_0004
@@ -292,6 +302,7 @@ def decode_words(ctrl, adapt, freeze):
         "agc_en":       field(ctrl, 2, 1),
         "dc_en":        field(ctrl, 3, 1),
         "loc_ok":       field(ctrl, 4, 1),
+        "five_level":   field(ctrl, 7, 1),
         "freeze":       field(freeze, 0, 0x3F),
         "mode":         field(adapt, 0, 0x3),
         "data_mode":    field(adapt, 2, 1),
@@ -331,6 +342,7 @@ def decode_config(registers):
         "ovl_thresh":   ovl & 0xFFFF,
         "ovl_win_log2": (ovl >> 16) & 0xF,
         "dc_step":      registers[REG_DC_CFG] & 0xFF,
+        "rho_trk":      registers.get(REG_TIMING_CFG1, 0) & 0xFF,
         "step_t1":      step_time & 0xFFFF,
         "step_t2":      (step_time >> 16) & 0xFFFF,
         "steps":        {name: [(registers[offset] >> (4 * stage)) & 0xF for stage in range(4)]
@@ -600,17 +612,22 @@ def _convolve_ahead(signal, taps, lead):
     return out
 
 
-def ffe(x, coefficients):
-    """s [n, 4] from x [n, 4]. Samples past the end of x are taken as zero."""
-    x = np.asarray(x, dtype=np.int64)
-    raw = np.stack([_convolve_ahead(x[:, pair], coefficients[pair], FFE_CURSOR)
+def residual(x, r_echo, r_next):
+    """w [n, 4], the front-end output at sum point scale less both replicas."""
+    return sat(SUM_SCALE * np.asarray(x, dtype=np.int64) - r_echo - r_next, RES_W)
+
+
+def ffe(w, coefficients):
+    """s [n, 4] from w [n, 4]. Samples past the end of w are taken as zero."""
+    w = np.asarray(w, dtype=np.int64)
+    raw = np.stack([_convolve_ahead(w[:, pair], coefficients[pair], FFE_CURSOR)
                     for pair in range(NUM_PAIRS)], axis=1)
     return sat(rnd(raw, FFE_SHIFT), SUM_W)
 
 
 def echo_replica(tx, coefficients, align):
     tx = np.asarray(tx, dtype=np.int64)
-    raw = np.stack([_convolve_ahead(tx[:, pair], coefficients[pair], ECHO_LEAD - align)
+    raw = np.stack([_convolve_ahead(tx[:, pair], coefficients[pair], -ECHO_LAG - align)
                     for pair in range(NUM_PAIRS)], axis=1)
     return sat(rnd(raw, CAN_SHIFT), REP_W)
 
@@ -621,13 +638,17 @@ def next_replica(tx, coefficients, align):
     for pair in range(NUM_PAIRS):
         for path in range(NEXT_PATHS):
             source = (pair + 1 + path) % NUM_PAIRS
-            raw[:, pair] += _convolve_ahead(tx[:, source], coefficients[pair, path], ECHO_LEAD - align)
+            raw[:, pair] += _convolve_ahead(tx[:, source], coefficients[pair, path], -ECHO_LAG - align)
     return sat(rnd(raw, CAN_SHIFT), REP_W)
 
 
-def sum_stage(s, r_echo, r_next, gain):
-    v = np.asarray(s, dtype=np.int64) - r_echo - r_next
-    return v, sat(rnd(v * np.asarray(gain, dtype=np.int64)[None, :], GAIN_SHIFT), EQ_W)
+def slicer_gain(s, gain):
+    return sat(rnd(np.asarray(s, dtype=np.int64) * np.asarray(gain, dtype=np.int64)[None, :], GAIN_SHIFT), EQ_W)
+
+
+def five_level_control(controls):
+    """M = 2 in test mode while CTRL.five_level or CTRL.trellis_en is 1."""
+    return (np.asarray(controls["five_level"]) != 0) | (np.asarray(controls["trellis_en"]) != 0)
 
 
 # -----------------------------------------------------------------------------
@@ -648,7 +669,7 @@ def dc_amounts(config, controls):
 
 
 def equalize(adc, r_echo, r_next, config, coefficients, variant):
-    """DC restore, FFE, sum and tail DFE, sample by sample, with fixed coefficients.
+    """DC restore, sum, FFE and tail DFE, sample by sample, with fixed coefficients.
 
     The DC estimate closes a loop from the slicer error back to x nine samples
     later, so with dc_en set the FFE is evaluated inside the loop as well.
@@ -659,8 +680,8 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
     controls = clock_controls(config, n)
     if np.any(controls["mode"] == MODE_REFERENCE):
         raise ValueError("reference mode needs the clock-by-clock engine")
-    trellis_en = controls["trellis_en"][1:]
-    level = np.where(np.append(trellis_en, [trellis_en[-1]] * DFE_LEVEL_LAG)[DFE_LEVEL_LAG:], 2, 1)
+    five = five_level_control(controls)[1:]
+    level = np.where(np.append(five, [five[-1]] * DFE_LEVEL_LAG)[DFE_LEVEL_LAG:], 2, 1)
     modes = controls["mode"][1:]
     zero_mode = np.append(modes, [modes[-1]] * DFE_LEVEL_LAG)[DFE_LEVEL_LAG:] == MODE_ZERO
     dc_amount = dc_amounts(config, controls)
@@ -675,24 +696,29 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
     head_reversed = dfe[:, first - 1:0:-1].T
 
     # Both buffers carry leading zero rows, so a tap that reaches before sample 0
-    # reads zero. x also has two trailing zero rows for the FFE lead.
+    # reads zero. w also has two trailing zero rows for the FFE lead.
     history = DFE_TAPS
     b = np.zeros((n + history, NUM_PAIRS), dtype=np.int64)
-    x = np.zeros((n + FFE_TAPS + FFE_CURSOR, NUM_PAIRS), dtype=np.int64)
-    words = {name: np.zeros((n, NUM_PAIRS), dtype=np.int64) for name in ("s", "v", "z", "y", "d", "e", "dc")}
+    x = np.zeros((n, NUM_PAIRS), dtype=np.int64)
+    w = np.zeros((n + FFE_TAPS + FFE_CURSOR, NUM_PAIRS), dtype=np.int64)
+    words = {name: np.zeros((n, NUM_PAIRS), dtype=np.int64) for name in ("s", "z", "y", "d", "e", "dc")}
+    r_echo = np.asarray(r_echo, dtype=np.int64)
+    r_next = np.asarray(r_next, dtype=np.int64)
 
     if not dc_en:
-        x[FFE_TAPS:FFE_TAPS + n] = sat(adc, ADC_W)
-        words["s"][:] = ffe(x[FFE_TAPS:FFE_TAPS + n], ffe_coef)
-        words["v"][:], words["z"][:] = sum_stage(words["s"], r_echo, r_next, gain)
+        x[:] = sat(adc, ADC_W)
+        w[FFE_TAPS:FFE_TAPS + n] = residual(x, r_echo, r_next)
+        words["s"][:] = ffe(w[FFE_TAPS:FFE_TAPS + n], ffe_coef)
+        words["z"][:] = slicer_gain(words["s"], gain)
 
     dc = np.zeros(NUM_PAIRS, dtype=np.int64)
     dc_low, dc_high = -(1 << (DC_W - 1)), (1 << (DC_W - 1)) - 1
     eq_low, eq_high = -(1 << (EQ_W - 1)), (1 << (EQ_W - 1)) - 1
+    res_low, res_high = -(1 << (RES_W - 1)), (1 << (RES_W - 1)) - 1
 
     next_x = 0
     for index in range(n):
-        # DC restore and FFE inside the loop
+        # DC restore, sum and FFE inside the loop
         if dc_en:
             while next_x <= min(index + FFE_CURSOR, n - 1):
                 source = next_x - DC_DELAY
@@ -700,15 +726,15 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
                     dc = np.clip(dc + np.sign(words["e"][source]) * dc_amount[next_x], dc_low, dc_high)
                 words["dc"][next_x] = dc
                 restored = adc[next_x] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT)
-                x[FFE_TAPS + next_x] = np.clip(restored, -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1)
+                x[next_x] = np.clip(restored, -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1)
+                w[FFE_TAPS + next_x] = np.clip(SUM_SCALE * x[next_x] - r_echo[next_x] - r_next[next_x],
+                                               res_low, res_high)
                 next_x += 1
-            window = x[index + FFE_CURSOR + 1:index + FFE_CURSOR + FFE_TAPS + 1]
+            window = w[index + FFE_CURSOR + 1:index + FFE_CURSOR + FFE_TAPS + 1]
             s_word = np.clip(((window * ffe_reversed).sum(axis=0) + (1 << (FFE_SHIFT - 1))) >> FFE_SHIFT,
                              -(1 << (SUM_W - 1)), (1 << (SUM_W - 1)) - 1)
-            v_word = s_word - r_echo[index] - r_next[index]
             words["s"][index] = s_word
-            words["v"][index] = v_word
-            words["z"][index] = np.clip((v_word * gain + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT, eq_low, eq_high)
+            words["z"][index] = np.clip((s_word * gain + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT, eq_low, eq_high)
 
         # tail DFE
         base = index + history
@@ -722,7 +748,8 @@ def equalize(adc, r_echo, r_next, config, coefficients, variant):
         words["e"][index] = d_word if zero_mode[index] else d_word - EQ_ONE * b_word
         b[base] = b_word
 
-    words["x"] = x[FFE_TAPS:FFE_TAPS + n].copy()
+    words["x"] = x
+    words["w"] = w[FFE_TAPS:FFE_TAPS + n].copy()
     words["b"] = b[history:].copy()
     return words
 
@@ -874,7 +901,8 @@ def path_phase_codes(n, initial, config, words, master, freeze=None):
     loop_en = per_clock(config.get("timing_en", 0), n)
     if master or config["phase_ovr_en"] or not np.any(loop_en):
         return phase_codes(n, initial, config)
-    fields = config.get("timing_fields") or timing.timing_fields(SHADOW[REG_TIMING_CFG][1])
+    fields = dict(config.get("timing_fields") or timing.timing_fields(SHADOW[REG_TIMING_CFG][1]))
+    fields["rho_trk"] = int(config.get("rho_trk", 0))
     pair = int(np.asarray(config["timing_pair"]).reshape(-1)[0])
     codes = timing.phase_trace(n, initial, 0, 0, loop_en, words["d"][:, pair], words["phi"][:, pair], fields,
                                master, freeze)
@@ -905,7 +933,7 @@ FREEZE_BIT = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4, "dc": 5}
 ENABLE_BIT = {name: index for index, name in enumerate(CLASSES)}
 
 # regressor shift P and direction of each class
-REGRESSOR_SHIFT = {"ffe": 0, "gain": 10, "echo": 14, "next": 14, "dfe": 10}
+REGRESSOR_SHIFT = {"ffe": 0, "gain": 10, "echo": 6, "next": 6, "dfe": 10}
 DIRECTION       = {"ffe": -1, "gain": -1, "echo": 1, "next": 1, "dfe": 1}
 COEF_RANGE = {
     "ffe":  (-(1 << (FFE_COEF_W - 1)), (1 << (FFE_COEF_W - 1)) - 1),
@@ -916,7 +944,7 @@ COEF_RANGE = {
 }
 
 # guard bits below the used bits of each class
-GUARD_BITS = {"ffe": 15, "gain": 6, "echo": 0, "next": 0, "dfe": 9}
+GUARD_BITS = {"ffe": 15, "gain": 6, "echo": 9, "next": 9, "dfe": 9}
 LEAK_MAX   = 15
 
 # range of the full-precision value, guard bits included
@@ -935,8 +963,8 @@ REF_PAIR_TAPS  = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
 # per-clock outputs of the monitor kept by the engine
 MONITOR_EVENTS = ("hold", "link_fail", "impulse", "mse_alarm", "link_fail_event")
 
-CONTROL_FIELDS = ("run", "trellis_en", "agc_en", "dc_en", "loc_ok", "freeze", "mode", "data_mode", "adapt_en",
-                  "timing_hold", "timing_pair")
+CONTROL_FIELDS = ("run", "trellis_en", "five_level", "agc_en", "dc_en", "loc_ok", "freeze", "mode", "data_mode",
+                  "adapt_en", "timing_hold", "timing_pair")
 
 
 # -----------------------------------------------------------------------------
@@ -1204,63 +1232,100 @@ def guard_bank(variant):
 
 
 # -----------------------------------------------------------------------------
-# Cable-length preset
+# Preset entries and the load path
 # -----------------------------------------------------------------------------
 PRESET_PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "jj_preset_pkg.sv"
 PRESET_BINS    = 8
+PRESET_ENTRIES = 9
+LOCK_ENTRY     = 8
 PRESET_CODES   = 32
 PRESET_FRAC    = 15
+LOAD_WRITES    = 16
 VARIANT_INDEX  = {"edge": 0, "reach": 1}
 
 
-def _package_array(text, name, count):
+def _package_array(text, name, count, path):
     """Values of one localparam array of the package, in declaration order."""
     match = re.search(rf"\b{name}\b\s*\[[^=]*=\s*'\{{(.*?)\}};", text, re.S)
     if match is None:
-        raise ValueError(f"{PRESET_PACKAGE.name}: {name} not found")
+        raise ValueError(f"{path.name}: {name} not found")
     body = re.sub(r"//[^\n]*", "", match.group(1))
     values = [(-1 if sign else 1) * int(digits)
               for sign, digits in re.findall(r"(-?)\s*\d+'s?d(\d+)", body)]
     if len(values) != count:
-        raise ValueError(f"{PRESET_PACKAGE.name}: {name} holds {len(values)} values, {count} expected")
+        raise ValueError(f"{path.name}: {name} holds {len(values)} values, {count} expected")
     return np.array(values, dtype=np.int64)
 
 
-@functools.lru_cache(maxsize=1)
-def preset_tables():
-    """PresetDfe [2, bins, 16], PresetGain [2, bins] and PresetCodeScale [32] of jj_preset_pkg."""
-    text = PRESET_PACKAGE.read_text()
+@functools.lru_cache(maxsize=4)
+def preset_tables(path=PRESET_PACKAGE):
+    """PresetFfe and PresetDfe [2, bins, entries, 16], PresetGain [2, bins, entries], PresetCodeScale [32]."""
+    path = pathlib.Path(path)
+    text = path.read_text()
+    shape = (2, PRESET_BINS, PRESET_ENTRIES)
+    size = int(np.prod(shape))
     return {
-        "dfe":   _package_array(text, "PresetDfe", 2 * PRESET_BINS * DFE_TAPS).reshape(2, PRESET_BINS, DFE_TAPS),
-        "gain":  _package_array(text, "PresetGain", 2 * PRESET_BINS).reshape(2, PRESET_BINS),
-        "scale": _package_array(text, "PresetCodeScale", PRESET_CODES),
+        "ffe":   _package_array(text, "PresetFfe", size * FFE_TAPS, path).reshape(shape + (FFE_TAPS,)),
+        "dfe":   _package_array(text, "PresetDfe", size * DFE_TAPS, path).reshape(shape + (DFE_TAPS,)),
+        "gain":  _package_array(text, "PresetGain", size, path).reshape(shape),
+        "scale": _package_array(text, "PresetCodeScale", PRESET_CODES, path),
     }
 
 
-def preset_values(variant, length_bin, code):
-    """(f_1 .. f_16, g) that a length preset of bin b loads at PGA code q, as used values."""
-    tables = preset_tables()
-    index = VARIANT_INDEX[variant]
-    gain = int(tables["gain"][index, length_bin]) * int(tables["scale"][code])
-    gain = min((gain + (1 << (PRESET_FRAC - 1))) >> PRESET_FRAC, COEF_RANGE["gain"][1])
-    return tables["dfe"][index, length_bin].copy(), gain
+def entry_gain(tables, variant, length_bin, entry, code):
+    """min(65535, rnd_15(PresetGain[V][b][e] * PresetCodeScale[q]))."""
+    product = int(tables["gain"][VARIANT_INDEX[variant], length_bin, entry]) * int(tables["scale"][int(code)])
+    return min((product + (1 << (PRESET_FRAC - 1))) >> PRESET_FRAC, COEF_RANGE["gain"][1])
 
 
-def length_preset(full, pair, length_bin, code, variant):
-    """Load one pair's DFE postcursors and slicer gain in held values {name: array}, guard bits clear."""
-    dfe, gain = preset_values(variant, int(length_bin), int(code))
-    full["dfe"][pair, 1:DFE_TAPS + 1] = dfe << GUARD_BITS["dfe"]
-    full["gain"][pair] = gain << GUARD_BITS["gain"]
+def entry_load_writes(request_clock, pairs, length_bin, entries, variant, gain_codes, tables=None):
+    """Writes of one load request raised in request_clock, as {clock: [(pair, index, ffe, dfe, gain)]}.
+
+    pairs is the set of pairs (any order), entries the entry of every pair
+    (indexed by pair) and gain_codes(clock, pair) the gain code held in a
+    clock. The m-th pair in increasing order writes index i in clock
+    request_clock + 16 m + i, and its gain, scaled by the code of that clock,
+    with index 0 (gain is None for the other indices). Values are used bits.
+    """
+    tables = preset_tables() if tables is None else tables
+    variant_index = VARIANT_INDEX[variant]
+    writes = {}
+    for order, pair in enumerate(sorted(set(int(item) for item in pairs))):
+        entry = int(entries[pair])
+        for index in range(LOAD_WRITES):
+            clock = int(request_clock) + LOAD_WRITES * order + index
+            gain = None
+            if index == 0:
+                gain = entry_gain(tables, variant, length_bin, entry, gain_codes(clock, pair))
+            writes.setdefault(clock, []).append(
+                (pair, index, int(tables["ffe"][variant_index, length_bin, entry, index]),
+                 int(tables["dfe"][variant_index, length_bin, entry, index]), gain))
+    return writes
+
+
+def apply_entry_write(full, pair, index, ffe_value, dfe_value, gain):
+    """One write of the load path into held values {name: array}: c_i, f_(i+1) and, with index 0, g.
+
+    The guard bits are cleared. Call it after the lane update and the APB
+    writes of the clock, because the load wins over both.
+    """
+    full["ffe"][pair, index] = int(ffe_value) << GUARD_BITS["ffe"]
+    full["dfe"][pair, index + 1] = int(dfe_value) << GUARD_BITS["dfe"]
+    if gain is not None:
+        full["gain"][pair] = int(gain) << GUARD_BITS["gain"]
     return full
 
 
-# regressor source columns per sample row: x, v, t, phi and sgn(tau) of the four pairs
-SOURCE_X, SOURCE_V, SOURCE_T, SOURCE_PHI, SOURCE_TAU = 0, 4, 8, 12, 16
+# regressor source columns per sample row: x, w, t, phi and sgn(tau) of the four pairs
+SOURCE_X, SOURCE_W, SOURCE_T, SOURCE_PHI, SOURCE_TAU = 0, 4, 8, 12, 16
 SOURCE_COLUMNS = 20
+
+# The regressor table of the FFE names the front-end output x[k + 2 - i].
+FFE_REGRESSOR = SOURCE_X
 
 
 def lane_table(variant, align, starts):
-    """Per coefficient: class, pair, slot, regressor offset (row * 16 + column) and its tap number."""
+    """Per coefficient: class, pair, slot, regressor offset (row * 20 + column) and its tap number."""
     taps = figures(variant)["echo_taps"]
     entries = []
 
@@ -1270,15 +1335,15 @@ def lane_table(variant, align, starts):
 
     for pair in range(NUM_PAIRS):
         for tap in range(FFE_TAPS):
-            add("ffe", pair * FFE_TAPS + tap, pair, FFE_TAPS // SLOTS, tap, FFE_CURSOR - tap, SOURCE_X + pair)
+            add("ffe", pair * FFE_TAPS + tap, pair, FFE_TAPS // SLOTS, tap, FFE_CURSOR - tap, FFE_REGRESSOR + pair)
         entries.append((CLASS_ORDER["gain"], starts["gain"] + pair, pair, 0, SOURCE_TAU + pair, 0))
         for tap in range(taps):
-            add("echo", pair * taps + tap, pair, taps // SLOTS, tap, ECHO_LEAD - align - tap, SOURCE_T + pair)
+            add("echo", pair * taps + tap, pair, taps // SLOTS, tap, -ECHO_LAG - align - tap, SOURCE_T + pair)
         for path in range(NEXT_PATHS):
             source = (pair + 1 + path) % NUM_PAIRS
             for tap in range(NEXT_TAPS):
                 add("next", (pair * NEXT_PATHS + path) * NEXT_TAPS + tap, pair, NEXT_TAPS // SLOTS, tap,
-                    ECHO_LEAD - align - tap, SOURCE_T + source)
+                    -ECHO_LAG - align - tap, SOURCE_T + source)
         for post in range(1, DFE_TAPS + 1):
             add("dfe", pair * (DFE_TAPS + 1) + post, pair, DFE_TAPS // SLOTS, post - 1, -post, SOURCE_PHI + pair)
     table = np.array(entries, dtype=np.int64)
@@ -1305,15 +1370,16 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
     return plan
 
 
-def engine(adc, tx, config, controls, coefficients, variant, writes, master, full=None):
-    """Front end, cancellers, FFE, tail DFE, reference and adaptation, one clock at a time.
+def engine(adc, tx, config, controls, coefficients, variant, writes, master, full=None, loads=None):
+    """Front end, cancellers, sum, FFE, tail DFE, reference and adaptation, one clock at a time.
 
-    Clock c (from c0) presents sample c at the input, forms the replicas of
-    sample c - 2, the FFE sum of c - 4, the gain product of c - 6, the DFE
-    products of c - 9 and the slicer of c - 8, observes b[c - 9] for the
-    reference and issues the command with the error of c - 10. The run is
-    extended past the trace so that every sample reaches the slicer, with the
-    coefficients held from clock c0 + n on.
+    Clock c (from c0) presents sample c at the input, forms the replicas and
+    the residual of sample c - 2, the FFE sum of c - 4, the gain product of
+    c - 6, the DFE products of c - 9 and the slicer of c - 8, observes
+    b[c - 9] for the reference and issues the command with the error of
+    c - 10. The run is extended past the trace so that every sample reaches
+    the slicer, with the coefficients held from clock c0 + n on. loads holds
+    the writes of the load path by clock, as from entry_load_writes().
     """
     n = adc.shape[0]
     fig = figures(variant)
@@ -1336,7 +1402,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     class_starts = [starts[name] for name in CHECKSUM_ORDER]
     table = lane_table(variant, align, starts)
 
-    # sample buffers, sample k at row pad + k; x, v, t and phi share one array for the lane gather
+    # sample buffers, sample k at row pad + k; x, w, t and phi share one array for the lane gather
     source = np.zeros((rows, SOURCE_COLUMNS), dtype=np.int64)
     source_flat = source.reshape(-1)
     x = source[:, SOURCE_X:SOURCE_X + NUM_PAIRS]
@@ -1346,7 +1412,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     txn = txp[:, pairs_of]
     words = {name: np.zeros((rows, NUM_PAIRS), dtype=np.int64)
              for name in ("s", "r_echo", "r_next", "z", "y", "d", "b", "e", "r", "dc")}
-    words["v"] = source[:, SOURCE_V:SOURCE_V + NUM_PAIRS]
+    words["w"] = source[:, SOURCE_W:SOURCE_W + NUM_PAIRS]
     words["phi"] = source[:, SOURCE_PHI:SOURCE_PHI + NUM_PAIRS]
     words["tau_sign"] = source[:, SOURCE_TAU:SOURCE_TAU + NUM_PAIRS]
     tail_acc = np.zeros((rows, NUM_PAIRS), dtype=np.int64)
@@ -1365,12 +1431,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         return np.concatenate([values, np.full(total + 1 - values.size, values[-1])]).tolist()
 
     ctl = {field: extend(controls[field]) for field in CONTROL_FIELDS}
-
-    # The precursor hold of a slave's timing phase has no register, so only
-    # an automatic-mode comparison gives it, as a per-clock series.
-    precursor = per_clock(config.get("precursor_hold", 0), n).astype(np.int64)
-    held_before = (config.get("before", {}) or {}).get("precursor_hold", precursor[0])
-    ctl["precursor_hold"] = extend(np.concatenate([[int(held_before)], precursor]))
+    ctl["five"] = extend(five_level_control(controls).astype(np.int64))
 
     dwell = dwell_counts(np.asarray(ctl["mode"][1:]))
     stage_list = [int(v) for v in np.concatenate([
@@ -1396,10 +1457,19 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
             place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
             flat = starts[name] + int(np.ravel_multi_index(place, coef[name].shape))
             write_plan.setdefault(int(clock), []).append((flat, int(value) << GUARD_BITS[name]))
+    load_plan = {}
+    for clock, items in (loads or {}).items():
+        for pair, index, ffe_value, dfe_value, gain in items:
+            targets = [(starts["ffe"] + pair * FFE_TAPS + index, int(ffe_value) << GUARD_BITS["ffe"]),
+                       (starts["dfe"] + pair * (DFE_TAPS + 1) + index + 1, int(dfe_value) << GUARD_BITS["dfe"])]
+            if gain is not None:
+                targets.append((starts["gain"] + pair, int(gain) << GUARD_BITS["gain"]))
+            load_plan.setdefault(int(clock), []).extend(targets)
 
     dc_low, dc_high = -(1 << (DC_W - 1)), (1 << (DC_W - 1)) - 1
     eq_low, eq_high = -(1 << (EQ_W - 1)), (1 << (EQ_W - 1)) - 1
     sum_low, sum_high = -(1 << (SUM_W - 1)), (1 << (SUM_W - 1)) - 1
+    res_low, res_high = -(1 << (RES_W - 1)), (1 << (RES_W - 1)) - 1
     rep_low, rep_high = -(1 << (REP_W - 1)), (1 << (REP_W - 1)) - 1
     adc_low, adc_high = -(1 << (ADC_W - 1)), (1 << (ADC_W - 1)) - 1
 
@@ -1408,7 +1478,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     running_held = np.add.reduceat(weight_bank * bank, class_starts)
     dc = np.zeros(NUM_PAIRS, dtype=np.int64)
     zero_sign = np.zeros(NUM_PAIRS, dtype=np.int64)
-    ws, wv, wre, wrn, wz = words["s"], words["v"], words["r_echo"], words["r_next"], words["z"]
+    ws, ww, wre, wrn, wz = words["s"], words["w"], words["r_echo"], words["r_next"], words["z"]
     wy, wd, wb, we, wphi, wr, wdc = (words[name] for name in ("y", "d", "b", "e", "phi", "r", "dc"))
     wtau = words["tau_sign"]
     ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in CLASSES)
@@ -1436,28 +1506,28 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         if clock < n:
             x[pad + clock] = _clip(adc[clock] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT), adc_low, adc_high)
 
-        # replicas of sample clock - 2
-        sample = clock - ECHO_LEAD
+        # replicas and residual of sample clock - 2
+        sample = clock - REPLICA_CLOCK
         if sample >= 0:
-            top = pad + sample + ECHO_LEAD - align
+            top = pad + sample - ECHO_LAG - align
             raw = np.einsum("pj,jp->p", echo_coef, txp[top:top - taps:-1])
             wre[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
             raw = np.einsum("pqj,jpq->p", next_coef, txn[top:top - NEXT_TAPS:-1])
             wrn[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
+            ww[pad + sample] = _clip(SUM_SCALE * x[pad + sample] - wre[pad + sample] - wrn[pad + sample],
+                                     res_low, res_high)
 
-        # FFE and sum of sample clock - 4
+        # FFE of sample clock - 4
         sample = clock - 4
         if sample >= 0:
             top = pad + sample + FFE_CURSOR
-            raw = np.einsum("pi,ip->p", ffe_coef, x[top:top - FFE_TAPS:-1])
-            s_word = _clip((raw + (1 << (FFE_SHIFT - 1))) >> FFE_SHIFT, sum_low, sum_high)
-            ws[pad + sample] = s_word
-            wv[pad + sample] = s_word - wre[pad + sample] - wrn[pad + sample]
+            raw = np.einsum("pi,ip->p", ffe_coef, ww[top:top - FFE_TAPS:-1])
+            ws[pad + sample] = _clip((raw + (1 << (FFE_SHIFT - 1))) >> FFE_SHIFT, sum_low, sum_high)
 
         # slicer gain of sample clock - 6
         sample = clock - 6
         if sample >= 0:
-            wz[pad + sample] = _clip((wv[pad + sample] * gain_coef + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT,
+            wz[pad + sample] = _clip((ws[pad + sample] * gain_coef + (1 << (GAIN_SHIFT - 1))) >> GAIN_SHIFT,
                                      eq_low, eq_high)
 
         # DFE products of the feedback symbol first visible in this clock
@@ -1472,7 +1542,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         sample = clock - DFE_LEVEL_LAG
         if sample >= 0:
             row = pad + sample
-            level = 2 if ctl["trellis_en"][now] else 1
+            level = 2 if ctl["five"][now] else 1
             y_word = _clip(wz[row] - ((tail_acc[row] + 8) >> DFE_SHIFT), eq_low, eq_high)
             d_word = _clip((16 * y_word - head_acc[row] + 8) >> DFE_SHIFT, eq_low, eq_high)
             b_word = _clip((d_word + 64) >> 7, -level, level)
@@ -1517,10 +1587,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
             enabled = tuple(name for name in CLASSES
                             if (enables >> ENABLE_BIT[name]) & 1 and not (frozen >> FREEZE_BIT[name]) & 1)
             slot = clock % SLOTS
-            if ctl["precursor_hold"][before]:
-                hold = tuple(range(NUM_PAIRS))
-            else:
-                hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
+            hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
             key = (slot, enabled, stage_list[before], hold)
             plan = plans.get(key)
             if plan is None:
@@ -1534,8 +1601,11 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
                 bank[flat] = apply_lanes(bank[flat], sign[plan["pair"]], regressor, plan)
                 changed = True
 
-        # APB writes stored in this clock replace the lane result
+        # APB writes stored in this clock replace the lane result, and the load path wins over both
         for flat, value in write_plan.get(clock, ()):
+            bank[flat] = value
+            changed = True
+        for flat, value in load_plan.get(clock, ()):
             bank[flat] = value
             changed = True
         if changed:
@@ -1608,7 +1678,7 @@ def merge_inputs(config, coefficients, variant):
 
 
 def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=False, writes=None, master=1,
-             use_engine=None, full=None):
+             use_engine=None, full=None, loads=None):
     """Run the path from c0 on adc [n, 4] and tx [n, 4].
 
     The CTRL, ADAPT_CTRL and FREEZE fields of config may be arrays over clocks
@@ -1619,6 +1689,7 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     polynomial for the reference generator. coefficients holds the used bits
     of every coefficient, and full, when given, the full-precision start
     values with their guard bits, which then take the place of coefficients.
+    loads holds the writes of the load path by clock (see entry_load_writes()).
 
     The clock-by-clock engine runs whenever a coefficient can change or
     reference mode is used, otherwise the faster fixed-coefficient path runs
@@ -1642,13 +1713,13 @@ def simulate(adc, tx, config, coefficients, variant, phase_initial=0, check=Fals
     writes = writes or {}
     controls = clock_controls(config, n)
     if use_engine is None:
-        use_engine = (bool(writes) or adaptation_possible(controls) or bool(np.any(controls["mode"] == MODE_REFERENCE))
+        use_engine = (bool(writes) or bool(loads) or adaptation_possible(controls) or bool(np.any(controls["mode"] == MODE_REFERENCE))
                       or (bool(np.any(controls["dc_en"])) and detector_possible(config, controls)))
 
     latency = decoder.lat_total(variant)
     post_count = decoder.variant_figures(variant)["post"]
     if use_engine:
-        words = engine(adc, tx, config, controls, coefficients, variant, writes, master, full)
+        words = engine(adc, tx, config, controls, coefficients, variant, writes, master, full, loads)
         final = words.pop("coefficients")
         final_full = words.pop("full")
         fd_clock = words.pop("fd_clock")
@@ -1784,7 +1855,8 @@ def study_config(registers, n):
     return decode_config(words)
 
 
-def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None):
+def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, writes=None, full=None,
+          loads=None):
     """Adapt the coefficients with the bit-exact path (see the module docstring)."""
     adc = np.asarray(adc, dtype=np.int64)
     tx = np.asarray(tx, dtype=np.int64)
@@ -1802,7 +1874,7 @@ def adapt(adc, tx, registers=None, coefficients=None, variant="edge", master=1, 
         initial = used_coefficients(full)
     config, initial = merge_inputs(config, initial, variant)
     controls = clock_controls(config, n)
-    words = engine(adc, tx, config, controls, initial, variant, writes or {}, master, full)
+    words = engine(adc, tx, config, controls, initial, variant, writes or {}, master, full, loads)
     final = words["coefficients"]
     return {
         "window": window_from_coefficients(final, variant),
