@@ -130,10 +130,11 @@ class Path:
         pairs_of = np.array([[(pair + 1 + path) % rm.NUM_PAIRS for path in range(rm.NEXT_PATHS)]
                              for pair in range(rm.NUM_PAIRS)])
         self.txn = self.txp[:, pairs_of]
-        self.v = self.source[:, rm.SOURCE_V:rm.SOURCE_V + rm.NUM_PAIRS]
+        self.w = self.source[:, rm.SOURCE_W:rm.SOURCE_W + rm.NUM_PAIRS]
         self.phi = self.source[:, rm.SOURCE_PHI:rm.SOURCE_PHI + rm.NUM_PAIRS]
         self.tau_sign = self.source[:, rm.SOURCE_TAU:rm.SOURCE_TAU + rm.NUM_PAIRS]
         shape = (rows, rm.NUM_PAIRS)
+        self.s = np.zeros(shape, dtype=np.int64)
         self.re = np.zeros(shape, dtype=np.int64)
         self.rn = np.zeros(shape, dtype=np.int64)
         self.z = np.zeros(shape, dtype=np.int64)
@@ -276,27 +277,29 @@ class Path:
             x[pad + r] = _clip(block.adc[clock] - ((self.dc + (1 << (rm.DC_SHIFT - 1))) >> rm.DC_SHIFT),
                                -512, 511)
 
-        # replicas of sample r - 2
-        sample = r - rm.ECHO_LEAD
+        # replicas and residual of sample r - 2
+        sample = r - rm.REPLICA_CLOCK
         if sample >= 0:
-            top = pad + sample + rm.ECHO_LEAD - block.align
+            row = pad + sample
+            top = row - rm.ECHO_LAG - block.align
             raw = np.einsum("pj,jp->p", echo_coef, self.txp[top:top - taps:-1])
-            self.re[pad + sample] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+            self.re[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
             raw = np.einsum("pqj,jpq->p", next_coef, self.txn[top:top - rm.NEXT_TAPS:-1])
-            self.rn[pad + sample] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+            self.rn[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+            self.w[row] = _clip(rm.SUM_SCALE * x[row] - self.re[row] - self.rn[row], block.res_low, block.res_high)
 
-        # FFE and sum of sample r - 4
+        # FFE of sample r - 4
         sample = r - 4
         if sample >= 0:
             top = pad + sample + rm.FFE_CURSOR
-            raw = np.einsum("pi,ip->p", ffe_coef, x[top:top - rm.FFE_TAPS:-1])
-            s_word = _clip((raw + (1 << (rm.FFE_SHIFT - 1))) >> rm.FFE_SHIFT, block.sum_low, block.sum_high)
-            self.v[pad + sample] = s_word - self.re[pad + sample] - self.rn[pad + sample]
+            raw = np.einsum("pi,ip->p", ffe_coef, self.w[top:top - rm.FFE_TAPS:-1])
+            self.s[pad + sample] = _clip((raw + (1 << (rm.FFE_SHIFT - 1))) >> rm.FFE_SHIFT, block.sum_low,
+                                         block.sum_high)
 
         # slicer gain of sample r - 6
         sample = r - 6
         if sample >= 0:
-            self.z[pad + sample] = _clip((self.v[pad + sample] * gain_coef + (1 << (rm.GAIN_SHIFT - 1)))
+            self.z[pad + sample] = _clip((self.s[pad + sample] * gain_coef + (1 << (rm.GAIN_SHIFT - 1)))
                                          >> rm.GAIN_SHIFT, lo_eq, hi_eq)
 
         # DFE products of the feedback symbol first visible in this clock
@@ -330,7 +333,7 @@ class Path:
         sample = r - rm.DFE_LEVEL_LAG
         if sample >= 0:
             row = pad + sample
-            level = 2 if ctl["trellis_en"] else 1
+            level = 2 if ctl["five_level"] else 1
             y_word = _clip(self.z[row] - ((self.tail_acc[row] + 8) >> rm.DFE_SHIFT), lo_eq, hi_eq)
             d_word = _clip((16 * y_word - self.head_acc[row] + 8) >> rm.DFE_SHIFT, lo_eq, hi_eq)
             b_word = _clip((d_word + 64) >> 7, -level, level)
@@ -371,10 +374,7 @@ class Path:
                 enabled = tuple(name for name in rm.CLASSES
                                 if (enables >> rm.ENABLE_BIT[name]) & 1 and not (frozen >> rm.FREEZE_BIT[name]) & 1)
                 slot = r % rm.SLOTS
-                if ctl_before["precursor_hold"]:
-                    hold = tuple(range(rm.NUM_PAIRS))
-                else:
-                    hold = block.timing_pair if ctl_before["timing_hold"] else None
+                hold = block.timing_pair if ctl_before["timing_hold"] else None
                 key = (slot, enabled, self.stage_before, hold)
                 plan = block.plans.get(key)
                 if plan is None:
@@ -448,7 +448,8 @@ class Block:
         config = rm.decode_config(self.registers)
         self.config = config
         self.seq_fields = seq.seq_fields(self.registers)
-        self.timing_fields = timing.timing_fields(self.registers[rm.REG_TIMING_CFG])
+        self.timing_fields = timing.timing_fields(self.registers[rm.REG_TIMING_CFG],
+                                                  self.registers.get(seq.REG_TIMING_CFG1, 0))
         self.deskew_fields = deskew.deskew_fields(self.registers[rm.REG_DESKEW_CFG])
         self.freeze = int(config["freeze"])
         self.timing_pair = int(config["timing_pair"])
@@ -462,6 +463,7 @@ class Block:
         self.eq_range = (-(1 << (rm.EQ_W - 1)), (1 << (rm.EQ_W - 1)) - 1)
         self.dc_low, self.dc_high = -(1 << (rm.DC_W - 1)), (1 << (rm.DC_W - 1)) - 1
         self.sum_low, self.sum_high = -(1 << (rm.SUM_W - 1)), (1 << (rm.SUM_W - 1)) - 1
+        self.res_low, self.res_high = -(1 << (rm.RES_W - 1)), (1 << (rm.RES_W - 1)) - 1
         self.rep_low, self.rep_high = -(1 << (rm.REP_W - 1)), (1 << (rm.REP_W - 1)) - 1
         self.registers_map = map_of_registers(config)
 
@@ -496,15 +498,13 @@ class Block:
             self.presets = seq.preset_tables(self.variant)
         return self.presets
 
-    def load_bin(self, bins, codes):
-        """DFE postcursors and slicer gain of each pair's bin, guard bits cleared, at the edge that ends
-        the load clock."""
+    def load_entry(self, pair, chosen, entry, index, code):
+        """One write of the load path: c_i, f_(i+1) and with index 0 the slicer gain, guard bits cleared."""
         tables = self._tables()
-        dfe = self.held["dfe"]
-        gain = self.held["gain"]
-        for pair, (chosen, code) in enumerate(zip(bins, codes)):
-            dfe[pair, 1:rm.DFE_TAPS + 1] = np.asarray(tables["dfe"][chosen], dtype=np.int64) << rm.GUARD_BITS["dfe"]
-            gain[pair] = seq.bin_gain(tables, chosen, code) << rm.GUARD_BITS["gain"]
+        self.held["ffe"][pair, index] = int(tables["ffe"][chosen][entry][index]) << rm.GUARD_BITS["ffe"]
+        self.held["dfe"][pair, index + 1] = int(tables["dfe"][chosen][entry][index]) << rm.GUARD_BITS["dfe"]
+        if index == 0:
+            self.held["gain"][pair] = seq.entry_gain(tables, chosen, entry, code) << rm.GUARD_BITS["gain"]
 
     def write_flat(self, name, pair, index):
         place = (pair,) + (tuple(index) if name == "next" else (() if name == "gain" else (index,)))
@@ -539,7 +539,6 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     override_codes = [int(v) for v in config["gain_ovr"]]
     phase_ovr_en = int(config["phase_ovr_en"])
     phase_ovr = int(config["phase_ovr"])
-    rho = block.timing_fields["rho"]
     map_ovr = block.seq_fields["map_ovr"]
 
     sequencer = seq.Sequencer(seq.seq_fields(block.registers))
@@ -572,6 +571,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_estimates = np.zeros((n, 3, rm.NUM_PAIRS), dtype=np.int64)
     out_bins = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
+    out_class = np.zeros(n, dtype=np.int64)
+    load_plan = {}
     bin_status = [0] * rm.NUM_PAIRS
     level_status = [0] * rm.NUM_PAIRS
     events = np.zeros((n + 1, mon.IRQ_BITS), dtype=np.int64)
@@ -601,7 +602,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         reported = sequencer.phase
         fail_held = sequencer.fail_flag
         role = sequencer.role
-        ctl = seq.controls(state, role, sequencer.settling, sequencer.join)
+        ctl = sequencer.controls()
         hold = watch.hold
         out_hold[clock] = hold
         out_pga[clock] = codes
@@ -615,6 +616,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_estimates[clock] = (estimator.mse, estimator.sig, estimator.corr)
         out_bins[clock] = bin_status
         out_levels[clock] = level_status
+        out_class[clock] = sequencer.class_status()
         block.agc_target = block.seq_fields["master_target"] if role else int(config["agc_target"])
 
         # the path starts with a fresh search and stops with its decoder run
@@ -623,7 +625,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             path = Path(block, n - clock, role)
             search = deskew.DeskewSearch(role, block.deskew_fields)
             attempts.append({"c0": clock, "clocks": 0, "failure": None, "searches": [], "role": role,
-                             "bins": None, "levels": None})
+                             "bins": None, "levels": None, "loads": [], "move_clock": None, "move_codes": None})
         if not running and path is not None:
             finish(path, search)
             path = None
@@ -659,9 +661,16 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         })
         if sequencer.pending["startup_fail"] and attempts:
             attempts[-1]["failure"] = sequencer.fail_code
-        if sequencer.pending["bin_load"]:
+        if sequencer.pending["bins"] is not None:
             bin_status = list(sequencer.pending["bins"])
             level_status = list(sequencer.pending["levels"])
+            if attempts:
+                attempts[-1].update(bins=bin_status, levels=level_status, move_clock=clock, move_codes=list(codes))
+        if requests["load"] is not None:
+            for write in seq.load_writes(requests["load"], clock):
+                load_plan.setdefault(write[0], []).append(write[1:] + (requests["load"]["bin"],))
+            if attempts:
+                attempts[-1]["loads"].append((clock, requests["load"]))
         events[clock, mon.IRQ_LINK_UP] = requests["link_up"]
         events[clock, mon.IRQ_LINK_DOWN] = requests["link_down"]
         events[clock, mon.IRQ_STARTUP_FAIL] = requests["startup_fail"]
@@ -677,8 +686,9 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
                     next_codes[pair] = max(0, next_codes[pair] - 1)
             if override_en:
                 next_codes = list(override_codes)
-            u = path.detector(r, block.timing_pair, rho) if r >= DETECTOR_AGE else 0
             loop_runs = bool(ctl["timing_en"]) and not ms_sync and not phase_ovr_en
+            rho = loop.bias(loop_runs)
+            u = path.detector(r, block.timing_pair, rho) if r >= DETECTOR_AGE else 0
             watch.advance(requests["window_restart"])
             search.clock(True, requests["search_start"], b_vis)
             if search_done and search_valid:
@@ -693,15 +703,12 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         if requests["map_clear"]:
             search.clear_map()
 
-        # coefficient writes, then the bin load and the preset, at the end edge
+        # coefficient writes, then the load path and the preset, at the end edge
         for flat, value in write_plan.get(clock, ()):
             block.bank[flat] = value
             changed = True
-        if requests["bin_load"]:
-            block.load_bin(requests["bins"], codes)
-            if attempts:
-                attempts[-1].update(bins=list(requests["bins"]), levels=list(requests["levels"]),
-                                    load_clock=clock, load_codes=list(codes))
+        for pair, entry, index, chosen in load_plan.pop(clock, ()):
+            block.load_entry(pair, chosen, entry, index, codes[pair])
             changed = True
         if requests["preset"]:
             block.bank[:] = block.reset_bank
@@ -733,7 +740,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "sequencer": sequencer, "monitor": watch, "hold": out_hold, "link_fail": out_link_fail,
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
-            "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates}
+            "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates,
+            "class_status": out_class}
 
 
 # -----------------------------------------------------------------------------

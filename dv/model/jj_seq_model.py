@@ -731,7 +731,7 @@ class Sequencer:
         if search_plan is not None:
             self._apply_search(search_plan, raised)
         elif (phase == TIMING and not role and self.search is None and counted and not inputs["timing_acquire"]
-              and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.load_left <= 1):
+              and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.load_left == 0):
             self._start_search(raised)
 
     def _choose_bins(self, role, sig, codes, raised):

@@ -27,7 +27,7 @@ START = "start"
 HOLD = "hold"
 ORDER = {1: [1, 2, 3, 4, 5, 6, 7], 0: [1, 3, 4, 5, 2, 6, 7]}
 SEQUENCER_OUTPUTS = ("preset", "map_clear", "window_restart", "schedule_restart", "search_start", "gain_down",
-                     "bin_load", "bins", "levels", "link_up", "link_down", "startup_fail", "retrain", "ovl_min")
+                     "load", "bins", "levels", "link_up", "link_down", "startup_fail", "retrain", "ovl_min")
 
 
 def one(value):
@@ -51,8 +51,9 @@ def exit_gain(memory, inp, fields, unit):
 
 
 def exit_timing(memory, inp, fields, unit):
-    return shown(memory) and all_below(inp["mse"], fields["thresh_timing"]) and \
-        all_at_least(inp["sig"], fields["thresh_signal"]) and not inp["timing_acquire"]
+    search = memory["search"]
+    return search is not None and search["ended"] and all_below(search["scores"], fields["thresh_timing"]) and \
+        all_at_least(search["levels"], fields["thresh_signal"]) and not inp["timing_acquire"]
 
 
 def exit_align(memory, inp, fields, unit):
@@ -96,8 +97,79 @@ def reference_bins(fields, levels, codes):
 
 def quiet_outputs():
     return {"preset": 0, "map_clear": 0, "window_restart": 0, "schedule_restart": 0, "search_start": 0,
-            "gain_down": [0, 0, 0, 0], "bin_load": 0, "bins": [0, 0, 0, 0], "levels": [0, 0, 0, 0],
+            "gain_down": [0, 0, 0, 0], "load": None, "bins": None, "levels": None,
             "link_up": 0, "link_down": 0, "startup_fail": 0, "retrain": 0, "ovl_min": 0}
+
+
+# -----------------------------------------------------------------------------
+# Phase-class search of the reference walk, by absolute clock
+# -----------------------------------------------------------------------------
+def settle_clocks(fields):
+    return 8 * one(fields["settle"])
+
+
+def cause_load(memory, fields, entries, now, due):
+    """Load of the pairs with an entry; returns the clocks its settle lasts from now."""
+    chosen = [pair for pair in range(4) if entries[pair] is not None]
+    if not chosen:
+        return settle_clocks(fields)
+    due["load"] = {"pairs": [int(entries[pair] is not None) for pair in range(4)],
+                   "entries": [entries[pair] if entries[pair] is not None else 0 for pair in range(4)],
+                   "bin": memory["bin"]}
+    for pair in chosen:
+        memory["entries"][pair] = entries[pair]
+    memory["last_write"] = now + 16 * len(chosen)
+    return 16 * len(chosen) + settle_clocks(fields)
+
+
+def searched_pairs(fields, role):
+    return [fields["class_force_en"][pair] == 0 and (role == 1 or pair != fields["timing_pair"]) for pair in range(4)]
+
+
+def new_search(memory, fields, now, due, length=None):
+    searched = searched_pairs(fields, memory["role"])
+    if length is None:
+        length = cause_load(memory, fields, [0 if chosen else None for chosen in searched], now, due)
+    memory["search"] = {"class": 0, "final": False, "cause": now, "length": length, "searched": searched,
+                        "scores": [0] * 4, "best": [0] * 4, "levels": [0] * 4, "ended": False,
+                        "restart": False, "class_end": False}
+
+
+def search_events(memory, inp, now):
+    """Marks what the search sees in this clock: the settle's last clock, a class window's done, the end."""
+    search = memory["search"]
+    last = search["cause"] + search["length"] - 1
+    search["restart"] = not search["final"] and now == last
+    # the class window is the first whole window after the restart raised in last + 1
+    search["class_end"] = not search["final"] and now >= last + 3 and bool(inp["done"])
+    search["ended"] = search["final"] and now == last
+    if search["class_end"]:
+        k = search["class"]
+        for pair in range(4):
+            if search["searched"][pair] and (k == 0 or inp["mse"][pair] < search["scores"][pair]):
+                search["scores"][pair] = inp["mse"][pair]
+                search["best"][pair] = k
+        if k == 7:
+            search["scores"] = [score if chosen else inp["mse"][pair]
+                                for pair, (score, chosen) in enumerate(zip(search["scores"], search["searched"]))]
+            search["levels"] = list(inp["sig"])
+
+
+def search_moves(memory, fields, now, due):
+    search = memory["search"]
+    if search["restart"]:
+        due["window_restart"] = 1
+    if search["ended"]:
+        new_search(memory, fields, now, due)
+    elif search["class_end"]:
+        if search["class"] < 7:
+            search["class"] += 1
+            entries = [search["class"] if chosen else None for chosen in search["searched"]]
+        else:
+            search["final"] = True
+            entries = [best if chosen else None for best, chosen in zip(search["best"], search["searched"])]
+        search["cause"] = now
+        search["length"] = cause_load(memory, fields, entries, now, due)
 
 
 def reference_sequencer(fields, unit, stream):
@@ -107,14 +179,16 @@ def reference_sequencer(fields, unit, stream):
     record of a clock shows what that clock raises.
     """
     memory = {"state": 0, "fail": 0, "code": 0, "role": 0, "join": 0, "settle": 0, "tx_ready": 0,
-              "link_count": 0, "link_time": 0, "attempts": 0, "failures": 0, "retrains": 0, "ovl_min": 0}
+              "link_count": 0, "link_time": 0, "attempts": 0, "failures": 0, "retrains": 0, "ovl_min": 0,
+              "entries": [0] * 4, "search": None, "last_write": -1, "bin": 0}
     due = quiet_outputs()
     records = []
-    for inp in stream:
+    for now, inp in enumerate(stream):
         state = memory["state"]
         running = state in PHASES
         record = {"state": state, "fail": memory["fail"], "join": memory["join"] if running else 0,
-                  "settling": int(running and memory["settle"] > 0), "requests": due}
+                  "settling": int(running and memory["settle"] > 0), "requests": due,
+                  "entries": list(memory["entries"]), "searching": int(running and memory["search"] is not None)}
         for name, key in (("failures", "startup_fail"), ("retrains", "retrain"), ("ovl_min", "ovl_min")):
             memory[name] = min(0xFFFF, memory[name] + due[key])
         record["counts"] = (memory["failures"], memory["retrains"], memory["ovl_min"])
@@ -203,6 +277,8 @@ def reference_sequencer(fields, unit, stream):
                         memory["far"] = far
                     elif present:
                         trigger = True
+            if phase == 3 and memory["search"] is not None:
+                search_events(memory, inp, now)
             exits = {1: exit_gain, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
             if phase == 2:
                 exited = confirmed if role == 1 else exit_slave_echo(memory, inp, fields, unit)
@@ -241,7 +317,14 @@ def reference_sequencer(fields, unit, stream):
                 if trigger:
                     due["window_restart"] = 1
                     memory["confirm"] = True
+            if target[0] == "stay" and phase == 3:
+                if memory["search"] is not None:
+                    search_moves(memory, fields, now, due)
+                elif role == 0 and counted and not inp["timing_acquire"] and \
+                        inp["mse"][fields["timing_pair"]] < fields["thresh_timing"] and memory["last_write"] <= now:
+                    new_search(memory, fields, now, due)
             if target[0] == "exit":
+                memory["search"] = None
                 due["window_restart"] = 1
                 if following == 7:
                     due["link_up"] = 1
@@ -250,7 +333,14 @@ def reference_sequencer(fields, unit, stream):
                 if following == 3:
                     levels = memory["far"] if role == 1 else inp["sig"]
                     bins, line = reference_bins(fields, levels, inp["codes"])
-                    due.update(bin_load=1, bins=bins, levels=line)
+                    due.update(bins=bins, levels=line)
+                    memory["bin"] = bins[0]
+                    start = 0 if role == 1 else 8
+                    entries = [fields["force_class"][pair] if fields["class_force_en"][pair] else start
+                               for pair in range(4)]
+                    length = cause_load(memory, fields, entries, now, due)
+                    if role == 1:
+                        new_search(memory, fields, now, due, length)
             memory["n"] += 1
             memory["a"] += 1
             if memory["energy"] is not None:
@@ -261,6 +351,8 @@ def reference_sequencer(fields, unit, stream):
         kind, value = target
         if kind != "idle" and not (kind == "stay" and state == 0) and not (kind == "start" and state == 0):
             memory["link_count"] = min(0xFFFF_FFFF, count_before + 1)
+        if kind in ("idle", "fail", "retrain", "gain"):
+            memory["search"] = None
         if kind == "idle":
             if state == 7:
                 due["link_down"] = 1
@@ -305,11 +397,20 @@ def random_fields(rng):
         presence=int(rng.integers(0, 30)), bin_thresh=sorted(rng.integers(0, 224, 7).tolist(), reverse=True),
         force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3),
         thresh_timing=500, thresh_reference=300, thresh_retrain=800, thresh_signal=400)
+    # half of the walks leave the timing phase time for whole phase-class searches
+    fields.update(settle=int(rng.integers(0, 3)), timing_pair=int(rng.integers(0, 4)),
+                  class_force_en=[int(v) for v in rng.random(4) < 0.25],
+                  force_class=[int(v) for v in rng.integers(0, 8, 4)])
+    if rng.random() < 0.5:
+        fields["timeout"][sq.TIMING] = 0
+        fields["timeout"].update({phase: int(rng.choice([0, 15, 60])) for phase in (sq.ALIGN, sq.REFERENCE, sq.DECISION)})
+        fields["attempt"] = int(rng.integers(300, 600))
     return fields
 
 
-def random_stream(rng, n, master=None):
-    enabled = rng.random(n) > 0.002
+def random_stream(rng, n, master=None, calm=False):
+    enabled = rng.random(n) > (0.0002 if calm else 0.002)
+    events = 0.05 if calm else 0.6
     role = int(rng.integers(0, 2)) if master is None else master
     codes = [16, 16, 16, 16]
     locked = 0
@@ -328,7 +429,7 @@ def random_stream(rng, n, master=None):
         window_end = clock % 8 == 7
         stream.append({
             "enabled": bool(enabled[clock]), "master": role, "codes": codes,
-            "window_end": window_end, "event": bool(rng.random() < 0.6),
+            "window_end": window_end, "event": bool(rng.random() < events),
             "flags": [int(v) for v in rng.random(4) < 0.4],
             "mse": [int(v) for v in rng.integers(0, 1000 if rng.random() < 0.5 else 320, 4)],
             "sig": [int(v) for v in rng.integers(200, 1000, 4)],
@@ -341,6 +442,11 @@ def random_stream(rng, n, master=None):
     return stream
 
 
+def walk_drop(fields):
+    """Few link_enable drops and overload events where the timing phase has room for whole searches."""
+    return fields["timeout"][sq.TIMING] == 0 and fields["attempt"] >= 300
+
+
 def model_sequencer(fields, unit, stream):
     sequencer = sq.Sequencer(fields, unit)
     records = []
@@ -348,7 +454,8 @@ def model_sequencer(fields, unit, stream):
     for inp in stream:
         state = {sq.START: START, sq.HOLDOFF: HOLD}.get(sequencer.state, sequencer.state)
         record = {"state": state, "fail": sequencer.fail_flag,
-                  "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling)}
+                  "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling),
+                  "entries": list(sequencer.entries), "searching": sequencer.searching}
         step = dict(inp, previous_codes=previous)
         out = sequencer.clock(step)
         previous = list(inp["codes"])
@@ -377,30 +484,56 @@ def visited(records):
     return order
 
 
-@pytest.mark.parametrize("seed", range(12))
-def test_sequencer_matches_transition_walk(seed):
+WALK_SEEDS = 24
+
+
+def walk_of(seed):
     rng = np.random.default_rng(100 + seed)
     fields = random_fields(rng)
-    stream = random_stream(rng, 6000, master=seed % 2 if seed < 8 else None)
+    stream = random_stream(rng, 8000, master=seed % 2 if seed < 16 else None, calm=walk_drop(fields))
+    return fields, stream
+
+
+@pytest.mark.parametrize("seed", range(WALK_SEEDS))
+def test_sequencer_matches_transition_walk(seed):
+    fields, stream = walk_of(seed)
     got, _ = compare_walk(fields, stream)
     states = {record["state"] for record in got}
     assert {0, START, 1, HOLD} <= states
 
 
 def test_random_walks_reach_every_rule():
-    # the seeds of the walk above reach every phase, failure code and request
-    phases, codes, requests = set(), set(), set()
-    for seed in range(12):
-        rng = np.random.default_rng(100 + seed)
-        fields = random_fields(rng)
-        got, _ = model_sequencer(fields, SMALL_UNIT, random_stream(rng, 6000, master=seed % 2 if seed < 8 else None))
+    # The seeds of the walk above reach every phase, request and load entry, searches that exit and
+    # searches that start again, and every failure code but the timeouts of the reference and decision
+    # phases, which the directed cases below reach.
+    phases, codes, requests, entries = set(), set(), set(), set()
+    ends = {"exit": 0, "again": 0}
+    for seed in range(WALK_SEEDS):
+        fields, stream = walk_of(seed)
+        got, _ = model_sequencer(fields, SMALL_UNIT, stream)
         phases |= {record["state"] for record in got}
         codes |= {record["code"] for record in got}
-        for record in got:
-            requests |= {key for key, value in record["requests"].items() if value and value != [0, 0, 0, 0]}
+        for clock, record in enumerate(got):
+            requests |= {key for key, value in record["requests"].items()
+                         if value is not None and value and value != [0, 0, 0, 0]}
+            load = record["requests"]["load"]
+            if load is not None:
+                entries |= {entry for entry, chosen in zip(load["entries"], load["pairs"]) if chosen}
+            if clock and got[clock - 1]["searching"] and got[clock - 1]["state"] == sq.TIMING:
+                ends["exit"] += record["state"] == sq.ALIGN
+                ends["again"] += bool(record["searching"] and load is not None and set(load["entries"]) == {0}
+                                      and any(got[clock - 1]["entries"][pair] for pair in range(4)
+                                              if load["pairs"][pair]))
     assert set(PHASES) <= phases
-    assert {1, 2, 3, 4, 5, 6, 7, 9, 10} <= codes, codes
+    assert {1, 2, 3, 4, 7, 9, 10} <= codes, codes
     assert set(SEQUENCER_OUTPUTS) <= requests, set(SEQUENCER_OUTPUTS) - requests
+    assert set(range(9)) <= entries, entries
+    assert ends["exit"] > 0 and ends["again"] > 0, ends
+
+
+# Every pair forced and the shortest settle, so a phase-class search of the directed walks lasts about
+# 200 clocks.
+FAST_SEARCH = {"class_force_en": [1] * 4, "settle": 1}
 
 
 def walk_stream(n, master, **changes):
@@ -416,8 +549,8 @@ def walk_stream(n, master, **changes):
 def test_sequencer_walks_every_phase(master):
     fields = random_fields(np.random.default_rng(7))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
-    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2, tx_wait=0, force_en=0)
-    stream = walk_stream(400, master)
+    fields.update(**FAST_SEARCH, attempt=400, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2, tx_wait=0, force_en=0)
+    stream = walk_stream(700, master)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
         # the master's echo-only level, then the far end from clock 12
@@ -432,8 +565,8 @@ def test_decision_exit_needs_coded_data_on_every_pair(master):
     # three pairs full of five-level decisions and one pair without: the decision phase never ends
     fields = random_fields(np.random.default_rng(7))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
-    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=20, tx_wait=0, force_en=0)
-    stream = walk_stream(700, master, data_hits=[True, True, False, True])
+    fields.update(**FAST_SEARCH, attempt=400, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=20, tx_wait=0, force_en=0)
+    stream = walk_stream(1000, master, data_hits=[True, True, False, True])
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
         if master and clock < 12:
@@ -457,7 +590,7 @@ def test_decision_exit_needs_coded_data_on_every_pair(master):
 def test_trellis_loses_the_far_end_without_coded_data(master, windows):
     fields = random_fields(np.random.default_rng(7))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
-    fields.update(attempt=200, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=8, tx_wait=0, force_en=0,
+    fields.update(**FAST_SEARCH, attempt=400, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=8, tx_wait=0, force_en=0,
                   retrain_windows=windows, holdoff=40)
     needed = 32 * one(windows) * 64
     stream = walk_stream(needed + 1200, master)
@@ -604,15 +737,19 @@ def test_master_change_and_link_enable_return_to_idle():
 
 
 def test_controls_of_each_phase():
+    # (mode, classes, agc_en, dc_en, five) of the phase table
     table = {
-        (sq.GAIN, 1): (0, 0, 1, 0), (sq.ECHO, 1): (0, 0b01100, 0, 1), (sq.TIMING, 1): (2, 0b11111, 0, 1),
-        (sq.TIMING, 0): (2, 0b10011, 0, 1), (sq.ALIGN, 0): (2, 0b10011, 0, 1), (sq.REFERENCE, 0): (1, 0b10011, 0, 1),
-        (sq.REFERENCE, 1): (1, 0b11111, 0, 1), (sq.ECHO, 0): (1, 0b01100, 0, 1), (sq.DECISION, 0): (2, 0b11111, 0, 1),
-        (sq.TRELLIS, 1): (2, 0b11111, 0, 1),
+        (sq.GAIN, 1): (0, 0, 1, 0, 0), (sq.ECHO, 1): (0, 0b01100, 0, 1, 0), (sq.TIMING, 1): (2, 0, 0, 1, 0),
+        (sq.TIMING, 0): (2, 0, 0, 1, 0), (sq.ALIGN, 0): (2, 0, 0, 1, 0), (sq.ALIGN, 1): (2, 0, 0, 1, 0),
+        (sq.REFERENCE, 0): (1, 0b10011, 0, 1, 0), (sq.REFERENCE, 1): (1, 0b11111, 0, 1, 0),
+        (sq.ECHO, 0): (1, 0b01100, 0, 1, 0), (sq.DECISION, 0): (2, 0b11111, 0, 1, 1),
+        (sq.DECISION, 1): (2, 0b11111, 0, 1, 1), (sq.TRELLIS, 1): (2, 0b11111, 0, 1, 1),
     }
-    for (phase, master), (mode, classes, agc, dc) in table.items():
+    for (phase, master), expected in table.items():
         ctl = sq.controls(phase, master, False)
-        assert (ctl["mode"], ctl["adapt_en"], ctl["agc_en"], ctl["dc_en"]) == (mode, classes, agc, dc)
+        assert (ctl["mode"], ctl["adapt_en"], ctl["agc_en"], ctl["dc_en"], ctl["five_level"]) == expected
+    assert sq.controls(sq.TIMING, 1, False, searching=1)["dc_en"] == 0
+    assert sq.controls(sq.TIMING, 0, False, searching=1)["dc_en"] == 0
     assert sq.controls(sq.ECHO, 0, False, 1)["adapt_en"] == 0b11111
     assert sq.controls(sq.ECHO, 1, False, 1)["adapt_en"] == 0b01100
     assert sq.controls(sq.ECHO, 0, False)["flywheel"] == 1 and sq.controls(sq.ECHO, 1, False)["flywheel"] == 0
@@ -620,9 +757,7 @@ def test_controls_of_each_phase():
     assert sq.controls(sq.TRELLIS, 0, True)["data_mode"] == 0
     assert sq.controls(sq.TIMING, 0, False)["timing_hold"] == 1
     assert sq.controls(sq.TIMING, 1, False)["timing_hold"] == 0
-    assert sq.controls(sq.TIMING, 0, False)["precursor_hold"] == 1
-    assert sq.controls(sq.TIMING, 1, False)["precursor_hold"] == 0
-    assert sq.controls(sq.ALIGN, 0, False)["precursor_hold"] == 0
+    assert "precursor_hold" not in sq.controls(sq.TIMING, 0, False)
     assert sq.controls(sq.GAIN, 0, False)["timing_en"] == 0 and sq.controls(sq.ECHO, 0, False)["timing_en"] == 1
     assert sq.controls(sq.DECISION, 1, False)["loc_ok"] == 1
     assert sq.controls(sq.REFERENCE, 1, False)["loc_ok"] == 0
@@ -635,8 +770,8 @@ def test_controls_of_each_phase():
 def directed_fields(**changes):
     fields = random_fields(np.random.default_rng(9))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
-    fields.update(attempt=1000, gain_settle=1, echo_dwell=2, holdoff=1, map_ovr=1, retrain_windows=2,
-                  tx_wait=0, force_en=0, data_count=2)
+    fields.update(**FAST_SEARCH, attempt=1000, gain_settle=1, echo_dwell=2, holdoff=1, map_ovr=1,
+                  retrain_windows=2, tx_wait=0, force_en=0, data_count=2)
     fields.update(changes)
     return fields
 
@@ -701,7 +836,7 @@ def test_master_echo_trigger_confirm_and_bins():
     second_done = next(clock for clock in range(first_done + 1, 400) if stream[clock]["done"])
     assert got[second_done]["state"] == sq.ECHO and got[second_done + 1]["state"] == sq.TIMING
     load = got[second_done + 1]["requests"]
-    assert load["bin_load"] == 1
+    assert load["load"] == {"pairs": [1] * 4, "entries": fields["force_class"], "bin": load["bins"][0]}
     far = [600, 650, 700, 750]
     levels = [qdb_reference(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
     assert load["levels"] == levels
@@ -747,33 +882,37 @@ def test_master_echo_confirm_fails_and_waits_again():
             and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO] == [dones[0], dones[2]]
 
 
+# a transmit wait that outlasts the timing phase with its search
+WAIT_UNITS = 80
+
+
 def test_slave_waits_before_transmitting():
     # the reference phase of a slave holds its exit until tx_wait units after the first far-end energy
-    fields = directed_fields(tx_wait=20)
-    stream = walk_stream(800, 0, data_hits=[False] * 4, mse=[100] * 4)
+    fields = directed_fields(tx_wait=WAIT_UNITS)
+    stream = walk_stream(1400, 0, data_hits=[False] * 4, mse=[100] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     got, sequencer = compare_walk(fields, stream)
-    first_energy = next(clock for clock in range(800) if got[clock]["state"] in PHASES and stream[clock]["done"])
+    first_energy = next(clock for clock in range(1400) if got[clock]["state"] in PHASES and stream[clock]["done"])
     reference = phase_clocks(got, sq.REFERENCE)
-    assert reference[-1] == first_energy + 20 * SMALL_UNIT
+    assert reference[-1] == first_energy + WAIT_UNITS * SMALL_UNIT
     assert sq.Sequencer(fields, SMALL_UNIT).tx_ready == 0
     assert got[reference[-1] + 1]["state"] == sq.ECHO
 
 
 def test_slave_wait_restarts_after_a_silent_window():
     # one window without the far end in the reference phase restarts the wait from the next onset
-    fields = directed_fields(tx_wait=20)
-    stream = walk_stream(800, 0, data_hit=False, mse=[100] * 4)
+    fields = directed_fields(tx_wait=WAIT_UNITS)
+    stream = walk_stream(1400, 0, data_hit=False, mse=[100] * 4)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 8 == 0
     steady, _ = compare_walk(fields, stream)
     entry = phase_clocks(steady, sq.REFERENCE)[0]
-    silent = next(clock for clock in range(entry + 2, 800) if stream[clock]["done"])
+    silent = next(clock for clock in range(entry + 2, 1400) if stream[clock]["done"])
     stream[silent]["sig"] = [999, 999, 100, 999]
     got, _ = compare_walk(fields, stream)
     reference = phase_clocks(got, sq.REFERENCE)
-    assert reference[-1] == silent + 8 + 20 * SMALL_UNIT
+    assert reference[-1] == silent + 8 + WAIT_UNITS * SMALL_UNIT
     assert reference[-1] > phase_clocks(steady, sq.REFERENCE)[-1]
     assert got[reference[-1] + 1]["state"] == sq.ECHO
 
@@ -802,7 +941,7 @@ def test_requests_one_clock_after_their_cause():
     stream = far_end_stream(300, 0, data_hits=[False] * 4)
     got, _ = compare_walk(fields, stream)
     timing = phase_clocks(got, sq.TIMING)
-    assert got[timing[0]]["requests"]["bin_load"] == 1 and got[timing[0]]["requests"]["window_restart"] == 1
+    assert got[timing[0]]["requests"]["load"] is not None and got[timing[0]]["requests"]["window_restart"] == 1
     align = phase_clocks(got, sq.ALIGN)
     assert got[align[0]]["requests"]["search_start"] == 1
     assert sum(record["requests"]["search_start"] for record in got) == 1
@@ -1099,28 +1238,28 @@ def reference_search(quartets, start, role, win_log2, min_corr):
             break
         clock += 1
     first = clock + 1
-    _, early = trellis.lfsr_bits(role, 58, chosen)
-    symbols = trellis.tsg_from_state(role, early, size + 12).astype(np.int64)
-    correlators = np.zeros((4, 4, 13), dtype=np.int64)
+    _, early = trellis.lfsr_bits(role, 57, chosen)
+    symbols = trellis.tsg_from_state(role, early, size + 14).astype(np.int64)
+    correlators = np.zeros((4, 4, 15), dtype=np.int64)
     for q in range(4):
         for lane in range(4):
-            for delta in range(-6, 7):
-                correlators[q, lane, delta + 6] = sum(int(quartets[first + j, q]) * int(symbols[j + delta + 6, lane])
+            for delta in range(-7, 8):
+                correlators[q, lane, delta + 7] = sum(int(quartets[first + j, q]) * int(symbols[j + delta + 7, lane])
                                                       for j in range(size))
     picks = []
     for q in range(4):
         best = None
         for lane in range(4):
-            for delta in range(-6, 7):
-                value = int(correlators[q, lane, delta + 6])
+            for delta in range(-7, 8):
+                value = int(correlators[q, lane, delta + 7])
                 if best is None or abs(value) > abs(best[2]):
                     best = (lane, delta, value)
         picks.append(best)
-    done_clock = first + size + 52
+    done_clock = first + size + 60
     lanes = [pick[0] for pick in picks]
     deltas = [pick[1] for pick in picks]
     valid = (sorted(lanes) == [0, 1, 2, 3] and min(abs(pick[2]) for pick in picks) >= min_corr * size // 256
-             and max(deltas) - min(deltas) <= 6)
+             and max(deltas) - min(deltas) <= 7)
     if not valid:
         return done_clock, False, None
     result = {"phys": [0] * 4, "invert": [0] * 4, "skew": [0] * 4}
@@ -1201,24 +1340,32 @@ def test_search_restarts_lock_after_failed_check():
 
 def test_decide_scan_order_and_checks():
     window = 256
-    correlators = np.zeros((4, 4, 13), dtype=np.int64)
+    correlators = np.zeros((4, 4, 15), dtype=np.int64)
     # pair 0: equal magnitudes, the first in scan order (lane 1, delta -2) wins over lane 1, +3 and lane 3
-    correlators[0, 1, 4] = -100
-    correlators[0, 1, 9] = 100
-    correlators[0, 3, 0] = -100
-    correlators[1, 0, 6] = 64
-    correlators[2, 2, 10] = -70
-    correlators[3, 3, 5] = 90
+    correlators[0, 1, 5] = -100
+    correlators[0, 1, 10] = 100
+    correlators[0, 3, 1] = -100
+    correlators[1, 0, 7] = 64
+    correlators[2, 2, 11] = -70
+    correlators[3, 3, 6] = 90
     valid, result = dk.decide(correlators, window, 64)
     assert valid and result == {"phys": [1, 0, 2, 3], "invert": [0, 1, 1, 0], "skew": [0, 2, 6, 1]}
     # magnitude one below floor(min_corr * N / 256)
-    correlators[1, 0, 6] = 63
+    correlators[1, 0, 7] = 63
     assert dk.decide(correlators, window, 64) == (False, None)
-    correlators[1, 0, 6] = 64
+    correlators[1, 0, 7] = 64
     assert dk.decide(correlators, window, 65)[0] is False
-    # a skew span of 7
-    correlators[2, 2, 10] = 0
-    correlators[2, 2, 11] = -70
+    # a skew span of 7 from offset -7 is the widest valid one, a span of 8 is not
+    correlators[0, 1, 5] = 0
+    correlators[0, 1, 10] = 0
+    correlators[0, 3, 1] = 0
+    correlators[0, 1, 0] = -100
+    correlators[2, 2, 11] = 0
+    correlators[2, 2, 7] = -70
+    valid, result = dk.decide(correlators, window, 64)
+    assert valid and result["skew"] == [0, 7, 7, 6]
+    correlators[2, 2, 7] = 0
+    correlators[2, 2, 8] = -70
     assert dk.decide(correlators, window, 64) == (False, None)
 
 
@@ -1279,8 +1426,11 @@ def phase_words(phases, master, timing_pair=0):
 
 # An entry for the ideal channel of training_stimulus(), which has no PGA and no ISI: the reset gain
 # at every code and no postcursors. The package's entries are designed for the cable model.
-IDEAL_PRESETS = {"dfe": [[0] * 16 for _ in range(sq.BINS)], "gain": [8192] * sq.BINS, "code_scale": [32768] * 32,
-                 "thresh": sq.preset_tables("edge")["thresh"]}
+IDEAL_FFE = [0, 0, 8192] + [0] * 13
+IDEAL_PRESETS = {"ffe": [[list(IDEAL_FFE) for _ in range(sq.ENTRIES)] for _ in range(sq.BINS)],
+                 "dfe": [[[0] * 16 for _ in range(sq.ENTRIES)] for _ in range(sq.BINS)],
+                 "gain": [[8192] * sq.ENTRIES for _ in range(sq.BINS)], "code_scale": [32768] * 32,
+                 "thresh": [200, 180, 160, 140, 120, 100, 80]}
 
 
 def bin_writes(attempt, tables=None):
