@@ -1506,9 +1506,9 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         if clock < n:
             x[pad + clock] = _clip(adc[clock] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT), adc_low, adc_high)
 
-        # replicas and residual of sample clock - 2
+        # replicas and residual of sample clock - 2, none past the trace
         sample = clock - REPLICA_CLOCK
-        if sample >= 0:
+        if 0 <= sample < n:
             top = pad + sample - ECHO_LAG - align
             raw = np.einsum("pj,jp->p", echo_coef, txp[top:top - taps:-1])
             wre[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)

@@ -35,6 +35,8 @@ FFE_RANGE          = (-(1 << 15), (1 << 15) - 1)
 GAIN_RANGE         = (0, (1 << 16) - 1)
 CAN_RANGE          = (-(1 << 17), (1 << 17) - 1)
 DFE_RANGE          = (-(1 << 13), (1 << 13) - 1)
+CAN_SCALE          = 256
+ALIGN_MAX          = 7
 
 REG_ID             = 0x000
 REG_CTRL           = 0x004
@@ -226,6 +228,8 @@ def build_case(options):
     invert = parse_list(options.invert, 4)
     if sorted(mapping) != [0, 1, 2, 3]:
         raise ValueError("the channel crossover must be a permutation")
+    if not 0 <= options.echo_lag <= ALIGN_MAX:
+        raise ValueError(f"--echo-lag {options.echo_lag} is outside the alignment range 0 to {ALIGN_MAX}")
 
     # far-end tables per physical pair
     tables = []
@@ -432,7 +436,7 @@ def write_regs(path, options, variant, phase, codes, mapping, invert, skew_reg, 
             write(coef_addr(CLASS_DFE, pair, tap), value)
 
     if options.echo:
-        write_canceller_coefs(lines, write, options, variant, phase, codes, pairs)
+        write_canceller_coefs(lines, write, options, variant, phase, codes)
 
     lines.append("# readback")
     for pair, design in enumerate(pairs):
@@ -502,8 +506,8 @@ def load_cable_row(folder, name, phase):
     return words / float(1 << jj_cable.FILE_SCALE_BITS)
 
 
-def write_canceller_coefs(lines, write, options, variant, phase, codes, pairs):
-    """Echo and NEXT words equal to the FFE-filtered responses at the sum point."""
+def write_canceller_coefs(lines, write, options, variant, phase, codes):
+    """Echo and NEXT words equal to the analog responses at ADC scale."""
     cable = pathlib.Path(options.out) / "cable"
     taps = ECHO_TAPS[variant]
 
@@ -511,13 +515,13 @@ def write_canceller_coefs(lines, write, options, variant, phase, codes, pairs):
         return load_cable_row(cable, name, phase)
 
     for pair in range(4):
-        ffe = np.array(pairs[pair]["ffe"], dtype=np.float64) / FFE_ONE
         scale = pga_gain(codes[pair]) / adc_lsb()
 
-        # sum-point response g[m] to symbol t[k + 2 - m] is the FFE convolved with the ADC response
+        # The testbench delays table tap m by 1 + ALIGN symbols, where canceller tap m meets it,
+        # and one ADC LSB per symbol unit is 256 coefficient LSBs.
         def words(response, count):
-            filtered = np.convolve(ffe, response * scale)[:count]
-            coefs = np.round(filtered * 256.0).astype(np.int64)
+            coefs = np.round(response[:count] * scale * CAN_SCALE).astype(np.int64)
+            coefs = np.concatenate([coefs, np.zeros(count - coefs.size, dtype=np.int64)])
             return np.clip(coefs, *CAN_RANGE)
 
         lines.append(f"# echo canceller of physical pair {pair}")
@@ -543,7 +547,8 @@ def main(argv=None):
     parser.add_argument("--invert", default="0", help="inversion of each logical pair")
     parser.add_argument("--phase", type=int, help="sampling phase, chosen from the cable if absent")
     parser.add_argument("--echo", type=int, default=0, help="1 adds echo and NEXT with cancellers")
-    parser.add_argument("--echo-lag", type=int, default=0, help="analog echo delay in symbols, 0 to 7")
+    parser.add_argument("--echo-lag", type=int, default=0,
+                        help="analog echo delay in symbols beyond the shortest of one, 0 to 7, written to ALIGN")
     parser.add_argument("--master", type=int, default=1)
     parser.add_argument("--dc-en", type=int, default=0, help="1 sets CTRL.dc_en")
     parser.add_argument("--dc-step", type=int, help="DC_CFG.step to write")

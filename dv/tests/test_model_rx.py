@@ -36,9 +36,9 @@ def at(array, index, pair):
     return int(array[index][pair]) if 0 <= index < len(array) else 0
 
 
-def reference_ffe(x, coefficients):
-    n = len(x)
-    return [[sat(rnd(sum(int(coefficients[p][i]) * at(x, k + 2 - i, p) for i in range(16)), 9), 16)
+def reference_ffe(w, coefficients):
+    n = len(w)
+    return [[sat(rnd(sum(int(coefficients[p][i]) * at(w, k + 2 - i, p) for i in range(16)), 13), 16)
              for p in range(4)] for k in range(n)]
 
 
@@ -48,12 +48,12 @@ def reference_replicas(tx, echo, near, align):
     for k in range(n):
         echo_row, next_row = [], []
         for p in range(4):
-            total = sum(int(echo[p][j]) * at(tx, k + 2 - align - j, p) for j in range(len(echo[p])))
+            total = sum(int(echo[p][j]) * at(tx, k - 1 - align - j, p) for j in range(len(echo[p])))
             echo_row.append(sat(rnd(total, 4), 20))
             total = 0
             for q in range(3):
                 source = (p + 1 + q) % 4
-                total += sum(int(near[p][q][j]) * at(tx, k + 2 - align - j, source) for j in range(64))
+                total += sum(int(near[p][q][j]) * at(tx, k - 1 - align - j, source) for j in range(64))
             next_row.append(sat(rnd(total, 4), 20))
         echo_out.append(echo_row)
         next_out.append(next_row)
@@ -61,18 +61,18 @@ def reference_replicas(tx, echo, near, align):
 
 
 def reference_path(adc, r_echo, r_next, config, coefficients, variant):
-    """Front end, FFE, sum and tail DFE evaluated one sample and pair at a time."""
+    """Front end, sum, FFE and tail DFE evaluated one sample and pair at a time."""
     n = len(adc)
     first = 2 if variant == "edge" else 3
-    level = 2 if config["trellis_en"] else 1
+    level = 2 if config["trellis_en"] or config.get("five_level", 0) else 1
     ffe, gain, dfe = coefficients["ffe"], coefficients["gain"], coefficients["dfe"]
-    words = {name: [[0] * 4 for _ in range(n)] for name in ("x", "s", "z", "y", "d", "b", "e")}
+    words = {name: [[0] * 4 for _ in range(n)] for name in ("x", "w", "s", "z", "y", "d", "b", "e")}
     for p in range(4):
         dc = 0
-        xs = {}
+        ws = {}
 
-        def x_of(k):
-            return xs.get(k, 0)
+        def w_of(k):
+            return ws.get(k, 0)
 
         for k in range(n + 2):
             # x is produced two samples ahead of the FFE output that needs it
@@ -80,14 +80,15 @@ def reference_path(adc, r_echo, r_next, config, coefficients, variant):
             if j < n:
                 if config["dc_en"] and j - 9 >= 0:
                     dc = max(-(1 << 23), min((1 << 23) - 1, dc + sign(words["e"][j - 9][p]) * config["dc_step"]))
-                xs[j] = sat(int(adc[j][p]) - rnd(dc, 14), 10) if config["dc_en"] else sat(int(adc[j][p]), 10)
-                words["x"][j][p] = xs[j]
+                x = sat(int(adc[j][p]) - rnd(dc, 14), 10) if config["dc_en"] else sat(int(adc[j][p]), 10)
+                ws[j] = sat(16 * x - int(r_echo[j][p]) - int(r_next[j][p]), 14)
+                words["x"][j][p] = x
+                words["w"][j][p] = ws[j]
             m = k - 2
             if m < 0:
                 continue
-            s = sat(rnd(sum(int(ffe[p][i]) * x_of(m + 2 - i) for i in range(16)), 9), 16)
-            v = s - int(r_echo[m][p]) - int(r_next[m][p])
-            z = sat(rnd(v * int(gain[p]), 16), 12)
+            s = sat(rnd(sum(int(ffe[p][i]) * w_of(m + 2 - i) for i in range(16)), 13), 16)
+            z = sat(rnd(s * int(gain[p]), 16), 12)
             past = [words["b"][m - i][p] if m - i >= 0 else 0 for i in range(17)]
             y = sat(z - rnd(sum(int(dfe[p][i]) * past[i] for i in range(first, 17)), 4), 12)
             d = sat(rnd(16 * y - sum(int(dfe[p][i]) * past[i] for i in range(1, first)), 4), 12)
@@ -256,15 +257,27 @@ def test_rounding_and_saturation():
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_ffe_matches_scalar_sum(variant):
     rng = np.random.default_rng(11)
-    x = rng.integers(-512, 512, (120, 4))
-    x[5:9] = -512
-    x[30:34] = 511
+    w = rng.integers(-2 ** 13, 2 ** 13, (120, 4))
+    w[5:9] = -2 ** 13
+    w[30:34] = 2 ** 13 - 1
     coefficients = rng.integers(-2 ** 15, 2 ** 15, (4, 16))
     coefficients[0] = 2 ** 15 - 1
     coefficients[1] = -2 ** 15
-    assert np.array_equal(rm.ffe(x, coefficients), np.array(reference_ffe(x, coefficients)))
-    assert rm.ffe(x, coefficients)[:, :2].min() == -2 ** 15
-    assert rm.ffe(x, coefficients)[:, :2].max() == 2 ** 15 - 1
+    assert np.array_equal(rm.ffe(w, coefficients), np.array(reference_ffe(w, coefficients)))
+    assert rm.ffe(w, coefficients)[:, :2].min() == -2 ** 15
+    assert rm.ffe(w, coefficients)[:, :2].max() == 2 ** 15 - 1
+
+    # cursor alone at 1.0 passes w through, 16 times the ADC word
+    flat = np.zeros((4, 16), dtype=np.int64)
+    flat[:, 2] = 8192
+    assert np.array_equal(rm.ffe(w, flat), w)
+
+
+def test_residual_saturates_with_its_sign():
+    x = np.array([[511, -512, 100, 0], [511, -512, -100, 5]])
+    r_echo = np.array([[-1, -1, 0, 2 ** 19 - 1], [0, 0, 9000, -8]])
+    r_next = np.array([[0, 0, -2 ** 19, 0], [-100, 100, 0, 0]])
+    assert rm.residual(x, r_echo, r_next).tolist() == [[8177, -8191, 8191, -8192], [8191, -8192, -8192, 88]]
 
 
 @pytest.mark.parametrize("variant,align", [("edge", 0), ("edge", 5), ("reach", 2), ("reach", 7)])
@@ -283,9 +296,9 @@ def test_replicas_match_scalar_sum(variant, align):
 # -----------------------------------------------------------------------------
 # Front end, sum and tail DFE
 # -----------------------------------------------------------------------------
-@pytest.mark.parametrize("variant,dc_en,trellis_en", [("edge", 0, 0), ("edge", 1, 1), ("reach", 1, 0),
-                                                      ("reach", 0, 1)])
-def test_path_matches_scalar_reference(variant, dc_en, trellis_en):
+@pytest.mark.parametrize("variant,dc_en,trellis_en,five_level", [("edge", 0, 0, 0), ("edge", 1, 1, 0),
+                                                                 ("reach", 1, 0, 1), ("reach", 0, 1, 1)])
+def test_path_matches_scalar_reference(variant, dc_en, trellis_en, five_level):
     rng = np.random.default_rng(20 + dc_en + 2 * trellis_en)
     n = 160
     coefficients = random_coefficients(rng, variant, scale=0.3)
@@ -295,14 +308,16 @@ def test_path_matches_scalar_reference(variant, dc_en, trellis_en):
     adc = np.clip(rng.integers(-200, 200, (n, 4)) + 250, -512, 511)
     adc[50:60, 0] = 511
     tx = rng.integers(-2, 3, (n, 4))
-    config = dict(rm.reset_config(), dc_en=dc_en, trellis_en=trellis_en, dc_step=200, align_delay=3)
+    config = dict(rm.reset_config(), dc_en=dc_en, trellis_en=trellis_en, five_level=five_level, dc_step=200,
+                  align_delay=3)
     r_echo = rm.echo_replica(tx, coefficients["echo"], 3)
     r_next = rm.next_replica(tx, coefficients["next"], 3)
     words = rm.equalize(adc, r_echo, r_next, config, coefficients, variant)
     reference = reference_path(adc, r_echo, r_next, config, coefficients, variant)
-    for name in ("x", "s", "z", "y", "d", "b", "e"):
+    for name in ("x", "w", "s", "z", "y", "d", "b", "e"):
         assert np.array_equal(words[name], reference[name]), name
-    assert np.abs(words["b"]).max() == (2 if trellis_en else 1)
+    assert np.abs(words["b"]).max() == (2 if trellis_en or five_level else 1)
+    assert np.abs(words["w"]).max() < 2 ** 13, "the residual must not saturate here"
     if dc_en:
         assert np.any(words["x"] != adc)
 
@@ -765,7 +780,12 @@ def test_register_fields(tmp_path):
         "W 0x0000 0x12345678",
         "W 0x001C 0x00000001",
         "W 0x0004 0xFFFFFFF5",
-        "R 0x0004 0x00000075",
+        "R 0x0004 0x000000F5",
+        "W 0x0180 0xFFFFFF9C",
+        "W 0x0184 0xFFFFFFFF",
+        "W 0x0188 0x00000001",
+        "R 0x0180 0x0000009C",
+        "R 0x0184 0xFF0F7777",
         "W 0x0124 0xF7403F25",
         "W 0x0128 0xABCD1234",
         "W 0x0014 0xFFFFFFA5",
@@ -775,13 +795,13 @@ def test_register_fields(tmp_path):
         "R 0x0018 0x00000000",
     ]
     config, _, report = rm.parse_regs(write_regs(tmp_path, lines), "reach")
-    assert report["mismatches"] == [] and report["checked"] == 10
+    assert report["mismatches"] == [] and report["checked"] == 12
     expected = {
-        "run": 1, "trellis_en": 0, "agc_en": 1, "dc_en": 0, "loc_ok": 1, "align_delay": 5,
+        "run": 1, "trellis_en": 0, "five_level": 1, "agc_en": 1, "dc_en": 0, "loc_ok": 1, "align_delay": 5,
         "map_phys": [1, 2, 0, 3], "map_invert": [0, 1, 1, 0], "skew": [5, 1, 7, 3],
         "phase_ovr": 0x5A, "phase_ovr_en": 0, "gain_ovr": [31, 12, 21, 11], "gain_ovr_en": 1,
         "freeze": 0x35, "agc_target": 0x2B7, "agc_win_log2": 7, "agc_hyst": 0x5A, "agc_attack": 1,
-        "ovl_thresh": 0xABCD, "ovl_win_log2": 9, "dc_step": 0x3C,
+        "ovl_thresh": 0xABCD, "ovl_win_log2": 9, "dc_step": 0x3C, "rho_trk": 0x9C,
         "mode": 1, "data_mode": 1, "adapt_en": 0x15, "timing_hold": 1, "timing_pair": 2,
         "step_t1": 0x5678, "step_t2": 0x1234,
         "steps": {"ffe": [1, 2, 3, 4], "gain": [0xF, 0xE, 0xD, 0xC], "echo": [0, 0, 0, 0], "next": [9, 0, 0, 7],
@@ -799,8 +819,14 @@ def test_reset_values():
     config = rm.reset_config()
     assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
     assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
-    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [10, 12, 13, 15],
-                               "next": [10, 12, 13, 15], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
+    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [2, 4, 5, 10],
+                               "next": [2, 4, 5, 10], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
+    assert (config["five_level"], config["rho_trk"]) == (0, 0)
+    registers = rm.RegisterFile("edge")
+    assert registers.read(rm.REG_TIMING_CFG1) == (True, False, 0)
+    assert registers.read(rm.REG_SEARCH_CFG) == (True, False, 0x0800_0000)
+    assert registers.read(rm.REG_CLASS_STATUS) == (False, False, 0)
+    assert not registers.write(rm.REG_CLASS_STATUS, 1)
     assert config["leak"] == {"ffe": 0, "gain": 0, "echo": 0, "next": 0, "dfe": 0x1E}
     assert [rm.tail_leak(step, config["leak"]["dfe"]) for step in config["steps"]["dfe"]] == [3, 5, 7, 9]
     assert config["map_phys"] == [0, 1, 2, 3] and config["map_invert"] == [0] * 4
@@ -969,6 +995,25 @@ def test_trellis_enable_timing():
     assert np.array_equal(result["rx"][140:], quartets[110:n - 30])
 
 
+@pytest.mark.parametrize("use_engine", [False, True])
+def test_five_level_control_without_trellis(use_engine):
+    rng = np.random.default_rng(63)
+    n = 400
+    quartets, _ = trellis.encode(rng, n)
+    adc = 64 * quartets.astype(np.int64)
+    five_level = np.zeros(n, dtype=np.int64)
+    five_level[100:300] = 1
+    config = dict(rm.reset_config(), five_level=five_level)
+    result = rm.simulate(adc, np.zeros_like(adc), config, rm.reset_coefficients("edge"), "edge",
+                         use_engine=use_engine)
+
+    # M follows CTRL.five_level held in clock c0 + k + 8, and the decoder stays off
+    wide = np.abs(result["b"]).max(axis=1) == 2
+    assert np.flatnonzero(wide).min() == 92 and np.flatnonzero(wide).max() == 291
+    assert np.array_equal(result["b"][92:292], quartets[92:292])
+    assert not result["valid"].any()
+
+
 # -----------------------------------------------------------------------------
 # Adaptation references
 # -----------------------------------------------------------------------------
@@ -1047,15 +1092,16 @@ def field(word, shift, bits):
 
 
 # guard bits G and the range of the held value C of each class
-HELD = {"ffe": (15, -2 ** 30, 2 ** 30 - 1), "gain": (6, 0, 2 ** 22 - 1), "echo": (0, -2 ** 17, 2 ** 17 - 1),
-        "next": (0, -2 ** 17, 2 ** 17 - 1), "dfe": (9, -2 ** 22, 2 ** 22 - 1)}
+HELD = {"ffe": (15, -2 ** 30, 2 ** 30 - 1), "gain": (6, 0, 2 ** 22 - 1), "echo": (9, -2 ** 26, 2 ** 26 - 1),
+        "next": (9, -2 ** 26, 2 ** 26 - 1), "dfe": (9, -2 ** 22, 2 ** 22 - 1)}
 
 
 def used(value, name):
     return value // 2 ** HELD[name][0]
 
 
-def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=None, held=None):
+def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, master, hold=None, held=None,
+                       loads=None):
     """Whole path with adaptation, one clock and one coefficient at a time.
 
     words holds the CTRL, ADAPT_CTRL and FREEZE words of clocks -1 .. n-1
@@ -1063,7 +1109,8 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     held values C, a full copy per clock, and every product reads floor(C / 2^G)
     of the copy of the clock named for it. coefficients and writes carry used
     values, and held, when given, the held start values instead. hold gives
-    the impulse hold of clocks 0 .. n-1 (none when None).
+    the impulse hold of clocks 0 .. n-1 (none when None). loads lists the
+    writes of the load path per clock as (pair, index, ffe, dfe, gain or None).
     """
     n = len(adc)
     taps = 128 if variant == "edge" else 192
@@ -1105,7 +1152,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
         held = {name: np.array(value, dtype=np.int64) * 2 ** HELD[name][0] for name, value in coefficients.items()}
     state = {name: np.array(value, dtype=np.int64).tolist() for name, value in held.items()}
     history = []
-    out = {name: [[0] * 4 for _ in range(n)] for name in ("x", "s", "v", "z", "y", "d", "b", "e", "r", "phi",
+    out = {name: [[0] * 4 for _ in range(n)] for name in ("x", "w", "s", "z", "y", "d", "b", "e", "r", "phi",
                                                           "r_echo", "r_next", "tau")}
     sums, held_sums, locks = [], [], []
     clamped = [0]
@@ -1125,6 +1172,9 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
 
     def x_of(j, p):
         return out["x"][j][p] if 0 <= j < x_done else 0
+
+    def w_of(j, p):
+        return out["w"][j][p] if 0 <= j < x_done else 0
 
     for c in range(n):
         history.append(copy.deepcopy(state))
@@ -1155,19 +1205,23 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                     for p in range(4):
                         dc[p] = max(-2 ** 23, min(2 ** 23 - 1, dc[p] + sign(out["e"][u - 9][p])
                                                   * (dc_step // 2 ** steps["dc"][stage[u]])))
+                # replicas of sample u with the canceller coefficients held in clock u + 2
                 for p in range(4):
                     out["x"][u][p] = sat(int(adc[u][p]) - rnd(dc[p], 14), 10)
+                    r_echo = sat(rnd(sum(tap(u + 2, "echo", p, j) * tsym(u - 1 - align - j, p)
+                                         for j in range(taps)), 4), 20)
+                    r_next = sat(rnd(sum(tap(u + 2, "next", p, q, j) * tsym(u - 1 - align - j, (p + 1 + q) % 4)
+                                         for q in range(3) for j in range(64)), 4), 20)
+                    out["r_echo"][u][p] = r_echo
+                    out["r_next"][u][p] = r_next
+                    out["w"][u][p] = sat(16 * out["x"][u][p] - r_echo - r_next, 14)
                 x_done += 1
 
-            level = 2 if field(ctrl[c + 1], 1, 1) else 1
+            level = 2 if field(ctrl[c + 1], 1, 1) or field(ctrl[c + 1], 7, 1) else 1
             mode = field(adapt[c + 1], 0, 2)
             for p in range(4):
-                s_word = sat(rnd(sum(tap(k + 4, "ffe", p, i) * x_of(k + 2 - i, p) for i in range(16)), 9), 16)
-                r_echo = sat(rnd(sum(tap(k + 2, "echo", p, j) * tsym(k + 2 - align - j, p) for j in range(taps)), 4), 20)
-                r_next = sat(rnd(sum(tap(k + 2, "next", p, q, j) * tsym(k + 2 - align - j, (p + 1 + q) % 4)
-                                     for q in range(3) for j in range(64)), 4), 20)
-                v = s_word - r_echo - r_next
-                z = sat(rnd(v * tap(k + 6, "gain", p), 16), 12)
+                s_word = sat(rnd(sum(tap(k + 4, "ffe", p, i) * w_of(k + 2 - i, p) for i in range(16)), 13), 16)
+                z = sat(rnd(s_word * tap(k + 6, "gain", p), 16), 12)
                 tail = sum(tap(k - i + 9, "dfe", p, i) * out["phi"][k - i][p] for i in range(first, 17) if k >= i)
                 head = sum(tap(k - i + 9, "dfe", p, i) * out["phi"][k - i][p] for i in range(1, first) if k >= i)
                 y = sat(z - rnd(tail, 4), 12)
@@ -1181,9 +1235,8 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 reference_on = mode == 1 and locked
                 phi = r if reference_on else b
                 tau = 0 if mode == 0 else (r if reference_on else b)
-                for name, value in (("s", s_word), ("v", v), ("z", z), ("y", y), ("d", d), ("b", b), ("r", r),
-                                    ("phi", phi), ("e", sat(d - 128 * tau, 12)), ("r_echo", r_echo), ("r_next", r_next),
-                                    ("tau", tau)):
+                for name, value in (("s", s_word), ("z", z), ("y", y), ("d", d), ("b", b), ("r", r),
+                                    ("phi", phi), ("e", sat(d - 128 * tau, 12)), ("tau", tau)):
                     out[name][k][p] = value
 
         # reference observation
@@ -1235,12 +1288,12 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                             counts["gain_skips"] += 1
                     elif name == "echo":
                         for t in range(slot * taps // 4, (slot + 1) * taps // 4):
-                            new["echo"][p][t] = lane(state["echo"][p][t], tsym(k + 2 - align - t, p), 14, 1, 0)
+                            new["echo"][p][t] = lane(state["echo"][p][t], tsym(k - 1 - align - t, p), 6, 1, 0)
                     elif name == "next":
                         for q in range(3):
                             for t in range(16 * slot, 16 * slot + 16):
                                 new["next"][p][q][t] = lane(state["next"][p][q][t],
-                                                            tsym(k + 2 - align - t, (p + 1 + q) % 4), 14, 1, 0)
+                                                            tsym(k - 1 - align - t, (p + 1 + q) % 4), 6, 1, 0)
                     elif name == "dfe":
                         for post in range(4 * slot + 1, 4 * slot + 5):
                             phi = out["phi"][k - post][p] if k - post >= 0 else 0
@@ -1256,6 +1309,11 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 new["next"][p][index[0]][index[1]] = value
             else:
                 new[name][p][index] = value
+        for p, index, ffe_value, dfe_value, gain in (loads or {}).get(c, ()):
+            new["ffe"][p][index] = ffe_value * 2 ** HELD["ffe"][0]
+            new["dfe"][p][index + 1] = dfe_value * 2 ** HELD["dfe"][0]
+            if gain is not None:
+                new["gain"][p] = gain * 2 ** HELD["gain"][0]
         state = new
 
     result = {name: np.array(value) for name, value in out.items()}
@@ -1369,11 +1427,12 @@ def held_start(rng, coefficients):
             + rng.integers(0, 2 ** HELD[name][0], np.shape(value)) for name, value in coefficients.items()}
 
 
-def run_engine(adc, tx, words, regs, coefficients, variant, writes, master, full=None):
+def run_engine(adc, tx, words, regs, coefficients, variant, writes, master, full=None, loads=None):
     config = rm.decode_config({**regs, 0x004: words[0][1:], 0x044: words[1][1:], 0x034: words[2][1:]})
     config["before"] = {name: value for name, value in rm.decode_words(words[0][0], words[1][0],
                                                                         words[2][0]).items()}
-    return rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master, full=full)
+    return rm.simulate(adc, tx, config, coefficients, variant, writes=writes, master=master, full=full,
+                       loads=loads)
 
 
 # -----------------------------------------------------------------------------
@@ -1397,7 +1456,7 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     changed = np.diff(expected["held_checksums"], axis=0) != 0
     changed[[clock for clock in writes if clock < n - 1]] = False
     settled = n - 9
-    for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "r", "phi", "e"):
+    for name in ("x", "w", "s", "r_echo", "r_next", "z", "y", "d", "b", "r", "phi", "e"):
         differs = np.flatnonzero((result[name][:settled] != expected[name][:settled]).any(axis=1))
         assert differs.size == 0, f"{name} differs from sample {differs[:5]}"
     assert np.array_equal(result["lock"], expected["lock"])
@@ -1545,7 +1604,7 @@ def test_lane_update_matches_scalar_formula(name):
     else:
         regressor = rng.integers(-2, 3, size)
     direction = -1 if name in ("ffe", "gain") else 1
-    shift = {"ffe": 0, "gain": 10, "echo": 14, "next": 14, "dfe": 10}[name]
+    shift = {"ffe": 0, "gain": 10, "echo": 6, "next": 6, "dfe": 10}[name]
     for step in (0, 1, 7, 15):
         for leak in (0, 1, 9, 15):
             got = rm.lane_update(name, coef, sign_value, regressor, step, leak)
@@ -1639,25 +1698,34 @@ def test_tail_leak_drains_both_signs():
 
 
 def test_step_rounds_half_up():
-    # rnd_15(t * 2^14): t = -1 gives 0, +1 gives 1, -2 gives -1, +2 gives 1
+    # with P = 6 and 9 guard bits the canceller step t x 2^(15 - S) is exact at every shift
     zero = np.zeros(6, dtype=np.int64)
-    assert rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 15, 0).tolist() == [0, 1, -1, 1]
+    assert rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 15, 0).tolist() == [-1, 1, -2, 2]
+    assert rm.lane_update("next", zero[:4], -1, [-1, 1, -2, 2], 0, 0).tolist() == [2 ** 15, -2 ** 15, 2 ** 16,
+                                                                                  -2 ** 16]
+    moved = rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 6, 0)
+    assert rm.used_coefficients({"echo": moved})["echo"].tolist() == [-1, 1, -2, 2]
+    finest = rm.lane_update("echo", zero[:4], 1, [-1, 1, -2, 2], 15, 0)
+    assert rm.used_coefficients({"echo": finest})["echo"].tolist() == [-1, 0, -1, 0]
     # with 15 guard bits the FFE step reg x 2^(15 - S) is exact
     moved = rm.lane_update("ffe", zero, -1, [-3, -2, -1, 1, 2, 3], 1, 0)
     assert moved.tolist() == [-49152, -32768, -16384, 16384, 32768, 49152]
     assert rm.used_coefficients({"ffe": moved})["ffe"].tolist() == [-2, -1, -1, 0, 1, 1]
     assert rm.lane_update("ffe", zero[:2], -1, [-7, 7], 0, 0).tolist() == [-7 * 2 ** 15, 7 * 2 ** 15]
 
-    # x = 100 with three levels gives b = 1 and e = +72, so echo taps move by rnd_15(t * 2^14)
+    # x = 100 with three levels gives b = 1 and e = +72, so at S = 6 echo taps move by t used LSBs
     n = 14
     tx = np.tile([-1, 1, -2, 2], (n, 1))
-    regs = {0x004: 0x1, 0x044: 0x42, 0x054: 0xEC8F}
+    regs = {0x004: 0x1, 0x044: 0x42, 0x054: 0xEC86}
     out = hand_run(n, 100, regs, tx=tx)
     assert (out["e"][:4] == 72).all()
-    # echo tap 0 (slot 0) updates in clock 12 with t[4], tap 32 (slot 1) in clock 13 with t[-27] = 0
-    assert out["coefficients"]["echo"][:, 0].tolist() == [0, 1, -1, 1]
-    assert out["coefficients"]["echo"][:, 1].tolist() == [0, 1, -1, 1]
+    # in clock 12 (slot 0, e[2]) tap 0 takes t[1] and tap 1 t[0], while tap 2 meets t[-1] = 0;
+    # tap 32 (slot 1) updates in clock 13 with t[-30] = 0
+    assert out["coefficients"]["echo"][:, 0].tolist() == [-1, 1, -2, 2]
+    assert out["coefficients"]["echo"][:, 1].tolist() == [-1, 1, -2, 2]
+    assert out["coefficients"]["echo"][:, 2].tolist() == [0, 0, 0, 0]
     assert out["coefficients"]["echo"][:, 32].tolist() == [0, 0, 0, 0]
+    assert out["full"]["echo"][:, 0].tolist() == [-512, 512, -1024, 1024]
 
 
 def test_gain_takes_no_update_on_a_zero_target():
@@ -1833,55 +1901,114 @@ def test_engine_without_adaptation_equals_fixed_path():
         assert not rm.adaptation_possible(rm.clock_controls(config, n))
         clocked = rm.simulate(adc, tx, config, coefficients, variant, use_engine=True)
         assert clocked["engine"] and not fixed["engine"]
-        for name in ("x", "s", "v", "r_echo", "r_next", "z", "y", "d", "b", "e", "dc", "rx", "valid", "pga",
+        for name in ("x", "w", "s", "r_echo", "r_next", "z", "y", "d", "b", "e", "dc", "rx", "valid", "pga",
                      "checksums"):
             assert np.array_equal(fixed[name], clocked[name]), (variant, name)
 
 
 # -----------------------------------------------------------------------------
-# Length preset
+# Preset entries and the load path
 # -----------------------------------------------------------------------------
 def test_preset_tables_match_the_generator():
     sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
     import jj_preset_gen as generator
     table = generator.build_table()
     tables = rm.preset_tables()
-    assert tables["dfe"].tolist() == [list(map(list, rows)) for rows in table["dfe"]]
-    assert tables["gain"].tolist() == [list(rows) for rows in table["gain"]]
+    for name in ("ffe", "dfe", "gain"):
+        assert tables[name].tolist() == np.asarray(table[name], dtype=np.int64).tolist(), name
     assert tables["scale"].tolist() == list(table["scale"])
+    assert tables["ffe"].shape == (2, 8, 9, 16) and tables["gain"].shape == (2, 8, 9)
 
 
-@pytest.mark.parametrize("variant", VARIANTS)
-def test_length_preset_loads_one_pair(variant):
-    tables = rm.preset_tables()
-    index = VARIANTS.index(variant)
-    rng = np.random.default_rng(81)
-    start = held_start(rng, adapt_coefficients(rng, variant))
-    for length_bin in range(8):
-        for code in (0, 7, 16, 31):
-            pair = (length_bin + code) % 4
-            full = {name: value.copy() for name, value in start.items()}
-            rm.length_preset(full, pair, length_bin, code, variant)
-            gain = min((int(tables["gain"][index][length_bin]) * int(tables["scale"][code]) + 2 ** 14) // 2 ** 15,
-                       65535)
-            assert full["gain"][pair] == gain * 2 ** 6
-            assert full["dfe"][pair, 1:].tolist() == [int(value) * 2 ** 9 for value in tables["dfe"][index][length_bin]]
-            for name in rm.CLASSES:
-                others = [other for other in range(4) if other != pair or name not in ("gain", "dfe")]
-                assert np.array_equal(full[name][others], start[name][others]), (name, pair)
-            assert full["dfe"][pair, 0] == start["dfe"][pair, 0]
-
-    # hand-worked: bin 0 at the reference code keeps the table gain, code 0 raises it by 51934 / 32768
-    assert rm.preset_values("edge", 0, 16)[1] == int(tables["gain"][0][0])
-    assert rm.preset_values("edge", 0, 0)[1] == (int(tables["gain"][0][0]) * 51934 + 16384) // 32768
+def synthetic_tables(rng):
+    """Preset tables of the package shape with random words, cursor at 1.0."""
+    ffe = rng.integers(-3000, 3000, (2, 8, 9, 16))
+    ffe[..., 2] = 8192
+    return {"ffe": ffe, "dfe": rng.integers(-2 ** 13, 2 ** 13, (2, 8, 9, 16)),
+            "gain": rng.integers(2000, 20000, (2, 8, 9)), "scale": rng.integers(20000, 52000, 32)}
 
 
-def test_length_preset_gain_saturates(monkeypatch):
-    tables = {name: value.copy() for name, value in rm.preset_tables().items()}
-    tables["gain"][0, 3] = 65000
-    monkeypatch.setattr(rm, "preset_tables", lambda: tables)
-    assert rm.preset_values("edge", 3, 0)[1] == 65535
-    assert rm.preset_values("edge", 3, 31)[1] == (65000 * int(tables["scale"][31]) + 16384) // 32768
+def test_entry_load_writes_pair_by_pair():
+    rng = np.random.default_rng(82)
+    tables = synthetic_tables(rng)
+    entries = [0, 8, 5, 2]
+
+    def codes(clock, pair):
+        return (clock + 3 * pair) % 32
+
+    writes = rm.entry_load_writes(40, [3, 1], 4, entries, "reach", codes, tables)
+    assert sorted(writes) == list(range(40, 72))
+    for order, pair in enumerate((1, 3)):
+        for index in range(16):
+            clock = 40 + 16 * order + index
+            gain = None
+            if index == 0:
+                product = int(tables["gain"][1, 4, entries[pair]]) * int(tables["scale"][codes(clock, pair)])
+                gain = min(65535, (product + 2 ** 14) // 2 ** 15)
+            assert writes[clock] == [(pair, index, int(tables["ffe"][1, 4, entries[pair], index]),
+                                      int(tables["dfe"][1, 4, entries[pair], index]), gain)]
+
+    # one pair takes 16 clocks, and the gain saturates at 65535
+    tables["gain"][0, 7, 3] = 65000
+    tables["scale"][0] = 51934
+    tables["scale"][31] = 20000
+    writes = rm.entry_load_writes(0, [2], 7, [0, 0, 3, 0], "edge", lambda clock, pair: 0, tables)
+    assert sorted(writes) == list(range(16)) and writes[0][0][4] == 65535
+    assert writes[0][0][2] == int(tables["ffe"][0, 7, 3, 0]) and writes[15][0][3] == int(tables["dfe"][0, 7, 3, 15])
+    assert rm.entry_gain(tables, "edge", 7, 3, 31) == (65000 * int(tables["scale"][31]) + 2 ** 14) // 2 ** 15
+
+
+def test_entry_write_clears_guard_bits():
+    rng = np.random.default_rng(83)
+    start = held_start(rng, adapt_coefficients(rng, "edge"))
+    full = {name: value.copy() for name, value in start.items()}
+    rm.apply_entry_write(full, 2, 0, -1234, 567, 9000)
+    rm.apply_entry_write(full, 2, 15, 321, -45, None)
+    assert full["ffe"][2, 0] == -1234 * 2 ** 15 and full["ffe"][2, 15] == 321 * 2 ** 15
+    assert full["dfe"][2, 1] == 567 * 2 ** 9 and full["dfe"][2, 16] == -45 * 2 ** 9
+    assert full["gain"][2] == 9000 * 2 ** 6
+    changed = {"ffe": [(2, 0), (2, 15)], "dfe": [(2, 1), (2, 16)], "gain": [(2,)]}
+    for name in rm.CLASSES:
+        keep = np.ones(start[name].shape, dtype=bool)
+        for place in changed.get(name, ()):
+            keep[place] = False
+        assert np.array_equal(full[name][keep], start[name][keep]), name
+
+
+@pytest.mark.parametrize("variant,master", [("edge", 1), ("reach", 0)])
+def test_entry_load_matches_slow_reference(variant, master):
+    rng = np.random.default_rng(84 + master)
+    n = 200
+    adc, _ = training_adc(rng, n, master)
+    tx = rng.integers(-2, 3, (n, 4))
+    regs = adapt_registers()
+    words = adapt_words(n)
+    held = held_start(rng, adapt_coefficients(rng, variant))
+    tables = synthetic_tables(rng)
+
+    # pairs 2 and 0 load from clock 150, with an APB write to a loaded FFE tap and to the loaded gain
+    # in their load clocks; DFE lanes update f_3, f_8 and f_14 of pair 0 in their load clocks
+    loads = rm.entry_load_writes(150, [2, 0], 3, [1, 0, 8, 0], variant, lambda clock, pair: 16 + pair, tables)
+    writes = {150: [("gain", 0, 0, 9000)], 151: [("ffe", 0, 1, 77)], 183: [("ffe", 2, 1, -66)],
+              120: [("echo", 1, 5, 300)], 130: [("next", 3, (1, 7), -300)]}
+
+    result = run_engine(adc, tx, words, regs, None, variant, writes, master, full=held, loads=loads)
+    expected = reference_adaptive(adc, tx, words, regs, None, variant, writes, master, held=held, loads=loads)
+    for name in ("x", "w", "s", "z", "y", "d", "b", "e"):
+        differs = np.flatnonzero((result[name][:n - 9] != expected[name][:n - 9]).any(axis=1))
+        assert differs.size == 0, f"{name} differs from sample {differs[:5]}"
+    for name in ("checksums", "held_checksums"):
+        differs = np.flatnonzero((result[name] != expected[name]).any(axis=1))
+        assert differs.size == 0, f"{name} differ from clock {differs[:5]}"
+    for name in rm.CLASSES:
+        assert np.array_equal(result["full"][name], np.array(expected["final"][name], dtype=np.int64)), name
+
+    # pair 2 is the timing pair held in these clocks, so its taps 0 and 1 keep the loaded words
+    loaded = tables["ffe"][rm.VARIANT_INDEX[variant], 3, 8]
+    assert result["full"]["ffe"][2, :2].tolist() == [int(loaded[0]) * 2 ** 15, -66 * 2 ** 15]
+    assert result["full"]["ffe"][0, 1] != 77 * 2 ** 15
+    held_sums = expected["held_checksums"]
+    assert np.any(held_sums[151] != held_sums[150]) and np.any(held_sums[182] != held_sums[166])
 
 
 # -----------------------------------------------------------------------------
@@ -2022,20 +2149,21 @@ def test_case_with_adaptation(tmp_path, variant):
 
 
 def test_echo_converges_in_zero_mode():
-    # far end silent, echo of 0.3, -0.2, 0.1 of the local symbols at 90 ADC LSB per unit
+    # far end silent, echo of 0.3, -0.2, 0.1 of the local symbols at 90 ADC LSB per unit, from the
+    # shortest supported delay of one symbol period on
     rng = np.random.default_rng(81)
     n = 6000
     tx = rng.integers(-2, 3, (n, 4))
-    echo_taps = np.array([0.3, -0.2, 0.1])
+    echo_taps = np.array([0.0, 0.3, -0.2, 0.1])
     volts = np.stack([np.convolve(tx[:, p], echo_taps)[:n] for p in range(4)], axis=1)
     adc = np.clip(np.round(volts * 90 + rng.normal(0, 2, (n, 4))), -512, 511).astype(np.int64)
     regs = {0x004: 0x1, 0x044: 0x0 | (0x04 << 4), 0x048: (300 << 16) | 100}
     out = rm.adapt(adc, tx, regs, None, "edge")
 
-    # with A = 0, echo tap j meets t[k + 2 - j], and one symbol unit at 90 ADC LSB is 90 * 16 * 16 words
-    expected = 90 * 256 * echo_taps
-    assert (np.abs(out["coefficients"]["echo"][:, 2:5] - expected) < 0.06 * 90 * 256).all()
-    assert (np.abs(out["coefficients"]["echo"][:, 5:]) < 0.03 * 90 * 256).all()
+    # with A = 0, echo tap j meets t[k - 1 - j], and one symbol unit at 90 ADC LSB is 90 * 16 * 16 words
+    expected = 90 * 256 * echo_taps[1:]
+    assert (np.abs(out["coefficients"]["echo"][:, 0:3] - expected) < 0.06 * 90 * 256).all()
+    assert (np.abs(out["coefficients"]["echo"][:, 3:]) < 0.03 * 90 * 256).all()
     start = rm.slicer_mse(out["e"], 0, 500)
     end = rm.slicer_mse(out["e"], n - 500, n - 10)
     assert (end < 0.02).all() and (end < start / 5).all(), (start, end)
