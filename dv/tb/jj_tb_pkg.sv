@@ -70,9 +70,12 @@ package jj_tb_pkg;
   localparam logic [15:0] RegOvlMin = 16'h174;
   localparam logic [15:0] RegCorr01 = 16'h178;
   localparam logic [15:0] RegCorr23 = 16'h17C;
+  localparam logic [15:0] RegTimingCfg1 = 16'h180;
+  localparam logic [15:0] RegSearchCfg = 16'h184;
+  localparam logic [15:0] RegClassStatus = 16'h188;
   localparam logic [15:0] CoefBase = 16'h8000;
 
-  localparam int NumShadow = 33;
+  localparam int NumShadow = 35;
   localparam int NumIrq = 9;
 
   // registers read by the link testbench at the end of a run
@@ -111,11 +114,13 @@ package jj_tb_pkg;
       RegMonThresh,
       RegSeqFarend,
       RegBinThresh0,
-      RegBinThresh1
+      RegBinThresh1,
+      RegTimingCfg1,
+      RegSearchCfg
   };
 
   localparam logic [31:0] ShadowMask[NumShadow] = '{
-      32'h0000_007F,
+      32'h0000_00FF,
       32'h0000_0007,
       32'h0000_0FFF,
       32'h0000_7777,
@@ -147,7 +152,9 @@ package jj_tb_pkg;
       32'h0000_FFFF,
       32'h0FFF_00FF,
       32'hFFFF_FFFF,
-      32'h17FF_FFFF
+      32'h17FF_FFFF,
+      32'h0000_00FF,
+      32'hFF0F_7777
   };
 
   localparam logic [31:0] ShadowReset[NumShadow] = '{
@@ -165,8 +172,8 @@ package jj_tb_pkg;
       32'h1000_0400,
       32'h0000_9864,
       32'h0000_CA86,
-      32'h0000_FDCA,
-      32'h0000_FDCA,
+      32'h0000_A542,
+      32'h0000_A542,
       32'h0000_B975,
       32'h0000_0000,
       32'h001E_0000,
@@ -183,7 +190,9 @@ package jj_tb_pkg;
       32'h0000_0800,
       32'h0018_0040,
       32'h0000_0000,
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0800_0000
   };
 
   // The bin thresholds reset to the preset table of the variant.
@@ -208,6 +217,9 @@ package jj_tb_pkg;
   localparam int CoefEcho = 2;
   localparam int CoefNext = 3;
   localparam int CoefDfe = 4;
+
+  localparam int FfeTaps = 16;
+  localparam int DfeTaps = 16;
 
   // ---------------------------------------------------------------------------
   // Random source
@@ -607,7 +619,7 @@ package jj_tb_pkg;
         end
         RegSeqStatus, RegSeqCount, RegLinkTime, RegTimingStatus, RegMse01, RegMse23,
             RegDeskewMap, RegDeskewSkew, RegMonStatus, RegMonEvents, RegMonAlarms, RegBinStatus,
-            RegLineLevel, RegOvlMin, RegCorr01, RegCorr23: begin
+            RegLineLevel, RegOvlMin, RegCorr01, RegCorr23, RegClassStatus: begin
           if (write || core_blocked) error = 1;
           else check_data = 0;
         end

@@ -26,16 +26,18 @@ module tb_jj_dsp
   localparam int MaxReports = 20;
   localparam int MaxSchedule = 4096;
 
+  // The echo of the symbol presented in clock c first reaches the sample of
+  // clock c + 1, the shortest analog delay the cancellers cover with ALIGN 0.
+  localparam int EchoDelayMin = 1;
+
   // ---------------------------------------------------------------------------
   // Coefficient banks
   // ---------------------------------------------------------------------------
 
-  localparam int FfeTaps = 16;
   localparam int FfeCursor = 2;
   localparam int EchoTaps = (VARIANT == 1) ? 192 : 128;
   localparam int NextTaps = 64;
   localparam int NextPaths = 3;
-  localparam int DfeTaps = 16;
   localparam int GainBase = 4 * FfeTaps;
   localparam int EchoBase = GainBase + 4;
   localparam int NextBase = EchoBase + 4 * EchoTaps;
@@ -631,14 +633,15 @@ module tb_jj_dsp
         volts *= level * ((invert[logical_of[pair]] != 0) ? -1.0 : 1.0);
         if (echo_on != 0) begin
           for (int tap = 0; tap < echo_taps; tap++) begin
-            volts += echo_table[pair][phase][tap] * real'(local_at(cycle - echo_lag - tap, pair));
+            volts += echo_table[pair][phase][tap] *
+                real'(local_at(cycle - EchoDelayMin - echo_lag - tap, pair));
           end
         end
         if (next_on != 0) begin
           for (int path = 0; path < 3; path++) begin
             for (int tap = 0; tap < next_taps; tap++) begin
               volts += next_table[pair][path][phase][tap] *
-                  real'(local_at(cycle - echo_lag - tap, (pair + 1 + path) % 4));
+                  real'(local_at(cycle - EchoDelayMin - echo_lag - tap, (pair + 1 + path) % 4));
             end
           end
         end
@@ -1247,24 +1250,7 @@ module tb_jj_dsp
   endfunction
 
   // checksums of the held values
-  function automatic void sum_held();
-    logic [ FfeHeldW-1:0] ffe;
-    logic [GainHeldW-1:0] gain;
-    logic [ DfeHeldW-1:0] dfe;
-    for (int index = 0; index < 3; index++) held_checksum[index] = 0;
-    for (int pair = 0; pair < 4; pair++) begin
-      for (int tap = 0; tap < FfeTaps; tap++) begin
-        ffe = dut.u_ffe_sum.ffe_held[pair][tap];
-        held_checksum[HeldFfe] += longint'(pair * FfeTaps + tap + 1) * longint'(signed'(ffe));
-      end
-      gain = dut.u_ffe_sum.gain_held[pair][0];
-      held_checksum[HeldGain] += longint'(pair + 1) * longint'(gain);
-      for (int tap = 1; tap <= DfeTaps; tap++) begin
-        dfe = dut.u_tail_dfe.held[pair][tap];
-        held_checksum[HeldDfe] += longint'(pair * DfeTaps + tap) * longint'(signed'(dfe));
-      end
-    end
-  endfunction
+  `include "jj_tb_sum_held.svh"
 
   function automatic void check_move(int id, int update, int segment, bit running_update, int phase,
                                      logic [31:0] adapt, logic [31:0] freeze);
@@ -1308,15 +1294,15 @@ module tb_jj_dsp
     end
   endfunction
 
-  // Slicer gain and DFE used values of every pair after a clock that changed
-  // one of them, with the gain codes presented in that clock.
+  // Slicer gain, DFE and FFE used values of every pair after a clock that
+  // changed one of them, with the gain codes presented in that clock.
   int pga_before[4];
 
   function automatic void log_loads(int clock);
     string text;
     bit    moved;
     moved = 0;
-    for (int id = GainBase; id < EchoBase; id++) moved |= coef_now[id] != coef_before[id];
+    for (int id = 0; id < EchoBase; id++) moved |= coef_now[id] != coef_before[id];
     for (int id = DfeBase; id < NumCoefs; id++) moved |= coef_now[id] != coef_before[id];
     if (moved) begin
       text = $sformatf(
@@ -1332,6 +1318,9 @@ module tb_jj_dsp
       text = {text, " dfe="};
       for (int id = DfeBase; id < NumCoefs; id++)
       text = {text, $sformatf("%0d%s", coef_now[id], (id < NumCoefs - 1) ? "," : "")};
+      text = {text, " ffe="};
+      for (int id = 0; id < GainBase; id++)
+      text = {text, $sformatf("%0d%s", coef_now[id], (id < GainBase - 1) ? "," : "")};
       $display("%s", text);
     end
     for (int pair = 0; pair < 4; pair++) pga_before[pair] = int'(pga_gain[pair]);

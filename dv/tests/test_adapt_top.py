@@ -188,8 +188,8 @@ def float_mse(meta, codes):
 # Convergence from reset coefficients
 # -----------------------------------------------------------------------------
 # Test mode follows the startup phases of each role with fixed dwell times, the sampling phase and the
-# gain codes held by overrides. The length preset that the sequencer loads at the move into timing is
-# written over APB from the generated table, for the bin of the cable length and the held codes. The
+# gain codes held by overrides. The lock entry of the bin of the cable length, which a slave loads at the
+# move into timing, is written over APB from the generated table with the held codes. The
 # classes stay frozen in decision mode until the reference generator locks on the preset equalizer, so
 # that the DC restore runs, and then adapt against the reference. Every phase runs at the stage-2
 # training steps (STEP_TIME of 0), because at the stage-0 steps the cancellers drift apart with the far
@@ -200,7 +200,8 @@ ECHO_CLOCKS    = 32768
 LOCK_WAIT      = 8192
 REFERENCE      = 98304
 DATA_SETTLE    = 131072
-PRESET_LEAD    = 512
+PRESET_LEAD    = 1024
+LOCK_ENTRY     = 8
 LINE           = EN_FFE | EN_GAIN | EN_DFE
 CANCEL         = EN_ECHO | EN_NEXT
 ROLES          = {"master": 1, "slave": 0}
@@ -262,17 +263,17 @@ def converge_plan(role):
     return plan
 
 
-def length_preset_writes(steps, clock, variant, length_bin, codes):
-    """APB writes of the table entry of one bin, the gain scaled by each pair's held code."""
+def entry_writes(steps, clock, variant, length_bin, entry, codes):
+    """APB writes of one preset entry into every pair, the gain scaled by each pair's held code."""
     tables = model.preset_tables()
     index = 0 if variant == "edge" else 1
     for pair in range(4):
-        gain = min((int(tables["gain"][index, length_bin]) * int(tables["scale"][codes[pair]]) + (1 << 14)) >> 15,
-                   65535)
-        steps.coef(clock, coef_address(1, pair, 0), gain)
+        steps.coef(clock, coef_address(1, pair, 0), model.entry_gain(tables, variant, length_bin, entry, codes[pair]))
         clock += 4
-        for tap in range(1, 17):
-            steps.coef(clock, coef_address(4, pair, tap), int(tables["dfe"][index, length_bin, tap - 1]))
+        for tap in range(16):
+            steps.coef(clock, coef_address(0, pair, tap), int(tables["ffe"][index, length_bin, entry, tap]))
+            clock += 4
+            steps.coef(clock, coef_address(4, pair, tap + 1), int(tables["dfe"][index, length_bin, entry, tap]))
             clock += 4
     return clock
 
@@ -284,7 +285,7 @@ def converge_schedule(plan, variant, length_bin, codes):
         # cancellers against a zero target with the far end silent, then the length preset
         steps.far(0, SILENT)
         steps.local(0, TRAINING)
-        length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
+        entry_writes(steps, plan["preset"], variant, length_bin, LOCK_ENTRY, codes)
 
         # decisions on the preset until the lock, then every class against the reference
         steps.far(plan["echo_end"], TRAINING)
@@ -295,7 +296,7 @@ def converge_schedule(plan, variant, length_bin, codes):
         # line first on the far end's training, the own transmitter silent
         steps.far(0, TRAINING)
         steps.local(0, SILENT)
-        length_preset_writes(steps, plan["preset"], variant, length_bin, codes)
+        entry_writes(steps, plan["preset"], variant, length_bin, LOCK_ENTRY, codes)
         steps.commit(plan["lock_wait"], (REG_ADAPT_CTRL, MODE_REFERENCE | LINE))
         reads = range(plan["lock_wait"] + 2048, plan["line_end"], 4096)
 
@@ -626,12 +627,12 @@ def test_data_mode_rate(testbench, variant):
 
 
 # regressor shift P and direction of each class, and the ranges of its used and held values
-SHIFT      = {0: 0, 1: 10, 2: 14, 3: 14, 4: 10}
+SHIFT      = {0: 0, 1: 10, 2: 6, 3: 6, 4: 10}
 DIRECTION  = {0: -1, 1: -1, 2: 1, 3: 1, 4: 1}
 USED_RANGE = {0: (-(1 << 15), (1 << 15) - 1), 1: (0, (1 << 16) - 1), 2: (-(1 << 17), (1 << 17) - 1),
               3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 13), (1 << 13) - 1)}
-HELD_RANGE = {0: (-(1 << 30), (1 << 30) - 1), 1: (0, (1 << 22) - 1), 2: (-(1 << 17), (1 << 17) - 1),
-              3: (-(1 << 17), (1 << 17) - 1), 4: (-(1 << 22), (1 << 22) - 1)}
+HELD_RANGE = {0: (-(1 << 30), (1 << 30) - 1), 1: (0, (1 << 22) - 1), 2: (-(1 << 26), (1 << 26) - 1),
+              3: (-(1 << 26), (1 << 26) - 1), 4: (-(1 << 22), (1 << 22) - 1)}
 
 
 def class_of(variant, bank):
@@ -702,9 +703,9 @@ def explain_misses(variant, misses, result, trace, config):
         elif cls == 1:
             regressor = at(tau, sample, pair)
         elif cls == 2:
-            regressor = at(tx, sample + 2 - align - tap, pair)
+            regressor = at(tx, sample - 1 - align - tap, pair)
         elif cls == 3:
-            regressor = at(tx, sample + 2 - align - tap % 64, (pair + 1 + tap // 64) % 4)
+            regressor = at(tx, sample - 1 - align - tap % 64, (pair + 1 + tap // 64) % 4)
         else:
             regressor = at(phi, sample - (tap + 1), pair)
         low, high = USED_RANGE[cls]
@@ -767,18 +768,19 @@ LOAD_UNITS      = 48
 
 
 @pytest.mark.parametrize("variant", VARIANTS)
-def test_bin_load(testbench, variant):
-    """The length preset loads each pair's DFE and slicer gain from the table, the gain scaled by its code.
+def test_entry_load_at_timing(testbench, variant):
+    """The move into timing loads the lock entry of the bin into every pair, one pair each 16 clocks.
 
-    A slave in automatic mode with a forced bin, the gain and DFE classes frozen so that the loaded values
-    stay, and every change of those held values logged with the gain codes of its clock.
+    A slave in automatic mode with a forced bin, the FFE, gain and DFE classes frozen so that the loaded
+    values stay, and every change of those used values logged with the gain codes of its clock.
     """
     binary = testbench(variant)
     length_bin = FORCE_BIN[variant]
-    folder, meta = make_case(f"adapt_{variant}_bin_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
+    frozen = FREEZE_BITS["ffe"] | FREEZE_BITS["gain"] | FREEZE_BITS["dfe"]
+    folder, meta = make_case(f"adapt_{variant}_entry_load", variant, "--auto", "1", "--length", "50", "--echo", "1",
                              "--master", "0", "--snr", "40", "--seed", "73",
                              "--reg", f"0x{REG_AGC_CFG:X}=0x{48 | (8 << 12) | (8 << 16) | (2 << 24):X}",
-                             "--reg", f"0x{REG_FREEZE:X}={FREEZE_BITS['gain'] | FREEZE_BITS['dfe']}",
+                             "--reg", f"0x{REG_FREEZE:X}={frozen}",
                              "--reg", f"0x{REG_BIN_THRESH1:X}=0x{BIN_DEFAULTS | length_bin << 24 | 1 << 28:X}")
     cycles = LOAD_UNITS * 1024
     ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
@@ -791,20 +793,32 @@ def test_bin_load(testbench, variant):
             fields = dict(re.findall(r"(\w+)=(\S+)", line))
             loads.append((int(fields["clock"]), [int(value) for value in fields["pga"].split(",")],
                           [int(value) for value in fields["gain"].split(",")],
-                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16)))
+                          np.array([int(value) for value in fields["dfe"].split(",")]).reshape(4, 16),
+                          np.array([int(value) for value in fields["ffe"].split(",")]).reshape(4, 16)))
     tables = model.preset_tables()
     index = 0 if variant == "edge" else 1
+    expected_ffe = np.array(tables["ffe"][index, length_bin, LOCK_ENTRY])
+    expected_dfe = np.array(tables["dfe"][index, length_bin, LOCK_ENTRY])
+
+    # first clock at which each pair holds the whole entry, and the first complete load
+    complete = {}
     matched = []
-    for clock, codes, gains, dfe in loads:
-        expected_gain = [min((int(tables["gain"][index, length_bin]) * int(tables["scale"][code]) + (1 << 14)) >> 15,
-                             65535) for code in codes]
-        expected_dfe = np.array(tables["dfe"][index, length_bin])
-        if gains == expected_gain and np.all(dfe == expected_dfe[None, :]):
+    for clock, codes, gains, dfe, ffe in loads:
+        expected_gain = [model.entry_gain(tables, variant, length_bin, LOCK_ENTRY, code) for code in codes]
+        holds = [gains[pair] == expected_gain[pair] and np.all(dfe[pair] == expected_dfe)
+                 and np.all(ffe[pair] == expected_ffe) for pair in range(4)]
+        for pair in range(4):
+            if holds[pair] and pair not in complete:
+                complete[pair] = clock
+        if all(holds):
             matched.append((clock, codes))
     if not matched:
-        problems.append(f"no clock loaded bin {length_bin}: {[(clock, codes, gains) for clock, codes, gains, _ in loads]}")
-    report_line(f"bin load {variant}", cycles, seconds, not problems,
-                f"(bin {length_bin}, loads at {[clock for clock, _ in matched]}, codes {[codes for _, codes in matched]})")
+        problems.append(f"no clock held the lock entry of bin {length_bin} on every pair: "
+                        f"{[(clock, codes, gains) for clock, codes, gains, _, _ in loads][:8]}")
+    elif sorted(complete) != [0, 1, 2, 3] or [complete[pair] - complete[0] for pair in range(4)] != [0, 16, 32, 48]:
+        problems.append(f"pairs completed their entries at clocks {complete}, one pair each 16 clocks expected")
+    report_line(f"entry load {variant}", cycles, seconds, not problems,
+                f"(bin {length_bin}, complete per pair {complete}, whole loads at {[clock for clock, _ in matched][:4]})")
     assert not problems, "\n".join(problems)
 
 

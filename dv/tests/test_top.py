@@ -3,6 +3,7 @@
 # Top-level tests of the receive DSP
 # =============================================================================
 
+import hashlib
 import json
 import os
 import pathlib
@@ -20,6 +21,7 @@ DUT_FILES = os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f"))
 MODEL = REPO / "dv" / "model" / "jj_rx_model.py"
 GEN_CASE = REPO / "dv" / "tests" / "gen_case.py"
 TB_LIST = REPO / "dv" / "tb" / "tb.f"
+TB_INCLUDES = [REPO / "dv" / "tb" / "jj_tb_sum_held.svh"]
 EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
 
 # -----------------------------------------------------------------------------
@@ -64,12 +66,16 @@ def sources():
 
 def build(variant):
     """Verilate the testbench once per variant and source digest, shared by every top-level test file."""
-    files = sources()
+    files = sources() + TB_INCLUDES
     missing = [str(path) for path in files if not path.exists()]
     if missing:
         pytest.fail(f"missing design or testbench files: {missing}")
+
+    # The build digest covers the listed files only, so the included ones name the build.
+    included = hashlib.sha256(b"".join(path.read_bytes() for path in TB_INCLUDES)).hexdigest()[:8]
     try:
-        return jj_sim.build(f"top_{variant}", "tb_jj_dsp", [], params={"VARIANT": VARIANTS[variant]["index"]},
+        return jj_sim.build(f"top_{variant}_{included}", "tb_jj_dsp", [],
+                            params={"VARIANT": VARIANTS[variant]["index"]},
                             extra=["--timescale", "1ns/1ps", "-MAKEFLAGS", "OPT_FAST=-O1"] + EXTRA_FLAGS,
                             filelists=[DUT_FILES, TB_LIST], large_files="-O0")
     except RuntimeError as error:
