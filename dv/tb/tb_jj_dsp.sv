@@ -2631,6 +2631,9 @@ module tb_jj_dsp
   // Main sequence
   // ---------------------------------------------------------------------------
 
+  int echo_width;
+  int next_width;
+
   initial begin
     rst_n         = 1'b0;
     presetn       = 1'b0;
@@ -2647,6 +2650,13 @@ module tb_jj_dsp
     tx_symbol     = '0;
 
     read_settings();
+
+    // The banks read the used canceller words, never a held value with guard bits.
+    echo_width = $bits(dut.u_canceller.g_pair[0].u_echo.coef[0]);
+    next_width = $bits(dut.u_canceller.g_pair[0].u_next.g_path[0].coef[0]);
+    if (echo_width != Cfg.can_coef_w || next_width != Cfg.can_coef_w)
+      fail("the canceller coefficient words observed are not the used width");
+
     random_source  = new(seed);
     noise_source   = new(seed + 32'h1000_0000);
     burst_source   = new(seed + 32'h4000_0000);
