@@ -28,6 +28,7 @@ module jj_tb_link_end
     output int               cycle,
     output int               enable_clock,
     output logic [31:0]      report_word    [LinkReportWords],
+    output logic [31:0]      class_status,
     output int               fail_code_seen
 );
 
@@ -43,6 +44,7 @@ module jj_tb_link_end
   localparam logic [15:0] RegMse23 = 16'h154;
   localparam logic [15:0] RegDeskewMap = 16'h158;
   localparam logic [15:0] RegDeskewSkew = 16'h15C;
+  localparam logic [15:0] RegClassStatus = 16'h188;
 
   localparam int EchoTaps = (VARIANT == 1) ? 192 : 128;
   localparam int NextTaps = 64;
@@ -52,6 +54,8 @@ module jj_tb_link_end
   localparam int FfeHeldW = Cfg.ffe_coef_w + Cfg.ffe_guard_w;
   localparam int GainHeldW = Cfg.gain_w + Cfg.gain_guard_w;
   localparam int DfeHeldW = Cfg.dfe_coef_w + Cfg.dfe_guard_w;
+  localparam int FfeTaps = 16;
+  localparam int DfeTaps = 16;
   localparam int HeldFfe = 0;
   localparam int HeldGain = 1;
   localparam int HeldDfe = 2;
@@ -225,6 +229,13 @@ module jj_tb_link_end
   logic [31:0] active_adapt = 32'h2;
   logic [31:0] active_freeze = 32'h0;
 
+  int echo_delay;
+
+  initial begin
+    if (!$value$plusargs("echo_delay=%d", echo_delay)) echo_delay = 1;
+    if (echo_delay < 1 || echo_delay > 8) $fatal(1, "+echo_delay outside 1..8");
+  end
+
   task automatic write_config();
     string        name;
     string        line;
@@ -234,6 +245,9 @@ module jj_tb_link_end
     logic  [31:0] data;
     apb_write(RegCtrl, shadow_ctrl);
     apb_write(RegIrqMask, 32'h1FF);
+    // the analog echo reaches the ADC echo_delay periods after its symbol
+    apb_write(RegAlign, 32'(echo_delay - 1));
+    $display("TB CONFIG %s 0x%04x 0x%08x", Role, RegAlign, echo_delay - 1);
     if ($value$plusargs({"regs_", Role, "=%s"}, name)) begin
       handle = $fopen(name, "r");
       if (handle == 0) fail($sformatf("cannot open register file %s", name));
@@ -292,6 +306,7 @@ module jj_tb_link_end
     foreach (report_word[index]) report_word[index] = '0;
     if (!$value$plusargs("poll_clocks=%d", poll_clocks)) poll_clocks = 0;
     if (!$value$plusargs({"enable_delay_", Role, "=%d"}, enable_delay)) enable_delay = 0;
+    class_status = '0;
 
     // both resets fall after time 0, so that every asynchronous reset sees an edge
     rst_n   = 1'b1;
@@ -328,6 +343,9 @@ module jj_tb_link_end
           report_word[index] = rdata;
           $display("TB REG %s %s 0x%08x", Role, ReportName[index], rdata);
         end
+        apb_read(RegClassStatus, rdata);
+        class_status = rdata;
+        $display("TB REG %s CLASS_STATUS 0x%08x", Role, rdata);
         report_done <= 1'b1;
       end else if (fail_seen_pending) begin
         apb_read(RegSeqStatus, rdata);
@@ -440,25 +458,7 @@ module jj_tb_link_end
     end
   endfunction
 
-  // sum of (index + 1) times the held value per class, guard bits included
-  function automatic void sum_held();
-    logic [ FfeHeldW-1:0] ffe;
-    logic [GainHeldW-1:0] gain;
-    logic [ DfeHeldW-1:0] dfe;
-    for (int index = 0; index < 3; index++) held_checksum[index] = 0;
-    for (int pair = 0; pair < 4; pair++) begin
-      for (int tap = 0; tap < 16; tap++) begin
-        ffe = dut.u_ffe_sum.ffe_held[pair][tap];
-        held_checksum[HeldFfe] += longint'(pair * 16 + tap + 1) * longint'(signed'(ffe));
-      end
-      gain = dut.u_ffe_sum.gain_held[pair][0];
-      held_checksum[HeldGain] += longint'(pair + 1) * longint'(gain);
-      for (int tap = 1; tap <= 16; tap++) begin
-        dfe = dut.u_tail_dfe.held[pair][tap];
-        held_checksum[HeldDfe] += longint'(pair * 16 + tap) * longint'(signed'(dfe));
-      end
-    end
-  endfunction
+  `include "jj_tb_sum_held.svh"
 
   // one line per clock from the first clock with link_enable at 1, written at
   // the edge that ends the clock

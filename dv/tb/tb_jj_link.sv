@@ -20,6 +20,11 @@ module tb_jj_link
   localparam int EchoTaps = 256;
   localparam int Ring = 2048;
   localparam int MaxSkew = 6;
+  localparam int MaxEchoDelay = 8;
+  // spread of skew + cable skew - class / 8 over the pairs that the deskew check accepts
+  localparam real ClassTolerance = 0.375;
+  localparam real LockTolerance = 1.0;
+  localparam int LockEntry = 8;
   localparam int LatMin = 8;
   localparam int LatMax = 120;
   localparam int SettleClocks = 256;
@@ -68,7 +73,8 @@ module tb_jj_link
   int    wire_to           [4];
   int    wire_from         [4];
   int    wire_invert       [4];
-  int    wire_skew         [4];
+  real   wire_skew         [4];
+  int    echo_delay;
   int    quartets;
   int    link_ups;
   int    retrain_end;
@@ -118,7 +124,8 @@ module tb_jj_link
     retrain_end       = arg_int("retrain_end", Master);
     max_clocks        = arg_int("max_clocks", (1 << 21) + 65536);
     link_limit        = arg_int("link_limit", 1 << 21);
-    silence_clocks    = arg_int("silence_clocks", 8192);
+    silence_clocks    = arg_int("silence_clocks", 9 * 1024);
+    echo_delay        = arg_int("echo_delay", 1);
     expect_fail       = arg_int("expect_fail", 0);
     fail_end          = arg_int("fail_end", Slave);
     after_fail_clocks = arg_int("after_fail_clocks", 20 * 1024);
@@ -140,15 +147,16 @@ module tb_jj_link
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
       wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
       wire_invert[cable_pair] = arg_int($sformatf("inv%0d", cable_pair), 0);
-      wire_skew[cable_pair]   = arg_int($sformatf("skew%0d", cable_pair), 0);
+      wire_skew[cable_pair]   = arg_real($sformatf("skew%0d", cable_pair), 0.0);
       if (wire_to[cable_pair] < 0 || wire_to[cable_pair] > 3 || used[wire_to[cable_pair]])
         $fatal(1, "+wire0..3 must be a permutation of 0..3");
-      if (wire_skew[cable_pair] < 0 || wire_skew[cable_pair] > MaxSkew)
-        $fatal(1, "skew outside 0..%0d", MaxSkew);
+      if (wire_skew[cable_pair] < 0.0 || wire_skew[cable_pair] > real'(MaxSkew))
+        $fatal(1, "skew outside 0..%0d symbols", MaxSkew);
       used[wire_to[cable_pair]] = 1;
       wire_from[wire_to[cable_pair]] = cable_pair;
     end
     if (link_ups < 1 || link_ups > MaxEpochs) $fatal(1, "+link_ups outside 1..%0d", MaxEpochs);
+    if (echo_delay < 1 || echo_delay > MaxEchoDelay) $fatal(1, "+echo_delay outside 1..%0d", MaxEchoDelay);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -277,6 +285,7 @@ module tb_jj_link
   int               enable_clock      [              2];
   logic [31:0]      report_word_master[LinkReportWords];
   logic [31:0]      report_word_slave [LinkReportWords];
+  logic [31:0]      class_status      [              2];
   int               fail_code_seen    [              2];
 
   jj_tb_link_end #(
@@ -302,6 +311,7 @@ module tb_jj_link
       .cycle          (end_cycle[Master]),
       .enable_clock   (enable_clock[Master]),
       .report_word    (report_word_master),
+      .class_status   (class_status[Master]),
       .fail_code_seen (fail_code_seen[Master])
   );
 
@@ -328,6 +338,7 @@ module tb_jj_link
       .cycle          (end_cycle[Slave]),
       .enable_clock   (enable_clock[Slave]),
       .report_word    (report_word_slave),
+      .class_status   (class_status[Slave]),
       .fail_code_seen (fail_code_seen[Slave])
   );
 
@@ -472,6 +483,7 @@ module tb_jj_link
     longint delay_steps;
     longint wire_steps;
     real    sample_time;
+    real    delay_ps;
     real    weight;
     real    cursor_weight;
     real    coefficient;
@@ -490,9 +502,9 @@ module tb_jj_link
     if (first < 0 || cable_cut) first = 0;
     for (int index = cable_cut ? -1 : far_pointer[side]; index >= first; index--) begin
       slot = index % Ring;
-      delay_steps = longint'($floor((sample_time - edge_time[far_side][slot]) / StepPs));
+      delay_ps = sample_time - edge_time[far_side][slot];
       for (wire_index = 0; wire_index < 4; wire_index++) begin
-        wire_steps = delay_steps - longint'(wire_skew[wire_index] * Phases);
+        wire_steps = longint'($floor((delay_ps - wire_skew[wire_index] * PeriodPs) / StepPs));
         if (wire_steps < 0) continue;
         tap   = int'(wire_steps / Phases) - far_start;
         phase = int'(wire_steps % Phases);
@@ -524,7 +536,10 @@ module tb_jj_link
           tx_history[side][slot][2] == 0 && tx_history[side][slot][3] == 0) begin
         continue;
       end
-      delay_steps = longint'($floor((sample_time - edge_time[side][slot]) / StepPs));
+      // the analog echo path starts echo_delay periods after the symbol
+      delay_steps = longint'($floor((sample_time - edge_time[side][slot]) / StepPs)) -
+          longint'(echo_delay * Phases);
+      if (delay_steps < 0) continue;
       tap = int'(delay_steps / Phases);
       phase = int'(delay_steps % Phases);
       if (tap < 0 || tap >= EchoTaps) continue;
@@ -875,7 +890,7 @@ module tb_jj_link
     $display("TB TIMING slave_period_ps=%.9f slave_offset_ps=%.6f step_ps=%.3f", slave_period,
              slave_offset_ps, StepPs);
     $display(
-        "TB SETUP variant=%0d ppm=%.1f snr_db=%.2f wires=%0d,%0d,%0d,%0d inv=%0d,%0d,%0d,%0d skew=%0d,%0d,%0d,%0d",
+        "TB SETUP variant=%0d ppm=%.1f snr_db=%.2f wires=%0d,%0d,%0d,%0d inv=%0d,%0d,%0d,%0d skew=%.3f,%.3f,%.3f,%.3f",
         VARIANT, ppm, snr_db, wire_to[0], wire_to[1], wire_to[2], wire_to[3], wire_invert[0],
         wire_invert[1], wire_invert[2], wire_invert[3], wire_skew[0], wire_skew[1], wire_skew[2],
         wire_skew[3]);
@@ -1012,20 +1027,32 @@ module tb_jj_link
   // Report
   // ---------------------------------------------------------------------------
 
-  function automatic void check_deskew(int side, logic [31:0] map_word, logic [31:0] skew_word);
-    int latest;
-    int phys;
-    int invert;
-    int skew;
-    int cable_pair;
-    latest = wire_skew[latest_wire];
+  // The map and the inversions follow the wiring exactly. The cursor of a pair lies its cable skew
+  // plus one eighth of a symbol for every phase class behind the sample, rounded to whole samples,
+  // so skew + cable skew + class / 8 is the same on every pair up to the rounding of the classes,
+  // and a class that wraps from 7 to 0 adds one symbol of skew. A pair on the lock entry has no class
+  // and is held to one symbol of the others.
+  function automatic void check_deskew(int side, logic [31:0] map_word, logic [31:0] skew_word,
+                                       logic [31:0] class_word);
+    int  phys;
+    int  invert;
+    int  cable_pair;
+    int  entry;
+    int  classed;
+    real offset   [4];
+    bit  on_class [4];
+    real low;
+    real high;
+    real middle;
     if (!map_word[16]) fail(side, "DESKEW_MAP.found is 0");
+    classed = 0;
+    low = 1.0e9;
+    high = -1.0e9;
     for (int logical = 0; logical < 4; logical++) begin
       // logical pair l is the far end's transmit pair l
       cable_pair = (side == Slave) ? logical : wire_from[logical];
       phys = (side == Slave) ? wire_to[logical] : wire_from[logical];
       invert = wire_invert[cable_pair];
-      skew = latest - wire_skew[cable_pair];
       if (int'(map_word[2*logical+:2]) != phys || int'(map_word[8+logical]) != invert) begin
         fail(side, $sformatf(
              "DESKEW_MAP logical %0d: phys %0d invert %0d, wiring gives %0d %0d",
@@ -1036,9 +1063,40 @@ module tb_jj_link
              invert
              ));
       end
-      if (int'(skew_word[4*phys+:3]) != skew) begin
+      entry = int'(class_word[4*phys+:4]);
+      on_class[logical] = entry < LockEntry;
+      offset[logical] = real'(skew_word[4*phys+:3]) + wire_skew[cable_pair] +
+          (on_class[logical] ? real'(entry) / 8.0 : 0.0);
+      $display("TB DESKEW %s logical=%0d phys=%0d skew=%0d cable_skew=%.3f entry=%0d offset=%.3f", role(side
+               ), logical, phys, skew_word[4*phys+:3], wire_skew[cable_pair], entry, offset[logical]);
+      if (on_class[logical]) begin
+        classed++;
+        if (offset[logical] < low) low = offset[logical];
+        if (offset[logical] > high) high = offset[logical];
+      end
+    end
+    if (classed == 0) begin
+      fail(side, $sformatf("CLASS_STATUS 0x%08x holds no phase class", class_word));
+      return;
+    end
+    if (high - low > ClassTolerance) begin
+      fail(side, $sformatf(
+           "DESKEW_SKEW 0x%04x with CLASS_STATUS 0x%05x: skew + cable skew + class / 8 spreads over %.3f symbols",
+           skew_word[15:0],
+           class_word[16:0],
+           high - low
+           ));
+    end
+    middle = (high + low) / 2.0;
+    for (int logical = 0; logical < 4; logical++) begin
+      if (!on_class[logical] && (offset[logical] - middle > LockTolerance ||
+                                 middle - offset[logical] > LockTolerance)) begin
         fail(side, $sformatf(
-             "DESKEW_SKEW physical %0d: %0d, wiring gives %0d", phys, skew_word[4*phys+:3], skew));
+             "logical %0d on the lock entry: skew + cable skew %.3f, the classed pairs give %.3f",
+             logical,
+             offset[logical],
+             middle
+             ));
       end
     end
   endfunction
@@ -1091,7 +1149,7 @@ module tb_jj_link
           fail(side, $sformatf(
                "SEQ_STATUS 0x%08x at the end, trellis phase expected", words[side][0]));
         end
-        check_deskew(side, words[side][3], words[side][4]);
+        check_deskew(side, words[side][3], words[side][4], class_status[side]);
       end
     end
     failures += u_master.failures + u_slave.failures;

@@ -32,15 +32,16 @@ LINK_LIMIT    = 1 << 21              # symbol periods from link_enable to data
 ATTEMPT_BOUND = 1920 * 1024          # clocks of one attempt at the default limit
 WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
 SNR_DB        = 30.0
-QUARTETS      = 20000
+QUARTETS      = 100000
 RUN_TIMEOUT   = 5400                 # wall seconds of one run
 LINK_TIME_SLACK = 8                  # clocks of synchronizer and status registers
 
-# the physical wiring: master pair q reaches slave pair WIRES[q]
+# the physical wiring: master pair q reaches slave pair WIRES[q], with cable skews in symbols
 WIRES  = (2, 0, 3, 1)
 INVERT = (1, 0, 1, 0)
-SKEW_A = (0, 6, 3, 1)
-SKEW_B = (5, 0, 2, 6)
+SKEW_A = (0, 6, 3.4, 1.6)
+SKEW_B = (5.25, 0, 2.5, 6)
+ECHO_DELAY = 1
 
 # Extra gain ahead of both PGAs in the clipping case, so that a 1 m cable
 # still clips the ADC at gain code 0.
@@ -105,7 +106,7 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     folder = BUILD / "link" / name
     folder.mkdir(parents=True, exist_ok=True)
     # a plusarg of the case replaces the default of the same name
-    arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}",
+    arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}", f"echo_delay={ECHO_DELAY}",
                  f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
     arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
     trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
@@ -290,27 +291,21 @@ def no_overload(report):
 # -----------------------------------------------------------------------------
 # Link-up at the target length of each variant
 # -----------------------------------------------------------------------------
-# Known issue: no master and slave link up on the new startup. In the EDGE 100 m run at +200 ppm the
-# master's timing phase times out, and the slave waits in its decision phase until the master falls
-# silent. In the REACH 150 m run at -200 ppm the slave failed its timing and align phases on one pair's
-# equalizer and an early timing exit. Every case that needs a link-up is listed for these runs.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave on the new startup "
-                                      "(EDGE 100 m: master timing timeout, slave far-end loss; "
-                                      "REACH 150 m: slave timing and align timeouts)",
+# Known issue: the cases below need a link-up, which the two CI link-ups have not yet shown on the
+# design with the phase-class search. They stay expected failures until those runs pass.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a slave has been measured yet "
+                                      "on the startup with the phase-class search",
                                strict=False, raises=AssertionError)
 
+# The CI link-ups are strict expected failures until a run on the merged design passes, and each
+# carries the cause measured in its last run.
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
-        strict=False, raises=AssertionError,
-        reason="no link-up: the master's timing phase times out (code 3 at 199,710 clocks) "
-        "with its MSE at 0.11 to 0.13, and the slave waits in its decision phase from 82,970 clocks, with its "
-        "phase code at 0.025 to 0.026 steps per clock, until it loses the silent master (code 10 at 203,803 "
-        "clocks)")),
+        strict=True, raises=AssertionError,
+        reason="not yet run on the merged design with the phase-class search")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
-        strict=False, raises=AssertionError,
-        reason="no link-up: the slave reaches its decision phase in nine of its ten attempts (the first at "
-        "116,764 clocks), but the master's timing phase fails with code 3 (199,710 clocks in the first), as in "
-        "the EDGE case, and the slave then loses the far end (code 10)")),
+        strict=True, raises=AssertionError,
+        reason="not yet run on the merged design with the phase-class search")),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
 ]
@@ -667,7 +662,8 @@ def adc_codes(volts, gain_codes):
 def replay_end(receiver, far_end, enable, folder, ppm, first, last):
     """ADC samples of one end rebuilt from both traces and the cable files.
 
-    The emission and sample instant of clock n of an end is its rising edge,
+    The own echo and NEXT start ECHO_DELAY periods after the symbol. The
+    emission and sample instant of clock n of an end is its rising edge,
     n x 8000 ps on the master and 1234.5 ps + n x T + 62.5 ps x (unwrapped code
     held in clock n - 1) on the slave, with T = 8000 ps / (1 + ppm 1e-6).
     """
@@ -717,9 +713,13 @@ def replay_end(receiver, far_end, enable, folder, ppm, first, last):
                 sign = -1.0 if INVERT[cable_pair] else 1.0
                 volts[target] += sign * far[phase, tap] * sent[far_end][index, source]
         own = sample_time - times[receiver][:clock + 1]
-        for index in range(max(0, clock - 255), clock + 1):
-            steps = int(np.floor(own[index] / STEP_PS))
+        for index in range(max(0, clock - 255 - ECHO_DELAY), clock + 1):
+            steps = int(np.floor(own[index] / STEP_PS)) - 128 * ECHO_DELAY
+            if steps < 0:
+                continue
             tap, phase = divmod(steps, 128)
+            if tap >= 256:
+                continue
             for pair in range(4):
                 volts[pair] += echo[pair][phase, tap] * sent[receiver][index, pair]
                 for path in range(3):
@@ -774,8 +774,8 @@ def test_channel_replay():
 # -----------------------------------------------------------------------------
 # Both traces of a link run against the bit-exact model
 # -----------------------------------------------------------------------------
-# The slave adapts FFE, gain and DFE from its timing phase on, and the master
-# from its own timing phase, which it enters near clock 68,600 at 100 m.
+# The held values change at every entry load from the timing phase on and adapt
+# from the reference phase on.
 HELD_TRACE_CLOCKS = 80000
 COL_HELD_FFE      = 33
 COL_HELD_GAIN     = 34

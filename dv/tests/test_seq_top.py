@@ -304,13 +304,10 @@ def test_open_cable(testbench, variant, master, kind):
 # -----------------------------------------------------------------------------
 LINK_DWELL = fields(4, 1, 8, 2)
 
-# Known issue: at 1 m both EDGE ends reach the trellis phase and match the model in every clock, but no lag
-# lines the decoded quartets up with the far end. The slave's TIMING_STATUS ends at the integrator's limit
-# (best 130 of 512 quartets). The master, at gain code 0 from its target of 16, raises no overload event and
-# fails no attempt. It links at clock 90,667 with slicer MSE 0.016 to 0.038 symbol squared and matches the
-# far end in at best 345 of 512 quartets, with the impulse, propagation and path-break interrupts raised.
-LINK_ISSUE = pytest.mark.xfail(reason="known issue: the decoded data at 1 m does not line up with the far end, "
-                                      "in the model as in the design", strict=False, raises=AssertionError)
+# Known issue: no 1 m link-up of a single block has been measured yet on the startup with the phase-class
+# search and the entry loads.
+LINK_ISSUE = pytest.mark.xfail(reason="known issue: no 1 m link-up measured yet on the startup with the "
+                                      "phase-class search", strict=False, raises=AssertionError)
 
 
 def link_case(name, variant, master, *extra, length=1):
@@ -653,7 +650,7 @@ def test_bins_at_every_length(testbench, variant, role, length):
             problems.append(f"model bins {model_bins} differ between pairs")
 
         # the generator's one-bin rule at the codes of the load, logical pairs in order
-        load_codes = loads[-1]["load_codes"]
+        load_codes = loads[-1]["move_codes"]
         logical_codes = [load_codes[meta["map_phys"][logical]] for logical in range(4)]
         accepted = preset.acceptable_bins(length, role, code=logical_codes)
         expected = preset.expected_bin(length, role, code=logical_codes)
