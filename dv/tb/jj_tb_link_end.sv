@@ -309,7 +309,7 @@ module jj_tb_link_end
     class_status = '0;
 
     // both resets fall after time 0, so that every asynchronous reset sees an edge
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
     presetn = 1'b1;
     #100;
     rst_n   = 1'b0;

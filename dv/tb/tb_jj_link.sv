@@ -156,7 +156,8 @@ module tb_jj_link
       wire_from[wire_to[cable_pair]] = cable_pair;
     end
     if (link_ups < 1 || link_ups > MaxEpochs) $fatal(1, "+link_ups outside 1..%0d", MaxEpochs);
-    if (echo_delay < 1 || echo_delay > MaxEchoDelay) $fatal(1, "+echo_delay outside 1..%0d", MaxEchoDelay);
+    if (echo_delay < 1 || echo_delay > MaxEchoDelay)
+      $fatal(1, "+echo_delay outside 1..%0d", MaxEchoDelay);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -540,7 +541,7 @@ module tb_jj_link
       delay_steps = longint'($floor((sample_time - edge_time[side][slot]) / StepPs)) -
           longint'(echo_delay * Phases);
       if (delay_steps < 0) continue;
-      tap = int'(delay_steps / Phases);
+      tap   = int'(delay_steps / Phases);
       phase = int'(delay_steps % Phases);
       if (tap < 0 || tap >= EchoTaps) continue;
       for (int pair = 0; pair < 4; pair++) begin
@@ -1067,8 +1068,9 @@ module tb_jj_link
       on_class[logical] = entry < LockEntry;
       offset[logical] = real'(skew_word[4*phys+:3]) + wire_skew[cable_pair] +
           (on_class[logical] ? real'(entry) / 8.0 : 0.0);
-      $display("TB DESKEW %s logical=%0d phys=%0d skew=%0d cable_skew=%.3f entry=%0d offset=%.3f", role(side
-               ), logical, phys, skew_word[4*phys+:3], wire_skew[cable_pair], entry, offset[logical]);
+      $display("TB DESKEW %s logical=%0d phys=%0d skew=%0d cable_skew=%.3f entry=%0d offset=%.3f",
+               role(side), logical, phys, skew_word[4*phys+:3], wire_skew[cable_pair], entry,
+               offset[logical]);
       if (on_class[logical]) begin
         classed++;
         if (offset[logical] < low) low = offset[logical];
