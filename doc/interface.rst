@@ -1982,10 +1982,11 @@ final step. Each step causes a load (the load of the move into timing is step 0 
 search), and its settle lasts 16 s + 8 x ``SEARCH_CFG.settle`` clocks from the clock that causes the load
 (settle 0 acts as 1), with s the number of pairs loaded. Step k loads class k into the searched pairs.
 In the last clock of a class step's settle the window restart is caused (section 12.2), so the class
-window is one full estimator window (section 6.13) of the frozen entry. At the first clock after that
-restart in which the estimator's done flag is 1, the class step ends: for every searched pair p, when k
-is 0 or mse_p is below the score of pair p, the score takes mse_p and the best class of pair p takes k,
-so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
+window is one full estimator window (section 6.13) of the frozen entry. The class step ends at the first
+clock, from the second clock after the one that raises that restart, in which the estimator's done flag
+is 1, so a done of a window that ended before the restart took effect is not taken. Then for every
+searched pair p, when k is 0 or mse_p is below the score of pair p, the score takes mse_p and the best
+class of pair p takes k, so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
 the pairs that are not searched take their mse_p, every pair's signal level takes sig_p, and the final
 step loads every searched pair with its best class. A step that loads no pair causes no request and
 settles for 8 x ``SEARCH_CFG.settle`` clocks. The search ends in the last clock of the final step's
@@ -1995,10 +1996,12 @@ When the exit is not taken, the next search starts in the same clock with its st
 On the master the first search starts at the move into timing. On the slave a search starts in the
 first clock of the timing phase in which no search runs, the acquisition flag of the timing loop is 0
 and the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
-timing pair, so the loop has settled on its tracking bias. While a search runs, from the clock that
-causes its step 0 to the clock in which it ends, the DC restore is held (section 12.1) and every lane
-class stays disabled, so each window measures the entry alone. With the default window of 1024 clocks
-and a settle of 64 clocks a search of four pairs takes about 9,900 clocks.
+timing pair, so the loop has settled on its tracking bias, and the last write of the load of the move
+into timing falls in that clock or earlier, so the loads never overlap. A search runs from the clock
+after the one that causes its step 0 to the clock in which it ends, and the controls of those clocks
+hold the DC restore (section 12.1) and keep every lane class disabled, so each window measures the entry
+alone. With the default window of 1024 clocks and a settle of 64 clocks a search of four pairs takes
+about 9,900 clocks.
 
 Each entry's slicer gain brings the far end to symbol level, so the windows of the classes compare
 directly. A pair whose best class wraps from 7 to 0 takes its cursor one sample later than a pair of
