@@ -6,49 +6,55 @@
 module jj_seq
   import jj_pkg::*;
 #(
-    parameter jj_cfg_t CFG      = JJ_CFG_EDGE,
-    parameter int      UnitLog2 = SeqUnitLog2
+    parameter jj_cfg_t CFG          = JJ_CFG_EDGE,
+    parameter int      UnitLog2     = SeqUnitLog2,
+    parameter type     preset_req_t = jj_pkg::preset_req_t
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      enable,
-    input  logic                                      master,
-    input  seq_cfg_t                                  cfg,
-    input  logic                                      retrain_req,
-    input  logic                                      link_fail,
-    input  logic                                      count_clear,
-    input  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code,
-    input  logic                                      overload_event,
-    input  logic       [ NumPairs-1:0]                ovl_flags,
-    input  logic       [ NumPairs-1:0][     MseW-1:0] mse,
-    input  logic       [ NumPairs-1:0][     MseW-1:0] sig,
-    input  logic       [ NumPairs-1:0][    CorrW-1:0] corr,
-    input  logic                                      est_done,
-    input  logic       [ NumPairs-1:0][ CFG.eq_w-1:0] slicer_input,
-    input  logic                                      ref_locked,
-    input  logic                                      search_done,
-    input  logic                                      search_valid,
-    input  logic                                      timing_acquire,
-    output seq_ctrl_t                                 seq_ctrl,
-    output seq_pulse_t                                seq_pulse,
-    output logic       [ NumPairs-1:0][     BinW-1:0] bin_codes,
-    output logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels,
-    output logic                                      run_next,
-    output logic                                      trellis_next,
-    output seq_phase_e                                phase,
-    output logic                                      fail,
-    output logic       [FailCodeW-1:0]                fail_code,
-    output logic                                      join_now,
-    output logic                                      tx_ready,
-    output logic       [          7:0]                attempts,
-    output logic       [ CounterW-1:0]                fail_count,
-    output logic       [ CounterW-1:0]                retrain_count,
-    output logic       [ CounterW-1:0]                ovl_min_count,
-    output logic       [         31:0]                link_time,
-    output logic                                      link_up,
-    output logic                                      link_down,
-    output logic                                      fail_event,
-    output logic                                      ovl_min_event
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       enable,
+    input  logic                                       master,
+    input  seq_cfg_t                                   cfg,
+    input  search_cfg_t                                search_cfg,
+    input  logic                                       retrain_req,
+    input  logic                                       link_fail,
+    input  logic                                       count_clear,
+    input  logic        [ NumPairs-1:0][GainCodeW-1:0] gain_code,
+    input  logic                                       overload_event,
+    input  logic        [ NumPairs-1:0]                ovl_flags,
+    input  logic        [ NumPairs-1:0][     MseW-1:0] mse,
+    input  logic        [ NumPairs-1:0][     MseW-1:0] sig,
+    input  logic        [ NumPairs-1:0][    CorrW-1:0] corr,
+    input  logic                                       est_done,
+    input  logic        [ NumPairs-1:0][ CFG.eq_w-1:0] slicer_input,
+    input  logic                                       ref_locked,
+    input  logic                                       search_done,
+    input  logic                                       search_valid,
+    input  logic                                       timing_acquire,
+    input  logic        [ PairIdxW-1:0]                timing_pair,
+    output seq_ctrl_t                                  seq_ctrl,
+    output seq_pulse_t                                 seq_pulse,
+    output preset_req_t                                preset_req,
+    output logic        [ NumPairs-1:0][   EntryW-1:0] entries,
+    output logic                                       search_running,
+    output logic        [ NumPairs-1:0][     BinW-1:0] bin_codes,
+    output logic        [ NumPairs-1:0][BinLevelW-1:0] line_levels,
+    output logic                                       run_next,
+    output logic                                       trellis_next,
+    output seq_phase_e                                 phase,
+    output logic                                       fail,
+    output logic        [FailCodeW-1:0]                fail_code,
+    output logic                                       join_now,
+    output logic                                       tx_ready,
+    output logic        [          7:0]                attempts,
+    output logic        [ CounterW-1:0]                fail_count,
+    output logic        [ CounterW-1:0]                retrain_count,
+    output logic        [ CounterW-1:0]                ovl_min_count,
+    output logic        [         31:0]                link_time,
+    output logic                                       link_up,
+    output logic                                       link_down,
+    output logic                                       fail_event,
+    output logic                                       ovl_min_event
 );
 
   localparam int EqW = CFG.eq_w;
@@ -145,7 +151,6 @@ module jj_seq
   logic counted_done;
   logic est_shown;
   logic est_valid;
-  logic sig_present;
   logic mse_timing_ok;
   logic mse_reference_ok;
 
@@ -153,11 +158,9 @@ module jj_seq
   assign est_valid    = est_shown || counted_done;
 
   always_comb begin
-    sig_present      = 1'b1;
     mse_timing_ok    = 1'b1;
     mse_reference_ok = 1'b1;
     for (int pair = 0; pair < NumPairs; pair++) begin
-      sig_present      = sig_present && sig[pair] >= cfg.signal_level;
       mse_timing_ok    = mse_timing_ok && mse[pair] < cfg.mse_timing;
       mse_reference_ok = mse_reference_ok && mse[pair] < cfg.mse_reference;
     end
@@ -372,6 +375,49 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Entry loads and phase-class search
+  // ---------------------------------------------------------------------------
+
+  logic            timing_move;
+  logic [BinW-1:0] bin_chosen;
+  logic            search_next;
+  logic            class_restart;
+  logic            search_end;
+  logic            scores_ok;
+
+  assign timing_move = state_next == StateTiming && state != StateTiming;
+
+  jj_seq_search #(
+      .preset_req_t(preset_req_t)
+  ) u_search (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (search_cfg),
+      .role          (role),
+      .timing_pair   (timing_pair),
+      .mse_timing    (cfg.mse_timing),
+      .signal_level  (cfg.signal_level),
+      .attempt_start (start_move),
+      .move          (timing_move),
+      .timing        (state == StateTiming),
+      .stay          (state_next == StateTiming),
+      .bin_move      (bin_chosen),
+      .bin_held      (bin_codes[0]),
+      .est_done      (est_done),
+      .counted_done  (counted_done),
+      .timing_acquire(timing_acquire),
+      .mse           (mse),
+      .sig           (sig),
+      .preset_req    (preset_req),
+      .entries       (entries),
+      .search_running(search_running),
+      .running_next  (search_next),
+      .restart       (class_restart),
+      .search_end    (search_end),
+      .scores_ok     (scores_ok)
+  );
+
+  // ---------------------------------------------------------------------------
   // Phase exits and next state
   // ---------------------------------------------------------------------------
 
@@ -411,7 +457,7 @@ module jj_seq
         exit_state = role ? StateTiming : StateDecision;
       end
       StateTiming: begin
-        exit_now   = est_valid && mse_timing_ok && sig_present && !timing_acquire;
+        exit_now   = search_end && scores_ok && !timing_acquire;
         exit_state = StateAlign;
       end
       StateAlign: begin
@@ -493,12 +539,8 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
-  // Cable-length bin_codes
+  // Cable-length bin
   // ---------------------------------------------------------------------------
-
-  logic bin_move;
-
-  assign bin_move = state_next == StateTiming && state != StateTiming;
 
   jj_seq_bin u_bin (
       .clk         (clk),
@@ -506,9 +548,10 @@ module jj_seq
       .bin_thresh  (cfg.bin_thresh),
       .bin_force_en(cfg.bin_force_en),
       .bin_force   (cfg.bin_force),
-      .load        (bin_move),
+      .load        (timing_move),
       .level       (role ? far_level : sig),
       .gain_code   (gain_code),
+      .bin_next    (bin_chosen),
       .bin         (bin_codes),
       .line_level  (line_levels)
   );
@@ -524,12 +567,11 @@ module jj_seq
     pulse_next.preset = start_move;
     pulse_next.map_clear = start_move;
     pulse_next.window_restart = start_move || (running && next_running && phase_move)
-        || (far_trigger && !phase_move);
+        || (far_trigger && !phase_move) || class_restart;
     pulse_next.search_start   = !cfg.map_ovr && ((state_next == StateAlign && state != StateAlign)
         || (state == StateAlign && !phase_move && search_done && !search_valid));
     pulse_next.dwell_restart = ovl_step;
     pulse_next.gain_down = ovl_step ? step_pairs : '0;
-    pulse_next.bin_load = {NumPairs{bin_move}};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -566,11 +608,14 @@ module jj_seq
         ctrl_next.adapt_en[AdaptDfe]  = !role_next && join_next;
         ctrl_next.flywheel            = !role_next;
       end
-      StateTiming, StateAlign, StateReference: begin
-        ctrl_next.adapt_mode = (state_next == StateReference) ? ErrReference : ErrDecision;
-        ctrl_next.adapt_en[AdaptFfe] = 1'b1;
+      StateTiming, StateAlign: begin
+        ctrl_next.adapt_mode = ErrDecision;
+      end
+      StateReference: begin
+        ctrl_next.adapt_mode          = ErrReference;
+        ctrl_next.adapt_en[AdaptFfe]  = 1'b1;
         ctrl_next.adapt_en[AdaptGain] = 1'b1;
-        ctrl_next.adapt_en[AdaptDfe] = 1'b1;
+        ctrl_next.adapt_en[AdaptDfe]  = 1'b1;
         ctrl_next.adapt_en[AdaptEcho] = role_next;
         ctrl_next.adapt_en[AdaptNext] = role_next;
       end
@@ -578,17 +623,18 @@ module jj_seq
         ctrl_next.adapt_mode = ErrDecision;
         ctrl_next.adapt_en   = '1;
         ctrl_next.loc_ok     = 1'b1;
+        ctrl_next.five_level = 1'b1;
         ctrl_next.trellis_en = state_next == StateTrellis;
         ctrl_next.data_mode  = state_next == StateTrellis && !settle_next;
       end
       default: ;
     endcase
-    ctrl_next.dc_en          = state_next inside {[StateEcho : StateTrellis]};
-    ctrl_next.timing_run     = ctrl_next.dc_en;
-    ctrl_next.timing_hold    = !role_next && ctrl_next.dc_en;
+    ctrl_next.timing_run = state_next inside {[StateEcho : StateTrellis]};
+    ctrl_next.timing_hold = !role_next && ctrl_next.timing_run;
 
-    // A slave's other pairs would otherwise follow the sampling phase while the loop pulls in.
-    ctrl_next.precursor_hold = !role_next && state_next == StateTiming;
+    // Each class window measures the loaded entry alone.
+    ctrl_next.dc_en = ctrl_next.timing_run && !search_next;
+    if (search_next) ctrl_next.adapt_en = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -709,8 +755,16 @@ module jj_seq
 
   requests_while_running :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_pulse.gain_down != '0 || seq_pulse.bin_load != '0 || seq_pulse.search_start
+      seq_pulse.gain_down != '0 || seq_pulse.search_start || (preset_req.valid && preset_req.pairs != '0)
       |-> running && state != StateGain);
+
+  load_request_in_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preset_req.valid && preset_req.pairs != '0 |-> state == StateTiming);
+
+  search_exit_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == StateTiming && state_next == StateAlign |-> search_end && scores_ok);
 
   fail_only_in_holdoff :
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> state == StateHoldoff);

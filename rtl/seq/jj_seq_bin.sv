@@ -14,6 +14,7 @@ module jj_seq_bin
     input  logic                               load,
     input  logic [NumPairs-1:0][     MseW-1:0] level,
     input  logic [NumPairs-1:0][GainCodeW-1:0] gain_code,
+    output logic [    BinW-1:0]                bin_next,
     output logic [NumPairs-1:0][     BinW-1:0] bin,
     output logic [NumPairs-1:0][BinLevelW-1:0] line_level
 );
@@ -107,6 +108,8 @@ module jj_seq_bin
       common_bin = bin_force;
     end
   end
+
+  assign bin_next = common_bin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,7 +16,8 @@ SOURCES = (["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_preset_pkg.sv", "rtl/pkg/jj_trellis
            + [str(path.relative_to(REPO)) for path in sorted(REPO.glob("rtl/*/jj_event_count.sv"))]
            + ["rtl/wrap/jj_window_count.sv"]
            + ["rtl/mon/jj_err_est.sv", "rtl/seq/jj_seq_bin.sv", "rtl/seq/jj_seq_ovl.sv",
-              "rtl/seq/jj_seq_farend.sv", "rtl/seq/jj_seq.sv", "dv/units/seq/jj_seq_lint.sv"])
+              "rtl/seq/jj_seq_farend.sv", "rtl/seq/jj_seq_search.sv", "rtl/seq/jj_seq.sv",
+              "rtl/seq/jj_preset_load.sv", "dv/units/seq/jj_seq_lint.sv"])
 TOP = "jj_seq_lint"
 
 
@@ -43,7 +44,8 @@ def test_slang(variant):
     assert "warning" not in output.lower() and "error" not in output.lower(), output[-6000:]
 
 
-@pytest.mark.parametrize("path", [path for path in SOURCES if "/jj_seq" in path or "jj_err_est" in path] + ["dv/units/seq/tb_jj_seq.sv",
+@pytest.mark.parametrize("path", [path for path in SOURCES
+                                  if "/jj_seq" in path or "jj_err_est" in path or "jj_preset_load" in path] + ["dv/units/seq/tb_jj_seq.sv",
                                                 "dv/units/seq/tb_jj_err_est.sv",
                                                 "dv/formal/seq/jj_seq_formal.sv"])
 def test_format(path):
