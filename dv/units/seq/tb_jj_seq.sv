@@ -65,8 +65,15 @@ module tb_jj_seq;
   logic                                      search_done = 1'b0;
   logic                                      search_valid = 1'b0;
   logic                                      timing_acquire = 1'b0;
+  logic       [ PairIdxW-1:0]                timing_pair = '0;
+  search_cfg_t                               search_cfg;
   seq_ctrl_t                                 seq_ctrl;
   seq_pulse_t                                seq_pulse;
+  preset_req_t                               preset_req;
+  logic       [ NumPairs-1:0][   EntryW-1:0] entries;
+  logic                                      search_running;
+  preset_wr_t                                preset_wr;
+  preset_wr_t                                preset_wr_reach;
   logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
   logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels;
   logic                                      run_next;
@@ -95,6 +102,7 @@ module tb_jj_seq;
       .enable        (enable),
       .master        (master),
       .cfg           (cfg),
+      .search_cfg    (search_cfg),
       .retrain_req   (retrain_req),
       .link_fail     (link_fail),
       .count_clear   (count_clear),
@@ -110,8 +118,12 @@ module tb_jj_seq;
       .search_done   (search_done),
       .search_valid  (search_valid),
       .timing_acquire(timing_acquire),
+      .timing_pair   (timing_pair),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .preset_req    (preset_req),
+      .entries       (entries),
+      .search_running(search_running),
       .bin_codes     (bin_codes),
       .line_levels   (line_levels),
       .run_next      (run_next),
@@ -130,6 +142,27 @@ module tb_jj_seq;
       .link_down     (link_down),
       .fail_event    (fail_event),
       .ovl_min_event (ovl_min_event)
+  );
+
+  // one load path per variant, both fed by the sequencer
+  jj_preset_load #(
+      .CFG(JJ_CFG_EDGE)
+  ) u_load_edge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .preset_req(preset_req),
+      .gain_code (gain_code),
+      .preset_wr (preset_wr)
+  );
+
+  jj_preset_load #(
+      .CFG(JJ_CFG_REACH)
+  ) u_load_reach (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .preset_req(preset_req),
+      .gain_code (gain_code),
+      .preset_wr (preset_wr_reach)
   );
 
   always #4 clk = ~clk;
@@ -191,6 +224,39 @@ module tb_jj_seq;
   int         ref_bin           [NumPairs];
   int         ref_level         [NumPairs];
 
+  // search: stage 0 none, 1 settle, 2 class window
+  localparam int FinalStep = NumClasses;
+  localparam int LoadDelay = 2;
+  preset_req_t ref_req;
+  int          ref_entries      [NumPairs];
+  bit          ref_searching;
+  int          ref_stage;
+  int          ref_step;
+  longint      ref_settle_last;
+  longint      ref_window_from;
+  int          ref_score        [NumPairs];
+  int          ref_best         [NumPairs];
+  int          ref_class_sig    [NumPairs];
+
+  // writes of the load path, by clock
+  typedef struct {
+    int pair;
+    int index;
+    int bin;
+    int entry;
+  } write_t;
+  write_t ref_writes[longint];
+
+  // search events seen by the reference
+  int seen_search_again;
+  int seen_tie;
+  int seen_cancel;
+  int seen_slave_search;
+  int seen_final_load;
+  int seen_gain_write_moved;
+  int seen_empty_step;
+  int seen_search_dc_hold;
+
   // the level code in quarter decibels, from the logarithm
   function automatic int level_code(int value);
     int exponent;
@@ -249,17 +315,63 @@ module tb_jj_seq;
     ref_wait          = 0;
     ref_tx_ready      = 0;
     ref_join          = 0;
+    ref_req           = '0;
+    ref_searching     = 0;
+    ref_stage         = 0;
+    ref_step          = 0;
+    ref_settle_last   = 0;
+    ref_window_from   = 0;
+    ref_writes.delete();
     for (int pair = 0; pair < NumPairs; pair++) begin
       ref_gain_prev[pair] = 0;
       ref_data[pair]      = 0;
       ref_echo[pair]      = 0;
       ref_bin[pair]       = 0;
       ref_level[pair]     = 0;
+      ref_entries[pair]   = 0;
+      ref_score[pair]     = 0;
+      ref_best[pair]      = 0;
+      ref_class_sig[pair] = 0;
     end
   endfunction
 
+  // settle of a step that loads the given number of pairs
+  function automatic longint settle_length(int loaded);
+    return 16 * loaded + 8 * one_if_zero(search_cfg.settle);
+  endfunction
+
+  // min(65535, rnd_15(gain * scale))
+  function automatic int loaded_gain(int variant, int bin, int entry, int code);
+    longint product = longint'(jj_preset_pkg::PresetGain[variant][bin][entry])
+        * longint'(jj_preset_pkg::PresetCodeScale[code]);
+    longint rounded = (product + 16384) >>> 15;
+    return (rounded > 65535) ? 65535 : int'(rounded);
+  endfunction
+
+  // the write of one load path in this clock
+  task automatic check_write(string name, int variant, preset_wr_t seen);
+    write_t expected;
+    if (!ref_writes.exists(clock_index)) begin
+      expect_equal({name, " idle"}, seen.valid, 0);
+      return;
+    end
+    expected = ref_writes[clock_index];
+    expect_equal({name, " valid"}, seen.valid, 1);
+    expect_equal({name, " pair"}, seen.pair, expected.pair);
+    expect_equal({name, " index"}, seen.index, expected.index);
+    expect_equal({name, " FFE"}, $signed(seen.ffe),
+                 $signed(jj_preset_pkg::PresetFfe[variant][expected.bin][expected.entry][expected.index]));
+    expect_equal({name, " DFE"}, $signed(seen.dfe),
+                 $signed(jj_preset_pkg::PresetDfe[variant][expected.bin][expected.entry][expected.index]));
+    if (expected.index == 0) begin
+      expect_equal({name, " gain"}, seen.gain, loaded_gain(variant, expected.bin, expected.entry,
+                                                            ref_gain_prev[expected.pair]));
+    end
+  endtask
+
   // controls of a clock, from the phase, role, join and settle held in it
-  function automatic seq_ctrl_t controls(int state, bit role, bit joined, bit settling);
+  function automatic seq_ctrl_t controls(int state, bit role, bit joined, bit settling,
+                                         bit searching);
     seq_ctrl_t expected = '0;
     expected.master_target = role;
     expected.adapt_mode = ErrZero;
@@ -270,23 +382,25 @@ module tb_jj_seq;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
         expected.flywheel   = !role;
       end
-      Timing, Align, Reference: begin
-        expected.adapt_mode = (state == Reference) ? ErrReference : ErrDecision;
+      Timing, Align: expected.adapt_mode = ErrDecision;
+      Reference: begin
+        expected.adapt_mode = ErrReference;
         expected.adapt_en   = role ? 5'b11111 : 5'b10011;
       end
       Decision, Trellis: begin
         expected.adapt_mode = ErrDecision;
         expected.adapt_en   = 5'b11111;
         expected.loc_ok     = 1'b1;
+        expected.five_level = 1'b1;
         expected.trellis_en = state == Trellis;
         expected.data_mode  = state == Trellis && !settling;
       end
       default: ;
     endcase
-    expected.dc_en          = state >= Echo && state <= Trellis;
-    expected.timing_run     = expected.dc_en;
-    expected.timing_hold    = !role && expected.dc_en;
-    expected.precursor_hold = !role && state == Timing;
+    expected.timing_run  = state >= Echo && state <= Trellis;
+    expected.timing_hold = !role && expected.timing_run;
+    expected.dc_en       = expected.timing_run && !searching;
+    if (searching) expected.adapt_en = '0;
     return expected;
   endfunction
 
@@ -327,6 +441,20 @@ module tb_jj_seq;
     longint                    settle_now;
     longint                    dwell;
     seq_pulse_t                pulse_next;
+    bit                        searched[NumPairs];
+    int                        searched_count = 0;
+    bit                        search_end;
+    bit                        class_end;
+    bit                        scores_ok = 1;
+    bit                        move_timing;
+    bit                        held;
+    bit                        slave_start;
+    bit                        class_restart;
+    bit                        load = 0;
+    bit                        load_pairs[NumPairs];
+    int                        load_entry[NumPairs];
+    int                        load_count = 0;
+    preset_req_t               req_next;
 
     counted = running && est_done && ref_n >= 2;
     est_shown = ref_est_seen || counted;
@@ -352,6 +480,16 @@ module tb_jj_seq;
       end
     end
     settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
+
+    // phase-class search of this clock
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      searched[pair] = !search_cfg.force_en[pair] && (ref_role || pair != int'(timing_pair));
+      if (searched[pair]) searched_count++;
+      if (ref_score[pair] >= MseTiming || ref_class_sig[pair] < SignalLevel) scores_ok = 0;
+    end
+    search_end = ref_searching && ref_stage == 1 && clock_index == ref_settle_last
+        && ref_step == FinalStep;
+    class_end = ref_searching && ref_stage == 2 && clock_index >= ref_window_from && est_done;
     data_checked = ref_state == Trellis && (ref_n % DataWindow) == DataWindow - 1;
     data_loss_total = (ref_data_loss == 511) ? 511 : ref_data_loss + 1;
 
@@ -422,7 +560,7 @@ module tb_jj_seq;
           exit_to = ref_role ? Timing : Decision;
         end
         Timing: begin
-          exit_phase = est_shown && timing_ok && all_sig && !timing_acquire;
+          exit_phase = search_end && scores_ok && !timing_acquire;
           exit_to = Align;
         end
         Align: begin
@@ -448,8 +586,23 @@ module tb_jj_seq;
 
     // outputs of this clock
     expect_equal("seq_pulse", seq_pulse, ref_pulse);
-    expect_equal("seq_ctrl", seq_ctrl, controls(ref_state, ref_role, ref_join, ref_ovl_settle != 0
-                 ));
+    expect_equal("seq_ctrl", seq_ctrl, controls(ref_state, ref_role, ref_join, ref_ovl_settle != 0,
+                                                ref_searching));
+    expect_equal("preset_req", preset_req, ref_req);
+    expect_equal("search_running", search_running, ref_searching);
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      expect_equal($sformatf("entry of pair %0d", pair), entries[pair], ref_entries[pair]);
+    end
+    check_write("EDGE write", VariantEdge, preset_wr);
+    check_write("REACH write", VariantReach, preset_wr_reach);
+    if (ref_writes.exists(clock_index)) begin
+      write_t now = ref_writes[clock_index];
+      if (now.index == 0 && int'(gain_code[now.pair]) != ref_gain_prev[now.pair]) begin
+        seen_gain_write_moved++;
+      end
+      ref_writes.delete(clock_index);
+    end
+    if (ref_searching && ref_state == Timing && !seq_ctrl.dc_en) seen_search_dc_hold++;
     expect_equal("run_next", run_next, next >= Gain && next <= Trellis);
     expect_equal("trellis_next", trellis_next, next == Trellis);
     expect_equal("phase", phase, running ? ref_state : 0);
@@ -472,16 +625,21 @@ module tb_jj_seq;
     end
 
     // requests of the next clock
+    move_timing = next == Timing && ref_state != Timing;
+    held = ref_state == Timing && next == Timing;
+    slave_start = !ref_role && ref_state == Timing && !ref_searching && ref_stage == 0 && counted
+        && int'(mse[timing_pair]) < MseTiming && !timing_acquire;
+    class_restart = held && ref_searching && ref_stage == 1 && clock_index == ref_settle_last
+        && ref_step != FinalStep;
     pulse_next = '0;
     pulse_next.preset = next == Start && ref_state != Start;
     pulse_next.map_clear = pulse_next.preset;
     pulse_next.window_restart = pulse_next.preset || (running && next != ref_state
-        && next >= Gain && next <= Trellis) || (far_trigger && next == ref_state);
+        && next >= Gain && next <= Trellis) || (far_trigger && next == ref_state) || class_restart;
     pulse_next.search_start = !cfg.map_ovr && ((next == Align && ref_state != Align)
         || (ref_state == Align && next == Align && search_done && !search_valid));
     pulse_next.dwell_restart = step;
     pulse_next.gain_down = step ? step_pairs : '0;
-    pulse_next.bin_load = (next == Timing && ref_state != Timing) ? '1 : '0;
     ref_pulse = pulse_next;
 
     // bins at the move into the timing phase
@@ -499,6 +657,109 @@ module tb_jj_seq;
       end
       if (cfg.bin_force_en) common = int'(cfg.bin_force);
       for (int pair = 0; pair < NumPairs; pair++) ref_bin[pair] = common;
+    end
+
+    // class windows score the searched pairs, the lower class keeps a tie
+    if (held && class_end) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        if (searched[pair] && ref_step != 0 && int'(mse[pair]) == ref_score[pair]) seen_tie++;
+        if (searched[pair] && (ref_step == 0 || int'(mse[pair]) < ref_score[pair])) begin
+          ref_score[pair] = int'(mse[pair]);
+          ref_best[pair]  = ref_step;
+        end
+        if (ref_step == NumClasses - 1) begin
+          if (!searched[pair]) ref_score[pair] = int'(mse[pair]);
+          ref_class_sig[pair] = int'(sig[pair]);
+        end
+      end
+    end
+
+    // entry loads
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      load_pairs[pair] = 0;
+      load_entry[pair] = 0;
+    end
+    if (move_timing) begin
+      load = 1;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        load_pairs[pair] = 1;
+        if (search_cfg.force_en[pair]) load_entry[pair] = int'(search_cfg.force_class[pair]);
+        else load_entry[pair] = ref_role ? 0 : LockEntry;
+      end
+    end else if (held && (slave_start || search_end || class_end)) begin
+      load = 1;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        load_pairs[pair] = searched[pair];
+        if (searched[pair] && class_end) begin
+          load_entry[pair] = (ref_step == NumClasses - 1) ? ref_best[pair] : ref_step + 1;
+        end
+      end
+      if (class_end && ref_step == NumClasses - 1 && searched_count > 0) seen_final_load++;
+      if (search_end) seen_search_again++;
+      if (slave_start) seen_slave_search++;
+      if (searched_count == 0) seen_empty_step++;
+    end
+    for (int pair = 0; pair < NumPairs; pair++) if (load_pairs[pair]) load_count++;
+
+    // search steps and settles
+    if (move_timing) begin
+      ref_stage = 1;
+      ref_step = 0;
+      ref_settle_last = clock_index + settle_length(load_count) - 1;
+      ref_searching = ref_role;
+    end else if (!held) begin
+      ref_stage = 0;
+      ref_searching = 0;
+    end else if (ref_stage == 0) begin
+      if (slave_start) begin
+        ref_stage = 1;
+        ref_step = 0;
+        ref_settle_last = clock_index + settle_length(load_count) - 1;
+        ref_searching = 1;
+      end
+    end else if (ref_stage == 1 && clock_index == ref_settle_last) begin
+      if (!ref_searching) begin
+        ref_stage = 0;
+      end else if (ref_step != FinalStep) begin
+        ref_stage = 2;
+        ref_window_from = clock_index + 3;
+      end else begin
+        ref_step = 0;
+        ref_settle_last = clock_index + settle_length(load_count) - 1;
+      end
+    end else if (ref_stage == 2 && class_end) begin
+      ref_stage = 1;
+      ref_step++;
+      ref_settle_last = clock_index + settle_length(load_count) - 1;
+    end
+
+    // the request of the next clock, and the writes it schedules
+    req_next = '0;
+    req_next.valid = pulse_next.preset || (load && load_count > 0);
+    if (load) req_next.bin = BinW'(ref_bin[0]);
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      req_next.pairs[pair] = load_pairs[pair];
+      req_next.entry[pair] = EntryW'(load_entry[pair]);
+      if (load_pairs[pair]) ref_entries[pair] = load_entry[pair];
+    end
+    ref_req = req_next;
+    if (req_next.valid) begin
+      longint first = clock_index + 1 + LoadDelay;
+      int     order = 0;
+      longint pending[$];
+      foreach (ref_writes[when]) if (when > clock_index + 1) pending.push_back(when);
+      foreach (pending[index]) begin
+        seen_cancel++;
+        ref_writes.delete(pending[index]);
+      end
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        if (load_pairs[pair]) begin
+          for (int index = 0; index < 16; index++) begin
+            ref_writes[first+16*order+index] = '{pair, index, ref_bin[0], load_entry[pair]};
+          end
+          order++;
+        end
+      end
     end
 
     // counters take the events of this clock
@@ -620,6 +881,12 @@ module tb_jj_seq;
   int                                 env_far_delay;
   int                                 env_far_blips;
   int                                 env_mid_windows;
+  int                                 env_acquire_time;
+  bit                                 env_acquire_random;
+  bit                                 env_tie;
+  int                                 env_timing_bad;
+  int                                 env_bad_pair;
+  bit                                 env_gain_jitter;
 
   // state
   bit                                 env_run;
@@ -689,6 +956,12 @@ module tb_jj_seq;
     env_far_delay      = 30;
     env_far_blips      = 0;
     env_mid_windows    = 2;
+    env_acquire_time   = 40;
+    env_acquire_random = 0;
+    env_tie            = 0;
+    env_timing_bad     = 0;
+    env_bad_pair       = 2;
+    env_gain_jitter    = 0;
   endfunction
 
   function automatic int phase_now();
@@ -736,6 +1009,15 @@ module tb_jj_seq;
       lost = 0;
     end
 
+    // class windows: few levels for ties, or one pair bad for a number of windows
+    if (p == Timing && env_tie) begin
+      for (int pair = 0; pair < NumPairs; pair++) mse[pair] = MseW'(100 * $urandom_range(1, 2));
+    end
+    if (p == Timing && env_timing_bad > 0) begin
+      env_timing_bad--;
+      mse[env_bad_pair] = MseW'($urandom_range(MseTiming, 3 * MseTiming));
+    end
+
     // the slave's echo phase joins before it exits
     if (p == Echo && !master && env_mid_left > 0) begin
       env_mid_left--;
@@ -779,8 +1061,9 @@ module tb_jj_seq;
       return;
     end
 
-    // acquisition gear of the timing loop, a quarter of the running clocks
-    timing_acquire = $urandom_range(0, 3) == 0;
+    // acquisition gear of the timing loop, at the start of the timing phase or a quarter of the clocks
+    if (p == Timing && !env_acquire_random) timing_acquire = env_phase_clocks < env_acquire_time;
+    else timing_acquire = $urandom_range(0, 3) == 0;
 
     // deskew search
     if (env_search_left == 0) begin
@@ -832,7 +1115,7 @@ module tb_jj_seq;
         env_blip_windows = 1;
       end
     end
-    if (seq_pulse.bin_load != '0) seen_bin_load++;
+    if (preset_req.valid && preset_req.pairs != '0) seen_bin_load++;
     if (join_now && !env_join_before) seen_join++;
     env_join_before = join_now;
     if (ovl_min_event) seen_ovl_min++;
@@ -866,6 +1149,9 @@ module tb_jj_seq;
         logic [GainCodeW-1:0] code = GainCodeW'($urandom_range(8, 24));
         env_gain[pair] = (code == env_gain[pair]) ? code ^ 1'b1 : code;
         if (env_gain_moves > 0) env_gain_moves--;
+      end
+      if (env_gain_jitter && p == Timing && $urandom_range(0, 2) == 0) begin
+        env_gain[$urandom_range(0, NumPairs - 1)] = GainCodeW'($urandom_range(0, 31));
       end
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
     end
@@ -922,11 +1208,11 @@ module tb_jj_seq;
     cfg.map_ovr           = 1'b0;
     cfg.timeout_gain      = 8'd40;
     cfg.timeout_echo      = 8'd60;
-    cfg.timeout_timing    = 8'd40;
+    cfg.timeout_timing    = 8'd255;
     cfg.timeout_align     = 8'd60;
     cfg.timeout_reference = 8'd60;
     cfg.timeout_decision  = 8'd40;
-    cfg.attempt_limit     = 16'd400;
+    cfg.attempt_limit     = 16'd2000;
     cfg.echo_dwell        = 8'd4;
     cfg.gain_settle       = 8'd4;
     cfg.ovl_settle        = 8'd2;
@@ -941,6 +1227,9 @@ module tb_jj_seq;
     cfg.bin_thresh        = {8'd110, 8'd115, 8'd120, 8'd125, 8'd130, 8'd135, 8'd140};
     cfg.bin_force_en      = 1'b0;
     cfg.bin_force         = '0;
+    search_cfg            = '0;
+    search_cfg.settle     = 8'd1;
+    timing_pair           = '0;
   endfunction
 
   task automatic reset_all();
@@ -1071,16 +1360,20 @@ module tb_jj_seq;
     expect_equal("second attempt", attempts, 2);
     go_idle();
 
-    // the slave's reference exit waits for the transmit wait
-    cfg.tx_wait = 8'd50;
+    // the slave's reference exit waits for the transmit wait, which must outlast a short search
+    cfg.tx_wait = (Unit <= 16) ? 8'd250 : 8'd50;
+    cfg.timeout_reference = 8'd0;
+    search_cfg.force_en = 4'b1010;
+    search_cfg.force_class = {3'd6, 3'd0, 3'd3, 3'd0};
     walk(1'b0);
+    expect_equal("forced class of pair 1", entries[1], 3);
+    expect_equal("forced class of pair 3", entries[3], 6);
     expect_equal("slave timing hold", seq_ctrl.timing_hold, 1);
     if (seen_wait_block < 4 * Unit)
       report("reference phase held by the wait", seen_wait_block, 4 * Unit);
     go_idle();
 
     // a window without the far end restarts the wait from the next onset
-    cfg.timeout_reference = 8'd120;
     master = 1'b0;
     enable = 1'b1;
     wait_phase(Reference, limit_clocks);
@@ -1096,6 +1389,8 @@ module tb_jj_seq;
     wait_phase(Trellis, limit_clocks);
     cfg.timeout_reference = 8'd60;
     cfg.tx_wait = 8'd20;
+    search_cfg = '0;
+    search_cfg.settle = 8'd1;
 
     // bad windows alone never retrain, the monitor decides link fail
     retrains = int'(retrain_count);
@@ -1490,6 +1785,81 @@ module tb_jj_seq;
     base_config();
   endtask
 
+  // phase-class searches of both ends, checked clock by clock against the reference
+  task automatic search_cases();
+    int again;
+    int cancels;
+
+    // few mse levels, so classes tie and the lower one must win
+    env_tie = 1;
+    walk(1'b1);
+    env_tie = 0;
+    expect_equal("no search after the timing phase", search_running, 0);
+    go_idle();
+
+    // one pair bad through the first search (about 36 windows), so a second search follows
+    cfg.timeout_timing = 8'd0;
+    again = seen_search_again;
+    env_timing_bad = 40;
+    env_bad_pair = 1;
+    walk(1'b1);
+    if (seen_search_again == again) report("search repeated after a bad score", 0, 1);
+
+    // the acquisition flag at the end of a search also repeats it, on the slave
+    again = seen_search_again;
+    timing_pair = 2'd2;
+    env_acquire_time = 1;
+    go_idle();
+    fork
+      walk(1'b0);
+      begin
+        wait_phase(Timing, limit_clocks);
+        wait (search_running);
+        env_acquire_time = 1 << 30;
+        wait (seen_search_again != again || int'(phase) != Timing);
+        env_acquire_time = 40;
+      end
+    join
+    if (seen_search_again == again) report("search repeated in acquisition", 0, 1);
+    expect_equal("timing pair keeps the lock entry", entries[2], LockEntry);
+    go_idle();
+    base_config();
+
+    // every pair forced, so the steps load nothing and only the windows run
+    search_cfg.force_en = '1;
+    search_cfg.force_class = {3'd7, 3'd5, 3'd2, 3'd1};
+    walk(1'b1);
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      expect_equal("forced class", entries[pair], search_cfg.force_class[pair]);
+    end
+    go_idle();
+    base_config();
+
+    // a settle field of 0 acts as 1, and longer settles, with codes moving under the loads
+    env_gain_jitter = 1;
+    search_cfg.settle = 8'd0;
+    walk(1'b0);
+    go_idle();
+    search_cfg.settle = 8'd3;
+    walk(1'b1);
+    go_idle();
+    base_config();
+
+    // a stop and a quick restart in the middle of a load leave no write after the preset
+    cancels = seen_cancel;
+    master = 1'b1;
+    enable = 1'b1;
+    wait_phase(Timing, limit_clocks);
+    clocks(20);
+    enable = 1'b0;
+    next_clock();
+    enable = 1'b1;
+    clocks(200);
+    if (seen_cancel == cancels) report("load ended by the start clock", 0, 1);
+    go_idle();
+    base_config();
+  endtask
+
   // random knobs and inputs, checked clock by clock against the reference
   task automatic random_run(int length);
     for (int index = 0; index < length; index++) begin
@@ -1513,6 +1883,14 @@ module tb_jj_seq;
       if ($urandom_range(0, 299) == 0) env_far_blips = $urandom_range(0, 2);
       if ($urandom_range(0, 299) == 0) env_mid_windows = $urandom_range(0, 3);
       if ($urandom_range(0, 999) == 0) cfg.tx_wait = 8'($urandom_range(0, 60));
+      if ($urandom_range(0, 999) == 0) search_cfg.force_en = 4'($urandom_range(0, 15));
+      if ($urandom_range(0, 999) == 0) search_cfg.force_class = 12'($urandom);
+      if ($urandom_range(0, 999) == 0) search_cfg.settle = 8'($urandom_range(0, 4));
+      if ($urandom_range(0, 999) == 0) timing_pair = 2'($urandom_range(0, 3));
+      if ($urandom_range(0, 299) == 0) env_tie = !env_tie;
+      if ($urandom_range(0, 499) == 0) env_timing_bad = $urandom_range(0, 12);
+      if ($urandom_range(0, 499) == 0) env_gain_jitter = !env_gain_jitter;
+      if ($urandom_range(0, 499) == 0) env_acquire_random = !env_acquire_random;
       next_clock();
     end
     retrain_req = 1'b0;
@@ -1540,6 +1918,14 @@ module tb_jj_seq;
     seen_ovl_min = 0;
     seen_wait_block = 0;
     seen_trellis_loss = 0;
+    seen_search_again = 0;
+    seen_tie = 0;
+    seen_cancel = 0;
+    seen_slave_search = 0;
+    seen_final_load = 0;
+    seen_gain_write_moved = 0;
+    seen_empty_step = 0;
+    seen_search_dc_hold = 0;
     env_phase_before = 0;
     base_config();
     limit_clocks = longint'(cfg.attempt_limit) * Unit;
@@ -1551,6 +1937,7 @@ module tb_jj_seq;
     stops_and_restarts();
     counter_clears();
     attempt_saturation();
+    search_cases();
 
     // every failure code and event must have been seen
     for (int code = FailGain; code <= FailFarEnd; code++) begin
@@ -1563,9 +1950,17 @@ module tb_jj_seq;
     if (seen_settle_trellis == 0) report("settle in trellis never seen", 0, 1);
     if (seen_retry == 0) report("search retry never seen", 0, 1);
     if (seen_join == 0) report("join of the slave's echo phase never seen", 0, 1);
-    if (seen_bin_load == 0) report("bin load never seen", 0, 1);
+    if (seen_bin_load == 0) report("entry load never seen", 0, 1);
     if (seen_ovl_min == 0) report("minimum-gain overload never seen", 0, 1);
     if (seen_trellis_loss != 2) report("data loss in the trellis phase", seen_trellis_loss, 2);
+    if (seen_tie == 0) report("tie of two classes never seen", 0, 1);
+    if (seen_slave_search == 0) report("slave search never seen", 0, 1);
+    if (seen_final_load == 0) report("final load never seen", 0, 1);
+    if (seen_empty_step == 0) report("step without a searched pair never seen", 0, 1);
+    if (seen_gain_write_moved == 0) report("gain code moved under a gain write never seen", 0, 1);
+    if (seen_search_dc_hold == 0) report("DC restore held in a search never seen", 0, 1);
+    $display("searches repeated %0d, ties %0d, loads ended %0d, final loads %0d",
+             seen_search_again, seen_tie, seen_cancel, seen_final_load);
 
     random_run(60000);
     // At the default unit the random run leaves the gain phase too rarely to
