@@ -47,18 +47,18 @@ module jj_seq_search
     StageWindow
   } stage_e;
 
-  stage_e                            stage;
-  logic   [   SearchStepW-1:0]             step;
-  logic   [ SettleW-1:0]             settle_left;
-  logic   [NumPairs-1:0][  MseW-1:0] score;
-  logic   [NumPairs-1:0][ClassW-1:0] best;
-  logic   [NumPairs-1:0][  MseW-1:0] level;
+  stage_e                               stage;
+  logic   [SearchStepW-1:0]             step;
+  logic   [    SettleW-1:0]             settle_left;
+  logic   [   NumPairs-1:0][  MseW-1:0] score;
+  logic   [   NumPairs-1:0][ClassW-1:0] best;
+  logic   [   NumPairs-1:0][  MseW-1:0] level;
 
   // ---------------------------------------------------------------------------
   // Searched pairs and settle length
   // ---------------------------------------------------------------------------
 
-  logic   [NumPairs-1:0]             searched;
+  logic   [   NumPairs-1:0]             searched;
 
   always_comb begin
     for (int pair = 0; pair < NumPairs; pair++) begin
@@ -159,7 +159,13 @@ module jj_seq_search
       load       = 1'b1;
       load_pairs = searched;
       for (int pair = 0; pair < NumPairs; pair++) begin
-        load_entry[pair] = (step == LastClass) ? EntryW'(best_next[pair]) : EntryW'(step + 1'b1);
+        if (!searched[pair]) begin
+          load_entry[pair] = '0;
+        end else if (step == LastClass) begin
+          load_entry[pair] = EntryW'(best_next[pair]);
+        end else begin
+          load_entry[pair] = EntryW'(step + 1'b1);
+        end
       end
     end
   end
@@ -168,9 +174,9 @@ module jj_seq_search
   // Steps
   // ---------------------------------------------------------------------------
 
-  stage_e               stage_next;
-  logic   [  SearchStepW-1:0] step_next;
-  logic   [SettleW-1:0] settle_next;
+  stage_e                   stage_next;
+  logic   [SearchStepW-1:0] step_next;
+  logic   [    SettleW-1:0] settle_next;
 
   always_comb begin
     stage_next   = stage;
@@ -254,7 +260,7 @@ module jj_seq_search
     request_next       = '0;
     request_next.valid = attempt_start || (load && load_pairs != '0);
     request_next.pairs = load_pairs;
-    request_next.bin   = load_bin;
+    request_next.bin   = load ? load_bin : '0;
     request_next.entry = load_entry;
   end
 

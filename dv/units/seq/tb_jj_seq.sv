@@ -45,53 +45,53 @@ module tb_jj_seq;
   // Device under test
   // ---------------------------------------------------------------------------
 
-  logic                                      clk = 1'b0;
-  logic                                      rst_n = 1'b0;
-  logic                                      enable = 1'b0;
-  logic                                      master = 1'b0;
-  seq_cfg_t                                  cfg;
-  logic                                      retrain_req = 1'b0;
-  logic                                      link_fail = 1'b0;
-  logic                                      count_clear = 1'b0;
-  logic       [ NumPairs-1:0][GainCodeW-1:0] gain_code;
-  logic                                      overload_event = 1'b0;
-  logic       [ NumPairs-1:0]                ovl_flags = '0;
-  logic       [ NumPairs-1:0][     MseW-1:0] mse = '0;
-  logic       [ NumPairs-1:0][     MseW-1:0] sig = '0;
-  logic       [ NumPairs-1:0][    CorrW-1:0] corr = '0;
-  logic                                      est_done = 1'b0;
-  logic       [ NumPairs-1:0][      EqW-1:0] slicer_input = '0;
-  logic                                      ref_locked = 1'b0;
-  logic                                      search_done = 1'b0;
-  logic                                      search_valid = 1'b0;
-  logic                                      timing_acquire = 1'b0;
-  logic       [ PairIdxW-1:0]                timing_pair = '0;
-  search_cfg_t                               search_cfg;
-  seq_ctrl_t                                 seq_ctrl;
-  seq_pulse_t                                seq_pulse;
-  preset_req_t                               preset_req;
-  logic       [ NumPairs-1:0][   EntryW-1:0] entries;
-  logic                                      search_running;
-  preset_wr_t                                preset_wr;
-  preset_wr_t                                preset_wr_reach;
-  logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
-  logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels;
-  logic                                      run_next;
-  logic                                      trellis_next;
-  seq_phase_e                                phase;
-  logic                                      fail;
-  logic       [FailCodeW-1:0]                fail_code;
-  logic                                      join_now;
-  logic                                      tx_ready;
-  logic       [          7:0]                attempts;
-  logic       [ CounterW-1:0]                fail_count;
-  logic       [ CounterW-1:0]                retrain_count;
-  logic       [ CounterW-1:0]                ovl_min_count;
-  logic       [         31:0]                link_time;
-  logic                                      link_up;
-  logic                                      link_down;
-  logic                                      fail_event;
-  logic                                      ovl_min_event;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
+  logic                                       enable = 1'b0;
+  logic                                       master = 1'b0;
+  seq_cfg_t                                   cfg;
+  logic                                       retrain_req = 1'b0;
+  logic                                       link_fail = 1'b0;
+  logic                                       count_clear = 1'b0;
+  logic        [ NumPairs-1:0][GainCodeW-1:0] gain_code;
+  logic                                       overload_event = 1'b0;
+  logic        [ NumPairs-1:0]                ovl_flags = '0;
+  logic        [ NumPairs-1:0][     MseW-1:0] mse = '0;
+  logic        [ NumPairs-1:0][     MseW-1:0] sig = '0;
+  logic        [ NumPairs-1:0][    CorrW-1:0] corr = '0;
+  logic                                       est_done = 1'b0;
+  logic        [ NumPairs-1:0][      EqW-1:0] slicer_input = '0;
+  logic                                       ref_locked = 1'b0;
+  logic                                       search_done = 1'b0;
+  logic                                       search_valid = 1'b0;
+  logic                                       timing_acquire = 1'b0;
+  logic        [ PairIdxW-1:0]                timing_pair = '0;
+  search_cfg_t                                search_cfg;
+  seq_ctrl_t                                  seq_ctrl;
+  seq_pulse_t                                 seq_pulse;
+  preset_req_t                                preset_req;
+  logic        [ NumPairs-1:0][   EntryW-1:0] entries;
+  logic                                       search_running;
+  preset_wr_t                                 preset_wr;
+  preset_wr_t                                 preset_wr_reach;
+  logic        [ NumPairs-1:0][     BinW-1:0] bin_codes;
+  logic        [ NumPairs-1:0][BinLevelW-1:0] line_levels;
+  logic                                       run_next;
+  logic                                       trellis_next;
+  seq_phase_e                                 phase;
+  logic                                       fail;
+  logic        [FailCodeW-1:0]                fail_code;
+  logic                                       join_now;
+  logic                                       tx_ready;
+  logic        [          7:0]                attempts;
+  logic        [ CounterW-1:0]                fail_count;
+  logic        [ CounterW-1:0]                retrain_count;
+  logic        [ CounterW-1:0]                ovl_min_count;
+  logic        [         31:0]                link_time;
+  logic                                       link_up;
+  logic                                       link_down;
+  logic                                       fail_event;
+  logic                                       ovl_min_event;
 
   jj_seq #(
       .CFG     (CFG),
@@ -228,15 +228,15 @@ module tb_jj_seq;
   localparam int FinalStep = NumClasses;
   localparam int LoadDelay = 2;
   preset_req_t ref_req;
-  int          ref_entries      [NumPairs];
+  int          ref_entries     [NumPairs];
   bit          ref_searching;
   int          ref_stage;
   int          ref_step;
   longint      ref_settle_last;
   longint      ref_window_from;
-  int          ref_score        [NumPairs];
-  int          ref_best         [NumPairs];
-  int          ref_class_sig    [NumPairs];
+  int          ref_score       [NumPairs];
+  int          ref_best        [NumPairs];
+  int          ref_class_sig   [NumPairs];
 
   // writes of the load path, by clock
   typedef struct {
@@ -359,13 +359,13 @@ module tb_jj_seq;
     expect_equal({name, " valid"}, seen.valid, 1);
     expect_equal({name, " pair"}, seen.pair, expected.pair);
     expect_equal({name, " index"}, seen.index, expected.index);
-    expect_equal({name, " FFE"}, $signed(seen.ffe),
-                 $signed(jj_preset_pkg::PresetFfe[variant][expected.bin][expected.entry][expected.index]));
-    expect_equal({name, " DFE"}, $signed(seen.dfe),
-                 $signed(jj_preset_pkg::PresetDfe[variant][expected.bin][expected.entry][expected.index]));
+    expect_equal({name, " FFE"}, $signed(seen.ffe), $signed(
+                 jj_preset_pkg::PresetFfe[variant][expected.bin][expected.entry][expected.index]));
+    expect_equal({name, " DFE"}, $signed(seen.dfe), $signed(
+                 jj_preset_pkg::PresetDfe[variant][expected.bin][expected.entry][expected.index]));
     if (expected.index == 0) begin
-      expect_equal({name, " gain"}, seen.gain, loaded_gain(variant, expected.bin, expected.entry,
-                                                            ref_gain_prev[expected.pair]));
+      expect_equal({name, " gain"}, seen.gain, loaded_gain(
+                   variant, expected.bin, expected.entry, ref_gain_prev[expected.pair]));
     end
   endtask
 
@@ -376,7 +376,7 @@ module tb_jj_seq;
     expected.master_target = role;
     expected.adapt_mode = ErrZero;
     case (state)
-      Gain:    expected.agc_en = 1'b1;
+      Gain:          expected.agc_en = 1'b1;
       Echo: begin
         expected.adapt_mode = role ? ErrZero : ErrReference;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
@@ -395,7 +395,7 @@ module tb_jj_seq;
         expected.trellis_en = state == Trellis;
         expected.data_mode  = state == Trellis && !settling;
       end
-      default: ;
+      default:       ;
     endcase
     expected.timing_run  = state >= Echo && state <= Trellis;
     expected.timing_hold = !role && expected.timing_run;
@@ -406,55 +406,55 @@ module tb_jj_seq;
 
   // one clock: check the outputs of the clock, then move to the next
   task automatic reference_step();
-    bit                        running = ref_state >= Gain && ref_state <= Trellis;
-    bit                        training = ref_state >= Gain && ref_state <= Decision;
-    bit                        to_idle = 0;
-    int                        code = 0;
-    bit                        retrain = 0;
-    bit                        trigger = 0;
-    bit                        floor_flag = 0;
-    bit                        above_flag = 0;
-    bit                        step = 0;
-    bit                        counted;
-    bit                        est_shown;
-    bit                        all_sig = 1;
-    bit                        no_sig = 1;
-    bit                        no_corr = 1;
-    bit                        far_all = 1;
-    bit                        timing_ok = 1;
-    bit                        reference_ok = 1;
-    bit                        codes_changed = 0;
-    bit                        data_seen = 1;
-    bit                        data_checked;
-    int                        data_loss_total;
-    bit                        exit_phase = 0;
-    bit                        checked = 0;
-    bit                        absent = 0;
-    bit                        far_trigger = 0;
-    bit                        energy_first;
-    int                        loss_total;
-    int                        far                                                   [NumPairs];
-    logic       [NumPairs-1:0] step_pairs = '0;
-    int                        exit_to = 0;
-    int                        next;
-    int                        data_now                                              [NumPairs];
-    longint                    settle_now;
-    longint                    dwell;
-    seq_pulse_t                pulse_next;
-    bit                        searched[NumPairs];
-    int                        searched_count = 0;
-    bit                        search_end;
-    bit                        class_end;
-    bit                        scores_ok = 1;
-    bit                        move_timing;
-    bit                        held;
-    bit                        slave_start;
-    bit                        class_restart;
-    bit                        load = 0;
-    bit                        load_pairs[NumPairs];
-    int                        load_entry[NumPairs];
-    int                        load_count = 0;
-    preset_req_t               req_next;
+    bit                         running = ref_state >= Gain && ref_state <= Trellis;
+    bit                         training = ref_state >= Gain && ref_state <= Decision;
+    bit                         to_idle = 0;
+    int                         code = 0;
+    bit                         retrain = 0;
+    bit                         trigger = 0;
+    bit                         floor_flag = 0;
+    bit                         above_flag = 0;
+    bit                         step = 0;
+    bit                         counted;
+    bit                         est_shown;
+    bit                         all_sig = 1;
+    bit                         no_sig = 1;
+    bit                         no_corr = 1;
+    bit                         far_all = 1;
+    bit                         timing_ok = 1;
+    bit                         reference_ok = 1;
+    bit                         codes_changed = 0;
+    bit                         data_seen = 1;
+    bit                         data_checked;
+    int                         data_loss_total;
+    bit                         exit_phase = 0;
+    bit                         checked = 0;
+    bit                         absent = 0;
+    bit                         far_trigger = 0;
+    bit                         energy_first;
+    int                         loss_total;
+    int                         far                                                   [NumPairs];
+    logic        [NumPairs-1:0] step_pairs = '0;
+    int                         exit_to = 0;
+    int                         next;
+    int                         data_now                                              [NumPairs];
+    longint                     settle_now;
+    longint                     dwell;
+    seq_pulse_t                 pulse_next;
+    bit                         searched                                              [NumPairs];
+    int                         searched_count = 0;
+    bit                         search_end;
+    bit                         class_end;
+    bit                         scores_ok = 1;
+    bit                         move_timing;
+    bit                         held;
+    bit                         slave_start;
+    bit                         class_restart;
+    bit                         load = 0;
+    bit                         load_pairs                                            [NumPairs];
+    int                         load_entry                                            [NumPairs];
+    int                         load_count = 0;
+    preset_req_t                req_next;
 
     counted = running && est_done && ref_n >= 2;
     est_shown = ref_est_seen || counted;
@@ -586,8 +586,8 @@ module tb_jj_seq;
 
     // outputs of this clock
     expect_equal("seq_pulse", seq_pulse, ref_pulse);
-    expect_equal("seq_ctrl", seq_ctrl, controls(ref_state, ref_role, ref_join, ref_ovl_settle != 0,
-                                                ref_searching));
+    expect_equal("seq_ctrl", seq_ctrl, controls(
+                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching));
     expect_equal("preset_req", preset_req, ref_req);
     expect_equal("search_running", search_running, ref_searching);
     for (int pair = 0; pair < NumPairs; pair++) begin
@@ -746,7 +746,7 @@ module tb_jj_seq;
     if (req_next.valid) begin
       longint first = clock_index + 1 + LoadDelay;
       int     order = 0;
-      longint pending[$];
+      longint pending                             [$];
       foreach (ref_writes[when]) if (when > clock_index + 1) pending.push_back(when);
       foreach (pending[index]) begin
         seen_cancel++;
@@ -1151,7 +1151,7 @@ module tb_jj_seq;
         if (env_gain_moves > 0) env_gain_moves--;
       end
       if (env_gain_jitter && p == Timing && $urandom_range(0, 2) == 0) begin
-        env_gain[$urandom_range(0, NumPairs - 1)] = GainCodeW'($urandom_range(0, 31));
+        env_gain[$urandom_range(0, NumPairs-1)] = GainCodeW'($urandom_range(0, 31));
       end
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
     end
@@ -1836,7 +1836,7 @@ module tb_jj_seq;
     base_config();
 
     // a settle field of 0 acts as 1, and longer settles, with codes moving under the loads
-    env_gain_jitter = 1;
+    env_gain_jitter   = 1;
     search_cfg.settle = 8'd0;
     walk(1'b0);
     go_idle();
@@ -1847,8 +1847,8 @@ module tb_jj_seq;
 
     // a stop and a quick restart in the middle of a load leave no write after the preset
     cancels = seen_cancel;
-    master = 1'b1;
-    enable = 1'b1;
+    master  = 1'b1;
+    enable  = 1'b1;
     wait_phase(Timing, limit_clocks);
     clocks(20);
     enable = 1'b0;
