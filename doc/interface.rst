@@ -1794,7 +1794,8 @@ for a request raised in that clock. The causes are listed below.
 ==================  ====================================================  ============================
 Request             Cause (clock c)                                       Raised in
 ==================  ====================================================  ============================
-preset, map clear   Move into the start clock                             the start clock
+preset, map clear,  Move into the start clock                             the start clock
+entry load (empty)
 window restart      Move into the start clock, or from one phase to       c + 1
                     another (gain to trellis), or the far-end trigger
                     of the master's echo phase (section 12.3), or the
@@ -1959,15 +1960,20 @@ unsigned). ``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) scales the gain to th
 **Load path.** One load path serves the four pairs, so the table is read as a ROM, one coefficient of
 each kind per clock. A load request names a set of pairs with one entry each. When the request is
 raised in clock r (section 12.2), the m-th pair p of the set in increasing order (m = 0, 1, 2, 3) writes
-index i = 0 to 15 of its entry e in clock r + 16 m + i:
+index i = 0 to 15 of its entry e in clock r + 2 + 16 m + i:
 
 * ``c_i = PresetFfe[v][b][e][i]`` and ``f_(i+1) = PresetDfe[v][b][e][i]``;
 * with i = 0 also the slicer gain ``min(65535, rnd_15(PresetGain[v][b][e] * PresetCodeScale[g_p]))``, with
-  g_p the gain code of pair p held in that clock.
+  g_p the gain code of pair p held in the clock before the write.
 
+The two clocks between the request and the first write are the table read and the gain product, and the
+write leaves the load path through a register, so the gain takes the code of the clock before the write.
 Section 6.10 gives the filter side. The cancellers are not loaded, so the master's trained cancellers
-stay valid through every load. A load of s pairs takes 16 s clocks. A new request is raised only after
-the last write of the one before.
+stay valid through every load. A load of s pairs writes in 16 s clocks. A new request is raised only after
+the last write of the one before, with one exception. The sequencer raises a request with an empty set
+in every start clock, together with the preset request. A request ends every write of an earlier load
+that would fall after its own clock, so no write of an earlier attempt follows the preset, and a request
+with an empty set writes nothing.
 
 **Loads at the move into timing.** In the clock of the move into the timing phase the sequencer causes
 a load of every pair with its start entry, the bin of that clock, and the search state below. A pair p
@@ -1982,8 +1988,10 @@ final step. Each step causes a load (the load of the move into timing is step 0 
 search), and its settle lasts 16 s + 8 x ``SEARCH_CFG.settle`` clocks from the clock that causes the load
 (settle 0 acts as 1), with s the number of pairs loaded. Step k loads class k into the searched pairs.
 In the last clock of a class step's settle the window restart is caused (section 12.2), so the class
-window is one full estimator window (section 6.13) of the frozen entry. At the first clock after that
-restart in which the estimator's done flag is 1, the class step ends: for every searched pair p, when k
+window is one full estimator window (section 6.13) of the frozen entry. With the restart caused in
+clock t, the first clock of the class window is t + 2, and a done flag in that clock or before belongs
+to an earlier window. At the first clock from t + 3 on in which the estimator's done flag is 1, the
+class step ends: for every searched pair p, when k
 is 0 or mse_p is below the score of pair p, the score takes mse_p and the best class of pair p takes k,
 so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
 the pairs that are not searched take their mse_p, every pair's signal level takes sig_p, and the final
@@ -1992,13 +2000,17 @@ settles for 8 x ``SEARCH_CFG.settle`` clocks. The search ends in the last clock 
 settle, and the timing exit (section 12.3) is evaluated in that clock on the scores and signal levels.
 When the exit is not taken, the next search starts in the same clock with its step 0.
 
-On the master the first search starts at the move into timing. On the slave a search starts in the
-first clock of the timing phase in which no search runs, the acquisition flag of the timing loop is 0
-and the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
-timing pair, so the loop has settled on its tracking bias. While a search runs, from the clock that
-causes its step 0 to the clock in which it ends, the DC restore is held (section 12.1) and every lane
-class stays disabled, so each window measures the entry alone. With the default window of 1024 clocks
-and a settle of 64 clocks a search of four pairs takes about 9,900 clocks.
+On the master the first search starts at the move into timing. On the slave the load of the move into
+timing settles like a step (16 x 4 + 8 x ``SEARCH_CFG.settle`` clocks from the clock of the move), so
+that its writes end before any other request. A search then starts in the first clock of the timing
+phase, after that settle, in which no search runs, the acquisition flag of the timing loop is 0 and
+the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
+timing pair, so the loop has settled on its tracking bias. A search runs from the clock after the
+clock that causes its step 0 to the clock in which it ends, and the search state of section 12.1 is 1
+in exactly these clocks. The DC restore is then held and every lane class stays disabled, so each
+window measures the entry alone. A phase move ends a search. With the default window of 1024 clocks
+and a settle of 64 clocks a search of four pairs takes about 9,400 clocks (8 class steps of 1154 clocks
+and a final settle of 128).
 
 Each entry's slicer gain brings the far end to symbol level, so the windows of the classes compare
 directly. A pair whose best class wraps from 7 to 0 takes its cursor one sample later than a pair of

@@ -6,25 +6,27 @@
 module jj_seq_formal
   import jj_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          enable,
-    input logic                                          master,
-    input seq_cfg_t                                      cfg,
-    input logic                                          retrain_req,
-    input logic                                          link_fail,
-    input logic                                          count_clear,
-    input logic     [NumPairs-1:0][       GainCodeW-1:0] gain_code,
-    input logic                                          overload_event,
-    input logic     [NumPairs-1:0]                       ovl_flags,
-    input logic     [NumPairs-1:0][            MseW-1:0] mse,
-    input logic     [NumPairs-1:0][            MseW-1:0] sig,
-    input logic     [NumPairs-1:0][           CorrW-1:0] corr,
-    input logic                                          est_done,
-    input logic     [NumPairs-1:0][JJ_CFG_EDGE.eq_w-1:0] slicer_input,
-    input logic                                          ref_locked,
-    input logic                                          search_done,
-    input logic                                          search_valid,
-    input logic                                          timing_acquire
+    input logic                                             clk,
+    input logic                                             enable,
+    input logic                                             master,
+    input seq_cfg_t                                         cfg,
+    input search_cfg_t                                      search_cfg,
+    input logic                                             retrain_req,
+    input logic                                             link_fail,
+    input logic                                             count_clear,
+    input logic        [NumPairs-1:0][       GainCodeW-1:0] gain_code,
+    input logic                                             overload_event,
+    input logic        [NumPairs-1:0]                       ovl_flags,
+    input logic        [NumPairs-1:0][            MseW-1:0] mse,
+    input logic        [NumPairs-1:0][            MseW-1:0] sig,
+    input logic        [NumPairs-1:0][           CorrW-1:0] corr,
+    input logic                                             est_done,
+    input logic        [NumPairs-1:0][JJ_CFG_EDGE.eq_w-1:0] slicer_input,
+    input logic                                             ref_locked,
+    input logic                                             search_done,
+    input logic                                             search_valid,
+    input logic                                             timing_acquire,
+    input logic        [PairIdxW-1:0]                       timing_pair
 );
 
   localparam jj_cfg_t CFG = JJ_CFG_EDGE;
@@ -48,26 +50,29 @@ module jj_seq_formal
   // Design
   // ---------------------------------------------------------------------------
 
-  seq_ctrl_t                                 seq_ctrl;
-  seq_pulse_t                                seq_pulse;
-  logic       [ NumPairs-1:0][     BinW-1:0] bin_codes;
-  logic       [ NumPairs-1:0][BinLevelW-1:0] line_levels;
-  logic                                      join_now;
-  logic                                      tx_ready;
-  logic       [ CounterW-1:0]                ovl_min_count;
-  logic                                      ovl_min_event;
-  logic                                      run_next;
-  logic                                      trellis_next;
-  seq_phase_e                                phase;
-  logic                                      fail;
-  logic       [FailCodeW-1:0]                fail_code;
-  logic       [          7:0]                attempts;
-  logic       [ CounterW-1:0]                fail_count;
-  logic       [ CounterW-1:0]                retrain_count;
-  logic       [         31:0]                link_time;
-  logic                                      link_up;
-  logic                                      link_down;
-  logic                                      fail_event;
+  seq_ctrl_t                                  seq_ctrl;
+  seq_pulse_t                                 seq_pulse;
+  preset_req_t                                preset_req;
+  logic        [ NumPairs-1:0][   EntryW-1:0] entries;
+  logic                                       search_running;
+  logic        [ NumPairs-1:0][     BinW-1:0] bin_codes;
+  logic        [ NumPairs-1:0][BinLevelW-1:0] line_levels;
+  logic                                       join_now;
+  logic                                       tx_ready;
+  logic        [ CounterW-1:0]                ovl_min_count;
+  logic                                       ovl_min_event;
+  logic                                       run_next;
+  logic                                       trellis_next;
+  seq_phase_e                                 phase;
+  logic                                       fail;
+  logic        [FailCodeW-1:0]                fail_code;
+  logic        [          7:0]                attempts;
+  logic        [ CounterW-1:0]                fail_count;
+  logic        [ CounterW-1:0]                retrain_count;
+  logic        [         31:0]                link_time;
+  logic                                       link_up;
+  logic                                       link_down;
+  logic                                       fail_event;
 
   jj_seq #(
       .CFG     (CFG),
@@ -78,6 +83,7 @@ module jj_seq_formal
       .enable        (enable),
       .master        (master),
       .cfg           (cfg),
+      .search_cfg    (search_cfg),
       .retrain_req   (retrain_req),
       .link_fail     (link_fail),
       .count_clear   (count_clear),
@@ -93,8 +99,12 @@ module jj_seq_formal
       .search_done   (search_done),
       .search_valid  (search_valid),
       .timing_acquire(timing_acquire),
+      .timing_pair   (timing_pair),
       .seq_ctrl      (seq_ctrl),
       .seq_pulse     (seq_pulse),
+      .preset_req    (preset_req),
+      .entries       (entries),
+      .search_running(search_running),
       .bin_codes     (bin_codes),
       .line_levels   (line_levels),
       .run_next      (run_next),

@@ -12,7 +12,7 @@ cover: depth 60
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS jj_pkg.sv jj_preset_pkg.sv jj_event_count.sv jj_window_count.sv jj_seq_bin.sv jj_seq_ovl.sv jj_seq_farend.sv jj_seq.sv jj_seq_formal.sv --top jj_seq_formal
+read_slang -D SYNTHESIS jj_pkg.sv jj_preset_pkg.sv jj_event_count.sv jj_window_count.sv jj_seq_bin.sv jj_seq_ovl.sv jj_seq_farend.sv jj_seq_search.sv jj_seq.sv jj_seq_formal.sv --top jj_seq_formal
 prep -top jj_seq_formal
 
 [files]
@@ -23,5 +23,6 @@ prep -top jj_seq_formal
 ../../../rtl/seq/jj_seq_bin.sv
 ../../../rtl/seq/jj_seq_ovl.sv
 ../../../rtl/seq/jj_seq_farend.sv
+../../../rtl/seq/jj_seq_search.sv
 ../../../rtl/seq/jj_seq.sv
 jj_seq_formal.sv
