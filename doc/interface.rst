@@ -1794,8 +1794,8 @@ for a request raised in that clock. The causes are listed below.
 ==================  ====================================================  ============================
 Request             Cause (clock c)                                       Raised in
 ==================  ====================================================  ============================
-preset, map clear,  Move into the start clock                             the start clock
-entry load (empty)
+preset, map clear   Move into the start clock, which also raises an       the start clock
+                    entry load with an empty set (section 12.5)
 window restart      Move into the start clock, or from one phase to       c + 1
                     another (gain to trellis), or the far-end trigger
                     of the master's echo phase (section 12.3), or the
@@ -1991,9 +1991,8 @@ In the last clock of a class step's settle the window restart is caused (section
 window is one full estimator window (section 6.13) of the frozen entry. With the restart caused in
 clock t, the first clock of the class window is t + 2, and a done flag in that clock or before belongs
 to an earlier window. At the first clock from t + 3 on in which the estimator's done flag is 1, the
-class step ends: for every searched pair p, when k
-is 0 or mse_p is below the score of pair p, the score takes mse_p and the best class of pair p takes k,
-so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
+class step ends: for every searched pair p, when k is 0 or mse_p is below the score of pair p, the score
+takes mse_p and the best class of pair p takes k, so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
 the pairs that are not searched take their mse_p, every pair's signal level takes sig_p, and the final
 step loads every searched pair with its best class. A step that loads no pair causes no request and
 settles for 8 x ``SEARCH_CFG.settle`` clocks. The search ends in the last clock of the final step's
