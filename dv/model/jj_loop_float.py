@@ -69,8 +69,8 @@ STEPS = {
     "ffe":    (4, 6, 8, 7),
     "gain":   (6, 8, 10, 12),
     "dfe":    (5, 7, 9, 10),
-    "echo":   (2, 4, 5, 7),
-    "next":   (2, 4, 5, 7),
+    "echo":   (3, 4, 7, 10),
+    "next":   (5, 6, 8, 10),
 }
 
 VARIANTS = {
@@ -553,7 +553,11 @@ def study(arguments):
     """Run the named canceller study on both variants, one worker each."""
     started = time.time()
     with multiprocessing.Pool(min(arguments.workers, 2)) as pool:
-        reports = pool.map(_study_job, [(arguments.study, variant, dict(OPTIONS)) for variant in ("edge", "reach")], chunksize=1)
+        if arguments.study == "ranges":
+            reports = [(range_report(pool), None)]
+        else:
+            reports = pool.map(_study_job, [(arguments.study, variant, dict(OPTIONS)) for variant in ("edge", "reach")],
+                               chunksize=1)
     lines = []
     for report, _ in reports:
         lines += report + [""]
@@ -697,14 +701,15 @@ def gradient_report(variant, snr_db):
 
 
 SIZING_CONFIGS   = (
-    {"echo_train": (1, 4, 7), "next_train": (3, 6, 8), "echo": 10, "next": 10},
-    {"echo_train": (1, 4, 7), "next_train": (3, 6, 8), "echo": 11, "next": 11},
-    {"echo_train": (1, 4, 7), "next_train": (3, 6, 8), "echo": 12, "next": 12},
-    {"echo_train": (1, 4, 6), "next_train": (3, 5, 7), "echo": 11, "next": 11},
+    {"echo_train": (3, 4, 7), "next_train": (5, 6, 8), "echo": 10, "next": 10},
+    {"echo_train": (3, 4, 8), "next_train": (5, 6, 9), "echo": 10, "next": 10},
+    {"echo_train": (3, 4, 7), "next_train": (5, 6, 8), "echo": 11, "next": 11},
+    {"echo_train": (3, 4, 8), "next_train": (5, 6, 9), "echo": 11, "next": 11},
 )
 SLAVE_ALONE      = 16384         # echo dwell, cancellers alone
 SLAVE_JOINED     = 49152         # every class, reference
 SLAVE_DECISION   = 65536         # decision phase on training, stage 2
+SIZING_DATA      = 1048576       # data mode
 SIZING_AVERAGE   = 131072        # last data-mode clocks averaged
 MASTER_DWELL     = 32768
 
@@ -716,7 +721,7 @@ def sizing_plans():
              segment(SLAVE_ALONE, MODE_REFERENCE, local=True, line=False, cancel=True, dwell=0),
              segment(SLAVE_JOINED, MODE_REFERENCE, local=True, cancel=True),
              segment(SLAVE_DECISION, MODE_DECISION, local=True, cancel=True),
-             segment(DATA_CLOCKS, MODE_DECISION, data=True, local=True, cancel=True)]
+             segment(SIZING_DATA, MODE_DECISION, data=True, local=True, cancel=True)]
     masters = {stage: [segment(MASTER_DWELL, MODE_ZERO, local=True, line=False, cancel=True, far=False,
                                dwell=(0, STAGE_ONE)[stage])] for stage in (0, 1)}
     late = [segment(ACQUIRE_CLOCKS, MODE_DECISION), segment(TRAIN_CLOCKS, MODE_REFERENCE),
@@ -759,7 +764,7 @@ def sizing_report(variant, snr_db, seed=ADAPT_SEED):
              f"P_can {OPTIONS['can_p']} (step 2^(P_can - 8 - S) ADC LSB per update and symbol unit)",
              "slave: reference training, echo phase from a restarted schedule "
              f"({SLAVE_ALONE} clocks cancellers alone, {SLAVE_JOINED} every class), {SLAVE_DECISION} clocks decision "
-             f"mode on training, {DATA_CLOCKS} data mode; loss = 10 log10(1 + in-span residual at the slicer / "
+             f"mode on training, {SIZING_DATA} data mode; loss = 10 log10(1 + in-span residual at the slicer / "
              "slicer MSE of the adapted set without echo), mean of pairs 1 to 3, worst pair in brackets"]
     ends = np.cumsum([part["clocks"] for part in slave])
     results = adapt_loop(point, configs, seed, STEPS, slave, PROBE_EVERY)
@@ -821,6 +826,52 @@ def sizing_report(variant, snr_db, seed=ADAPT_SEED):
     return lines, summary
 
 
+RANGE_LENGTHS    = (1, 2, 3) + tuple(range(5, 151, 5))
+TOP_CODE         = 31
+
+
+def _range_job(length):
+    """Largest echo and NEXT tap and worst-pattern replica of one length at the top gain code, over
+    every pair and phase, ADC LSB per symbol unit and ADC LSB."""
+    scale = volts_to_lsb(TOP_CODE)
+    echo = np.array([cable.symbol_taps(response, 0, cable.ECHO_TAPS) for response in cable.echo_response(length)])
+    crosstalk = np.array([[cable.symbol_taps(response, 0, cable.NEXT_TAPS) for response in paths]
+                          for paths in cable.next_response(length)])
+    row = {"length": length}
+    for variant in ("edge", "reach"):
+        span = floating.VARIANTS[variant]["echo_taps"]
+        row[variant] = (np.abs(echo[..., :span]).max() * scale,
+                        np.abs(crosstalk[..., :NEXT_TAPS]).max() * scale,
+                        2.0 * np.abs(echo[..., :span]).sum(axis=-1).max() * scale,
+                        2.0 * np.abs(crosstalk[..., :NEXT_TAPS]).sum(axis=-1).sum(axis=1).max() * scale)
+    return row
+
+
+def range_report(pool):
+    started = time.time()
+    coef_limit = 2.0 ** (CAN_W - 1 - CAN_FRAC)
+    rep_limit = 2.0 ** (REP_W - 1 - 4)
+    rows = pool.map(_range_job, RANGE_LENGTHS, chunksize=1)
+    lines = [f"echo and NEXT at the ADC at gain code {TOP_CODE} (the largest, so every code the AGC reaches is "
+             "covered), over every pair and sampling phase; coefficient limit "
+             f"{coef_limit:g} ADC LSB per symbol unit, replica limit {rep_limit:g} ADC LSB",
+             f"{'length':>6s} " + " ".join(f"{variant + ' ' + name:>16s}" for variant in ("EDGE", "REACH")
+                                            for name in ("echo tap", "NEXT tap", "echo replica", "NEXT replica"))]
+    worst = {variant: np.zeros(4) for variant in ("edge", "reach")}
+    for row in rows:
+        lines.append(f"{row['length']:6d} " + " ".join(f"{value:16.1f}" for variant in ("edge", "reach")
+                                                      for value in row[variant]))
+        for variant in worst:
+            worst[variant] = np.maximum(worst[variant], row[variant])
+    for variant, values in worst.items():
+        lines.append(f"{variant}: largest echo tap {values[0]:.1f}, NEXT tap {values[1]:.1f} "
+                     f"(limit {coef_limit:g}), echo replica {values[2]:.1f}, NEXT replica {values[3]:.1f} "
+                     f"(limit {rep_limit:g}): " + ("within" if max(values[:2]) < coef_limit
+                                                  and max(values[2:]) < rep_limit else "EXCEEDS") + " the ranges")
+    lines.append(f"run time {time.time() - started:.0f} s")
+    return lines
+
+
 def power_row(label, result, adc_ref):
     """Residual power of the run averaged over the probes of the last GRADIENT_AVERAGE clocks."""
     last = result["probes"][-(GRADIENT_AVERAGE // PROBE_EVERY):]
@@ -846,13 +897,13 @@ def main(argv=None):
                         help="ADC rounding and the canceller lanes, replica and residual in their integer formats")
     parser.add_argument("--guard", type=int, default=CAN_GUARD, help="canceller guard bits G")
     parser.add_argument("--can-p", type=int, default=CAN_P, help="canceller regressor shift P_can")
-    parser.add_argument("--study", choices=("gradient", "sizing"), help="canceller study of both variants")
+    parser.add_argument("--study", choices=("gradient", "sizing", "ranges"), help="canceller study of both variants")
     parser.add_argument("--out", required=True)
     parser.add_argument("--offsets", default="")
     parser.add_argument("--snrs", default="")
     parser.add_argument("--data-dfe", default="10", help="data-mode DFE step shifts to compare")
     parser.add_argument("--data-ffe", default="7", help="data-mode FFE step shifts to compare")
-    parser.add_argument("--data-cancel", default="14", help="data-mode canceller step shifts to compare")
+    parser.add_argument("--data-cancel", default=str(STEPS["echo"][3]), help="data-mode canceller step shifts to compare")
     parser.add_argument("--train-ffe", default="", help="FFE training shifts to compare, as 4/6/8,3/5/6")
     parser.add_argument("--seed", type=int, default=1, help="noise seed of the SER count")
     parser.add_argument("--workers", type=int, default=3)
@@ -888,13 +939,14 @@ def main(argv=None):
     train_ffe = [tuple(int(value) for value in group.split("/")) for group in arguments.train_ffe.split(",") if group]
     data_cancel = [int(value) for value in arguments.data_cancel.split(",") if value]
     configs = [(offset, {"dfe": dfe_shift, "ffe": ffe_shift, "ffe_train": train or STEPS["ffe"][:3],
-                         "cancel": cancel_shift})
+                         "echo": cancel_shift, "next": cancel_shift})
                for train in (train_ffe or [None]) for cancel_shift in data_cancel
                for ffe_shift in data_ffe for dfe_shift in data_dfe for offset in offsets]
     started = time.time()
     lines = [f"variant {name}, float loop, adaptation seed {ADAPT_SEED}, SER seed {arguments.seed}, "
              + (f"echo and NEXT on from the slave's echo phase ({ECHO_ALONE} clocks cancellers alone, "
-                f"{ECHO_ALL} every class, reference mode), canceller steps {STEPS['cancel']}, " if arguments.echo else "")
+                f"{ECHO_ALL} every class, reference mode), echo steps {STEPS['echo']}, NEXT steps {STEPS['next']} "
+                f"(2^({OPTIONS['can_p']} - 8 - S) ADC LSB per update), " if arguments.echo else "")
              + ("data mode against the sent symbols, " if arguments.data_reference else "")
              + (f"LMS on the error times {arguments.lms:g} instead of its sign, " if arguments.lms else "")
              + (f"every class preset to the designed set of weight {PRESET_WEIGHT}, " if arguments.preset_design else "")
@@ -925,14 +977,14 @@ def main(argv=None):
                 ser_text = ""
                 if not arguments.no_ser:
                     total = frozen_point(design, inside, depth, arguments.seed, pool)
-                    curves.setdefault((offset, data_steps["ffe"], data_steps["dfe"], data_steps["cancel"],
+                    curves.setdefault((offset, data_steps["ffe"], data_steps["dfe"], data_steps["echo"],
                                        tuple(data_steps["ffe_train"])), []).append(
                         (point["snr_db"], total["ser"], total["symbols"]))
                     ser_text = f"{total['ser']:9.2e} {total['events']:6d} {total['quartets']:9d}"
                 if arguments.echo:
                     lines.append("        echo residual inside and past the span, NEXT residual: "
                                  + ", ".join(f"{value:.1f}" for value in canceller_residual(point, result))
-                                 + f" dB below the symbol power, canceller data shift {data_steps['cancel']}")
+                                 + f" dB below the symbol power, canceller data shift {data_steps['echo']}")
                 lines.append(f"{point['snr_db']:6.2f} {offset:6d} {data_steps['ffe']:2d}/{data_steps['dfe']:2d} "
                              + ("" if not train_ffe else "/".join(str(value) for value in data_steps["ffe_train"]) + " ")
                              + f"{result['error_rms'][1:].mean():8.4f} {10 * np.log10(values[1:, 2].mean()):7.2f} "
