@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-fixed synth-units synth synth-block build-cost clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-canceller ser-fixed synth-units synth synth-block build-cost clean
 
 all: lint elab test
 
@@ -194,7 +194,7 @@ ser:
 	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) --out $(BUILD)/ser/reach.txt \
 	  --cache $(BUILD)/ser/cache
 
-# floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
+# floating-point adaptive loop: coefficient sweeps, SER of the adapted sets and the bounds
 LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)
 
 ser-loop:
@@ -218,18 +218,13 @@ ser-loop:
 	  --out $(BUILD)/ser/loop/reach_preset.txt
 	$(LOOP) --variant reach --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.5,25.75,26.0 \
 	  --out $(BUILD)/ser/loop/reach_ser3.txt
-	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 22.25,22.75,23.25 \
-	  --out $(BUILD)/ser/loop/edge_echo.txt
-	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 26.5,27.0,27.5 \
-	  --out $(BUILD)/ser/loop/reach_echo.txt
-	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
-	  --snrs 22.75,23.25 --out $(BUILD)/ser/loop/edge_echo_cancel.txt
-	$(LOOP) --variant reach --echo --no-ser --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 14,15 \
-	  --snrs 27.5 --out $(BUILD)/ser/loop/reach_echo_cancel.txt
-	$(LOOP) --variant edge --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
-	  --snrs 22.0,22.25,22.5 --out $(BUILD)/ser/loop/edge_echo15.txt
-	$(LOOP) --variant reach --echo --offsets=-2 --data-dfe 11 --data-ffe 9 --data-cancel 15 \
-	  --snrs 27.0,27.5,28.0 --out $(BUILD)/ser/loop/reach_echo15.txt
+
+# canceller study of the sum point before the FFE, both variants on two workers, about 25 minutes
+ser-canceller:
+	@mkdir -p $(BUILD)/ser/canceller
+	$(LOOP) --study gradient --out $(BUILD)/ser/canceller/gradient.txt
+	$(LOOP) --study sizing --quantized --out $(BUILD)/ser/canceller/sizing.txt
+	$(LOOP) --study ranges --out $(BUILD)/ser/canceller/ranges.txt
 
 clean:
 	rm -rf $(BUILD)
