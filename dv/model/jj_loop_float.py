@@ -149,8 +149,11 @@ def loop_inputs(point, plan, seed):
     far = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
     far[:coded_start] = trellis.tsg_symbols("master", coded_start)
     far[clocks["far"] == 0] = 0
-    local = trellis.encode_batch(rng, 1, n)[0].astype(np.int64)
-    local[clocks["local"] == 0] = 0
+    local = np.zeros_like(far)
+    if clocks["local"].any():
+        local_start = int(np.argmax(clocks["local"]))
+        local[local_start:] = trellis.encode_batch(rng, 1, n - local_start)[0]
+        local[clocks["local"] == 0] = 0
     volts = received_volts(point, far, local)
     volts += rng.normal(0.0, np.sqrt(point["noise_variance"]), volts.shape)
     if OPTIONS["quantized"]:
@@ -257,6 +260,7 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, plan=None, probe_ev
     samples_ahead = np.zeros((n + 2, PAIRS))
     samples_ahead[:n] = samples
     any_local = bool(clocks["local"].any())
+    residual[FFE_TAPS:FFE_TAPS + 2] = samples[:2, pair_of_row]
 
     # canceller held values: float in ADC LSB per symbol, or C with guard bits below 2^-8 ADC LSB
     can_limit = 2.0 ** (CAN_W + guard - 1)
