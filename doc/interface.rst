@@ -1573,36 +1573,103 @@ and 1.39 dB at L = 1, against 1.47 dB for the slicer feed. Without the timing ho
 floating point, and it is not recommended for the RTL on this evidence. The sent-symbol bounds above show
 that no tail feed can close the gap at the link phase.
 
-**Echo and NEXT.** Beside the target, the loop also runs with the echo and NEXT of sections 10.3 and 10.4
-from random five-level local symbols, at the PGA code that ``make ser-fixed`` fits to the RMS of the sum
-(7 for EDGE, 13 for REACH). It follows the slave's order. After the reference phase the local transmitter
-starts, the cancellers train alone against the reference for 65,536 clocks from a restarted schedule, and
-every class then adapts against the reference for 32,768 clocks in the same schedule before data mode.
-The canceller shifts are 10, 12 and 13 in training, with 2^(6 - S) ADC LSB per update, and the replica
-covers the FFE-filtered echo from its first tap, so the alignment delay is taken as ideal. The results are
-listed in the following table, on seed 1, with the leak offset -2 and the data-mode shifts 9 (FFE) and 11
-(DFE). The residuals are the mean of pairs 1 to 3 at the highest SNR of each row.
+**Echo and NEXT.** The replicas are subtracted at the sum point before the FFE (section 6.2), so each
+canceller models its analog path of sections 10.3 and 10.4 at ADC scale. ``make ser-canceller`` runs the
+loop above with these paths driven by random five-level local symbols, at the PGA code that ``make
+ser-fixed`` fits to the RMS of the sum (7 for EDGE at 100 m, 13 for REACH at 150 m), at 21.5 dB (EDGE) and
+25.25 dB (REACH) with noise seed 101. Every canceller lane takes the local symbol aligned to the FFE cursor
+as its regressor and the error of the tail DFE slicer with the error age of the other lanes. The alignment
+is taken as ideal, so canceller tap j covers tap j of the echo file. A lane moves its coefficient by
+2^(P_can - 8 - S) ADC LSB per symbol unit at step shift S. The residuals below are the mean of pairs 1 to 3,
+as the power of the replica error inside the span, scored with the symbol power of data. At the ADC it
+is given below the far-end cursor power there, and at the slicer below the symbol power after the FFE and
+the slicer gain.
 
-=======  ===========  ===========  =========  ============================================
-Variant  Data shift   dB at 1e-4   Over loop  Echo in span, past span, NEXT (dB below Es)
-=======  ===========  ===========  =========  ============================================
-EDGE     14           22.94        1.29       -27.9, -30.5, -25.8
-EDGE     15           22.34        0.69       -31.3, -30.5, -29.1
-REACH    14           not reached  -          -19.2, -31.3, -18.6
-REACH    15           27.76        1.79       -26.5, -31.0, -25.6
-=======  ===========  ===========  =========  ============================================
+**Gradient through the FFE.** Each pair first trains its line classes on the reference, once with the FFE
+adapting and once with the FFE held at its flat preset. The cancellers then train alone against the
+reference for 327,680 clocks from a restarted schedule, with FFE, gain and DFE frozen, at echo shifts 1, 3
+and 5 and NEXT shifts 3, 5 and 7 with P_can = 6 and no rounding. Both runs see the same samples. The
+residuals at the end of stage 2 (power averaged over the last 196,608 clocks) and the distance of the
+coefficients averaged over the same clocks from the true response are listed in the following table.
 
-The third column compares with the same loop without echo (21.65 dB for EDGE, 25.97 dB for REACH). The
-REACH row at shift 14 reaches an SER of only 0.11 at 27.5 dB, and the last REACH point at shift 15 stopped
-at eight batches with 29 events.
+=======  ============  ====================  ====================  =======================
+Variant  FFE           Residual at the ADC   Residual at the       Averaged coefficients
+                       (dB)                  slicer, final (dB)    from the response (dB)
+=======  ============  ====================  ====================  =======================
+EDGE     converged     -23.69                -23.69                -34.72
+EDGE     flat          -20.34                -18.74                -29.18
+REACH    converged     -19.80                -18.92                -33.43
+REACH    flat          -14.91                -12.97                -24.42
+=======  ============  ====================  ====================  =======================
 
-Before cancellation the NEXT after the FFE lies 25.9 dB (EDGE) and 19.0 dB (REACH) below the symbol power.
-At a data-mode canceller shift of 14 the step noise of the 192 NEXT taps is therefore as large as the NEXT
-they remove on EDGE, and the REACH cancellers do not settle at all. A data-mode canceller shift of 15 gains 0.6 dB on EDGE and lets the REACH
-cancellers settle, so 15 is the recommended data-mode shift for echo and NEXT. Even then the residual
-echo and NEXT cost 0.69 dB (EDGE) and 1.79 dB (REACH). The residual in the span falls by 3 to 4 dB from
-shift 14 to 15, so it is mostly step noise, and a smaller step would need a shift beyond the 4-bit field. The echo past the
-canceller span lies 30.4 dB (EDGE) and 31.8 dB (REACH) below the symbol power after the FFE.
+The slicer column of the flat rows is scored through the flat FFE of that run. With the FFE at its
+converged value the cancellers converge on both variants, and at the same steps they end 3.4 dB (EDGE) and
+4.9 dB (REACH) lower at the ADC than with the flat FFE, because the cleaner error lowers the noise floor of
+the sign-error update. The cursor-aligned gradient has the same stationary point in both cases. With the
+converged FFE the mean update matrix of a span has eigenvalues whose real part is at least 0.60 (EDGE
+echo), 0.52 (REACH echo) and 0.68 (NEXT), and its stationary point lies 57 dB or more below the far-end
+cursor from the true response, which is the span-end effect of FFE taps 0 and 1. The averaged coefficients
+are limited by the averaging of the step noise, not by a bias.
+
+**Lane sizing.** The echo and NEXT lanes hold G = 9 guard bits (``can_guard_w``) below their 18 used bits
+and take the regressor shift P_can = 6, so P_can + G = 15 and the step term t * 2^(P_can + G - S) is exact
+and unbiased at every shift from 0 to 15 (2^-2 to 2^-17 ADC LSB per update). The sizing run rounds the ADC
+samples and models the held values with their guard bits, the used value floor(C / 2^G), the replica
+``sat_20(rnd_4(...))``, the residual ``sat_14`` and the lane rule of section 6.10. It follows the slave's
+order: reference training, the echo phase from a restarted schedule (16,384 clocks with the cancellers
+alone, then 49,152 with every class), 65,536 clocks of decision mode on training and 1,048,576 clocks of
+data mode. The loss is 10 log10(1 + P / MSE), with P the residual inside the span at the slicer and MSE
+the slicer error of the adapted set without echo. The recommended shifts and their results are listed in
+the following table (``make ser-canceller``).
+
+===========================================  ===============  ===============
+Figure                                       EDGE 100 m       REACH 150 m
+===========================================  ===============  ===============
+``STEP_ECHO`` stages 0, 1, 2 and data        3, 4, 7, 10      3, 4, 7, 10
+``STEP_NEXT`` stages 0, 1, 2 and data        5, 6, 8, 10      5, 6, 8, 10
+Loss at the end of the cancellers alone      3.30 dB          7.34 dB
+Loss at the end of the joined echo phase     1.76 dB          3.96 dB
+Loss at the end of decision mode (stage 2)   0.33 dB          0.86 dB
+Loss in data mode (last 131,072 clocks)      0.06 dB          0.14 dB
+Worst pair in data mode                      0.07 dB          0.14 dB
+Residual in the span, data mode (slicer)     -34.91 dB        -31.57 dB
+Echo and NEXT past the span (slicer)         -30.34 dB        -28.82 dB
+Loss below 0.41 dB from the echo phase on    100,352 clocks   287,744 clocks
+Largest coefficient seen                     65.3 LSB         48.8 LSB
+Largest replica seen                         238.9 LSB        274.1 LSB
+===========================================  ===============  ===============
+
+Coefficients are in ADC LSB per symbol unit and replicas in ADC LSB. A data-mode shift of 11 gives 0.07 dB
+(EDGE) and 0.11 dB (REACH) but takes longer to leave the stage-2 level, and a stage-2 shift of 8 lowers the
+REACH loss at the end of decision mode to 0.68 dB. The noise of a sign-error lane grows with its step, by
+about 3 dB per shift, and stage 0 at an echo shift of 1 stays about 7 dB (EDGE) and 0 dB (REACH) below the
+far-end cursor at the ADC, so the first stage must not be coarser than 3. The echo past the span is a fixed
+cost of the span length, apart from the canceller noise.
+
+**Convergence in the echo phase.** On the master the cancellers train against the zero target with the far
+end silent and the FFE at its flat preset. The master's gain phase is also in zero mode and lasts 4 units
+and about 16 AGC windows, so its echo phase normally starts in stage 1. The residual at the ADC after the
+default dwell of 16 units (16,384 clocks) is listed in the following table (``make ser-canceller``).
+
+=============================  ==============  ==============
+Entry stage of the master      EDGE 100 m      REACH 150 m
+=============================  ==============  ==============
+Stage 0                        -16.91 dB       -11.57 dB
+Stage 1                        -17.93 dB       -13.21 dB
+Stage 1, after 32,768 clocks   -21.21 dB       -16.12 dB
+=============================  ==============  ==============
+
+The slave's echo phase is in reference mode, like its reference phase, so the dwell count and the stage
+carry over (section 6.10). When the reference phase has lasted 65,536 clocks or more, the cancellers start
+from zero at the stage-2 shift of 7 and need about 100,000 clocks. The residual at the slicer is then
++0.49 dB (REACH) after 65,536 clocks and -17.44 dB after 131,072, still within the echo timeout of 255
+units. A schedule restart at the move into the echo phase removes this case.
+
+**Ranges.** At gain code 31, the largest, over lengths of 1, 2, 3 and 5 to 150 m in steps of 5 m, every
+pair and every sampling phase, the largest echo tap at the ADC is 131.8 ADC LSB per symbol unit and the
+largest NEXT tap 1.9, against the coefficient range of 512. The worst-pattern replica is 839.7 ADC LSB
+(echo, REACH span) and 87.8 (NEXT), against the replica range of 32,768 (``make ser-canceller``). Every
+code that the AGC reaches is at or below code 31, so both ranges hold with a margin of at least 11 dB.
 
 11 PHY Control Assumptions
 ==========================

@@ -266,7 +266,7 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, plan=None, probe_ev
     can_limit = 2.0 ** (CAN_W + guard - 1)
     rep_limit = 2.0 ** (REP_W - 1)
     res_limit = 2.0 ** (RES_W - 1)
-    peak = {"coef": 0.0, "replica": 0.0, "residual_sat": 0}
+    peak = {"coef": 0.0, "replica": 0.0}
     probes = []
     average = {"echo": np.zeros_like(echo), "next": np.zeros_like(crosstalk), "count": 0}
 
@@ -290,9 +290,7 @@ def adapt_loop(point, configs, seed=ADAPT_SEED, steps=STEPS, plan=None, probe_ev
                 total = (np.floor(echo / 2.0 ** guard) * echo_ring[ahead % ring]).sum(axis=1) \
                     + (np.floor(crosstalk / 2.0 ** guard) * next_ring[ahead % ring]).sum(axis=1)
                 replica = np.clip(np.floor((total + 8.0) / 16.0), -rep_limit, rep_limit - 1)
-                wide = 16.0 * x - replica
-                peak["residual_sat"] += int((np.abs(wide + 0.5) > res_limit).sum())
-                w = np.clip(wide, -res_limit, res_limit - 1) / 16.0
+                w = np.clip(16.0 * x - replica, -res_limit, res_limit - 1) / 16.0
                 peak["replica"] = max(peak["replica"], np.abs(replica).max() / 16.0)
             else:
                 replica = (echo * echo_ring[ahead % ring]).sum(axis=1) \
@@ -558,12 +556,12 @@ def study(arguments):
     started = time.time()
     with multiprocessing.Pool(min(arguments.workers, 2)) as pool:
         if arguments.study == "ranges":
-            reports = [(range_report(pool), None)]
+            reports = [range_report(pool)]
         else:
             reports = pool.map(_study_job, [(arguments.study, variant, dict(OPTIONS)) for variant in ("edge", "reach")],
                                chunksize=1)
     lines = []
-    for report, _ in reports:
+    for report in reports:
         lines += report + [""]
     lines.append(f"total run time {time.time() - started:.0f} s")
     text = "\n".join(lines) + "\n"
@@ -620,7 +618,6 @@ def stationary_point(ffe_taps, response, span):
 def gradient_study(variant, snr_db, seed=ADAPT_SEED):
     """Cancellers against the reference with the FFE frozen at its converged value and with it held flat."""
     point = fixed.link_point(variant, snr_db, True)
-    echo_taps = floating.VARIANTS[variant]["echo_taps"]
     plan = [segment(ACQUIRE_CLOCKS, MODE_DECISION), segment(TRAIN_CLOCKS, MODE_REFERENCE),
             segment(GRADIENT_ECHO, MODE_REFERENCE, local=True, line=False, cancel=True, dwell=0)]
     steps = dict(STEPS, **GRADIENT_STEPS)
@@ -648,15 +645,12 @@ def gradient_report(variant, snr_db):
              "clocks, 'mean' the coefficients averaged over them",
              f"{'FFE':>10s} {'coefs':>6s} {'ADC echo':>9s} {'ADC NEXT':>9s} {'ADC sum':>8s} "
              f"{'sl echo':>8s} {'sl NEXT':>8s} {'sl sum':>8s} {'sl worst':>9s}"]
-    summary = {}
     for label, result in (("converged", converged), ("flat", flat)):
         for kind, echo, crosstalk in (("final", result["echo"], result["next"]),
                                       ("mean", result["echo_mean"], result["next_mean"])):
             figure = canceller_power(point, converged["ffe"], converged["gain"], echo, crosstalk, rows)
             adc = figure["adc_echo"] + figure["adc_next"]
             slicer = figure["slicer_echo"] + figure["slicer_next"]
-            summary[(label, kind)] = (decibel(adc[1:].mean() / adc_ref), decibel(slicer[1:].mean()
-                                                                                / floating.SYMBOL_POWER))
             if kind == "mean":
                 lines.append(power_row(label, result, adc_ref))
             lines.append(f"{label:>10s} {kind:>6s} {decibel(figure['adc_echo'][1:].mean() / adc_ref):9.2f} "
@@ -701,7 +695,7 @@ def gradient_report(variant, snr_db):
     lines.append(f"largest coefficient {max(converged['peak']['coef'], flat['peak']['coef']):.1f} ADC LSB per symbol, "
                  f"replica {max(converged['peak']['replica'], flat['peak']['replica']):.1f} ADC LSB")
     lines.append(f"run time {time.time() - started:.0f} s")
-    return lines, summary
+    return lines
 
 
 SIZING_CONFIGS   = (
@@ -775,7 +769,6 @@ def sizing_report(variant, snr_db, seed=ADAPT_SEED):
     lines.append(f"{'echo':>10s} {'NEXT':>10s} {'MSE dB':>7s} {'end alone':>10s} {'end joined':>11s} "
                  f"{'end decision':>13s} {'data loss':>10s} {'residual':>9s} {'past span':>9s} "
                  f"{'settle':>7s} {'peak coef':>9s} {'peak rep':>9s}")
-    summary = []
     for config, result in zip(SIZING_CONFIGS, results):
         mse = figures(as_design(point, result), inside)[:, 2]
         losses = []
@@ -787,7 +780,6 @@ def sizing_report(variant, snr_db, seed=ADAPT_SEED):
         past = canceller_power(point, result["ffe"], result["gain"], result["echo"], result["next"],
                                np.arange(PAIRS))["past"]
         settle = settle_clock(result, ends[1], 10.0 ** (-1.0) * mse[1:].mean())
-        summary.append((config, losses[3][1:].mean(), losses[3].max()))
         lines.append(f"{'/'.join(map(str, config['echo_train'])) + '/' + str(config['echo']):>10s} "
                      f"{'/'.join(map(str, config['next_train'])) + '/' + str(config['next']):>10s} "
                      f"{decibel(mse[1:].mean()):7.2f} "
@@ -827,7 +819,7 @@ def sizing_report(variant, snr_db, seed=ADAPT_SEED):
         lines.append(f"{'/'.join(map(str, config['echo_train'])):>10s} {'/'.join(map(str, config['next_train'])):>10s} "
                      + " ".join(f"{decibel(level):7.2f}" for level in levels))
     lines.append(f"run time {time.time() - started:.0f} s")
-    return lines, summary
+    return lines
 
 
 RANGE_LENGTHS    = (1, 2, 3) + tuple(range(5, 151, 5))
@@ -881,7 +873,6 @@ def power_row(label, result, adc_ref):
     last = result["probes"][-(GRADIENT_AVERAGE // PROBE_EVERY):]
     figure = {name: np.mean([values[name] for _, values in last], axis=0) for name in last[0][1]}
     adc = figure["adc_echo"] + figure["adc_next"]
-    slicer = figure["slicer_echo"] + figure["slicer_next"]
     return (f"{label:>10s} {'power':>6s} {decibel(figure['adc_echo'][1:].mean() / adc_ref):9.2f} "
             f"{decibel(figure['adc_next'][1:].mean() / adc_ref):9.2f} {decibel(adc[1:].mean() / adc_ref):8.2f} "
             f"{'-':>8s} {'-':>8s} {'-':>8s} {'-':>9s}")
