@@ -219,7 +219,7 @@ ser-loop:
 	$(LOOP) --variant reach --offsets=-2 --data-dfe 11 --data-ffe 9 --snrs 25.5,25.75,26.0 \
 	  --out $(BUILD)/ser/loop/reach_ser3.txt
 
-# canceller study of the sum point before the FFE, both variants on two workers, about 25 minutes
+# canceller study of the sum point before the FFE, both variants on two workers, about 12 minutes
 ser-canceller:
 	@mkdir -p $(BUILD)/ser/canceller
 	$(LOOP) --study gradient --out $(BUILD)/ser/canceller/gradient.txt

@@ -5,7 +5,8 @@
 # =============================================================================
 """The lanes' arithmetic in floating point, without rounding, saturation or
 quantization, so the loop shows what the algorithm reaches apart from the
-number formats."""
+number formats. Only the canceller study can quantize the ADC and the echo and
+NEXT lanes, because their step and guard widths are what it sizes."""
 import argparse
 import multiprocessing
 import pathlib
