@@ -979,8 +979,8 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
                                         (0x9864)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
-0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA542)
-0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA542)
+0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA743)
+0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA865)
 0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xB975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
 0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, 0 for no leak, [19:16] dfe_offset (0xE),
@@ -1065,11 +1065,10 @@ and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step 
 ``LEAK.dfe_leak_en`` is 1 (section 6.10). Bits [15:8] of ``LEAK`` are reserved, because the cancellers
 never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
 and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
-floating-point study of the adaptive loop (``make ser-loop``). ``STEP_ECHO`` and ``STEP_NEXT`` reset to
-2, 4 and 5 in training and 10 in data mode. With the lane rule of section 6.10 (P = 6, G = 9) the
-training shifts move a canceller coefficient by the same amounts as the shifts 10, 12 and 13 of the
-earlier lane without guard bits, and the data-mode shift is 32 times finer than its shift of 15, whose
-step noise was the largest part of the slicer error in data mode (section 10.9). The training stages of
+floating-point study of the adaptive loop (``make ser-loop``). ``STEP_ECHO`` resets to 3, 4 and 7 in
+training and 10 in data mode, and ``STEP_NEXT`` to 5, 6 and 8 in training and 10 in data mode, from the canceller study of the
+quantized loop (``make ser-canceller``, section 10.9), with which the canceller noise costs 0.06 dB
+(EDGE 100 m) and 0.14 dB (REACH 150 m) at the slicer in data mode. The training stages of
 the other classes keep their values. The threshold fields thresh_i of
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.

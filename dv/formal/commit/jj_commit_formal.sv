@@ -279,8 +279,8 @@ module jj_commit_formal
       11:      return 32'h1000_0400;
       12:      return 32'h0000_9864;
       13:      return 32'h0000_CA86;
-      14:      return 32'h0000_A542;
-      15:      return 32'h0000_A542;
+      14:      return 32'h0000_A743;
+      15:      return 32'h0000_A865;
       16:      return 32'h0000_B975;
       18:      return 32'h001E_0000;
       19:      return 32'h2010_2739;

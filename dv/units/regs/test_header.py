@@ -523,7 +523,8 @@ def test_search_rows_parsed():
     assert expected["SEARCH_CFG_RESET"] == 8 << expected["SEARCH_CFG_SETTLE_SHIFT"]
     assert expected["SEARCH_CFG_SETTLE_UNIT"] == 8
     assert expected["CLASS_STATUS_ENTRY_LOCK"] == 8
-    assert expected["STEP_ECHO_RESET"] == expected["STEP_NEXT_RESET"] == 0xA542
+    assert expected["STEP_ECHO_RESET"] == 0xA743
+    assert expected["STEP_NEXT_RESET"] == 0xA865
     for key in ("CTRL_FIVE_LEVEL_MASK", "TIMING_CFG1_RHO_TRK_MASK", "SEARCH_CFG_CLASS_3_MASK",
                 "SEARCH_CFG_FORCE_EN_MASK", "CLASS_STATUS_ENTRY_3_MASK",
                 "CLASS_STATUS_SEARCH_RUNNING_MASK"):
