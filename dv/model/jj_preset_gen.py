@@ -5,28 +5,32 @@
 # =============================================================================
 """Cable-length preset table of the move into the timing phase.
 
-Each entry holds the 16 DFE postcursors and the slicer gain (at PGA code 16)
-for the far-end channel behind an FFE at its flat preset. The entry of bin k
-is designed over every sampling phase (128 steps) and over the lengths of the
-bin widened by MARGIN_SHORT meters below and MARGIN_LONG meters above, because
-a pair near a bin edge reads the neighbouring bin at some phases, codes and
-estimator windows. The range reaches further toward longer cables because a
-pair that reads a bin too short gets a cursor below 1.0 and decides ones as
-zeros, which costs more than a cursor above 1.0. The channel leaves out the
-transformer high-pass, which the DC restore stands for.
+Each of the eight bins holds nine entries per variant: the phase classes 0 to
+7 and the bin's lock entry 8. An entry holds the 16 FFE taps with the cursor
+on tap 2, the 16 DFE postcursors and the slicer gain at PGA code 16. The FFE
+acts on the residual after the echo and NEXT replicas, which is modelled as
+the far-end signal plus white noise at DESIGN_SNR_DB and a trained
+canceller's residual, white at RESIDUAL_DB below the far-end signal.
 
-The cursor is the sample that falls in a one-symbol window starting at the
-peak of the far-end response plus an offset, so it moves to the next sample
-as the phase passes the window edge. For a given offset the slicer error
-d - a, averaged over the grid with white symbols of mean square 0.5 (the
-training of logical pairs 1 to 3) and noise at DESIGN_SNR_DB, is quadratic in
-the gain g and the postcursors f_n. The offset with the smallest least-squares
-error is kept. The least-squares gain leaves the mean cursor below 1.0, so g
-is then set to put the mean cursor at CURSOR_TARGET, and f_n = g mean(h_n),
-which is the least-squares postcursor for that gain.
+Phase is counted in 1/128 symbol past the peak of the far-end pulse of the
+length, without the transformer high-pass, which the DC restore stands for.
+Class c of a bin is designed at origin + 16 c + 8, the centre of its eighth
+of a symbol. The origin is chosen per variant and bin (class_origin). A class
+whose phase passes the origin plus one symbol takes its cursor one sample
+later, which is the wrap from class 7 to class 0.
 
-Both variants hold the same entries, because until the trellis phase the tail
-DFE of either cancels all 16 postcursors at the three-level slicer.
+Every entry is the hybrid MMSE design (solve_entry) over the lengths of its
+bin: postcursors 1 to P are free, P the count inside the decoder, the tail
+P + 1 to 16 is weighted by TAIL_WEIGHT, and everything else is error. The
+gain puts the mean cursor at 1.0 and the postcursors follow it.
+
+The lock entry holds in addition the first precursor of the slicer input at
+zero. The Mueller-Muller detector with zero tracking bias drives h_1 - f_1 -
+h_-1 to zero, so a timing pair that holds this entry settles where its
+precursor vanishes. The best phase is found by designing the lock entry at
+every phase, on a coarse grid and then at every step around the best coarse
+phase, and keeping the phase with the smallest mean slicer error over the
+bin's lengths (lock_phase).
 
 The bin follows the rule of the sequencer: the second-lowest of the four
 line levels, with logical pair 0 on its +-1 training. The thresholds are that
@@ -34,19 +38,25 @@ shared level at 20, 40, ..., 140 m at code 16, averaged over the phases.
 
 Commands:
     python3 dv/model/jj_preset_gen.py            write rtl/pkg/jj_preset_pkg.sv
-    python3 dv/model/jj_preset_gen.py --check    fail when the committed package differs
+    python3 dv/model/jj_preset_gen.py --check    fail when the package differs or an FFE check fails
     python3 dv/model/jj_preset_gen.py --bins     expected bin and line level per length
-    python3 dv/model/jj_preset_gen.py --report   floating-point check of the loaded preset
+    python3 dv/model/jj_preset_gen.py --report   FFE checks, lock phases and the decision check
     python3 dv/model/jj_preset_gen.py --agc      master gain codes against the 1 m headroom
 """
 
 import argparse
 import functools
+import os
 import pathlib
 import re
 import sys
+import time
 
-import numpy as np
+# The solves are small, and BLAS threads only add overhead on a shared machine.
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_cable as cable  # noqa: E402
@@ -64,14 +74,43 @@ POSTCURSORS      = 16
 CHANNEL_TAPS     = 64
 DESIGN_SNR_DB    = 30.0
 LENGTH_STEP      = 2             # m, design grid
-MARGIN_SHORT     = 10            # m, design range below the shorter bin edge
-MARGIN_LONG      = 20            # m, design range beyond the longer bin edge
 MIN_LENGTH       = 1             # m, shortest cable of the design and the tables
-OFFSETS          = np.arange(-24, 9) / 16.0     # cursor window start, symbols from the peak
-CURSOR_TARGET    = 1.0           # mean cursor at the slicer
 TRAINING_POWER   = 0.5           # mean square of logical pairs 1 to 3
 PAIR0_POWER      = 1.0           # logical pair 0 never sends zero
 TRELLIS_POWER    = 11.0 / 6.0    # symbol power of the SNR definition
+
+# entries
+NUM_CLASSES      = 8
+PRESET_ENTRIES   = 9
+LOCK_ENTRY       = 8
+CLASS_STEPS      = 16            # phase steps of one class
+FFE_TAPS         = 16
+FFE_CURSOR       = 2
+PRE_SAMPLES      = 6             # channel samples before the cursor
+CHANNEL_SAMPLES  = 70
+COMBINED_CURSOR  = PRE_SAMPLES + FFE_CURSOR
+PULSE_BEFORE     = 8             # symbols kept before the peak
+PULSE_AFTER      = 72
+DECODER_POSTCURSORS = (1, 2)     # EDGE, REACH
+TAIL_WEIGHT      = (0.2, 0.2)    # EDGE, REACH, the designed preset of the float loop model
+RESIDUAL_DB      = (-25.4, -22.4)  # EDGE, REACH, echo and NEXT residual at the slicer, re Es
+LOCK_WEIGHT      = 1.0e4         # weight of the first precursor in the lock design
+LOCK_RANGE       = 128           # phase steps searched either side of the peak
+LOCK_COARSE      = 8
+ORIGIN_CANDIDATES = tuple(range(-192, 65, 8))
+BAND_POINTS      = 513
+CLASS_SPREAD     = (-8, 0, 7)    # design phases of a class around its centre
+FFE_MARGIN       = 0.1           # DC gain and real part over c_2
+FFE_RANGE        = 3.99          # largest tap over c_2
+
+# decision check
+ERROR_LIMIT      = 1e-2
+CHECK_SYMBOLS    = 8192
+CHECK_WARMUP     = 256
+CHECK_SEED       = 5
+CHECK_PHASE_STEP = 2
+CHECK_LENGTH_STEP = 4
+CHECK_PAIRS      = (0, 1)
 
 # front end and estimator
 REFERENCE_CODE   = 16            # PGA code of PresetGain
@@ -90,7 +129,6 @@ AGC_TARGET_SLAVE  = 72
 AGC_TARGET_MASTER = 16
 AGC_HYSTERESIS    = 8
 AGC_WINDOW        = 1024
-TIMING_RHO        = 16            # TIMING_CFG.rho, residual precursor at lock in 1/128 symbol
 OVL_THRESH        = 4             # OVL_CFG.thresh, full-scale samples per window
 OVL_WINDOW        = 1024
 
@@ -100,12 +138,6 @@ HEADROOM_SYMBOLS  = 4096
 HEADROOM_PHASES   = range(0, 128, 8)
 HEADROOM_TARGETS  = range(8, 41)
 
-# report
-REPORT_CASES     = ((0, 1), (0, 50), (0, 100), (1, 150))
-REPORT_SNR_DB    = 30.0
-REPORT_SYMBOLS   = 8192
-REPORT_FIRST     = 1024
-REPORT_PHASES    = np.arange(0, cable.OVERSAMPLE, 4)
 TABLE_LENGTHS    = (1, 10, 25, 50, 75, 100, 125, 150, 160)
 VARIANT_NAMES    = ("EDGE", "REACH")
 
@@ -130,11 +162,13 @@ def formats():
             raise RuntimeError(f"{name} not found in {MAIN_PACKAGE}")
         result[name] = int(match.group(1))
     edge, reach = result["JJ_CFG_EDGE"], result["JJ_CFG_REACH"]
-    for key in ("dfe_coef_w", "dfe_coef_frac", "gain_w", "gain_shift", "eq_frac", "dfe_taps"):
+    for key in ("ffe_coef_w", "ffe_coef_frac", "ffe_taps", "ffe_cursor", "dfe_coef_w", "dfe_coef_frac", "gain_w",
+                "gain_shift", "eq_frac", "dfe_taps", "sum_frac"):
         if edge[key] != reach[key]:
             raise RuntimeError(f"{key} differs between the variants")
-    if result["NumBins"] * BIN_METERS != 160 or edge["dfe_taps"] != POSTCURSORS:
-        raise RuntimeError("bin count or DFE size does not match the preset design")
+    if (result["NumBins"] * BIN_METERS != 160 or edge["dfe_taps"] != POSTCURSORS or edge["ffe_taps"] != FFE_TAPS
+            or edge["ffe_cursor"] != FFE_CURSOR):
+        raise RuntimeError("bin count, FFE or DFE size does not match the preset design")
     return result
 
 
@@ -501,70 +535,200 @@ def window_line_levels(length, code, phase, logical_pair=1, windows=40, role="sl
 # -----------------------------------------------------------------------------
 # Entry design
 # -----------------------------------------------------------------------------
-def bin_lengths(index):
-    low = max(MIN_LENGTH, BIN_METERS * index - MARGIN_SHORT)
-    high = min(BIN_METERS * num_bins(), BIN_METERS * (index + 1) + MARGIN_LONG)
-    first = int(np.ceil(low / LENGTH_STEP)) * LENGTH_STEP
-    grid = list(range(max(first, LENGTH_STEP), high + 1, LENGTH_STEP))
-    return sorted(set([low] + grid + [high]))
+def bin_lengths(index, step=LENGTH_STEP):
+    """Lengths of bin index on a grid of step meters, both bin edges included."""
+    low = max(MIN_LENGTH, BIN_METERS * index)
+    high = BIN_METERS * (index + 1)
+    grid = range(int(np.ceil(low / step)) * step, high + 1, step)
+    return sorted(set([low, high] + list(grid)))
 
 
-def cursor_split(length, offset):
-    """Cursor, postcursors and residual power per phase, in ADC LSB at the reference code."""
-    taps, _ = far_channel(length, False)
-    taps = taps * pga_linear(REFERENCE_CODE) / lsb_volts()
-    window = far_peak(length) + int(round(offset * cable.OVERSAMPLE))
-    phases = np.arange(cable.OVERSAMPLE)
-    cursor = -((phases - window) // cable.OVERSAMPLE)
-    if cursor.min() < 0 or cursor.max() + POSTCURSORS >= CHANNEL_TAPS:
-        raise RuntimeError(f"cursor outside the channel at {length} m")
-    rows = taps[phases[:, None], cursor[:, None] + np.arange(POSTCURSORS + 1)[None, :]]
-    residual = (taps ** 2).sum(axis=1) - (rows ** 2).sum(axis=1)
-    return rows[:, 0], rows[:, 1:], residual
+@functools.lru_cache(maxsize=None)
+def pulse(length):
+    """Far-end response without the high-pass, ADC LSB per symbol unit at the reference code.
+
+    The window starts PULSE_BEFORE symbols before the peak, so the peak sits at
+    index PULSE_BEFORE * 128. The response of the model is periodic, so a roll
+    keeps the samples before the start of a short cable.
+    """
+    response = cable.far_response(length, highpass=False)
+    peak = int(np.argmax(response))
+    rolled = np.roll(response, PULSE_BEFORE * cable.OVERSAMPLE - peak)
+    window = rolled[:(PULSE_BEFORE + PULSE_AFTER) * cable.OVERSAMPLE]
+    return window * pga_linear(REFERENCE_CODE) / lsb_volts()
 
 
-def solve(lengths, offset, snr_db=DESIGN_SNR_DB):
-    """Least-squares gain (symbol per LSB) and postcursors (symbol) over lengths and phases."""
-    cursor, post, residual, noise = [], [], [], []
-    for length in lengths:
-        h0, hn, rest = cursor_split(length, offset)
-        cursor.append(h0)
-        post.append(hn)
-        residual.append(rest)
-        noise.append(np.full(h0.size, noise_variance_lsb(length, snr_db, REFERENCE_CODE)))
-    cursor = np.concatenate(cursor)
-    post = np.concatenate(post)
-    residual = np.concatenate(residual)
-    noise = np.concatenate(noise)
-
-    spread = post.var(axis=0).sum()
-    denominator = (cursor ** 2).mean() + spread + residual.mean() + noise.mean() / TRAINING_POWER
-    cost = TRAINING_POWER * (1.0 - cursor.mean() ** 2 / denominator)
-
-    # The least-squares gain leaves the mean cursor at 1 - cost / 0.5, so it is
-    # raised to put the mean cursor at 1.0, and the postcursors follow it.
-    gain = CURSOR_TARGET / cursor.mean()
-    postcursors = gain * post.mean(axis=0)
-    return gain, postcursors, cost
+def sampled(length, phase):
+    """Symbol-spaced channel with its cursor sample at phase (1/128 symbol) past the peak, cursor at PRE_SAMPLES."""
+    offsets = PULSE_BEFORE * cable.OVERSAMPLE + int(phase) + cable.OVERSAMPLE * (np.arange(CHANNEL_SAMPLES)
+                                                                                 - PRE_SAMPLES)
+    if offsets[0] < 0:
+        raise ValueError(f"phase {phase} outside the pulse window")
+    return pulse(length)[offsets]
 
 
-def design_bin(index):
+@functools.lru_cache(maxsize=None)
+def design_noise(length):
+    """Noise at the ADC of the design SNR, LSB^2 at the reference code.
+
+    The signal power of the SNR definition is the mean over the phases of the
+    symbol-spaced energy, which is the energy of the oversampled pulse over 128.
+    """
+    power = TRELLIS_POWER * (pulse(length) ** 2).sum() / cable.OVERSAMPLE
+    return power / 10.0 ** (DESIGN_SNR_DB / 10.0)
+
+
+def residual_variance(variant, entry):
+    """Canceller residual at the sum point, LSB^2, that reaches the slicer at RESIDUAL_DB below Es through the entry."""
+    at_slicer = TRELLIS_POWER * 10.0 ** (RESIDUAL_DB[variant] / 10.0)
+    return at_slicer / (entry["gain"] ** 2 * (np.asarray(entry["ffe"]) ** 2).sum())
+
+
+def convolution(channel):
+    """Matrix whose product with the FFE taps is the combined response, cursor at COMBINED_CURSOR."""
+    matrix = np.zeros((channel.size + FFE_TAPS - 1, FFE_TAPS))
+    for tap in range(FFE_TAPS):
+        matrix[tap:tap + channel.size, tap] = channel
+    return matrix
+
+
+def solve_entry(channels, noises, variant, lock=False):
+    """Hybrid MMSE FFE and postcursors shared by several channels.
+
+    The cost per channel, in symbol^2 with the training's mean square Es, is
+    Es |combined - cursor - postcursors|^2 + TAIL_WEIGHT Es |combined tail|^2
+    + noise |ffe|^2, where the tail holds postcursors P + 1 to 16 and P is
+    the count inside the decoder. With lock set the first precursor of every
+    channel is weighted by LOCK_WEIGHT, which holds it at zero. Returns the
+    FFE with its cursor tap at 1.0, the slicer gain in symbol per ADC LSB that
+    puts the mean cursor at 1.0, and the postcursors at that gain.
+    """
+    inside = DECODER_POSTCURSORS[variant]
+    cursor = COMBINED_CURSOR
+    rows, targets = [], []
+    for channel, noise in zip(channels, noises):
+        matrix = convolution(channel)
+        block = np.zeros((matrix.shape[0], FFE_TAPS + POSTCURSORS))
+        block[:, :FFE_TAPS] = matrix
+        block[cursor + 1:cursor + 1 + POSTCURSORS, FFE_TAPS:] = -np.eye(POSTCURSORS)
+        target = np.zeros(matrix.shape[0])
+        target[cursor] = 1.0
+        tail = np.zeros((POSTCURSORS - inside, FFE_TAPS + POSTCURSORS))
+        tail[:, :FFE_TAPS] = np.sqrt(TAIL_WEIGHT[variant]) * matrix[cursor + 1 + inside:cursor + 1 + POSTCURSORS]
+        white = np.zeros((FFE_TAPS, FFE_TAPS + POSTCURSORS))
+        white[:, :FFE_TAPS] = np.sqrt(noise / TRAINING_POWER) * np.eye(FFE_TAPS)
+        rows += [block, tail, white]
+        targets += [target, np.zeros(tail.shape[0]), np.zeros(FFE_TAPS)]
+        if lock:
+            precursor = np.zeros((1, FFE_TAPS + POSTCURSORS))
+            precursor[0, :FFE_TAPS] = np.sqrt(LOCK_WEIGHT) * matrix[cursor - 1]
+            rows.append(precursor)
+            targets.append(np.zeros(1))
+    solution = np.linalg.lstsq(np.vstack(rows), np.concatenate(targets), rcond=None)[0]
+    weights, post = solution[:FFE_TAPS], solution[FFE_TAPS:]
+    ffe = weights / weights[FFE_CURSOR]
+    mean_cursor = np.mean([convolution(channel)[cursor] @ ffe for channel in channels])
+    return {"ffe": ffe, "gain": 1.0 / mean_cursor, "post": post / (weights[FFE_CURSOR] * mean_cursor)}
+
+
+def response_at(entry, channel):
+    """Slicer-input response of an entry on one channel, the postcursors subtracted."""
+    combined = entry["gain"] * (convolution(channel) @ entry["ffe"])
+    combined[COMBINED_CURSOR + 1:COMBINED_CURSOR + 1 + POSTCURSORS] -= entry["post"]
+    return combined
+
+
+def slicer_mse(entry, channel, noise, power=TRAINING_POWER):
+    """Slicer error d - a in symbol^2 with correct feedback, for symbols of mean square power."""
+    combined = response_at(entry, channel)
+    combined[COMBINED_CURSOR] -= 1.0
+    return power * (combined ** 2).sum() + noise * entry["gain"] ** 2 * (entry["ffe"] ** 2).sum()
+
+
+@functools.lru_cache(maxsize=None)
+def phase_design(variant, index, phase, lock=False):
+    """Entry designed over the lengths of a bin around one phase, and its mean slicer error there.
+
+    A class entry is designed over the phases of CLASS_SPREAD around its
+    centre, the lock entry at its phase alone.
+    """
     lengths = bin_lengths(index)
-    best = None
-    for offset in OFFSETS:
-        gain, postcursors, cost = solve(lengths, offset)
-        if best is None or cost < best["cost"]:
-            best = {"offset": float(offset), "gain": gain, "post": postcursors, "cost": cost}
-    return best
+    spread = (0,) if lock else CLASS_SPREAD
+    points = [(length, phase + offset) for length in lengths for offset in spread]
+    channels = [sampled(length, at) for length, at in points]
+    noises = [design_noise(length) for length, _ in points]
+    entry = solve_entry(channels, noises, variant, lock)
+    residual = residual_variance(variant, entry)
+    mse = np.mean([slicer_mse(entry, channel, noise + residual) for channel, noise in zip(channels, noises)])
+    return entry, float(mse)
+
+
+def healthy(entry):
+    """FFE inside its range with margin on the DC gain and the real part referred to tap 2."""
+    dc, real = ffe_margins(entry["ffe"])
+    return dc > FFE_MARGIN and real > FFE_MARGIN and np.abs(entry["ffe"]).max() < FFE_RANGE
+
+
+@functools.lru_cache(maxsize=None)
+def class_origin(variant, index):
+    """Class origin of a bin in 1/128 symbol past the far-end peak.
+
+    Class c is designed at origin + 16 c + 8. The origin is the candidate of
+    ORIGIN_CANDIDATES whose worst class has the smallest mean slicer error,
+    among those whose every class has a healthy FFE. Sampled too far past the
+    peak, the FFE turns the preceding sample into its cursor and loses the
+    positive real part, and too far before it the cursor is small. When no
+    candidate is healthy throughout, the one with the most healthy classes is
+    kept and the FFE check reports it.
+    """
+    def score(origin):
+        designs = [phase_design(variant, index, class_centre(origin, cls)) for cls in range(NUM_CLASSES)]
+        return (-sum(healthy(entry) for entry, _ in designs), max(mse for _, mse in designs))
+    return min(ORIGIN_CANDIDATES, key=score)
+
+
+def class_centre(origin, cls):
+    return origin + cls * CLASS_STEPS + CLASS_STEPS // 2
+
+
+@functools.lru_cache(maxsize=None)
+def lock_phase(variant, index):
+    """Best sampling phase of a bin for the lock entry, 1/128 symbol past the peak.
+
+    The lock entry is designed at every phase with its first precursor held at
+    zero, first on a grid of LOCK_COARSE steps over LOCK_RANGE and then at every
+    step within LOCK_COARSE of the best coarse phase. The best phase is the one
+    with the smallest mean slicer error over the bin's lengths among those with
+    a healthy FFE.
+    """
+    def score(phase):
+        entry, mse = phase_design(variant, index, phase, lock=True)
+        return (not healthy(entry), mse)
+    coarse = min(range(-LOCK_RANGE, LOCK_RANGE + 1, LOCK_COARSE), key=score)
+    return min(range(coarse - LOCK_COARSE + 1, coarse + LOCK_COARSE), key=score)
 
 
 def quantize_entry(entry):
+    """Integers of an entry: FFE (1.0 = 8192), postcursors (1.0 = 2048) and slicer gain at the reference code."""
     c = cfg()
+    ffe_limit = 1 << (c["ffe_coef_w"] - 1)
     dfe_limit = 1 << (c["dfe_coef_w"] - 1)
+    ffe = np.round(entry["ffe"] * (1 << c["ffe_coef_frac"])).astype(np.int64)
     dfe = np.round(entry["post"] * (1 << c["dfe_coef_frac"])).astype(np.int64)
-    dfe = np.clip(dfe, -dfe_limit, dfe_limit - 1)
-    gain = int(np.clip(np.round(entry["gain"] / gain_per_lsb()), 0, (1 << c["gain_w"]) - 1))
-    return [int(value) for value in dfe], gain
+    gain = int(np.round(entry["gain"] / gain_per_lsb()))
+    clipped = (np.abs(ffe).max() >= ffe_limit or dfe.max() >= dfe_limit or dfe.min() < -dfe_limit
+               or not 0 < gain < 1 << c["gain_w"])
+    return {"ffe": [int(value) for value in np.clip(ffe, -ffe_limit, ffe_limit - 1)],
+            "dfe": [int(value) for value in np.clip(dfe, -dfe_limit, dfe_limit - 1)],
+            "gain": int(np.clip(gain, 0, (1 << c["gain_w"]) - 1)), "clipped": bool(clipped)}
+
+
+def loaded_entry(words):
+    """Floating-point entry of the integers of the table."""
+    c = cfg()
+    return {"ffe": np.array(words["ffe"]) / float(1 << c["ffe_coef_frac"]),
+            "post": np.array(words["dfe"]) / float(1 << c["dfe_coef_frac"]),
+            "gain": words["gain"] * gain_per_lsb()}
 
 
 def code_scale():
@@ -584,12 +748,131 @@ def loaded_gain(preset_gain, code):
     return min(value, (1 << cfg()["gain_w"]) - 1)
 
 
+def entry_phase(variant, index, entry):
+    """Design phase of an entry, 1/128 symbol past the far-end peak."""
+    if entry == LOCK_ENTRY:
+        return lock_phase(variant, index)
+    return class_centre(class_origin(variant, index), entry)
+
+
 @functools.lru_cache(maxsize=1)
 def build_table():
-    entries = [design_bin(index) for index in range(num_bins())]
-    dfe, gain = zip(*(quantize_entry(entry) for entry in entries))
-    return {"entries": entries, "dfe": [list(dfe), list(dfe)], "gain": [list(gain), list(gain)],
+    words = [[[quantize_entry(phase_design(variant, index, entry_phase(variant, index, entry),
+                                           entry == LOCK_ENTRY)[0])
+               for entry in range(PRESET_ENTRIES)] for index in range(num_bins())] for variant in range(2)]
+    return {"words": words,
+            "ffe": [[[entry["ffe"] for entry in row] for row in bins] for bins in words],
+            "dfe": [[[entry["dfe"] for entry in row] for row in bins] for bins in words],
+            "gain": [[[entry["gain"] for entry in row] for row in bins] for bins in words],
+            "origin": [[class_origin(variant, index) for index in range(num_bins())] for variant in range(2)],
+            "lock": [[lock_phase(variant, index) for index in range(num_bins())] for variant in range(2)],
             "scale": code_scale(), "thresh": [list(thresholds()), list(thresholds())]}
+
+
+# -----------------------------------------------------------------------------
+# Fast checks
+# -----------------------------------------------------------------------------
+def ffe_margins(ffe):
+    """DC gain and the smallest real part over the band of the response referred to tap 2, both over c_2."""
+    taps = np.asarray(ffe, dtype=np.float64)
+    omega = np.linspace(0.0, np.pi, BAND_POINTS)
+    referred = np.exp(-1j * omega[:, None] * (np.arange(FFE_TAPS)[None, :] - FFE_CURSOR)) @ taps
+    return taps.sum() / taps[FFE_CURSOR], referred.real.min() / taps[FFE_CURSOR]
+
+
+def detector_mean(entry, channel):
+    """Mean Mueller-Muller output over the symbol power with correct decisions: h_1 - h_-1 at the slicer input."""
+    response = response_at(entry, channel)
+    return response[COMBINED_CURSOR + 1] - response[COMBINED_CURSOR - 1]
+
+
+def settle_phase(variant, index, length, frozen=True):
+    """Phase (1/128 symbol past the peak) at which a slave's loop settles on the lock entry, zero tracking bias.
+
+    With frozen set the postcursors stay at the entry's, as through the timing
+    and align phases, and the loop settles where h_1 - f_1 equals h_-1.
+    Otherwise f_1 follows h_1, as once the reference trains the DFE, and the
+    loop settles where h_-1 is zero. The crossing from positive to negative
+    nearest the bin's lock phase is interpolated; None when there is none
+    within LOCK_RANGE.
+    """
+    entry = loaded_entry(build_table()["words"][variant][index][LOCK_ENTRY])
+    if not frozen:
+        entry = dict(entry, post=entry["post"].copy())
+    centre = lock_phase(variant, index)
+    phases = np.arange(centre - LOCK_RANGE, centre + LOCK_RANGE + 1)
+    values = []
+    for phase in phases:
+        channel = sampled(length, phase)
+        if not frozen:
+            entry["post"][0] = response_at(dict(entry, post=np.zeros(POSTCURSORS)), channel)[COMBINED_CURSOR + 1]
+        values.append(detector_mean(entry, channel))
+    values = np.array(values)
+    found = np.nonzero((values[:-1] > 0) & (values[1:] <= 0))[0]
+    if found.size == 0:
+        return None
+    step = found[np.argmin(np.abs(phases[found] - centre))]
+    return float(phases[step] + values[step] / (values[step] - values[step + 1]))
+
+
+def fast_rows():
+    """Per variant, bin and entry: design phase, DC gain, real-part margin, largest FFE tap, clipping."""
+    table = build_table()
+    rows = []
+    for variant in range(2):
+        for index in range(num_bins()):
+            for entry in range(PRESET_ENTRIES):
+                words = table["words"][variant][index][entry]
+                dc, real = ffe_margins(words["ffe"])
+                largest = max(abs(value) for value in words["ffe"]) / words["ffe"][FFE_CURSOR]
+                rows.append({"variant": variant, "bin": index, "entry": entry,
+                             "phase": entry_phase(variant, index, entry), "dc": dc, "real": real,
+                             "largest": largest, "clipped": words["clipped"], "gain": words["gain"]})
+    return rows
+
+
+def fast_failures(rows):
+    return [row for row in rows if row["dc"] <= 0.0 or row["real"] <= 0.0 or row["clipped"]]
+
+
+def lock_rows():
+    """Per variant, bin and length: lock phase, frozen and trained settle phases."""
+    rows = []
+    for variant in range(2):
+        for index in range(num_bins()):
+            for length in bin_lengths(index, CHECK_LENGTH_STEP):
+                rows.append({"variant": variant, "bin": index, "length": length,
+                             "lock": lock_phase(variant, index),
+                             "frozen": settle_phase(variant, index, length, True),
+                             "trained": settle_phase(variant, index, length, False)})
+    return rows
+
+
+def fast_lines():
+    rows = fast_rows()
+    lines = [f"class origin per bin, 1/128 symbol past the far-end peak: "
+             + "; ".join(f"{VARIANT_NAMES[variant]} {build_table()['origin'][variant]}" for variant in range(2)),
+             f"lock phase per bin, same units: "
+             + "; ".join(f"{VARIANT_NAMES[variant]} {build_table()['lock'][variant]}" for variant in range(2)),
+             "",
+             "FFE margins, worst entry per variant and bin: DC gain and smallest real part over 0 to 62.5 MHz "
+             "referred to tap 2, both over c_2",
+             f"{'variant':7}  {'bin':>3}  {'DC min':>7}  {'entry':>5}  {'real min':>8}  {'entry':>5}  "
+             f"{'tap max':>7}  {'gain min':>8}  {'gain max':>8}"]
+    for variant in range(2):
+        for index in range(num_bins()):
+            group = [row for row in rows if row["variant"] == variant and row["bin"] == index]
+            dc = min(group, key=lambda row: row["dc"])
+            real = min(group, key=lambda row: row["real"])
+            lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {dc['dc']:7.3f}  {dc['entry']:>5}  "
+                         f"{real['real']:8.3f}  {real['entry']:>5}  {max(row['largest'] for row in group):7.3f}  "
+                         f"{min(row['gain'] for row in group):>8}  {max(row['gain'] for row in group):>8}")
+    failed = fast_failures(rows)
+    lines.append("")
+    lines.append("every FFE entry has a positive DC gain and real part, and no word clips" if not failed else
+                 "failed: " + ", ".join(f"{VARIANT_NAMES[row['variant']]} bin {row['bin']} entry {row['entry']}"
+                                        for row in failed))
+    return lines, not failed
 
 
 # -----------------------------------------------------------------------------
@@ -599,12 +882,30 @@ RULE = "// " + "=" * 77
 SECTION = "  // " + "-" * 75
 
 
-def _row(values, width):
-    return ", ".join(f"{value:>{width}d}" for value in values)
-
-
 def _signed(value, bits):
     return f"-{bits}'sd{-value}" if value < 0 else f"{bits}'sd{value}"
+
+
+def _entry_name(entry):
+    return "lock" if entry == LOCK_ENTRY else f"class {entry}"
+
+
+def _array_lines(table, declaration, word):
+    """Initializer of an array [2][NumBins][PresetEntries][16], laid out as Verible formats it."""
+    lines = [declaration]
+    for variant in range(2):
+        lines.append("      '{")
+        for index in range(num_bins()):
+            lines += [f"          // {VARIANT_NAMES[variant]} bin {index}", "          '{"]
+            for entry in range(PRESET_ENTRIES):
+                lines.append("              '{")
+                lines += [f"                  {word(value)}," for value in table[variant][index][entry]]
+                lines[-1] = lines[-1].rstrip(",")
+                last = "," if entry < PRESET_ENTRIES - 1 else ""
+                lines.append(f"              }}{last}  // {_entry_name(entry)}")
+            lines.append("          }," if index < num_bins() - 1 else "          }")
+        lines.append("      }," if variant == 0 else "      }")
+    return lines + ["  };", ""]
 
 
 def package_text():
@@ -612,37 +913,43 @@ def package_text():
     c = cfg()
     lines = [RULE, "// jj_preset_pkg.sv", "// Generated by dv/model/jj_preset_gen.py, do not edit", RULE, "",
              "package jj_preset_pkg;", "", "  import jj_pkg::*;", "",
+             f"  localparam int NumClasses = {NUM_CLASSES};",
+             f"  localparam int PresetEntries = {PRESET_ENTRIES};",
+             f"  localparam int LockEntry = {LOCK_ENTRY};",
+             f"  localparam int PresetFfeW = {c['ffe_coef_w']};",
              f"  localparam int PresetDfeW = {c['dfe_coef_w']};",
              f"  localparam int PresetGainW = {c['gain_w']};",
              f"  localparam int PresetScaleW = {SCALE_W};",
              f"  localparam int PresetScaleFrac = {SCALE_FRAC};",
+             f"  localparam int PresetTaps = {FFE_TAPS};",
              f"  localparam int PresetPost = {POSTCURSORS};",
              f"  localparam int PresetCodes = {num_codes()};", ""]
 
-    lines += [SECTION, "  // DFE postcursors 1 to 16 per variant and bin", SECTION, "",
-              "  localparam logic signed [PresetDfeW-1:0] PresetDfe[2][NumBins][PresetPost] = '{"]
+    lines += [SECTION, "  // FFE taps 0 to 15 per variant, bin and entry, cursor on tap 2", SECTION, ""]
+    lines += _array_lines(table["ffe"], "  localparam logic signed [PresetFfeW-1:0] "
+                          "PresetFfe[2][NumBins][PresetEntries][PresetTaps] = '{",
+                          lambda value: _signed(value, c["ffe_coef_w"]))
+    lines += [SECTION, "  // DFE postcursors 1 to 16 per variant, bin and entry", SECTION, ""]
+    lines += _array_lines(table["dfe"], "  localparam logic signed [PresetDfeW-1:0] "
+                          "PresetDfe[2][NumBins][PresetEntries][PresetPost] = '{",
+                          lambda value: _signed(value, c["dfe_coef_w"]))
+
+    lines += [SECTION, "  // Slicer gain at PGA code 16 per variant, bin and entry", SECTION, "",
+              "  localparam logic [PresetGainW-1:0] PresetGain[2][NumBins][PresetEntries] = '{"]
     for variant in range(2):
         lines.append("      '{")
-        for index, row in enumerate(table["dfe"][variant]):
-            lines += [f"          // {VARIANT_NAMES[variant]} bin {index}", "          '{"]
-            lines += [f"              {_signed(value, c['dfe_coef_w'])}," for value in row]
+        for index in range(num_bins()):
+            lines.append("          '{")
+            lines += [f"              {c['gain_w']}'d{value}," for value in table["gain"][variant][index]]
             lines[-1] = lines[-1].rstrip(",")
-            lines.append("          }," if index < num_bins() - 1 else "          }")
+            last = "," if index < num_bins() - 1 else ""
+            lines.append(f"          }}{last}  // {VARIANT_NAMES[variant]} bin {index}")
         lines.append("      }," if variant == 0 else "      }")
-    lines += ["  };", ""]
-
-    lines += [SECTION, "  // Slicer gain at PGA code 16 per variant and bin", SECTION, "",
-              "  localparam logic [PresetGainW-1:0] PresetGain[2][NumBins] = '{"]
-    for variant in range(2):
-        words = ", ".join(f"{c['gain_w']}'d{value}" for value in table["gain"][variant])
-        last = "," if variant == 0 else ""
-        lines.append(f"      '{{{words}}}{last}")
     lines += ["  };", ""]
 
     lines += [SECTION, "  // Q15 gain factor per PGA code", SECTION, "",
               "  localparam logic [PresetScaleW-1:0] PresetCodeScale[PresetCodes] = '{"]
-    scale = table["scale"]
-    lines += [f"      {SCALE_W}'d{value}," for value in scale]
+    lines += [f"      {SCALE_W}'d{value}," for value in table["scale"]]
     lines[-1] = lines[-1].rstrip(",")
     lines += ["  };", ""]
 
@@ -679,203 +986,142 @@ def bin_table_lines():
     return lines
 
 
+
+
 # -----------------------------------------------------------------------------
-# Floating-point check
+# Decision check
 # -----------------------------------------------------------------------------
-def lock_phase(length):
-    """Phase (file numbering) at which a slave's timing loop settles, precursor over cursor = rho / 128."""
-    response = cable.far_response(length, highpass=False)
-    start = cable.far_start(cable.far_response(length))
-    peak = int(np.argmax(response))
-    samples = np.arange(peak - cable.OVERSAMPLE, peak + cable.OVERSAMPLE)
-    ratio = response[samples - cable.OVERSAMPLE] / response[samples]
-    crossing = samples[int(np.argmax(ratio >= TIMING_RHO / 128.0))]
-    return int((crossing - start * cable.OVERSAMPLE) % cable.OVERSAMPLE)
+def check_cases(variant, index):
+    """(entry, phase, length, logical pair) of every case of a bin.
 
-
-def phase_entry(length, phase, code, snr_db=REPORT_SNR_DB):
-    """Gain and postcursors designed for one length and phase alone, the bound of any table.
-
-    The cursor is the sample with the smallest least-squares error, and the
-    gain puts it at 1.0. Values are floating point, gain in symbol per ADC LSB.
+    Every class is run over its span of CLASS_STEPS phases, every
+    CHECK_PHASE_STEP and the last, and the lock entry at the phase where
+    the loop settles on it with the entry frozen, each on the check lengths of the bin.
     """
-    taps, _ = far_channel(length, False)
-    response = taps[phase] * pga_linear(code) / lsb_volts()
-    noise = noise_variance_lsb(length, snr_db, code) / TRAINING_POWER
-    best = None
-    for cursor in range(CHANNEL_TAPS - POSTCURSORS - 1):
-        peak = response[cursor]
-        rest = (response ** 2).sum() - (response[cursor:cursor + POSTCURSORS + 1] ** 2).sum()
-        cost = 1.0 - peak ** 2 / (peak ** 2 + rest + noise)
-        if peak > 0 and (best is None or cost < best[0]):
-            best = (cost, cursor)
-    cursor = best[1]
-    gain = 1.0 / response[cursor]
-    return gain, gain * response[cursor + 1:cursor + 1 + POSTCURSORS]
+    origin = class_origin(variant, index)
+    span = sorted(set(range(0, CLASS_STEPS, CHECK_PHASE_STEP)) | {CLASS_STEPS - 1})
+    cases = []
+    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+        for pair in CHECK_PAIRS:
+            for cls in range(NUM_CLASSES):
+                cases += [(cls, origin + cls * CLASS_STEPS + step, length, pair) for step in span]
+            settled = settle_phase(variant, index, length, True)
+            if settled is not None:
+                cases.append((LOCK_ENTRY, int(round(settled)), length, pair))
+    return cases
 
 
-def slicer_run(adc, gain, post, history):
-    """Flat FFE, slicer gain and the 16-tap DFE on three-level decisions, per row.
+def run_cases(variant, index, symbols=CHECK_SYMBOLS, seed=CHECK_SEED):
+    """Three-level decisions of frozen entries on the far end's training, with noise and canceller residual.
 
-    adc [rows, n] in ADC LSB, gain [rows] in symbol per LSB, post [rows, 16]
-    in symbol and history [rows, 16] the decisions before the first sample,
-    newest first. Returns the slicer input d and the decisions, [rows, n].
+    The FFE, gain and postcursors are the table's integers, the rest is
+    floating point. The residual is white at the sum point, at RESIDUAL_DB
+    below the far-end signal of the SNR definition. The slicer feeds its own
+    decisions back through all 16 postcursors. Returns per case the error
+    rate and the mean squared slicer error d - a.
     """
-    history = np.array(history, dtype=np.float64)
-    slicer = np.empty(adc.shape)
-    decision = np.empty(adc.shape)
-    for k in range(adc.shape[1]):
-        value = adc[:, k] * gain - (post * history).sum(axis=1)
-        choice = np.clip(np.floor(value + 0.5), -1, 1)
+    table = build_table()
+    cases = check_cases(variant, index)
+    lead = CHECK_WARMUP
+    total = symbols + lead + COMBINED_CURSOR
+    sent = trellis.tsg_symbols("master", total).astype(np.float64)
+    rng = np.random.default_rng([seed, variant, index])
+
+    entries = [loaded_entry(table["words"][variant][index][entry]) for entry, _, _, _ in cases]
+    combined = np.array([entry["gain"] * (convolution(sampled(length, phase)) @ entry["ffe"])
+                         for entry, (_, phase, length, _) in zip(entries, cases)])
+    post = np.array([entry["post"] for entry in entries])
+    span = combined.shape[1]
+
+    signal = np.empty((len(cases), total))
+    for pair in set(case[3] for case in cases):
+        rows = [row for row, case in enumerate(cases) if case[3] == pair]
+        padded = np.concatenate([np.zeros(span - 1), sent[:, pair]])
+        history = np.lib.stride_tricks.sliding_window_view(padded, span)[:, ::-1]
+        signal[rows] = (history @ combined[rows].T).T
+    deviation = np.sqrt([design_noise(length) + residual_variance(variant, entry)
+                         for entry, (_, _, length, _) in zip(entries, cases)])
+    white = rng.normal(0.0, 1.0, (len(cases), total + FFE_TAPS - 1)) * deviation[:, None]
+    for row, entry in enumerate(entries):
+        signal[row] += entry["gain"] * np.convolve(white[row], entry["ffe"], mode="valid")
+    del white
+
+    reversed_post = post[:, ::-1]
+    decided = np.zeros((len(cases), total + POSTCURSORS))
+    slicer = np.empty((len(cases), total))
+    for k in range(total):
+        value = signal[:, k] - np.einsum("ij,ij->i", decided[:, k:k + POSTCURSORS], reversed_post)
         slicer[:, k] = value
-        decision[:, k] = choice
-        history = np.roll(history, 1, axis=1)
-        history[:, 0] = choice
-    return slicer, decision
+        decided[:, k + POSTCURSORS] = np.clip(np.floor(value + 0.5), -1.0, 1.0)
+
+    reference = np.array([sent[lead:lead + symbols, case[3]] for case in cases])
+    window = slice(lead + COMBINED_CURSOR, lead + COMBINED_CURSOR + symbols)
+    errors = (decided[:, POSTCURSORS:][:, window] != reference).mean(axis=1)
+    mse = ((slicer[:, window] - reference) ** 2).mean(axis=1)
+    return [{"entry": entry, "phase": phase, "length": length, "pair": pair, "errors": float(rate),
+             "mse": float(value)} for (entry, phase, length, pair), rate, value in zip(cases, errors, mse)]
 
 
-def simulate(length, role, variant, snr_db=REPORT_SNR_DB, logical_pair=1, bin_pair=None,
-             phases=REPORT_PHASES, symbols=REPORT_SYMBOLS, seed=1, bound=False, forced_bin=None):
-    """Three-level slicer with the preset loaded at the expected bin of every phase.
-
-    The ADC rounds and clips at the role's code, the slicer gain is the loaded
-    integer gain and the postcursors are the table's integers, and the rest is
-    floating point. The DFE history at the load holds the decisions of the
-    reset gain with zero postcursors. The bin is the one read by the level of
-    logical pair bin_pair (default logical_pair) at the same phase, each pair
-    at its own settled code. With bound set, every phase gets its own entry
-    from phase_entry instead, and forced_bin replaces the expected bin.
-    Returns per-phase arrays.
-    """
-    bin_pair = logical_pair if bin_pair is None else bin_pair
-    table = build_table()
-    far_role = "slave" if role == "master" else "master"
-    lead = CHANNEL_TAPS
-    sent = trellis.tsg_symbols(far_role, symbols + 2 * lead)[:, logical_pair].astype(np.float64)
-    taps, _ = far_channel(length, False)
-    rng = np.random.default_rng(seed)
-    dfe_scale = 1.0 / (1 << cfg()["dfe_coef_frac"])
-
-    rows = []
-    for phase in phases:
-        code = settled_code(length, role, 0 if logical_pair == 0 else 1, int(phase))
-        index = forced_bin
-        if index is None:
-            index = expected_bin(length, role, None, int(phase), bin_pair, snr_db)
-        gain = loaded_gain(table["gain"][variant][index], code) * gain_per_lsb()
-        post = np.array(table["dfe"][variant][index]) * dfe_scale
-        if bound:
-            gain, post = phase_entry(length, int(phase), code, snr_db)
-        scale = pga_linear(code) / lsb_volts()
-        line = np.convolve(sent, taps[phase] * scale)[:sent.size]
-        line += rng.normal(0.0, np.sqrt(noise_variance_lsb(length, snr_db, code)), line.size)
-        adc = np.clip(np.round(line), -512, 511)
-        rows.append((adc, gain, post, index, code))
-
-    adc = np.array([row[0] for row in rows])
-    gain = np.array([row[1] for row in rows])
-    post = np.array([row[2] for row in rows])
-    history = np.clip(np.floor(adc[:, lead - POSTCURSORS:lead] * RESET_GAIN * gain_per_lsb() + 0.5), -1, 1)
-    slicer, decision = slicer_run(adc[:, lead:lead + symbols], gain, post, history[:, ::-1])
-    count = len(rows)
-
-    target = sent[lead - CHANNEL_TAPS:lead + symbols]
-    result = {"phase": np.asarray(phases), "bin": np.array([row[3] for row in rows]),
-              "code": np.array([row[4] for row in rows]), "adc": adc[:, lead:lead + symbols].astype(np.int64),
-              "decision": decision}
-    ser, first, mse, dd = [], [], [], []
-    for row in range(count):
-        best = None
-        for delay in range(CHANNEL_TAPS):
-            reference = target[CHANNEL_TAPS - delay:CHANNEL_TAPS - delay + symbols]
-            errors = int((decision[row] != reference).sum())
-            if best is None or errors < best[0]:
-                best = (errors, reference)
-        errors, reference = best
-        ser.append(errors / symbols)
-        first.append(float((decision[row, :REPORT_FIRST] != reference[:REPORT_FIRST]).mean()))
-        mse.append(float(((slicer[row] - reference) ** 2).mean()))
-        dd.append(float(((slicer[row] - decision[row]) ** 2).mean()))
-    result.update(ser=np.array(ser), first=np.array(first), mse=np.array(mse), dd=np.array(dd))
-    return result
+@functools.lru_cache(maxsize=1)
+def decision_check():
+    """Results of run_cases for every variant and bin, {(variant, bin): [case, ...]}."""
+    return {(variant, index): run_cases(variant, index) for variant in range(2) for index in range(num_bins())}
 
 
-def _phase_ranges(phases, failed):
-    """Failed phases as ranges of the simulated grid, for example '8-36 120'."""
-    step = int(phases[1] - phases[0]) if len(phases) > 1 else 1
-    ranges = []
-    for phase, bad in zip(phases, failed):
-        if not bad:
-            continue
-        if ranges and phase - ranges[-1][1] == step:
-            ranges[-1][1] = phase
-        else:
-            ranges.append([phase, phase])
-    return " ".join(f"{low}" if low == high else f"{low}-{high}" for low, high in ranges) or "none"
-
-
-def design_lines():
-    table = build_table()
-    lines = [f"{'bin':>3}  {'lengths':>9}  {'offset':>7}  {'LS error':>8}  {'gain':>5}  {'f1':>5}  {'f2':>5}  "
-             f"{'threshold':>9}"]
-    for index, entry in enumerate(table["entries"]):
-        lengths = bin_lengths(index)
-        threshold = table["thresh"][0][index] if index < num_bins() - 1 else "-"
-        dfe = table["dfe"][0][index]
-        lines.append(f"{index:>3}  {lengths[0]:>4}-{lengths[-1]:<4}  {entry['offset']:7.4f}  {entry['cost']:8.4f}  "
-                     f"{table['gain'][0][index]:>5}  {dfe[0]:>5}  {dfe[1]:>5}  {threshold:>9}")
-    return lines
-
-
-def _result_line(variant, length, role, logical_pair, source, bins, result, count):
-    worst = int(np.argmax(result["ser"]))
-    good = int((result["ser"] <= 1e-2).sum())
-    failed = _phase_ranges(list(result["phase"]), result["ser"] > 1e-2)
-    return (f"{VARIANT_NAMES[variant]:7}  {length:>3}  {role:6}  {logical_pair:>4}  {source:>9}  {bins:>4}  "
-            f"{result['ser'].mean():8.2e}  {result['ser'][worst]:9.2e}  {result['phase'][worst]:>5}  "
-            f"{result['first'].max():8.2e}  {good:>2}/{count:<2}  {result['mse'].mean():8.4f}  "
-            f"{result['mse'].max():9.4f}  {failed}")
+def worst_cases():
+    """Worst case per variant, bin and entry."""
+    worst = {}
+    for (variant, index), results in decision_check().items():
+        for result in results:
+            key = (variant, index, result["entry"])
+            if key not in worst or result["errors"] > worst[key]["errors"]:
+                worst[key] = result
+    return worst
 
 
 def report_lines():
-    count = len(REPORT_PHASES)
-    lines = design_lines() + [
-        "",
-        f"SNR {REPORT_SNR_DB} dB, {count} phases, {REPORT_SYMBOLS} symbols per phase, SER against the "
-        f"far end's training symbols at the best delay",
-        "'bin from' names the logical pair whose level picks the bin, 'phase' is the worst phase, "
-        f"'first' the worst SER of the first {REPORT_FIRST} symbols, 'good' the phases with SER at most 1e-2,",
-        "'failed' the phases above it",
-        "'own phase' rows give every phase an entry designed for it alone (the bound of any table)",
-        "'lock n' rows run the slave at the phase where its loop settles (residual precursor rho / 128), "
-        "bin from pair n",
-        f"{'variant':7}  {'m':>3}  {'role':6}  {'pair':>4}  {'bin from':>9}  {'bins':>4}  {'SER mean':>8}  "
-        f"{'SER worst':>9}  {'phase':>5}  {'first':>8}  {'good':>5}  {'MSE mean':>8}  {'MSE worst':>9}  failed"]
-    rows = ((1, 1, False), (0, 0, False), (0, 1, False), (1, 1, True))
-    for variant, length in REPORT_CASES:
-        for role in ("master", "slave"):
-            for logical_pair, bin_pair, bound in rows:
-                result = simulate(length, role, variant, logical_pair=logical_pair, bin_pair=bin_pair, bound=bound)
-                source = "own phase" if bound else f"pair {bin_pair}"
-                bins = "-" if bound else f"{result['bin'].min()}-{result['bin'].max()}"
-                lines.append(_result_line(variant, length, role, logical_pair, source, bins, result, count))
-        phase = lock_phase(length)
-        for logical_pair, bin_pair, _ in rows[:3]:
-            result = simulate(length, "slave", variant, logical_pair=logical_pair, bin_pair=bin_pair,
-                              phases=[phase])
-            lines.append(_result_line(variant, length, "slave", logical_pair, f"lock {bin_pair}",
-                                      str(result["bin"][0]), result, 1))
+    started = time.time()
+    lines, _ = fast_lines()
+    lines += ["", "lock entry: phase where a slave's loop settles with zero tracking bias, 1/128 symbol past the "
+              "peak, entry frozen (timing, align) and with f_1 trained (reference on)",
+              f"{'variant':7}  {'bin':>3}  {'lock':>5}  " + "  ".join(f"{'m':>3} {'frozen':>6} {'trained':>7}"
+                                                                    for _ in range(2))]
+    rows = lock_rows()
+    for variant in range(2):
+        for index in range(num_bins()):
+            group = [row for row in rows if row["variant"] == variant and row["bin"] == index]
+            cells = [f"{row['length']:>3} {_phase_text(row['frozen']):>6} {_phase_text(row['trained']):>7}"
+                     for row in group]
+            lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {group[0]['lock']:>5}  " + "  ".join(cells))
 
-    lines += ["", "slave at its lock phase with every bin that one estimator window of pairs 1 to 3 can read",
-              f"{'variant':7}  {'m':>3}  {'phase':>5}  {'bin':>3}  {'SER pair 1':>10}  {'SER pair 0':>10}"]
-    for variant, length in REPORT_CASES:
-        phase = lock_phase(length)
-        for index in sorted(acceptable_bins(length, "slave", None, phase, 1)):
-            ser = [simulate(length, "slave", variant, logical_pair=logical_pair, phases=[phase],
-                            forced_bin=index)["ser"][0] for logical_pair in (1, 0)]
-            lines.append(f"{VARIANT_NAMES[variant]:7}  {length:>3}  {phase:>5}  {index:>3}  {ser[0]:10.2e}  "
-                         f"{ser[1]:10.2e}")
+    worst = worst_cases()
+    lines += ["", f"three-level decision errors with the entry frozen, {CHECK_SYMBOLS} training symbols per case, "
+              f"{DESIGN_SNR_DB:g} dB SNR, canceller residual {RESIDUAL_DB[0]:g} dB (EDGE) and {RESIDUAL_DB[1]:g} dB "
+              f"(REACH), logical pairs {', '.join(str(pair) for pair in CHECK_PAIRS)}",
+              f"worst case per entry over its span and the lengths {CHECK_LENGTH_STEP} m apart: error rate, "
+              "phase (1/128 symbol past the peak) and length; entry 8 at its frozen settle phase",
+              f"{'variant':7}  {'bin':>3}  " + "  ".join(f"{entry:>16}" for entry in range(PRESET_ENTRIES))]
+    failed = []
+    for variant in range(2):
+        for index in range(num_bins()):
+            cells = []
+            for entry in range(PRESET_ENTRIES):
+                case = worst.get((variant, index, entry))
+                if case is None:
+                    cells.append(f"{'-':>16}")
+                    continue
+                cells.append(f"{case['errors']:7.1e} {case['phase']:>4} {case['length']:>3}")
+                if case["errors"] > ERROR_LIMIT:
+                    failed.append((variant, index, entry))
+            lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  " + "  ".join(cells))
+    lines += ["", f"entries above {ERROR_LIMIT:g}: " + (", ".join(f"{VARIANT_NAMES[v]} bin {b} entry {e}"
+                                                              for v, b, e in failed) or "none"),
+              f"run time {time.time() - started:.0f} s"]
     return lines
+
+
+def _phase_text(value):
+    return "-" if value is None else f"{value:.1f}"
 
 
 # -----------------------------------------------------------------------------
@@ -884,9 +1130,9 @@ def report_lines():
 def main():
     parser = argparse.ArgumentParser(description="cable-length preset table")
     group = parser.add_mutually_exclusive_group()
-    group.add_argument("--check", action="store_true", help="compare with the committed package")
+    group.add_argument("--check", action="store_true", help="compare with the committed package, FFE checks")
     group.add_argument("--bins", action="store_true", help="print the expected bins")
-    group.add_argument("--report", action="store_true", help="print the floating-point check")
+    group.add_argument("--report", action="store_true", help="print every check, the decision check included")
     group.add_argument("--agc", action="store_true", help="print the master codes against the 1 m headroom")
     parser.add_argument("--package", type=pathlib.Path, default=PACKAGE_PATH, help="package file")
     arguments = parser.parse_args()
@@ -907,11 +1153,13 @@ def main():
         return 1
     text = package_text()
     if arguments.check:
+        lines, passed = fast_lines()
+        print("\n".join(lines))
         if path.read_text() != text:
             print(f"{path} differs from the generator output")
             return 1
         print(f"{path} matches")
-        return 0
+        return 0 if passed else 1
     path.write_text(text)
     print(f"wrote {path}")
     return 0
