@@ -1291,55 +1291,150 @@ definition.
 10.8 Cable-Length Preset Table
 ------------------------------
 
-The package ``jj_preset_pkg`` holds the preset that each pair loads at the move into the timing phase.
-It is generated from the cable model of this section and the number formats of section 4 by
-``python3 dv/model/jj_preset_gen.py``, which also checks the committed package (``--check``). Each of
-eight bins holds the 16 postcursors of the tail DFE (section 6.5) and the slicer gain for an FFE at its
-flat preset (c_2 = 8192, every other tap 0). The sequencer picks one bin for all pairs from their line levels
-(section 12). The loaded slicer gain is ``rnd_15(PresetGain[v][b] * PresetCodeScale[code])``, limited
-to 65535, where code is the pair's gain code, so the gain follows the PGA law of section 10.5 and the
-entry is independent of the code. The first index of every array is the variant (0 EDGE,
+The package ``jj_preset_pkg`` holds the entries that the pairs load at the move into the timing phase and
+during the phase-class search (section 12.5). It is generated from the cable model of this section and
+the number formats of section 4 by ``python3 dv/model/jj_preset_gen.py``, which also checks the committed
+package (``--check``). Each variant has eight cable-length bins, and each bin has nine entries. Entries 0
+to 7 are the phase classes 0 to 7, and entry 8 (``LockEntry``) is the bin's lock entry. An entry holds the
+16 FFE taps of section 6.2 with the cursor on tap 2, the 16 postcursors of the tail DFE (section 6.5) and
+the slicer gain. The loaded slicer gain is ``min(65535, rnd_15(PresetGain[v][b][e] *
+PresetCodeScale[code]))``, where code is the pair's gain code, so the gain follows the PGA law of section
+10.5 and the entry is independent of the code. The first index of every array is the variant (0 EDGE,
 1 REACH). The constants are listed in the following table.
 
-===================  =====================  ==========================  =====================================
-Constant             Shape                  Format                      Content
-===================  =====================  ==========================  =====================================
-``PresetDfe``        [2][NumBins][16]       dfe_coef_w, dfe_coef_frac   postcursor n at index n - 1
-``PresetGain``       [2][NumBins]           gain_w, unsigned            slicer gain at gain code 16
-``PresetCodeScale``  [32]                   16 bits unsigned, 2^-15     rnd(2^15 x 10^(-(code - 16) / 80))
-``PresetThresh``     [2][NumBins-1]         8 bits unsigned             default bin thresholds, line level
-===================  =====================  ==========================  =====================================
+===================  ===========================  ==========================  ================================
+Constant             Shape                        Format                      Content
+===================  ===========================  ==========================  ================================
+``PresetFfe``        [2][NumBins][9][16]          ffe_coef_w, ffe_coef_frac   tap i at index i, tap 2 = 8192
+``PresetDfe``        [2][NumBins][9][16]          dfe_coef_w, dfe_coef_frac   postcursor n at index n - 1
+``PresetGain``       [2][NumBins][9]              gain_w, unsigned            slicer gain at gain code 16
+``PresetCodeScale``  [32]                         16 bits unsigned, 2^-15     rnd(2^15 x 10^(-(code - 16) / 80))
+``PresetThresh``     [2][NumBins-1]               8 bits unsigned             default bin thresholds, line level
+``NumClasses``       8                            int                         phase classes per bin
+``PresetEntries``    9                            int                         entries per bin
+``LockEntry``        8                            int                         index of the lock entry
+===================  ===========================  ==========================  ================================
 
-The postcursors are in the used bits of the DFE coefficient. The load clears the guard bits below them.
+The three entry arrays hold 71,424 bits. The taps and postcursors are in the used bits of their
+coefficients, and a load clears the guard bits below them.
 
-**Design.** A receiver may start at any sampling phase, since a master samples the far end at whatever
-phase it arrives and the slave's phase slides until its loop locks. The entry of bin k is therefore
-designed over all 128 phases and over a grid of lengths that extends 10 m below the bin and 20 m above
-it, because a pair near a bin edge reads the neighbouring bin at some phases, codes and estimator
-windows. The grid reaches further toward longer cables because a pair that reads a bin too short gets a
-cursor below 1.0 and decides ones as zeros, which costs more than a cursor above 1.0.
+**Signal model.** The FFE acts on the residual w of section 6.2 at ADC scale. The generator models it as
+the far-end signal of sections 10.1 and 10.2 without the transformer high-pass, which the DC restore stands
+for, plus white noise at 30 dB SNR (section 10.7) and the residual of a trained canceller. The residual is
+white at the sum point, and its level is set for each entry so that it reaches the slicer, through that
+entry's FFE and gain, at 25.4 dB (EDGE) and 22.4 dB (REACH) below the symbol power of section 10.7. These
+levels are the sum of the echo residual inside and past the span and the NEXT residual that section 10.9
+measured with the data-mode canceller shift of 15. The training symbols of logical pairs 1 to 3 have mean
+square 0.5, and those of logical pair 0 have mean square 1.
 
-At each phase the cursor is the sample that falls in a one-symbol window that starts at an offset from
-the peak of the far-end response. For a given offset the slicer error d - a, averaged over the grid with
-white symbols of mean square 0.5 and white noise at 30 dB SNR (section 10.7), is quadratic in the gain
-and the postcursors. The offset with the smallest least-squares error is kept. The least-squares gain
-leaves the mean cursor below 1.0, so the gain is then set to put the mean cursor at exactly 1.0, and
-each postcursor is the gain times the mean sample at its position, which is the least-squares value for
-that gain. Both variants hold the same entries, because until the trellis phase the tail DFE of either
-cancels all 16 postcursors at the three-level slicer. The parameters are listed in the following table.
+**Phase classes.** Phase is counted in steps of 1/128 symbol past the peak of the far-end pulse of the
+length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol, and its
+span runs from origin + 16c to origin + 16c + 15. The cursor is the sample that falls in the symbol that
+starts at the origin, so a sampling phase that passes the end of class 7 wraps to class 0 with its cursor
+one sample later. The origin of each bin is chosen from -192 to +64 in steps of 8. Every class of the
+chosen origin has an FFE with a DC gain and a real part of at least 0.1 (both over c_2, see the checks
+below) and no tap of 3.99 or more over c_2, and among such origins the chosen one has the smallest slicer
+error of its worst class. Sampled too far past the peak, the FFE makes the preceding sample its cursor and
+loses the positive real part, and sampled too early, the cursor is small. The origins from ``--report``
+are listed in the following table.
 
-===========================================  =======================================================
-Parameter                                    Value
-===========================================  =======================================================
-Far-end channel                              64 symbol-spaced taps, transformer high-pass left out
-Sampling phases                              all 128
-Lengths of bin k                             20k - 10 to 20k + 40 m, in 2 m steps, within 1 to 160 m
-Symbol mean square                           0.5 (training of logical pairs 1 to 3)
-Noise                                        30 dB SNR
-Cursor window offset from the peak           -1.5 to +0.5 symbol in steps of 1/16, chosen per bin
-Mean cursor at the slicer                    1.0
-Thresholds                                   shared line levels of 20, 40, ..., 140 m at gain code 16
-===========================================  =======================================================
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+EDGE     -80     -96     -80     -88     -112    -104    -136    -136
+REACH    -72     -80     -80     -88     -88     -104    -112    -136
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+
+**Entry design.** Every entry is the MMSE design of the hybrid, shared by the lengths of its bin (20b to
+20b + 20 m in 2 m steps, from 1 m in bin 0). The cost per length and phase is
+
+* ``Es * (sum of e_n^2 outside n = 1..16) + Es * (sum of (c_n - f_n)^2 for n = 1..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
+
+where c is the combined response with the cursor target c_0 = 1, e_n is c_n minus that target, f_n are
+the postcursors, Es = 0.5, N0 the noise of the design SNR and P the number of postcursors inside the
+decoder (1 for EDGE, 2 for REACH). The tail weight w is 0.2 for both variants. A class entry sums the cost
+over the lengths and over the phases centre - 8, centre and centre + 7, and the lock entry over the
+lengths at its own phase. The FFE is then scaled to c_2 = 1.0, the gain puts the mean cursor over the
+lengths at 1.0, and the postcursors follow that gain. Taps are rounded to 2^-13, postcursors to 2^-11
+and the gain to its LSB.
+
+**Lock entry.** The Mueller-Muller detector of section 6.11 has the mean h_1 - f_1 - h_-1 at the slicer
+input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2`` to the cost of each
+length, which holds its first precursor at zero. The bin's best sampling phase is found by designing the
+lock entry at every phase from -128 to +128, first in steps of 8 and then in steps of 1 within 7 of the
+best coarse phase, and keeping the phase with the smallest mean slicer error over the bin's lengths among
+those whose FFE meets the margins above. A slave whose timing pair holds this entry frozen therefore sees
+h_-1 = 0 and h_1 = f_1 at that phase, so the loop settles there. The lock phases from ``--report`` are
+listed in the following table, in the same units as the origins.
+
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+EDGE     -20     -33     -45     -59     -74     -86     -100    -119
+REACH    -20     -33     -45     -59     -74     -86     -101    -121
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+
+At the lock phase the loaded lock entry leaves a first precursor of at most 0.005 symbol at every length
+of its bin. At other lengths of the bin the frozen loop settles away from the lock phase, by up to 8
+steps in bins 0 to 3 and by up to 31 steps in bins 4 to 7 (``--report``). It finds no stable point within
+a symbol at 156 and 160 m on REACH bin 7 and at 140 m on REACH bin 6. Once the reference trains f_1, the
+loop settles where h_-1 is zero, which on bins 4 to 7 lies 11 to 37 steps after the lock phase, because
+the held precursor taps leave h_-1 within 0.04 symbol over half a symbol of phase and falling through
+zero at the lock phase.
+
+**Checks.** ``--check`` compares the committed package with a fresh generation and checks every FFE entry.
+``--report`` adds the lock phases and the decision check. The FFE checks are listed in the following table.
+
+============================================  ==========================================  ===========
+Check                                         Rule                                        Command
+============================================  ==========================================  ===========
+DC gain                                       sum of the taps over c_2 above 0            ``--check``
+Real part referred to the cursor delay        ``Re(sum of c_i exp(-j w (i - 2))) / c_2``  ``--check``
+                                              above 0 for w from 0 to pi
+Range                                         no tap, postcursor or gain clipped          ``--check``
+Decision errors                               at most 1e-2, see below                     ``--report``
+============================================  ==========================================  ===========
+
+The smallest DC gain over c_2 is 0.225 (EDGE) and 0.325 (REACH), both at the lock entry of bin 7. The
+smallest real part over c_2 is 0.225 (EDGE, lock entry of bin 7) and 0.102 (REACH, class 7 of bin 4). The
+largest tap is 1.57 times c_2. The real part does not depend on the phase, so every phase of an entry's
+span meets it.
+
+The decision check runs each entry frozen on the far end's training symbols (8,192 per case, noise seed
+5) with three-level slicer decisions fed back through all 16 postcursors. A class runs at every second
+phase of its span and its last phase, and the lock entry at the phase where the frozen loop settles, each
+at the lengths of its bin in 4 m steps, on logical pairs 0 and 1. The taps, postcursors and gain are the
+table's integers, and the rest is floating point without ADC rounding. The worst error rate of each entry
+from ``--report`` is listed in the following table.
+
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+Variant  Bin  Class 0  Class 1  Class 2  Class 3  Class 4  Class 5  Class 6  Class 7  Lock
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+EDGE     0    8.2e-02  2.0e-02  6.8e-03  7.3e-04  1.2e-04  2.4e-04  7.2e-03  1.1e-01  0.0e+00
+EDGE     1    1.7e-01  6.0e-02  1.2e-02  2.2e-03  3.7e-04  1.2e-04  9.8e-04  2.0e-02  0.0e+00
+EDGE     2    4.1e-02  3.5e-03  6.1e-04  4.9e-04  4.9e-04  3.5e-03  4.2e-02  1.6e-01  3.7e-04
+EDGE     3    5.9e-02  7.3e-03  2.1e-03  6.1e-04  9.8e-04  3.9e-03  3.9e-02  1.4e-01  1.6e-03
+EDGE     4    2.0e-01  9.4e-02  2.6e-02  2.9e-03  1.2e-03  3.3e-03  1.1e-02  6.8e-02  2.9e-02
+EDGE     5    1.0e-01  2.9e-02  4.9e-03  3.2e-03  1.0e-02  2.3e-02  1.1e-01  1.9e-01  7.9e-02
+EDGE     6    2.6e-01  1.5e-01  1.0e-01  1.9e-02  9.8e-03  3.7e-02  6.8e-02  1.7e-01  1.7e-01
+EDGE     7    1.5e-01  1.1e-01  3.1e-02  3.1e-02  6.4e-02  1.1e-01  2.0e-01  2.5e-01  2.8e-01
+REACH    0    7.4e-02  2.8e-02  7.1e-03  3.2e-03  1.6e-03  6.6e-03  5.8e-02  1.3e-01  4.9e-04
+REACH    1    9.2e-02  2.7e-02  1.4e-02  2.8e-03  1.7e-03  7.2e-03  3.5e-02  1.3e-01  1.3e-03
+REACH    2    6.7e-02  2.1e-02  5.6e-03  2.8e-03  3.3e-03  1.5e-02  6.6e-02  1.5e-01  3.5e-03
+REACH    3    1.1e-01  2.6e-02  1.0e-02  4.3e-03  5.1e-03  1.4e-02  5.3e-02  1.3e-01  1.6e-02
+REACH    4    9.3e-02  1.6e-02  6.5e-03  5.5e-03  1.4e-02  3.7e-02  1.1e-01  1.4e-01  2.3e-01
+REACH    5    1.7e-01  4.7e-02  1.2e-02  9.3e-03  1.8e-02  4.0e-02  1.1e-01  1.5e-01  4.9e-01
+REACH    6    2.2e-01  7.7e-02  1.6e-02  2.7e-02  5.7e-02  1.1e-01  1.9e-01  1.7e-01  4.9e-01
+REACH    7    2.4e-01  1.5e-01  5.3e-02  3.5e-02  6.7e-02  1.1e-01  1.8e-01  1.9e-01  1.7e-01
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+
+The limit of 1e-2 is met by 47 of the 144 entries. Classes 2 to 5 of bins 0 to 3 meet it on both variants
+with a few exceptions, and every bin has at least one class that misses it. The worst phases are the ends
+of the class window, half a symbol either side of the peak, where classes 0 and 7 make 2 % to 26 %
+errors, and the ends of the long bins, where a single entry spans 20 m of cable and its cursor moves by
+about 10 %. The table therefore does not yet meet the rule of the plan that a frozen entry decides with at
+most 1e-2 errors over its span, and ``dv/tests/test_preset_gen.py`` lists every entry that misses it as an
+expected failure.
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
 2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. The
@@ -1922,8 +2017,10 @@ a lane update of the same coefficient in the same clock, whose values are discar
 cancellers are not loaded, so the master's trained cancellers stay valid and the FFE starts from its
 flat preset on both ends. Section 6.10 gives the filter side. The tables are the constants of the
 package ``jj_preset_pkg``, generated by ``dv/model/jj_preset_gen.py`` from the cable model of section
-10: ``PresetDfe[2][8][16]`` (signed, DFE coefficient format), ``PresetGain[2][8]`` (slicer gain format),
-``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) and ``PresetThresh[2][7]`` (line-level codes).
+10: ``PresetFfe[2][8][9][16]`` (signed, FFE coefficient format), ``PresetDfe[2][8][9][16]`` (signed,
+DFE coefficient format), ``PresetGain[2][8][9]`` (slicer gain format), ``PresetCodeScale[32]`` (unsigned,
+1.0 = 32768) and ``PresetThresh[2][7]`` (line-level codes). Entries 0 to 7 of a bin are its phase classes
+and entry 8 (``LockEntry``) its lock entry. Section 10.8 gives their design and checks.
 
 The bins and line levels are held from the edge that ends the clock of the move, so ``BIN_STATUS`` and
 ``LINE_LEVEL`` show those of the last load from the load clock on. Both are 0 after a core reset and

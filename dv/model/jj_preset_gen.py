@@ -10,7 +10,10 @@ Each of the eight bins holds nine entries per variant: the phase classes 0 to
 on tap 2, the 16 DFE postcursors and the slicer gain at PGA code 16. The FFE
 acts on the residual after the echo and NEXT replicas, which is modelled as
 the far-end signal plus white noise at DESIGN_SNR_DB and a trained
-canceller's residual, white at RESIDUAL_DB below the far-end signal.
+canceller's residual. The residual is white at the sum point and reaches the
+slicer through each entry at RESIDUAL_DB below the symbol power of the SNR
+definition, the sum of the echo and NEXT residuals that the specification's
+equalizer study measured at the data-mode canceller shift of 15.
 
 Phase is counted in 1/128 symbol past the peak of the far-end pulse of the
 length, without the transformer high-pass, which the DC restore stands for.
@@ -80,37 +83,37 @@ PAIR0_POWER      = 1.0           # logical pair 0 never sends zero
 TRELLIS_POWER    = 11.0 / 6.0    # symbol power of the SNR definition
 
 # entries
-NUM_CLASSES      = 8
-PRESET_ENTRIES   = 9
-LOCK_ENTRY       = 8
-CLASS_STEPS      = 16            # phase steps of one class
-FFE_TAPS         = 16
-FFE_CURSOR       = 2
-PRE_SAMPLES      = 6             # channel samples before the cursor
-CHANNEL_SAMPLES  = 70
-COMBINED_CURSOR  = PRE_SAMPLES + FFE_CURSOR
-PULSE_BEFORE     = 8             # symbols kept before the peak
-PULSE_AFTER      = 72
-DECODER_POSTCURSORS = (1, 2)     # EDGE, REACH
-TAIL_WEIGHT      = (0.2, 0.2)    # EDGE, REACH, the designed preset of the float loop model
-RESIDUAL_DB      = (-25.4, -22.4)  # EDGE, REACH, echo and NEXT residual at the slicer, re Es
-LOCK_WEIGHT      = 1.0e4         # weight of the first precursor in the lock design
-LOCK_RANGE       = 128           # phase steps searched either side of the peak
-LOCK_COARSE      = 8
-ORIGIN_CANDIDATES = tuple(range(-192, 65, 8))
-BAND_POINTS      = 513
-CLASS_SPREAD     = (-8, 0, 7)    # design phases of a class around its centre
-FFE_MARGIN       = 0.1           # DC gain and real part over c_2
-FFE_RANGE        = 3.99          # largest tap over c_2
+NUM_CLASSES         = 8
+PRESET_ENTRIES      = 9
+LOCK_ENTRY          = 8
+CLASS_STEPS         = 16                # phase steps of one class
+FFE_TAPS            = 16
+FFE_CURSOR          = 2
+PRE_SAMPLES         = 6                 # channel samples before the cursor
+CHANNEL_SAMPLES     = 70
+COMBINED_CURSOR     = PRE_SAMPLES + FFE_CURSOR
+PULSE_BEFORE        = 8                 # symbols kept before the peak
+PULSE_AFTER         = 72
+DECODER_POSTCURSORS = (1, 2)            # EDGE, REACH
+TAIL_WEIGHT         = (0.2, 0.2)        # EDGE, REACH, the designed preset of the float loop model
+RESIDUAL_DB         = (-25.4, -22.4)    # EDGE, REACH, echo and NEXT residual at the slicer, re Es
+LOCK_WEIGHT         = 1.0e4             # weight of the first precursor in the lock design
+LOCK_RANGE          = 128               # phase steps searched either side of the peak
+LOCK_COARSE         = 8
+ORIGIN_CANDIDATES   = tuple(range(-192, 65, 8))
+BAND_POINTS         = 513
+CLASS_SPREAD        = (-8, 0, 7)        # design phases of a class around its centre
+FFE_MARGIN          = 0.1               # DC gain and real part over c_2
+FFE_RANGE           = 3.99              # largest tap over c_2
 
 # decision check
-ERROR_LIMIT      = 1e-2
-CHECK_SYMBOLS    = 8192
-CHECK_WARMUP     = 256
-CHECK_SEED       = 5
-CHECK_PHASE_STEP = 2
-CHECK_LENGTH_STEP = 4
-CHECK_PAIRS      = (0, 1)
+ERROR_LIMIT         = 1e-2
+CHECK_SYMBOLS       = 8192
+CHECK_WARMUP        = 256
+CHECK_SEED          = 5
+CHECK_PHASE_STEP    = 2
+CHECK_LENGTH_STEP   = 4
+CHECK_PAIRS         = (0, 1)
 
 # front end and estimator
 REFERENCE_CODE   = 16            # PGA code of PresetGain
@@ -1015,8 +1018,8 @@ def run_cases(variant, index, symbols=CHECK_SYMBOLS, seed=CHECK_SEED):
     """Three-level decisions of frozen entries on the far end's training, with noise and canceller residual.
 
     The FFE, gain and postcursors are the table's integers, the rest is
-    floating point. The residual is white at the sum point, at RESIDUAL_DB
-    below the far-end signal of the SNR definition. The slicer feeds its own
+    floating point, without ADC rounding. The residual is white at the sum
+    point (residual_variance). The slicer feeds its own
     decisions back through all 16 postcursors. Returns per case the error
     rate and the mean squared slicer error d - a.
     """
