@@ -1,6 +1,6 @@
 // =============================================================================
 // jj_ffe.sv
-// Feed-forward equalizer, one physical pair
+// Sum stage and feed-forward equalizer, one pair
 // =============================================================================
 
 module jj_ffe
@@ -13,36 +13,62 @@ module jj_ffe
     input  logic                                        rst_n,
     input  logic                                        run,
     input  logic [   CFG.adc_w-1:0]                     x,
+    input  logic [   CFG.rep_w-1:0]                     echo_replica,
+    input  logic [   CFG.rep_w-1:0]                     next_replica,
     input  logic [CFG.ffe_taps-1:0][CFG.ffe_coef_w-1:0] coef,
-    output logic [   CFG.sum_w-1:0]                     sum_point,
-    output logic [CFG.ffe_taps-1:0][     CFG.adc_w-1:0] regressor
+    output logic [   CFG.sum_w-1:0]                     filtered,
+    output logic [CFG.ffe_taps-1:0][     CFG.res_w-1:0] regressor
 );
 
   localparam int Taps = CFG.ffe_taps;
   localparam int AdcW = CFG.adc_w;
+  localparam int RepW = CFG.rep_w;
+  localparam int ResW = CFG.res_w;
   localparam int CoefW = CFG.ffe_coef_w;
   localparam int SumW = CFG.sum_w;
-  localparam int RoundShift = CFG.ffe_coef_frac - CFG.sum_frac;
-  localparam int ProdW = AdcW + CoefW;
+  localparam int RoundShift = CFG.ffe_coef_frac;
+  localparam int ProdW = ResW + CoefW;
   localparam int GroupW = ProdW + $clog2(GroupSize) + 1;
   localparam int Groups = (Taps + GroupSize - 1) / GroupSize;
   localparam int AccW = GroupW + $clog2(Groups) + 1;
+  localparam int DiffW = ((AdcW + CFG.sum_frac > RepW) ? AdcW + CFG.sum_frac : RepW) + 2;
 
-  // x[k + 2 - i] for the command that carries e[k]
+  // w[k + 2 - i] for the command that carries e[k]
   localparam int RegressorLead = AdaptAge - LatFrontEnd - CFG.ffe_cursor;
   localparam int LineLast = RegressorLead + Taps - 1;
 
-  localparam logic signed [GroupW-1:0] RoundOffset = GroupW'(1 << (RoundShift - 1));
-  localparam logic signed [AccW-1:0] SumMax = {{(AccW - SumW + 1) {1'b0}}, {(SumW - 1) {1'b1}}};
-  localparam logic signed [AccW-1:0] SumMin = {{(AccW - SumW + 1) {1'b1}}, {(SumW - 1) {1'b0}}};
+  localparam logic signed [DiffW-1:0] ResMax = DiffW'((1 << (ResW - 1)) - 1);
+  localparam logic signed [DiffW-1:0] ResMin = -DiffW'(1 << (ResW - 1));
+  localparam logic signed [GroupW-1:0] RoundOffset = GroupW'(1) <<< (RoundShift - 1);
+  localparam logic signed [AccW-1:0] SumMax = AccW'((1 << (SumW - 1)) - 1);
+  localparam logic signed [AccW-1:0] SumMin = -AccW'(1 << (SumW - 1));
+
+  // ---------------------------------------------------------------------------
+  // Sum stage
+  // ---------------------------------------------------------------------------
+
+  logic signed [DiffW-1:0] difference;
+  logic        [ ResW-1:0] residual;
+
+  always_comb begin
+    difference = (DiffW'($signed(x)) <<< CFG.sum_frac) - DiffW'($signed(echo_replica)) -
+        DiffW'($signed(next_replica));
+    if (difference > ResMax) begin
+      residual = ResMax[ResW-1:0];
+    end else if (difference < ResMin) begin
+      residual = ResMin[ResW-1:0];
+    end else begin
+      residual = difference[ResW-1:0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
 
-  // Tap 0 takes x straight from the port, so the line holds taps 1 and up. It
+  // Tap 0 takes the residual of this clock, so the line holds taps 1 and up. It
   // runs past the last tap to hold the regressors of the update lanes.
-  logic [LineLast:1][AdcW-1:0] line;
+  logic [LineLast:1][ResW-1:0] line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,7 +76,7 @@ module jj_ffe
     end else if (!run) begin
       line <= '0;
     end else begin
-      line[1] <= x;
+      line[1] <= residual;
       for (int i = 2; i <= LineLast; i++) begin
         line[i] <= line[i-1];
       end
@@ -63,12 +89,12 @@ module jj_ffe
     end
   end
 
-  logic [Taps-1:0][AdcW-1:0] tap_x;
+  logic [Taps-1:0][ResW-1:0] tap_w;
 
   always_comb begin
-    tap_x[0] = x;
+    tap_w[0] = residual;
     for (int i = 1; i < Taps; i++) begin
-      tap_x[i] = line[i];
+      tap_w[i] = line[i];
     end
   end
 
@@ -85,11 +111,11 @@ module jj_ffe
     logic signed [ProdW-1:0] product[Count];
     logic signed [GroupW-1:0] group_sum;
 
-    // The rounding offset of the sum point rides in group 0 to keep an add off the next stage.
+    // The rounding offset rides in group 0 to keep an add off the next stage.
     always_comb begin
       group_sum = (g == 0) ? RoundOffset : '0;
       for (int i = 0; i < Count; i++) begin
-        product[i] = $signed(coef[First+i]) * $signed(tap_x[First+i]);
+        product[i] = $signed(coef[First+i]) * $signed(tap_w[First+i]);
         group_sum  = group_sum + GroupW'(product[i]);
       end
     end
@@ -111,6 +137,7 @@ module jj_ffe
 
   logic signed [AccW-1:0] total;
   logic signed [AccW-1:0] rounded;
+  logic        [SumW-1:0] saturated;
 
   always_comb begin
     total = '0;
@@ -120,11 +147,21 @@ module jj_ffe
     rounded = total >>> RoundShift;
 
     if (rounded > SumMax) begin
-      sum_point = SumMax[SumW-1:0];
+      saturated = SumMax[SumW-1:0];
     end else if (rounded < SumMin) begin
-      sum_point = SumMin[SumW-1:0];
+      saturated = SumMin[SumW-1:0];
     end else begin
-      sum_point = rounded[SumW-1:0];
+      saturated = rounded[SumW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filtered <= '0;
+    end else if (!run) begin
+      filtered <= '0;
+    end else begin
+      filtered <= saturated;
     end
   end
 
@@ -136,10 +173,22 @@ module jj_ffe
   initial begin
     assert (RoundShift >= 1 && Taps >= 2 && LatFfe == CFG.ffe_cursor + 3 && RegressorLead >= 1)
     else $fatal(1, "FFE formats or cursor do not match the pipeline");
+    assert (ResW <= DiffW && RepCycle == LatFrontEnd)
+    else $fatal(1, "replicas must meet x at the sum stage");
   end
 
-  stopped_sum_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |=> sum_point == '0);
+  // an untrained canceller drives the residual to a limit with the sign kept
+  residual_keeps_sign :
+  assert property (@(posedge clk) disable iff (!rst_n) residual[ResW-1] == difference[DiffW-1]);
+
+  residual_enters_line :
+  assert property (@(posedge clk) disable iff (!rst_n) run |=> line[1] == $past(residual));
+
+  stopped_line_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> line == '0 && group_sum_q == '0);
+
+  stopped_output_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |=> filtered == '0);
 `endif
 
 endmodule

@@ -5,12 +5,12 @@
 
 module jj_ffe_sum
   import jj_pkg::*;
-  import jj_preset_pkg::*;
 #(
     parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
     parameter type     coef_req_t  = jj_pkg::coef_req_t,
     parameter type     coef_rsp_t  = jj_pkg::coef_rsp_t,
-    parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t
+    parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t,
+    parameter type     preset_wr_t = jj_pkg::preset_wr_t
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -18,10 +18,13 @@ module jj_ffe_sum
     input  logic       [NumPairs-1:0][CFG.adc_w-1:0] x,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
-    input  logic       [NumPairs-1:0][GainCodeW-1:0] gain_code,
     input  coef_req_t                                coef_req,
     output coef_rsp_t                                coef_rsp,
     input  adapt_cmd_t                               adapt_cmd,
+    // the DFE postcursor of the load is stored by the tail DFE
+    // verilator lint_off UNUSEDSIGNAL
+    input  preset_wr_t                               preset_wr,
+    // verilator lint_on UNUSEDSIGNAL
     output logic       [NumPairs-1:0][ CFG.eq_w-1:0] z
 );
 
@@ -33,14 +36,43 @@ module jj_ffe_sum
   localparam int GainGuardW = CFG.gain_guard_w;
   localparam int GainHeldW = GainW + GainGuardW;
   localparam int GainPreShift = 10;
-  localparam int SumW = CFG.sum_w;
   localparam int UnityFfe = 1 << CFG.ffe_coef_frac;
   localparam int GainReset = 8192;
   localparam int TimingTaps = 2;
 
-  // length preset of the gain, code scale in units of 2^-PresetScaleFrac
-  localparam int PresetProductW = $bits(PresetGain[0][0]) + $bits(PresetCodeScale[0]) + 1;
-  localparam logic [GainW-1:0] GainMax = '1;
+  // ---------------------------------------------------------------------------
+  // Entry load
+  // ---------------------------------------------------------------------------
+
+  logic [NumPairs-1:0][FfeTaps-1:0]            ffe_load;
+  logic [NumPairs-1:0]                         gain_load;
+  logic [NumPairs-1:0][        0:0][GainW-1:0] gain_load_value;
+  logic [FfeHeldW-1:0]                         ffe_load_held;
+
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i < FfeTaps; i++) begin
+        ffe_load[p][i] = preset_wr.valid && preset_wr.pair == PairIdxW'(p) &&
+            preset_wr.index == PresetIndexW'(i);
+      end
+      gain_load[p]          = ffe_load[p][0];
+      gain_load_value[p][0] = GainW'(preset_wr.gain);
+    end
+  end
+
+  assign ffe_load_held = {FfeCoefW'(preset_wr.ffe), {FfeGuardW{1'b0}}};
+
+  // The FFE bank takes the loaded tap through its lane port. An APB write to the
+  // same tap in that clock is dropped there, so the loaded value is stored.
+  coef_req_t ffe_request;
+
+  always_comb begin
+    ffe_request = coef_req;
+    if (coef_req.write && coef_req.cls == CoefFfe && preset_wr.valid && coef_req.pair == preset_wr.pair &&
+        coef_req.tap == CoefTapW'(preset_wr.index)) begin
+      ffe_request.valid = 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Coefficients
@@ -50,11 +82,12 @@ module jj_ffe_sum
   logic [NumPairs-1:0][FfeTaps-1:0][ FfeHeldW-1:0] ffe_held;
   logic [NumPairs-1:0][        0:0][    GainW-1:0] gain_coef;
   logic [NumPairs-1:0][        0:0][GainHeldW-1:0] gain_held;
+  logic [NumPairs-1:0][FfeTaps-1:0]                ffe_lane_en;
+  logic [NumPairs-1:0][FfeTaps-1:0][ FfeHeldW-1:0] ffe_lane_value;
   logic [NumPairs-1:0][FfeTaps-1:0]                ffe_update_en;
   logic [NumPairs-1:0][FfeTaps-1:0][ FfeHeldW-1:0] ffe_update_value;
   logic [NumPairs-1:0][        0:0]                gain_update_en;
   logic [NumPairs-1:0][        0:0][GainHeldW-1:0] gain_update_value;
-  logic [NumPairs-1:0][        0:0][    GainW-1:0] gain_preset;
 
   logic                                            ffe_read_valid;
   logic [CoefTagW-1:0]                             ffe_read_tag;
@@ -62,6 +95,16 @@ module jj_ffe_sum
   logic                                            gain_read_valid;
   logic [CoefTagW-1:0]                             gain_read_tag;
   logic [ApbDataW-1:0]                             gain_read_data;
+
+  // a loaded tap replaces the lane result of the same clock
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int i = 0; i < FfeTaps; i++) begin
+        ffe_update_en[p][i]    = ffe_lane_en[p][i] || ffe_load[p][i];
+        ffe_update_value[p][i] = ffe_load[p][i] ? ffe_load_held : ffe_lane_value[p][i];
+      end
+    end
+  end
 
   jj_coef_regs #(
       .coef_req_t(coef_req_t),
@@ -79,7 +122,7 @@ module jj_ffe_sum
       .preset      (adapt_cmd.preset),
       .load        ('0),
       .load_value  ('0),
-      .coef_req    (coef_req),
+      .coef_req    (ffe_request),
       .update_en   (ffe_update_en),
       .update_value(ffe_update_value),
       .held        (ffe_held),
@@ -103,8 +146,8 @@ module jj_ffe_sum
       .clk         (clk),
       .rst_n       (rst_n),
       .preset      (adapt_cmd.preset),
-      .load        (adapt_cmd.bin_load),
-      .load_value  (gain_preset),
+      .load        (gain_load),
+      .load_value  (gain_load_value),
       .coef_req    (coef_req),
       .update_en   (gain_update_en),
       .update_value(gain_update_value),
@@ -131,7 +174,7 @@ module jj_ffe_sum
   // Start of the path
   // ---------------------------------------------------------------------------
 
-  // The precursor taps reach x[0] and x[1] before z[0] is due, so the outputs of
+  // The precursor taps reach w[0] and w[1] before z[0] is due, so the outputs of
   // negative sample index are forced to zero until z[0] is loaded.
   localparam int FirstOutput = LatFrontEnd + LatFfe - 1;
   localparam int AgeW = $clog2(FirstOutput + 1);
@@ -156,34 +199,34 @@ module jj_ffe_sum
   // ---------------------------------------------------------------------------
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_pair
-    logic [   SumW-1:0]                sum_point;
-    logic [FfeTaps-1:0][CFG.adc_w-1:0] x_regressor;
-    logic [FfeTaps-1:0]                ffe_hold;
+    logic [CFG.sum_w-1:0]                filtered;
+    logic [  FfeTaps-1:0][CFG.res_w-1:0] w_regressor;
+    logic [  FfeTaps-1:0]                ffe_hold;
 
     jj_ffe #(
         .CFG(CFG)
     ) u_ffe (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .run      (run),
-        .x        (x[p]),
-        .coef     (ffe_coef[p]),
-        .sum_point(sum_point),
-        .regressor(x_regressor)
-    );
-
-    jj_sum_gain #(
-        .CFG(CFG)
-    ) u_sum_gain (
         .clk         (clk),
         .rst_n       (rst_n),
         .run         (run),
-        .live        (output_live),
-        .sum_point   (sum_point),
+        .x           (x[p]),
         .echo_replica(echo_replica[p]),
         .next_replica(next_replica[p]),
-        .gain        (gain_coef[p][0]),
-        .z           (z[p])
+        .coef        (ffe_coef[p]),
+        .filtered    (filtered),
+        .regressor   (w_regressor)
+    );
+
+    jj_slicer_gain #(
+        .CFG(CFG)
+    ) u_slicer_gain (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .run     (run),
+        .live    (output_live),
+        .filtered(filtered),
+        .gain    (gain_coef[p][0]),
+        .z       (z[p])
     );
 
     // FFE lanes
@@ -202,7 +245,7 @@ module jj_ffe_sum
         .NumLanes(FfeTaps / NumSlots),
         .CoefW   (FfeCoefW),
         .GuardW  (FfeGuardW),
-        .RegW    (CFG.adc_w),
+        .RegW    (CFG.res_w),
         .PreShift(0),
         .Unsigned(1'b0),
         .Negate  (1'b1),
@@ -217,10 +260,10 @@ module jj_ffe_sum
         .leak        (adapt_cmd.leak[AdaptFfe]),
         .tap_hold    (ffe_hold),
         .tap_leak    ('1),
-        .regressor   (x_regressor),
+        .regressor   (w_regressor),
         .coef        (ffe_held[p]),
-        .update_en   (ffe_update_en[p]),
-        .update_value(ffe_update_value[p])
+        .update_en   (ffe_lane_en[p]),
+        .update_value(ffe_lane_value[p])
     );
 
     // Gain lane, slot 0 only. Its regressor is the target sign, and a zero
@@ -250,22 +293,6 @@ module jj_ffe_sum
         .update_en   (gain_update_en[p]),
         .update_value(gain_update_value[p])
     );
-
-    // length preset of the gain, scaled to the pair's gain code
-    logic [PresetProductW-1:0] preset_product;
-    logic [PresetProductW-1:0] preset_rounded;
-
-    always_comb begin
-      preset_product = PresetProductW'(PresetGain[CFG.variant][adapt_cmd.bin[p]]) *
-          PresetProductW'(PresetCodeScale[gain_code[p]]);
-      preset_rounded = (preset_product + PresetProductW'(1 << (PresetScaleFrac - 1))) >>
-          PresetScaleFrac;
-      if (preset_rounded > PresetProductW'(GainMax)) begin
-        gain_preset[p][0] = GainMax;
-      end else begin
-        gain_preset[p][0] = preset_rounded[GainW-1:0];
-      end
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -281,6 +308,8 @@ module jj_ffe_sum
   initial begin
     assert (GainReset < (1 << GainW))
     else $fatal(1, "gain reset value does not fit");
+    assert (PresetFfeW == FfeCoefW && PresetGainW == GainW && FfeTaps <= (1 << PresetIndexW))
+    else $fatal(1, "entry load words do not match the FFE and gain formats");
   end
 
   logic [CoefRspLat-1:0]               request_seen;
@@ -307,20 +336,39 @@ module jj_ffe_sum
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_check_pair
     cursor_never_adapts :
-    assert property (@(posedge clk) disable iff (!rst_n) !ffe_update_en[p][CFG.ffe_cursor]);
+    assert property (@(posedge clk) disable iff (!rst_n) !ffe_lane_en[p][CFG.ffe_cursor]);
 
     timing_taps_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      adapt_cmd.hold_timing[p] |-> ffe_update_en[p][TimingTaps-1:0] == '0);
+      adapt_cmd.hold_timing[p] |-> ffe_lane_en[p][TimingTaps-1:0] == '0);
 
     zero_target_holds_gain :
     assert property (@(posedge clk) disable iff (!rst_n)
       adapt_cmd.target_sign[p] == '0 |-> !gain_update_en[p][0]);
 
-    stopped_coefficients_held :
+    stopped_lanes_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !run |-> ffe_update_en[p] == '0 && gain_update_en[p] == '0);
+      !run |-> ffe_lane_en[p] == '0 && gain_update_en[p] == '0);
+
+    for (genvar i = 0; i < FfeTaps; i++) begin : g_check_tap
+      load_stored :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ffe_load[p][i] && !adapt_cmd.preset |=> ffe_held[p][i] == $past(
+          ffe_load_held
+      ));
+    end
+
+    gain_load_stored :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gain_load[p] && !adapt_cmd.preset |=> gain_held[p][0] == {$past(
+        gain_load_value[p][0]
+    ), {GainGuardW{1'b0}}});
   end
+
+  one_tap_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      ffe_load
+  ) == (preset_wr.valid ? 1 : 0));
 
   banks_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(ffe_read_valid && gain_read_valid));

@@ -15,10 +15,10 @@ module jj_syn_ffe_sum
     input  logic       [NumPairs-1:0][CFG.adc_w-1:0] x,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] echo_replica,
     input  logic       [NumPairs-1:0][CFG.rep_w-1:0] next_replica,
-    input  logic       [NumPairs-1:0][GainCodeW-1:0] gain_code,
     input  coef_req_t                                coef_req,
     output coef_rsp_t                                coef_rsp,
     input  adapt_cmd_t                               adapt_cmd,
+    input  preset_wr_t                               preset_wr,
     output logic       [NumPairs-1:0][ CFG.eq_w-1:0] z
 );
 

@@ -14,10 +14,10 @@ module jj_ffe_sum_variant
     input  logic       [NumPairs-1:0][variant_cfg(VARIANT).adc_w-1:0] x,
     input  logic       [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] echo_replica,
     input  logic       [NumPairs-1:0][variant_cfg(VARIANT).rep_w-1:0] next_replica,
-    input  logic       [NumPairs-1:0][                 GainCodeW-1:0] gain_code,
     input  coef_req_t                                                 coef_req,
     output coef_rsp_t                                                 coef_rsp,
     input  adapt_cmd_t                                                adapt_cmd,
+    input  preset_wr_t                                                preset_wr,
     output logic       [NumPairs-1:0][ variant_cfg(VARIANT).eq_w-1:0] z
 );
 
@@ -32,10 +32,10 @@ module jj_ffe_sum_variant
       .x           (x),
       .echo_replica(echo_replica),
       .next_replica(next_replica),
-      .gain_code   (gain_code),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
       .adapt_cmd   (adapt_cmd),
+      .preset_wr   (preset_wr),
       .z           (z)
   );
 

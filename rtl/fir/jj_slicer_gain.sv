@@ -1,54 +1,31 @@
 // =============================================================================
-// jj_sum_gain.sv
-// Replica subtraction and slicer gain, one pair
+// jj_slicer_gain.sv
+// Slicer gain after the FFE, one pair
 // =============================================================================
 
-module jj_sum_gain
+module jj_slicer_gain
   import jj_pkg::*;
 #(
-    parameter  jj_cfg_t CFG = JJ_CFG_EDGE,
-    localparam int      VW  = ((CFG.sum_w > CFG.rep_w) ? CFG.sum_w : CFG.rep_w) + 2
+    parameter jj_cfg_t CFG = JJ_CFG_EDGE
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  run,
     input  logic                  live,
-    input  logic [ CFG.sum_w-1:0] sum_point,
-    input  logic [ CFG.rep_w-1:0] echo_replica,
-    input  logic [ CFG.rep_w-1:0] next_replica,
+    input  logic [ CFG.sum_w-1:0] filtered,
     input  logic [CFG.gain_w-1:0] gain,
     output logic [  CFG.eq_w-1:0] z
 );
 
+  localparam int SumW = CFG.sum_w;
   localparam int GainW = CFG.gain_w;
   localparam int EqW = CFG.eq_w;
   localparam int Shift = CFG.gain_shift;
-  localparam int ScaleW = VW + GainW + 1;
+  localparam int ScaleW = SumW + GainW + 1;
 
   localparam logic signed [ScaleW-1:0] RoundOffset = ScaleW'(1) <<< (Shift - 1);
   localparam logic signed [ScaleW-1:0] EqMax = ScaleW'((1 << (EqW - 1)) - 1);
-  localparam logic signed [ScaleW-1:0] EqMin = ScaleW'(-(1 << (EqW - 1)));
-
-  // ---------------------------------------------------------------------------
-  // Sum stage
-  // ---------------------------------------------------------------------------
-
-  logic signed [VW-1:0] difference;
-  logic signed [VW-1:0] difference_q;
-
-  always_comb begin
-    difference = VW'($signed(sum_point)) - VW'($signed(echo_replica)) - VW'($signed(next_replica));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      difference_q <= '0;
-    end else if (!run) begin
-      difference_q <= '0;
-    end else begin
-      difference_q <= difference;
-    end
-  end
+  localparam logic signed [ScaleW-1:0] EqMin = -ScaleW'(1 << (EqW - 1));
 
   // ---------------------------------------------------------------------------
   // Gain, rounding and saturation
@@ -59,7 +36,7 @@ module jj_sum_gain
   logic        [   EqW-1:0] z_next;
 
   always_comb begin
-    scaled  = ScaleW'(difference_q) * $signed({1'b0, gain});
+    scaled  = ScaleW'($signed(filtered)) * $signed({1'b0, gain});
     rounded = (scaled + RoundOffset) >>> Shift;
 
     if (rounded > EqMax) begin
@@ -93,6 +70,20 @@ module jj_sum_gain
 
   stopped_output_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !run |=> z == '0);
+
+  masked_output_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !live |=> z == '0);
+
+  // the gain is unsigned, so z keeps the sign of the FFE output or is zero
+  sign_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) run && live && $signed(
+      filtered
+  ) >= 0 |=> $signed(
+      z
+  ) >= 0);
+
+  zero_gain_zero_output :
+  assert property (@(posedge clk) disable iff (!rst_n) gain == '0 |=> z == '0);
 `endif
 
 endmodule
