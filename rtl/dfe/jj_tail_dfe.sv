@@ -5,21 +5,22 @@
 
 module jj_tail_dfe
   import jj_pkg::*;
-  import jj_preset_pkg::*;
 #(
     parameter jj_cfg_t CFG         = JJ_CFG_EDGE,
     parameter type     coef_req_t  = jj_pkg::coef_req_t,
     parameter type     coef_rsp_t  = jj_pkg::coef_rsp_t,
     parameter type     adapt_cmd_t = jj_pkg::adapt_cmd_t,
-    parameter type     dfe_mode_t  = jj_pkg::dfe_mode_t
+    parameter type     dfe_mode_t  = jj_pkg::dfe_mode_t,
+    parameter type     preset_wr_t = jj_pkg::preset_wr_t
 ) (
     input  logic                                                            clk,
     input  logic                                                            rst_n,
     input  logic                                                            run,
     input  logic                                                            five_level,
-    // the timing hold and the other classes of the command are not used here
+    // the other classes of the command and the FFE and gain words of the load are not used here
     // verilator lint_off UNUSEDSIGNAL
     input  adapt_cmd_t                                                      adapt_cmd,
+    input  preset_wr_t                                                      preset_wr,
     // verilator lint_on UNUSEDSIGNAL
     input  dfe_mode_t                                                       dfe_mode,
     input  logic       [NumPairs-1:0][        SymW-1:0]                     ref_symbol,
@@ -51,17 +52,50 @@ module jj_tail_dfe
   logic [NumPairs-1:0][Taps:1][HeldW-1:0] held;
   logic [NumPairs-1:0][Taps:1]            update_en;
   logic [NumPairs-1:0][Taps:1][HeldW-1:0] update_value;
-  logic [NumPairs-1:0][Taps:1][CoefW-1:0] preset_value;
   logic                                   read_valid;
   logic [CoefTagW-1:0]                    read_tag;
   logic [ApbDataW-1:0]                    read_data;
 
-  // length preset, one table row per pair
+  // ---------------------------------------------------------------------------
+  // Entry load
+  // ---------------------------------------------------------------------------
+
+  // Write index i of the load path carries postcursor i + 1.
+  logic [NumPairs-1:0][Taps:1]            load;
+  logic [NumPairs-1:0][Taps:1]            lane_en;
+  logic [NumPairs-1:0][Taps:1][HeldW-1:0] lane_value;
+  logic [   HeldW-1:0]                    load_held;
+
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
       for (int n = 1; n <= Taps; n++) begin
-        preset_value[p][n] = CoefW'(PresetDfe[CFG.variant][adapt_cmd.bin[p]][n-1]);
+        load[p][n] = preset_wr.valid && preset_wr.pair == PairIdxW'(p) &&
+            preset_wr.index == PresetIndexW'(n - 1);
       end
+    end
+  end
+
+  assign load_held = {CoefW'(preset_wr.dfe), {GuardW{1'b0}}};
+
+  // a loaded postcursor replaces the lane result of the same clock
+  always_comb begin
+    for (int p = 0; p < NumPairs; p++) begin
+      for (int n = 1; n <= Taps; n++) begin
+        update_en[p][n]    = lane_en[p][n] || load[p][n];
+        update_value[p][n] = load[p][n] ? load_held : lane_value[p][n];
+      end
+    end
+  end
+
+  // The bank takes the loaded postcursor through its lane port. An APB write to
+  // it in that clock is dropped there, so the loaded value is stored.
+  coef_req_t request;
+
+  always_comb begin
+    request = coef_req;
+    if (coef_req.write && coef_req.cls == CoefDfe && preset_wr.valid && coef_req.pair == preset_wr.pair &&
+        coef_req.tap == CoefTapW'(preset_wr.index) + CoefTapW'(1)) begin
+      request.valid = 1'b0;
     end
   end
 
@@ -79,9 +113,9 @@ module jj_tail_dfe
       .clk         (clk),
       .rst_n       (rst_n),
       .preset      (adapt_cmd.preset),
-      .load        (adapt_cmd.bin_load),
-      .load_value  (preset_value),
-      .coef_req    (coef_req),
+      .load        ('0),
+      .load_value  ('0),
+      .coef_req    (request),
       .update_en   (update_en),
       .update_value(update_value),
       .held        (held),
@@ -165,8 +199,8 @@ module jj_tail_dfe
         .tap_leak    (TapLeak),
         .regressor   (regressor),
         .coef        (held[p]),
-        .update_en   (update_en[p]),
-        .update_value(update_value[p])
+        .update_en   (lane_en[p]),
+        .update_value(lane_value[p])
     );
   end
 
@@ -178,6 +212,8 @@ module jj_tail_dfe
   initial begin
     assert (DecPost >= 1 && DecPost < Taps && CoefW <= ApbDataW)
     else $fatal(1, "tail DFE sizes out of range");
+    assert (PresetDfeW == CoefW && Taps <= (1 << PresetIndexW))
+    else $fatal(1, "entry load words do not match the DFE format");
   end
 
   logic [CoefRspLat-1:0]               request_seen;
@@ -204,8 +240,23 @@ module jj_tail_dfe
   response_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !coef_rsp.valid |-> coef_rsp == '0);
 
-  stopped_coefficients_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> update_en == '0);
+  stopped_lanes_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> lane_en == '0);
+
+  one_postcursor_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      load
+  ) == (preset_wr.valid ? 1 : 0));
+
+  for (genvar p = 0; p < NumPairs; p++) begin : g_check_pair
+    for (genvar n = 1; n <= Taps; n++) begin : g_check_tap
+      load_stored :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        load[p][n] && !adapt_cmd.preset |=> held[p][n] == $past(
+          load_held
+      ));
+    end
+  end
 `endif
 
 endmodule

@@ -14,6 +14,7 @@ module jj_syn_tail_dfe
     input  logic                                                            run,
     input  logic                                                            five_level,
     input  adapt_cmd_t                                                      adapt_cmd,
+    input  preset_wr_t                                                      preset_wr,
     input  dfe_mode_t                                                       dfe_mode,
     input  logic       [NumPairs-1:0][        SymW-1:0]                     ref_symbol,
     input  logic       [NumPairs-1:0][    CFG.eq_w-1:0]                     z,
