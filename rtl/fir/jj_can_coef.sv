@@ -8,6 +8,7 @@ module jj_can_coef
 #(
     parameter  int Taps   = 64,
     parameter  int CoefW  = 18,
+    parameter  int GuardW = 9,
     localparam int IndexW = $clog2(Taps)
 ) (
     input  logic                                clk,
@@ -28,25 +29,24 @@ module jj_can_coef
     output logic      [    Taps-1:0][CoefW-1:0] coef
 );
 
-  // symbol regressor weight of the echo and NEXT classes
-  localparam int PreShift = 14;
+  localparam int HeldW = CoefW + GuardW;
 
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
 
-  // The cancellers never leak and their finest step is one LSB, so they hold
-  // no guard bits and the lanes carry no leak logic.
+  // The cancellers never leak, so the lanes carry no leak logic.
+  logic [Taps-1:0][HeldW-1:0] held;
   logic [Taps-1:0]            lane_load;
-  logic [Taps-1:0][CoefW-1:0] lane_value;
+  logic [Taps-1:0][HeldW-1:0] lane_value;
 
   jj_update_bank #(
       .NumTaps (Taps),
       .NumLanes(Taps / NumSlots),
       .CoefW   (CoefW),
-      .GuardW  (0),
+      .GuardW  (GuardW),
       .RegW    (SymW),
-      .PreShift(PreShift),
+      .PreShift(CanStepP),
       .Unsigned(1'b0),
       .Negate  (1'b0),
       .Leak    (1'b0)
@@ -61,7 +61,7 @@ module jj_can_coef
       .tap_hold    ('0),
       .tap_leak    ('0),
       .regressor   (regressor),
-      .coef        (coef),
+      .coef        (held),
       .update_en   (lane_load),
       .update_value(lane_value)
   );
@@ -70,19 +70,23 @@ module jj_can_coef
   // Storage
   // ---------------------------------------------------------------------------
 
-  // a preset wins over an APB write, and an APB write over a lane update of the same tap
+  // A preset wins over an APB write, and an APB write over a lane update of the
+  // same tap. A write clears the guard bits.
   for (genvar j = 0; j < Taps; j++) begin : g_tap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        coef[j] <= '0;
+        held[j] <= '0;
       end else if (preset) begin
-        coef[j] <= '0;
+        held[j] <= '0;
       end else if (write_en && write_tap == CoefTapW'(j)) begin
-        coef[j] <= write_data;
+        held[j] <= {write_data, {GuardW{1'b0}}};
       end else if (lane_load[j]) begin
-        coef[j] <= lane_value[j];
+        held[j] <= lane_value[j];
       end
     end
+
+    // the replicas and the window use the bits above the guard bits
+    assign coef[j] = held[j][HeldW-1:GuardW];
   end
 
   always_comb begin
@@ -118,14 +122,16 @@ module jj_can_coef
   initial begin
     assert (Taps % NumSlots == 0 && Taps <= (1 << CoefTapW))
     else $fatal(1, "%0d canceller taps do not fit the slots or the tap field", Taps);
+    assert (CanStepP + GuardW >= (1 << StepW) - 1)
+    else $fatal(1, "canceller lane steps would round");
   end
 
   coefficient_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    written_q |-> coef[written_tap_q] == written_data_q);
+    written_q |-> coef[written_tap_q] == written_data_q && held[written_tap_q][GuardW-1:0] == '0);
 
   preset_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) preset |=> coef == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) preset |=> held == '0);
 
   load_needs_enable :
   assert property (@(posedge clk) disable iff (!rst_n) !lane_enable |-> lane_load == '0);

@@ -29,7 +29,7 @@ module jj_canceller
   localparam int NextPaths = CFG.next_paths;
   // The command of clock c0 + k + AdaptAge finds t[k + AdaptAge - 1 - A - i] in line entry i, so
   // the regressor of tap j sits LaneLead entries further down than the tap index.
-  localparam int LaneLead = AdaptAge - 1 - EchoLead;
+  localparam int LaneLead = AdaptAge - 1 + EchoLag;
   localparam int LineDepth = ((EchoTaps > NextTaps) ? EchoTaps : NextTaps) + LaneLead;
 
   // NEXT tap field: path in the top two bits, tap index below
@@ -37,9 +37,8 @@ module jj_canceller
   localparam int NextPathLsb = CoefTapW - NextPathW;
   localparam int NextIndexW = $clog2(NextTaps);
 
-  // replica of sample k is loaded in the clock c0 + k + RepCycle - 1
-  localparam int EmitAge = RepCycle - 1;
-  localparam int AgeW = $clog2(EmitAge + 1);
+  // port to replica: line, path sum and replica registers
+  localparam int ReplicaDepth = 3;
 
   // ---------------------------------------------------------------------------
   // Alignment delay and symbol lines
@@ -59,27 +58,6 @@ module jj_canceller
         .line       (line[p])
     );
   end
-
-  // ---------------------------------------------------------------------------
-  // Start mask
-  // ---------------------------------------------------------------------------
-
-  // The pipeline already holds t[0] and t[1] for the replicas of samples -2 and -1, which
-  // must read zero, so the output registers load only from sample 0 on.
-  logic [AgeW-1:0] run_age;
-  logic            emit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_age <= '0;
-    end else if (!run) begin
-      run_age <= '0;
-    end else if (run_age != AgeW'(EmitAge)) begin
-      run_age <= run_age + AgeW'(1);
-    end
-  end
-
-  assign emit = run && run_age == AgeW'(EmitAge);
 
   // ---------------------------------------------------------------------------
   // Coefficient writes
@@ -229,7 +207,7 @@ module jj_canceller
         .clk        (clk),
         .rst_n      (rst_n),
         .run        (run),
-        .emit       (emit),
+        .emit       (run),
         .write_en   (echo_write[p]),
         .write_tap  (coef_req.tap),
         .write_data (write_data),
@@ -253,7 +231,7 @@ module jj_canceller
         .clk        (clk),
         .rst_n      (rst_n),
         .run        (run),
-        .emit       (emit),
+        .emit       (run),
         .write_en   (next_write[p]),
         .write_path (request_path),
         .write_tap  (request_next_tap),
@@ -278,25 +256,24 @@ module jj_canceller
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  logic [   EmitAge-1:0]               run_history;
   logic [CoefRspLat-1:0]               read_history;
   logic [CoefRspLat-1:0][CoefTagW-1:0] tag_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_history  <= '0;
       read_history <= '0;
       tag_history  <= '0;
     end else begin
-      run_history  <= {run_history[EmitAge-2:0], run};
       read_history <= {read_history[CoefRspLat-2:0], read_request};
       tag_history  <= {tag_history[CoefRspLat-2:0], coef_req.tag};
     end
   end
 
+  // The symbols of tap 0 lag the sample by EchoLag, so the replica of sample 0 holds
+  // only cleared line entries and no start mask is needed.
   initial begin
-    assert (RepCycle == EchoLead + 3)
-    else $fatal(1, "replica pipeline assumes RepCycle = EchoLead + 3");
+    assert (RepCycle + EchoLag == ReplicaDepth)
+    else $fatal(1, "replica pipeline assumes RepCycle + EchoLag = %0d", ReplicaDepth);
     assert (NextPaths <= NumPairs - 1)
     else $fatal(1, "%0d NEXT paths need more transmit pairs", NextPaths);
     assert (LaneLead >= 1)
@@ -313,8 +290,12 @@ module jj_canceller
   response_zero_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !coef_rsp.valid |-> coef_rsp == '0);
 
-  emit_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> run && &run_history);
+  stopped_replicas_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !run |=> echo_replica == '0 && next_replica == '0);
+
+  stopped_lanes_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> !echo_lane_enable && !next_lane_enable);
 `endif
 
 endmodule

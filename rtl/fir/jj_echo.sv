@@ -45,8 +45,9 @@ module jj_echo
   logic [CoefW-1:0]            read_value;
 
   jj_can_coef #(
-      .Taps (Taps),
-      .CoefW(CoefW)
+      .Taps  (Taps),
+      .CoefW (CoefW),
+      .GuardW(CFG.can_guard_w)
   ) u_coef (
       .clk        (clk),
       .rst_n      (rst_n),

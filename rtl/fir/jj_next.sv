@@ -52,8 +52,9 @@ module jj_next
     logic [Taps-1:0][CoefW-1:0] coef;
 
     jj_can_coef #(
-        .Taps (Taps),
-        .CoefW(CoefW)
+        .Taps  (Taps),
+        .CoefW (CoefW),
+        .GuardW(CFG.can_guard_w)
     ) u_coef (
         .clk        (clk),
         .rst_n      (rst_n),
