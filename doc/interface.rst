@@ -590,7 +590,7 @@ held coefficient keeps C, guard bits included.
 ======================  ===========================================  ====  ===  =========================
 Class                   Regressor reg for sample k                   P     dir  Leak shift Lk
 ======================  ===========================================  ====  ===  =========================
-FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
+FFE tap i               w_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
 Slicer gain             sgn(tau_p[k])                                10    -1   ``LEAK.gain``
 Echo tap j              t_p[k - 1 - A - j]                           6     +1   0
 NEXT path q, tap j      t_((p+1+q) mod 4)[k - 1 - A - j]             6     +1   0
@@ -608,7 +608,7 @@ part, which the preset generator checks for every entry (section 10.8).
 **Slicer gain.** The regressor of the gain lane is the sign of the target tau_p[k], which is the
 tentative decision in decision mode and the reference symbol in reference mode. A command whose target
 sign is 0 leaves the gain unchanged, with neither step nor leak, and this covers every command in zero
-mode. The sign of v is not used, because the noise around a zero symbol would lower the gain at every
+mode. The sign of s is not used, because the noise around a zero symbol would lower the gain at every
 zero decision and drive it towards 0 in decision mode.
 
 **Tail leak.** While ``LEAK.dfe_leak_en`` is 1, the leak shift of the tail taps f_F to f_16 follows the
@@ -1103,7 +1103,7 @@ A coefficient write is in use from the third clock after its access clock. While
 product uses the coefficient held in the clock in which the product is formed. The FFE products of s[k]
 use the coefficients held in clock c0 + k + 4 and z[k] uses the slicer gain held in clock c0 + k + 6. In
 the tail DFE each product f_i * b[m] uses f_i as held in clock c0 + m + 9, the clock in which b[m] is first
-visible. Every tap of the replicas of sample k uses the canceller coefficients held in clock c0 + k + 2. An APB write to a coefficient
+visible. Every tap of the replicas of sample k uses the canceller coefficients held in clock c0 + k - 1. An APB write to a coefficient
 wins over a lane update of the same coefficient in the same clock, and the lane result is discarded.
 
 9.5 Errors
