@@ -5,7 +5,6 @@
 
 module tb_ffe_sum;
   import jj_pkg::*;
-  import jj_preset_pkg::*;
 
   parameter int VARIANT = VariantEdge;
   parameter int Cycles = 40000;
@@ -15,13 +14,14 @@ module tb_ffe_sum;
   localparam int Taps = CFG.ffe_taps;
   localparam int AdcW = CFG.adc_w;
   localparam int RepW = CFG.rep_w;
+  localparam int ResW = CFG.res_w;
   localparam int EqW = CFG.eq_w;
   localparam int FfeCoefW = CFG.ffe_coef_w;
   localparam int GainW = CFG.gain_w;
   localparam int FfeGuard = CFG.ffe_guard_w;
   localparam int GainGuard = CFG.gain_guard_w;
   localparam int GainPreShift = 10;
-  localparam int SumShift = CFG.ffe_coef_frac - CFG.sum_frac;
+  localparam int SumShift = CFG.ffe_coef_frac;
   localparam int MaxErrors = 20;
   localparam int Cursor = CFG.ffe_cursor;
   localparam int Lanes = Taps / NumSlots;
@@ -35,17 +35,17 @@ module tb_ffe_sum;
   // Design under test
   // ---------------------------------------------------------------------------
 
-  logic                                     clk;
-  logic                                     rst_n;
-  logic                                     run;
-  logic       [NumPairs-1:0][     AdcW-1:0] x;
-  logic       [NumPairs-1:0][     RepW-1:0] echo_replica;
-  logic       [NumPairs-1:0][     RepW-1:0] next_replica;
-  logic       [NumPairs-1:0][GainCodeW-1:0] gain_code;
-  coef_req_t                                coef_req;
-  coef_rsp_t                                coef_rsp;
-  adapt_cmd_t                               adapt_cmd;
-  logic       [NumPairs-1:0][      EqW-1:0] z;
+  logic                                clk;
+  logic                                rst_n;
+  logic                                run;
+  logic       [NumPairs-1:0][AdcW-1:0] x;
+  logic       [NumPairs-1:0][RepW-1:0] echo_replica;
+  logic       [NumPairs-1:0][RepW-1:0] next_replica;
+  coef_req_t                           coef_req;
+  coef_rsp_t                           coef_rsp;
+  adapt_cmd_t                          adapt_cmd;
+  preset_wr_t                          preset_wr;
+  logic       [NumPairs-1:0][ EqW-1:0] z;
 
   jj_ffe_sum #(
       .CFG       (CFG),
@@ -58,10 +58,10 @@ module tb_ffe_sum;
       .x           (x),
       .echo_replica(echo_replica),
       .next_replica(next_replica),
-      .gain_code   (gain_code),
       .coef_req    (coef_req),
       .coef_rsp    (coef_rsp),
       .adapt_cmd   (adapt_cmd),
+      .preset_wr   (preset_wr),
       .z           (z)
   );
 
@@ -154,26 +154,39 @@ module tb_ffe_sum;
   // Reference z
   // ---------------------------------------------------------------------------
 
-  function automatic int x_at(int clock, int start, int pair);
-    return (clock >= start && clock >= 0) ? x_in[clock][pair] : 0;
+  int w_high;
+  int w_low;
+  int w_inside;
+
+  // w[n] = sat_14(16 x[n] - r_echo[n] - r_next[n]), with x[n] and both replicas in clock c0 + n + 2
+  function automatic longint w_at(int clock, int start, int pair, bit tally);
+    longint w;
+    if (clock < start || clock < 0) return 0;
+    w = sat(
+        16 * longint'(x_in[clock][pair]) - longint'(echo_in[clock][pair]) -
+                longint'(next_in[clock][pair]),
+        ResW
+    );
+    if (tally && w == (1 << (ResW - 1)) - 1) w_high++;
+    if (tally && w == -(1 << (ResW - 1))) w_low++;
+    if (tally && w != 0 && w > -(1 << (ResW - 1)) && w < (1 << (ResW - 1)) - 1) w_inside++;
+    return w;
   endfunction
 
-  // v[k] of one pair in the run that started in clock start, zero for k < 0
-  function automatic longint expected_v(int start, int k, int pair, bit tally);
+  // s[k] of one pair in the run that started in clock start, zero for k < 0
+  function automatic longint expected_s(int start, int k, int pair, bit tally);
     int     product_clock;
-    int     replica_clock;
     longint acc;
     longint s;
-    longint v;
 
     if (k < 0) return 0;
     product_clock = start + k + 4;
-    replica_clock = start + k + 5;
 
-    // s[k] = sat_16(rnd_9(sum c_i x[k + 2 - i]))
+    // s[k] = sat_16(rnd_13(sum c_i w[k + 2 - i]))
     acc           = 0;
     for (int i = 0; i < Taps; i++) begin
-      acc += longint'(ffe_at[product_clock][pair][i]) * x_at(start + (k + 2 - i) + 2, start, pair);
+      acc += longint'(ffe_at[product_clock][pair][i]) *
+          w_at(start + (k + 2 - i) + 2, start, pair, tally && i == 0);
     end
     s = sat(rnd(acc, SumShift), CFG.sum_w);
     if (tally) begin
@@ -181,10 +194,7 @@ module tb_ffe_sum;
       if (s == (1 << (CFG.sum_w - 1)) - 1) s_high++;
       if (s == -(1 << (CFG.sum_w - 1))) s_low++;
     end
-
-    // v[k] = s[k] - r_echo[k] - r_next[k]
-    v = s - longint'(echo_in[replica_clock][pair]) - longint'(next_in[replica_clock][pair]);
-    return v;
+    return s;
   endfunction
 
   // z[k] of one pair, with x[n] presented in clock c0 + n + 2 and nothing before c0
@@ -192,7 +202,7 @@ module tb_ffe_sum;
     int     start;
     int     k;
     int     gain_clock;
-    longint v;
+    longint s;
     longint scaled;
     longint result;
 
@@ -202,10 +212,10 @@ module tb_ffe_sum;
     // every word of negative sample index is zero
     if (k < 0) return 0;
     gain_clock = start + k + 6;
-    v          = expected_v(start, k, pair, 1'b1);
+    s          = expected_s(start, k, pair, 1'b1);
 
-    // z[k] = sat_12(rnd_16(v[k] * g))
-    scaled     = v * longint'(gain_at[gain_clock][pair]);
+    // z[k] = sat_12(rnd_16(s[k] * g))
+    scaled     = s * longint'(gain_at[gain_clock][pair]);
     result     = sat(rnd(scaled, CFG.gain_shift), EqW);
     if (is_tie(scaled, CFG.gain_shift) && result == rnd(scaled, CFG.gain_shift)) z_ties++;
     if (result == (1 << (EqW - 1)) - 1) z_high++;
@@ -299,7 +309,7 @@ module tb_ffe_sum;
           if (sign != 0) timing_checks++;
           continue;
         end
-        regressor = x_at(start + (k + 2 - tap) + 2, start, p);
+        regressor = w_at(start + (k + 2 - tap) + 2, start, p, 1'b0);
         total = lane_total(ffe_held_at[clock][p][tap], regressor, sign, -1, step, leak, FfeGuard);
         next = clamp(total, FfeMin, FfeMax);
         ffe_model[p][tap] = next;
@@ -381,43 +391,52 @@ module tb_ffe_sum;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Length presets
+  // Entry load writes
   // ---------------------------------------------------------------------------
 
   int loads_running;
   int loads_stopped;
+  int gain_loads;
   int load_write_meets;
+  int load_gain_write_meets;
   int load_lane_meets;
   int load_preset_meets;
-  int load_clipped;
 
-  // gain of a length preset: min(rnd_15(PresetGain * PresetCodeScale[code]), 65535)
-  function automatic longint length_gain(int bin, int code);
-    longint product = longint'(PresetGain[VARIANT][bin]) * longint'(PresetCodeScale[code]);
-    longint value = rnd(product, 15);
-    if (value > (64'sd1 <<< GainW) - 1) begin
-      load_clipped++;
-      return (64'sd1 <<< GainW) - 1;
-    end
-    return value;
-  endfunction
+  // A write of index i stores c_i, and with index 0 the slicer gain, guard bits
+  // clear, over a write or lane result of the same clock. The caller then
+  // applies a preset over it.
+  task automatic drive_entry_load(int clock);
+    int pair;
+    int index;
+    preset_wr       = '0;
+    preset_wr.pair  = PairIdxW'($urandom);
+    preset_wr.index = PresetIndexW'($urandom);
+    preset_wr.ffe   = PresetFfeW'($urandom);
+    preset_wr.dfe   = PresetDfeW'($urandom);
+    preset_wr.gain  = PresetGainW'($urandom);
+    if (!rst_n || !preset_draw(run ? 40 : 4)) return;
 
-  // The drawn loads overwrite a write or lane result of the same clock; the
-  // caller then applies a preset over them.
-  task automatic drive_length_preset(int clock);
-    adapt_cmd.bin_load = '0;
-    adapt_cmd.bin      = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      adapt_cmd.bin[p] = BinW'($urandom_range(NumBins - 1));
-      if (rst_n && preset_draw(run ? 150 : 8)) begin
-        adapt_cmd.bin_load[p] = 1'b1;
-        if (active[clock]) loads_running++;
-        else loads_stopped++;
-        if (lane_touched[p][Taps]) load_lane_meets++;
-        if (coef_req.valid && coef_req.write && coef_req.cls == CoefGain && coef_req.pair == PairIdxW'(p))
-          load_write_meets++;
-        gain_model[p] = length_gain(int'(adapt_cmd.bin[p]), int'(gain_code[p])) <<< GainGuard;
-      end
+    // index 0 often, so the gain load meets the other requests
+    if ($urandom_range(3) == 0) preset_wr.index = '0;
+    preset_wr.valid = 1'b1;
+    preset_wr.ffe   = PresetFfeW'(pick_ffe(int'(preset_wr.index)));
+    preset_wr.gain  = PresetGainW'(pick_gain());
+    pair            = int'(preset_wr.pair);
+    index           = int'(preset_wr.index);
+    if (active[clock]) loads_running++;
+    else loads_stopped++;
+    if (lane_touched[pair][index]) load_lane_meets++;
+    if (coef_req.valid && coef_req.write && coef_req.cls == CoefFfe &&
+        int'(coef_req.pair) == pair && int'(coef_req.tap) == index)
+      load_write_meets++;
+    ffe_model[pair][index] = longint'($signed(preset_wr.ffe)) <<< FfeGuard;
+
+    if (index == 0) begin
+      gain_loads++;
+      if (lane_touched[pair][Taps]) load_lane_meets++;
+      if (coef_req.valid && coef_req.write && coef_req.cls == CoefGain && int'(coef_req.pair) == pair)
+        load_gain_write_meets++;
+      gain_model[pair] = longint'(preset_wr.gain) <<< GainGuard;
     end
   endtask
 
@@ -446,7 +465,7 @@ module tb_ffe_sum;
 
   function automatic int pick_replica();
     case (mode)
-      0: return pick_range(-20000, 20000);
+      0: return pick_range(-3000, 3000);
       2: return ($urandom_range(1) == 0) ? -(1 << (RepW - 1)) : (1 << (RepW - 1)) - 1;
       default: return pick_range(-(1 << (RepW - 1)), (1 << (RepW - 1)) - 1);
     endcase
@@ -694,7 +713,7 @@ module tb_ffe_sum;
     x            = '0;
     echo_replica = '0;
     next_replica = '0;
-    gain_code    = '0;
+    preset_wr    = '0;
     coef_req     = '0;
     adapt_cmd    = '0;
     adapt_off    = 0;
@@ -757,7 +776,6 @@ module tb_ffe_sum;
         echo_in[t][p]   = pick_replica();
         next_in[t][p]   = pick_replica();
         x[p]            = AdcW'(x_in[t][p]);
-        gain_code[p]    = GainCodeW'($urandom);
         echo_replica[p] = RepW'(echo_in[t][p]);
         next_replica[p] = RepW'(next_in[t][p]);
       end
@@ -772,10 +790,10 @@ module tb_ffe_sum;
       if (rst_n) drive_request(t);
       else coef_req = '0;
 
-      drive_length_preset(t);
+      drive_entry_load(t);
       adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
       if (adapt_cmd.preset) begin
-        if (adapt_cmd.bin_load != '0) load_preset_meets++;
+        if (preset_wr.valid) load_preset_meets++;
         apply_preset(t);
       end
     end
@@ -795,9 +813,10 @@ module tb_ffe_sum;
              lane_fine, lane_leaks, lane_negative_leaks, ffe_at_max, ffe_at_min);
     $display("  gain: updates %0d, zero targets %0d, at max %0d, at zero %0d, leaks %0d",
              gain_updates, gain_zero_targets, gain_at_max, gain_at_zero, gain_leaks);
-    $display(
-        "  length presets: running %0d, stopped %0d, meeting a write %0d, a lane %0d, a preset %0d",
-        loads_running, loads_stopped, load_write_meets, load_lane_meets, load_preset_meets);
+    $display("  entry loads: running %0d, stopped %0d, gain %0d, meeting a write %0d (gain %0d),",
+             loads_running, loads_stopped, gain_loads, load_write_meets, load_gain_write_meets);
+    $display("    a lane %0d, a preset %0d", load_lane_meets, load_preset_meets);
+    $display("  residual at +max %0d, at -max %0d, inside %0d", w_high, w_low, w_inside);
     $display("  frozen clocks %0d, cursor %0d, timing hold %0d, APB meets lane %0d", frozen_clocks,
              cursor_checks, timing_checks, meets);
     $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
@@ -818,12 +837,12 @@ module tb_ffe_sum;
         preset_lane_meets == 0) begin
       report_error("a preset case was never exercised");
     end
-    if (loads_running == 0 || loads_stopped == 0 || load_write_meets == 0 ||
-        load_lane_meets == 0 || load_preset_meets == 0) begin
-      report_error("a length preset case was never exercised");
+    if (loads_running == 0 || loads_stopped == 0 || gain_loads == 0 || load_write_meets == 0 ||
+        load_gain_write_meets == 0 || load_lane_meets == 0 || load_preset_meets == 0) begin
+      report_error("an entry load case was never exercised");
     end
 
-    if (s_high == 0 || s_low == 0 || s_ties == 0 || z_ties == 0 || z_high == 0 || z_low == 0 || z_inside == 0 || reads == 0 ||
+    if (w_high == 0 || w_low == 0 || w_inside == 0 || s_high == 0 || s_low == 0 || s_ties == 0 || z_ties == 0 || z_high == 0 || z_low == 0 || z_inside == 0 || reads == 0 ||
         stopped_checks == 0) begin
       report_error("a saturation corner, readback or stop was never exercised");
     end
