@@ -5,7 +5,6 @@
 
 module tb_tail_dfe;
   import jj_pkg::*;
-  import jj_preset_pkg::*;
 
   parameter int VARIANT = VariantEdge;
   parameter int Cycles = 40000;
@@ -36,6 +35,7 @@ module tb_tail_dfe;
   logic                                              run;
   logic                                              five_level;
   adapt_cmd_t                                        adapt_cmd;
+  preset_wr_t                                        preset_wr;
   dfe_mode_t                                         dfe_mode;
   logic       [NumPairs-1:0][   SymW-1:0]            ref_symbol;
   logic       [NumPairs-1:0][    EqW-1:0]            z;
@@ -59,6 +59,7 @@ module tb_tail_dfe;
       .run         (run),
       .five_level  (five_level),
       .adapt_cmd   (adapt_cmd),
+      .preset_wr   (preset_wr),
       .dfe_mode    (dfe_mode),
       .ref_symbol  (ref_symbol),
       .z           (z),
@@ -429,7 +430,7 @@ module tb_tail_dfe;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Length presets
+  // Entry load writes
   // ---------------------------------------------------------------------------
 
   int loads_running;
@@ -437,25 +438,35 @@ module tb_tail_dfe;
   int load_write_meets;
   int load_lane_meets;
   int load_preset_meets;
+  int load_first;
+  int load_last;
 
-  // f_n = PresetDfe[V][b][n - 1] with the guard bits clear, over a write or lane update
-  task automatic drive_length_preset(int clock);
-    adapt_cmd.bin_load = '0;
-    adapt_cmd.bin      = '0;
-    for (int p = 0; p < NumPairs; p++) begin
-      adapt_cmd.bin[p] = BinW'($urandom_range(NumBins - 1));
-      if (rst_n && preset_draw(run ? 150 : 8)) begin
-        adapt_cmd.bin_load[p] = 1'b1;
-        if (active[clock]) loads_running++;
-        else loads_stopped++;
-        for (int n = 1; n <= Taps; n++) if (lane_touched[p][n]) load_lane_meets++;
-        if (coef_req.valid && coef_req.write && coef_req.cls == CoefDfe && coef_req.pair == PairIdxW'(p))
-          load_write_meets++;
-        for (int n = 1; n <= Taps; n++) begin
-          dfe_coef[p][n] = longint'(PresetDfe[VARIANT][int'(adapt_cmd.bin[p])][n-1]) <<< Guard;
-        end
-      end
-    end
+  // A write of index i stores f_(i+1) of its pair with the guard bits clear,
+  // over a write or lane update of the same clock.
+  task automatic drive_entry_load(int clock);
+    int pair;
+    int post;
+    preset_wr       = '0;
+    preset_wr.pair  = PairIdxW'($urandom);
+    preset_wr.index = PresetIndexW'($urandom);
+    preset_wr.ffe   = PresetFfeW'($urandom);
+    preset_wr.dfe   = PresetDfeW'($urandom);
+    preset_wr.gain  = PresetGainW'($urandom);
+    if (!rst_n || !preset_draw(run ? 30 : 4)) return;
+
+    preset_wr.valid = 1'b1;
+    preset_wr.dfe   = PresetDfeW'(pick_coef());
+    pair            = int'(preset_wr.pair);
+    post            = int'(preset_wr.index) + 1;
+    if (active[clock]) loads_running++;
+    else loads_stopped++;
+    if (post == 1) load_first++;
+    if (post == Taps) load_last++;
+    if (lane_touched[pair][post]) load_lane_meets++;
+    if (coef_req.valid && coef_req.write && coef_req.cls == CoefDfe &&
+        int'(coef_req.pair) == pair && int'(coef_req.tap) == post)
+      load_write_meets++;
+    dfe_coef[pair][post] = longint'($signed(preset_wr.dfe)) <<< Guard;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -635,6 +646,7 @@ module tb_tail_dfe;
     z           = '0;
     coef_req    = '0;
     adapt_cmd   = '0;
+    preset_wr   = '0;
     dfe_mode    = '{mode: ErrDecision, ref_valid: 1'b0};
     ref_symbol  = '0;
     adapt_off   = 0;
@@ -714,10 +726,10 @@ module tb_tail_dfe;
       if (rst_n) drive_request(t);
       else coef_req = '0;
 
-      drive_length_preset(t);
+      drive_entry_load(t);
       adapt_cmd.preset = rst_n && preset_draw(run ? 200 : 6);
       if (adapt_cmd.preset) begin
-        if (adapt_cmd.bin_load != '0) load_preset_meets++;
+        if (preset_wr.valid) load_preset_meets++;
         apply_preset(t);
       end
     end
@@ -741,7 +753,7 @@ module tb_tail_dfe;
              lane_fine, tail_leaks, negative_leaks, head_unleaked);
     $display("  lanes: at +max %0d, at -max %0d", at_max, at_min);
     $display(
-        "  length presets: running %0d, stopped %0d, meeting a write %0d, a lane %0d, a preset %0d",
+        "  entry loads: running %0d, stopped %0d, meeting a write %0d, a lane %0d, a preset %0d",
         loads_running, loads_stopped, load_write_meets, load_lane_meets, load_preset_meets);
     $display("  frozen clocks %0d, APB meets lane %0d", frozen_clocks, meets);
     $display("  presets: running %0d, stopped %0d, meeting a write %0d, meeting a lane update %0d",
@@ -751,9 +763,9 @@ module tb_tail_dfe;
         report_error($sformatf("slot %0d never updated with both error signs", s));
       end
     end
-    if (loads_running == 0 || loads_stopped == 0 || load_write_meets == 0 ||
-        load_lane_meets == 0 || load_preset_meets == 0) begin
-      report_error("a length preset case was never exercised");
+    if (loads_running == 0 || loads_stopped == 0 || load_write_meets == 0 || load_lane_meets == 0 ||
+        load_preset_meets == 0 || load_first == 0 || load_last == 0) begin
+      report_error("an entry load case was never exercised");
     end
     if (reference_differs == 0 || zero_differs == 0 || lane_fine == 0 || tail_leaks == 0 ||
         negative_leaks == 0 ||
