@@ -15,17 +15,26 @@ module tb_jj_canceller;
   localparam int NextTaps = CFG.next_taps;
   localparam int NextPaths = CFG.next_paths;
   localparam int CoefW = CFG.can_coef_w;
+  localparam int Guard = CFG.can_guard_w;
+  localparam int HeldW = CoefW + Guard;
   localparam int RepW = CFG.rep_w;
   localparam int Shift = CFG.can_coef_frac - CFG.sum_frac;
+  // limits of the used value and of the held value
   localparam longint CoefMax = (longint'(1) << (CoefW - 1)) - 1;
   localparam longint CoefMin = -(longint'(1) << (CoefW - 1));
+  localparam longint HeldMax = (longint'(1) << (HeldW - 1)) - 1;
+  localparam longint HeldMin = -(longint'(1) << (HeldW - 1));
   localparam longint RepMax = (longint'(1) << (RepW - 1)) - 1;
   localparam longint RepMin = -(longint'(1) << (RepW - 1));
   localparam int NextPathLsb = 6;
 
-  // adaptation of both canceller classes: error age, regressor weight 2^14, dir +1
+  // adaptation of both canceller classes: error age, regressor weight 2^(P + G) with P = 6, dir +1
   localparam int ErrorAge = 10;
-  localparam int RegShift = 14;
+  localparam int RegShift = 6 + Guard;
+  // the replica of sample k is at the output in clock c0 + k + 2, formed from the symbols and
+  // coefficients of clock c0 + k - 1
+  localparam int ReplicaLag = 1;
+  localparam int ReplicaDepth = 3;
   localparam int EchoLanes = EchoTaps / 4;
   localparam int NextLanes = NextTaps / 4;
 
@@ -70,11 +79,15 @@ module tb_jj_canceller;
 
   logic [NumPairs-1:0][EchoTaps-1:0][CoefW-1:0] echo_seen;
   logic [NumPairs-1:0][NextPaths-1:0][NextTaps-1:0][CoefW-1:0] next_seen;
+  logic [NumPairs-1:0][EchoTaps-1:0][HeldW-1:0] echo_held_seen;
+  logic [NumPairs-1:0][NextPaths-1:0][NextTaps-1:0][HeldW-1:0] next_held_seen;
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_seen
-    assign echo_seen[p] = u_dut.g_pair[p].u_echo.coef;
+    assign echo_seen[p]      = u_dut.g_pair[p].u_echo.coef;
+    assign echo_held_seen[p] = u_dut.g_pair[p].u_echo.u_coef.held;
     for (genvar q = 0; q < NextPaths; q++) begin : g_path
-      assign next_seen[p][q] = u_dut.g_pair[p].u_next.g_path[q].coef;
+      assign next_seen[p][q]      = u_dut.g_pair[p].u_next.g_path[q].coef;
+      assign next_held_seen[p][q] = u_dut.g_pair[p].u_next.g_path[q].u_coef.held;
     end
   end
 
@@ -82,6 +95,7 @@ module tb_jj_canceller;
   // Reference state
   // ---------------------------------------------------------------------------
 
+  // held values C, guard bits included
   longint    echo_coef           [NumPairs] [ EchoTaps];
   longint    next_coef           [NumPairs] [NextPaths] [NextTaps];
 
@@ -122,7 +136,7 @@ module tb_jj_canceller;
   int        lane_updates;
   int        slot_used           [       4] [        2] [       4];
   int        step_used           [      16];
-  int        step_rounded;
+  int        guard_steps;
   int        leak_used;
   int        limit_held          [       2];
   int        limit_reached       [       2];
@@ -175,54 +189,61 @@ module tb_jj_canceller;
     return longint'(sent[pair][index]);
   endfunction
 
-  // r_echo[k] = sat_20(rnd_4(sum over j of ce_j * t_p[k + 2 - A - j]))
+  // u = floor(C / 2^G), the value the replicas and the window use
+  function automatic longint used(longint held);
+    return floor_div(held, longint'(1) << Guard);
+  endfunction
+
+  // r_echo[k] = sat_20(rnd_4(sum over j of ce_j * t_p[k - 1 - A - j]))
   function automatic longint echo_formula(int pair, int k);
     longint sum;
     sum = 0;
     for (int j = 0; j < EchoTaps; j++) begin
-      sum += echo_coef[pair][j] * symbol_at(pair, k + 2 - run_align - j);
+      sum += used(echo_coef[pair][j]) * symbol_at(pair, k - 1 - run_align - j);
     end
     return sat(rnd(sum, Shift), 0);
   endfunction
 
-  // r_next[k] = sat_20(rnd_4(sum over q, j of cn_q,j * t_((p+1+q) mod 4)[k + 2 - A - j]))
+  // r_next[k] = sat_20(rnd_4(sum over q, j of cn_q,j * t_((p+1+q) mod 4)[k - 1 - A - j]))
   function automatic longint next_formula(int pair, int k);
     longint sum;
     sum = 0;
     for (int q = 0; q < NextPaths; q++) begin
       for (int j = 0; j < NextTaps; j++) begin
-        sum += next_coef[pair][q][j] * symbol_at((pair + 1 + q) % 4, k + 2 - run_align - j);
+        sum += used(next_coef[pair][q][j]) * symbol_at((pair + 1 + q) % 4, k - 1 - run_align - j);
       end
     end
     return sat(rnd(sum, Shift), 1);
   endfunction
 
-  // c' = sat(c + sgn(e) * rnd_S(reg * 2^14)), rnd_0(v) = v; the cancellers never leak, whatever
-  // leak shift the command carries
+  // C' = sat(C + sgn(e) * rnd_S(reg * 2^(P + G))), rnd_0(v) = v, on the held value; the
+  // cancellers never leak, whatever leak shift the command carries
   function automatic longint lane_formula(longint value, int sign, int symbol, int step,
                                           int leak_shift);
     longint scaled;
     longint delta;
     longint total;
+    longint result;
     scaled = longint'(symbol) * (longint'(1) << RegShift);
     delta  = scaled;
     if (step > 0) delta = floor_div(scaled + (longint'(1) << (step - 1)), longint'(1) << step);
     total = value + longint'(sign) * delta;
     lane_updates++;
     step_used[step]++;
-    if (step > RegShift && symbol % 2 != 0 && sign != 0) step_rounded++;
     if (leak_shift > 0 && value / (longint'(1) << leak_shift) != 0) leak_used++;
-    if (total > CoefMax) begin
+    result = total;
+    if (total > HeldMax) begin
       limit_reached[0]++;
-      if (value == CoefMax) limit_held[0]++;
-      return CoefMax;
-    end
-    if (total < CoefMin) begin
+      if (value == HeldMax) limit_held[0]++;
+      result = HeldMax;
+    end else if (total < HeldMin) begin
       limit_reached[1]++;
-      if (value == CoefMin) limit_held[1]++;
-      return CoefMin;
+      if (value == HeldMin) limit_held[1]++;
+      result = HeldMin;
     end
-    return total;
+    // a step that moves the guard bits alone
+    if (result != value && used(result) == used(value)) guard_steps++;
+    return result;
   endfunction
 
   function automatic logic [SymW-1:0] to_code(int value);
@@ -244,7 +265,7 @@ module tb_jj_canceller;
     longint want;
     longint held;
     running = 1'b1;
-    for (int back = 1; back <= RepCycle; back++) begin
+    for (int back = 1; back <= ReplicaDepth; back++) begin
       if (!run_at.exists(cycle - back) || !run_at[cycle-back]) running = 1'b0;
     end
     for (int p = 0; p < NumPairs; p++) begin
@@ -301,8 +322,12 @@ module tb_jj_canceller;
     end
     for (int p = 0; p < NumPairs; p++) begin
       for (int j = 0; j < EchoTaps; j++) begin
-        held = longint'($signed(echo_seen[p][j]));
-        if (held != echo_coef[p][j]) begin
+        held = longint'($signed(echo_held_seen[p][j]));
+        if (held != echo_coef[p][j] || longint'($signed(
+                echo_seen[p][j]
+            )) != used(
+                echo_coef[p][j]
+            )) begin
           errors++;
           if (errors < 20)
             $display(
@@ -317,8 +342,12 @@ module tb_jj_canceller;
       end
       for (int q = 0; q < NextPaths; q++) begin
         for (int j = 0; j < NextTaps; j++) begin
-          held = longint'($signed(next_seen[p][q][j]));
-          if (held != next_coef[p][q][j]) begin
+          held = longint'($signed(next_held_seen[p][q][j]));
+          if (held != next_coef[p][q][j] || longint'($signed(
+                  next_seen[p][q][j]
+              )) != used(
+                  next_coef[p][q][j]
+              )) begin
             errors++;
             if (errors < 20)
               $display(
@@ -402,16 +431,13 @@ module tb_jj_canceller;
       if (!echo_on && sign != 0) frozen_checks[0]++;
       if (!next_on && sign != 0) frozen_checks[1]++;
 
-      // echo tap j uses t_p[k + 2 - A - j]
+      // echo tap j uses t_p[k - 1 - A - j]
       if (echo_on) begin
         for (int i = 0; i < EchoLanes; i++) begin
           int j;
           j = i + slot * EchoLanes;
-          index = k + 2 - run_align - j;
-          if (sign != 0 && int'(drive_cmd.step[AdaptEcho]) <= RegShift && telling(
-                  p, p, index, 1'b0
-              ))
-            index_checks[0]++;
+          index = k - 1 - run_align - j;
+          if (sign != 0 && telling(p, p, index, 1'b0)) index_checks[0]++;
           echo_coef[p][j] = lane_formula(
               echo_coef[p][j],
               sign,
@@ -426,18 +452,15 @@ module tb_jj_canceller;
         if (group >= 0) slot_used[0][group][slot]++;
       end
 
-      // NEXT path q, tap j uses t_((p+1+q) mod 4)[k + 2 - A - j]
+      // NEXT path q, tap j uses t_((p+1+q) mod 4)[k - 1 - A - j]
       if (next_on) begin
         for (int q = 0; q < NextPaths; q++) begin
           source = (p + 1 + q) % NumPairs;
           for (int i = 0; i < NextLanes; i++) begin
             int j;
             j = i + slot * NextLanes;
-            index = k + 2 - run_align - j;
-            if (sign != 0 && int'(drive_cmd.step[AdaptNext]) <= RegShift && telling(
-                    source, p, index, 1'b1
-                ))
-              index_checks[1]++;
+            index = k - 1 - run_align - j;
+            if (sign != 0 && telling(source, p, index, 1'b1)) index_checks[1]++;
             next_coef[p][q][j] = lane_formula(
                 next_coef[p][q][j],
                 sign,
@@ -488,12 +511,10 @@ module tb_jj_canceller;
         for (int p = 0; p < NumPairs; p++) sent[p].delete();
       end
       for (int p = 0; p < NumPairs; p++) sent[p].push_back(int'($signed(drive_symbol[p])));
-      k = cycle - start_cycle - EchoLead;
-      if (k >= 0) begin
-        for (int p = 0; p < NumPairs; p++) begin
-          echo_expect[cycle][p] = echo_formula(p, k);
-          next_expect[cycle][p] = next_formula(p, k);
-        end
+      k = cycle - start_cycle + ReplicaLag;
+      for (int p = 0; p < NumPairs; p++) begin
+        echo_expect[cycle][p] = echo_formula(p, k);
+        next_expect[cycle][p] = next_formula(p, k);
       end
     end
 
@@ -509,13 +530,16 @@ module tb_jj_canceller;
       if (drive_req.cls == CoefNext &&
           next_loaded[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]])
         write_meets++;
+      // a write stores C = w * 2^G, so it clears the guard bits
       if (drive_req.cls == CoefEcho)
-        echo_coef[drive_req.pair][int'(drive_req.tap)] = longint'($signed(drive_req.wdata));
+        echo_coef[drive_req.pair][int'(drive_req.tap)] = longint'($signed(
+            drive_req.wdata
+        )) <<< Guard;
       else
         next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]] =
             longint'($signed(
             drive_req.wdata
-        ));
+        )) <<< Guard;
       if (drive_run) run_writes++;
     end
 
@@ -529,11 +553,11 @@ module tb_jj_canceller;
       rsp.valid = 1'b1;
       rsp.tag   = drive_req.tag;
       if (drive_req.cls == CoefEcho) begin
-        rsp.rdata = ApbDataW'(echo_coef[drive_req.pair][int'(drive_req.tap)]);
+        rsp.rdata = ApbDataW'(used(echo_coef[drive_req.pair][int'(drive_req.tap)]));
         echo_reads++;
       end else begin
-        rsp.rdata = ApbDataW'(
-            next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][drive_req.tap[NextPathLsb-1:0]]);
+        rsp.rdata = ApbDataW'(used(next_coef[drive_req.pair][drive_req.tap[7:NextPathLsb]][
+                                   drive_req.tap[NextPathLsb-1:0]]));
         next_reads++;
       end
       rsp_expect[cycle+CoefRspLat] = rsp;
@@ -707,8 +731,8 @@ module tb_jj_canceller;
       CmdFullStep, CmdExact: begin
         for (int c = AdaptEcho; c <= AdaptNext; c++) begin
           cmd.enable[c] = 1'b1;
-          cmd.leak[c] = '0;
-          cmd.step[c] = (kind == CmdFullStep || $urandom_range(0, 1) == 0) ? '0 : StepW'(RegShift);
+          cmd.leak[c]   = '0;
+          cmd.step[c]   = (kind == CmdFullStep || $urandom_range(0, 1) == 0) ? '0 : StepW'(15);
         end
       end
       CmdEchoOnly: begin
@@ -998,8 +1022,8 @@ module tb_jj_canceller;
     $display("  coefficient clocks checked %0d, lane updates %0d, stopped commands %0d",
              coef_checks, lane_updates, stopped_commands);
     $display(
-        "  limits held +%0d -%0d of reached +%0d -%0d, rounded steps %0d, leak shifts ignored %0d",
-        limit_held[0], limit_held[1], limit_reached[0], limit_reached[1], step_rounded, leak_used);
+        "  limits held +%0d -%0d of reached +%0d -%0d, guard-bit steps %0d, leak shifts ignored %0d",
+        limit_held[0], limit_held[1], limit_reached[0], limit_reached[1], guard_steps, leak_used);
     $display("  frozen checks echo %0d NEXT %0d, writes meeting lanes %0d, split signs %0d",
              frozen_checks[0], frozen_checks[1], write_meets, sign_split);
     $display("  regressor index checks echo %0d NEXT %0d", index_checks[0], index_checks[1]);
@@ -1021,9 +1045,9 @@ module tb_jj_canceller;
         $display("ERROR step shift %0d never used", t);
       end
     end
-    if (limit_held[0] == 0 || limit_held[1] == 0 || step_rounded == 0 || leak_used == 0) begin
+    if (limit_held[0] == 0 || limit_held[1] == 0 || guard_steps == 0 || leak_used == 0) begin
       errors++;
-      $display("ERROR limit hold, rounded step or leak never reached");
+      $display("ERROR limit hold, guard-bit step or leak never reached");
     end
     if (frozen_checks[0] == 0 || frozen_checks[1] == 0 || stopped_commands == 0) begin
       errors++;
