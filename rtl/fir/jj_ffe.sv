@@ -29,8 +29,8 @@ module jj_ffe
   localparam int RoundShift = CFG.ffe_coef_frac;
   localparam int ProdW = ResW + CoefW;
   localparam int GroupW = ProdW + $clog2(GroupSize) + 1;
-  localparam int Groups = (Taps + GroupSize - 1) / GroupSize;
-  localparam int AccW = GroupW + $clog2(Groups) + 1;
+  localparam int Groups = (Taps - 1 + GroupSize - 1) / GroupSize;
+  localparam int AccW = GroupW + $clog2(Groups + 1) + 1;
   localparam int DiffW = ((AdcW + CFG.sum_frac > RepW) ? AdcW + CFG.sum_frac : RepW) + 2;
 
   // w[k + 2 - i] for the command that carries e[k]
@@ -66,8 +66,7 @@ module jj_ffe
   // Delay line
   // ---------------------------------------------------------------------------
 
-  // Tap 0 takes the residual of this clock, so the line holds taps 1 and up. It
-  // runs past the last tap to hold the regressors of the update lanes.
+  // The line runs past the last tap to hold the regressors of the update lanes.
   logic [LineLast:1][ResW-1:0] line;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,23 +88,16 @@ module jj_ffe
     end
   end
 
-  logic [Taps-1:0][ResW-1:0] tap_w;
-
-  always_comb begin
-    tap_w[0] = residual;
-    for (int i = 1; i < Taps; i++) begin
-      tap_w[i] = line[i];
-    end
-  end
-
   // ---------------------------------------------------------------------------
-  // Products and group sums
+  // Older taps, grouped
   // ---------------------------------------------------------------------------
 
+  // In the clock in which w[k + 2] is formed, line entry i holds the residual of tap i for
+  // s[k], so every tap but the newest is summed a clock ahead of it.
   logic [Groups-1:0][GroupW-1:0] group_sum_q;
 
   for (genvar g = 0; g < Groups; g++) begin : g_group
-    localparam int First = g * GroupSize;
+    localparam int First = 1 + g * GroupSize;
     localparam int Count = (Taps - First < GroupSize) ? Taps - First : GroupSize;
 
     logic signed [ProdW-1:0] product[Count];
@@ -115,7 +107,7 @@ module jj_ffe
     always_comb begin
       group_sum = (g == 0) ? RoundOffset : '0;
       for (int i = 0; i < Count; i++) begin
-        product[i] = $signed(coef[First+i]) * $signed(tap_w[First+i]);
+        product[i] = $signed(coef[First+i]) * $signed(line[First+i]);
         group_sum  = group_sum + GroupW'(product[i]);
       end
     end
@@ -132,15 +124,30 @@ module jj_ffe
   end
 
   // ---------------------------------------------------------------------------
-  // Total, rounding and saturation
+  // Newest tap, total, rounding and saturation
   // ---------------------------------------------------------------------------
+
+  // Tap 0 multiplies w[k + 2] from the line a clock later, with its coefficient of the clock of
+  // the older taps, which keeps the sum stage and a multiplier out of one clock.
+  logic        [CoefW-1:0] newest_coef_q;
+  logic signed [ProdW-1:0] newest_product;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_coef_q <= '0;
+    end else begin
+      newest_coef_q <= coef[0];
+    end
+  end
+
+  assign newest_product = $signed(newest_coef_q) * $signed(line[1]);
 
   logic signed [AccW-1:0] total;
   logic signed [AccW-1:0] rounded;
   logic        [SumW-1:0] saturated;
 
   always_comb begin
-    total = '0;
+    total = AccW'(newest_product);
     for (int g = 0; g < Groups; g++) begin
       total = total + AccW'($signed(group_sum_q[g]));
     end

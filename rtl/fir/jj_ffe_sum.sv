@@ -1,6 +1,6 @@
 // =============================================================================
 // jj_ffe_sum.sv
-// FFE, sum stage and slicer gain, four pairs
+// Sum stage, FFE and slicer gain, four pairs
 // =============================================================================
 
 module jj_ffe_sum
