@@ -977,7 +977,7 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME      RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                        (0x9864)
+                                        (0xDCA8)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
 0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA743)
 0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA865)
@@ -1063,9 +1063,11 @@ leaves it unchanged. The step tables and leak fields are read by the engine as t
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
 and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step shift, which acts while
 ``LEAK.dfe_leak_en`` is 1 (section 6.10). Bits [15:8] of ``LEAK`` are reserved, because the cancellers
-never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
+never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 13, 12 and 11
 and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
-floating-point study of the adaptive loop (``make ser-loop``). ``STEP_ECHO`` resets to 3, 4 and 7 in
+floating-point study of the adaptive loop (``make ser-loop``). The FFE regressor is the residual w at
+2^-4 ADC LSB, 16 times the ADC sample that the study's shifts of 4, 6, 8 and 9 were set for, so every
+field of ``STEP_FFE`` is 4 larger, for the same step on the line. ``STEP_ECHO`` resets to 3, 4 and 7 in
 training and 10 in data mode, and ``STEP_NEXT`` to 5, 6 and 8 in training and 10 in data mode, from the canceller study of the
 quantized loop (``make ser-canceller``, section 10.9), with which the canceller noise costs 0.06 dB
 (EDGE 100 m) and 0.14 dB (REACH 150 m) at the slicer in data mode. The training stages of

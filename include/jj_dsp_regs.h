@@ -283,7 +283,7 @@
 #define JJ_DSP_STEP_TIME_T2_MASK          0xFFFF0000u
 #define JJ_DSP_STEP_TIME_UNIT             16u
 
-#define JJ_DSP_STEP_FFE_RESET             0x00009864u
+#define JJ_DSP_STEP_FFE_RESET             0x0000DCA8u
 #define JJ_DSP_STEP_FFE_STAGE_0_SHIFT     0u
 #define JJ_DSP_STEP_FFE_STAGE_0_MASK      0x0000000Fu
 #define JJ_DSP_STEP_FFE_STAGE_1_SHIFT     4u

@@ -211,7 +211,7 @@ package jj_tb_regs_model;
       32'h0000_0010,
       32'h0000_0002,  // decision mode, classes disabled
       32'h1000_0400,  // t1 1024, t2 4096
-      32'h0000_9864,
+      32'h0000_DCA8,
       32'h0000_CA86,
       32'h0000_A743,  // 3, 4, 7, data 10
       32'h0000_A865,  // 5, 6, 8, data 10

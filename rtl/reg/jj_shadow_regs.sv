@@ -132,7 +132,7 @@ module jj_shadow_regs
       timing_pair  : '0,
       step_time1   : 16'd1024,
       step_time2   : 16'd4096,
-      step_sched   : '{16'h0000, 16'hB975, 16'hA865, 16'hA743, 16'hCA86, 16'h9864},
+      step_sched   : '{16'h0000, 16'hB975, 16'hA865, 16'hA743, 16'hCA86, 16'hDCA8},
       leak         : 20'hE_0000,
       dfe_leak_en  : 1'b1,
       auto_mode    : 1'b1,

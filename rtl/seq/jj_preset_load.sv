@@ -20,7 +20,7 @@ module jj_preset_load
   localparam int Variant = CFG.variant;
   localparam int ScaleW = $bits(jj_preset_pkg::PresetCodeScale[0]);
   localparam int ProductW = PresetGainW + ScaleW;
-  localparam int GainShift = 15;
+  localparam int GainShift = jj_preset_pkg::PresetScaleFrac;
   localparam logic [PresetIndexW-1:0] LastIndex = '1;
 
   // ---------------------------------------------------------------------------

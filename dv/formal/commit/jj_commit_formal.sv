@@ -277,7 +277,7 @@ module jj_commit_formal
       9:       return 32'h0000_0010;
       10:      return 32'h0000_0002;
       11:      return 32'h1000_0400;
-      12:      return 32'h0000_9864;
+      12:      return 32'h0000_DCA8;
       13:      return 32'h0000_CA86;
       14:      return 32'h0000_A743;
       15:      return 32'h0000_A865;

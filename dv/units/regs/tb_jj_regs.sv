@@ -86,7 +86,7 @@ module tb_jj_regs;
     regs[20] = '{16'h090, "PATH_BREAKS", AccessRo, 1, -1, 32'h0, 32'h0};
     regs[21] = '{16'h044, "ADAPT_CTRL", AccessRw, 0, 10, 32'h0000_71F7, 32'h0000_0002};
     regs[22] = '{16'h048, "STEP_TIME", AccessRw, 0, 11, 32'hFFFF_FFFF, 32'h1000_0400};
-    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_9864};
+    regs[23] = '{16'h04C, "STEP_FFE", AccessRw, 0, 12, 32'h0000_FFFF, 32'h0000_DCA8};
     regs[24] = '{16'h050, "STEP_GAIN", AccessRw, 0, 13, 32'h0000_FFFF, 32'h0000_CA86};
     regs[25] = '{16'h054, "STEP_ECHO", AccessRw, 0, 14, 32'h0000_FFFF, 32'h0000_A743};
     regs[26] = '{16'h058, "STEP_NEXT", AccessRw, 0, 15, 32'h0000_FFFF, 32'h0000_A865};
