@@ -199,11 +199,14 @@ def test_dc_restore_enabled(testbench, variant):
     check(ok, text, model_ok, model_text)
 
 
+# The testbench echo starts one period after the symbol, the shortest delay the cancellers cover, and
+# ALIGN takes the lag beyond it: 0 is the tightest case and 7 the longest alignment.
 @pytest.mark.parametrize("variant", VARIANTS)
-def test_echo_next_cancellers(testbench, variant):
+@pytest.mark.parametrize("lag", [0, 7])
+def test_echo_next_cancellers(testbench, variant, lag):
     binary = testbench(variant)
-    folder, meta = make_case(f"{variant}_echo", variant, "--length", "100", "--snr", str(SNR_DB), "--seed", "31",
-                             "--echo", "1", "--echo-lag", "3")
+    folder, meta = make_case(f"{variant}_echo_{lag}", variant, "--length", "100", "--snr", str(SNR_DB),
+                             "--seed", "31", "--echo", "1", "--echo-lag", str(lag))
     code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", "+cycles=3000", "+max_errors=0"],
                             log=folder / "tb.log")
     ok, text = tb_passed(code, output)
