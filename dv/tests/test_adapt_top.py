@@ -465,6 +465,32 @@ def watch_bank_id(variant, name, pair, tap):
     return bases[name] + pair * sizes[name] + tap
 
 
+FIVE_LEVEL = 1 << 7
+
+
+@pytest.mark.parametrize("variant", VARIANTS)
+def test_five_level_control(testbench, variant):
+    """CTRL.five_level alone sets the five-level slicer in test mode, seen through the DFE and gain updates."""
+    binary = testbench(variant)
+    folder, meta = loaded_case(f"adapt_{variant}_five_level", variant, "--ctrl", f"0x{FIVE_LEVEL:X}",
+                               "--reg", f"0x{REG_ADAPT_CTRL:X}={MODE_DECISION | EN_GAIN | EN_DFE}")
+    steps = Schedule()
+    off, on = 1200, 2200
+    steps.commit(off, (REG_CTRL, RUN))
+    steps.commit(on, (REG_CTRL, RUN | FIVE_LEVEL))
+    cycles = 3000
+    problems, output, result, trace, seconds = directed_run(binary, variant, folder, meta, steps, cycles,
+                                                            f"+far_mode={DATA}", f"+local_mode={DATA}")
+
+    # the replay checks the exact clock, so a few samples around each commit are left out here
+    wide = np.abs(result["b"]).max(axis=1) == 2
+    if np.any(wide[off:on - 16]) or not np.any(wide[100:off - 16]) or not np.any(wide[on + 16:cycles - 20]):
+        problems.append(f"five-level decisions at {np.flatnonzero(wide)[:10].tolist()} ... do not follow "
+                        f"CTRL.five_level (off from {off}, on from {on})")
+    report_line(f"five level {variant}", cycles, seconds, not problems)
+    assert not problems, "\n".join(problems)
+
+
 @pytest.mark.parametrize("variant", VARIANTS)
 def test_freeze_each_class(testbench, variant):
     """Each class frozen in turn holds bit for bit while the others adapt."""
