@@ -73,6 +73,7 @@ NEXT_TAPS     = 64
 DFE_TAPS      = 16
 ECHO_LAG      = 1
 REPLICA_CLOCK = 2
+CAN_COEF_LEAD = 1
 DC_DELAY      = 9
 DFE_LEVEL_LAG = 8
 PGA_DELAY     = 3
@@ -1320,8 +1321,8 @@ def apply_entry_write(full, pair, index, ffe_value, dfe_value, gain):
 SOURCE_X, SOURCE_W, SOURCE_T, SOURCE_PHI, SOURCE_TAU = 0, 4, 8, 12, 16
 SOURCE_COLUMNS = 20
 
-# The regressor table of the FFE names the front-end output x[k + 2 - i].
-FFE_REGRESSOR = SOURCE_X
+# the FFE lanes take the residual w[k + 2 - i], the word in the FFE delay line
+FFE_REGRESSOR = SOURCE_W
 
 
 def lane_table(variant, align, starts):
@@ -1373,9 +1374,9 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
 def engine(adc, tx, config, controls, coefficients, variant, writes, master, full=None, loads=None):
     """Front end, cancellers, sum, FFE, tail DFE, reference and adaptation, one clock at a time.
 
-    Clock c (from c0) presents sample c at the input, forms the replicas and
-    the residual of sample c - 2, the FFE sum of c - 4, the gain product of
-    c - 6, the DFE products of c - 9 and the slicer of c - 8, observes
+    Clock c (from c0) presents sample c at the input, forms the replicas of
+    sample c + 1, the residual of sample c - 2, the FFE sum of c - 4, the gain
+    product of c - 6, the DFE products of c - 9 and the slicer of c - 8, observes
     b[c - 9] for the reference and issues the command with the error of
     c - 10. The run is extended past the trace so that every sample reaches
     the slicer, with the coefficients held from clock c0 + n on. loads holds
@@ -1506,14 +1507,19 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
         if clock < n:
             x[pad + clock] = _clip(adc[clock] - ((dc + (1 << (DC_SHIFT - 1))) >> DC_SHIFT), adc_low, adc_high)
 
-        # replicas and residual of sample clock - 2, none past the trace
-        sample = clock - REPLICA_CLOCK
-        if 0 <= sample < n:
+        # replicas of sample clock + 1 with the canceller coefficients of this clock, none past the trace;
+        # the replica of sample 0 meets only symbols of negative index and stays zero
+        sample = clock + CAN_COEF_LEAD
+        if 0 < sample < n:
             top = pad + sample - ECHO_LAG - align
             raw = np.einsum("pj,jp->p", echo_coef, txp[top:top - taps:-1])
             wre[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
             raw = np.einsum("pqj,jpq->p", next_coef, txn[top:top - NEXT_TAPS:-1])
             wrn[pad + sample] = _clip((raw + 8) >> CAN_SHIFT, rep_low, rep_high)
+
+        # residual of sample clock - 2
+        sample = clock - REPLICA_CLOCK
+        if 0 <= sample < n:
             ww[pad + sample] = _clip(SUM_SCALE * x[pad + sample] - wre[pad + sample] - wrn[pad + sample],
                                      res_low, res_high)
 

@@ -696,7 +696,7 @@ def explain_misses(variant, misses, result, trace, config):
     if any(int(config["steps"][name][3]) for name in model.CLASSES) or any(config["leak"].values()):
         return [("the rule needs data-mode step shifts of 0 and no leak", config["steps"], config["leak"])]
     e = result["e"]
-    x = result["x"]
+    w = result["w"]
     phi = result["phi"]
     tau = result["tau_sign"]
     tx = trace[:, model.COL_TX]
@@ -725,7 +725,7 @@ def explain_misses(variant, misses, result, trace, config):
             slot = tap // 4
         sample = start + slot - 10
         if cls == 0:
-            regressor = at(x, sample + 2 - tap, pair)
+            regressor = at(w, sample + 2 - tap, pair)
         elif cls == 1:
             regressor = at(tau, sample, pair)
         elif cls == 2:

@@ -819,8 +819,8 @@ def test_reset_values():
     config = rm.reset_config()
     assert (config["mode"], config["data_mode"], config["adapt_en"], config["freeze"]) == (2, 0, 0, 0)
     assert (config["step_t1"], config["step_t2"]) == (1024, 4096)
-    assert config["steps"] == {"ffe": [4, 6, 8, 9], "gain": [6, 8, 10, 12], "echo": [2, 4, 5, 10],
-                               "next": [2, 4, 5, 10], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
+    assert config["steps"] == {"ffe": [8, 10, 12, 13], "gain": [6, 8, 10, 12], "echo": [3, 4, 7, 10],
+                               "next": [5, 6, 8, 10], "dfe": [5, 7, 9, 11], "dc": [0, 0, 0, 0]}
     assert (config["five_level"], config["rho_trk"]) == (0, 0)
     registers = rm.RegisterFile("edge")
     assert registers.read(rm.REG_TIMING_CFG1) == (True, False, 0)
@@ -1170,9 +1170,6 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
             value = value[item]
         return used(value, name)
 
-    def x_of(j, p):
-        return out["x"][j][p] if 0 <= j < x_done else 0
-
     def w_of(j, p):
         return out["w"][j][p] if 0 <= j < x_done else 0
 
@@ -1205,12 +1202,12 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                     for p in range(4):
                         dc[p] = max(-2 ** 23, min(2 ** 23 - 1, dc[p] + sign(out["e"][u - 9][p])
                                                   * (dc_step // 2 ** steps["dc"][stage[u]])))
-                # replicas of sample u with the canceller coefficients held in clock u + 2
+                # replicas of sample u with the canceller coefficients held in clock u - 1
                 for p in range(4):
                     out["x"][u][p] = sat(int(adc[u][p]) - rnd(dc[p], 14), 10)
-                    r_echo = sat(rnd(sum(tap(u + 2, "echo", p, j) * tsym(u - 1 - align - j, p)
+                    r_echo = sat(rnd(sum(tap(u - 1, "echo", p, j) * tsym(u - 1 - align - j, p)
                                          for j in range(taps)), 4), 20)
-                    r_next = sat(rnd(sum(tap(u + 2, "next", p, q, j) * tsym(u - 1 - align - j, (p + 1 + q) % 4)
+                    r_next = sat(rnd(sum(tap(u - 1, "next", p, q, j) * tsym(u - 1 - align - j, (p + 1 + q) % 4)
                                          for q in range(3) for j in range(64)), 4), 20)
                     out["r_echo"][u][p] = r_echo
                     out["r_next"][u][p] = r_next
@@ -1279,7 +1276,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                             held_tap = i == 2 or (field(adapt[before], 12, 1) and p == field(adapt[before], 13, 2)
                                                   and i < 2)
                             if not held_tap:
-                                new["ffe"][p][i] = lane(state["ffe"][p][i], x_of(k + 2 - i, p), 0, -1, leak_ffe)
+                                new["ffe"][p][i] = lane(state["ffe"][p][i], w_of(k + 2 - i, p), 0, -1, leak_ffe)
                     elif name == "gain" and slot == 0:
                         target = sign(out["tau"][k][p]) if k >= 0 else 0
                         if target:
@@ -1352,8 +1349,8 @@ def adapt_registers(pair_map=True):
         regs[0x024] = sum(p << (2 * l) for l, p in enumerate(ADAPT_PHYS)) | sum(
             i << (8 + l) for l, i in enumerate(ADAPT_INVERT))
         regs[0x028] = sum(s << (4 * p) for p, s in enumerate(ADAPT_SKEW))
-    regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0x890A, 0x050: 0xA8FC, 0x054: 0xFDEF,
-                 0x058: 0xEDFE, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x1AF0B9})
+    regs.update({0x020: 3, 0x040: 0xC8, 0x048: (5 << 16) | 2, 0x04C: 0xCD4E, 0x050: 0xA8FC, 0x054: 0x7567,
+                 0x058: 0x6576, 0x05C: 0xDBC9, 0x060: 0x1420, 0x064: 0x1AF0B9})
     # The detector would hold this unconverged start, so it is off here and the hold is covered in
     # test_model_monitor.py.
     regs[0x124] = rm.SHADOW[0x124][1] & ~(1 << 28)
@@ -1600,7 +1597,7 @@ def test_lane_update_matches_scalar_formula(name):
     if name == "gain":
         regressor = rng.integers(-1, 2, size)
     elif name == "ffe":
-        regressor = rng.integers(-512, 512, size)
+        regressor = rng.integers(-2 ** 13, 2 ** 13, size)
     else:
         regressor = rng.integers(-2, 3, size)
     direction = -1 if name in ("ffe", "gain") else 1
@@ -1648,11 +1645,11 @@ def hand_run(n, adc_value, regs, coefficients=None, tx=None, variant="edge"):
 
 def test_lane_saturates_at_its_limit():
     # Taps 0 and 1 cancel, so x = 100 still gives z = 200. With five levels b = 2 and e = -56,
-    # and FFE taps rise by x. Taps 0, 1 and 3 are in slot 0, updated in clock 12 only.
+    # and at S = 4 FFE taps rise by w / 16 = x. Taps 0, 1 and 3 are in slot 0, updated in clock 12 only.
     coefficients = rm.reset_coefficients("edge")
     coefficients["ffe"][0, :2] = [32700, -32700]
     coefficients["ffe"][1, :2] = [-32700, 32700]
-    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0xA860}
+    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0xA864}
     out = hand_run(13, 100, regs, coefficients)
     assert out["e"][:3].tolist() == [[-56] * 4] * 3
     assert out["coefficients"]["ffe"][0, :4].tolist() == [32767, -32600, 8192, 100]
@@ -1861,10 +1858,10 @@ def test_freeze_and_timing_hold():
 
 
 def test_apb_write_discards_lane_result():
-    # e = -56 throughout, so every FFE lane adds 100 x 2^11 = 204800 to C, 6.25 LSBs of u, in its slot
-    # (taps 0, 1, 3 in clocks 12, 16, ...).
+    # e = -56 throughout, so at S = 8 every FFE lane adds w x 2^7 = 1600 x 2^7 = 204800 to C, 6.25 LSBs
+    # of u, in its slot (taps 0, 1, 3 in clocks 12, 16, ...).
     # The trellis state arms the detector, which would hold on these errors, so it is off.
-    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0004, 0x124: rm.SHADOW[0x124][1] & ~(1 << 28)}
+    regs = {0x004: 0x3, 0x044: 0x12, 0x04C: 0x0008, 0x124: rm.SHADOW[0x124][1] & ~(1 << 28)}
     writes = {16: [("ffe", 1, 0, -50)], 17: [("ffe", 1, 1, 40)]}
     adc = np.full((30, 4), 100)
     tx = np.zeros_like(adc)
@@ -2157,7 +2154,7 @@ def test_echo_converges_in_zero_mode():
     echo_taps = np.array([0.0, 0.3, -0.2, 0.1])
     volts = np.stack([np.convolve(tx[:, p], echo_taps)[:n] for p in range(4)], axis=1)
     adc = np.clip(np.round(volts * 90 + rng.normal(0, 2, (n, 4))), -512, 511).astype(np.int64)
-    regs = {0x004: 0x1, 0x044: 0x0 | (0x04 << 4), 0x048: (300 << 16) | 100}
+    regs = {0x004: 0x1, 0x044: 0x0 | (0x04 << 4), 0x048: (300 << 16) | 100, 0x054: 0xA542}
     out = rm.adapt(adc, tx, regs, None, "edge")
 
     # with A = 0, echo tap j meets t[k - 1 - j], and one symbol unit at 90 ADC LSB is 90 * 16 * 16 words
