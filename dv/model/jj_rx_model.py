@@ -2097,7 +2097,7 @@ def replay_test(trace_path, regs_path, variant, limit=10, check=False, master=No
     active, coefficients, regs = replay_test_regs(regs_path, variant)
     config = decode_config(active)
     config["irq_mask"] = active.get(REG_IRQ_MASK, 0)
-    config["timing_fields"] = timing.timing_fields(active[REG_TIMING_CFG])
+    config["timing_fields"] = timing.timing_fields(active[REG_TIMING_CFG], active[REG_TIMING_CFG1])
     trace = read_trace(trace_path)
     config = trace_config(trace, config)
     writes = trace_writes(trace, variant)

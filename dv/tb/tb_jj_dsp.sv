@@ -2195,24 +2195,35 @@ module tb_jj_dsp
   // ---------------------------------------------------------------------------
 
   task automatic run_data();
+    logic [31:0] settled;
     replay({case_dir, "/regs.txt"});
     if (segments == 0) begin
       fail("regs.txt did not start the path");
       return;
     end
     expect_valid = 1;
+
+    // The cancellers take every symbol sent before c0 as zero, so the echo of
+    // those symbols reaches the decoder uncancelled until the warmup ends.
+    wait_until(segment_c0[0] + lat_expect + warmup);
+    apb_read(RegPathBreaks, settled);
+    apb_idle();
     wait_until(segment_c0[0] + cycles);
-    check_path_breaks();
+    check_path_breaks(settled);
   endtask
 
-  // a clean channel decodes without a single path break
-  task automatic check_path_breaks();
+  // a clean channel decodes without a single path break after the warmup
+  task automatic check_path_breaks(input logic [31:0] settled);
     logic [31:0] count;
     apb_read(RegPathBreaks, count);
     apb_idle();
-    $display("TB PATH_BREAKS %0d", count);
-    if (max_errors == 0 && count != 0)
-      fail($sformatf("PATH_BREAKS reads %0d on a clean channel", count));
+    $display("TB PATH_BREAKS %0d warmup=%0d", count, settled);
+    if (max_errors == 0 && count != settled)
+      fail($sformatf(
+           "PATH_BREAKS reads %0d after the warmup, %0d at its end, on a clean channel",
+           count,
+           settled
+           ));
   endtask
 
   // a scheduled run: the path starts from regs.txt, the schedule moves it on

@@ -332,13 +332,15 @@ def timing_reference(result, config, trace, master, hold):
     pair = int(np.asarray(config["timing_pair"]).reshape(-1)[0])
     loop_en = ((trace[:, model.COL_CTRL] >> model.CTRL_TIMING_EN) & 1).astype(bool)
     override = bool(config["phase_ovr_en"])
-    u = timing.detector_series(result["d"][:, pair], result["phi"][:, pair], fields["rho"])
+    biases = {fields["rho"], fields.get("rho_trk", 0)}
+    series = {rho: timing.detector_series(result["d"][:, pair], result["phi"][:, pair], rho) for rho in biases}
     loop = timing.TimingLoop(fields, int(trace[0, model.COL_PHASE]))
     codes = [loop.code]
     freq = [0]
     for clock in range(n - 1):
         runs = bool(loop_en[clock]) and not master and not override
         sample = clock - timing.DETECTOR_AGE
+        u = series[loop.bias(runs)]
         value = u[sample] if 0 <= sample < len(u) else 0
         codes.append(loop.clock(True, runs, value, override, int(config["phase_ovr"]), int(hold[clock])))
         freq.append(loop.f)
@@ -353,7 +355,7 @@ def replay(variant, folder):
     """
     active, coefficients, regs = model.replay_test_regs(folder / "regs.txt", variant)
     config = model.decode_config(active)
-    config["timing_fields"] = timing.timing_fields(active[model.REG_TIMING_CFG])
+    config["timing_fields"] = timing.timing_fields(active[model.REG_TIMING_CFG], active[model.REG_TIMING_CFG1])
     config["irq_mask"] = active.get(REG_IRQ_MASK, 0)
     path = folder / "trace.txt"
     trace = model.read_trace(path, model.trace_columns(path))

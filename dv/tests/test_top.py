@@ -200,14 +200,17 @@ def test_dc_restore_enabled(testbench, variant):
 
 
 # The testbench echo starts one period after the symbol, the shortest delay the cancellers cover, and
-# ALIGN takes the lag beyond it: 0 is the tightest case and 7 the longest alignment.
+# ALIGN takes the lag beyond it: 0 is the tightest case and 7 the longest alignment. The warmup covers
+# the canceller span, because the echo of the symbols sent before c0 is never cancelled.
+ECHO_WARMUP = 320
 @pytest.mark.parametrize("variant", VARIANTS)
 @pytest.mark.parametrize("lag", [0, 7])
 def test_echo_next_cancellers(testbench, variant, lag):
     binary = testbench(variant)
     folder, meta = make_case(f"{variant}_echo_{lag}", variant, "--length", "100", "--snr", str(SNR_DB),
                              "--seed", "31", "--echo", "1", "--echo-lag", str(lag))
-    code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", "+cycles=3000", "+max_errors=0"],
+    code, output = simulate(binary, variant, meta["plusargs"] + ["+test=data", "+cycles=3000", "+max_errors=0",
+                                                                 f"+warmup={ECHO_WARMUP}"],
                             log=folder / "tb.log")
     ok, text = tb_passed(code, output)
     model_ok, model_text = run_model(variant, folder)
