@@ -590,7 +590,7 @@ held coefficient keeps C, guard bits included.
 ======================  ===========================================  ====  ===  =========================
 Class                   Regressor reg for sample k                   P     dir  Leak shift Lk
 ======================  ===========================================  ====  ===  =========================
-FFE tap i               x_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
+FFE tap i               w_p[k + 2 - i]                               0     -1   ``LEAK.FFE``
 Slicer gain             sgn(tau_p[k])                                10    -1   ``LEAK.gain``
 Echo tap j              t_p[k - 1 - A - j]                           6     +1   0
 NEXT path q, tap j      t_((p+1+q) mod 4)[k - 1 - A - j]             6     +1   0
@@ -608,7 +608,7 @@ part, which the preset generator checks for every entry (section 10.8).
 **Slicer gain.** The regressor of the gain lane is the sign of the target tau_p[k], which is the
 tentative decision in decision mode and the reference symbol in reference mode. A command whose target
 sign is 0 leaves the gain unchanged, with neither step nor leak, and this covers every command in zero
-mode. The sign of v is not used, because the noise around a zero symbol would lower the gain at every
+mode. The sign of s is not used, because the noise around a zero symbol would lower the gain at every
 zero decision and drive it towards 0 in decision mode.
 
 **Tail leak.** While ``LEAK.dfe_leak_en`` is 1, the leak shift of the tail taps f_F to f_16 follows the
@@ -977,10 +977,10 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [12] timing_hold (0), [14:13] timing_pair (0)
 0x048    STEP_TIME      RW      shadow  [15:0] t1 (1024), [31:16] t2 (4096), units of 16 clocks
 0x04C    STEP_FFE       RW      shadow  [3:0] stage 0, [7:4] stage 1, [11:8] stage 2, [15:12] data
-                                        (0x9864)
+                                        (0xDCA8)
 0x050    STEP_GAIN      RW      shadow  Fields as STEP_FFE (0xCA86)
-0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA542)
-0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA542)
+0x054    STEP_ECHO      RW      shadow  Fields as STEP_FFE (0xA743)
+0x058    STEP_NEXT      RW      shadow  Fields as STEP_FFE (0xA865)
 0x05C    STEP_DFE       RW      shadow  Fields as STEP_FFE (0xB975)
 0x060    STEP_DC        RW      shadow  Fields as STEP_FFE (0)
 0x064    LEAK           RW      shadow  [3:0] FFE, [7:4] gain, 0 for no leak, [19:16] dfe_offset (0xE),
@@ -1063,13 +1063,14 @@ leaves it unchanged. The step tables and leak fields are read by the engine as t
 so they change only with a commit. ``LEAK.FFE`` and ``LEAK.gain`` are the leak shifts of their classes,
 and ``LEAK.dfe_offset`` is the signed offset of the tail leak from the DFE step shift, which acts while
 ``LEAK.dfe_leak_en`` is 1 (section 6.10). Bits [15:8] of ``LEAK`` are reserved, because the cancellers
-never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 9, 12 and 11
+never leak. The data-mode fields of ``STEP_FFE``, ``STEP_GAIN`` and ``STEP_DFE`` reset to 13, 12 and 11
 and the tail leak to an offset of -2 (0xE) with the leak enabled. These defaults were set by the
-floating-point study of the adaptive loop (``make ser-loop``). ``STEP_ECHO`` and ``STEP_NEXT`` reset to
-2, 4 and 5 in training and 10 in data mode. With the lane rule of section 6.10 (P = 6, G = 9) the
-training shifts move a canceller coefficient by the same amounts as the shifts 10, 12 and 13 of the
-earlier lane without guard bits, and the data-mode shift is 32 times finer than its shift of 15, whose
-step noise was the largest part of the slicer error in data mode (section 10.9). The training stages of
+floating-point study of the adaptive loop (``make ser-loop``). The FFE regressor is the residual w at
+2^-4 ADC LSB, 16 times the ADC sample that the study's shifts of 4, 6, 8 and 9 were set for, so every
+field of ``STEP_FFE`` is 4 larger, for the same step on the line. ``STEP_ECHO`` resets to 3, 4 and 7 in
+training and 10 in data mode, and ``STEP_NEXT`` to 5, 6 and 8 in training and 10 in data mode, from the canceller study of the
+quantized loop (``make ser-canceller``, section 10.9), with which the canceller noise costs 0.06 dB
+(EDGE 100 m) and 0.14 dB (REACH 150 m) at the slicer in data mode. The training stages of
 the other classes keep their values. The threshold fields thresh_i of
 ``BIN_THRESH0`` and ``BIN_THRESH1`` reset to ``jj_preset_pkg::PresetThresh[v][i]`` of the variant v
 (section 12.5), and ``force_bin`` and ``force_en`` to 0.
@@ -1106,7 +1107,7 @@ A coefficient write is in use from the third clock after its access clock. While
 product uses the coefficient held in the clock in which the product is formed. The FFE products of s[k]
 use the coefficients held in clock c0 + k + 4 and z[k] uses the slicer gain held in clock c0 + k + 6. In
 the tail DFE each product f_i * b[m] uses f_i as held in clock c0 + m + 9, the clock in which b[m] is first
-visible. Every tap of the replicas of sample k uses the canceller coefficients held in clock c0 + k + 2. An APB write to a coefficient
+visible. Every tap of the replicas of sample k uses the canceller coefficients held in clock c0 + k - 1. An APB write to a coefficient
 wins over a lane update of the same coefficient in the same clock, and the lane result is discarded.
 
 9.5 Errors
@@ -1321,55 +1322,150 @@ definition.
 10.8 Cable-Length Preset Table
 ------------------------------
 
-The package ``jj_preset_pkg`` holds the preset that each pair loads at the move into the timing phase.
-It is generated from the cable model of this section and the number formats of section 4 by
-``python3 dv/model/jj_preset_gen.py``, which also checks the committed package (``--check``). Each of
-eight bins holds the 16 postcursors of the tail DFE (section 6.5) and the slicer gain for an FFE at its
-flat preset (c_2 = 8192, every other tap 0). The sequencer picks one bin for all pairs from their line levels
-(section 12). The loaded slicer gain is ``rnd_15(PresetGain[v][b] * PresetCodeScale[code])``, limited
-to 65535, where code is the pair's gain code, so the gain follows the PGA law of section 10.5 and the
-entry is independent of the code. The first index of every array is the variant (0 EDGE,
+The package ``jj_preset_pkg`` holds the entries that the pairs load at the move into the timing phase and
+during the phase-class search (section 12.5). It is generated from the cable model of this section and
+the number formats of section 4 by ``python3 dv/model/jj_preset_gen.py``, which also checks the committed
+package (``--check``). Each variant has eight cable-length bins, and each bin has nine entries. Entries 0
+to 7 are the phase classes 0 to 7, and entry 8 (``LockEntry``) is the bin's lock entry. An entry holds the
+16 FFE taps of section 6.2 with the cursor on tap 2, the 16 postcursors of the tail DFE (section 6.5) and
+the slicer gain. The loaded slicer gain is ``min(65535, rnd_15(PresetGain[v][b][e] *
+PresetCodeScale[code]))``, where code is the pair's gain code, so the gain follows the PGA law of section
+10.5 and the entry is independent of the code. The first index of every array is the variant (0 EDGE,
 1 REACH). The constants are listed in the following table.
 
-===================  =====================  ==========================  =====================================
-Constant             Shape                  Format                      Content
-===================  =====================  ==========================  =====================================
-``PresetDfe``        [2][NumBins][16]       dfe_coef_w, dfe_coef_frac   postcursor n at index n - 1
-``PresetGain``       [2][NumBins]           gain_w, unsigned            slicer gain at gain code 16
-``PresetCodeScale``  [32]                   16 bits unsigned, 2^-15     rnd(2^15 x 10^(-(code - 16) / 80))
-``PresetThresh``     [2][NumBins-1]         8 bits unsigned             default bin thresholds, line level
-===================  =====================  ==========================  =====================================
+===================  ===========================  ==========================  ================================
+Constant             Shape                        Format                      Content
+===================  ===========================  ==========================  ================================
+``PresetFfe``        [2][NumBins][9][16]          ffe_coef_w, ffe_coef_frac   tap i at index i, tap 2 = 8192
+``PresetDfe``        [2][NumBins][9][16]          dfe_coef_w, dfe_coef_frac   postcursor n at index n - 1
+``PresetGain``       [2][NumBins][9]              gain_w, unsigned            slicer gain at gain code 16
+``PresetCodeScale``  [32]                         16 bits unsigned, 2^-15     rnd(2^15 x 10^(-(code - 16) / 80))
+``PresetThresh``     [2][NumBins-1]               8 bits unsigned             default bin thresholds, line level
+``NumClasses``       8                            int                         phase classes per bin
+``PresetEntries``    9                            int                         entries per bin
+``LockEntry``        8                            int                         index of the lock entry
+===================  ===========================  ==========================  ================================
 
-The postcursors are in the used bits of the DFE coefficient. The load clears the guard bits below them.
+The three entry arrays hold 71,424 bits. The taps and postcursors are in the used bits of their
+coefficients, and a load clears the guard bits below them.
 
-**Design.** A receiver may start at any sampling phase, since a master samples the far end at whatever
-phase it arrives and the slave's phase slides until its loop locks. The entry of bin k is therefore
-designed over all 128 phases and over a grid of lengths that extends 10 m below the bin and 20 m above
-it, because a pair near a bin edge reads the neighbouring bin at some phases, codes and estimator
-windows. The grid reaches further toward longer cables because a pair that reads a bin too short gets a
-cursor below 1.0 and decides ones as zeros, which costs more than a cursor above 1.0.
+**Signal model.** The FFE acts on the residual w of section 6.2 at ADC scale. The generator models it as
+the far-end signal of sections 10.1 and 10.2 without the transformer high-pass, which the DC restore stands
+for, plus white noise at 30 dB SNR (section 10.7) and the residual of a trained canceller. The residual is
+white at the sum point, and its level is set for each entry so that it reaches the slicer, through that
+entry's FFE and gain, at 25.4 dB (EDGE) and 22.4 dB (REACH) below the symbol power of section 10.7. These
+levels are the sum of the echo residual inside and past the span and the NEXT residual that section 10.9
+measured with the data-mode canceller shift of 15. The training symbols of logical pairs 1 to 3 have mean
+square 0.5, and those of logical pair 0 have mean square 1.
 
-At each phase the cursor is the sample that falls in a one-symbol window that starts at an offset from
-the peak of the far-end response. For a given offset the slicer error d - a, averaged over the grid with
-white symbols of mean square 0.5 and white noise at 30 dB SNR (section 10.7), is quadratic in the gain
-and the postcursors. The offset with the smallest least-squares error is kept. The least-squares gain
-leaves the mean cursor below 1.0, so the gain is then set to put the mean cursor at exactly 1.0, and
-each postcursor is the gain times the mean sample at its position, which is the least-squares value for
-that gain. Both variants hold the same entries, because until the trellis phase the tail DFE of either
-cancels all 16 postcursors at the three-level slicer. The parameters are listed in the following table.
+**Phase classes.** Phase is counted in steps of 1/128 symbol past the peak of the far-end pulse of the
+length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol, and its
+span runs from origin + 16c to origin + 16c + 15. The cursor is the sample that falls in the symbol that
+starts at the origin, so a sampling phase that passes the end of class 7 wraps to class 0 with its cursor
+one sample later. The origin of each bin is chosen from -192 to +64 in steps of 8. Every class of the
+chosen origin has an FFE with a DC gain and a real part of at least 0.1 (both over c_2, see the checks
+below) and no tap of 3.99 or more over c_2, and among such origins the chosen one has the smallest slicer
+error of its worst class. Sampled too far past the peak, the FFE makes the preceding sample its cursor and
+loses the positive real part, and sampled too early, the cursor is small. The origins from ``--report``
+are listed in the following table.
 
-===========================================  =======================================================
-Parameter                                    Value
-===========================================  =======================================================
-Far-end channel                              64 symbol-spaced taps, transformer high-pass left out
-Sampling phases                              all 128
-Lengths of bin k                             20k - 10 to 20k + 40 m, in 2 m steps, within 1 to 160 m
-Symbol mean square                           0.5 (training of logical pairs 1 to 3)
-Noise                                        30 dB SNR
-Cursor window offset from the peak           -1.5 to +0.5 symbol in steps of 1/16, chosen per bin
-Mean cursor at the slicer                    1.0
-Thresholds                                   shared line levels of 20, 40, ..., 140 m at gain code 16
-===========================================  =======================================================
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+EDGE     -80     -96     -80     -88     -112    -104    -136    -136
+REACH    -72     -80     -80     -88     -88     -104    -112    -136
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+
+**Entry design.** Every entry is the MMSE design of the hybrid, shared by the lengths of its bin (20b to
+20b + 20 m in 2 m steps, from 1 m in bin 0). The cost per length and phase is
+
+* ``Es * (sum of e_n^2 outside n = 1..16) + Es * (sum of (c_n - f_n)^2 for n = 1..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
+
+where c is the combined response with the cursor target c_0 = 1, e_n is c_n minus that target, f_n are
+the postcursors, Es = 0.5, N0 the noise of the design SNR and P the number of postcursors inside the
+decoder (1 for EDGE, 2 for REACH). The tail weight w is 0.2 for both variants. A class entry sums the cost
+over the lengths and over the phases centre - 8, centre and centre + 7, and the lock entry over the
+lengths at its own phase. The FFE is then scaled to c_2 = 1.0, the gain puts the mean cursor over the
+lengths at 1.0, and the postcursors follow that gain. Taps are rounded to 2^-13, postcursors to 2^-11
+and the gain to its LSB.
+
+**Lock entry.** The Mueller-Muller detector of section 6.11 has the mean h_1 - f_1 - h_-1 at the slicer
+input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2`` to the cost of each
+length, which holds its first precursor at zero. The bin's best sampling phase is found by designing the
+lock entry at every phase from -128 to +128, first in steps of 8 and then in steps of 1 within 7 of the
+best coarse phase, and keeping the phase with the smallest mean slicer error over the bin's lengths among
+those whose FFE meets the margins above. A slave whose timing pair holds this entry frozen therefore sees
+h_-1 = 0 and h_1 = f_1 at that phase, so the loop settles there. The lock phases from ``--report`` are
+listed in the following table, in the same units as the origins.
+
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+EDGE     -20     -33     -45     -59     -74     -86     -100    -119
+REACH    -20     -33     -45     -59     -74     -86     -101    -121
+=======  ======  ======  ======  ======  ======  ======  ======  ======
+
+At the lock phase the loaded lock entry leaves a first precursor of at most 0.005 symbol at every length
+of its bin. At other lengths of the bin the frozen loop settles away from the lock phase, by up to 8
+steps in bins 0 to 3 and by up to 31 steps in bins 4 to 7 (``--report``). It finds no stable point within
+a symbol at 156 and 160 m on REACH bin 7 and at 140 m on REACH bin 6. Once the reference trains f_1, the
+loop settles where h_-1 is zero, which on bins 4 to 7 lies 11 to 37 steps after the lock phase, because
+the held precursor taps leave h_-1 within 0.04 symbol over half a symbol of phase and falling through
+zero at the lock phase.
+
+**Checks.** ``--check`` compares the committed package with a fresh generation and checks every FFE entry.
+``--report`` adds the lock phases and the decision check. The FFE checks are listed in the following table.
+
+============================================  ==========================================  ===========
+Check                                         Rule                                        Command
+============================================  ==========================================  ===========
+DC gain                                       sum of the taps over c_2 above 0            ``--check``
+Real part referred to the cursor delay        ``Re(sum of c_i exp(-j w (i - 2))) / c_2``  ``--check``
+                                              above 0 for w from 0 to pi
+Range                                         no tap, postcursor or gain clipped          ``--check``
+Decision errors                               at most 1e-2, see below                     ``--report``
+============================================  ==========================================  ===========
+
+The smallest DC gain over c_2 is 0.225 (EDGE) and 0.325 (REACH), both at the lock entry of bin 7. The
+smallest real part over c_2 is 0.225 (EDGE, lock entry of bin 7) and 0.102 (REACH, class 7 of bin 4). The
+largest tap is 1.57 times c_2. The real part does not depend on the phase, so every phase of an entry's
+span meets it.
+
+The decision check runs each entry frozen on the far end's training symbols (8,192 per case, noise seed
+5) with three-level slicer decisions fed back through all 16 postcursors. A class runs at every second
+phase of its span and its last phase, and the lock entry at the phase where the frozen loop settles, each
+at the lengths of its bin in 4 m steps, on logical pairs 0 and 1. The taps, postcursors and gain are the
+table's integers, and the rest is floating point without ADC rounding. The worst error rate of each entry
+from ``--report`` is listed in the following table.
+
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+Variant  Bin  Class 0  Class 1  Class 2  Class 3  Class 4  Class 5  Class 6  Class 7  Lock
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+EDGE     0    8.2e-02  2.0e-02  6.8e-03  7.3e-04  1.2e-04  2.4e-04  7.2e-03  1.1e-01  0.0e+00
+EDGE     1    1.7e-01  6.0e-02  1.2e-02  2.2e-03  3.7e-04  1.2e-04  9.8e-04  2.0e-02  0.0e+00
+EDGE     2    4.1e-02  3.5e-03  6.1e-04  4.9e-04  4.9e-04  3.5e-03  4.2e-02  1.6e-01  3.7e-04
+EDGE     3    5.9e-02  7.3e-03  2.1e-03  6.1e-04  9.8e-04  3.9e-03  3.9e-02  1.4e-01  1.6e-03
+EDGE     4    2.0e-01  9.4e-02  2.6e-02  2.9e-03  1.2e-03  3.3e-03  1.1e-02  6.8e-02  2.9e-02
+EDGE     5    1.0e-01  2.9e-02  4.9e-03  3.2e-03  1.0e-02  2.3e-02  1.1e-01  1.9e-01  7.9e-02
+EDGE     6    2.6e-01  1.5e-01  1.0e-01  1.9e-02  9.8e-03  3.7e-02  6.8e-02  1.7e-01  1.7e-01
+EDGE     7    1.5e-01  1.1e-01  3.1e-02  3.1e-02  6.4e-02  1.1e-01  2.0e-01  2.5e-01  2.8e-01
+REACH    0    7.4e-02  2.8e-02  7.1e-03  3.2e-03  1.6e-03  6.6e-03  5.8e-02  1.3e-01  4.9e-04
+REACH    1    9.2e-02  2.7e-02  1.4e-02  2.8e-03  1.7e-03  7.2e-03  3.5e-02  1.3e-01  1.3e-03
+REACH    2    6.7e-02  2.1e-02  5.6e-03  2.8e-03  3.3e-03  1.5e-02  6.6e-02  1.5e-01  3.5e-03
+REACH    3    1.1e-01  2.6e-02  1.0e-02  4.3e-03  5.1e-03  1.4e-02  5.3e-02  1.3e-01  1.6e-02
+REACH    4    9.3e-02  1.6e-02  6.5e-03  5.5e-03  1.4e-02  3.7e-02  1.1e-01  1.4e-01  2.3e-01
+REACH    5    1.7e-01  4.7e-02  1.2e-02  9.3e-03  1.8e-02  4.0e-02  1.1e-01  1.5e-01  4.9e-01
+REACH    6    2.2e-01  7.7e-02  1.6e-02  2.7e-02  5.7e-02  1.1e-01  1.9e-01  1.7e-01  4.9e-01
+REACH    7    2.4e-01  1.5e-01  5.3e-02  3.5e-02  6.7e-02  1.1e-01  1.8e-01  1.9e-01  1.7e-01
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+
+The limit of 1e-2 is met by 47 of the 144 entries. Classes 2 to 5 of bins 0 to 3 meet it on both variants
+with a few exceptions, and every bin has at least one class that misses it. The worst phases are the ends
+of the class window, half a symbol either side of the peak, where classes 0 and 7 make 2 % to 26 %
+errors, and the ends of the long bins, where a single entry spans 20 m of cable and its cursor moves by
+about 10 %. The table therefore does not yet meet the rule of the plan that a frozen entry decides with at
+most 1e-2 errors over its span, and ``dv/tests/test_preset_gen.py`` lists every entry that misses it as an
+expected failure.
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
 2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. The
@@ -1603,36 +1699,103 @@ and 1.39 dB at L = 1, against 1.47 dB for the slicer feed. Without the timing ho
 floating point, and it is not recommended for the RTL on this evidence. The sent-symbol bounds above show
 that no tail feed can close the gap at the link phase.
 
-**Echo and NEXT.** Beside the target, the loop also runs with the echo and NEXT of sections 10.3 and 10.4
-from random five-level local symbols, at the PGA code that ``make ser-fixed`` fits to the RMS of the sum
-(7 for EDGE, 13 for REACH). It follows the slave's order. After the reference phase the local transmitter
-starts, the cancellers train alone against the reference for 65,536 clocks from a restarted schedule, and
-every class then adapts against the reference for 32,768 clocks in the same schedule before data mode.
-The canceller shifts are 10, 12 and 13 in training, with 2^(6 - S) ADC LSB per update, and the replica
-covers the FFE-filtered echo from its first tap, so the alignment delay is taken as ideal. The results are
-listed in the following table, on seed 1, with the leak offset -2 and the data-mode shifts 9 (FFE) and 11
-(DFE). The residuals are the mean of pairs 1 to 3 at the highest SNR of each row.
+**Echo and NEXT.** The replicas are subtracted at the sum point before the FFE (section 6.2), so each
+canceller models its analog path of sections 10.3 and 10.4 at ADC scale. ``make ser-canceller`` runs the
+loop above with these paths driven by random five-level local symbols, at the PGA code that ``make
+ser-fixed`` fits to the RMS of the sum (7 for EDGE at 100 m, 13 for REACH at 150 m), at 21.5 dB (EDGE) and
+25.25 dB (REACH) with noise seed 101. Every canceller lane takes the local symbol aligned to the FFE cursor
+as its regressor and the error of the tail DFE slicer with the error age of the other lanes. The alignment
+is taken as ideal, so canceller tap j covers tap j of the echo file. A lane moves its coefficient by
+2^(P_can - 8 - S) ADC LSB per symbol unit at step shift S. The residuals below are the mean of pairs 1 to 3,
+as the power of the replica error inside the span, scored with the symbol power of data. At the ADC it
+is given below the far-end cursor power there, and at the slicer below the symbol power after the FFE and
+the slicer gain.
 
-=======  ===========  ===========  =========  ============================================
-Variant  Data shift   dB at 1e-4   Over loop  Echo in span, past span, NEXT (dB below Es)
-=======  ===========  ===========  =========  ============================================
-EDGE     14           22.94        1.29       -27.9, -30.5, -25.8
-EDGE     15           22.34        0.69       -31.3, -30.5, -29.1
-REACH    14           not reached  -          -19.2, -31.3, -18.6
-REACH    15           27.76        1.79       -26.5, -31.0, -25.6
-=======  ===========  ===========  =========  ============================================
+**Gradient through the FFE.** Each pair first trains its line classes on the reference, once with the FFE
+adapting and once with the FFE held at its flat preset. The cancellers then train alone against the
+reference for 327,680 clocks from a restarted schedule, with FFE, gain and DFE frozen, at echo shifts 1, 3
+and 5 and NEXT shifts 3, 5 and 7 with P_can = 6 and no rounding. Both runs see the same samples. The
+residuals at the end of stage 2 (power averaged over the last 196,608 clocks) and the distance of the
+coefficients averaged over the same clocks from the true response are listed in the following table.
 
-The third column compares with the same loop without echo (21.65 dB for EDGE, 25.97 dB for REACH). The
-REACH row at shift 14 reaches an SER of only 0.11 at 27.5 dB, and the last REACH point at shift 15 stopped
-at eight batches with 29 events.
+=======  ============  ====================  ====================  =======================
+Variant  FFE           Residual at the ADC   Residual at the       Averaged coefficients
+                       (dB)                  slicer, final (dB)    from the response (dB)
+=======  ============  ====================  ====================  =======================
+EDGE     converged     -23.69                -23.69                -34.72
+EDGE     flat          -20.34                -18.74                -29.18
+REACH    converged     -19.80                -18.92                -33.43
+REACH    flat          -14.91                -12.97                -24.42
+=======  ============  ====================  ====================  =======================
 
-Before cancellation the NEXT after the FFE lies 25.9 dB (EDGE) and 19.0 dB (REACH) below the symbol power.
-At a data-mode canceller shift of 14 the step noise of the 192 NEXT taps is therefore as large as the NEXT
-they remove on EDGE, and the REACH cancellers do not settle at all. A data-mode canceller shift of 15 gains 0.6 dB on EDGE and lets the REACH
-cancellers settle, so 15 is the recommended data-mode shift for echo and NEXT. Even then the residual
-echo and NEXT cost 0.69 dB (EDGE) and 1.79 dB (REACH). The residual in the span falls by 3 to 4 dB from
-shift 14 to 15, so it is mostly step noise, and a smaller step would need a shift beyond the 4-bit field. The echo past the
-canceller span lies 30.4 dB (EDGE) and 31.8 dB (REACH) below the symbol power after the FFE.
+The slicer column of the flat rows is scored through the flat FFE of that run. With the FFE at its
+converged value the cancellers converge on both variants, and at the same steps they end 3.4 dB (EDGE) and
+4.9 dB (REACH) lower at the ADC than with the flat FFE, because the cleaner error lowers the noise floor of
+the sign-error update. The cursor-aligned gradient has the same stationary point in both cases. With the
+converged FFE the mean update matrix of a span has eigenvalues whose real part is at least 0.60 (EDGE
+echo), 0.52 (REACH echo) and 0.68 (NEXT), and its stationary point lies 57 dB or more below the far-end
+cursor from the true response, which is the span-end effect of FFE taps 0 and 1. The averaged coefficients
+are limited by the averaging of the step noise, not by a bias.
+
+**Lane sizing.** The echo and NEXT lanes hold G = 9 guard bits (``can_guard_w``) below their 18 used bits
+and take the regressor shift P_can = 6, so P_can + G = 15 and the step term t * 2^(P_can + G - S) is exact
+and unbiased at every shift from 0 to 15 (2^-2 to 2^-17 ADC LSB per update). The sizing run rounds the ADC
+samples and models the held values with their guard bits, the used value floor(C / 2^G), the replica
+``sat_20(rnd_4(...))``, the residual ``sat_14`` and the lane rule of section 6.10. It follows the slave's
+order: reference training, the echo phase from a restarted schedule (16,384 clocks with the cancellers
+alone, then 49,152 with every class), 65,536 clocks of decision mode on training and 1,048,576 clocks of
+data mode. The loss is 10 log10(1 + P / MSE), with P the residual inside the span at the slicer and MSE
+the slicer error of the adapted set without echo. The recommended shifts and their results are listed in
+the following table (``make ser-canceller``).
+
+===========================================  ===============  ===============
+Figure                                       EDGE 100 m       REACH 150 m
+===========================================  ===============  ===============
+``STEP_ECHO`` stages 0, 1, 2 and data        3, 4, 7, 10      3, 4, 7, 10
+``STEP_NEXT`` stages 0, 1, 2 and data        5, 6, 8, 10      5, 6, 8, 10
+Loss at the end of the cancellers alone      3.30 dB          7.34 dB
+Loss at the end of the joined echo phase     1.76 dB          3.96 dB
+Loss at the end of decision mode (stage 2)   0.33 dB          0.86 dB
+Loss in data mode (last 131,072 clocks)      0.06 dB          0.14 dB
+Worst pair in data mode                      0.07 dB          0.14 dB
+Residual in the span, data mode (slicer)     -34.91 dB        -31.57 dB
+Echo and NEXT past the span (slicer)         -30.34 dB        -28.82 dB
+Loss below 0.41 dB from the echo phase on    100,352 clocks   287,744 clocks
+Largest coefficient seen                     65.3 LSB         48.8 LSB
+Largest replica seen                         238.9 LSB        274.1 LSB
+===========================================  ===============  ===============
+
+Coefficients are in ADC LSB per symbol unit and replicas in ADC LSB. A data-mode shift of 11 gives 0.07 dB
+(EDGE) and 0.11 dB (REACH) but takes longer to leave the stage-2 level, and a stage-2 shift of 8 lowers the
+REACH loss at the end of decision mode to 0.68 dB. The noise of a sign-error lane grows with its step, by
+about 3 dB per shift, and stage 0 at an echo shift of 1 stays about 7 dB (EDGE) and 0 dB (REACH) below the
+far-end cursor at the ADC, so the first stage must not be coarser than 3. The echo past the span is a fixed
+cost of the span length, apart from the canceller noise.
+
+**Convergence in the echo phase.** On the master the cancellers train against the zero target with the far
+end silent and the FFE at its flat preset. The master's gain phase is also in zero mode and lasts 4 units
+and about 16 AGC windows, so its echo phase normally starts in stage 1. The residual at the ADC after the
+default dwell of 16 units (16,384 clocks) is listed in the following table (``make ser-canceller``).
+
+=============================  ==============  ==============
+Entry stage of the master      EDGE 100 m      REACH 150 m
+=============================  ==============  ==============
+Stage 0                        -16.91 dB       -11.57 dB
+Stage 1                        -17.93 dB       -13.21 dB
+Stage 1, after 32,768 clocks   -21.21 dB       -16.12 dB
+=============================  ==============  ==============
+
+The slave's echo phase is in reference mode, like its reference phase, so the dwell count and the stage
+carry over (section 6.10). When the reference phase has lasted 65,536 clocks or more, the cancellers start
+from zero at the stage-2 shift of 7 and need about 100,000 clocks. The residual at the slicer is then
++0.49 dB (REACH) after 65,536 clocks and -17.44 dB after 131,072, still within the echo timeout of 255
+units. A schedule restart at the move into the echo phase removes this case.
+
+**Ranges.** At gain code 31, the largest, over lengths of 1, 2, 3 and 5 to 150 m in steps of 5 m, every
+pair and every sampling phase, the largest echo tap at the ADC is 131.8 ADC LSB per symbol unit and the
+largest NEXT tap 1.9, against the coefficient range of 512. The worst-pattern replica is 839.7 ADC LSB
+(echo, REACH span) and 87.8 (NEXT), against the replica range of 32,768 (``make ser-canceller``). Every
+code that the AGC reaches is at or below code 31, so both ranges hold with a margin of at least 11 dB.
 
 11 PHY Control Assumptions
 ==========================
@@ -1797,7 +1960,8 @@ for a request raised in that clock. The causes are listed below.
 ==================  ====================================================  ============================
 Request             Cause (clock c)                                       Raised in
 ==================  ====================================================  ============================
-preset, map clear   Move into the start clock                             the start clock
+preset, map clear   Move into the start clock, which also raises an       the start clock
+                    entry load with an empty set (section 12.5)
 window restart      Move into the start clock, or from one phase to       c + 1
                     another (gain to trellis), or the far-end trigger
                     of the master's echo phase (section 12.3), or the
@@ -1962,15 +2126,20 @@ unsigned). ``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) scales the gain to th
 **Load path.** One load path serves the four pairs, so the table is read as a ROM, one coefficient of
 each kind per clock. A load request names a set of pairs with one entry each. When the request is
 raised in clock r (section 12.2), the m-th pair p of the set in increasing order (m = 0, 1, 2, 3) writes
-index i = 0 to 15 of its entry e in clock r + 16 m + i:
+index i = 0 to 15 of its entry e in clock r + 2 + 16 m + i:
 
 * ``c_i = PresetFfe[v][b][e][i]`` and ``f_(i+1) = PresetDfe[v][b][e][i]``;
 * with i = 0 also the slicer gain ``min(65535, rnd_15(PresetGain[v][b][e] * PresetCodeScale[g_p]))``, with
-  g_p the gain code of pair p held in that clock.
+  g_p the gain code of pair p held in the clock before the write.
 
+The two clocks between the request and the first write are the table read and the gain product, and the
+write leaves the load path through a register, so the gain takes the code of the clock before the write.
 Section 6.10 gives the filter side. The cancellers are not loaded, so the master's trained cancellers
-stay valid through every load. A load of s pairs takes 16 s clocks. A new request is raised only after
-the last write of the one before.
+stay valid through every load. A load of s pairs writes in 16 s clocks. A new request is raised only after
+the last write of the one before, with one exception. The sequencer raises a request with an empty set
+in every start clock, together with the preset request. A request ends every write of an earlier load
+that would fall after its own clock, so no write of an earlier attempt follows the preset, and a request
+with an empty set writes nothing.
 
 **Loads at the move into timing.** In the clock of the move into the timing phase the sequencer causes
 a load of every pair with its start entry, the bin of that clock, and the search state below. A pair p
@@ -1985,26 +2154,28 @@ final step. Each step causes a load (the load of the move into timing is step 0 
 search), and its settle lasts 16 s + 8 x ``SEARCH_CFG.settle`` clocks from the clock that causes the load
 (settle 0 acts as 1), with s the number of pairs loaded. Step k loads class k into the searched pairs.
 In the last clock of a class step's settle the window restart is caused (section 12.2), so the class
-window is one full estimator window (section 6.13) of the frozen entry. The class step ends at the first
-clock, from the second clock after the one that raises that restart, in which the estimator's done flag
-is 1, so a done of a window that ended before the restart took effect is not taken. Then for every
-searched pair p, when k is 0 or mse_p is below the score of pair p, the score takes mse_p and the best
-class of pair p takes k, so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
+window is one full estimator window (section 6.13) of the frozen entry. With the restart caused in
+clock t, the first clock of the class window is t + 2, and a done flag in that clock or before belongs
+to an earlier window. At the first clock from t + 3 on in which the estimator's done flag is 1, the
+class step ends: for every searched pair p, when k is 0 or mse_p is below the score of pair p, the score
+takes mse_p and the best class of pair p takes k, so the lower class wins a tie. In the same clock the next step is caused. After class 7, the scores of
 the pairs that are not searched take their mse_p, every pair's signal level takes sig_p, and the final
 step loads every searched pair with its best class. A step that loads no pair causes no request and
 settles for 8 x ``SEARCH_CFG.settle`` clocks. The search ends in the last clock of the final step's
 settle, and the timing exit (section 12.3) is evaluated in that clock on the scores and signal levels.
 When the exit is not taken, the next search starts in the same clock with its step 0.
 
-On the master the first search starts at the move into timing. On the slave a search starts in the
-first clock of the timing phase in which no search runs, the acquisition flag of the timing loop is 0
-and the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
-timing pair, so the loop has settled on its tracking bias, and the last write of the load of the move
-into timing falls in that clock or earlier, so the loads never overlap. A search runs from the clock
-after the one that causes its step 0 to the clock in which it ends, and the controls of those clocks
-hold the DC restore (section 12.1) and keep every lane class disabled, so each window measures the entry
-alone. With the default window of 1024 clocks and a settle of 64 clocks a search of four pairs takes
-about 9,900 clocks.
+On the master the first search starts at the move into timing. On the slave the load of the move into
+timing settles like a step (16 x 4 + 8 x ``SEARCH_CFG.settle`` clocks from the clock of the move), so
+that its writes end before any other request. A search then starts in the first clock of the timing
+phase, after that settle, in which no search runs, the acquisition flag of the timing loop is 0 and
+the estimator shows, at a counted done of that clock, mse_p below ``SEQ_THRESH0.timing`` for the
+timing pair, so the loop has settled on its tracking bias. A search runs from the clock after the
+clock that causes its step 0 to the clock in which it ends, and the search state of section 12.1 is 1
+in exactly these clocks. The DC restore is then held and every lane class stays disabled, so each
+window measures the entry alone. A phase move ends a search. With the default window of 1024 clocks
+and a settle of 64 clocks a search of four pairs takes about 9,400 clocks (8 class steps of 1154 clocks
+and a final settle of 128).
 
 Each entry's slicer gain brings the far end to symbol level, so the windows of the classes compare
 directly. A pair whose best class wraps from 7 to 0 takes its cursor one sample later than a pair of
