@@ -302,10 +302,15 @@ LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="not yet run on the merged design with the phase-class search")),
+        reason="known issue: both ends reach the trellis phase (105,616 and 105,734 clocks), but the decoded "
+               "data is wrong from trellis enable (master 3,621 errors in 4,345 quartets, slave 1,501 in "
+               "8,420) and the master retrains on link fail; the replay of the master's trace leaves the "
+               "design at one canceller update 137 clocks into its echo phase")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="not yet run on the merged design with the phase-class search")),
+        reason="known issue: the slave fails its reference phase (code 5) and then its timing phase (code 3) "
+               "at 150 m, and the master waits in its echo phase to its timeout (code 2); make master-study "
+               "shows the same slave stall and the master's logical pair 0 above the timing threshold")),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
 ]
