@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-canceller ser-fixed synth-units synth synth-block build-cost clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-canceller ser-fixed synth-units synth synth-block build-cost master-study clean
 
 all: lint elab test
 
@@ -263,6 +263,12 @@ synth-block:
 	@for v in edge reach; do \
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
+
+# bit-exact master class search and slave lock phase (outside CI)
+STUDY_WORKERS ?= 3
+master-study:
+	@mkdir -p $(BUILD)/study
+	$(SER_ENV) $(PYTHON) dv/model/jj_master_study.py --jobs $(STUDY_WORKERS) | tee $(BUILD)/study/master.txt
 
 # CPU seconds of one testbench build with the compiler cache disabled, and the
 # clocks per CPU second of the link CI case (outside CI)
