@@ -106,6 +106,57 @@ module jj_preset_load
   // Table read
   // ---------------------------------------------------------------------------
 
+  // The tables are flattened into packed constants, so synthesis builds a
+  // balanced select tree and infers no memory from the package arrays.
+  localparam int Taps = jj_preset_pkg::PresetTaps;
+  localparam int Words = NumBins * PresetEntries * Taps;
+  localparam int GainWords = NumBins * PresetEntries;
+  localparam int AddressW = $clog2(Words);
+  localparam int GainAddressW = $clog2(GainWords);
+
+  typedef logic [Words-1:0][PresetFfeW-1:0] ffe_table_t;
+  typedef logic [Words-1:0][PresetDfeW-1:0] dfe_table_t;
+  typedef logic [GainWords-1:0][PresetGainW-1:0] gain_table_t;
+
+  function automatic ffe_table_t ffe_table();
+    for (int b = 0; b < NumBins; b++) begin
+      for (int e = 0; e < PresetEntries; e++) begin
+        for (int i = 0; i < Taps; i++) begin
+          ffe_table[(b*PresetEntries+e)*Taps+i] = jj_preset_pkg::PresetFfe[Variant][b][e][i];
+        end
+      end
+    end
+  endfunction
+
+  function automatic dfe_table_t dfe_table();
+    for (int b = 0; b < NumBins; b++) begin
+      for (int e = 0; e < PresetEntries; e++) begin
+        for (int i = 0; i < Taps; i++) begin
+          dfe_table[(b*PresetEntries+e)*Taps+i] = jj_preset_pkg::PresetDfe[Variant][b][e][i];
+        end
+      end
+    end
+  endfunction
+
+  function automatic gain_table_t gain_table();
+    for (int b = 0; b < NumBins; b++) begin
+      for (int e = 0; e < PresetEntries; e++) begin
+        gain_table[b*PresetEntries+e] = jj_preset_pkg::PresetGain[Variant][b][e];
+      end
+    end
+  endfunction
+
+  localparam ffe_table_t FfeTable = ffe_table();
+  localparam dfe_table_t DfeTable = dfe_table();
+  localparam gain_table_t GainTable = gain_table();
+
+  logic [GainAddressW-1:0] gain_address;
+  logic [    AddressW-1:0] address;
+
+  assign gain_address = GainAddressW'(read_bin) * GainAddressW'(PresetEntries)
+      + GainAddressW'(read_entry);
+  assign address = {gain_address, read_index};
+
   logic                           stage_valid;
   logic        [    PairIdxW-1:0] stage_pair;
   logic        [PresetIndexW-1:0] stage_index;
@@ -126,9 +177,9 @@ module jj_preset_load
       if (read_valid) begin
         stage_pair  <= read_pair;
         stage_index <= read_index;
-        stage_ffe   <= jj_preset_pkg::PresetFfe[Variant][read_bin][read_entry][read_index];
-        stage_dfe   <= jj_preset_pkg::PresetDfe[Variant][read_bin][read_entry][read_index];
-        stage_gain  <= jj_preset_pkg::PresetGain[Variant][read_bin][read_entry];
+        stage_ffe   <= FfeTable[address];
+        stage_dfe   <= DfeTable[address];
+        stage_gain  <= GainTable[gain_address];
       end
     end
   end
