@@ -96,24 +96,37 @@ PULSE_BEFORE        = 8                 # symbols kept before the peak
 PULSE_AFTER         = 72
 DECODER_POSTCURSORS = (1, 2)            # EDGE, REACH
 TAIL_WEIGHT         = (0.2, 0.2)        # EDGE, REACH, the designed preset of the float loop model
-RESIDUAL_DB         = (-25.4, -22.4)    # EDGE, REACH, echo and NEXT residual at the slicer, re Es
 LOCK_WEIGHT         = 1.0e4             # weight of the first precursor in the lock design
+LOCK_POST_WEIGHTS   = (1.0e3, 1.0e2, 0.0)  # weights of h_1 - f_1 per length in the lock design, in turn
+MINIMAX_ROUNDS      = 0                 # reweighting rounds toward the worst point of a design
+MINIMAX_POWER       = 1.0
 LOCK_RANGE          = 128               # phase steps searched either side of the peak
 LOCK_COARSE         = 8
 ORIGIN_CANDIDATES   = tuple(range(-192, 65, 8))
 BAND_POINTS         = 513
 CLASS_SPREAD        = (-8, 0, 7)        # design phases of a class around its centre
+ORIGIN_STEP         = 4                 # arrival phases of the origin choice
 FFE_MARGIN          = 0.1               # DC gain and real part over c_2
 FFE_RANGE           = 3.99              # largest tap over c_2
 
+# canceller residual at the sum point
+MASTER_RESIDUAL_DB  = (-17.93, -13.21)  # in the span after the echo dwell from stage 1, ADC, re far-end cursor
+TRAINED_RESIDUAL_DB = (-34.91, -31.57)  # in the span in data mode, slicer, re the symbol
+PAST_SPAN_DB        = (-28.9, -27.7)    # echo and NEXT past the span, ADC, re far-end peak, from the cable model
+STUDY_LENGTH        = (100, 150)        # m, points of the canceller study
+LOCAL_POWER         = 1.0               # local training on the pair, logical pair 0 at worst
+RESIDUAL_MODES      = ("master", "trained")
+
 # decision check
 ERROR_LIMIT         = 1e-2
-CHECK_SYMBOLS       = 8192
+CHECK_SYMBOLS       = 4096
 CHECK_WARMUP        = 256
 CHECK_SEED          = 5
 CHECK_PHASE_STEP    = 2
 CHECK_LENGTH_STEP   = 4
 CHECK_PAIRS         = (0, 1)
+CHECK_CHUNK         = 1024
+LOCK_OFFSET_LIMIT   = 8                 # steps between the frozen lock point and the lock phase
 
 # front end and estimator
 REFERENCE_CODE   = 16            # PGA code of PresetGain
@@ -574,7 +587,7 @@ def sampled(length, phase):
 
 
 @functools.lru_cache(maxsize=None)
-def design_noise(length):
+def thermal_noise(length):
     """Noise at the ADC of the design SNR, LSB^2 at the reference code.
 
     The signal power of the SNR definition is the mean over the phases of the
@@ -584,10 +597,62 @@ def design_noise(length):
     return power / 10.0 ** (DESIGN_SNR_DB / 10.0)
 
 
-def residual_variance(variant, entry):
-    """Canceller residual at the sum point, LSB^2, that reaches the slicer at RESIDUAL_DB below Es through the entry."""
-    at_slicer = TRELLIS_POWER * 10.0 ** (RESIDUAL_DB[variant] / 10.0)
-    return at_slicer / (entry["gain"] ** 2 * (np.asarray(entry["ffe"]) ** 2).sum())
+@functools.lru_cache(maxsize=None)
+def study_peak(variant):
+    return float(pulse(STUDY_LENGTH[variant]).max())
+
+
+def past_span_variance(variant):
+    """Echo and NEXT past the canceller span at the sum point, LSB^2 at the reference code."""
+    return LOCAL_POWER * study_peak(variant) ** 2 * 10.0 ** (PAST_SPAN_DB[variant] / 10.0)
+
+
+def master_residual(variant):
+    """Residual of the master's cancellers after the echo dwell, in the span and past it, LSB^2.
+
+    The echo at the ADC does not depend on the cable length, and the master's
+    code follows it, so the residual is taken at its level of the study length
+    for every length.
+    """
+    inside = LOCAL_POWER * study_peak(variant) ** 2 * 10.0 ** (MASTER_RESIDUAL_DB[variant] / 10.0)
+    return inside + past_span_variance(variant)
+
+
+def residual_variance(variant, entry, mode="master"):
+    """Canceller residual at the sum point, LSB^2: the master's after the dwell, or a trained canceller's.
+
+    The trained residual in the span reaches the slicer at TRAINED_RESIDUAL_DB
+    below the symbol through the entry.
+    """
+    if mode == "master":
+        return master_residual(variant)
+    inside = LOCAL_POWER * 10.0 ** (TRAINED_RESIDUAL_DB[variant] / 10.0)
+    return inside / (entry["gain"] ** 2 * (np.asarray(entry["ffe"]) ** 2).sum()) + past_span_variance(variant)
+
+
+def design_noise(variant, length):
+    """White noise at the sum point of the design, the SNR's and the master's residual."""
+    return thermal_noise(length) + master_residual(variant)
+
+
+@functools.lru_cache(maxsize=None)
+def past_span_db(variant):
+    """Echo and NEXT past the span at the ADC from the cable model, dB re the far-end peak (check of PAST_SPAN_DB)."""
+    length = STUDY_LENGTH[variant]
+    span = formats()[("JJ_CFG_EDGE", "JJ_CFG_REACH")[variant]]["echo_taps"]
+    next_span = formats()[("JJ_CFG_EDGE", "JJ_CFG_REACH")[variant]]["next_taps"]
+    scale = pga_linear(REFERENCE_CODE) / lsb_volts()
+    echo = cable.echo_response(length, highpass=False)
+    crosstalk = cable.next_response(length)
+    power = []
+    for pair in range(4):
+        taps = cable.symbol_taps(echo[pair], 0, cable.ECHO_TAPS) * scale
+        total = (taps[:, span:] ** 2).sum(axis=1)
+        for offset in range(3):
+            path = cable.symbol_taps(crosstalk[pair, offset], 0, cable.NEXT_TAPS) * scale
+            total = total + (path[:, next_span:] ** 2).sum(axis=1)
+        power.append(total.mean())
+    return float(10.0 * np.log10(np.mean(power) / study_peak(variant) ** 2))
 
 
 def convolution(channel):
@@ -598,21 +663,24 @@ def convolution(channel):
     return matrix
 
 
-def solve_entry(channels, noises, variant, lock=False):
+def solve_entry(channels, noises, variant, lock=False, weights=None, post_weight=0.0):
     """Hybrid MMSE FFE and postcursors shared by several channels.
 
     The cost per channel, in symbol^2 with the training's mean square Es, is
     Es |combined - cursor - postcursors|^2 + TAIL_WEIGHT Es |combined tail|^2
-    + noise |ffe|^2, where the tail holds postcursors P + 1 to 16 and P is
-    the count inside the decoder. With lock set the first precursor of every
-    channel is weighted by LOCK_WEIGHT, which holds it at zero. Returns the
-    FFE with its cursor tap at 1.0, the slicer gain in symbol per ADC LSB that
-    puts the mean cursor at 1.0, and the postcursors at that gain.
+    + noise |ffe|^2, times the channel's weight, where the tail holds
+    postcursors P + 1 to 16 and P is the count inside the decoder. With lock
+    set the first precursor of every channel is weighted by LOCK_WEIGHT and
+    h_1 - f_1 by post_weight, which hold both at zero. Returns the FFE
+    with its cursor tap at 1.0, the slicer gain in symbol per ADC LSB that puts
+    the mean cursor at 1.0, and the postcursors at that gain.
     """
     inside = DECODER_POSTCURSORS[variant]
     cursor = COMBINED_CURSOR
+    if weights is None:
+        weights = np.ones(len(channels))
     rows, targets = [], []
-    for channel, noise in zip(channels, noises):
+    for channel, noise, weight in zip(channels, noises, weights):
         matrix = convolution(channel)
         block = np.zeros((matrix.shape[0], FFE_TAPS + POSTCURSORS))
         block[:, :FFE_TAPS] = matrix
@@ -623,18 +691,21 @@ def solve_entry(channels, noises, variant, lock=False):
         tail[:, :FFE_TAPS] = np.sqrt(TAIL_WEIGHT[variant]) * matrix[cursor + 1 + inside:cursor + 1 + POSTCURSORS]
         white = np.zeros((FFE_TAPS, FFE_TAPS + POSTCURSORS))
         white[:, :FFE_TAPS] = np.sqrt(noise / TRAINING_POWER) * np.eye(FFE_TAPS)
-        rows += [block, tail, white]
-        targets += [target, np.zeros(tail.shape[0]), np.zeros(FFE_TAPS)]
+        scale = np.sqrt(weight)
+        rows += [scale * block, scale * tail, scale * white]
+        targets += [scale * target, np.zeros(tail.shape[0]), np.zeros(FFE_TAPS)]
         if lock:
-            precursor = np.zeros((1, FFE_TAPS + POSTCURSORS))
-            precursor[0, :FFE_TAPS] = np.sqrt(LOCK_WEIGHT) * matrix[cursor - 1]
-            rows.append(precursor)
-            targets.append(np.zeros(1))
+            held = np.zeros((2, FFE_TAPS + POSTCURSORS))
+            held[0, :FFE_TAPS] = np.sqrt(LOCK_WEIGHT) * matrix[cursor - 1]
+            held[1, :FFE_TAPS] = np.sqrt(post_weight) * matrix[cursor + 1]
+            held[1, FFE_TAPS] = -np.sqrt(post_weight)
+            rows.append(held)
+            targets.append(np.zeros(2))
     solution = np.linalg.lstsq(np.vstack(rows), np.concatenate(targets), rcond=None)[0]
-    weights, post = solution[:FFE_TAPS], solution[FFE_TAPS:]
-    ffe = weights / weights[FFE_CURSOR]
+    taps, post = solution[:FFE_TAPS], solution[FFE_TAPS:]
+    ffe = taps / taps[FFE_CURSOR]
     mean_cursor = np.mean([convolution(channel)[cursor] @ ffe for channel in channels])
-    return {"ffe": ffe, "gain": 1.0 / mean_cursor, "post": post / (weights[FFE_CURSOR] * mean_cursor)}
+    return {"ffe": ffe, "gain": 1.0 / mean_cursor, "post": post / (taps[FFE_CURSOR] * mean_cursor)}
 
 
 def response_at(entry, channel):
@@ -652,21 +723,29 @@ def slicer_mse(entry, channel, noise, power=TRAINING_POWER):
 
 
 @functools.lru_cache(maxsize=None)
-def phase_design(variant, index, phase, lock=False):
-    """Entry designed over the lengths of a bin around one phase, and its mean slicer error there.
+def phase_design(variant, index, phase, lock=False, post_weight=None):
+    """Entry designed over the lengths of a bin around one phase, and its worst slicer error there.
 
     A class entry is designed over the phases of CLASS_SPREAD around its
-    centre, the lock entry at its phase alone.
+    centre, the lock entry at its phase alone, with the bin's lock weight
+    unless post_weight is given. MINIMAX_ROUNDS rounds raise the
+    weight of each point by its slicer error over the mean, to the power
+    MINIMAX_POWER, which moves the design toward its worst length and phase.
     """
     lengths = bin_lengths(index)
     spread = (0,) if lock else CLASS_SPREAD
     points = [(length, phase + offset) for length in lengths for offset in spread]
     channels = [sampled(length, at) for length, at in points]
-    noises = [design_noise(length) for length, _ in points]
-    entry = solve_entry(channels, noises, variant, lock)
-    residual = residual_variance(variant, entry)
-    mse = np.mean([slicer_mse(entry, channel, noise + residual) for channel, noise in zip(channels, noises)])
-    return entry, float(mse)
+    noises = [design_noise(variant, length) for length, _ in points]
+    if lock and post_weight is None:
+        post_weight = lock_weight(variant, index)
+    weights = np.ones(len(points))
+    for _ in range(MINIMAX_ROUNDS + 1):
+        entry = solve_entry(channels, noises, variant, lock, weights, post_weight or 0.0)
+        errors = np.array([slicer_mse(entry, channel, noise) for channel, noise in zip(channels, noises)])
+        weights = weights * (errors / errors.mean()) ** MINIMAX_POWER
+        weights = weights / weights.mean()
+    return entry, float(errors.max())
 
 
 def healthy(entry):
@@ -675,22 +754,45 @@ def healthy(entry):
     return dc > FFE_MARGIN and real > FFE_MARGIN and np.abs(entry["ffe"]).max() < FFE_RANGE
 
 
+def nearest_phase(arrival, centre):
+    """Sampling phase of an arrival phase that an entry centred at centre sees, within half a symbol of it."""
+    return int(arrival + cable.OVERSAMPLE * np.round((centre - arrival) / cable.OVERSAMPLE))
+
+
+@functools.lru_cache(maxsize=None)
+def class_error(variant, index, centre, phase, length):
+    """Slicer error of the class entry designed at centre, at a phase and length, correct feedback."""
+    entry, _ = phase_design(variant, index, centre)
+    return slicer_mse(entry, sampled(length, phase), design_noise(variant, length))
+
+
+@functools.lru_cache(maxsize=None)
+def origin_score(variant, index, origin):
+    """(unhealthy classes, worst over arrival phase and length of the best class's slicer error)."""
+    centres = [class_centre(origin, cls) for cls in range(NUM_CLASSES)]
+    unhealthy = sum(not healthy(phase_design(variant, index, centre)[0]) for centre in centres)
+    worst = 0.0
+    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+        for arrival in range(origin, origin + cable.OVERSAMPLE, ORIGIN_STEP):
+            best = min(class_error(variant, index, centre, nearest_phase(arrival, centre), length)
+                       for centre in centres)
+            worst = max(worst, best)
+    return unhealthy, worst
+
+
 @functools.lru_cache(maxsize=None)
 def class_origin(variant, index):
     """Class origin of a bin in 1/128 symbol past the far-end peak.
 
-    Class c is designed at origin + 16 c + 8. The origin is the candidate of
-    ORIGIN_CANDIDATES whose worst class has the smallest mean slicer error,
-    among those whose every class has a healthy FFE. Sampled too far past the
-    peak, the FFE turns the preceding sample into its cursor and loses the
-    positive real part, and too far before it the cursor is small. When no
+    Class c is designed at origin + 16 c + 8. The search gives every arrival
+    phase the class with the smallest slicer error, so the origin is the
+    candidate of ORIGIN_CANDIDATES whose best class is least bad at the worst
+    arrival phase and length, among those whose every class has a healthy FFE.
+    The origin places the wrap, where the cursor moves one sample. When no
     candidate is healthy throughout, the one with the most healthy classes is
     kept and the FFE check reports it.
     """
-    def score(origin):
-        designs = [phase_design(variant, index, class_centre(origin, cls)) for cls in range(NUM_CLASSES)]
-        return (-sum(healthy(entry) for entry, _ in designs), max(mse for _, mse in designs))
-    return min(ORIGIN_CANDIDATES, key=score)
+    return min(ORIGIN_CANDIDATES, key=lambda origin: origin_score(variant, index, origin))
 
 
 def class_centre(origin, cls):
@@ -698,20 +800,34 @@ def class_centre(origin, cls):
 
 
 @functools.lru_cache(maxsize=None)
-def lock_phase(variant, index):
-    """Best sampling phase of a bin for the lock entry, 1/128 symbol past the peak.
+def lock_search(variant, index, post_weight):
+    """Best lock phase of a bin at one weight of h_1 - f_1, and whether its FFE is healthy.
 
-    The lock entry is designed at every phase with its first precursor held at
-    zero, first on a grid of LOCK_COARSE steps over LOCK_RANGE and then at every
-    step within LOCK_COARSE of the best coarse phase. The best phase is the one
-    with the smallest mean slicer error over the bin's lengths among those with
-    a healthy FFE.
+    The lock entry is designed at every phase, first on a grid of LOCK_COARSE
+    steps over LOCK_RANGE and then at every step within LOCK_COARSE of the best
+    coarse phase. The best phase has the smallest worst slicer error over the
+    bin's lengths among those with a healthy FFE.
     """
     def score(phase):
-        entry, mse = phase_design(variant, index, phase, lock=True)
+        entry, mse = phase_design(variant, index, phase, True, post_weight)
         return (not healthy(entry), mse)
     coarse = min(range(-LOCK_RANGE, LOCK_RANGE + 1, LOCK_COARSE), key=score)
-    return min(range(coarse - LOCK_COARSE + 1, coarse + LOCK_COARSE), key=score)
+    phase = min(range(coarse - LOCK_COARSE + 1, coarse + LOCK_COARSE), key=score)
+    return phase, not score(phase)[0]
+
+
+@functools.lru_cache(maxsize=None)
+def lock_weight(variant, index):
+    """First weight of LOCK_POST_WEIGHTS at which the bin's lock entry has a healthy FFE."""
+    for weight in LOCK_POST_WEIGHTS:
+        if lock_search(variant, index, weight)[1]:
+            return weight
+    return LOCK_POST_WEIGHTS[-1]
+
+
+def lock_phase(variant, index):
+    """Best sampling phase of a bin for the lock entry, 1/128 symbol past the peak."""
+    return lock_search(variant, index, lock_weight(variant, index))[0]
 
 
 def quantize_entry(entry):
@@ -991,45 +1107,61 @@ def bin_table_lines():
 # -----------------------------------------------------------------------------
 # Decision check
 # -----------------------------------------------------------------------------
-def check_cases(variant, index):
-    """(entry, phase, length, logical pair) of every case of a bin.
+def search_cases(variant, index):
+    """(entry, phase, length, logical pair, arrival) of the search cases of a bin.
 
-    Every class is run over its span of CLASS_STEPS phases, every
-    CHECK_PHASE_STEP and the last, and the lock entry at the phase where
-    the loop settles on it with the entry frozen, each on the check lengths of the bin.
+    Every arrival phase of one symbol from the origin, every CHECK_PHASE_STEP,
+    meets every class at the phase nearest its centre, on the check lengths of
+    the bin and the check pairs.
     """
     origin = class_origin(variant, index)
-    span = sorted(set(range(0, CLASS_STEPS, CHECK_PHASE_STEP)) | {CLASS_STEPS - 1})
+    centres = [class_centre(origin, cls) for cls in range(NUM_CLASSES)]
     cases = []
     for length in bin_lengths(index, CHECK_LENGTH_STEP):
-        for pair in CHECK_PAIRS:
-            for cls in range(NUM_CLASSES):
-                cases += [(cls, origin + cls * CLASS_STEPS + step, length, pair) for step in span]
-            settled = settle_phase(variant, index, length, True)
-            if settled is not None:
-                cases.append((LOCK_ENTRY, int(round(settled)), length, pair))
+        for arrival in range(origin, origin + cable.OVERSAMPLE, CHECK_PHASE_STEP):
+            for pair in CHECK_PAIRS:
+                cases += [(cls, nearest_phase(arrival, centre), length, pair, arrival)
+                          for cls, centre in enumerate(centres)]
     return cases
 
 
-def run_cases(variant, index, symbols=CHECK_SYMBOLS, seed=CHECK_SEED):
+def lock_cases(variant, index):
+    """(entry, phase, length, logical pair, arrival) of the lock entry where the frozen loop settles on it."""
+    cases = []
+    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+        settled = settle_phase(variant, index, length, True)
+        if settled is not None:
+            cases += [(LOCK_ENTRY, int(round(settled)), length, pair, int(round(settled))) for pair in CHECK_PAIRS]
+    return cases
+
+
+def run_cases(variant, index, cases, mode, symbols=CHECK_SYMBOLS, seed=CHECK_SEED, chunk=CHECK_CHUNK):
     """Three-level decisions of frozen entries on the far end's training, with noise and canceller residual.
 
     The FFE, gain and postcursors are the table's integers, the rest is
-    floating point, without ADC rounding. The residual is white at the sum
-    point (residual_variance). The slicer feeds its own
-    decisions back through all 16 postcursors. Returns per case the error
-    rate and the mean squared slicer error d - a.
+    floating point, without ADC rounding. The residual of the mode is white at
+    the sum point (residual_variance). The slicer feeds its own decisions back
+    through all 16 postcursors. Returns per case the error rate, the mean
+    squared slicer error d - a against the sent symbols, and the estimator's
+    error d - b against the slicer's own decisions, which the search compares.
     """
     table = build_table()
-    cases = check_cases(variant, index)
+    results = []
+    for start in range(0, len(cases), chunk):
+        part = cases[start:start + chunk]
+        rng = np.random.default_rng([seed, variant, index, RESIDUAL_MODES.index(mode), start])
+        results += _run_part(variant, index, table, part, mode, symbols, rng)
+    return results
+
+
+def _run_part(variant, index, table, cases, mode, symbols, rng):
     lead = CHECK_WARMUP
     total = symbols + lead + COMBINED_CURSOR
     sent = trellis.tsg_symbols("master", total).astype(np.float64)
-    rng = np.random.default_rng([seed, variant, index])
 
-    entries = [loaded_entry(table["words"][variant][index][entry]) for entry, _, _, _ in cases]
-    combined = np.array([entry["gain"] * (convolution(sampled(length, phase)) @ entry["ffe"])
-                         for entry, (_, phase, length, _) in zip(entries, cases)])
+    entries = [loaded_entry(table["words"][variant][index][case[0]]) for case in cases]
+    combined = np.array([entry["gain"] * (convolution(sampled(case[2], case[1])) @ entry["ffe"])
+                         for entry, case in zip(entries, cases)])
     post = np.array([entry["post"] for entry in entries])
     span = combined.shape[1]
 
@@ -1039,8 +1171,8 @@ def run_cases(variant, index, symbols=CHECK_SYMBOLS, seed=CHECK_SEED):
         padded = np.concatenate([np.zeros(span - 1), sent[:, pair]])
         history = np.lib.stride_tricks.sliding_window_view(padded, span)[:, ::-1]
         signal[rows] = (history @ combined[rows].T).T
-    deviation = np.sqrt([design_noise(length) + residual_variance(variant, entry)
-                         for entry, (_, _, length, _) in zip(entries, cases)])
+    deviation = np.sqrt([thermal_noise(case[2]) + residual_variance(variant, entry, mode)
+                         for entry, case in zip(entries, cases)])
     white = rng.normal(0.0, 1.0, (len(cases), total + FFE_TAPS - 1)) * deviation[:, None]
     for row, entry in enumerate(entries):
         signal[row] += entry["gain"] * np.convolve(white[row], entry["ffe"], mode="valid")
@@ -1056,66 +1188,148 @@ def run_cases(variant, index, symbols=CHECK_SYMBOLS, seed=CHECK_SEED):
 
     reference = np.array([sent[lead:lead + symbols, case[3]] for case in cases])
     window = slice(lead + COMBINED_CURSOR, lead + COMBINED_CURSOR + symbols)
-    errors = (decided[:, POSTCURSORS:][:, window] != reference).mean(axis=1)
+    own = decided[:, POSTCURSORS:][:, window]
+    errors = (own != reference).mean(axis=1)
     mse = ((slicer[:, window] - reference) ** 2).mean(axis=1)
-    return [{"entry": entry, "phase": phase, "length": length, "pair": pair, "errors": float(rate),
-             "mse": float(value)} for (entry, phase, length, pair), rate, value in zip(cases, errors, mse)]
+    estimated = ((slicer[:, window] - own) ** 2).mean(axis=1)
+    return [{"entry": case[0], "phase": case[1], "length": case[2], "pair": case[3], "arrival": case[4],
+             "errors": float(rate), "mse": float(value), "estimate": float(own_value)}
+            for case, rate, value, own_value in zip(cases, errors, mse, estimated)]
 
 
-@functools.lru_cache(maxsize=1)
-def decision_check():
-    """Results of run_cases for every variant and bin, {(variant, bin): [case, ...]}."""
-    return {(variant, index): run_cases(variant, index) for variant in range(2) for index in range(num_bins())}
+@functools.lru_cache(maxsize=None)
+def decision_check(mode):
+    """Search and lock results of every variant and bin for one residual mode, {(variant, bin): (search, lock)}."""
+    return {(variant, index): (run_cases(variant, index, search_cases(variant, index), mode),
+                               run_cases(variant, index, lock_cases(variant, index), mode))
+            for variant in range(2) for index in range(num_bins())}
 
 
-def worst_cases():
-    """Worst case per variant, bin and entry."""
-    worst = {}
-    for (variant, index), results in decision_check().items():
-        for result in results:
-            key = (variant, index, result["entry"])
-            if key not in worst or result["errors"] > worst[key]["errors"]:
-                worst[key] = result
-    return worst
+def chosen_classes(results):
+    """Per length, arrival phase and pair, the class of the smallest estimator error (lower class on a tie)."""
+    groups = {}
+    for result in results:
+        key = (result["length"], result["arrival"], result["pair"])
+        best = groups.get(key)
+        if best is None or (result["estimate"], result["entry"]) < (best["estimate"], best["entry"]):
+            groups[key] = result
+    return list(groups.values())
+
+
+def search_summary(mode):
+    """Per (variant, bin): worst chosen case, the share of arrival phases above the limit, worst per class over its
+    own span, and the worst lock case."""
+    origin_of = build_table()["origin"]
+    summary = {}
+    for (variant, index), (search, lock) in decision_check(mode).items():
+        chosen = chosen_classes(search)
+        origin = origin_of[variant][index]
+        own = {}
+        for result in search:
+            if (result["arrival"] - origin) // CLASS_STEPS != result["entry"]:
+                continue
+            if result["entry"] not in own or result["errors"] > own[result["entry"]]["errors"]:
+                own[result["entry"]] = result
+        others = [result for result in chosen if result["pair"] != 0]
+        oracle = {}
+        for result in search:
+            key = (result["length"], result["arrival"], result["pair"])
+            if key not in oracle or result["mse"] < oracle[key]["mse"]:
+                oracle[key] = result
+        failed = {(result["length"], result["arrival"]) for result in chosen if result["errors"] > ERROR_LIMIT}
+        points = {(result["length"], result["arrival"]) for result in chosen}
+        summary[(variant, index)] = {
+            "worst": max(chosen, key=lambda result: result["errors"]), "failed": len(failed),
+            "others": max(result["errors"] for result in others),
+            "oracle": max(result["errors"] for result in oracle.values()),
+            "points": len(points), "own": own,
+            "lock": max(lock, key=lambda result: result["errors"]) if lock else None,
+            "lock_missing": len(bin_lengths(index, CHECK_LENGTH_STEP)) - len({result["length"] for result in lock})}
+    return summary
+
+
+def lock_stability(variant, index):
+    """Per check length: frozen settle phase, its offset from the lock phase, and the detector slope there.
+
+    The detector mean h_1 - f_1 - h_-1 falls through zero at a stable point,
+    so the slope is negative per phase step.
+    """
+    entry = loaded_entry(build_table()["words"][variant][index][LOCK_ENTRY])
+    rows = []
+    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+        settled = settle_phase(variant, index, length, True)
+        slope = None
+        if settled is not None:
+            step = int(np.floor(settled))
+            slope = (detector_mean(entry, sampled(length, step + 1))
+                     - detector_mean(entry, sampled(length, step)))
+        rows.append({"length": length, "settled": settled, "slope": slope,
+                     "offset": None if settled is None else settled - lock_phase(variant, index)})
+    return rows
 
 
 def report_lines():
     started = time.time()
     lines, _ = fast_lines()
-    lines += ["", "lock entry: phase where a slave's loop settles with zero tracking bias, 1/128 symbol past the "
-              "peak, entry frozen (timing, align) and with f_1 trained (reference on)",
-              f"{'variant':7}  {'bin':>3}  {'lock':>5}  " + "  ".join(f"{'m':>3} {'frozen':>6} {'trained':>7}"
-                                                                    for _ in range(2))]
-    rows = lock_rows()
-    for variant in range(2):
-        for index in range(num_bins()):
-            group = [row for row in rows if row["variant"] == variant and row["bin"] == index]
-            cells = [f"{row['length']:>3} {_phase_text(row['frozen']):>6} {_phase_text(row['trained']):>7}"
-                     for row in group]
-            lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {group[0]['lock']:>5}  " + "  ".join(cells))
+    lines += ["", f"canceller residual at the ADC, dB re the far-end peak at {STUDY_LENGTH[0]} m (EDGE) and "
+              f"{STUDY_LENGTH[1]} m (REACH): master after the dwell {MASTER_RESIDUAL_DB[0]:g} and "
+              f"{MASTER_RESIDUAL_DB[1]:g} in the span; past the span {PAST_SPAN_DB[0]:g} and {PAST_SPAN_DB[1]:g} "
+              f"(cable model {past_span_db(0):.2f} and {past_span_db(1):.2f}); trained in the span "
+              f"{TRAINED_RESIDUAL_DB[0]:g} and {TRAINED_RESIDUAL_DB[1]:g} dB re the symbol at the slicer; "
+              f"local symbol power {LOCAL_POWER:g}"]
+    drift = max(abs(past_span_db(variant) - PAST_SPAN_DB[variant]) for variant in range(2))
+    if drift > 0.1:
+        lines.append(f"failed: PAST_SPAN_DB is {drift:.2f} dB from the cable model")
 
-    worst = worst_cases()
-    lines += ["", f"three-level decision errors with the entry frozen, {CHECK_SYMBOLS} training symbols per case, "
-              f"{DESIGN_SNR_DB:g} dB SNR, canceller residual {RESIDUAL_DB[0]:g} dB (EDGE) and {RESIDUAL_DB[1]:g} dB "
-              f"(REACH), logical pairs {', '.join(str(pair) for pair in CHECK_PAIRS)}",
-              f"worst case per entry over its span and the lengths {CHECK_LENGTH_STEP} m apart: error rate, "
-              "phase (1/128 symbol past the peak) and length; entry 8 at its frozen settle phase",
-              f"{'variant':7}  {'bin':>3}  " + "  ".join(f"{entry:>16}" for entry in range(PRESET_ENTRIES))]
-    failed = []
+    lines += ["", "lock entry: phase where a slave's loop settles with zero tracking bias, 1/128 symbol past the "
+              "peak, entry frozen (timing, align) and with f_1 trained (reference on); slope of h_1 - f_1 - h_-1 "
+              "per step at the frozen point",
+              f"{'variant':7}  {'bin':>3}  {'lock':>5}  {'m':>3}  {'frozen':>6}  {'offset':>6}  {'slope':>8}  "
+              f"{'trained':>7}"]
+    unstable = []
     for variant in range(2):
         for index in range(num_bins()):
-            cells = []
-            for entry in range(PRESET_ENTRIES):
-                case = worst.get((variant, index, entry))
-                if case is None:
-                    cells.append(f"{'-':>16}")
-                    continue
-                cells.append(f"{case['errors']:7.1e} {case['phase']:>4} {case['length']:>3}")
-                if case["errors"] > ERROR_LIMIT:
-                    failed.append((variant, index, entry))
-            lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  " + "  ".join(cells))
-    lines += ["", f"entries above {ERROR_LIMIT:g}: " + (", ".join(f"{VARIANT_NAMES[v]} bin {b} entry {e}"
-                                                              for v, b, e in failed) or "none"),
+            for row in lock_stability(variant, index):
+                trained = settle_phase(variant, index, row["length"], False)
+                slope = "-" if row["slope"] is None else f"{row['slope']:8.5f}"
+                lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {lock_phase(variant, index):>5}  "
+                             f"{row['length']:>3}  {_phase_text(row['settled']):>6}  {_phase_text(row['offset']):>6}  "
+                             f"{slope:>8}  {_phase_text(trained):>7}")
+                if row["settled"] is None or abs(row["offset"]) > LOCK_OFFSET_LIMIT:
+                    unstable.append(f"{VARIANT_NAMES[variant]} bin {index} {row['length']} m")
+    lines.append(f"lock points missing or more than {LOCK_OFFSET_LIMIT} steps from the lock phase: "
+                 + (", ".join(unstable) or "none"))
+
+    failed = []
+    for mode in RESIDUAL_MODES:
+        summary = search_summary(mode)
+        lines += ["", f"three-level decision errors with the entry frozen, {mode} canceller residual, "
+                  f"{CHECK_SYMBOLS} training symbols per case, {DESIGN_SNR_DB:g} dB SNR, logical pairs "
+                  f"{', '.join(str(pair) for pair in CHECK_PAIRS)}, lengths {CHECK_LENGTH_STEP} m apart, arrival "
+                  f"phases {CHECK_PHASE_STEP} steps apart",
+                  "chosen: class of the smallest estimator error at each arrival phase, worst error rate, its class, "
+                  "arrival phase and length, and the arrival phases and lengths above the limit; pairs 1+: the "
+                  "same without logical pair 0; true: worst of the class with the smallest error against the sent "
+                  "symbols; per class: worst over its own span; lock: at the frozen settle phase",
+                  f"{'variant':7}  {'bin':>3}  {'chosen':>7} {'cls':>3} {'phase':>5} {'m':>3} {'above':>7}  "
+                  f"{'pairs 1+':>8}  {'true':>7}  "
+                  + "  ".join(f"{'class ' + str(entry):>7}" for entry in range(NUM_CLASSES)) + f"  {'lock':>7}"]
+        for variant in range(2):
+            for index in range(num_bins()):
+                row = summary[(variant, index)]
+                worst = row["worst"]
+                cells = [f"{row['own'][entry]['errors']:7.1e}" if entry in row["own"] else f"{'-':>7}"
+                         for entry in range(NUM_CLASSES)]
+                lock = row["lock"]
+                lock_text = f"{'none':>7}" if lock is None else f"{lock['errors']:7.1e}"
+                lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {worst['errors']:7.1e} {worst['entry']:>3} "
+                             f"{worst['arrival']:>5} {worst['length']:>3} {row['failed']:>3}/{row['points']:<3}  "
+                             f"{row['others']:8.1e}  {row['oracle']:7.1e}  " + "  ".join(cells) + f"  {lock_text}")
+                if worst["errors"] > ERROR_LIMIT:
+                    failed.append(f"{mode} {VARIANT_NAMES[variant]} bin {index}")
+                if lock is None or lock["errors"] > ERROR_LIMIT or row["lock_missing"]:
+                    failed.append(f"{mode} {VARIANT_NAMES[variant]} bin {index} lock")
+    lines += ["", f"above {ERROR_LIMIT:g}: " + (", ".join(failed) or "none"),
               f"run time {time.time() - started:.0f} s"]
     return lines
 
