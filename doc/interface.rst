@@ -1349,29 +1349,38 @@ coefficients, and a load clears the guard bits below them.
 
 **Signal model.** The FFE acts on the residual w of section 6.2 at ADC scale. The generator models it as
 the far-end signal of sections 10.1 and 10.2 without the transformer high-pass, which the DC restore stands
-for, plus white noise at 30 dB SNR (section 10.7) and the residual of a trained canceller. The residual is
-white at the sum point, and its level is set for each entry so that it reaches the slicer, through that
-entry's FFE and gain, at 25.4 dB (EDGE) and 22.4 dB (REACH) below the symbol power of section 10.7. These
-levels are the sum of the echo residual inside and past the span and the NEXT residual that section 10.9
-measured with the data-mode canceller shift of 15. The training symbols of logical pairs 1 to 3 have mean
-square 0.5, and those of logical pair 0 have mean square 1.
+for, plus white noise at 30 dB SNR (section 10.7, the SNR of the link-up runs) and the residual of the
+cancellers, white at the sum point. The training symbols of logical pairs 1 to 3 have mean square 0.5, and
+those of logical pair 0 have mean square 1. The residual is driven by the local training, which is taken
+with mean square 1 on every pair, as on the pair that carries the local logical pair 0.
+
+The master searches its classes in the timing phase with its cancellers frozen as its echo phase left them
+(section 12.1), so the entries are designed against that residual. Its level is the residual after the
+default echo dwell with the echo phase entered in stage 1 (section 10.9), 17.93 dB (EDGE) and 13.21 dB
+(REACH) below the far-end cursor at the ADC, plus the echo and NEXT past the canceller span, 28.9 dB (EDGE)
+and 27.7 dB (REACH) below the far-end peak in the cable model. The master's echo at the ADC does not depend
+on the cable length and its gain code follows that echo, so both levels are taken at the ADC at their value
+of the study length (100 m EDGE, 150 m REACH) for every length, and the residual grows against the far end
+on longer cables. The slave is silent until its echo phase, so its search sees no residual of its own. Its
+check takes a trained canceller instead, with the data-mode residual in the span of section 10.9 (34.91 dB
+and 31.57 dB below the symbol at the slicer, through the entry) and the same echo and NEXT past the span.
 
 **Phase classes.** Phase is counted in steps of 1/128 symbol past the peak of the far-end pulse of the
-length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol, and its
-span runs from origin + 16c to origin + 16c + 15. The cursor is the sample that falls in the symbol that
-starts at the origin, so a sampling phase that passes the end of class 7 wraps to class 0 with its cursor
-one sample later. The origin of each bin is chosen from -192 to +64 in steps of 8. Every class of the
-chosen origin has an FFE with a DC gain and a real part of at least 0.1 (both over c_2, see the checks
-below) and no tap of 3.99 or more over c_2, and among such origins the chosen one has the smallest slicer
-error of its worst class. Sampled too far past the peak, the FFE makes the preceding sample its cursor and
-loses the positive real part, and sampled too early, the cursor is small. The origins from ``--report``
-are listed in the following table.
+length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol. A class
+sees an arrival phase at the sample nearest its centre, so the classes of one bin cover one symbol of
+sampling phase from the origin, and a sampling phase that passes the end of class 7 wraps to class 0 with
+its cursor one sample later. The search gives every arrival phase the class with the smallest error, so
+the origin of each bin is chosen from -192 to +64 in steps of 8 as the one at which the best class, at the
+worst arrival phase (steps of 4) and length (steps of 4 m) of the bin, has the smallest slicer error with
+correct feedback. Only origins at which every class has an FFE with a DC gain and a real part of at least
+0.1 (both over c_2, see the checks below) and no tap of 3.99 or more over c_2 are taken. The origins from
+``--report`` are listed in the following table.
 
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
 =======  ======  ======  ======  ======  ======  ======  ======  ======
-EDGE     -80     -96     -80     -88     -112    -104    -136    -136
-REACH    -72     -80     -80     -88     -88     -104    -112    -136
+EDGE     -80     -80     -80     -80     -88     -96     -112    -128
+REACH    -80     -72     -80     -80     -88     -96     -112    -120
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 
 **Entry design.** Every entry is the MMSE design of the hybrid, shared by the lengths of its bin (20b to
@@ -1380,39 +1389,59 @@ REACH    -72     -80     -80     -88     -88     -104    -112    -136
 * ``Es * (sum of e_n^2 outside n = 1..16) + Es * (sum of (c_n - f_n)^2 for n = 1..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
 
 where c is the combined response with the cursor target c_0 = 1, e_n is c_n minus that target, f_n are
-the postcursors, Es = 0.5, N0 the noise of the design SNR and P the number of postcursors inside the
-decoder (1 for EDGE, 2 for REACH). The tail weight w is 0.2 for both variants. A class entry sums the cost
-over the lengths and over the phases centre - 8, centre and centre + 7, and the lock entry over the
-lengths at its own phase. The FFE is then scaled to c_2 = 1.0, the gain puts the mean cursor over the
-lengths at 1.0, and the postcursors follow that gain. Taps are rounded to 2^-13, postcursors to 2^-11
-and the gain to its LSB.
+the postcursors, Es = 0.5, N0 the noise of the design SNR plus the master's residual above, and P the
+number of postcursors inside the decoder (1 for EDGE, 2 for REACH). The tail weight w is 0.2 for both
+variants (``TAIL_WEIGHT``). A class entry sums the cost over the lengths and over the phases centre - 8,
+centre and centre + 7, and the lock entry over the lengths at its own phase. The FFE is then scaled to
+c_2 = 1.0, the gain puts the mean cursor over the lengths at 1.0, and the postcursors follow that gain.
+Taps are rounded to 2^-13, postcursors to 2^-11 and the gain to its LSB. The generator can also reweight
+the lengths and phases of a design toward its worst point (``MINIMAX_ROUNDS``), which is 0 in this table
+because it moved the worst slicer error of no bin by more than about 3 %.
 
 **Lock entry.** The Mueller-Muller detector of section 6.11 has the mean h_1 - f_1 - h_-1 at the slicer
-input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2`` to the cost of each
-length, which holds its first precursor at zero. The bin's best sampling phase is found by designing the
-lock entry at every phase from -128 to +128, first in steps of 8 and then in steps of 1 within 7 of the
-best coarse phase, and keeping the phase with the smallest mean slicer error over the bin's lengths among
-those whose FFE meets the margins above. A slave whose timing pair holds this entry frozen therefore sees
-h_-1 = 0 and h_1 = f_1 at that phase, so the loop settles there. The lock phases from ``--report`` are
-listed in the following table, in the same units as the origins.
+input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2 + W * Es * (c_1 -
+f_1)^2`` to the cost of each length, so that h_-1 and h_1 - f_1 are both zero at the lock phase at every
+length of the bin, and the loop settles there with the entry frozen and again once the reference trains
+f_1. W is 1000, or 100 where 1000 leaves no phase with a healthy FFE (REACH bins 6 and 7). The lock phase
+is found by designing the lock entry at every phase from -128 to +128, first in steps of 8 and then in
+steps of 1 within 7 of the best coarse phase, and keeping the phase with the smallest worst slicer error
+over the bin's lengths among those whose FFE meets the margins above. At the lock phase the loaded lock
+entry leaves a first precursor of at most 0.002 symbol in bins 0 to 3 and 0.02 in bins 4 to 7 at every
+length, except EDGE bin 6 with up to 0.047, where the hold of h_1 - f_1 over 20 m costs the hold of h_-1. The
+lock phases from ``--report`` are listed in the following table, in the same units as the origins.
 
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
 =======  ======  ======  ======  ======  ======  ======  ======  ======
-EDGE     -20     -33     -45     -59     -74     -86     -100    -119
-REACH    -20     -33     -45     -59     -74     -86     -101    -121
+EDGE     -19     -31     -41     -49     -58     -59     -57     -121
+REACH    -19     -31     -40     -50     -58     -59     -103    -116
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 
-At the lock phase the loaded lock entry leaves a first precursor of at most 0.005 symbol at every length
-of its bin. At other lengths of the bin the frozen loop settles away from the lock phase, by up to 8
-steps in bins 0 to 3 and by up to 31 steps in bins 4 to 7 (``--report``). It finds no stable point within
-a symbol at 156 and 160 m on REACH bin 7 and at 140 m on REACH bin 6. Once the reference trains f_1, the
-loop settles where h_-1 is zero, which on bins 4 to 7 lies 11 to 37 steps after the lock phase, because
-the held precursor taps leave h_-1 within 0.04 symbol over half a symbol of phase and falling through
-zero at the lock phase.
+The lock point is where h_1 - f_1 - h_-1 falls through zero as the phase increases, found at the lengths of
+the bin in 4 m steps within a symbol of the lock phase. Its largest distance from the lock phase, with
+the entry frozen and with f_1 trained, is listed in the following table (``--report``).
+
+=======  ===  ======================  ======================
+Variant  Bin  Frozen (steps)          f_1 trained (steps)
+=======  ===  ======================  ======================
+both     0    1.3                     4.2
+both     1    0.6                     2.3
+both     2    0.9                     1.4
+both     3    0.4                     0.9
+both     4    1.2                     4.1
+both     5    2.0                     6.6
+EDGE     6    9.4 (140 m)             10.8
+EDGE     7    65, none at 152-160 m   12.5
+REACH    6    27, none at 140 m       28, none at 136-140 m
+REACH    7    41, none at 152-160 m   34, none at 156-160 m
+=======  ===  ======================  ======================
+
+In bins 0 to 5 the lock point therefore stays within 2 steps of the lock phase frozen and within 7 steps
+once f_1 trains. In bins 6 and 7 one entry cannot hold h_1 - f_1 at zero over 20 m with a healthy FFE, and
+the frozen loop of the long end finds no stable point within a symbol.
 
 **Checks.** ``--check`` compares the committed package with a fresh generation and checks every FFE entry.
-``--report`` adds the lock phases and the decision check. The FFE checks are listed in the following table.
+``--report`` adds the lock points and the decision check. The FFE checks are listed in the following table.
 
 ============================================  ==========================================  ===========
 Check                                         Rule                                        Command
@@ -1421,49 +1450,107 @@ DC gain                                       sum of the taps over c_2 above 0  
 Real part referred to the cursor delay        ``Re(sum of c_i exp(-j w (i - 2))) / c_2``  ``--check``
                                               above 0 for w from 0 to pi
 Range                                         no tap, postcursor or gain clipped          ``--check``
-Decision errors                               at most 1e-2, see below                     ``--report``
+Decision errors of the chosen class           at most 1e-2, see below                     ``--report``
+Lock point                                    within 8 steps of the lock phase            ``--report``
 ============================================  ==========================================  ===========
 
-The smallest DC gain over c_2 is 0.225 (EDGE) and 0.325 (REACH), both at the lock entry of bin 7. The
-smallest real part over c_2 is 0.225 (EDGE, lock entry of bin 7) and 0.102 (REACH, class 7 of bin 4). The
-largest tap is 1.57 times c_2. The real part does not depend on the phase, so every phase of an entry's
+The smallest DC gain over c_2 is 0.199 (EDGE) and 0.154 (REACH), both at the lock entry of bin 5. The
+smallest real part over c_2 is 0.193 (EDGE, lock entry of bin 7) and 0.103 (REACH, class 7 of bin 7). The
+largest tap is 1.59 times c_2. The real part does not depend on the phase, so every phase of an entry's
 span meets it.
 
-The decision check runs each entry frozen on the far end's training symbols (8,192 per case, noise seed
-5) with three-level slicer decisions fed back through all 16 postcursors. A class runs at every second
-phase of its span and its last phase, and the lock entry at the phase where the frozen loop settles, each
-at the lengths of its bin in 4 m steps, on logical pairs 0 and 1. The taps, postcursors and gain are the
-table's integers, and the rest is floating point without ADC rounding. The worst error rate of each entry
-from ``--report`` is listed in the following table.
+The decision check follows the search of section 12.5. At every arrival phase of the symbol in steps of 2,
+at the lengths of the bin in 4 m steps and on logical pairs 0 and 1, every class runs frozen at the phase
+nearest its centre on the far end's training (4,096 symbols per case after 256, noise seed 5), with
+three-level slicer decisions fed back through all 16 postcursors. The class with the smallest mean square
+of d - b (the estimator's error in the timing phase, against the slicer's own decisions) is chosen, the
+lower class on a tie, and its error rate against the sent symbols is the figure of that point. The lock
+entry runs at the point where the frozen loop settles on it. The taps, postcursors and gain are the
+table's integers, and the rest is floating point without ADC rounding. The worst figures per bin from
+``--report`` are listed in the following table. Chosen is the rule, pairs 1 to 3 leaves out logical pair
+0, and true takes the class with the smallest error against the sent symbols in place of the search's
+choice. Above counts the points (arrival phase and length) out of 384 where the chosen class exceeds 1e-2.
 
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
-Variant  Bin  Class 0  Class 1  Class 2  Class 3  Class 4  Class 5  Class 6  Class 7  Lock
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
-EDGE     0    8.2e-02  2.0e-02  6.8e-03  7.3e-04  1.2e-04  2.4e-04  7.2e-03  1.1e-01  0.0e+00
-EDGE     1    1.7e-01  6.0e-02  1.2e-02  2.2e-03  3.7e-04  1.2e-04  9.8e-04  2.0e-02  0.0e+00
-EDGE     2    4.1e-02  3.5e-03  6.1e-04  4.9e-04  4.9e-04  3.5e-03  4.2e-02  1.6e-01  3.7e-04
-EDGE     3    5.9e-02  7.3e-03  2.1e-03  6.1e-04  9.8e-04  3.9e-03  3.9e-02  1.4e-01  1.6e-03
-EDGE     4    2.0e-01  9.4e-02  2.6e-02  2.9e-03  1.2e-03  3.3e-03  1.1e-02  6.8e-02  2.9e-02
-EDGE     5    1.0e-01  2.9e-02  4.9e-03  3.2e-03  1.0e-02  2.3e-02  1.1e-01  1.9e-01  7.9e-02
-EDGE     6    2.6e-01  1.5e-01  1.0e-01  1.9e-02  9.8e-03  3.7e-02  6.8e-02  1.7e-01  1.7e-01
-EDGE     7    1.5e-01  1.1e-01  3.1e-02  3.1e-02  6.4e-02  1.1e-01  2.0e-01  2.5e-01  2.8e-01
-REACH    0    7.4e-02  2.8e-02  7.1e-03  3.2e-03  1.6e-03  6.6e-03  5.8e-02  1.3e-01  4.9e-04
-REACH    1    9.2e-02  2.7e-02  1.4e-02  2.8e-03  1.7e-03  7.2e-03  3.5e-02  1.3e-01  1.3e-03
-REACH    2    6.7e-02  2.1e-02  5.6e-03  2.8e-03  3.3e-03  1.5e-02  6.6e-02  1.5e-01  3.5e-03
-REACH    3    1.1e-01  2.6e-02  1.0e-02  4.3e-03  5.1e-03  1.4e-02  5.3e-02  1.3e-01  1.6e-02
-REACH    4    9.3e-02  1.6e-02  6.5e-03  5.5e-03  1.4e-02  3.7e-02  1.1e-01  1.4e-01  2.3e-01
-REACH    5    1.7e-01  4.7e-02  1.2e-02  9.3e-03  1.8e-02  4.0e-02  1.1e-01  1.5e-01  4.9e-01
-REACH    6    2.2e-01  7.7e-02  1.6e-02  2.7e-02  5.7e-02  1.1e-01  1.9e-01  1.7e-01  4.9e-01
-REACH    7    2.4e-01  1.5e-01  5.3e-02  3.5e-02  6.7e-02  1.1e-01  1.8e-01  1.9e-01  1.7e-01
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======  =======
+=======  ========  ===  =======  =======  =======  =======  =======
+Variant  Residual  Bin  Chosen   Above    Pairs    True     Lock
+                                          1 to 3
+=======  ========  ===  =======  =======  =======  =======  =======
+EDGE     master    0    5.0e-01  70       2.4e-02  7.0e-02  0
+EDGE     master    1    5.0e-01  71       3.4e-02  1.0e-01  0
+EDGE     master    2    5.0e-01  80       4.3e-02  1.0e-01  2.2e-03
+EDGE     master    3    5.0e-01  124      7.8e-02  1.8e-01  1.5e-02
+EDGE     master    4    5.0e-01  232      1.2e-01  2.1e-01  6.8e-02
+EDGE     master    5    5.0e-01  384      1.9e-01  2.2e-01  1.2e-01
+EDGE     master    6    5.1e-01  384      2.8e-01  2.8e-01  2.1e-01
+EDGE     master    7    5.1e-01  384      3.1e-01  3.1e-01  5.0e-01
+REACH    master    0    5.0e-01  70       2.8e-02  6.1e-02  0
+REACH    master    1    5.0e-01  71       3.3e-02  8.0e-02  0
+REACH    master    2    5.0e-01  82       5.2e-02  1.3e-01  4.9e-04
+REACH    master    3    5.0e-01  118      8.3e-02  1.5e-01  2.4e-02
+REACH    master    4    5.0e-01  222      1.2e-01  2.2e-01  8.2e-02
+REACH    master    5    5.0e-01  379      2.1e-01  2.3e-01  1.2e-01
+REACH    master    6    5.1e-01  384      2.7e-01  2.8e-01  5.5e-01
+REACH    master    7    5.0e-01  384      3.4e-01  3.2e-01  4.1e-01
+EDGE     trained   0    5.0e-01  67       5.1e-03  5.4e-02  0
+EDGE     trained   1    5.0e-01  70       1.6e-02  6.6e-02  0
+EDGE     trained   2    5.0e-01  71       9.8e-03  7.3e-02  0
+EDGE     trained   3    5.0e-01  66       1.3e-02  7.9e-02  0
+EDGE     trained   4    5.0e-01  75       2.1e-02  6.7e-02  2.2e-03
+EDGE     trained   5    5.0e-01  96       3.5e-02  1.3e-01  4.6e-03
+EDGE     trained   6    5.0e-01  182      5.4e-02  1.6e-01  2.9e-02
+EDGE     trained   7    5.0e-01  327      9.6e-02  2.2e-01  4.8e-01
+REACH    trained   0    5.0e-01  68       1.1e-02  2.9e-02  0
+REACH    trained   1    5.0e-01  66       1.1e-02  4.5e-02  0
+REACH    trained   2    5.0e-01  75       9.8e-03  7.5e-02  0
+REACH    trained   3    5.0e-01  68       1.0e-02  6.2e-02  0
+REACH    trained   4    5.0e-01  78       1.9e-02  8.5e-02  3.2e-03
+REACH    trained   5    5.0e-01  103      2.4e-02  1.0e-01  2.2e-03
+REACH    trained   6    5.0e-01  185      5.4e-02  1.7e-01  4.6e-01
+REACH    trained   7    5.0e-01  300      8.8e-02  2.2e-01  1.3e-01
+=======  ========  ===  =======  =======  =======  =======  =======
 
-The limit of 1e-2 is met by 47 of the 144 entries. Classes 2 to 5 of bins 0 to 3 meet it on both variants
-with a few exceptions, and every bin has at least one class that misses it. The worst phases are the ends
-of the class window, half a symbol either side of the peak, where classes 0 and 7 make 2 % to 26 %
-errors, and the ends of the long bins, where a single entry spans 20 m of cable and its cursor moves by
-about 10 %. The table therefore does not yet meet the rule of the plan that a frozen entry decides with at
-most 1e-2 errors over its span, and ``dv/tests/test_preset_gen.py`` lists every entry that misses it as an
-expected failure.
+The rule is not met in any bin. Three causes are visible in the table.
+
+* On logical pair 0 the search takes, at about a fifth of the arrival phases, a class whose centre lies
+  about half a symbol from the arrival. Its cursor is then split over two samples, so the binary training
+  reads -1, 0 and +1 with half of the decisions wrong, but at an estimator error of 0.03 to 0.08, below
+  that of the right class. The table cannot prevent this, because the search compares d - b, which such a
+  class keeps small. This is the split cursor of the design review (finding 23) in the search itself.
+* Near the wrap, where the sampling phase lies more than half a symbol from the peak on either side, the
+  best class against the sent symbols still makes 3 % to 8 % errors in bins 0 to 2 on the trained residual
+  (column true), mostly on logical pair 0. The cursor there is small against its neighbouring sample, and the large first
+  postcursor or precursor spreads each error.
+* The master's residual after the dwell adds about the same power at every length, so from bin 3 on it
+  alone exceeds the error budget of a three-level slicer near the ends of the symbol, and from bin 5 on at
+  every arrival phase. In bins 6 and 7 the bin's 20 m add a mismatch of cursor and postcursors that a
+  frozen entry cannot follow.
+
+The worst error of each class over its own span of 16 phases, the figure of the first attempt at this
+table, is listed in the following table (``--report``, master residual).
+
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
+Variant  Bin  Class 0  Class 1  Class 2  Class 3  Class 4  Class 5  Class 6  Class 7
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
+EDGE     0    7.4e-02  1.4e-02  7.3e-04  0        0        0        1.5e-03  6.9e-02
+EDGE     1    8.7e-02  1.9e-02  1.5e-03  4.9e-04  0        4.9e-04  9.3e-03  1.0e-01
+EDGE     2    7.5e-02  1.8e-02  4.9e-03  9.8e-04  1.7e-03  4.4e-03  3.9e-02  1.6e-01
+EDGE     3    9.8e-02  3.7e-02  1.2e-02  9.0e-03  1.1e-02  4.2e-02  1.1e-01  1.8e-01
+EDGE     4    1.5e-01  8.1e-02  3.8e-02  2.4e-02  4.6e-02  1.0e-01  1.7e-01  2.3e-01
+EDGE     5    2.1e-01  1.3e-01  9.4e-02  1.0e-01  1.3e-01  1.7e-01  2.2e-01  2.5e-01
+EDGE     6    2.7e-01  2.1e-01  1.7e-01  1.9e-01  2.1e-01  2.5e-01  3.0e-01  3.1e-01
+EDGE     7    3.2e-01  2.9e-01  2.7e-01  2.8e-01  2.8e-01  3.1e-01  3.5e-01  3.5e-01
+REACH    0    8.7e-02  1.2e-02  2.0e-03  0        0        0        1.7e-03  6.1e-02
+REACH    1    3.6e-02  2.7e-03  0        0        0        9.8e-04  1.9e-02  1.1e-01
+REACH    2    8.1e-02  2.1e-02  3.2e-03  7.3e-04  9.8e-04  6.3e-03  3.3e-02  1.3e-01
+REACH    3    9.4e-02  3.3e-02  1.0e-02  7.6e-03  1.1e-02  3.3e-02  1.2e-01  1.5e-01
+REACH    4    1.4e-01  7.9e-02  4.8e-02  2.9e-02  3.9e-02  8.9e-02  1.7e-01  2.2e-01
+REACH    5    2.0e-01  1.4e-01  9.7e-02  9.1e-02  1.2e-01  1.7e-01  2.4e-01  2.3e-01
+REACH    6    2.7e-01  2.3e-01  1.9e-01  1.6e-01  2.1e-01  2.4e-01  2.9e-01  3.2e-01
+REACH    7    3.1e-01  2.8e-01  2.5e-01  2.8e-01  3.2e-01  3.3e-01  3.4e-01  3.4e-01
+=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
+
+``dv/tests/test_preset_gen.py`` checks the chosen class and the lock entry of every bin on both residuals
+and the lock points, and lists every bin that misses its limit as an expected failure.
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
 2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. The
