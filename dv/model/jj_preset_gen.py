@@ -9,31 +9,38 @@ Each of the eight bins holds nine entries per variant: the phase classes 0 to
 7 and the bin's lock entry 8. An entry holds the 16 FFE taps with the cursor
 on tap 2, the 16 DFE postcursors and the slicer gain at PGA code 16. The FFE
 acts on the residual after the echo and NEXT replicas, which is modelled as
-the far-end signal plus white noise at DESIGN_SNR_DB and a trained
-canceller's residual. The residual is white at the sum point and reaches the
-slicer through each entry at RESIDUAL_DB below the symbol power of the SNR
-definition, the sum of the echo and NEXT residuals that the specification's
-equalizer study measured at the data-mode canceller shift of 15.
+the far-end signal plus white noise at DESIGN_SNR_DB and the canceller
+residual, white at the sum point. The master searches its classes with the
+cancellers as its echo phase left them, so the entries are designed against
+the residual of the canceller study after the echo dwell (MASTER_RESIDUAL_DB)
+and the echo and NEXT past the span (PAST_SPAN_DB), both fixed at the ADC at
+their level of the study length. The slave is silent until its echo phase,
+and the check runs it with a trained canceller's residual instead.
 
 Phase is counted in 1/128 symbol past the peak of the far-end pulse of the
 length, without the transformer high-pass, which the DC restore stands for.
 Class c of a bin is designed at origin + 16 c + 8, the centre of its eighth
-of a symbol. The origin is chosen per variant and bin (class_origin). A class
-whose phase passes the origin plus one symbol takes its cursor one sample
-later, which is the wrap from class 7 to class 0.
+of a symbol. A class sees an arrival phase at the sample nearest its centre,
+so the wrap from class 7 to class 0 moves the cursor one sample. The origin
+of each bin is chosen so that, at every arrival phase of the symbol and
+length of the bin, the best class has the smallest worst slicer error.
 
 Every entry is the hybrid MMSE design (solve_entry) over the lengths of its
 bin: postcursors 1 to P are free, P the count inside the decoder, the tail
 P + 1 to 16 is weighted by TAIL_WEIGHT, and everything else is error. The
 gain puts the mean cursor at 1.0 and the postcursors follow it.
 
-The lock entry holds in addition the first precursor of the slicer input at
-zero. The Mueller-Muller detector with zero tracking bias drives h_1 - f_1 -
-h_-1 to zero, so a timing pair that holds this entry settles where its
-precursor vanishes. The best phase is found by designing the lock entry at
-every phase, on a coarse grid and then at every step around the best coarse
-phase, and keeping the phase with the smallest mean slicer error over the
-bin's lengths (lock_phase).
+The lock entry holds in addition the first precursor of the slicer input and
+h_1 - f_1 at zero at every length of its bin. The Mueller-Muller detector with
+zero tracking bias drives h_1 - f_1 - h_-1 to zero, so a timing pair that holds
+this entry settles at the lock phase whatever the length, and again once the
+reference trains f_1. The weight of h_1 - f_1 is the first of
+LOCK_POST_WEIGHTS that leaves the FFE healthy. The lock phase has the smallest
+worst slicer error over the bin's lengths (lock_search).
+
+The decision check follows the search: at every arrival phase every class
+runs frozen, the class of the smallest error against its own decisions wins,
+and the winner's three-level error rate must stay within ERROR_LIMIT.
 
 The bin follows the rule of the sequencer: the second-lowest of the four
 line levels, with logical pair 0 on its +-1 training. The thresholds are that
@@ -1198,11 +1205,10 @@ def _run_part(variant, index, table, cases, mode, symbols, rng):
 
 
 @functools.lru_cache(maxsize=None)
-def decision_check(mode):
-    """Search and lock results of every variant and bin for one residual mode, {(variant, bin): (search, lock)}."""
-    return {(variant, index): (run_cases(variant, index, search_cases(variant, index), mode),
-                               run_cases(variant, index, lock_cases(variant, index), mode))
-            for variant in range(2) for index in range(num_bins())}
+def decision_check(mode, variant, index):
+    """Search and lock results of one bin for one residual mode, (search, lock)."""
+    return (run_cases(variant, index, search_cases(variant, index), mode),
+            run_cases(variant, index, lock_cases(variant, index), mode))
 
 
 def chosen_classes(results):
@@ -1216,36 +1222,34 @@ def chosen_classes(results):
     return list(groups.values())
 
 
-def search_summary(mode):
-    """Per (variant, bin): worst chosen case, the share of arrival phases above the limit, worst per class over its
-    own span, and the worst lock case."""
-    origin_of = build_table()["origin"]
-    summary = {}
-    for (variant, index), (search, lock) in decision_check(mode).items():
-        chosen = chosen_classes(search)
-        origin = origin_of[variant][index]
-        own = {}
-        for result in search:
-            if (result["arrival"] - origin) // CLASS_STEPS != result["entry"]:
-                continue
-            if result["entry"] not in own or result["errors"] > own[result["entry"]]["errors"]:
-                own[result["entry"]] = result
-        others = [result for result in chosen if result["pair"] != 0]
-        oracle = {}
-        for result in search:
-            key = (result["length"], result["arrival"], result["pair"])
-            if key not in oracle or result["mse"] < oracle[key]["mse"]:
-                oracle[key] = result
-        failed = {(result["length"], result["arrival"]) for result in chosen if result["errors"] > ERROR_LIMIT}
-        points = {(result["length"], result["arrival"]) for result in chosen}
-        summary[(variant, index)] = {
-            "worst": max(chosen, key=lambda result: result["errors"]), "failed": len(failed),
-            "others": max(result["errors"] for result in others),
-            "oracle": max(result["errors"] for result in oracle.values()),
-            "points": len(points), "own": own,
-            "lock": max(lock, key=lambda result: result["errors"]) if lock else None,
-            "lock_missing": len(bin_lengths(index, CHECK_LENGTH_STEP)) - len({result["length"] for result in lock})}
-    return summary
+def bin_summary(mode, variant, index):
+    """Worst chosen case, the arrival phases and lengths above the limit, the worst chosen case without logical
+    pair 0, the worst of the class with the smallest true error, the worst per class over its own span, and the
+    worst lock case."""
+    search, lock = decision_check(mode, variant, index)
+    chosen = chosen_classes(search)
+    origin = build_table()["origin"][variant][index]
+    own = {}
+    for result in search:
+        if (result["arrival"] - origin) // CLASS_STEPS != result["entry"]:
+            continue
+        if result["entry"] not in own or result["errors"] > own[result["entry"]]["errors"]:
+            own[result["entry"]] = result
+    others = [result for result in chosen if result["pair"] != 0]
+    oracle = {}
+    for result in search:
+        key = (result["length"], result["arrival"], result["pair"])
+        if key not in oracle or result["mse"] < oracle[key]["mse"]:
+            oracle[key] = result
+    failed = {(result["length"], result["arrival"]) for result in chosen if result["errors"] > ERROR_LIMIT}
+    points = {(result["length"], result["arrival"]) for result in chosen}
+    return {
+        "worst": max(chosen, key=lambda result: result["errors"]), "failed": len(failed),
+        "others": max(result["errors"] for result in others),
+        "oracle": max(result["errors"] for result in oracle.values()),
+        "points": len(points), "own": own,
+        "lock": max(lock, key=lambda result: result["errors"]) if lock else None,
+        "lock_missing": len(bin_lengths(index, CHECK_LENGTH_STEP)) - len({result["length"] for result in lock})}
 
 
 def lock_stability(variant, index):
@@ -1302,7 +1306,6 @@ def report_lines():
 
     failed = []
     for mode in RESIDUAL_MODES:
-        summary = search_summary(mode)
         lines += ["", f"three-level decision errors with the entry frozen, {mode} canceller residual, "
                   f"{CHECK_SYMBOLS} training symbols per case, {DESIGN_SNR_DB:g} dB SNR, logical pairs "
                   f"{', '.join(str(pair) for pair in CHECK_PAIRS)}, lengths {CHECK_LENGTH_STEP} m apart, arrival "
@@ -1316,7 +1319,7 @@ def report_lines():
                   + "  ".join(f"{'class ' + str(entry):>7}" for entry in range(NUM_CLASSES)) + f"  {'lock':>7}"]
         for variant in range(2):
             for index in range(num_bins()):
-                row = summary[(variant, index)]
+                row = bin_summary(mode, variant, index)
                 worst = row["worst"]
                 cells = [f"{row['own'][entry]['errors']:7.1e}" if entry in row["own"] else f"{'-':>7}"
                          for entry in range(NUM_CLASSES)]
