@@ -1358,7 +1358,7 @@ The master searches its classes in the timing phase with its cancellers frozen a
 (section 12.1), so the entries are designed against that residual. Its level is the residual after the
 default echo dwell with the echo phase entered in stage 1 (section 10.9), 17.93 dB (EDGE) and 13.21 dB
 (REACH) below the far-end cursor at the ADC, plus the echo and NEXT past the canceller span, 28.9 dB (EDGE)
-and 27.7 dB (REACH) below the far-end peak in the cable model. The master's echo at the ADC does not depend
+and 27.7 dB (REACH) below the far-end peak in the cable model. The master's echo at the ADC depends little
 on the cable length and its gain code follows that echo, so both levels are taken at the ADC at their value
 of the study length (100 m EDGE, 150 m REACH) for every length, and the residual grows against the far end
 on longer cables. The slave is silent until its echo phase, so its search sees no residual of its own. Its
@@ -1396,7 +1396,7 @@ centre and centre + 7, and the lock entry over the lengths at its own phase. The
 c_2 = 1.0, the gain puts the mean cursor over the lengths at 1.0, and the postcursors follow that gain.
 Taps are rounded to 2^-13, postcursors to 2^-11 and the gain to its LSB. The generator can also reweight
 the lengths and phases of a design toward its worst point (``MINIMAX_ROUNDS``), which is 0 in this table
-because it moved the worst slicer error of no bin by more than about 3 %.
+because it moved the worst slicer error of no bin by more than about 5 %.
 
 **Lock entry.** The Mueller-Muller detector of section 6.11 has the mean h_1 - f_1 - h_-1 at the slicer
 input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2 + W * Es * (c_1 -

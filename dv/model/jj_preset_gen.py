@@ -617,7 +617,7 @@ def past_span_variance(variant):
 def master_residual(variant):
     """Residual of the master's cancellers after the echo dwell, in the span and past it, LSB^2.
 
-    The echo at the ADC does not depend on the cable length, and the master's
+    The echo at the ADC depends little on the cable length, and the master's
     code follows it, so the residual is taken at its level of the study length
     for every length.
     """
