@@ -53,7 +53,7 @@ PROOFS = {
     "7": {
         "harnesses": [("jj_eq_echo", ECHO, ["dv/mutants/jj_eq_echo.sv"], "w:u_echo.u_fir.path_sum"),
                       ("jj_eq_next", NEXT, ["dv/mutants/jj_eq_next.sv"], "w:u_next.*.u_fir.path_sum")],
-        "context": [("jj_dsp", ["rtl/jj_dsp.f"], [], "u_canceller.rst_n", "u_canceller.emit")],
+        "context": [("jj_dsp", ["rtl/jj_dsp.f"], [], "u_canceller.rst_n", "u_canceller.run")],
     },
     # The canceller lanes take a constant zero leak shift, so a lane built with leak logic
     # leaks by zero. No input is modelled, so there is no context check.
