@@ -667,9 +667,11 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             if attempts:
                 attempts[-1].update(bins=bin_status, levels=level_status, move_clock=clock, move_codes=list(codes))
         if requests["load"] is not None:
+            # a new request ends the writes of an earlier load after its own clock
+            load_plan = {when: plan for when, plan in load_plan.items() if when <= clock}
             for write in seq.load_writes(requests["load"], clock):
                 load_plan.setdefault(write[0], []).append(write[1:] + (requests["load"]["bin"],))
-            if attempts:
+            if attempts and any(requests["load"]["pairs"]):
                 attempts[-1]["loads"].append((clock, requests["load"]))
         events[clock, mon.IRQ_LINK_UP] = requests["link_up"]
         events[clock, mon.IRQ_LINK_DOWN] = requests["link_down"]
@@ -708,7 +710,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             block.bank[flat] = value
             changed = True
         for pair, entry, index, chosen in load_plan.pop(clock, ()):
-            block.load_entry(pair, chosen, entry, index, codes[pair])
+            block.load_entry(pair, chosen, entry, index, previous_codes[pair])
             changed = True
         if requests["preset"]:
             block.bank[:] = block.reset_bank

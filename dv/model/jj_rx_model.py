@@ -1242,6 +1242,7 @@ LOCK_ENTRY     = 8
 PRESET_CODES   = 32
 PRESET_FRAC    = 15
 LOAD_WRITES    = 16
+LOAD_DELAY     = 2
 VARIANT_INDEX  = {"edge": 0, "reach": 1}
 
 
@@ -1285,8 +1286,9 @@ def entry_load_writes(request_clock, pairs, length_bin, entries, variant, gain_c
     pairs is the set of pairs (any order), entries the entry of every pair
     (indexed by pair) and gain_codes(clock, pair) the gain code held in a
     clock. The m-th pair in increasing order writes index i in clock
-    request_clock + 16 m + i, and its gain, scaled by the code of that clock,
-    with index 0 (gain is None for the other indices). Values are used bits.
+    request_clock + 2 + 16 m + i, and its gain, scaled by the code held in the
+    clock before that write, with index 0 (gain is None for the other
+    indices). Values are used bits.
     """
     tables = preset_tables() if tables is None else tables
     variant_index = VARIANT_INDEX[variant]
@@ -1294,10 +1296,10 @@ def entry_load_writes(request_clock, pairs, length_bin, entries, variant, gain_c
     for order, pair in enumerate(sorted(set(int(item) for item in pairs))):
         entry = int(entries[pair])
         for index in range(LOAD_WRITES):
-            clock = int(request_clock) + LOAD_WRITES * order + index
+            clock = int(request_clock) + LOAD_DELAY + LOAD_WRITES * order + index
             gain = None
             if index == 0:
-                gain = entry_gain(tables, variant, length_bin, entry, gain_codes(clock, pair))
+                gain = entry_gain(tables, variant, length_bin, entry, gain_codes(clock - 1, pair))
             writes.setdefault(clock, []).append(
                 (pair, index, int(tables["ffe"][variant_index, length_bin, entry, index]),
                  int(tables["dfe"][variant_index, length_bin, entry, index]), gain))

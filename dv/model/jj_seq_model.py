@@ -34,6 +34,7 @@ ENTRIES      = CLASSES + 1
 LOCK_ENTRY   = CLASSES
 TAPS         = 16
 LOAD_CLOCKS  = 16
+LOAD_DELAY   = 2
 SETTLE_UNIT  = 8
 WINDOW_AGE   = 3
 
@@ -257,12 +258,20 @@ def entry_gain(tables, chosen, entry, code):
 
 
 def load_writes(request, start):
-    """(clock, pair, entry, index) of every write of a load request raised in clock start."""
+    """(clock, pair, entry, index) of every write of a load request raised in clock start.
+
+    The gain of index 0 takes the code held in the clock before its write.
+    """
     writes = []
     for order, pair in enumerate(pair for pair in range(NUM_PAIRS) if request["pairs"][pair]):
         for index in range(TAPS):
-            writes.append((start + LOAD_CLOCKS * order + index, pair, request["entries"][pair], index))
+            writes.append((start + LOAD_DELAY + LOAD_CLOCKS * order + index, pair, request["entries"][pair], index))
     return writes
+
+
+def empty_load(chosen=0):
+    """The load request of the start clock, which writes nothing and ends the writes of an earlier load."""
+    return {"pairs": [0] * NUM_PAIRS, "entries": [0] * NUM_PAIRS, "bin": chosen}
 
 
 # -----------------------------------------------------------------------------
@@ -405,7 +414,7 @@ class Sequencer:
         self.levels = [0] * NUM_PAIRS
         self.entries = [0] * NUM_PAIRS
         self.search = None
-        self.load_left = 0
+        self.move_left = 0
         self.chosen_bin = 0
         self.pending = quiet_requests()
         self._new_phase()
@@ -510,7 +519,7 @@ class Sequencer:
         self._count_events(out)
         raised = quiet_requests()
         self.pending = raised
-        self.load_left = max(0, self.load_left - 1)
+        self.move_left = max(0, self.move_left - 1)
         self._evaluate(inputs, raised)
         return out
 
@@ -543,7 +552,7 @@ class Sequencer:
             self.state = START
             self.role = master
             self.fail_flag = 0
-            raised.update(preset=1, map_clear=1, window_restart=1)
+            raised.update(preset=1, map_clear=1, window_restart=1, load=empty_load(self.chosen_bin))
             return
         self.link_count = min(LINK_TIME_MAX, held_link_count + 1)
         if state == HOLDOFF:
@@ -731,7 +740,7 @@ class Sequencer:
         if search_plan is not None:
             self._apply_search(search_plan, raised)
         elif (phase == TIMING and not role and self.search is None and counted and not inputs["timing_acquire"]
-              and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.load_left == 0):
+              and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.move_left == 0):
             self._start_search(raised)
 
     def _choose_bins(self, role, sig, codes, raised):
@@ -760,7 +769,6 @@ class Sequencer:
                 self.entries[pair] = entry
         raised["load"] = {"pairs": pairs, "entries": [0 if entry is None else entry for entry in entries],
                           "bin": self.chosen_bin}
-        self.load_left = LOAD_CLOCKS * count
         return LOAD_CLOCKS * count + self._settle()
 
     def _move_load(self, role, raised):
@@ -769,6 +777,9 @@ class Sequencer:
         entries = [fields["force_class"][pair] if fields["class_force_en"][pair] else start
                    for pair in range(NUM_PAIRS)]
         self.move_settle = self._cause_load(entries, raised)
+
+        # the slave's first search waits for the settle of a four-pair load
+        self.move_left = LOAD_CLOCKS * NUM_PAIRS + self._settle()
 
     def _searched(self):
         fields = self.fields

@@ -1934,13 +1934,13 @@ def test_entry_load_writes_pair_by_pair():
         return (clock + 3 * pair) % 32
 
     writes = rm.entry_load_writes(40, [3, 1], 4, entries, "reach", codes, tables)
-    assert sorted(writes) == list(range(40, 72))
+    assert sorted(writes) == list(range(42, 74))
     for order, pair in enumerate((1, 3)):
         for index in range(16):
-            clock = 40 + 16 * order + index
+            clock = 42 + 16 * order + index
             gain = None
             if index == 0:
-                product = int(tables["gain"][1, 4, entries[pair]]) * int(tables["scale"][codes(clock, pair)])
+                product = int(tables["gain"][1, 4, entries[pair]]) * int(tables["scale"][codes(clock - 1, pair)])
                 gain = min(65535, (product + 2 ** 14) // 2 ** 15)
             assert writes[clock] == [(pair, index, int(tables["ffe"][1, 4, entries[pair], index]),
                                       int(tables["dfe"][1, 4, entries[pair], index]), gain)]
@@ -1950,8 +1950,8 @@ def test_entry_load_writes_pair_by_pair():
     tables["scale"][0] = 51934
     tables["scale"][31] = 20000
     writes = rm.entry_load_writes(0, [2], 7, [0, 0, 3, 0], "edge", lambda clock, pair: 0, tables)
-    assert sorted(writes) == list(range(16)) and writes[0][0][4] == 65535
-    assert writes[0][0][2] == int(tables["ffe"][0, 7, 3, 0]) and writes[15][0][3] == int(tables["dfe"][0, 7, 3, 15])
+    assert sorted(writes) == list(range(2, 18)) and writes[2][0][4] == 65535
+    assert writes[2][0][2] == int(tables["ffe"][0, 7, 3, 0]) and writes[17][0][3] == int(tables["dfe"][0, 7, 3, 15])
     assert rm.entry_gain(tables, "edge", 7, 3, 31) == (65000 * int(tables["scale"][31]) + 2 ** 14) // 2 ** 15
 
 
@@ -1983,9 +1983,10 @@ def test_entry_load_matches_slow_reference(variant, master):
     held = held_start(rng, adapt_coefficients(rng, variant))
     tables = synthetic_tables(rng)
 
-    # pairs 2 and 0 load from clock 150, with an APB write to a loaded FFE tap and to the loaded gain
-    # in their load clocks; DFE lanes update f_3, f_8 and f_14 of pair 0 in their load clocks
-    loads = rm.entry_load_writes(150, [2, 0], 3, [1, 0, 8, 0], variant, lambda clock, pair: 16 + pair, tables)
+    # a request of pairs 2 and 0 raised in clock 148, so that they write from clock 150, with an APB write
+    # to a loaded FFE tap and to the loaded gain in their load clocks; DFE lanes update f_3, f_8 and f_14
+    # of pair 0 in their load clocks
+    loads = rm.entry_load_writes(148, [2, 0], 3, [1, 0, 8, 0], variant, lambda clock, pair: 16 + pair, tables)
     writes = {150: [("gain", 0, 0, 9000)], 151: [("ffe", 0, 1, 77)], 183: [("ffe", 2, 1, -66)],
               120: [("echo", 1, 5, 300)], 130: [("next", 3, (1, 7), -300)]}
 

@@ -118,7 +118,6 @@ def cause_load(memory, fields, entries, now, due):
                    "bin": memory["bin"]}
     for pair in chosen:
         memory["entries"][pair] = entries[pair]
-    memory["last_write"] = now + 16 * len(chosen)
     return 16 * len(chosen) + settle_clocks(fields)
 
 
@@ -180,7 +179,7 @@ def reference_sequencer(fields, unit, stream):
     """
     memory = {"state": 0, "fail": 0, "code": 0, "role": 0, "join": 0, "settle": 0, "tx_ready": 0,
               "link_count": 0, "link_time": 0, "attempts": 0, "failures": 0, "retrains": 0, "ovl_min": 0,
-              "entries": [0] * 4, "search": None, "last_write": -1, "bin": 0}
+              "entries": [0] * 4, "search": None, "move_end": 0, "bin": 0}
     due = quiet_outputs()
     records = []
     for now, inp in enumerate(stream):
@@ -321,7 +320,7 @@ def reference_sequencer(fields, unit, stream):
                 if memory["search"] is not None:
                     search_moves(memory, fields, now, due)
                 elif role == 0 and counted and not inp["timing_acquire"] and \
-                        inp["mse"][fields["timing_pair"]] < fields["thresh_timing"] and memory["last_write"] <= now:
+                        inp["mse"][fields["timing_pair"]] < fields["thresh_timing"] and memory["move_end"] <= now:
                     new_search(memory, fields, now, due)
             if target[0] == "exit":
                 memory["search"] = None
@@ -339,6 +338,7 @@ def reference_sequencer(fields, unit, stream):
                     entries = [fields["force_class"][pair] if fields["class_force_en"][pair] else start
                                for pair in range(4)]
                     length = cause_load(memory, fields, entries, now, due)
+                    memory["move_end"] = now + 16 * 4 + settle_clocks(fields)
                     if role == 1:
                         new_search(memory, fields, now, due, length)
             memory["n"] += 1
@@ -358,7 +358,8 @@ def reference_sequencer(fields, unit, stream):
                 due["link_down"] = 1
             memory.update(state=0, fail=0, settle=0)
         elif kind == "start":
-            due.update(preset=1, map_clear=1, window_restart=1)
+            due.update(preset=1, map_clear=1, window_restart=1,
+                       load={"pairs": [0] * 4, "entries": [0] * 4, "bin": memory["bin"]})
             if state == 0:
                 memory.update(link_count=0, attempts=0)
             memory.update(state=START, fail=0, role=inp["master"])
@@ -1448,7 +1449,7 @@ def entry_loads(attempt, pga, tables=IDEAL_PRESETS):
     for raised, request in attempt["loads"]:
         for clock, pair, entry, index in sq.load_writes(request, raised):
             chosen = request["bin"]
-            gain = sq.entry_gain(tables, chosen, entry, pga[clock][pair]) if index == 0 else None
+            gain = sq.entry_gain(tables, chosen, entry, pga[clock - 1][pair]) if index == 0 else None
             loads.setdefault(clock - c0, []).append((pair, index, tables["ffe"][chosen][entry][index],
                                                      tables["dfe"][chosen][entry][index], gain))
     return loads
