@@ -277,15 +277,21 @@ class Path:
             x[pad + r] = _clip(block.adc[clock] - ((self.dc + (1 << (rm.DC_SHIFT - 1))) >> rm.DC_SHIFT),
                                -512, 511)
 
-        # replicas and residual of sample r - 2
-        sample = r - rm.REPLICA_CLOCK
-        if sample >= 0:
+        # replicas of sample r + 1 with the canceller coefficients of this clock; the replica of
+        # sample 0 meets only symbols of negative index and stays zero
+        sample = r + rm.CAN_COEF_LEAD
+        if 0 < sample and block.c0 + sample < block.n:
             row = pad + sample
             top = row - rm.ECHO_LAG - block.align
             raw = np.einsum("pj,jp->p", echo_coef, self.txp[top:top - taps:-1])
             self.re[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
             raw = np.einsum("pqj,jpq->p", next_coef, self.txn[top:top - rm.NEXT_TAPS:-1])
             self.rn[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+
+        # residual of sample r - 2
+        sample = r - rm.REPLICA_CLOCK
+        if sample >= 0:
+            row = pad + sample
             self.w[row] = _clip(rm.SUM_SCALE * x[row] - self.re[row] - self.rn[row], block.res_low, block.res_high)
 
         # FFE of sample r - 4
