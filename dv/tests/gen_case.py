@@ -65,6 +65,7 @@ CTRL_LOC_OK        = 1 << 4
 CTRL_AUTO          = 1 << 5
 CTRL_TIMING        = 1 << 6
 TIMING_RHO         = 16
+TIMING_RHO_TRACK   = 0
 
 # far-end symbols are uniform over the two halves of a subset, so each pair
 # carries A and B points equally often
@@ -311,7 +312,10 @@ def build_case(options):
         start = int(round(lock)) + options.timing_start
         if not 0 <= start < PHASES:
             raise ValueError(f"timing start {start} outside the code range")
-        timing = {"pair": 0, "lock": lock, "start": start, "rho": TIMING_RHO,
+        # the tracking gear takes TIMING_CFG1.rho_trk, left at its reset value
+        track = lock_point(detector_balance(tables[0], codes[0], pairs[0], TIMING_RHO_TRACK), lock)
+        timing = {"pair": 0, "lock": lock, "lock_track": track, "start": start, "rho": TIMING_RHO,
+                  "rho_track": TIMING_RHO_TRACK,
                   "balance": [round(float(value), 6) for value in balance]}
 
     if options.agc_hold:

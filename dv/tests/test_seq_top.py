@@ -416,8 +416,9 @@ def test_retrain_latency(testbench, variant):
 # Timing loop in test mode
 # -----------------------------------------------------------------------------
 # The loop runs in the acquisition gear for 1024 x gear_time clocks (32768 at the default), then
-# tracks. The code must come within 2 steps of the lock point inside the first 2048 clocks, and in
-# the tracking gear its mean must lie within one step of it and every code within 3 steps.
+# tracks. The code must come within 2 steps of the lock point of the acquisition bias inside the
+# first 2048 clocks, and in the tracking gear its mean must lie within one step of the lock point of
+# the tracking bias and every code within 3 steps.
 GEAR_CLOCKS    = 32 * 1024
 TRACK_SETTLE   = 2048
 ACQUIRE_LIMIT  = 2048
@@ -436,10 +437,11 @@ def test_timing_loop_test_mode(testbench, variant):
     trace = np.loadtxt(folder / "trace.txt", dtype=np.int64, ndmin=2)
     codes = trace[:, 18].astype(np.float64)
     lock = timing["lock"]
+    track = timing["lock_track"]
     near = np.flatnonzero(np.abs(codes - lock) <= 2.0)
     tracking = codes[GEAR_CLOCKS + TRACK_SETTLE:]
     print(f"{variant}: start {timing['start']}, lock point {lock:.2f}, within 2 steps from clock "
-          f"{int(near[0]) if near.size else None}, tracking mean {tracking.mean():.2f} "
+          f"{int(near[0]) if near.size else None}, tracking lock point {track:.2f}, mean {tracking.mean():.2f} "
           f"range {int(tracking.min())}..{int(tracking.max())}")
     problems = []
     if int(codes[0]) != timing["start"]:
@@ -449,9 +451,9 @@ def test_timing_loop_test_mode(testbench, variant):
                         f"{int(near[0]) if near.size else None}")
     if tracking.size < 4096:
         problems.append(f"only {tracking.size} clocks in the tracking gear")
-    elif abs(tracking.mean() - lock) > 1.0 or np.abs(tracking - lock).max() > 3.0:
+    elif abs(tracking.mean() - track) > 1.0 or np.abs(tracking - track).max() > 3.0:
         problems.append(f"tracking gear: mean code {tracking.mean():.2f}, range {int(tracking.min())}.."
-                        f"{int(tracking.max())}, lock point {lock:.2f}")
+                        f"{int(tracking.max())}, lock point of the tracking bias {track:.2f}")
     if not ok:
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_model(variant, folder)
