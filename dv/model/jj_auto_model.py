@@ -277,15 +277,21 @@ class Path:
             x[pad + r] = _clip(block.adc[clock] - ((self.dc + (1 << (rm.DC_SHIFT - 1))) >> rm.DC_SHIFT),
                                -512, 511)
 
-        # replicas and residual of sample r - 2
-        sample = r - rm.REPLICA_CLOCK
-        if sample >= 0:
+        # replicas of sample r + 1 with the canceller coefficients of this clock; the replica of
+        # sample 0 meets only symbols of negative index and stays zero
+        sample = r + rm.CAN_COEF_LEAD
+        if 0 < sample and block.c0 + sample < block.n:
             row = pad + sample
             top = row - rm.ECHO_LAG - block.align
             raw = np.einsum("pj,jp->p", echo_coef, self.txp[top:top - taps:-1])
             self.re[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
             raw = np.einsum("pqj,jpq->p", next_coef, self.txn[top:top - rm.NEXT_TAPS:-1])
             self.rn[row] = _clip((raw + 8) >> rm.CAN_SHIFT, block.rep_low, block.rep_high)
+
+        # residual of sample r - 2
+        sample = r - rm.REPLICA_CLOCK
+        if sample >= 0:
+            row = pad + sample
             self.w[row] = _clip(rm.SUM_SCALE * x[row] - self.re[row] - self.rn[row], block.res_low, block.res_high)
 
         # FFE of sample r - 4
@@ -667,9 +673,11 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             if attempts:
                 attempts[-1].update(bins=bin_status, levels=level_status, move_clock=clock, move_codes=list(codes))
         if requests["load"] is not None:
+            # a new request ends the writes of an earlier load after its own clock
+            load_plan = {when: plan for when, plan in load_plan.items() if when <= clock}
             for write in seq.load_writes(requests["load"], clock):
                 load_plan.setdefault(write[0], []).append(write[1:] + (requests["load"]["bin"],))
-            if attempts:
+            if attempts and any(requests["load"]["pairs"]):
                 attempts[-1]["loads"].append((clock, requests["load"]))
         events[clock, mon.IRQ_LINK_UP] = requests["link_up"]
         events[clock, mon.IRQ_LINK_DOWN] = requests["link_down"]
@@ -708,7 +716,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             block.bank[flat] = value
             changed = True
         for pair, entry, index, chosen in load_plan.pop(clock, ()):
-            block.load_entry(pair, chosen, entry, index, codes[pair])
+            block.load_entry(pair, chosen, entry, index, previous_codes[pair])
             changed = True
         if requests["preset"]:
             block.bank[:] = block.reset_bank
