@@ -304,7 +304,102 @@ was written. The last column states what each named run showed at the time of wr
        fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid and uses a point only
        with 30 events and 10^6 quartets (README, section 5.3).
 
-4 Review of the Startup RTL
+4 Review of the Sum Point and Phase-Class Presets
+=================================================
+
+The second startup design did not link either. The master, which cannot move its sampling phase, failed
+its timing phase at 100 m: from a flat FFE and one preset per bin, decision-directed acquisition failed
+at about half of the arrival phases, and with the cancellers after the FFE every FFE change made them
+retrain on wrong decisions. The plan was changed (echo and NEXT subtracted before the FFE, master
+cancellers frozen until the reference locks, eight phase classes per bin with a search per pair, a lock
+entry per bin, a tracking bias of the timing detector, a five-level slicer from the decision phase) and
+reviewed once against the requirements, the plan, this specification and the measured results. The plan
+was fixed for every case below. The move of the sum point also settles finding 15 and replaces the fix of
+finding 2. The last column states what each named run showed at the time of writing, and row 29 is a
+fault that the runs of the new design found in it.
+
+.. list-table:: Findings on the sum point and phase-class presets
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - EDGE 100 m, master timing phase: decision-directed acquisition from a searched entry passed at 7
+       to 13 of 16 arrival phases and ended with pairs under the MSE exit at 26 to 39 % wrong decisions.
+       The arrival phase is fixed by the cable, so every attempt repeats the failure.
+     - Serious
+     - Nothing adapts on decisions before the reference locks. The chosen entries stay frozen through
+       the timing and align phases, the timing exit reads the search's own windows, the reference and
+       the deskew search lock on the frozen decisions, and every class trains against the reference
+       from the reference phase on.
+     - Built (specification 12.1 to 12.5). ``units/test_units.py::test_unit[seq-*]`` checks the phase
+       table and the search clock by clock, and ``tests/test_model_seq.py`` checks the model against a
+       second implementation. ``make master-study`` (first table, on the first preset package): EDGE
+       left align with the map found at 36 of 48 arrival phases and lengths, REACH 150 m at none. The
+       generator's decision check (``tests/test_preset_gen.py``, strict expected failures) misses 1e-2
+       at every bin. The two CI link-ups (``tests/test_link.py::test_link_up``) stay expected
+       failures, see row 29.
+   * - 24
+     - Per-pair bins: the pair carrying logical pair 0 sends only +1 and -1 in training, reads about
+       3 dB high and takes a bin two or three short at 100 m, which also moves the lock point of the
+       whole link when it is the slave's timing pair.
+     - Serious
+     - One bin for all four pairs from the second-lowest line level. Only the phase class is chosen
+       per pair.
+     - The bin rule is unchanged from the previous design and ``tests/test_seq_top.py::
+       test_bins_at_every_length`` (``make link``) covers it. The case with logical pair 0 on each
+       physical pair, the timing pair included, was not built in this round.
+   * - 25
+     - Echo and NEXT in data mode, worst at REACH 150 m: the coefficient noise of 1,280 or 1,536
+       canceller taps enters before the FFE and gains its white-noise gain. The loop lost 0.69 and
+       1.79 dB at a rounded, biased step shift of 15.
+     - Serious
+     - Guard bits in the canceller lanes (G = 9) with a regressor shift of 6, so every step shift is
+       exact and unbiased, and data-mode shifts of 10, sized with the floating-point loop with the
+       residual scored at the slicer.
+     - ``make ser-canceller`` (specification 10.9): 0.06 dB (EDGE 100 m) and 0.14 dB (REACH 150 m)
+       at the slicer in data mode. With the FFE at its converged value the cancellers converge to the
+       stationary point of a flat FFE. ``units/test_units.py::test_unit[canceller-*]`` checks the
+       lanes with guard bits. The bit-exact SER with echo and NEXT was not run.
+   * - 26
+     - Every slave lock: the loop settles where the detector output equals its bias, so the timing pair
+       keeps an eighth of a symbol of precursor that its held taps cannot remove.
+     - Serious
+     - A tracking value of the bias (``TIMING_CFG1.rho_trk``, 0 at reset) takes over with the tracking
+       gear. The slave's search starts after the loop has settled on it.
+     - ``units/test_units.py::test_unit[timing_loop-*]``: the tracking bias of 0 moves the lock point by
+       15.4 steps and the loop relocks within about 700 clocks. ``make master-study`` (first table): the
+       EDGE 100 m slave holds at -86.6 steps past the pulse peak against a design phase of -74 of the
+       first package, REACH 150 m did not settle. The second package moves the frozen lock point to
+       within 2 steps of its design in bins 0 to 5 (``python3 dv/model/jj_preset_gen.py --report``).
+   * - 27
+     - REACH 150 m SER: no branch measured so far meets 0.5 dB, and the reference decoder's survivor
+       depth and phase were not stated.
+     - Serious
+     - The reference decoder is defined and the loss is decomposed in every combination of tail
+       weighting and tail feed at the best phase.
+     - REFERENCE_DECODER_RESULT
+   * - 29
+     - EDGE 100 m back to back: both ends reach the trellis phase at about 105,700 clocks, but a pair
+       whose arrival phase lies half a symbol from the pulse peak keeps a class next to the 7-to-0 wrap
+       with its first postcursor above its cursor, and after reference training its cursor falls from
+       1.02 to 0.77 symbol and its residual rises to 0.87 symbol, so most decoded quartets are wrong.
+       The search also prefers a split-cursor class on the pair that carries logical pair 0, whose
+       +1 and -1 read as clean three-level symbols half a symbol off.
+     - Serious
+     - None yet. A T-spaced FFE with two precursors at a fixed phase half a symbol from the peak faces
+       a first precursor as large as its cursor, which no preset entry decides at 1e-2. The next
+       design round must let the master choose its own sampling phase once before the search, or
+       score the search on more than the slicer error.
+     - ``tests/test_link.py::test_link_up[edge-100m-plus200ppm]`` (expected failure, both ends replayed
+       bit for bit against the model over 114,466 clocks), ``make master-study`` and the generator's
+       decision check (``python3 dv/model/jj_preset_gen.py --report``).
+
+5 Review of the Startup RTL
 ===========================
 
 A review of the startup RTL compared the loss and link-fail rules of the sequencer and the monitor.
@@ -319,7 +414,7 @@ The finding below was fixed in the RTL without a change of cycle behaviour.
      - Severity
      - Fix
      - Test or run
-   * - 23
+   * - 28
      - The far-end loss count, the trellis data-loss count and the monitor's bad-window count each
        carried their own copy of one rule (count consecutive windows in which a condition holds,
        return to 0 on a window where it does not, report when the count including the window reaches

@@ -106,56 +106,57 @@ module jj_preset_load
   // Table read
   // ---------------------------------------------------------------------------
 
-  // The tables are flattened into packed constants, so synthesis builds a
-  // balanced select tree and infers no memory from the package arrays.
+  // One packed column per tap, addressed by bin and entry, keeps every table that
+  // synthesis reads as a memory under the 4,096-bit limit of the flow.
   localparam int Taps = jj_preset_pkg::PresetTaps;
-  localparam int Words = NumBins * PresetEntries * Taps;
-  localparam int GainWords = NumBins * PresetEntries;
-  localparam int AddressW = $clog2(Words);
-  localparam int GainAddressW = $clog2(GainWords);
+  localparam int Rows = NumBins * PresetEntries;
+  localparam int RowW = $clog2(Rows);
 
-  typedef logic [Words-1:0][PresetFfeW-1:0] ffe_table_t;
-  typedef logic [Words-1:0][PresetDfeW-1:0] dfe_table_t;
-  typedef logic [GainWords-1:0][PresetGainW-1:0] gain_table_t;
+  typedef logic [Rows-1:0][PresetFfeW-1:0] ffe_column_t;
+  typedef logic [Rows-1:0][PresetDfeW-1:0] dfe_column_t;
+  typedef logic [Rows-1:0][PresetGainW-1:0] gain_column_t;
 
-  function automatic ffe_table_t ffe_table();
+  function automatic ffe_column_t ffe_column(logic [PresetIndexW-1:0] tap);
     for (int b = 0; b < NumBins; b++) begin
       for (int e = 0; e < PresetEntries; e++) begin
-        for (int i = 0; i < Taps; i++) begin
-          ffe_table[(b*PresetEntries+e)*Taps+i] = jj_preset_pkg::PresetFfe[Variant][b][e][i];
-        end
+        ffe_column[b*PresetEntries+e] = jj_preset_pkg::PresetFfe[Variant][b][e][tap];
       end
     end
   endfunction
 
-  function automatic dfe_table_t dfe_table();
+  function automatic dfe_column_t dfe_column(logic [PresetIndexW-1:0] tap);
     for (int b = 0; b < NumBins; b++) begin
       for (int e = 0; e < PresetEntries; e++) begin
-        for (int i = 0; i < Taps; i++) begin
-          dfe_table[(b*PresetEntries+e)*Taps+i] = jj_preset_pkg::PresetDfe[Variant][b][e][i];
-        end
+        dfe_column[b*PresetEntries+e] = jj_preset_pkg::PresetDfe[Variant][b][e][tap];
       end
     end
   endfunction
 
-  function automatic gain_table_t gain_table();
+  function automatic gain_column_t gain_column();
     for (int b = 0; b < NumBins; b++) begin
       for (int e = 0; e < PresetEntries; e++) begin
-        gain_table[b*PresetEntries+e] = jj_preset_pkg::PresetGain[Variant][b][e];
+        gain_column[b*PresetEntries+e] = jj_preset_pkg::PresetGain[Variant][b][e];
       end
     end
   endfunction
 
-  localparam ffe_table_t FfeTable = ffe_table();
-  localparam dfe_table_t DfeTable = dfe_table();
-  localparam gain_table_t GainTable = gain_table();
+  localparam gain_column_t GainColumn = gain_column();
 
-  logic [GainAddressW-1:0] gain_address;
-  logic [    AddressW-1:0] address;
+  logic        [       RowW-1:0]                 row;
+  logic signed [       Taps-1:0][PresetFfeW-1:0] tap_ffe;
+  logic signed [       Taps-1:0][PresetDfeW-1:0] tap_dfe;
+  logic        [PresetGainW-1:0]                 row_gain;
 
-  assign gain_address = GainAddressW'(read_bin) * GainAddressW'(PresetEntries)
-      + GainAddressW'(read_entry);
-  assign address = {gain_address, read_index};
+  assign row      = RowW'(read_bin) * RowW'(PresetEntries) + RowW'(read_entry);
+  assign row_gain = GainColumn[row];
+
+  for (genvar i = 0; i < Taps; i++) begin : g_tap
+    localparam ffe_column_t FfeColumn = ffe_column(PresetIndexW'(i));
+    localparam dfe_column_t DfeColumn = dfe_column(PresetIndexW'(i));
+
+    assign tap_ffe[i] = FfeColumn[row];
+    assign tap_dfe[i] = DfeColumn[row];
+  end
 
   logic                           stage_valid;
   logic        [    PairIdxW-1:0] stage_pair;
@@ -177,9 +178,9 @@ module jj_preset_load
       if (read_valid) begin
         stage_pair  <= read_pair;
         stage_index <= read_index;
-        stage_ffe   <= FfeTable[address];
-        stage_dfe   <= DfeTable[address];
-        stage_gain  <= GainTable[gain_address];
+        stage_ffe   <= tap_ffe[read_index];
+        stage_dfe   <= tap_dfe[read_index];
+        stage_gain  <= row_gain;
       end
     end
   end
