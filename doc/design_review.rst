@@ -382,7 +382,14 @@ fault that the runs of the new design found in it.
      - Serious
      - The reference decoder is defined and the loss is decomposed in every combination of tail
        weighting and tail feed at the best phase.
-     - REFERENCE_DECODER_RESULT
+     - ``make ser`` (specification 10.9): the reference decoder is per-survivor processing on the code
+       trellis with all 16 postcursors, its own best phase and FFE, and a survivor depth of 32 (16 to 64
+       give the same SNR at 1e-4). At the link phase with the lock entry, seeds 1 to 3, the designed
+       hybrid loses 0.55 dB (EDGE, target 1.0 dB) and 0.65 dB (REACH, target 0.5 dB), and the
+       sent-symbol bound on REACH still loses 0.52 to 0.73 dB, so the REACH target is missed within the
+       required structure. The sampling phase is the largest part (5 to 6 dB at the raw-precursor
+       point), and the lock entry removes it. The bit-exact SER on adapted coefficients
+       (``make ser-fixed``) was not rerun on this design.
    * - 29
      - EDGE 100 m back to back: both ends reach the trellis phase at about 105,700 clocks, but a pair
        whose arrival phase lies half a symbol from the pulse peak keeps a class next to the 7-to-0 wrap
