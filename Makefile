@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-loop ser-fixed synth-units synth synth-block build-cost clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-loop ser-fixed synth-units synth synth-block build-cost clean
 
 all: lint elab test
 
@@ -184,15 +184,22 @@ mutants:
 	  --jobs $(MUTANT_JOBS)
 
 # worker processes with one numpy thread each
-SER_WORKERS ?= 3
+SER_WORKERS ?= 2
 SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
+SER_SEEDS   ?= 1,2,3
+STUDY        = $(SER_ENV) $(PYTHON) dv/model/jj_ser_study.py
 
-ser:
+# reference depth sweep, then the loss table; batches are cached under build/ser/study
+ser: ser-depth ser-table
+
+ser-depth:
 	@mkdir -p $(BUILD)/ser
-	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant edge --workers $(SER_WORKERS) --out $(BUILD)/ser/edge.txt \
-	  --cache $(BUILD)/ser/cache
-	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) --out $(BUILD)/ser/reach.txt \
-	  --cache $(BUILD)/ser/cache
+	$(STUDY) depth --workers $(SER_WORKERS) --cache $(BUILD)/ser/study --out $(BUILD)/ser/depth.txt
+
+ser-table:
+	@mkdir -p $(BUILD)/ser
+	$(STUDY) table --seeds $(SER_SEEDS) --workers $(SER_WORKERS) --cache $(BUILD)/ser/study \
+	  --out $(BUILD)/ser/table.txt
 
 # floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
 LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)
