@@ -559,16 +559,17 @@ def run_curves(pool, cache, jobs):
 # -----------------------------------------------------------------------------
 # Fixed-point widths at a design point
 # -----------------------------------------------------------------------------
-def width_check(variant_name, snr_db, weight):
+def width_check(variant_name, snr_db, weight, design=None):
     """Largest values of the designed path against the formats of the specification.
 
     The FFE is referred to a cursor tap of 1.0 and the ADC input to the PGA
     code at which the far end's worst pattern fits, as the bit-exact study
-    sets it. Returns a list of (word, largest, limit).
+    sets it. design replaces the link-phase design of the weight. Returns a
+    list of (word, largest, limit).
     """
     variant = VARIANTS[variant_name]
     length, inside = variant["length"], variant["inside"]
-    design = hybrid_design(length, snr_db, inside, weight)
+    design = hybrid_design(length, snr_db, inside, weight) if design is None else design
     taps, _ = channel_phases(length)
     peak_volts = 2.0 * np.abs(taps).sum(axis=1).max()
     code = max(code for code in range(32)

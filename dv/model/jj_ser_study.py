@@ -51,7 +51,7 @@ GRID            = 0.25           # dB
 RECORD          = 1              # raise when a change alters a cached batch
 
 DEPTHS          = (16, 24, 32, 48, 64)
-REFERENCE_DEPTH = 48
+REFERENCE_DEPTH = 32
 
 VARIANTS = {
     "edge":  {"length": 100, "inside": 1, "depth": 16, "target": 1.0, "goal": 0.7,
@@ -223,6 +223,8 @@ def row_design(row, snr_db):
         basis = held_basis(ratios) if pair == TIMING_PAIR and ratios is not None else None
         designs.append(hybrid_at(length, snr_db, time_step, inside, weight, basis))
     return {"ffe": np.array([design["ffe"] for design in designs]),
+            "weights": np.array([design["ffe"] for design in designs]),
+            "combined": np.array([design["combined"] for design in designs]),
             "post": np.array([design["post"] for design in designs]),
             "delay": designs[0]["delay"], "channel": designs[0]["channel"], "time": time_step,
             "noise_variance": noise_variance(length, snr_db)}
@@ -579,8 +581,9 @@ def command_scan(arguments):
 
 
 def command_phases(arguments):
-    lines = [f"{'var':5s} {'SNR':>5s} {'raw':>5s} {'zero':>5s} {'lock':>5s} {'best':>5s} {'ref':>5s}  "
-             "cursor times in 1/128 symbol, entry ratios"]
+    lines = ["cursor times in 1/128 symbol of the hybrid (cursor on FFE tap 2), the phase of the reference,",
+             "and the lock entry's precursor taps over its cursor tap (today's weight)",
+             f"{'var':5s} {'SNR':>5s} {'raw':>5s} {'zero':>5s} {'lock':>5s} {'best':>5s} {'phase':>5s} {'ref':>5s}"]
     for name, variant in VARIANTS.items():
         for snr_db in (variant["start"], variant["start"] + 1.0):
             ratios = lock_entry_ratios(variant["length"], snr_db, variant["inside"], variant["today"])
@@ -588,8 +591,9 @@ def command_phases(arguments):
             lock = settle_time(variant["length"], snr_db, variant["inside"], variant["today"], ratios)
             reference = reference_design(variant["length"], snr_db)
             lines.append(f"{name:5s} {snr_db:5.2f} {raw_time(variant['length']):5d} {zero:5d} {lock:5d} "
-                         f"{best_time(variant['length'], snr_db):5d} {reference['time']:5d}  "
-                         f"cursor tap {reference['cursor']}, entry {ratios[0]:.4f} {ratios[1]:.4f}")
+                         f"{best_time(variant['length'], snr_db):5d} {best_time(variant['length'], snr_db) % 128:5d} "
+                         f"{reference['time'] % 128:5d}  reference cursor tap {reference['cursor']}, "
+                         f"entry {ratios[0]:.4f} {ratios[1]:.4f}")
     _write(arguments.out, lines)
 
 
