@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-loop ser-fixed synth-units synth synth-block build-cost clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-loop ser-fixed synth-units synth synth-block build-cost clean
 
 all: lint elab test
 
@@ -186,20 +186,29 @@ mutants:
 # worker processes with one numpy thread each
 SER_WORKERS ?= 2
 SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
-SER_SEEDS   ?= 1,2,3
+SER_SEEDS   ?= 1
+SER_CORE    ?= 2,3
 STUDY        = $(SER_ENV) $(PYTHON) dv/model/jj_ser_study.py
 
-# reference depth sweep, then the loss table; batches are cached under build/ser/study
-ser: ser-depth ser-table
+# Reference depth sweep, loss table (every row on SER_SEEDS, the short set on
+# SER_CORE) and the lock-entry phase scan. Batches are cached under build/ser/study.
+ser: ser-depth ser-table ser-scan
 
 ser-depth:
 	@mkdir -p $(BUILD)/ser
 	$(STUDY) depth --workers $(SER_WORKERS) --cache $(BUILD)/ser/study --out $(BUILD)/ser/depth.txt
+	$(STUDY) phases --out $(BUILD)/ser/phases.txt
+	$(STUDY) widths --out $(BUILD)/ser/widths.txt
 
 ser-table:
 	@mkdir -p $(BUILD)/ser
-	$(STUDY) table --seeds $(SER_SEEDS) --workers $(SER_WORKERS) --cache $(BUILD)/ser/study \
-	  --out $(BUILD)/ser/table.txt
+	$(STUDY) table --seeds $(SER_SEEDS) --core-seeds $(SER_CORE) --workers $(SER_WORKERS) \
+	  --cache $(BUILD)/ser/study --out $(BUILD)/ser/table.txt
+
+ser-scan:
+	@mkdir -p $(BUILD)/ser
+	$(STUDY) scan --variant reach --snr 24.25 --batches 2 --weights 0.02,0.05,0.1 --feeds slicer,sent \
+	  --offsets=-32,-16,0,16,32 --workers $(SER_WORKERS) --cache $(BUILD)/ser/study --out $(BUILD)/ser/scan.txt
 
 # floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
 LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)

@@ -383,8 +383,17 @@ def hybrid_row(variant, seed, phase, hold, weight, feed, lag=0, label=""):
             "feed": feed, "lag": lag, "depth": weights["depth"], "seed": seed, "label": label}
 
 
+CORE = {("a", "best", "free", "today", "slicer"), ("b", "best", "zero", "today", "slicer"),
+        ("b", "best", "entry", "today", "slicer"), ("cd", "best", "free", "today", "sent"),
+        ("cd", "best", "free", "smaller", "slicer"), ("cd", "best", "free", "smaller", "survivor 1"),
+        ("cd", "best", "free", "none", "sent"), ("link", "lock", "entry", "today", "slicer")}
+
+
 def table_rows(variant, seed):
-    """The decomposition rows of one variant and seed, in table order."""
+    """The decomposition rows of one variant and seed, in table order.
+
+    Rows in CORE form the short set that runs on every seed.
+    """
     lags = VARIANTS[variant]["lags"]
     rows = [reference_row(variant, seed)]
     rows += [hybrid_row(variant, seed, phase, "free", "today", "slicer", label="a")
@@ -396,6 +405,8 @@ def table_rows(variant, seed):
                 continue
             rows.append(hybrid_row(variant, seed, "best", "free", weight, feed, lag, label="cd"))
     rows.append(hybrid_row(variant, seed, "lock", "entry", "today", "slicer", label="link"))
+    for row in rows[1:]:
+        row["core"] = _signature(row) in CORE
     return rows
 
 
@@ -470,11 +481,15 @@ def command_table(arguments):
     seeds = [int(value) for value in arguments.seeds.split(",")]
     variants = arguments.variants.split(",")
     only = set(arguments.only.split(",")) if arguments.only else None
-    references = run_rows([reference_row(variant, seed) for variant in variants for seed in seeds],
+    references = run_rows([reference_row(variant, seed) for variant in variants
+                           for seed in seeds + [int(value) for value in arguments.core_seeds.split(",") if value]],
                           arguments.workers, arguments.cache, lambda row: VARIANTS[row["variant"]]["start"])
     reference = {(curve["row"]["variant"], curve["row"]["seed"]): curve["snr"] for curve in references}
+    core_seeds = [int(value) for value in arguments.core_seeds.split(",") if value]
     rows = [row for variant in variants for seed in seeds for row in table_rows(variant, seed)[1:]
-            if only is None or row["label"] in only]
+            if only is None or row["label"] in only or ("core" in only and row["core"])]
+    rows += [row for variant in variants for seed in core_seeds for row in table_rows(variant, seed)[1:]
+             if row["core"]]
     curves = run_rows(rows, arguments.workers, arguments.cache, lambda row: start_guess(row, reference))
     lines = [f"{'var':5s} {'sd':>2s} {'decoder':52s} {'SNR@1e-4':>9s} {'loss':>6s}  cursor times  bracketing points"]
     for curve in references + curves:
@@ -500,7 +515,9 @@ def _weight_name(row):
 def _signature(row):
     if row["kind"] == "reference":
         return ("reference",)
-    feed = row["feed"] if row["feed"] != "survivor" else f"survivor {row['lag']}"
+    feed = row["feed"]
+    if feed == "survivor":
+        feed = "survivor 1" if row["lag"] == 1 else "survivor P + 1"
     return (row["label"], row["phase"], row["hold"], _weight_name(row), feed)
 
 
@@ -580,6 +597,19 @@ def command_scan(arguments):
     _write(arguments.out, lines)
 
 
+def command_widths(arguments):
+    """Largest values of the link-phase designs with the lock entry against the formats of section 4."""
+    lines = [f"{'word':34s} {'edge':>10s} {'reach':>10s}  limit"]
+    columns = []
+    for name, variant in VARIANTS.items():
+        snr_db = variant["start"]
+        design = row_design(hybrid_row(name, 1, "lock", "entry", "today", "slicer"), snr_db)
+        columns.append(floating.width_check(name, snr_db, variant["today"], design))
+    for edge, reach in zip(*columns):
+        lines.append(f"{edge[0]:34s} {edge[1]:10.3f} {reach[1]:10.3f}  {edge[2]:g}")
+    _write(arguments.out, lines)
+
+
 def command_phases(arguments):
     lines = ["cursor times in 1/128 symbol of the hybrid (cursor on FFE tap 2), the phase of the reference,",
              "and the lock entry's precursor taps over its cursor tap (today's weight)",
@@ -608,15 +638,16 @@ def _write(path, lines):
 def main():
     parser = argparse.ArgumentParser(description="floating-point SER reference and loss decomposition")
     commands = parser.add_subparsers(dest="command", required=True)
-    for name in ("depth", "table", "phases", "scan"):
+    for name in ("depth", "table", "phases", "scan", "widths"):
         command = commands.add_parser(name)
         command.add_argument("--out", default="")
         command.add_argument("--cache", default=str(DEFAULT_CACHE))
         command.add_argument("--workers", type=int, default=2)
         if name == "table":
             command.add_argument("--seeds", default="1")
+            command.add_argument("--core-seeds", default="", help="seeds that run only the short set of rows")
             command.add_argument("--variants", default="edge,reach")
-            command.add_argument("--only", default="", help="row labels: a, b, cd, link")
+            command.add_argument("--only", default="", help="row labels: a, b, cd, link, core")
         if name == "scan":
             command.add_argument("--variant", choices=sorted(VARIANTS), required=True)
             command.add_argument("--snr", type=float, required=True)
@@ -628,7 +659,8 @@ def main():
             command.add_argument("--feeds", default="slicer", help="slicer, sent, survivor:LAG")
             command.add_argument("--offsets", default="0")
     arguments = parser.parse_args()
-    commands_of = {"depth": command_depth, "table": command_table, "phases": command_phases, "scan": command_scan}
+    commands_of = {"depth": command_depth, "table": command_table, "phases": command_phases, "scan": command_scan,
+                   "widths": command_widths}
     commands_of[arguments.command](arguments)
 
 
