@@ -18,7 +18,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-loop ser-fixed synth-units synth synth-block build-cost clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-fixed synth-units synth synth-block build-cost clean
 
 all: lint elab test
 
@@ -209,6 +209,14 @@ ser-scan:
 	@mkdir -p $(BUILD)/ser
 	$(STUDY) scan --variant reach --snr 24.25 --batches 2 --weights 0.02,0.05,0.1 --feeds slicer,sent \
 	  --offsets=-32,-16,0,16,32 --workers $(SER_WORKERS) --cache $(BUILD)/ser/study --out $(BUILD)/ser/scan.txt
+
+# the earlier study at the zero-hold link phase, whose designed sets the loop and ser-fixed compare with
+ser-held:
+	@mkdir -p $(BUILD)/ser
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant edge --workers $(SER_WORKERS) --out $(BUILD)/ser/edge.txt \
+	  --cache $(BUILD)/ser/cache
+	$(SER_ENV) $(PYTHON) dv/model/jj_float.py ser --variant reach --survivor --workers $(SER_WORKERS) \
+	  --out $(BUILD)/ser/reach.txt --cache $(BUILD)/ser/cache
 
 # floating-point adaptive loop: coefficient sweeps, SER of the adapted sets, the bounds, echo and NEXT
 LOOP = $(SER_ENV) $(PYTHON) dv/model/jj_loop_float.py --workers $(SER_WORKERS)

@@ -1389,74 +1389,134 @@ Length    Slave       Slave line  Slave bin   Master       Master      Master bi
 --------------------
 
 The hybrid receiver is sized by a floating-point study on the far-end channel of sections 10.1 and 10.2
-without the transformer high-pass, at the SNR of section 10.7. Its reference is the floating-point decoder
-with all 16 postcursors inside the trellis, a survivor depth of 32 and an unbiased MMSE FFE of 16 taps at
-the sampling phase that suits it best. The hybrid runs at the link phase, the phase and cursor lag that ``make ser-fixed`` takes the
-timing loop to hold. That is the phase with the best MMSE-DFE SNR for the timing pair (pair 0) with its
-precursor taps held, among the phases whose largest FFE tap stays within three times the cursor tap. The
-cursor is on FFE tap 2, and taps 0 and 1 of the timing pair are zero. The FFE of every point is designed at that point's own SNR. No word is
-rounded or saturated unless a row says so, and echo and NEXT are absent except in the last table.
+without the transformer high-pass, at the SNR of section 10.7. Every pair sees the same channel and the
+same white noise level. No word is rounded or saturated, echo and NEXT are absent, and the FFE of every
+point is designed at that point's own SNR. ``make ser`` runs the study (``dv/model/jj_ser_study.py``).
 
-**Tail weighting.** The hybrid FFE minimizes
+**Reference decoder.** The reference is built as per-survivor processing on the eight-state trellis of
+section 6. Every state keeps its own survivor, and the 1D metric of each branch subtracts all 16
+postcursors from the FFE output with that survivor's own symbols before it slices to the nearest A and B
+point. It is not the maximum-likelihood detector of the full ISI trellis, which would need 8 x 5^64
+states. The FFE has 16 taps and is the unbiased MMSE design with every postcursor free. The sampling
+phase (1/128 symbol) and the cursor tap (1 to 4) are those of the highest MMSE-DFE SNR over three
+symbols of cursor time. The decision is the depth-D entry of the survivor with the smallest path metric.
+The survivor depth is set by a sweep on seed 1, listed in the following table (``make ser-depth``).
+
+=====  ====================  ====================
+D      EDGE 100 m (dB)       REACH 150 m (dB)
+=====  ====================  ====================
+16     20.51                 23.69
+24     20.51                 23.69
+32     20.51                 23.69
+48     20.51                 23.69
+64     20.51                 23.69
+=====  ====================  ====================
+
+The figures are the SNR at SER 1e-4, measured on the same batches of data and noise at every depth. The
+bracketing points hold 47 and 37 events (EDGE) and 34 and 32 events (REACH), and their error counts differ
+between depths by at most a few symbols in several hundred. The reference uses D = 32, past which a longer
+survivor gains less than 0.01 dB.
+
+**Hybrid.** The hybrid keeps postcursors 1 to P in its trellis (P = 1 for EDGE, 2 for REACH) with the
+survivor depth of its variant (16 and 24), and cancels postcursors P + 1 to 16 before the decoder. Its FFE
+has 16 taps with the cursor on tap 2 and minimizes
 
 * ``Es * (sum of c_n^2 outside n = 0..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
 
-where c is the combined response with c_0 = 1, Es = 11/6, N0 the noise variance and P the number of
-postcursors inside the decoder. Postcursors 1 to P are free, the tail is penalized by the weight w, and the
-tail DFE cancels whatever remains with slicer decisions. A weight of 0 is the plain MMSE-DFE design.
+where c is the combined response with c_0 = 1, Es = 11/6 and N0 the noise variance. The tail weight w
+trades the tail that the DFE must cancel against the noise that the FFE gains by suppressing it, and w = 0
+is the plain MMSE-DFE design. Every pair samples at the same phase, and only the timing pair (pair 0)
+holds its precursor taps. The rows of the study vary four settings.
 
-**Points and events.** A point holds batches of 64 independent streams of 16,384 quartets. The first 256
-and the last D quartets of a stream are not counted. A point runs until it holds at least 10^6 counted
-quartets and 30 error events, or eight batches, and a point whose first batch is below an SER of 1e-5 is
-not extended. The weight sweeps, the survivor feed at lag 1 and the sent-symbol bounds take one batch per
-point, so their points near 1e-4 hold fewer than 30 events and rank the settings only. An error event is a run of
-erroneous quartets in which every gap between two erroneous quartets is shorter than the survivor depth D.
-SER counts 1D symbols. The SNR at 1e-4 is interpolated in log SER between the two points of the 0.25 dB grid
-that bracket it. Seeds 1 to 3 draw the data and the noise, and the span is taken over them.
+* Sampling phase. The best phase has the highest MMSE-DFE SNR with the cursor on tap 2 and no FFE tap
+  above four times the cursor tap. The raw-precursor point is the latest phase before the pulse peak at
+  which the raw pulse's first precursor is below 1e-3 of its cursor, where a Mueller-Muller loop with
+  zero bias settles when the precursor taps are zero. The lock-entry point is where the same loop
+  settles with the precursor taps of the lock entry, which is the design with c_-1 = 0 at the best phase.
+  At every phase the other taps take their MMSE values with the held ratios, and the loop settles where
+  the equalized first precursor crosses zero.
+* Precursor hold of the timing pair. Taps 0 and 1 are zero, fixed to the cursor tap in the ratios of the
+  lock entry, or free.
+* Tail weight. Today's weight is 0.4 (EDGE) and 0.05 (REACH), the smaller one 0.1 and 0.02, and none is
+  w = 0.
+* Tail feed. The tail is cancelled with the tail DFE's five-level slicer decisions, with the symbols of
+  the survivor that has the smallest path metric after step k - L, or with the sent symbols. A lag L of
+  1 is the least delay that any pipeline can reach. A lag of P + 1 (2 for EDGE, 3 for REACH) leaves the
+  metric precompute in place, since the newest entry of that survivor is then the first tail symbol.
+  EDGE has no lag 3, because the best survivor after step k - 3 does not yet hold symbol k - 2.
 
-The results of ``make ser`` are listed in the following table (mean of seeds 1 to 3 where three are
-given, otherwise seed 1, and the loss against the reference of the same seeds).
+The phases of the study are listed in the following table, as cursor times in 1/128 symbol with the cursor
+on FFE tap 2 (``make ser-depth``). They are the same at both SNRs of the report.
 
-==============================================  =========  ======  =========  ======  =====
-Receiver                                        EDGE dB    Loss    REACH dB   Loss    Seeds
-==============================================  =========  ======  =========  ======  =====
-Full trellis (reference)                        20.54      0       23.80      0       1-3
-Hybrid, plain MMSE FFE (w = 0), slicer tail     23.85      3.26    29.08      5.39    1
-Hybrid, w = 0.05, slicer tail                   21.75      1.16    25.17      1.47    1
-Hybrid, w = 0.1, slicer tail                    21.61      1.02    25.36      1.67    1
-Hybrid, w = 0.2, slicer tail                    21.53      0.94    25.24      1.55    1
-Hybrid, w = 0.4, slicer tail                    21.51      0.92    25.36      1.67    1
-Hybrid, chosen w, slicer tail                   21.53      0.99    25.27      1.47    1-3
-Hybrid, chosen w, path and metric formats       21.54      0.95    25.25      1.56    1
-Hybrid, chosen w, no timing hold, best phase    21.01      0.42    24.49      0.80    1
-Hybrid, tail from the best survivor, lag P + 1  -          -       25.25      1.45    1-3
-Hybrid, tail from the best survivor, lag 1      -          -       25.08      1.39    1
-Hybrid, chosen w, tail from the sent symbols    21.48      0.89    25.25      1.56    1
-Same, w = 0, no timing hold, best phase         20.91      0.32    24.26 *    0.57    1
-==============================================  =========  ======  =========  ======  =====
+=======  =============  ==========  ====  ==========================
+Variant  Raw precursor  Lock entry  Best  Lock entry, taps 0 and 1
+=======  =============  ==========  ====  ==========================
+EDGE     360            418         418   0.0037, -0.1045 (20.5 dB)
+REACH    284            367         367   0.0098, -0.1500 (23.75 dB)
+=======  =============  ==========  ====  ==========================
 
-The chosen weight is 0.4 for EDGE and 0.05 for REACH, the best of the sweep. A star marks an estimate
-whose upper point had no error and was counted as one. The rows with the tail fed from the sent symbols
-are bounds for any tail feed. The span over the three
-seeds is 0.09 dB (reference) and 0.09 dB (hybrid) for EDGE, and 0.20 dB and 0.03 dB for REACH. Near 1e-4
-the first 10^6 quartets of a point hold 30 to 50 events on EDGE but only 6 to 16 on REACH, whose events
-are longer, so the REACH points near the target run three to eight batches. One of them (slicer tail,
-seed 2, 25.50 dB) stopped at eight batches with 29 events. The report of ``make ser``
-lists the events and quartets of both points that bracket the target in every row. The survivor-fed rows use weight 0.1 at lag 3 and 0.05 at lag 1, the best of their own sweeps.
+The tap values are ratios to the cursor tap at today's weight. The lock-entry point equals the best phase
+to the step, because the taps after the cursor tap reach the first precursor only through the channel's
+second and earlier precursors, which are near zero. With the precursor taps at zero the equalized first
+precursor has no zero crossing and fades out at the raw-precursor point, 58 (EDGE) and 83 (REACH) steps
+before the best phase. The reference samples at phase 33 or 34 (EDGE) and 111 (REACH), and the best phase
+of the hybrid is 34 and 111.
 
-EDGE meets its 1.0 dB target with the designed coefficients at the link phase, but with no margin.
-Without the hold of the timing pair's precursor taps, at the phase that suits the hybrid best, its loss
-falls to 0.42 dB. REACH misses its 0.5 dB target by about 1 dB at the link phase and by 0.30 dB without
-the hold. The tail feed is not where either variant loses: at the chosen weight a tail fed from the sent
-symbols gains nothing over the slicer feed (EDGE 0.03 dB, REACH 0 dB), and even the sent-symbol bound with
-no weight and no hold leaves REACH 0.57 dB from its reference. The link phase with the hold costs 0.50 dB
-(EDGE) and 0.76 dB (REACH), and the rest of the REACH loss comes from the two postcursors in the decoder
-(f1 near 1.2 and f2 near 0.5) together with an FFE that suppresses the tail of 150 m of cable with its
-cursor on tap 2.
+**Points and events.** A batch holds 64 independent streams of 16,384 quartets, of which the first 256 and
+the last D are not counted. The SNR grid has steps of 0.25 dB. A walk on single batches finds the two grid
+points that bracket SER 1e-4, and both of them then run until they hold at least 10^6 counted quartets and
+30 error events, or 24 batches. An error event is a run of erroneous quartets in which every gap between
+two of them is shorter than the decoder's survivor depth D. SER counts 1D symbols, and the SNR at 1e-4 is
+interpolated in log SER between the two bracketing points. Seeds select the data and the noise.
 
-The widths of section 4 hold at the chosen designs. The check refers the FFE to a cursor tap of 1.0 and the
-ADC input to the PGA code at which the far end's worst pattern fits 7/8 of full scale. It is listed in the
-following table.
+**Loss table.** The loss of the hybrid to the reference of the same seed is listed in the following table
+(``make ser-table``). Every row runs on seed 1, and the rows marked with three seeds also run on seeds 2 and
+3 and give the mean. The events column gives the smallest event count of the two bracketing points over
+the seeds of the row.
+
+TABLE_HERE
+
+A star marks a row in which a bracketing point stopped at 24 batches with fewer than 30 events. The
+reference itself reaches SER 1e-4 at REFERENCE_HERE.
+
+The rows split the loss as follows. The sampling phase is by far the largest part. At the raw-precursor
+point the hybrid loses 5.31 dB (EDGE) and 6.21 dB (REACH), and the lock entry removes all of it, since its
+point is the best phase. The hold of the timing pair's precursor taps at zero costs about 0.5 dB (EDGE)
+and 1 dB (REACH) at the best phase. Held at the lock entry's ratios it costs nothing measurable, so the
+link phase with the lock entry loses the same as the best phase without a hold. The tail weight matters
+only against none. Without a weight a slicer-fed tail loses 2.33 dB (EDGE) and 3.14 dB (REACH) to error
+propagation, and today's and the smaller weight lie within the resolution of the points of each other.
+The tail feed matters little once the tail is weighted. Even the sent symbols gain at most 0.1 dB over
+the slicer at today's weight, and the survivor feed lies between the two at lag 1 and gains nothing at
+lag P + 1.
+
+What remains is the structure. With the sent symbols as feed the REACH hybrid still loses 0.5 to 0.9 dB,
+and more without a weight than with one. The reference's metric collects the energy of all 16 postcursors,
+while the hybrid's collects that of the cursor and P postcursors. With w = 0 the tail that is cancelled
+holds energy 2.2 dB below the cursor on REACH (3.8 dB on EDGE), and that energy is lost to the decoder.
+With a weight the FFE suppresses the tail instead, and its MMSE-DFE SNR falls by 0.35 dB (REACH, w = 0.05)
+and 0.5 dB (EDGE, w = 0.1 to 0.4). The REACH reference also varies by 0.2 dB between seeds, while the
+hybrid stays within 0.1 dB, and most of the spread of the REACH losses comes from the reference.
+
+**Design.** EDGE meets its 1.0 dB target and the design goal of 0.7 dB at the link phase with the lock
+entry and today's weight of 0.4, with a mean loss of EDGE_LINK dB over seeds 1 to 3. REACH misses both
+its 0.5 dB target and the design goal of 0.35 dB. At the link phase with the lock entry, today's weight
+and a slicer-fed tail it loses REACH_LINK dB. No row within the required structure (two decoder
+postcursors, survivor depth 24, two FFE precursors, 16 FFE taps) comes near 0.35 dB, and the sent-symbol
+bound, which no tail feed can beat, loses 0.5 to 0.9 dB at every weight. Moving the lock entry's design
+phase does not help either. ``make ser-scan`` designs the lock entry 16 and 32 steps before and after the
+best phase, with weights 0.02, 0.05 and 0.1 and the slicer and sent-symbol feeds, and at 24.25 dB (seed 1,
+two batches each) every offset raises the SER by a factor of 1.3 to 20 over the best phase. The table is
+therefore the evidence that the REACH target cannot be met in floating point within the required
+structure, and the target stands. The design keeps the lock entry at the best phase, a slicer-fed tail and
+tail weights of 0.4 (EDGE) and 0.05 (REACH), which the preset generator uses. A survivor-fed tail is not
+recommended, because at lag P + 1, the lag that the metric precompute allows, it gains nothing over the
+slicer.
+
+The widths of section 4 hold at these designs. The check refers the FFE to a cursor tap of 1.0 and the
+ADC input to the PGA code at which the far end's worst pattern fits 7/8 of full scale, at the link phase
+with the lock entry at 20.5 dB (EDGE) and 23.75 dB (REACH). It is listed in the following table
+(``make ser-depth``).
 
 =====================================  =========  =========  ==========
 Word                                   EDGE       REACH      Limit
@@ -1464,16 +1524,16 @@ Word                                   EDGE       REACH      Limit
 PGA code, far end alone                14         18         31
 ADC peak, worst pattern (ADC LSB)      436        438        511
 Largest FFE tap over the cursor tap    1.00       1.00       4
-Sum point peak (ADC LSB)               204        199        2048
-Slicer gain g                          9,522      16,363     65,535
-Largest DFE postcursor (symbol)        0.69       1.18       4
-z, y, d noise-free peak (symbol)       3.6        6.0        16
+Sum point peak (ADC LSB)               200        194        2048
+Slicer gain g                          9,474      16,014     65,535
+Largest DFE postcursor (symbol)        0.67       1.12       4
+z, y, d noise-free peak (symbol)       3.5        5.8        16
 =====================================  =========  =========  ==========
 
-The row of the path and metric formats rounds the FFE taps to 2^-13 of the cursor tap, every postcursor
-to 2^-11 symbol, z, y and d to 2^-7 symbol with 12-bit saturation, and takes the 1D metric of section 6.7.
-It leaves out the ADC, the slicer gain word and the sum point. It moves the SNR at 1e-4 by +0.03 dB (EDGE)
-and 0.00 dB (REACH) on seed 1, within the resolution of the points.
+**Earlier designs.** ``make ser-loop`` and ``make ser-fixed`` still run at the earlier link phase, which
+``make ser-held`` measures. That phase holds the timing pair's precursor taps at zero and samples at the
+best phase for that pair. There the designed hybrid needs 21.51 dB (EDGE) and 25.25 dB (REACH) on seed 1,
+and without the hold 21.01 and 24.49 dB, and the adaptive-loop figures below are compared with those sets.
 
 **Adaptive loop.** ``make ser-loop`` runs a floating-point model of the lanes of section 6.10: sign-error
 LMS, quarter slots, a refresh every 4 clocks in training and every 16 in data mode, an error age of 10,
@@ -1508,7 +1568,7 @@ symbol. One offset step moves it by 1.5 to 3.3 dB, and the SER is flat over weig
 does not need to follow the estimator's error level.
 
 The SER of frozen adapted sets is listed in the following table, on seed 1, against the designed set at
-the link phase (21.51 dB for EDGE, 25.25 dB for REACH, seed 1).
+the earlier link phase (21.51 dB for EDGE, 25.25 dB for REACH, seed 1, ``make ser-held``).
 
 =================================  ========  ===========  ==============================
 Adapted set                        EDGE dB   Over design  REACH SER at 25.25 dB (events)
@@ -1536,8 +1596,8 @@ at -13.93 dB. FFE training shifts of 2 to 4 in place of 4, 6 and 8 leave the fla
 -13.86 dB. The REACH FFE therefore converges too slowly from flat within the 376,832 clocks of this
 schedule, and REACH needs an FFE preset per cable-length bin, like the DFE and gain presets of the plan.
 
-The loss to the reference therefore splits as listed in the following table, on seed 1. The last two
-rows are bit-exact figures of ``make ser-fixed`` on seed 1 with the lanes of this specification, adapted
+The loss to the reference therefore splits as listed in the following table, on seed 1. The reference
+row comes from ``make ser-fixed`` and the designed rows from ``make ser-held``. The last two rows are bit-exact figures of ``make ser-fixed`` on seed 1 with the lanes of this specification, adapted
 again at every point with the data-mode shifts above. The first of them used a tail leak offset of +1,
 so its step from the float loop is only indicative. With the offset of -2 the EDGE run stopped at
 21.50 dB, where the SER was still 1.6e-4.
@@ -1547,7 +1607,7 @@ Step                                                     EDGE dB      REACH dB
 =======================================================  ===========  ===========
 Reference, full trellis                                  20.59        23.69
 Hybrid, designed, no timing hold, best phase             21.01        24.49
-Hybrid, designed, link phase with the hold               21.51        25.25
+Hybrid, designed, earlier link phase with the zero hold  21.51        25.25
 Float loop from a flat FFE, offset -2, shifts 9 and 11   21.65        25.97
 Float loop from the designed set, offset -2              -            25.45
 Bit-exact, adapted, tail leak offset +1                  21.65        25.47
@@ -1559,19 +1619,6 @@ and in data mode, for both variants, the training shifts of the reset tables (FF
 DFE 5, 7, 9), and data-mode shifts of 9 (FFE), 12 (gain) and 11 (DFE). The canceller data-mode shift is
 given with the echo results below. Offset -2 gives weights of 0.25 (EDGE)
 and 0.17 (REACH), inside the flat range.
-
-**Tail fed from the best survivor.** Because the slicer-fed REACH tail misses its target, the study also feeds
-the tail from the best survivor. The decoder input is then
-``y[k] = z[k] - sum over i = P+1..16 of f_i * a_i``, where a_i is the pair's symbol for index k - i in the
-survivor with the smallest path metric after step k - L. A lag L of P + 1 leaves the pipeline of the
-metric precompute in place, since the newest entry of that survivor is the first tail symbol, and a lag of
-1 is the least delay that any pipeline can reach. With the survivor feed the plain MMSE design still
-loses 3.10 dB at L = 3 and 2.33 dB at L = 1 (seed 1), and with the sent symbols as feed it loses 1.85 dB,
-so at the link phase the large in-trellis postcursors of that design cost more than the tail feed gains. The best weights give 1.45 dB at L = 3 (three seeds, span 0.19 dB)
-and 1.39 dB at L = 1, against 1.47 dB for the slicer feed. Without the timing hold the survivor feed gives
-0.88 dB. The tail fed from the best survivor therefore does not reach the REACH target in
-floating point, and it is not recommended for the RTL on this evidence. The sent-symbol bounds above show
-that no tail feed can close the gap at the link phase.
 
 **Echo and NEXT.** Beside the target, the loop also runs with the echo and NEXT of sections 10.3 and 10.4
 from random five-level local symbols, at the PGA code that ``make ser-fixed`` fits to the RMS of the sum

@@ -182,7 +182,9 @@ def settle_time(length, snr_db, inside, weight, ratios, offset=0):
     times = np.arange(start - 96, start + 33)
     precursor = np.array([hybrid_at(length, snr_db, int(step), inside, weight, basis)["combined"]
                           [step // cable.OVERSAMPLE + FFE_CURSOR - 1] for step in times])
-    crossings = np.flatnonzero(np.sign(precursor[:-1]) != np.sign(precursor[1:]))
+    # sign flips of a precursor that has faded into rounding noise are no lock points
+    crossings = np.flatnonzero((np.sign(precursor[:-1]) != np.sign(precursor[1:]))
+                               & (np.maximum(np.abs(precursor[:-1]), np.abs(precursor[1:])) > 1e-4))
     if crossings.size == 0:
         return int(times[np.argmin(np.abs(precursor))])
     nearest = crossings[np.argmin(np.abs(times[crossings] - start))]
@@ -392,7 +394,8 @@ CORE = {("a", "best", "free", "today", "slicer"), ("b", "best", "zero", "today",
 def table_rows(variant, seed):
     """The decomposition rows of one variant and seed, in table order.
 
-    Rows in CORE form the short set that runs on every seed.
+    Rows in CORE form the short set that runs on every seed. The rows marked
+    slow sit far from the target, and their long error events need the most batches.
     """
     lags = VARIANTS[variant]["lags"]
     rows = [reference_row(variant, seed)]
@@ -407,6 +410,7 @@ def table_rows(variant, seed):
     rows.append(hybrid_row(variant, seed, "lock", "entry", "today", "slicer", label="link"))
     for row in rows[1:]:
         row["core"] = _signature(row) in CORE
+        row["slow"] = row["phase"] == "raw" or (row["weight"] == 0.0 and row["feed"] == "slicer")
     return rows
 
 
@@ -482,14 +486,19 @@ def command_table(arguments):
     variants = arguments.variants.split(",")
     only = set(arguments.only.split(",")) if arguments.only else None
     references = run_rows([reference_row(variant, seed) for variant in variants
-                           for seed in seeds + [int(value) for value in arguments.core_seeds.split(",") if value]],
+                           for seed in sorted(set(seeds + [int(value) for value in
+                                                           (arguments.core_seeds + "," + arguments.wide_seeds)
+                                                           .split(",") if value]))],
                           arguments.workers, arguments.cache, lambda row: VARIANTS[row["variant"]]["start"])
     reference = {(curve["row"]["variant"], curve["row"]["seed"]): curve["snr"] for curve in references}
     core_seeds = [int(value) for value in arguments.core_seeds.split(",") if value]
     rows = [row for variant in variants for seed in seeds for row in table_rows(variant, seed)[1:]
             if only is None or row["label"] in only or ("core" in only and row["core"])]
+    wide_seeds = [int(value) for value in arguments.wide_seeds.split(",") if value]
     rows += [row for variant in variants for seed in core_seeds for row in table_rows(variant, seed)[1:]
-             if row["core"]]
+             if row["core"] and seed not in wide_seeds]
+    rows += [row for variant in variants for seed in wide_seeds for row in table_rows(variant, seed)[1:]
+             if not row["slow"]]
     curves = run_rows(rows, arguments.workers, arguments.cache, lambda row: start_guess(row, reference))
     lines = [f"{'var':5s} {'sd':>2s} {'decoder':52s} {'SNR@1e-4':>9s} {'loss':>6s}  cursor times  bracketing points"]
     for curve in references + curves:
@@ -613,14 +622,13 @@ def command_widths(arguments):
 def command_phases(arguments):
     lines = ["cursor times in 1/128 symbol of the hybrid (cursor on FFE tap 2), the phase of the reference,",
              "and the lock entry's precursor taps over its cursor tap (today's weight)",
-             f"{'var':5s} {'SNR':>5s} {'raw':>5s} {'zero':>5s} {'lock':>5s} {'best':>5s} {'phase':>5s} {'ref':>5s}"]
+             f"{'var':5s} {'SNR':>5s} {'raw':>5s} {'lock':>5s} {'best':>5s} {'phase':>5s} {'ref':>5s}"]
     for name, variant in VARIANTS.items():
         for snr_db in (variant["start"], variant["start"] + 1.0):
             ratios = lock_entry_ratios(variant["length"], snr_db, variant["inside"], variant["today"])
-            zero = settle_time(variant["length"], snr_db, variant["inside"], variant["today"], (0.0, 0.0))
             lock = settle_time(variant["length"], snr_db, variant["inside"], variant["today"], ratios)
             reference = reference_design(variant["length"], snr_db)
-            lines.append(f"{name:5s} {snr_db:5.2f} {raw_time(variant['length']):5d} {zero:5d} {lock:5d} "
+            lines.append(f"{name:5s} {snr_db:5.2f} {raw_time(variant['length']):5d} {lock:5d} "
                          f"{best_time(variant['length'], snr_db):5d} {best_time(variant['length'], snr_db) % 128:5d} "
                          f"{reference['time'] % 128:5d}  reference cursor tap {reference['cursor']}, "
                          f"entry {ratios[0]:.4f} {ratios[1]:.4f}")
@@ -646,6 +654,7 @@ def main():
         if name == "table":
             command.add_argument("--seeds", default="1")
             command.add_argument("--core-seeds", default="", help="seeds that run only the short set of rows")
+            command.add_argument("--wide-seeds", default="", help="seeds that run every row but the two slowest")
             command.add_argument("--variants", default="edge,reach")
             command.add_argument("--only", default="", help="row labels: a, b, cd, link, core")
         if name == "scan":
