@@ -100,13 +100,13 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Floating-point study of the exact hybrid on the specified channels first, tail-tap leakage in
        the step schedule.
      - ``make ser`` and ``make ser-loop`` (floating point) and ``make ser-fixed`` (bit-exact). At the
-       link phase, with the timing pair's precursor hold, the designed tail-weighted hybrid loses
-       0.99 dB (EDGE) and 1.47 dB (REACH). The bit-exact hybrid on adapted coefficients with the
-       tail leak offset of -2 loses 1.75 dB (REACH, seed 1), and the other seeds had not finished
-       (README, section 5.3). All are listed as known issues. The tail leak is tied to the step with
-       the offset that the floating-point loop chose (finding 22). The held values with their guard
-       bits are traced and compared with the model in every clock (``tests/test_adapt_top.py``, mutant
-       row 47).
+       link phase with the lock entry the designed tail-weighted hybrid loses 0.55 dB (EDGE) and
+       0.65 dB (REACH) over seeds 1 to 3 (specification, section 10.9). The bit-exact hybrid on adapted
+       coefficients with the tail leak offset of -2 loses 1.75 dB (REACH, seed 1) at the earlier
+       zero-hold link phase, and the other seeds had not finished (README, section 5.3). All are listed
+       as known issues. The tail leak is tied to the step with the offset that the floating-point loop
+       chose (finding 22). The held values with their guard bits are traced and compared with the model
+       in every clock (``tests/test_adapt_top.py``, mutant row 47).
    * - 11
      - Thirty mutants that each rebuild the whole top level add hours of CPU time.
      - Serious
@@ -298,11 +298,12 @@ was written. The last column states what each named run showed at the time of wr
      - A floating-point study of the exact hybrid finds a tail weighting per variant, checks the
        fixed-point widths and sets the tail leak offset. SER points run until 30 independent error
        events. If no slicer-fed tail reaches the REACH target, the tail is fed from the best survivor.
-     - ``make ser`` and ``make ser-loop`` (section 10.9): EDGE 0.99 dB at the link phase with designed
-       coefficients, REACH 1.47 dB with a slicer-fed tail and 1.39 to 1.45 dB with a survivor-fed
-       tail, so no tail feed reaches the REACH target and the survivor-fed tail was not built. The
-       fixed-point widths hold. ``make ser-fixed`` measures the adapted hybrid and uses a point only
-       with 30 events and 10^6 quartets (README, section 5.3).
+     - ``make ser`` and ``make ser-loop`` (section 10.9): at the link phase with the lock entry, EDGE
+       0.55 dB and REACH 0.65 dB with a slicer-fed tail over three seeds, and no tail weight, tail feed
+       or lock-entry phase within the required structure reaches the REACH target on the mean of three
+       seeds, not even the sent-symbol bound. A survivor-fed tail at lag 3 gains nothing over the
+       slicer, so it was not built. The fixed-point widths hold. ``make ser-fixed`` measures the
+       adapted hybrid and uses a point only with 30 events and 10^6 quartets (README, section 5.3).
 
 4 Review of the Startup RTL
 ===========================

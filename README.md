@@ -137,7 +137,7 @@ make ci
 | `make regress` | The cases marked `regress` (convergence from reset, the EDGE link attempts at 1 m in automatic mode, the cable lengths of `test_top.py` other than EDGE 100 m and REACH 150 m), then `make link`, outside CI (run time in section 5) |
 | `make formal`  | SymbiYosys proofs only                                                        |
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
-| `make ser`     | Floating-point SER study on the cable model (outside CI)                      |
+| `make ser`     | Floating-point SER study on the cable model: reference depth sweep (`ser-depth`), loss table (`ser-table`) and lock-entry phase scan (`ser-scan`), outside CI. `make ser-held` reruns the earlier study at the zero-hold link phase |
 | `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients at the reset steps and tail leak (outside CI). With `make ser-loop`, which sweeps the tail leak offset, it replaces the leak study of the previous lanes (`make ser-leak`) |
 | `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
@@ -217,17 +217,18 @@ The table below lists the functional results.
 ### 5.3 Equalizer and SER
 
 The SER figures are for the far-end channel of the cable model without echo, NEXT or the transformer
-high-pass, at the link phase that `make ser-fixed` takes the timing loop to hold (section 10.9 of the
-specification). An error event is a run of wrong quartets with fewer correct quartets between them than
-the survivor depth. The table below lists the figures.
+high-pass (section 10.9 of the specification). The floating-point rows of `make ser` sample at the link
+phase that the lock entry gives the timing loop, and the loop and bit-exact rows at the earlier link phase
+with the timing pair's precursor taps held at zero. An error event is a run of wrong quartets with fewer
+correct quartets between them than the survivor depth. The table below lists the figures.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
-| SNR at SER 1e-4, floating-point full trellis, seeds 1 to 3, EDGE 100 m and REACH 150 m | 20.54 and 23.80 dB (spans 0.09 and 0.20 dB, at least 30 events per point) | reference | `make ser` |
-| Loss of the floating-point hybrid, designed tail-weighted FFE (weight 0.4 and 0.05), slicer-fed tail, seeds 1 to 3 | EDGE 0.99 dB (span 0.09 dB), met with no margin. REACH 1.47 dB (span 0.03 dB), missed | 1.0 and 0.5 dB | `make ser` |
-| The same with the path and metric formats of the specification, seed 1 | EDGE 0.95 dB, REACH 1.56 dB (+0.03 and 0.00 dB against floating point) | none | `make ser` |
-| The same without the timing pair's precursor hold, best phase, seed 1 | EDGE 0.42 dB, REACH 0.80 dB | none | `make ser` |
-| REACH with the tail fed from the best survivor, lag 3 and lag 1 | 1.45 dB (seeds 1 to 3, span 0.19 dB) and 1.39 dB (seed 1), missed | 0.5 dB | `make ser` |
+| SNR at SER 1e-4 of the floating-point reference (per-survivor processing with all 16 postcursors, depth 32), seeds 1 to 3, EDGE 100 m and REACH 150 m | EDGE 20.51, 20.39 and 20.53 dB, REACH 23.69, 23.89 and 23.82 dB, 31 to 47 events per bracketing point. Depths 16 to 64 move it by less than 0.01 dB | reference | `make ser-depth`, `make ser-table` |
+| Loss of the floating-point hybrid at the link phase with the lock entry, weights 0.4 (EDGE) and 0.05 (REACH), slicer-fed tail, seeds 1 to 3 | EDGE 0.55 dB (0.45 to 0.66), met with 0.45 dB margin. REACH 0.65 dB (0.50 to 0.87), missed | 1.0 and 0.5 dB | `make ser-table` |
+| Loss at the best phase with the timing pair's precursor taps held at zero (seeds 1 to 3), and at the raw-precursor lock point without a hold (seed 1), today's weights, slicer-fed tail | EDGE 1.04 and 5.31 dB, REACH 1.73 and 6.21 dB. The REACH raw-precursor points stopped at 24 batches with 28 and 15 events | none | `make ser-table` |
+| Bound of any tail feed, sent symbols, best phase, today's weight, seeds 1 to 3 | EDGE 0.53 dB, REACH 0.57 dB | none | `make ser-table` |
+| Run time of `make ser` on 2 workers | depth sweep 10 min, table on seed 1 39 min, short set on seeds 2 and 3 29 min, RUNTIME_WIDE | none | `make ser` |
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets) and 1.60e-4 at 21.50 dB (52 events in 10^6 quartets), so its loss is above 0.91 dB, and the run stopped before its next point. Seeds 2 and 3 had no qualified point | 1.0 dB | `make ser-fixed` |
@@ -276,7 +277,7 @@ but a release needs none.
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
 | Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m, match the model in every clock and line their decoded quartets up with the far end at lag 37, which is the cursor delay of 7 plus the specified latency of 30 (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures, rerun with the far-end dump). The master links at clock 14,010 and misses 135 of 149,797 compared quartets, all within 5,400 clocks of trellis enable, and the test fails on its error limit of 0. The slave links at clock 79,035, and its frequency integrator (`TIMING_STATUS`) then runs from -2,192 at link-up to 2,096,963 at the end, 188 below its limit, so the phase code moves on by 630 to 1,690 steps (5 to 13 symbol periods) in every span of 10,000 clocks after link-up, against 28 in the span before it, and only 36 to 44 % of the quartets are right in every span of 10,000. Its lag search sees 319 of 512 and reports no lag. What the testbench sends agrees with sections 6.6, 8 and 11 of the specification (training generators with their seeds and signs, trellis tables, every dumped data quartet on a legal path, map, inversion and skew), and its lag window (cursor delay plus 0 to 96) holds the specified latency. An independently written 1 m channel with the master's registers, fed through the model (a study outside the make targets, not committed), decoded at the same lag with quartet errors only in the first 500 to 4,000 clocks after trellis enable. The remaining faults are the runaway of the slave's timing loop in the trellis phase and the error burst after the master's trellis enable, which the model shares with the RTL. `test_retrain_latency` needs an error-free slave link at 1 m first, and it was not run. |
-| SER targets | Missed. In floating point the designed hybrid loses 0.99 dB on EDGE (met with no margin) and 1.47 dB on REACH, and no tail feed reaches 0.5 dB at the link phase, not even the sent symbols (1.56 dB). The loss comes from the link phase with the timing pair's precursor hold and from an FFE that must suppress the 150 m tail, so a survivor-fed tail was not built. The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
+| SER targets | Missed on REACH. In floating point, at the link phase with the lock entry, the designed hybrid loses 0.55 dB on EDGE (target 1.0 dB, met) and 0.65 dB on REACH (target 0.5 dB) over seeds 1 to 3. No row of the loss table within the required REACH structure reaches 0.5 dB on every seed, and the sent-symbol bound of any tail feed loses 0.57 dB, so a survivor-fed tail was not built (section 10.9 of the specification). The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
