@@ -509,7 +509,7 @@ def command_table(arguments):
         _write(str(pathlib.Path(arguments.out).with_suffix(".rst")), rst_table(references + curves, reference))
 
 
-ROW_NAMES = {"raw": "raw precursor zero", "lock": "lock entry", "best": "best",
+ROW_NAMES = {"raw": "raw precursor", "lock": "lock entry", "best": "best",
              "zero": "at zero", "entry": "lock entry", "free": "free"}
 
 
@@ -531,18 +531,32 @@ def _signature(row):
 
 
 def rst_table(curves, reference):
-    """Loss rows in the order of the run, mean over the seeds of each variant."""
+    """Loss rows in the order of the run, mean over the seeds of each variant.
+
+    Rows whose settings give the same cursor time and design share their
+    batches, and they are merged into one line that names both phases.
+    """
     groups = {}
     for curve in curves:
         row = curve["row"]
         entry = groups.setdefault(_signature(row), {})
         loss = None
         if curve["snr"] is not None and reference.get((row["variant"], row["seed"])) is not None:
-            loss = 0.0 if row["kind"] == "reference" else curve["snr"] - reference[(row["variant"], row["seed"])]
+            loss = curve["snr"] - reference[(row["variant"], row["seed"])]
         if row["kind"] == "reference":
             loss = curve["snr"]
         events = [point["events"] for _, point in _bracket(curve)]
         entry.setdefault(row["variant"], []).append((row["seed"], loss, curve["bounded"], events))
+
+    merged = {}
+    for signature, entry in groups.items():
+        result = json.dumps(entry, sort_keys=True)
+        twin = next((other for other, (_, text) in merged.items()
+                     if text == result and other[2:] == signature[2:]), None)
+        if twin is None:
+            merged[signature] = ([signature], result)
+        else:
+            merged[twin][0].append(signature)
 
     def cell(values):
         if not values:
@@ -552,21 +566,21 @@ def rst_table(curves, reference):
             return "not found", "-"
         star = "*" if any(value[2] for value in values) else ""
         events = [count for value in values for count in value[3]]
-        seeds = ",".join(str(value[0]) for value in values)
-        low = min(events) if events else 0
-        return f"{np.mean(losses):.2f}{star} ({seeds})", f"{low}"
+        return f"{np.mean(losses):.2f}{star}", f"{min(events) if events else 0}"
 
-    header = ["Group", "Phase", "Hold", "Weight", "Tail feed", "EDGE dB", "Events", "REACH dB", "Events"]
+    header = ["Phase", "Hold", "Weight", "Tail feed", "EDGE dB", "Events", "REACH dB", "Events", "Seeds"]
     body = []
-    for signature, entry in groups.items():
+    for signature, (members, _) in merged.items():
+        entry = groups[signature]
         edge, edge_events = cell(entry.get("edge", []))
         reach, reach_events = cell(entry.get("reach", []))
+        seeds = sorted({value[0] for values in entry.values() for value in values})
         if signature == ("reference",):
-            names = ["reference", "own best", "-", "-", "in trellis"]
+            names = ["own best", "-", "-", "in trellis"]
         else:
-            label, phase, hold, weight, feed = signature
-            names = [label, ROW_NAMES[phase], ROW_NAMES[hold], weight, feed]
-        body.append(names + [edge, edge_events, reach, reach_events])
+            phases = " and ".join(dict.fromkeys(ROW_NAMES[member[1]] for member in members))
+            names = [phases, ROW_NAMES[signature[2]], signature[3], signature[4]]
+        body.append(names + [edge, edge_events, reach, reach_events, ",".join(str(seed) for seed in seeds)])
     widths = [max(len(str(line[column])) for line in [header] + body) for column in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule, "  ".join(f"{text:{width}s}" for text, width in zip(header, widths)).rstrip(), rule]
