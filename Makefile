@@ -187,11 +187,11 @@ mutants:
 SER_WORKERS ?= 2
 SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
 SER_SEEDS   ?= 1
-SER_CORE    ?= 2,3
+SER_WIDE    ?= 2,3
 STUDY        = $(SER_ENV) $(PYTHON) dv/model/jj_ser_study.py
 
-# Reference depth sweep, loss table (every row on SER_SEEDS, the short set on
-# SER_CORE) and the lock-entry phase scan. Batches are cached under build/ser/study.
+# Reference depth sweep, loss table (every row on SER_SEEDS, all but the two slowest on
+# SER_WIDE) and the lock-entry phase scan. Batches are cached under build/ser/study.
 ser: ser-depth ser-table ser-scan
 
 ser-depth:
@@ -202,7 +202,7 @@ ser-depth:
 
 ser-table:
 	@mkdir -p $(BUILD)/ser
-	$(STUDY) table --seeds $(SER_SEEDS) --core-seeds $(SER_CORE) --workers $(SER_WORKERS) \
+	$(STUDY) table --seeds $(SER_SEEDS) --wide-seeds $(SER_WIDE) --workers $(SER_WORKERS) \
 	  --cache $(BUILD)/ser/study --out $(BUILD)/ser/table.txt
 
 ser-scan:

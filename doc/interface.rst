@@ -1469,49 +1469,70 @@ points that bracket SER 1e-4, and both of them then run until they hold at least
 two of them is shorter than the decoder's survivor depth D. SER counts 1D symbols, and the SNR at 1e-4 is
 interpolated in log SER between the two bracketing points. Seeds select the data and the noise.
 
-**Loss table.** The loss of the hybrid to the reference of the same seed is listed in the following table
-(``make ser-table``). Every row runs on seed 1, and the rows marked with three seeds also run on seeds 2 and
-3 and give the mean. The events column gives the smallest event count of the two bracketing points over
-the seeds of the row.
+**Loss table.** The loss of the hybrid to the reference of the same seed is listed in the following table.
+Every row is measured by ``make ser-table``. The first row gives the reference's own SNR at 1e-4, and every
+other row the mean loss over the seeds of the row. The slowest two rows (the raw-precursor point and no
+weight with a slicer-fed tail) run on seed 1 only. The events columns give the smallest event count of the
+bracketing points over those seeds. A count below 30 marks a point that stopped at 24 batches (about
+25 M quartets). Phases that share a line give the same cursor time and design, and so the same batches.
 
-TABLE_HERE
-
-A star marks a row in which a bracketing point stopped at 24 batches with fewer than 30 events. The
-reference itself reaches SER 1e-4 at REFERENCE_HERE.
+===================  ==========  =======  ==============  =======  ======  ========  ======  =====
+Phase                Hold        Weight   Tail feed       EDGE dB  Events  REACH dB  Events  Seeds
+===================  ==========  =======  ==============  =======  ======  ========  ======  =====
+own best             -           -        in trellis      20.48    31      23.80     31      1,2,3
+raw precursor        free        today    slicer          5.31     30      6.21      15      1
+lock entry and best  free        today    slicer          0.57     43      0.62      31      1,2,3
+best                 at zero     today    slicer          1.04     32      1.73      30      1,2,3
+best and lock entry  lock entry  today    slicer          0.55     30      0.65      31      1,2,3
+best                 free        today    survivor 1      0.54     44      0.65      30      1,2,3
+best                 free        today    survivor P + 1  0.54     43      0.60      30      1,2,3
+best                 free        today    sent            0.53     42      0.57      30      1,2,3
+best                 free        smaller  slicer          0.59     41      0.60      30      1,2,3
+best                 free        smaller  survivor 1      0.51     36      0.56      31      1,2,3
+best                 free        smaller  survivor P + 1  0.53     37      0.58      31      1,2,3
+best                 free        smaller  sent            0.49     31      0.52      30      1,2,3
+best                 free        none     slicer          2.33     34      3.14      30      1
+best                 free        none     survivor 1      1.56     31      1.10      30      1,2,3
+best                 free        none     survivor P + 1  1.96     30      2.17      26      1,2,3
+best                 free        none     sent            0.42     30      0.73      17      1,2,3
+===================  ==========  =======  ==============  =======  ======  ========  ======  =====
 
 The rows split the loss as follows. The sampling phase is by far the largest part. At the raw-precursor
 point the hybrid loses 5.31 dB (EDGE) and 6.21 dB (REACH), and the lock entry removes all of it, since its
-point is the best phase. The hold of the timing pair's precursor taps at zero costs about 0.5 dB (EDGE)
-and 1 dB (REACH) at the best phase. Held at the lock entry's ratios it costs nothing measurable, so the
-link phase with the lock entry loses the same as the best phase without a hold. The tail weight matters
-only against none. Without a weight a slicer-fed tail loses 2.33 dB (EDGE) and 3.14 dB (REACH) to error
-propagation, and today's and the smaller weight lie within the resolution of the points of each other.
-The tail feed matters little once the tail is weighted. Even the sent symbols gain at most 0.1 dB over
-the slicer at today's weight, and the survivor feed lies between the two at lag 1 and gains nothing at
-lag P + 1.
+point is the best phase. The hold of the timing pair's precursor taps at zero costs 0.47 dB (EDGE) and
+1.11 dB (REACH) at the best phase. Held at the lock entry's ratios it costs at most 0.03 dB, so the link
+phase with the lock entry loses the same as the best phase without a hold. The tail weight matters only
+against none. Without a weight a slicer-fed tail loses 2.33 dB (EDGE) and 3.14 dB (REACH) to error
+propagation and a survivor-fed tail still 1.1 to 2.2 dB. With a slicer-fed tail today's and the smaller
+weight lie within 0.02 dB of each other. The tail feed matters little once the tail is weighted. The sent
+symbols gain 0.04 to 0.10 dB over the slicer, and the survivor feed between -0.03 and +0.08 dB at either
+lag.
 
-What remains is the structure. With the sent symbols as feed the REACH hybrid still loses 0.5 to 0.9 dB,
-and more without a weight than with one. The reference's metric collects the energy of all 16 postcursors,
+What remains is the structure. With the sent symbols as feed the REACH hybrid still loses 0.52 to
+0.73 dB, and most without a weight. The reference's metric collects the energy of all 16 postcursors,
 while the hybrid's collects that of the cursor and P postcursors. With w = 0 the tail that is cancelled
 holds energy 2.2 dB below the cursor on REACH (3.8 dB on EDGE), and that energy is lost to the decoder.
-With a weight the FFE suppresses the tail instead, and its MMSE-DFE SNR falls by 0.35 dB (REACH, w = 0.05)
-and 0.5 dB (EDGE, w = 0.1 to 0.4). The REACH reference also varies by 0.2 dB between seeds, while the
-hybrid stays within 0.1 dB, and most of the spread of the REACH losses comes from the reference.
+With a weight the FFE suppresses the tail instead, and its MMSE-DFE SNR falls by 0.35 dB (REACH,
+w = 0.05) and 0.5 dB (EDGE, w = 0.1 to 0.4). The REACH reference varies by 0.2 dB between seeds while the
+hybrid stays within 0.1 dB, so most of the spread of the REACH losses comes from the reference.
 
 **Design.** EDGE meets its 1.0 dB target and the design goal of 0.7 dB at the link phase with the lock
-entry and today's weight of 0.4, with a mean loss of EDGE_LINK dB over seeds 1 to 3. REACH misses both
-its 0.5 dB target and the design goal of 0.35 dB. At the link phase with the lock entry, today's weight
-and a slicer-fed tail it loses REACH_LINK dB. No row within the required structure (two decoder
-postcursors, survivor depth 24, two FFE precursors, 16 FFE taps) comes near 0.35 dB, and the sent-symbol
-bound, which no tail feed can beat, loses 0.5 to 0.9 dB at every weight. Moving the lock entry's design
-phase does not help either. ``make ser-scan`` designs the lock entry 16 and 32 steps before and after the
-best phase, with weights 0.02, 0.05 and 0.1 and the slicer and sent-symbol feeds, and at 24.25 dB (seed 1,
-two batches each) every offset raises the SER by a factor of 1.3 to 20 over the best phase. The table is
-therefore the evidence that the REACH target cannot be met in floating point within the required
-structure, and the target stands. The design keeps the lock entry at the best phase, a slicer-fed tail and
-tail weights of 0.4 (EDGE) and 0.05 (REACH), which the preset generator uses. A survivor-fed tail is not
-recommended, because at lag P + 1, the lag that the metric precompute allows, it gains nothing over the
-slicer.
+entry and today's weight of 0.4, with a mean loss of 0.55 dB over seeds 1 to 3 (0.45 to 0.66 dB). REACH
+misses both its 0.5 dB target and the design goal of 0.35 dB. At the link phase with the lock entry,
+today's weight and a slicer-fed tail it loses 0.65 dB (0.50 to 0.87 dB). No row within the required
+structure (two decoder postcursors, survivor depth 24, two FFE precursors, 16 FFE taps) reaches 0.5 dB on
+the mean of three seeds, and the sent-symbol bound, which no tail feed can beat, loses 0.52 dB or more at
+every weight. Moving the lock entry's design phase does not help either. ``make ser-scan`` designs the lock
+entry 16 and 32 steps before and after the best phase, with weights 0.02, 0.05 and 0.1 and the slicer and
+sent-symbol feeds. At 24.25 dB (seed 1, two batches each) every offset raises the SER by a factor of 1.1
+to 24 over the best phase. The table is therefore the evidence that the REACH target cannot be met in
+floating point within the required structure, and the target stands.
+
+The design keeps the lock entry at the best phase, a slicer-fed tail and tail weights of 0.4 (EDGE) and
+0.05 (REACH) for the preset table. With a slicer-fed tail the loss moves by 0.02 dB between the two
+weights of the table on either variant, and the scan puts a weight of 0.1 within 7 % of 0.05 in REACH SER
+at the best phase. A survivor-fed tail is not recommended, because at lag P + 1, the
+lag that the metric precompute allows, it gains at most 0.06 dB over the slicer.
 
 The widths of section 4 hold at these designs. The check refers the FFE to a cursor tap of 1.0 and the
 ADC input to the PGA code at which the far end's worst pattern fits 7/8 of full scale, at the link phase

@@ -228,7 +228,7 @@ correct quartets between them than the survivor depth. The table below lists the
 | Loss of the floating-point hybrid at the link phase with the lock entry, weights 0.4 (EDGE) and 0.05 (REACH), slicer-fed tail, seeds 1 to 3 | EDGE 0.55 dB (0.45 to 0.66), met with 0.45 dB margin. REACH 0.65 dB (0.50 to 0.87), missed | 1.0 and 0.5 dB | `make ser-table` |
 | Loss at the best phase with the timing pair's precursor taps held at zero (seeds 1 to 3), and at the raw-precursor lock point without a hold (seed 1), today's weights, slicer-fed tail | EDGE 1.04 and 5.31 dB, REACH 1.73 and 6.21 dB. The REACH raw-precursor points stopped at 24 batches with 28 and 15 events | none | `make ser-table` |
 | Bound of any tail feed, sent symbols, best phase, today's weight, seeds 1 to 3 | EDGE 0.53 dB, REACH 0.57 dB | none | `make ser-table` |
-| Run time of `make ser` on 2 workers | depth sweep 10 min, table on seed 1 39 min, short set on seeds 2 and 3 29 min, RUNTIME_WIDE | none | `make ser` |
+| Run time of `make ser` from an empty cache, 2 workers | depth sweep 10 min, table on seed 1 39 min, seeds 2 and 3 46 min (short set first, then the other rows), phase scan 4 min, about 100 min in all. With the cache of build/ser/study a rerun takes under a minute | none | `make ser` |
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets) and 1.60e-4 at 21.50 dB (52 events in 10^6 quartets), so its loss is above 0.91 dB, and the run stopped before its next point. Seeds 2 and 3 had no qualified point | 1.0 dB | `make ser-fixed` |
@@ -277,7 +277,7 @@ but a release needs none.
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
 | Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m, match the model in every clock and line their decoded quartets up with the far end at lag 37, which is the cursor delay of 7 plus the specified latency of 30 (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures, rerun with the far-end dump). The master links at clock 14,010 and misses 135 of 149,797 compared quartets, all within 5,400 clocks of trellis enable, and the test fails on its error limit of 0. The slave links at clock 79,035, and its frequency integrator (`TIMING_STATUS`) then runs from -2,192 at link-up to 2,096,963 at the end, 188 below its limit, so the phase code moves on by 630 to 1,690 steps (5 to 13 symbol periods) in every span of 10,000 clocks after link-up, against 28 in the span before it, and only 36 to 44 % of the quartets are right in every span of 10,000. Its lag search sees 319 of 512 and reports no lag. What the testbench sends agrees with sections 6.6, 8 and 11 of the specification (training generators with their seeds and signs, trellis tables, every dumped data quartet on a legal path, map, inversion and skew), and its lag window (cursor delay plus 0 to 96) holds the specified latency. An independently written 1 m channel with the master's registers, fed through the model (a study outside the make targets, not committed), decoded at the same lag with quartet errors only in the first 500 to 4,000 clocks after trellis enable. The remaining faults are the runaway of the slave's timing loop in the trellis phase and the error burst after the master's trellis enable, which the model shares with the RTL. `test_retrain_latency` needs an error-free slave link at 1 m first, and it was not run. |
-| SER targets | Missed on REACH. In floating point, at the link phase with the lock entry, the designed hybrid loses 0.55 dB on EDGE (target 1.0 dB, met) and 0.65 dB on REACH (target 0.5 dB) over seeds 1 to 3. No row of the loss table within the required REACH structure reaches 0.5 dB on every seed, and the sent-symbol bound of any tail feed loses 0.57 dB, so a survivor-fed tail was not built (section 10.9 of the specification). The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
+| SER targets | Missed on REACH. In floating point, at the link phase with the lock entry, the designed hybrid loses 0.55 dB on EDGE (target 1.0 dB, met) and 0.65 dB on REACH (target 0.5 dB) over seeds 1 to 3. No row of the loss table within the required REACH structure reaches 0.5 dB on the mean of three seeds, the sent-symbol bound of any tail feed loses 0.52 dB or more, and a survivor-fed tail at lag 3 gains at most 0.02 dB over the slicer, so it was not built (section 10.9 of the specification). The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
 | SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
