@@ -9,8 +9,10 @@ and tail feed.
 
 Commands:
     python3 dv/model/jj_ser_study.py depth --out FILE
-    python3 dv/model/jj_ser_study.py table --seeds 1 --out FILE
+    python3 dv/model/jj_ser_study.py table --seeds 1 --wide-seeds 2,3 --out FILE
+    python3 dv/model/jj_ser_study.py scan --variant reach --snr 24.25 --offsets=-16,0,16
     python3 dv/model/jj_ser_study.py phases
+    python3 dv/model/jj_ser_study.py widths
 """
 
 import argparse
@@ -503,6 +505,19 @@ def command_table(arguments):
     lines = [f"{'var':5s} {'sd':>2s} {'decoder':52s} {'SNR@1e-4':>9s} {'loss':>6s}  cursor times  bracketing points"]
     for curve in references + curves:
         lines.append(curve_line(curve, reference.get((curve["row"]["variant"], curve["row"]["seed"]))))
+    for variant in variants:
+        losses = [curve["snr"] - reference[(variant, curve["row"]["seed"])] for curve in curves
+                  if curve["row"]["variant"] == variant and curve["row"]["label"] == "link"
+                  and curve["snr"] is not None and reference.get((variant, curve["row"]["seed"])) is not None]
+        if losses:
+            figures = VARIANTS[variant]
+
+            def verdict(limit):
+                return "met" if np.mean(losses) <= limit else "missed"
+
+            lines.append(f"{variant} link phase with the lock entry: mean loss {np.mean(losses):.2f} dB over "
+                         f"{len(losses)} seeds, target {figures['target']} dB {verdict(figures['target'])}, "
+                         f"design goal {figures['goal']} dB {verdict(figures['goal'])}")
     lines.append(f"run time {time.time() - started:.0f} s")
     _write(arguments.out, lines)
     if arguments.out:
