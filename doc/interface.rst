@@ -1437,8 +1437,8 @@ holds its precursor taps. The rows of the study vary four settings.
   the equalized first precursor crosses zero.
 * Precursor hold of the timing pair. Taps 0 and 1 are zero, fixed to the cursor tap in the ratios of the
   lock entry, or free.
-* Tail weight. Today's weight is 0.4 (EDGE) and 0.05 (REACH), the smaller one 0.1 and 0.02, and none is
-  w = 0.
+* Tail weight. The design weight is 0.4 (EDGE) and 0.05 (REACH), the weight of the earlier design, the
+  smaller one 0.1 and 0.02, and none is w = 0.
 * Tail feed. The tail is cancelled with the tail DFE's five-level slicer decisions, with the symbols of
   the survivor that has the smallest path metric after step k - L, or with the sent symbols. A lag L of
   1 is the least delay that any pipeline can reach. A lag of P + 1 (2 for EDGE, 3 for REACH) leaves the
@@ -1455,7 +1455,7 @@ EDGE     360            418         418   0.0037, -0.1045 (20.5 dB)
 REACH    284            367         367   0.0098, -0.1500 (23.75 dB)
 =======  =============  ==========  ====  ==========================
 
-The tap values are ratios to the cursor tap at today's weight. The lock-entry point equals the best phase
+The tap values are ratios to the cursor tap at the design weight. The lock-entry point equals the best phase
 to the step, because the taps after the cursor tap reach the first precursor only through the channel's
 second and earlier precursors, which are near zero. With the precursor taps at zero the equalized first
 precursor has no zero crossing and fades out at the raw-precursor point, 58 (EDGE) and 83 (REACH) steps
@@ -1480,13 +1480,13 @@ bracketing points over those seeds. A count below 30 marks a point that stopped 
 Phase                Hold        Weight   Tail feed       EDGE dB  Events  REACH dB  Events  Seeds
 ===================  ==========  =======  ==============  =======  ======  ========  ======  =====
 own best             -           -        in trellis      20.48    31      23.80     31      1,2,3
-raw precursor        free        today    slicer          5.31     30      6.21      15      1
-lock entry and best  free        today    slicer          0.57     43      0.62      31      1,2,3
-best                 at zero     today    slicer          1.04     32      1.73      30      1,2,3
-best and lock entry  lock entry  today    slicer          0.55     30      0.65      31      1,2,3
-best                 free        today    survivor 1      0.54     44      0.65      30      1,2,3
-best                 free        today    survivor P + 1  0.54     43      0.60      30      1,2,3
-best                 free        today    sent            0.53     42      0.57      30      1,2,3
+raw precursor        free        design   slicer          5.31     30      6.21      15      1
+lock entry and best  free        design   slicer          0.57     43      0.62      31      1,2,3
+best                 at zero     design   slicer          1.04     32      1.73      30      1,2,3
+best and lock entry  lock entry  design   slicer          0.55     30      0.65      31      1,2,3
+best                 free        design   survivor 1      0.54     44      0.65      30      1,2,3
+best                 free        design   survivor P + 1  0.54     43      0.60      30      1,2,3
+best                 free        design   sent            0.53     42      0.57      30      1,2,3
 best                 free        smaller  slicer          0.59     41      0.60      30      1,2,3
 best                 free        smaller  survivor 1      0.51     36      0.56      31      1,2,3
 best                 free        smaller  survivor P + 1  0.53     37      0.58      31      1,2,3
@@ -1503,7 +1503,7 @@ point is the best phase. The hold of the timing pair's precursor taps at zero co
 1.11 dB (REACH) at the best phase. Held at the lock entry's ratios it costs at most 0.03 dB, so the link
 phase with the lock entry loses the same as the best phase without a hold. The tail weight matters only
 against none. Without a weight a slicer-fed tail loses 2.33 dB (EDGE) and 3.14 dB (REACH) to error
-propagation and a survivor-fed tail still 1.1 to 2.2 dB. With a slicer-fed tail today's and the smaller
+propagation and a survivor-fed tail still 1.1 to 2.2 dB. With a slicer-fed tail the design and the smaller
 weight lie within 0.02 dB of each other. The tail feed matters little once the tail is weighted. The sent
 symbols gain 0.04 to 0.10 dB over the slicer, and the survivor feed between -0.03 and +0.08 dB at either
 lag.
@@ -1513,13 +1513,13 @@ What remains is the structure. With the sent symbols as feed the REACH hybrid st
 while the hybrid's collects that of the cursor and P postcursors. With w = 0 the tail that is cancelled
 holds energy 2.2 dB below the cursor on REACH (3.8 dB on EDGE), and that energy is lost to the decoder.
 With a weight the FFE suppresses the tail instead, and its MMSE-DFE SNR falls by 0.35 dB (REACH,
-w = 0.05) and 0.5 dB (EDGE, w = 0.1 to 0.4). The REACH reference varies by 0.2 dB between seeds while the
-hybrid stays within 0.1 dB, so most of the spread of the REACH losses comes from the reference.
+w = 0.05) and 0.5 dB (EDGE, w = 0.1 to 0.4). The REACH reference varies by 0.20 dB between seeds and the
+hybrid rows by 0.05 to 0.17 dB, so much of the spread of the REACH losses comes from the reference.
 
 **Design.** EDGE meets its 1.0 dB target and the design goal of 0.7 dB at the link phase with the lock
-entry and today's weight of 0.4, with a mean loss of 0.55 dB over seeds 1 to 3 (0.45 to 0.66 dB). REACH
+entry and the design weight of 0.4, with a mean loss of 0.55 dB over seeds 1 to 3 (0.45 to 0.66 dB). REACH
 misses both its 0.5 dB target and the design goal of 0.35 dB. At the link phase with the lock entry,
-today's weight and a slicer-fed tail it loses 0.65 dB (0.50 to 0.87 dB). No row within the required
+the design weight and a slicer-fed tail it loses 0.65 dB (0.50 to 0.87 dB). No row within the required
 structure (two decoder postcursors, survivor depth 24, two FFE precursors, 16 FFE taps) reaches 0.5 dB on
 the mean of three seeds, and the sent-symbol bound, which no tail feed can beat, loses 0.52 dB or more at
 every weight. Moving the lock entry's design phase does not help either. ``make ser-scan`` designs the lock

@@ -387,10 +387,10 @@ def hybrid_row(variant, seed, phase, hold, weight, feed, lag=0, label=""):
             "feed": feed, "lag": lag, "depth": weights["depth"], "seed": seed, "label": label}
 
 
-CORE = {("a", "best", "free", "today", "slicer"), ("b", "best", "zero", "today", "slicer"),
-        ("b", "best", "entry", "today", "slicer"), ("cd", "best", "free", "today", "sent"),
+CORE = {("a", "best", "free", "design", "slicer"), ("b", "best", "zero", "design", "slicer"),
+        ("b", "best", "entry", "design", "slicer"), ("cd", "best", "free", "design", "sent"),
         ("cd", "best", "free", "smaller", "slicer"), ("cd", "best", "free", "smaller", "survivor 1"),
-        ("cd", "best", "free", "none", "sent"), ("link", "lock", "entry", "today", "slicer")}
+        ("cd", "best", "free", "none", "sent"), ("link", "lock", "entry", "design", "slicer")}
 
 
 def table_rows(variant, seed):
@@ -530,9 +530,9 @@ ROW_NAMES = {"raw": "raw precursor", "lock": "lock entry", "best": "best",
 
 def _weight_name(row):
     variant = VARIANTS[row["variant"]]
-    for name in ("today", "smaller"):
+    for name, shown in (("today", "design"), ("smaller", "smaller")):
         if row["weight"] == variant[name]:
-            return name
+            return shown
     return "none" if row["weight"] == 0.0 else f"{row['weight']:g}"
 
 
