@@ -1432,7 +1432,8 @@ holds its precursor taps. The rows of the study vary four settings.
   above four times the cursor tap. The raw-precursor point is the latest phase before the pulse peak at
   which the raw pulse's first precursor is below 1e-3 of its cursor, where a Mueller-Muller loop with
   zero bias settles when the precursor taps are zero. The lock-entry point is where the same loop
-  settles with the precursor taps of the lock entry, which is the design with c_-1 = 0 at the best phase.
+  settles with the precursor taps of the lock entry, which is the design with c_-1 = 0 at the best phase
+  and the SNR of the point.
   At every phase the other taps take their MMSE values with the held ratios, and the loop settles where
   the equalized first precursor crosses zero.
 * Precursor hold of the timing pair. Taps 0 and 1 are zero, fixed to the cursor tap in the ratios of the
@@ -1445,8 +1446,8 @@ holds its precursor taps. The rows of the study vary four settings.
   metric precompute in place, since the newest entry of that survivor is then the first tail symbol.
   EDGE has no lag 3, because the best survivor after step k - 3 does not yet hold symbol k - 2.
 
-The phases of the study are listed in the following table, as cursor times in 1/128 symbol with the cursor
-on FFE tap 2 (``make ser-depth``). They are the same at both SNRs of the report.
+The phases of the study are listed in the following table, as cursor times in 1/128 symbol from the first
+tap of the far-end channel file, with the cursor on FFE tap 2 (``make ser-depth``). They are the same at both SNRs of the report.
 
 =======  =============  ==========  ====  ==========================
 Variant  Raw precursor  Lock entry  Best  Lock entry, taps 0 and 1
