@@ -190,7 +190,7 @@ SER_SEEDS   ?= 1
 SER_WIDE    ?= 2,3
 STUDY        = $(SER_ENV) $(PYTHON) dv/model/jj_ser_study.py
 
-# Reference depth sweep, loss table (every row on SER_SEEDS, all but the two slowest on
+# Reference depth sweep, loss table (every row on SER_SEEDS, all but the slowest on
 # SER_WIDE) and the lock-entry phase scan. Batches are cached under build/ser/study.
 ser: ser-depth ser-table ser-scan
 

@@ -1472,14 +1472,15 @@ interpolated in log SER between the two bracketing points. Seeds select the data
 
 **Loss table.** The loss of the hybrid to the reference of the same seed is listed in the following table.
 Every row is measured by ``make ser-table``. The first row gives the reference's own SNR at 1e-4, and every
-other row the mean loss over the seeds of the row. The slowest two rows (the raw-precursor point and no
-weight with a slicer-fed tail) run on seed 1 only. The events columns give the smallest event count of the
-bracketing points over those seeds. A count below 30 marks a point that stopped at 24 batches (about
+other row the mean loss over the seeds of the row. The slowest rows, the raw-precursor point and REACH
+without a weight and with a slicer-fed tail, run on seed 1 only, and the seeds column gives EDGE and REACH
+apart where they differ. The events columns give the smallest event count of the bracketing points over
+those seeds. A count below 30 marks a point that stopped at 24 batches (about
 25 M quartets). Phases that share a line give the same cursor time and design, and so the same batches.
 
-===================  ==========  =======  ==============  =======  ======  ========  ======  =====
+===================  ==========  =======  ==============  =======  ======  ========  ======  =========
 Phase                Hold        Weight   Tail feed       EDGE dB  Events  REACH dB  Events  Seeds
-===================  ==========  =======  ==============  =======  ======  ========  ======  =====
+===================  ==========  =======  ==============  =======  ======  ========  ======  =========
 own best             -           -        in trellis      20.48    31      23.80     31      1,2,3
 raw precursor        free        design   slicer          5.31     30      6.21      15      1
 lock entry and best  free        design   slicer          0.57     43      0.62      31      1,2,3
@@ -1492,18 +1493,18 @@ best                 free        smaller  slicer          0.59     41      0.60 
 best                 free        smaller  survivor 1      0.51     36      0.56      31      1,2,3
 best                 free        smaller  survivor P + 1  0.53     37      0.58      31      1,2,3
 best                 free        smaller  sent            0.49     31      0.52      30      1,2,3
-best                 free        none     slicer          2.33     34      3.14      30      1
+best                 free        none     slicer          2.32     32      3.14      30      1,2,3 / 1
 best                 free        none     survivor 1      1.56     31      1.10      30      1,2,3
 best                 free        none     survivor P + 1  1.96     30      2.17      26      1,2,3
 best                 free        none     sent            0.42     30      0.73      17      1,2,3
-===================  ==========  =======  ==============  =======  ======  ========  ======  =====
+===================  ==========  =======  ==============  =======  ======  ========  ======  =========
 
 The rows split the loss as follows. The sampling phase is by far the largest part. At the raw-precursor
 point the hybrid loses 5.31 dB (EDGE) and 6.21 dB (REACH), and the lock entry removes all of it, since its
 point is the best phase. The hold of the timing pair's precursor taps at zero costs 0.47 dB (EDGE) and
 1.11 dB (REACH) at the best phase. Held at the lock entry's ratios it costs at most 0.03 dB, so the link
 phase with the lock entry loses the same as the best phase without a hold. The tail weight matters only
-against none. Without a weight a slicer-fed tail loses 2.33 dB (EDGE) and 3.14 dB (REACH) to error
+against none. Without a weight a slicer-fed tail loses 2.32 dB (EDGE) and 3.14 dB (REACH) to error
 propagation and a survivor-fed tail still 1.1 to 2.2 dB. With a slicer-fed tail the design and the smaller
 weight lie within 0.02 dB of each other. The tail feed matters little once the tail is weighted. The sent
 symbols gain 0.04 to 0.10 dB over the slicer, and the survivor feed between -0.03 and +0.08 dB at either

@@ -412,7 +412,8 @@ def table_rows(variant, seed):
     rows.append(hybrid_row(variant, seed, "lock", "entry", "today", "slicer", label="link"))
     for row in rows[1:]:
         row["core"] = _signature(row) in CORE
-        row["slow"] = row["phase"] == "raw" or (row["weight"] == 0.0 and row["feed"] == "slicer")
+        row["slow"] = row["phase"] == "raw" or (variant == "reach" and row["weight"] == 0.0
+                                                 and row["feed"] == "slicer")
     return rows
 
 
@@ -589,13 +590,14 @@ def rst_table(curves, reference):
         entry = groups[signature]
         edge, edge_events = cell(entry.get("edge", []))
         reach, reach_events = cell(entry.get("reach", []))
-        seeds = sorted({value[0] for values in entry.values() for value in values})
+        seeds = {variant: ",".join(str(value[0]) for value in sorted(values)) for variant, values in entry.items()}
+        shown = " / ".join(dict.fromkeys(seeds[variant] for variant in ("edge", "reach") if variant in seeds))
         if signature == ("reference",):
             names = ["own best", "-", "-", "in trellis"]
         else:
             phases = " and ".join(dict.fromkeys(ROW_NAMES[member[1]] for member in members))
             names = [phases, ROW_NAMES[signature[2]], signature[3], signature[4]]
-        body.append(names + [edge, edge_events, reach, reach_events, ",".join(str(seed) for seed in seeds)])
+        body.append(names + [edge, edge_events, reach, reach_events, shown])
     widths = [max(len(str(line[column])) for line in [header] + body) for column in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
     lines = [rule, "  ".join(f"{text:{width}s}" for text, width in zip(header, widths)).rstrip(), rule]
@@ -683,7 +685,7 @@ def main():
         if name == "table":
             command.add_argument("--seeds", default="1")
             command.add_argument("--core-seeds", default="", help="seeds that run only the short set of rows")
-            command.add_argument("--wide-seeds", default="", help="seeds that run every row but the two slowest")
+            command.add_argument("--wide-seeds", default="", help="seeds that run every row but the slowest")
             command.add_argument("--variants", default="edge,reach")
             command.add_argument("--only", default="", help="row labels: a, b, cd, link, core")
         if name == "scan":
