@@ -228,7 +228,7 @@ correct quartets between them than the survivor depth. The table below lists the
 | Loss of the floating-point hybrid at the link phase with the lock entry, weights 0.4 (EDGE) and 0.05 (REACH), slicer-fed tail, seeds 1 to 3 | EDGE 0.55 dB (0.45 to 0.66), met with 0.45 dB margin. REACH 0.65 dB (0.50 to 0.87), missed | 1.0 and 0.5 dB | `make ser-table` |
 | Loss at the best phase with the timing pair's precursor taps held at zero (seeds 1 to 3), and at the raw-precursor lock point without a hold (seed 1), design weights, slicer-fed tail | EDGE 1.04 and 5.31 dB, REACH 1.73 and 6.21 dB. The REACH raw-precursor points stopped at 24 batches with 28 and 15 events | none | `make ser-table` |
 | Bound of any tail feed, sent symbols, best phase, design weights, seeds 1 to 3 | EDGE 0.53 dB, REACH 0.57 dB | none | `make ser-table` |
-| Run time of `make ser` from an empty cache, 2 workers | depth sweep 10 min, table on seed 1 39 min, seeds 2 and 3 46 min (short set first, then the other rows), phase scan 4 min, about 100 min in all. With the cache of build/ser/study a rerun takes under a minute | none | `make ser` |
+| Run time of `make ser` from an empty cache, 2 workers | depth sweep 10 min, table on seed 1 39 min, seeds 2 and 3 about 60 min (short set first, then the other rows), phase scan 4 min, about 115 min in all. The raw-precursor rows and the REACH row without a weight and with a slicer-fed tail ran on seed 1 only. With the cache of build/ser/study a rerun takes under a minute | none | `make ser` |
 | Floating-point adaptive loop, tail leak offset -2, data-mode shifts FFE 9, gain 12, DFE 11, loss over the designed set, seed 1 | EDGE 0.14 dB (offsets -3 to -1: 0.05 to 0.14 dB), REACH 0.72 dB from a flat FFE and 0.20 dB from the designed set | none | `make ser-loop` |
 | SNR at SER 1e-4 of the floating-point loop with echo and NEXT, cancellers trained against the reference, data-mode canceller shift 15, seed 1 | EDGE 22.34 dB, REACH 27.76 dB (0.69 and 1.79 dB over the loop without them) | none (not the target) | `make ser-loop` |
 | Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets) and 1.60e-4 at 21.50 dB (52 events in 10^6 quartets), so its loss is above 0.91 dB, and the run stopped before its next point. Seeds 2 and 3 had no qualified point | 1.0 dB | `make ser-fixed` |
