@@ -129,7 +129,8 @@ def test_line_run_registers_at_reset():
     assert registers[model.REG_LEAK] == model.SHADOW[model.REG_LEAK][1]
     for offset in model.STEP_REGISTERS.values():
         assert offset not in registers
-    assert model.SHADOW[model.REG_STEP_FFE][1] >> 12 == 9
+    # the study's FFE shift of 9 on the ADC sample is 13 on the residual at 2^-4 ADC LSB
+    assert model.SHADOW[model.REG_STEP_FFE][1] >> 12 == 13
     assert model.SHADOW[model.REG_STEP_GAIN][1] >> 12 == 12
     assert model.SHADOW[model.REG_STEP_DFE][1] >> 12 == 11
     assert ser.RESET_LEAK == 0x1E

@@ -10,17 +10,18 @@ The interface specification is `doc/interface.rst`, and the review of the plan i
 ## 1 Block Diagram
 
 ```
- adc_sample --> front end --> FFE --(-)--> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
-  (4 x 10)      DC restore     16 taps ^                 | y, d,    (depth 8)    y, f1 (f2)   decoder      rx_valid
-                overload              |                 | b, e         ^  map, polarity, skew  8 states
- pga_gain <---- AGC                   |                 +--> error e --> adaptation engine --> update lanes
-                                      |                 +--> b --> reference generator --> r (reference mode)
-                                      |                 +--> b --> deskew search ------+
-                                      |                 +--> d, phi --> timing loop --> phase-code output --> phase_code
-                                      |                 +--> e, d --> monitor: estimator, impulse hold, link fail
-                                      |                       b (logical) + rx_symbol --> error-propagation count
- tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas
- link_enable --> startup sequencer: phases, timeouts, attempt limit, retrain --> controls of every unit, rx_status
+ adc_sample --> front end --(-)--> FFE --> gain --> tail DFE --> deskew FIFO --> pair map --> lookahead --> rx_symbol
+  (4 x 10)      DC restore   ^     16 taps         | y, d,      (depth 8)    y, f1 (f2)   decoder      rx_valid
+                overload     |                     | b, e          ^  map, polarity, skew  8 states
+ pga_gain <---- AGC          |                     +--> error e --> adaptation engine --> update lanes
+                             |                     +--> b --> reference generator --> r (reference mode)
+                             |                     +--> b --> deskew search ------+
+                             |                     +--> d, phi --> timing loop --> phase-code output --> phase_code
+                             |                     +--> e, d --> monitor: estimator, impulse hold, link fail
+                             |                           b (logical) + rx_symbol --> error-propagation count
+ tx_symbol --> alignment 0..7 --> echo (128 / 192 taps) and NEXT (3 x 64 taps) replicas, at ADC scale
+ link_enable --> startup sequencer: phases, class search, timeouts, attempt limit, retrain --> controls, rx_status
+                 preset ROM (8 bins x 9 entries) --> shared load path --> FFE, gain and DFE coefficients
  APB4 <--> registers: shadowed configuration, commit, coefficient window, status, interrupt
 ```
 
@@ -43,12 +44,16 @@ The features below are built and covered by the tests of `make test`.
 - Front end with input register, DC and baseline-wander restore per pair driven by the slicer error,
   ADC overload detection with windowed full-scale counts, flags, an event counter and an interrupt, and
   a digital AGC with level target, hysteresis, fast attack on overload and gain-code override.
-- FFE of 16 taps per pair with real multipliers and a pipelined tree, the sum stage subtracting the echo
-  and NEXT replicas, and the positive slicer gain with rounding and saturation.
+- Sum stage that subtracts the echo and NEXT replicas from the front-end output at ADC scale, with a
+  saturating 14-bit residual, in the clock of the FFE's input register, so it adds no latency. FFE of 16
+  taps per pair on the residual with real multipliers and a pipelined tree, and the positive slicer gain
+  with rounding and saturation.
 - Echo canceller with alignment delay 0 to 7 and 128 or 192 shift-add taps per pair, and NEXT canceller
-  with three 64-tap paths per pair.
+  with three 64-tap paths per pair. Each replica reaches the sum stage with its sample, so echo paths that
+  start 1 to 8 symbol periods after the transmit symbol are covered from their first tap.
 - Tail DFE for postcursors 2 (EDGE) or 3 (REACH) to 16, retimed so that the decision loop is one select,
-  one add and the slicer, with a three-level slicer until trellis enable and a five-level one after it.
+  one add and the slicer, with a three-level slicer until the decision phase and a five-level one from
+  then on (in test mode from `CTRL.five_level` or the trellis enable).
 - Deskew FIFOs of depth 8 and the 4x4 pair map, which moves y with its sign and the decoder postcursors
   without it. Map, polarity and skew come from registers in this release.
 - Eight-state lookahead trellis decoder with 1D metric precompute, survivor-selected muxes, modulo path
@@ -56,12 +61,15 @@ The features below are built and covered by the tests of `make test`.
   legal trellis path.
 - Timing recovery on the slave: Mueller-Muller detector at the slicer input of the timing pair, a
   second-order loop with acquisition and tracking gains, a frequency integrator that spans about
-  +-977 ppm, and a 31-bit phase accumulator that drives the phase-code output stage. The code wraps
+  +-977 ppm, and a 31-bit phase accumulator that drives the phase-code output stage. The detector bias
+  is `TIMING_CFG.rho` while the loop acquires and `TIMING_CFG1.rho_trk` (0 at reset) once it tracks, so
+  the loop settles where the equalized first precursor of the timing pair is zero. The code wraps
   between 127 and 0 and moves at most one step per clock. The stage is reset only at power-on, and the
   phase holds on a master.
 - Deskew search: lock to the far end's training sequence at either polarity from parallel run counts,
-  then 208 parallel correlators (every physical pair against every logical pair at offsets -6 to +6),
-  and a time-shared scan that writes pair map, polarity and skew. A search takes 406 clocks with the
+  then 240 parallel correlators (every physical pair against every logical pair at offsets -7 to +7, six
+  symbols of cable skew plus the one symbol of a class wrap), and a time-shared scan that writes pair
+  map, polarity and skew. Its done and valid outputs are flip-flops. A search takes 414 clocks with the
   default window.
 - Startup sequencer with the master order gain, echo, timing, align, reference, decision, trellis and
   the slave order gain, timing, align, reference, echo, decision, trellis. It has a timeout per phase,
@@ -74,9 +82,17 @@ The features below are built and covered by the tests of `make test`.
   flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
   decision mode, by the correlation with the reference in reference mode and, in the trellis phase, by
   the absence of five-level decisions. The decision phase ends on five-level decisions counted on every
-  pair. At the move into the timing
-  phase every pair takes the cable-length bin of the second-lowest line level of the four, and the bin
-  load request goes to the filters. Overload is handled within the phase. At gain code 0 it raises an event, an interrupt and a
+  pair. Nothing adapts on decisions before the reference phase: in the timing and align phases the loaded
+  entries stay frozen, only the slave's timing loop and the DC restore run, and the master's cancellers,
+  trained against the zero target in its echo phase, are frozen until the reference phase. At the move
+  into the timing phase every pair takes the cable-length bin of the second-lowest line level of the
+  four. The master then runs the phase-class search on every pair: it loads each of the eight class
+  entries of the bin, lets it settle, measures one estimator window of the frozen three-level slicer
+  error with every lane and the DC restore held, keeps the smallest (the lower class on a tie) and loads
+  it. The slave loads the bin's lock entry into every pair and searches the three pairs other than its
+  timing pair once the loop has settled on its tracking bias. The timing exit reads the search's scores.
+  `SEARCH_CFG` forces the class of any pair, and `CLASS_STATUS` shows the entry of every pair. The
+  five-level slicer runs from the decision phase on. Overload is handled within the phase. At gain code 0 it raises an event, an interrupt and a
   count, and the link stays up. Every output is a flip-flop except the run and trellis look-ahead
   that the decoder registers. In test mode (`CTRL.auto` = 0) the same controls come from registers.
 - Monitor, armed in the trellis state, with the error and signal estimator (a programmable window per
@@ -95,19 +111,24 @@ The features below are built and covered by the tests of `make test`.
   and freeze for each filter class (FFE, slicer gain, echo, NEXT, tail DFE, DC restore), a leak shift for
   the FFE and the slicer gain, a tail DFE leak tied to the DFE step shift by a signed offset with its own
   enable, and a step schedule of three training stages and a data-mode step. Every coefficient is
-  refreshed every 4 periods in training and every 16 in data mode. The data-mode steps (FFE 9, gain 12,
-  DFE 11, echo and NEXT 15) and the tail leak offset of -2 reset to the values of the floating-point
-  study of the adaptive loop.
+  refreshed every 4 periods in training and every 16 in data mode. The data-mode steps (FFE 13 on the
+  residual at 2^-4 ADC LSB, gain 12, DFE 11) and the tail leak offset of -2 reset to the values of the
+  floating-point study of the adaptive loop, and the canceller steps (echo 3, 4, 7 and 10, NEXT 5, 6, 8
+  and 10) to those of the quantized canceller study.
 - Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units, all
-  built from one lane module. The FFE, slicer gain and tail DFE coefficients hold 15, 6 and 9 guard bits
-  below the bits their filters use, so every step shift and the leak of a small tap move them. The leak
+  built from one lane module. The FFE, slicer gain, tail DFE and canceller coefficients hold 15, 6, 9 and
+  9 guard bits below the bits their filters use, so every step shift is exact and the leak of a small tap
+  moves them. The canceller lanes take the transmit symbol aligned to the FFE cursor as regressor. The leak
   rounds towards zero on both signs. The lane arithmetic saturates on the full-precision value. The
   slicer gain adapts on the sign of the target symbol and holds on a zero target. The cancellers and the
   decoder postcursors never leak. An APB write to a coefficient wins over a lane update of the same
   coefficient in the same clock and clears its guard bits. The FFE cursor never adapts. Taps 0 and 1 of
-  the timing pair can be held.
-- Length preset: one request per pair loads the 16 DFE postcursors and the slicer gain from the
-  generated cable-length table `rtl/pkg/jj_preset_pkg.sv`, with the gain scaled to the pair's gain code.
+  the slave's timing pair hold the lock entry's values.
+- Phase-class presets: the generated table `rtl/pkg/jj_preset_pkg.sv` holds, per variant and per
+  cable-length bin, eight phase-class entries and a lock entry, each with 16 FFE taps, 16 DFE
+  postcursors and a slicer gain (71,424 bits). One load path shared by the pairs reads it as a ROM of
+  packed columns and writes one FFE tap and one DFE postcursor per clock, 16 clocks per pair, with the
+  gain scaled to the pair's gain code.
 - Reference generator that locks to the far end's training sequence from the tentative decisions. It
   detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
   of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
@@ -139,6 +160,8 @@ make ci
 | `make mutants` | The mutant table (deliberate test bugs) against its catching tests           |
 | `make ser`     | Floating-point SER study on the cable model: reference depth sweep (`ser-depth`), loss table (`ser-table`) and lock-entry phase scan (`ser-scan`), outside CI. `make ser-held` reruns the earlier study at the zero-hold link phase |
 | `make ser-loop` | Floating-point model of the adaptive loop, SER of its frozen sets (outside CI) |
+| `make ser-canceller` | Floating-point loop with the sum point before the FFE: canceller gradient through the FFE, lane sizing with quantized guard bits, and coefficient and replica ranges (outside CI, about 12 min on 2 workers) |
+| `make master-study` | Bit-exact study of the master's class search and align phase at 16 arrival phases (EDGE 1, 50 and 100 m, REACH 150 m) and of the slave's lock phase against the lock entry's design phase (outside CI, about 15 min on 3 workers) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients at the reset steps and tail leak (outside CI). With `make ser-loop`, which sweeps the tail leak offset, it replaces the leak study of the previous lanes (`make ser-leak`) |
 | `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
 | `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
@@ -204,7 +227,8 @@ The table below lists the functional results.
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window, one bin for every pair from the second-lowest line level | EDGE 1 to 100 m, both roles (12 cases): `BIN_STATUS` and `LINE_LEVEL` equal to the model's, and the bin equal to the generator's expected bin except at 25 m, where both roles read bin 0 against 1 (line levels 207 and 208 against 205 and 204), inside the accepted bins 0 to 2. Masters at 1, 10 and 25 m read bin 0 at gain code 0. REACH at every length of the generator's listing, both roles (18 cases): equal to the model's and inside the accepted bins, bin 0 at 1 to 25 m, 2 at 50 m, 3 at 75 m (shared levels 191 on the master and 190 on the slave against 190), 4 at 100 m (184 and 183 against 184), 5 (master) and 6 (slave) at 125 m against the expected 6, 6 at 150 m (shared level 174, on the last threshold) against the expected 7, and 7 at 160 m. At 75 and 100 m every pair of both roles took the expected bin | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, 6 symbols of skew, swapped and inverted pairs, both ends enabled in the same clock | no link-up, expected failure (see known issues). In the CI run of the merged design both run to the end of the link limit (2,097,150 master clocks): EDGE in 1,151 s with nine failed attempts of each end, the master in its timing phase and the slave in its decision phase, and REACH in 1,286 s with seven failed attempts of the master and 16 of the slave, neither end reaching the trellis phase | data within 2^21 periods, no overload | `make test` (`test_link.py::test_link_up`) |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, pair skews of 0, 6, 3.4 and 1.6 symbols, swapped and inverted pairs, both ends enabled in the same clock | no error-free link, expected failures (see known issues). EDGE: both ends reach the trellis phase at about 105,700 clocks, and both traces replay bit for bit against the model over 114,466 clocks, but most decoded quartets are wrong (master 3,621 of 4,345), because the pair whose arrival phase lies half a symbol from the pulse peak keeps a split-cursor class and degrades after reference training. REACH: no data within 1.7 M clocks, the master fails its timing and align phases | data within 2^21 periods, then 10^5 quartets without error, no overload | `make test` (`test_link.py::test_link_up`) |
+| Master class search and align phase, bit-exact model, 16 arrival phases, first preset package | EDGE: the map is found at 36 of 48 arrival phases and lengths (1, 50 and 100 m); at the other 12 the pair carrying logical pair 0 picks a class about half a symbol from the others. REACH 150 m: no arrival phase leaves the timing phase (pair 0 scores at least 2,900 against the threshold of 1,638). Slave lock phase at EDGE 100 m: -86.6 steps past the pulse peak against a design phase of -74 | every phase leaves align with the map found | `make master-study` |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
@@ -266,29 +290,28 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed (`test_link.py::test_link_up`, expected failures). In the CI run of the merged design the EDGE case follows the first attempt described below to within three clocks (master timing failure at 199,711 clocks, slave far-end loss at 203,806, as the testbench reports the phase change) and repeats it in each of nine attempts, and the REACH case reaches the trellis phase at neither end. The runs below were each made on the change of one end of the work before the changes were merged, so the EDGE runs have the previous timing-loop gains and master target, and the REACH run the previous data detector and schedule. EDGE 100 m at +200 ppm, on the per-pair data detector and with the schedule kept into decision mode, first attempt: the master waits in its echo phase from 15,387 clocks, the slave passes gain, timing, align and reference and starts to transmit at 66,586 clocks, and the master enters timing at 68,639 clocks. The slave enters its decision phase at 82,970 clocks and stays there, as it must while the master sends training. The master's timing phase never meets the timing threshold and fails with code 3 at 199,710 clocks, and the slave then fails with code 10 (far-end loss) at 203,803 clocks. The case ran to the end of its link limit of 2^21 periods (2,097,140 master clocks) in nine attempts of the master, each failing with code 3, and ten of the slave, nine failing with code 10 about 4,100 clocks after the master and one (its sixth, at 1,139,760 clocks) with code 4 in its align phase. Neither end reached the trellis phase. With the schedule restarted at the move into decision mode, the slave's decision phase instead ran to its decision timeout (code 6 at 214,041 clocks) in every attempt, and before the per-pair detector it left the phase on a false data detect after 314 clocks, stayed in trellis while the master restarted, and every later master attempt failed its echo phase with code 2. REACH 150 m at -200 ppm (seed 1), with the precursor hold and the acquisition flag of the slave's timing phase: the slave passes timing (20,507 to 53,277 clocks, the same clocks as the model's replay), align (505 clocks), reference and echo, starts to transmit at 66,586 clocks and enters its decision phase at 116,764 clocks. The master enters timing at 68,639 clocks and fails it with code 3 at 199,710 clocks, as in the EDGE case, and the slave then loses the far end (code 10 at 204,829 clocks). The run went to the watchdog (2,097,226 master clocks, `make link` case, 1,029 s). The master's nine attempts each failed their timing phase with code 3, and nine slave attempts reached their decision phase and then failed with code 10. The tenth slave attempt, which began 4,087 clocks after the master's tenth, left its timing phase at the end of the gear (2,042,963 clocks) and failed its align phase with code 4 at 2,059,346 clocks, and this failure was not studied. Neither end reached the trellis phase. Before these rules the slave failed its timing phase (code 3), its align phase after an early timing exit (code 4) or lost the master in its echo phase. |
-| Faults seen in the link runs | Four of the five faults of the first runs are fixed. The data detector of the decision phase counts five-level decisions on every pair, a trellis phase whose far end stops sending coded data fails with code 10 (specification sections 12.3 and 12.4), the transmit wait restarts at every onset of far-end energy after a silent window, and the REACH align timeouts of the first runs, which came from the timing loop running to about -870 ppm, are gone with the new `TIMING_CFG` gains. The master's timing phase at 100 m remains. Replays of the master's trace through the model (the master's phase is held, so the recorded samples stay valid) show that the cancellers do not cause the timing timeout: with them frozen in the timing phase the first window reads 0.11 symbol squared instead of 0.22 but later windows rise to 0.15 to 0.2, and with data-mode canceller steps the MSE ends at 0.12 to 0.14. With every class at its data-mode step the first window reads 0.04 to 0.09 and the phase exits, but the MSE rises above 0.1 again in the align phase and the deskew search never locks (code 4). A timing threshold of 0.2 or 0.25 ends the same way. With the FFE frozen, or without the tail leak, the MSE stays at 0.12 to 0.15. Decision-directed adaptation from the flat FFE and the bin preset at this sampling phase moves away from the error of the preset itself (see the row on the master's phase). The two REACH faults of the slave's timing phase each have a rule now (specification sections 6.10, 6.11 and 12.1), and the link run of the changed design is described in the row above. Traced runs of `test_link.py::test_link_up[reach-150m-minus200ppm]` (seed 1 to 330,000 clocks, seeds 2 to 4 and seed 1 at +200 ppm to 160,000 clocks, `JJ_LINK_TRACE`) were replayed through the model, which matched the slave of the previous design in every clock. In the first attempt of seed 1 the FFE taps 0 and 1 of pairs 1 and 3 moved while the loop pulled in. Pair 1 recovered, but pair 3 ended at -0.11 and -0.44 of the cursor tap with an MSE near 0.12 symbol squared against 0.011 to 0.018 on the others, and the phase timed out. In the second attempt pair 2 drifted the same way (0.098 at the exit), the exit came 7,170 clocks into the phase with f at -74 ppm, and the align phase timed out. The other four traces passed their first timing phase without the fault. With taps 0 and 1 of every pair held in the slave's timing phase and the exit held by the acquisition flag, the replay of the first attempt stays exact until 18 clocks into the reference phase. Every pair reads 0.016 to 0.029 at the exit, which comes 32,770 clocks into the phase with f at -202 ppm, and the deskew search finds the wired map. In the second attempt the replay stays exact for 23,566 clocks, until the traced run left its align phase, with every pair at 0.017 to 0.035 and f at -154 ppm at that point, so it does not show whether f reaches the offset by the end of the gear. Replays of seeds 2 to 4 and of +200 ppm depart from their traces about 30,000 clocks into the phase, where the traced slave left it, so they give no figure for the changed design. The loop also ran away at the new gains in one run each with the FFE frozen and with a stage-0 FFE step shift of 6, so its margin is small. |
-| Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) is an expected failure. The master failure injected at the slave's echo phase was run once: the slave failed with code 10 after 4,098 clocks as specified, and no link-up followed. |
+| Link-up from enable | Missed on the first run of the sum-point and phase-class design (`test_link.py::test_link_up`, strict expected failures). EDGE 100 m at +200 ppm: both ends reach the trellis phase at about 105,700 clocks, far inside 2^21, and both traces replay bit for bit against the model over 114,466 clocks, so the RTL follows the specification. The decoded data is wrong: on the master one pair (physical pair 2, class 0 at the 7-to-0 wrap, skew 3) has a first postcursor of 1.1 symbol against a cursor of 1.02 after the align phase, and after reference training its cursor falls to 0.77 and its residual rises to 0.87 symbol, with 39 % of its symbols right against 86 to 89 % on the other pairs, which also spoils their trellis decisions. The slave's residual rises from 0.14 to 0.23 to 0.22 to 0.35 symbol when both ends start five-level data and falls again to 0.13 to 0.20 by clock 110,000. REACH 150 m at -200 ppm: no data within 1.7 M clocks; the slave failed with codes 3, 5 and 10, the master with codes 2, 4 and 10, and the master reached the align phase once. Design review finding 29 gives the cause and the direction of the next design round |
+| Faults seen in the link runs | The canceller and entry-load mismatches found by the first replays of this design were faults of the model (replica coefficients three clocks late, entry loads two clocks early), which now follows the specification. The testbench takes the largest tap of the latest pair's wire as the cursor, while the class origin of the preset table can put the cursor one sample earlier, so the link testbench reads a latency of 29 where the block has 30. The latency check of the link runs is therefore not trusted until the testbench takes the cursor from the class origin |
+| Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) stays an expected failure and was not rerun on this design. The case with logical pair 0 on each physical pair, the timing pair included, was not built |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
 | Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
-| Canceller steps with the far end present | At the stage-0 and stage-1 training steps the echo and NEXT cancellers drift when the far end sends, and at the stage-2 step they drift on five-level data (slicer MSE from 0.035 to about 0.1 symbol squared in 8,192 clocks at EDGE 100 m), so the master's timing phase, in which the cancellers keep training, can lose the lock. These figures are for the previous canceller tables (shifts 8, 10, 12 and 14). The tables now reset to 10, 12, 13 and 15, and the drift at stages 0 and 1 was not measured again. The convergence test runs its training phases at the stage-2 steps. |
-| Preset decisions at the master's phase | The master samples the far end at the phase the round trip gives. With the flat FFE and one preset entry per bin, 40 to 60 % of starting phases see 10 to 40 % three-level decision errors (`python3 dv/model/jj_preset_gen.py --report`), while the slave's lock phase gives at most 4.9e-3. The floating-point study suggests a per-bin FFE preset, which was not tried here. `python3 dv/model/jj_phase_study.py` runs the bit-exact adaptation path through the master's timing phase at EDGE 100 m on the far end alone (transformer high-pass included, 30 dB SNR, 16 phases, 32,768 clocks each, FFE, gain and DFE in decision mode, no echo). A phase passes when every pair meets the timing threshold in some window and ends with at most 1e-2 symbol errors against the sent symbols. No setting studied passes at every phase, and no design change was built. From the bin preset with the reset schedule 9 of 16 phases pass (0 and 80 to 120 fail). With the data-mode step shifts in every stage and the tail leak off, every phase meets the threshold in its first window but only 8 pass. At phases 96, 104 and 112 (`--phases 96,104,112 --pairs`) logical pair 0 settles with its cursor split over two symbols, so its three-level decisions of the binary training read -1, 0 and +1 at an MSE of 0.006 to 0.017 symbol squared and a symbol error rate of 0.5. The MSE exit does not see this, and the deskew search cannot lock on such a pair. At 96 and 104 the other pairs also end with 26 to 39 % symbol errors at an MSE of 0.08 to 0.09, under the threshold, and at 112 they end without errors. An entry designed for each phase alone passes at 14 of 16 phases with those steps (72 and 80 fail) and at 7 with the reset schedule. Eight entries per bin, one for each eighth of the bin's cursor window, with the entry picked by the smallest ratio of error to signal in one frozen window, pass at 12 of 16 with those steps and at 7 with the reset schedule. In 65,536 clocks (`--clocks 65536`) they pass at 13 of 16 with those steps, and at none with the same steps and the tail leak on. The master trace of the link case was recorded with `run_link` of `test_link.py` (EDGE, 100 m, +200 ppm, `max_clocks=210000`, `JJ_LINK_TRACE=210000`) and replayed through the model for its first 200,000 clocks (`--trace`). The model matched its status in every clock, and no entry of bin 5 with those steps brought every pair under the timing threshold of 0.1 symbol squared. Every run failed with code 3 at trace clock 199,690, as the recorded run did, with the worst pair ending the phase at 0.11 to 0.13 symbol squared for classes 3 to 7, 0.14 to 0.71 for classes 0 to 2 and 0.11 with the reset preset and schedule. The echo residual and the canceller steps of the real phase, which the far-end study leaves out, therefore set a floor of their own. With class 5 and the cancellers also at a step shift of 15 from the timing phase on (`--trace TRACE --canceller-shift 15 --only-class 5`), the master left its timing phase after one window, at clock 69,644, but the align phase then timed out with code 4 at clock 86,028. Decisions that meet the MSE exit are therefore not yet good enough for the lock of the deskew search. |
+| Canceller steps with the far end present | The master's cancellers are now frozen from the timing phase until the reference phase and the slave's train only from its echo phase, so they no longer train on wrong decisions. The slave's echo phase keeps the dwell count of its reference phase, so its cancellers start at the stage-2 shift of 7 and need about 100,000 clocks (REACH) to settle, inside the echo-phase timeout but far past the echo dwell (`make ser-canceller`). A schedule restart at the move into the echo phase would remove this and was not specified |
+| Preset decisions at the master's phase | Missed after two design attempts of the preset generator (`python3 dv/model/jj_preset_gen.py --report`, `test_preset_gen.py`, strict expected failures). The rule that the class the search chooses makes at most 1e-2 three-level errors at every arrival phase and length fails in every bin of both variants: the worst chosen class makes 0.50 errors, because the search prefers a split-cursor class on the pair that carries logical pair 0, whose +1 and -1 read as clean three-level symbols half a symbol off. Without that pair the worst figures over bins 0 to 7 are 2.4e-2 to 0.31 (EDGE) and 2.8e-2 to 0.34 (REACH) with the master's canceller residual after its echo dwell, and 5.1e-3 to 9.6e-2 and 9.8e-3 to 8.8e-2 with a trained residual. Classes next to the wrap stay poor at any origin, and from bin 3 on the master's residual alone exceeds the budget near the ends of the symbol. The lock entry is stable within 2 steps of its design phase in bins 0 to 5, and REACH bins 6 and 7 and EDGE bin 7 have lengths with no stable lock point. The table keeps a tail weight of 0.2 for both variants, while the floating-point study recommends 0.4 (EDGE) and 0.05 (REACH) |
 | Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
 | Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
-| Decoded data of the single-block 1 m links | Both EDGE ends reach the trellis phase at 1 m, match the model in every clock and line their decoded quartets up with the far end at lag 37, which is the cursor delay of 7 plus the specified latency of 30 (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures, rerun with the far-end dump). The master links at clock 14,010 and misses 135 of 149,797 compared quartets, all within 5,400 clocks of trellis enable, and the test fails on its error limit of 0. The slave links at clock 79,035, and its frequency integrator (`TIMING_STATUS`) then runs from -2,192 at link-up to 2,096,963 at the end, 188 below its limit, so the phase code moves on by 630 to 1,690 steps (5 to 13 symbol periods) in every span of 10,000 clocks after link-up, against 28 in the span before it, and only 36 to 44 % of the quartets are right in every span of 10,000. Its lag search sees 319 of 512 and reports no lag. What the testbench sends agrees with sections 6.6, 8 and 11 of the specification (training generators with their seeds and signs, trellis tables, every dumped data quartet on a legal path, map, inversion and skew), and its lag window (cursor delay plus 0 to 96) holds the specified latency. An independently written 1 m channel with the master's registers, fed through the model (a study outside the make targets, not committed), decoded at the same lag with quartet errors only in the first 500 to 4,000 clocks after trellis enable. The remaining faults are the runaway of the slave's timing loop in the trellis phase and the error burst after the master's trellis enable, which the model shares with the RTL. `test_retrain_latency` needs an error-free slave link at 1 m first, and it was not run. |
+| Decoded data of the single-block 1 m links | Not rerun on this design. On the previous design the master missed 135 of 149,797 quartets within 5,400 clocks of trellis enable and the slave's frequency integrator ran to its limit after trellis enable. The five-level slicer from the decision phase and the tracking bias of 0 address the two causes that were found, the slicer switching on coded data that had been fed back with three levels, and a detector bias that grows with the symbol power of five-level data, but no 1 m link has been measured with them (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures) |
 | SER targets | Missed on REACH. In floating point, at the link phase with the lock entry, the designed hybrid loses 0.55 dB on EDGE (target 1.0 dB, met) and 0.65 dB on REACH (target 0.5 dB) over seeds 1 to 3. No row of the loss table within the required REACH structure reaches 0.5 dB on the mean of three seeds, the sent-symbol bound of any tail feed loses 0.52 dB or more, and a survivor-fed tail at lag 3 gains at most 0.02 dB over the slicer, so it was not built (section 10.9 of the specification). The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
-| SER with echo and NEXT, bit-exact | Not measured. `jj_ser_fixed.py` runs it only when given `--echo-seeds`, with canceller training shifts of 10, 12 and 13 in place of the reset values, and `make ser-fixed` does not. The floating-point loop needs 0.69 dB (EDGE) and 1.79 dB (REACH) more with the cancellers than without. |
+| SER with echo and NEXT, bit-exact | Not measured. In the floating-point loop with the sum point before the FFE and the quantized canceller lanes, the canceller noise costs 0.06 dB (EDGE 100 m) and 0.14 dB (REACH 150 m) at the slicer in data mode (`make ser-canceller`, one seed, an MSE figure, not an SER point) |
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
-| Commit proof and the new registers | The commit harness ties off `SEQ_FAREND`, `BIN_THRESH0` and `BIN_THRESH1`, so the proof does not check their commit. |
-| Unit outputs | 8 ports of 5 units are not flip-flops. Apart from the decoder's new look-ahead, their paths into the next unit were timed in the whole REACH and EDGE blocks of commit `70b38dd` (section 5.4), which predate the registering below. Six are kept by design: the tail DFE feedback closes the decision feedback loop, the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change, and the decoder's `break_event_next` lets the monitor register its path-break event without a clock of delay. The deskew search's `done` and `done_valid` are not registered, because a clear in the done clock withdraws the done and the result check reads `DESKEW_CFG` of that clock, and neither has a next value in the unit. The adaptation engine's `dc_cmd` and `stage`, the timing loop's `active` and the register block's `retrain_req` and `count_clear` are now registered one clock after their controls (specification sections 6.1, 6.8, 6.10 and 9.3), and the bit-exact model follows. `make elab` fails on any other such output and on a listed one that has become a flip-flop. |
+| Unit outputs | 6 ports of 4 units are not flip-flops, all kept by design: the tail DFE feedback closes the decision feedback loop, the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change, and the decoder's `break_event_next` lets the monitor register its path-break event without a clock of delay. The deskew search's `done` and `done_valid` are now flip-flops, decided in the last scan clock; a stop or clear in the done clock still reports them but applies no result (specification section 6.12). `make elab` fails on any other such output and on a listed one that has become a flip-flop |
 | Synthesis | The whole REACH and EDGE blocks of commit `70b38dd` meet 8 ns in one run each (section 5.4). The commits after it (the shared window counter, the registered unit outputs that followed, the slave's precursor hold and the acquisition flag of the timing exit) were not synthesized as a whole block. `make synth` runs unit by unit, and those runs time no path between two units. Every synthesis wrapper elaborates for both variants, which `make lint` checks. Layout (`make pnr`) is not built. |
 | CI run time | The 8-core aim is met since commit `654c23f` (1,665 s, section 5.1). The 2-core aim was missed at commit `31b5f09` (6,448 s), and the present CI was not run on 2 cores. The figures below are from the earlier runs. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. The 8-core CI with the mutant rows in the pool took 1,665 s (section 5.1). The 2-core CI was estimated from the stage times above at about 5,800 to 6,000 s (97 to 100 min) before the link testbench moved to -O1, because on 2 cores the pool had little idle time to fill. That estimate was not measured. On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s), and 367 s in a repeat through `make build-cost`. Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
-| Largest step shift of the cancellers | At a shift of 15 the rounded canceller step is biased (rnd half up of -0.5 is 0), and the data-mode canceller fields now reset to 15. A finer canceller step would need guard bits in the canceller lanes (see the convergence row above). |
+| Largest step shift of the cancellers | Settled. The canceller lanes hold 9 guard bits with a regressor shift of 6, so every step shift from 0 to 15 is exact and unbiased, and the data-mode shift of 10 is 32 times finer than the earlier shift of 15 |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
