@@ -219,10 +219,10 @@ The table below lists the functional results.
 | Sample-to-decision latency, EDGE and REACH | 30 and 38, equal at two starts | 32 and 40 | `make test` (`test_top.py`) |
 | Bit-exact match of every decision, gain code and phase code in test mode | every traced clock matches, both variants | exact | `make test` (`test_top.py`) |
 | Bit-exact match of every coefficient after every lane update, the used value of every class and the held value with its guard bits of the FFE, slicer gain and tail DFE (checksums of each in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
-| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, length preset load with a forced bin | pass, both variants | pass | `make test` (`test_adapt_top.py`) |
+| Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, entry load at the move into timing, five-level control of test mode | pass, both variants | pass | `make test` (`test_adapt_top.py`, `test_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
-| Convergence from the length preset in test mode, slicer MSE against the floating-point MMSE design, per pair, canceller tables 10, 12, 13 and 15 | EDGE 1 m master 2.29, 2.42, 2.44 and 2.11 dB (settled at period 285,696) and slave 2.41, 2.46, 2.45 and 2.33 dB (settled at period 293,888), both pass. EDGE 100 m master 4.21, 4.94, 4.94 and 4.92 dB and EDGE 50 m master 2.66, 2.91, 2.83 and 2.86 dB with single 1,024-clock windows above 3 dB, both missed (expected failures). EDGE 50 m slave 2.61, 2.86, 3.06 and 2.84 dB and EDGE 100 m slave 3.99, 4.65, 4.92 and 4.77 dB, missed (expected failures). Both REACH cases were not run on these tables | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
-| Bit-exact match in automatic mode with the new startup (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins and bin load), single block | the CI cases of both variants match in every traced clock (open cable in both roles, overload persistence, timing loop), the 1 m slave link matches over 164,000 clocks, and the EDGE 1 m master link at the master target of 16 over 163,870 clocks | exact | `make test` and `make regress` (`test_seq_top.py`) |
+| Convergence from reset in test mode against the floating-point MMSE design | not run on this design (`make regress`, expected failures). The figures of the previous design (EDGE 1 m within 2.5 dB, EDGE 50 m and 100 m 2.6 to 4.9 dB against 3 dB) were measured with the sum point after the FFE | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
+| Bit-exact match in automatic mode (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins, entry loads and the class search), single block | the CI cases match in every traced clock (open cable in both roles, overload persistence, timing loop), and both ends of the EDGE 100 m link run match over 114,466 clocks, through the entry loads, the class search, the align, reference and decision phases and the trellis phase. The 1 m single-block links were not rerun on this design | exact | `make test` (`test_seq_top.py`, `test_link.py`) |
 | Open cable from enable, single block: failure code, interrupt, hold-off, start clock and restart, attempt limit | pass in both roles, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
@@ -294,7 +294,7 @@ but a release needs none.
 | Faults seen in the link runs | The canceller and entry-load mismatches found by the first replays of this design were faults of the model (replica coefficients three clocks late, entry loads two clocks early), which now follows the specification. The testbench takes the largest tap of the latest pair's wire as the cursor, while the class origin of the preset table can put the cursor one sample earlier, so the link testbench reads a latency of 29 where the block has 30. The latency check of the link runs is therefore not trusted until the testbench takes the cursor from the class origin |
 | Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) stays an expected failure and was not rerun on this design. The case with logical pair 0 on each physical pair, the timing pair included, was not built |
 | Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
-| Convergence from the length preset | Missed at EDGE 50 m and 100 m in both roles, not run for REACH (`test_adapt_top.py::test_converge_from_reset`, `make regress`, expected failures, figures in section 5.2). The 1 m cases pass. Replays of the bit-exact model on the recorded samples of the EDGE 100 m master case (a study outside the make targets, not committed, so its figures are not listed here) put the excess in four places. The float design leaves out the transformer high-pass and the echo past the canceller span, so even the designed coefficients, loaded and frozen, use up most of the 3 dB margin. The step noise of the 128 echo and 192 NEXT taps was the largest adaptive part at the previous canceller shifts, and the new tables reduce it. The set reached in reference training is far off on five-level data, and data mode at its small steps is still converging when the test scores. The tail leak also costs MSE at this SNR, but its offset was not changed without a floating-point loop run. A finer canceller step needs guard bits in the canceller lanes. |
+| Convergence from reset | `test_adapt_top.py::test_converge_from_reset` (`make regress`, expected failures) was updated to the lock entry but not run on this design. On the previous design it missed 3 dB at EDGE 50 m and 100 m in both roles and was not run for REACH. |
 | Canceller steps with the far end present | The master's cancellers are now frozen from the timing phase until the reference phase and the slave's train only from its echo phase, so they no longer train on wrong decisions. The slave's echo phase keeps the dwell count of its reference phase, so its cancellers start at the stage-2 shift of 7 and need about 100,000 clocks (REACH) to settle, inside the echo-phase timeout but far past the echo dwell (`make ser-canceller`). A schedule restart at the move into the echo phase would remove this and was not specified |
 | Preset decisions at the master's phase | Missed after two design attempts of the preset generator (`python3 dv/model/jj_preset_gen.py --report`, `test_preset_gen.py`, strict expected failures). The rule that the class the search chooses makes at most 1e-2 three-level errors at every arrival phase and length fails in every bin of both variants: the worst chosen class makes 0.50 errors, because the search prefers a split-cursor class on the pair that carries logical pair 0, whose +1 and -1 read as clean three-level symbols half a symbol off. Without that pair the worst figures over bins 0 to 7 are 2.4e-2 to 0.31 (EDGE) and 2.8e-2 to 0.34 (REACH) with the master's canceller residual after its echo dwell, and 5.1e-3 to 9.6e-2 and 9.8e-3 to 8.8e-2 with a trained residual. Classes next to the wrap stay poor at any origin, and from bin 3 on the master's residual alone exceeds the budget near the ends of the symbol. The lock entry is stable within 2 steps of its design phase in bins 0 to 5, and REACH bins 6 and 7 and EDGE bin 7 have lengths with no stable lock point. The table keeps a tail weight of 0.2 for both variants, while the floating-point study recommends 0.4 (EDGE) and 0.05 (REACH) |
 | Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
