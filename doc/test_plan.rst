@@ -32,15 +32,15 @@ File                                            Coverage
                                                 at two starts, random initial state, phase walk, gain
                                                 override and AGC, DC restore, echo and NEXT, resets alone,
                                                 random APB traffic, all against the model and the data
-``dv/tests/test_adapt_top.py``                  Convergence of master and slave from the length preset
+``dv/tests/test_adapt_top.py``                  Convergence of master and slave from the lock entry
                                                 at 1, 50 and 100 m (EDGE) and 150 m (REACH), all marked
                                                 ``regress``, a lane held at its
                                                 limit, freeze of each class, step schedule in
                                                 ADAPT_STATUS, APB write meeting a lane update, data-mode
                                                 slots and rate with the direction of a missed update at a
-                                                limit, the gain rule on zero targets, the bin load in
-                                                automatic mode, both training sequences, every clock
-                                                against the model
+                                                limit, the gain rule on zero targets, the entry load at
+                                                the move into timing, both training sequences, every
+                                                clock against the model
 ``dv/tests/test_link.py``                       Master and slave back to back (section 6), both enabled in
                                                 the same clock: link-up of EDGE at 100 m and +200 ppm and
                                                 REACH at 150 m and -200 ppm with crossed, inverted and
