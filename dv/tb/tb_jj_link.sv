@@ -529,7 +529,9 @@ module tb_jj_link
     end
 
     // echo and NEXT of the own transmitter
-    first = clock - (EchoTaps - 1);
+    // The window reaches echo_delay + 2 symbols past the taps, so the last taps stay in when the echo
+    // starts late or the slave's edges run fast, and the tap check below drops the rest.
+    first = clock - (EchoTaps + echo_delay + 2);
     if (first < 0) first = 0;
     for (int index = clock; index >= first; index--) begin
       slot = index % Ring;

@@ -720,7 +720,7 @@ def replay_end(receiver, far_end, enable, folder, ppm, first, last):
                 sign = -1.0 if INVERT[cable_pair] else 1.0
                 volts[target] += sign * far[phase, tap] * sent[far_end][index, source]
         own = sample_time - times[receiver][:clock + 1]
-        for index in range(max(0, clock - 255 - ECHO_DELAY), clock + 1):
+        for index in range(max(0, clock - 258 - ECHO_DELAY), clock + 1):
             steps = int(np.floor(own[index] / STEP_PS)) - 128 * ECHO_DELAY
             if steps < 0:
                 continue
