@@ -249,7 +249,10 @@ phase code held in clock n - 1, so a step of +1 (also 127 to 0) delays the edge 
 Master pair q reaches slave pair ``+wire<q>`` over a cable pair with its own polarity (``+inv<q>``) and
 skew of 0 to 6 symbols (``+skew<q>``), and the slave pair sends back over the same cable pair. Each
 far-end symbol is weighted by the tap and phase of ``far.hex`` at the floor of its exact delay in
-62.5 ps steps. Echo and NEXT of the own transmitter use the same rule on the own edge times. Noise,
+62.5 ps steps. Echo and NEXT of the own transmitter use the same rule on the own edge times, with the
+delay measured from ``+echo_delay`` periods (1 by default, the shortest that the block supports) after
+the symbol's edge, and each end writes ``ALIGN`` = echo_delay - 1. Every one of the 256 echo and NEXT
+taps is summed, on the slow and on the fast end. Noise,
 PGA and ADC follow sections 10.5 and 10.7 of the interface specification.
 
 PHY control follows section 11 of the interface specification. The master sends training in every
