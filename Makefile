@@ -13,6 +13,8 @@ PYTHON   ?= python3
 FORMAL_JOBS ?= $(NPROC)
 MUTANT_JOBS ?= $(NPROC)
 CI_MARKS := not regress and not link_long
+# one BLAS thread per pool worker, because every worker is a process of its own
+THREAD_ENV := OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
 
 RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
@@ -34,7 +36,7 @@ ci:
 	  echo "ci stage tests, proofs and mutants: $$(( $$(date +%s) - start )) s"
 
 ci-pool:
-	JJ_BUILD=$(abspath $(BUILD))/ci $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv \
+	JJ_BUILD=$(abspath $(BUILD))/ci $(THREAD_ENV) $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 --durations=40 dv \
 	  -m "$(CI_MARKS)" --mutants all
 
 # -----------------------------------------------------------------------------
@@ -161,19 +163,19 @@ elab-units:
 # -----------------------------------------------------------------------------
 
 test:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
+	JJ_BUILD=$(abspath $(BUILD))/test $(THREAD_ENV) $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
 	  -m "$(CI_MARKS)"
 
 # every case left out of CI: the regress marker, then the long link runs
 regress:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
+	JJ_BUILD=$(abspath $(BUILD))/test $(THREAD_ENV) $(PYTHON) -m pytest -q -ra -n $(JOBS) --dist load --maxschedchunk 1 dv --ignore=dv/formal \
 	  -m regress
 	$(MAKE) link
 
 # the long back-to-back link runs, two at a time
 LINK_JOBS ?= 2
 link:
-	JJ_BUILD=$(abspath $(BUILD))/test $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load --maxschedchunk 1 \
+	JJ_BUILD=$(abspath $(BUILD))/test $(THREAD_ENV) $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load --maxschedchunk 1 \
 	  dv/tests/test_link.py dv/tests/test_seq_top.py -m link_long
 
 formal:
@@ -185,7 +187,7 @@ mutants:
 
 # worker processes with one numpy thread each
 SER_WORKERS ?= 2
-SER_ENV      = OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 MKL_NUM_THREADS=1
+SER_ENV      = $(THREAD_ENV)
 SER_SEEDS   ?= 1
 SER_WIDE    ?= 2,3
 STUDY        = $(SER_ENV) $(PYTHON) dv/model/jj_ser_study.py
