@@ -316,7 +316,7 @@ but a release needs none.
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
-| Expected failures and errors | The expected failures of the link-up, convergence, 1 m link and preset cases accept only an `AssertionError`, so a build error, a missing file, a time-out or any other exception fails CI. A simulation that ends on a signal or without its closing line (`TEST PASSED` or `TEST FAILED` of the link testbench, `TB RESULT` of the top-level testbench) fails as well, and so does an exception of the model replay in the 1 m link cases. Within a run that reports, each case still gathers every failed check into one assertion. A design assertion in an expected link-up failure (fewer than the 50 errors that stop the run) or a mismatch against the model in an expected convergence or 1 m link failure therefore still reads as the expected failure. The new rule was checked with a missing file and with stand-in simulators that crash or report a miss, and the eight preset checks still fail as expected, but the two CI link-ups were not run again. The durations that `make ci` prints show whether the link-ups ran to their watchdog. |
+| Expected failures and errors | The expected failures of the link-up, convergence, 1 m link and preset cases accept only an `AssertionError`, so a build error, a missing file, a time-out or any other exception fails CI. A simulation that ends on a signal or without its closing line (`TEST PASSED` or `TEST FAILED` of the link testbench, `TB RESULT` of the top-level testbench) fails as well, and so does an exception of the model replay in the 1 m link cases. Within a run that reports, each case still gathers every failed check into one assertion. A design assertion in an expected link-up failure (fewer than the 50 errors that stop the run) or a mismatch against the model in an expected convergence or 1 m link failure therefore still reads as the expected failure. The rule was checked in an earlier release with a missing file and with stand-in simulators that crash or report a miss. In this release the 55 preset checks and the two CI link-ups fail as expected with an `AssertionError` in the CI run of section 5.1. The durations that `make ci` prints show whether the link-ups ran to their watchdog. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
