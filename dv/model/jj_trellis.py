@@ -18,8 +18,14 @@ Functions:
     encode(rng, n, state=0)    far-end transmitter, (quartets[n, 4], states[n + 1])
     tsg_symbols(role, n, seed=None)        training symbols [n, 4]
     tsg_from_state(role, state, n)         training symbols after a known state
-    lfsr_state_from_signs(signs, invert)   LFSR state from 33 signs of pair 0
-    acquire(role, signs)                   (state, inverted) from 33 or more signs
+    lfsr_step(role, state, steps)          state after further steps (negative steps run back)
+    state_from_zero_flags(role, flags, l)  state from 33 zero flags of logical pair l
+    lock_frame_offsets(l)                  sign taps of pair l in the frame of its zero flags
+    acquisitions(role, decisions)          every (state, logical, polarity) that fits the decisions
+    acquire(role, decisions)               the first of them by the order of the lock stage
+    recursion_is_primitive(role)           whether the recursion has period 2^33 - 1
+    linear_complexity(bits)                Berlekamp-Massey length of a bit sequence
+    offsets_residue(role, offsets)         sum of x^e over the offsets modulo the recursion
     free_distance(next_state, subset)      squared free distance by path search
     check_rules(next_state, subset)        structural rules of the tables
     tsg_correlation(n, max_lag=6)          worst normalized cross-correlation
@@ -160,8 +166,8 @@ LFSR_MASK = (1 << LFSR_BITS) - 1
 LFSR_SEED = {"master": 0x1_2345_6789, "slave": 0x0_9876_5432}
 LFSR_TAP = {"master": 13, "slave": 20}
 
-# (Zj, Gj, Hj) for pairs 1..3
-PAIR_TAPS = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
+# (Zj, Gj, Hj) for pairs 0..3
+PAIR_TAPS = [(27, 4, 15), (3, 8, 17), (11, 5, 26), (19, 2, 30)]
 
 
 def _role(role):
@@ -195,10 +201,8 @@ def lfsr_bits(role, n, state=None):
 
 def _symbols_from_bits(bits, n):
     offset = LFSR_BITS
-    current = bits[offset:offset + n].astype(np.int8)
     symbols = np.empty((n, 4), dtype=np.int8)
-    symbols[:, 0] = 1 - 2 * current
-    for pair, (zero_tap, sign_tap, sign_tap2) in enumerate(PAIR_TAPS, start=1):
+    for pair, (zero_tap, sign_tap, sign_tap2) in enumerate(PAIR_TAPS):
         zero = bits[offset - zero_tap:offset - zero_tap + n]
         sign = bits[offset - sign_tap:offset - sign_tap + n] ^ bits[offset - sign_tap2:offset - sign_tap2 + n]
         symbols[:, pair] = np.where(zero == 1, 0, 1 - 2 * sign.astype(np.int8))
@@ -219,42 +223,161 @@ def tsg_from_state(role, state, n):
     return tsg_symbols(role, n, seed=state)
 
 
-def lfsr_state_from_signs(signs, invert=False):
-    """LFSR state after the last of 33 consecutive pair 0 symbols.
-
-    signs holds the received pair 0 values (any nonzero reals); invert flips
-    the polarity assumption.
-    """
-    signs = np.asarray(signs)[-LFSR_BITS:]
-    if signs.size != LFSR_BITS:
-        raise ValueError("33 signs are needed")
-    bits = (signs < 0).astype(np.int64) ^ int(bool(invert))
-    state = 0
-    for k in range(LFSR_BITS):
-        state |= int(bits[LFSR_BITS - 1 - k]) << k
+def lfsr_step(role, state, steps):
+    """LFSR state after `steps` further steps, or before them when steps is negative."""
+    tap = LFSR_TAP[_role(role)]
+    state = int(state) & LFSR_MASK
+    for _ in range(max(0, steps)):
+        new_bit = ((state >> (tap - 1)) ^ (state >> (LFSR_BITS - 1))) & 1
+        state = ((state << 1) | new_bit) & LFSR_MASK
+    for _ in range(max(0, -steps)):
+        # s[n - 33] = s[n] xor s[n - tap], with s[n] in bit 0
+        oldest = (state ^ (state >> tap)) & 1
+        state = (state >> 1) | (oldest << (LFSR_BITS - 1))
     return state
 
 
-def acquire(role, signs):
-    """Rebuild (state, inverted) from 33 or more pair 0 signs of one role.
+def state_from_zero_flags(role, flags, logical):
+    """LFSR state after the step of the last of 33 consecutive zero flags of one logical pair.
 
-    The state is the one after the last sign. With exactly 33 signs both
-    polarities fit, so the first one tried (not inverted) is returned; every
-    further sign is checked against the recurrence and decides the polarity.
-    Raises ValueError when neither polarity fits.
+    A zero flag is 1 when the symbol is 0. The flags of pair l after steps n-32..n
+    are s[n-32-Zl]..s[n-Zl], a whole state Zl steps back.
     """
-    signs = np.asarray(signs)
-    extra = signs.size - LFSR_BITS
-    if extra < 0:
-        raise ValueError("33 signs are needed")
-    for invert in (False, True):
-        state = lfsr_state_from_signs(signs[:LFSR_BITS], invert)
-        predicted = tsg_from_state(role, state, extra)[:, 0]
-        received = np.where(signs[LFSR_BITS:] < 0, -1, 1) * (-1 if invert else 1)
-        if np.array_equal(predicted, received):
-            _, final = lfsr_bits(role, extra, state)
-            return final, invert
-    raise ValueError("signs fit neither polarity")
+    flags = np.asarray(flags).reshape(-1)[-LFSR_BITS:]
+    if flags.size != LFSR_BITS:
+        raise ValueError("33 zero flags are needed")
+    state = 0
+    for k in range(LFSR_BITS):
+        state |= int(flags[LFSR_BITS - 1 - k] != 0) << k
+    return lfsr_step(role, state, PAIR_TAPS[logical][0])
+
+
+def lock_frame_offsets(logical):
+    """(Zl - Gl, Zl - Hl): pair l's sign is t[i + a] xor t[i + b] when its zero flag is t[i]."""
+    zero_tap, sign_tap, sign_tap2 = PAIR_TAPS[logical]
+    return zero_tap - sign_tap, zero_tap - sign_tap2
+
+
+def acquisitions(role, decisions):
+    """Every (state, logical, polarity) under which 33 or more decisions of one pair are exact.
+
+    decisions are three-level values of consecutive steps. The state is the one after
+    the step of the last decision, so tsg_from_state(role, state, k)[:, logical] times
+    polarity continues them. The order is that of the tie rule of the lock stage:
+    lowest logical pair first, then polarity +1.
+    """
+    decisions = np.asarray(decisions).reshape(-1).astype(np.int64)
+    if decisions.size < LFSR_BITS:
+        raise ValueError("33 decisions are needed")
+    flags = (decisions[:LFSR_BITS] == 0).astype(np.int64)
+    found = []
+    for logical in range(4):
+        start = state_from_zero_flags(role, flags, logical)
+        earlier = lfsr_step(role, start, -LFSR_BITS)
+        predicted = tsg_from_state(role, earlier, decisions.size)[:, logical].astype(np.int64)
+        for polarity in (1, -1):
+            if np.array_equal(polarity * predicted, decisions):
+                found.append((lfsr_step(role, start, decisions.size - LFSR_BITS), logical, polarity))
+    return found
+
+
+def acquire(role, decisions):
+    """(state, logical, polarity) of the first fit of acquisitions(); ValueError when none fits."""
+    found = acquisitions(role, decisions)
+    if not found:
+        raise ValueError("the decisions fit no logical pair at either polarity")
+    return found[0]
+
+
+# -----------------------------------------------------------------------------
+# Algebra of the recursion
+# -----------------------------------------------------------------------------
+PERIOD = (1 << LFSR_BITS) - 1
+PERIOD_FACTORS = (7, 23, 89, 599479)
+
+
+def recursion_polynomial(role):
+    """x^33 + x^(33 - tap) + 1 as a bit mask, the characteristic polynomial of s."""
+    return (1 << LFSR_BITS) | (1 << (LFSR_BITS - LFSR_TAP[_role(role)])) | 1
+
+
+def _reduce(value, modulus):
+    degree = modulus.bit_length() - 1
+    while value and value.bit_length() - 1 >= degree:
+        value ^= modulus << (value.bit_length() - 1 - degree)
+    return value
+
+
+def _multiply(first, second, modulus):
+    product = 0
+    while second:
+        if second & 1:
+            product ^= first
+        second >>= 1
+        first = _reduce(first << 1, modulus)
+    return _reduce(product, modulus)
+
+
+def _power(base, exponent, modulus):
+    result = 1
+    while exponent:
+        if exponent & 1:
+            result = _multiply(result, base, modulus)
+        base = _multiply(base, base, modulus)
+        exponent >>= 1
+    return result
+
+
+def recursion_is_primitive(role):
+    """True when x has order 2^33 - 1 modulo the recursion polynomial."""
+    product = 1
+    for factor in PERIOD_FACTORS:
+        assert all(factor % divisor for divisor in range(2, int(factor ** 0.5) + 1))
+        product *= factor
+    assert product == PERIOD
+    modulus = recursion_polynomial(role)
+    if _power(2, PERIOD, modulus) != 1:
+        return False
+    return all(_power(2, PERIOD // factor, modulus) != 1 for factor in PERIOD_FACTORS)
+
+
+def linear_complexity(bits):
+    """Length of the shortest linear recursion that produces the bits (Berlekamp-Massey)."""
+    bits = [int(bit) & 1 for bit in bits]
+    current, previous = [1], [1]
+    length, shift = 0, 1
+    for index, bit in enumerate(bits):
+        discrepancy = bit
+        for k in range(1, length + 1):
+            discrepancy ^= current[k] & bits[index - k]
+        if discrepancy == 0:
+            shift += 1
+            continue
+        update = current + [0] * max(0, len(previous) + shift - len(current))
+        for k, value in enumerate(previous):
+            update[k + shift] ^= value
+        if 2 * length <= index:
+            previous, length, shift = current, index + 1 - length, 1
+        else:
+            shift += 1
+        current = update
+    return length
+
+
+def offsets_residue(role, offsets):
+    """Sum of x^e over the offsets, reduced modulo the recursion polynomial.
+
+    Multiplying by x advances the sequence by one step, so the sequence
+    sum t[i + e] is zero when the residue is 0 and equals t when it is 1.
+    """
+    modulus = recursion_polynomial(role)
+    tap = LFSR_TAP[_role(role)]
+    inverse = (1 << (LFSR_BITS - 1)) | (1 << (LFSR_BITS - 1 - tap))
+    residue = 0
+    for offset in offsets:
+        base = 2 if offset >= 0 else inverse
+        residue ^= _power(base, abs(int(offset)), modulus)
+    return residue
 
 
 # -----------------------------------------------------------------------------
