@@ -5,7 +5,8 @@
 """Bit-exact deskew search and the far end's training symbols.
 
 DeskewSearch.clock() takes one clock's start request and observation and
-returns (done, valid). The applied map is held in DeskewSearch.applied.
+returns (done, valid). The applied map and reference pair are held in
+DeskewSearch.applied.
 """
 import numpy as np
 
@@ -13,13 +14,15 @@ NUM_PAIRS      = 4
 STATE_BITS     = 33
 CHECK_COUNT    = 64
 CHECK_MISSES   = 4
+POLARITIES     = (1, -1)
 DELTA_MAX      = 7
 DELTAS         = 2 * DELTA_MAX + 1
 SCAN_CLOCKS    = NUM_PAIRS * DELTAS
 WIN_LOG2_MIN   = 6
 WIN_LOG2_MAX   = 12
 SKEW_SPAN      = 7
-PAIR_TAPS      = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
+PAIR_TAPS      = [(27, 4, 15), (3, 8, 17), (11, 5, 26), (19, 2, 30)]
+SIGN_LEAD      = max(zero - first for zero, first, _ in PAIR_TAPS)
 FAR_END_TAP    = {1: 20, 0: 13}
 
 IDLE, LOCK, CORRELATE, DECIDE, DONE = range(5)
@@ -34,37 +37,60 @@ def window_log2(value):
 
 
 def identity_map():
-    return {"phys": [0, 1, 2, 3], "invert": [0, 0, 0, 0], "skew": [0, 0, 0, 0]}
+    return {"phys": [0, 1, 2, 3], "invert": [0, 0, 0, 0], "skew": [0, 0, 0, 0], "reference": 0}
 
 
 class BitSequence:
     """The far end's bit sequence s[n], extended by the recursion on demand.
 
-    bits holds s[base], s[base + 1], ... in order.
+    bits holds s[base], s[base + 1], ... in order. The recursion also runs
+    back, s[n - 33] = s[n] xor s[n - tap].
     """
 
     def __init__(self, tap, bits, base):
         self.tap = tap
         self.bits = list(bits)
         self.base = base
+        if len(self.bits) < STATE_BITS:
+            raise ValueError("33 bits are needed")
 
     def bit(self, index):
-        offset = index - self.base
-        if offset < 0:
-            raise ValueError(f"sequence index {index} lies before the known bits")
         bits = self.bits
+        while index < self.base:
+            bits.insert(0, bits[STATE_BITS - 1] ^ bits[STATE_BITS - 1 - self.tap])
+            self.base -= 1
+        offset = index - self.base
         while offset >= len(bits):
             bits.append(bits[-self.tap] ^ bits[-STATE_BITS])
         return bits[offset]
 
     def symbol(self, logical, index):
         """g_l[index], the far end's symbol of logical pair l after step index."""
-        if logical == 0:
-            return -1 if self.bit(index) else 1
-        zero, first, second = PAIR_TAPS[logical - 1]
+        zero, first, second = PAIR_TAPS[logical]
         if self.bit(index - zero):
             return 0
         return -1 if self.bit(index - first) ^ self.bit(index - second) else 1
+
+
+def lock_predictions(tap, flags, count):
+    """Zero flags and decisions predicted for the next `count` observations of one pair.
+
+    flags are the pair's last 33 zero flags, oldest first, taken as the lock-frame
+    bits t[0..32]. Returns (t, predicted) where t is extended by the recursion to
+    cover every sign tap and predicted[l][k] is g_l at the index at which pair l's
+    zero tap reads t[33 + k].
+    """
+    t = [int(flag) for flag in flags]
+    while len(t) < STATE_BITS + count + SIGN_LEAD:
+        t.append(t[-tap] ^ t[-STATE_BITS])
+    predicted = []
+    for zero, first, second in PAIR_TAPS:
+        lead, lead2 = zero - first, zero - second
+        row = []
+        for k in range(STATE_BITS, STATE_BITS + count):
+            row.append(0 if t[k] else (-1 if t[k + lead] ^ t[k + lead2] else 1))
+        predicted.append(row)
+    return t[:STATE_BITS + count], predicted
 
 
 def decide(correlators, window, min_corr):
@@ -121,13 +147,17 @@ class DeskewSearch:
 
     def _enter_lock(self):
         self.stage = LOCK
-        self.runs = [0] * NUM_PAIRS
-        self.signs = [[] for _ in range(NUM_PAIRS)]
-        self.candidate = None
+        self.flags = [[] for _ in range(NUM_PAIRS)]
+        self.seen = 0
+        self.attempt = None
+        self.attempts = 0
+        self.lock = None
 
-    def _predict(self, state):
-        """Next bit of a predictor whose list holds the newest bit last."""
-        return state[-self.tap] ^ state[-STATE_BITS]
+    def _start_attempt(self):
+        self.attempt = [lock_predictions(self.tap, self.flags[pair], CHECK_COUNT) for pair in range(NUM_PAIRS)]
+        self.misses = [[[0] * len(POLARITIES) for _ in range(NUM_PAIRS)] for _ in range(NUM_PAIRS)]
+        self.checked = 0
+        self.attempts += 1
 
     def clock(self, running, start, quartet):
         """One clock. Returns (done, valid) of this clock; the map moves at its end edge."""
@@ -143,7 +173,7 @@ class DeskewSearch:
         if stage == DONE:
             done, valid = True, self.valid
             if valid:
-                self.applied = self.result
+                self.applied = dict(self.result, reference=self.lock["logical"])
                 self.found = 1
             self.stop()
             if start:
@@ -165,46 +195,47 @@ class DeskewSearch:
         return False, False
 
     def _lock(self, quartet):
-        if self.candidate is None:
+        values = [int(value) for value in quartet]
+        for pair in range(NUM_PAIRS):
+            self.flags[pair].append(1 if values[pair] == 0 else 0)
+            del self.flags[pair][:-STATE_BITS]
+        self.seen += 1
+
+        if self.attempt is not None:
             for pair in range(NUM_PAIRS):
-                value = int(quartet[pair])
-                if value == 0:
-                    self.runs[pair] = 0
-                    self.signs[pair] = []
-                else:
-                    self.runs[pair] += 1
-                    self.signs[pair].append(1 if value < 0 else 0)
-                    del self.signs[pair][:-STATE_BITS]
-            for pair in range(NUM_PAIRS):
-                if self.runs[pair] >= STATE_BITS:
-                    first = list(self.signs[pair])
-                    self.candidate = pair
-                    self.predictors = [first, [1 - bit for bit in first]]
-                    self.misses = [0, 0]
-                    self.checked = 0
-                    break
+                predicted = self.attempt[pair][1]
+                for logical in range(NUM_PAIRS):
+                    expected = predicted[logical][self.checked]
+                    for index, polarity in enumerate(POLARITIES):
+                        self.misses[pair][logical][index] += int(values[pair] != polarity * expected)
+            self.checked += 1
+            if self.checked == CHECK_COUNT:
+                self._finish_attempt()
+                return
+
+        if self.attempt is None and self.seen >= STATE_BITS:
+            self._start_attempt()
+
+    def _finish_attempt(self):
+        best = None
+        for pair in range(NUM_PAIRS):
+            for logical in range(NUM_PAIRS):
+                for index, polarity in enumerate(POLARITIES):
+                    misses = self.misses[pair][logical][index]
+                    if misses <= CHECK_MISSES and (best is None or misses < best[0]):
+                        best = (misses, pair, logical, polarity)
+        if best is None:
+            self.attempt = None
+            self._start_attempt()
             return
 
-        value = int(quartet[self.candidate])
-        observed = 1 if value < 0 else 0
-        for index in range(2):
-            state = self.predictors[index]
-            predicted = self._predict(state)
-            state.append(predicted)
-            if index == 0:
-                miss = value == 0 or observed != predicted
-            else:
-                miss = value == 0 or observed == predicted
-            self.misses[index] += int(miss)
-        self.checked += 1
-        if self.checked < CHECK_COUNT:
-            return
-        chosen = next((index for index in range(2) if self.misses[index] <= CHECK_MISSES), None)
-        if chosen is None:
-            self._enter_lock()
-            return
-        bits = self.predictors[chosen]
-        self.sequence = BitSequence(self.tap, bits, -len(bits))
+        _, pair, logical, polarity = best
+        self.lock = {"pair": pair, "logical": logical, "polarity": polarity}
+
+        # The lock pair's zero flag of correlate observation j is t[97 + j] = s[j - Zl].
+        t = self.attempt[pair][0]
+        self.sequence = BitSequence(self.tap, t, -len(t) - PAIR_TAPS[logical][0])
+        self.attempt = None
         self.window = 1 << window_log2(self.fields["win_log2"])
         self.observed = []
         self.stage = CORRELATE

@@ -959,7 +959,7 @@ REF_VERIFY_MAX = 4
 REF_WINDOW     = 256
 REF_LOSS       = 64
 FAR_END_TAP    = {1: 20, 0: 13}          # far end's recursion tap by master_select
-REF_PAIR_TAPS  = [(3, 8, 17), (11, 5, 26), (19, 2, 30)]
+REF_PAIR_TAPS  = [(27, 4, 15), (3, 8, 17), (11, 5, 26), (19, 2, 30)]
 
 # per-clock outputs of the monitor kept by the engine
 MONITOR_EVENTS = ("hold", "link_fail", "impulse", "mse_alarm", "link_fail_event")
@@ -1079,12 +1079,16 @@ def schedule_stages(dwell, data_mode, t1, t2):
 # Reference generator
 # -----------------------------------------------------------------------------
 class ReferenceGenerator:
-    """Acquire, verify and locked states and the rebuilt far-end bit sequence."""
+    """Acquire, verify and locked states and the rebuilt far-end bit sequence.
+
+    reference is the logical pair l_ref whose observations the generator takes.
+    """
 
     ACQUIRE, VERIFY, LOCKED = 0, 1, 2
 
-    def __init__(self, master):
+    def __init__(self, master, reference=0):
         self.tap = FAR_END_TAP[1 if master else 0]
+        self.reference = int(reference)
         self.state = self.ACQUIRE
         self.run = 0
         self.recent = []
@@ -1098,59 +1102,60 @@ class ReferenceGenerator:
         return self.state == self.LOCKED
 
     def bit(self, index):
-        """s[index] of the rebuilt sequence, running the recursion forward as needed."""
-        offset = index - self.base
-        if offset < 0:
-            raise ValueError(f"sequence index {index} lies before the acquired state")
+        """s[index] of the rebuilt sequence, running the recursion forward or back as needed."""
         bits = self.bits
         tap = self.tap
+        while index < self.base:
+            bits.insert(0, bits[REF_BITS - 1] ^ bits[REF_BITS - 1 - tap])
+            self.base -= 1
+        offset = index - self.base
         while offset >= len(bits):
             bits.append(bits[-tap] ^ bits[-REF_BITS])
         return bits[offset]
 
+    def restart(self):
+        """Acquire with a zero history and count."""
+        self.state = self.ACQUIRE
+        self.run = 0
+        self.recent = []
+        self.count = 0
+        self.misses = 0
+
     def observe(self, index, value):
         if self.state == self.ACQUIRE:
-            if value == 0:
-                self.run = 0
-                return
-            self.recent.append(1 if value < 0 else 0)
+            # The zero flags of pair l at indices n - 32 to n are s[n - 32 - Zl] to s[n - Zl].
+            self.recent.append(1 if value == 0 else 0)
             del self.recent[:-REF_BITS]
             self.run += 1
             if self.run >= REF_BITS:
-                self.base = index - (REF_BITS - 1)
+                self.base = index - (REF_BITS - 1) - REF_PAIR_TAPS[self.reference][0]
                 self.bits = list(self.recent)
                 self.state = self.VERIFY
                 self.count = 0
                 self.misses = 0
             return
 
-        predicted = self.bit(index)
+        predicted = self.symbol(self.reference, index)
         self.count += 1
-        if value == 0 or (1 if value < 0 else 0) != predicted:
+        if value != predicted:
             self.misses += 1
         if self.state == self.VERIFY:
             if self.count == REF_VERIFY:
                 if self.misses <= REF_VERIFY_MAX:
                     self.state = self.LOCKED
                 else:
-                    self.state = self.ACQUIRE
-                    self.run = 0
+                    self.restart()
                 self.count = 0
                 self.misses = 0
         elif self.misses >= REF_LOSS:
-            self.state = self.ACQUIRE
-            self.run = 0
-            self.count = 0
-            self.misses = 0
+            self.restart()
         elif self.count == REF_WINDOW:
             self.count = 0
             self.misses = 0
 
     def symbol(self, logical, index):
         """Far-end symbol g_l[index] of a logical pair."""
-        if logical == 0:
-            return -1 if self.bit(index) else 1
-        zero, first, second = REF_PAIR_TAPS[logical - 1]
+        zero, first, second = REF_PAIR_TAPS[logical]
         if self.bit(index - zero):
             return 0
         return -1 if self.bit(index - first) ^ self.bit(index - second) else 1

@@ -1020,8 +1020,11 @@ def test_five_level_control_without_trellis(use_engine):
 class DirectGenerator:
     """Reference generator walked bit by bit with a 33-bit state register."""
 
-    def __init__(self, master):
+    TAPS = [(27, 4, 15), (3, 8, 17), (11, 5, 26), (19, 2, 30)]
+
+    def __init__(self, master, reference=0):
         self.tap = 20 if master else 13
+        self.reference = reference
         self.mode = "acquire"
         self.state = 0
         self.newest = None
@@ -1042,22 +1045,29 @@ class DirectGenerator:
         self.newest = index
         self.known[index] = bit
 
+    def symbol_of_state(self, logical):
+        zero, first, second = self.TAPS[logical]
+        if (self.state >> zero) & 1:
+            return 0
+        return -1 if ((self.state >> first) ^ (self.state >> second)) & 1 else 1
+
     def observe(self, index, value):
         if self.mode == "acquire":
-            if value == 0:
-                self.run = 0
-                return
-            self.shift(int(value < 0), index)
+            # zero flags shift in as s[index - Z]; Z more steps give the state after step index
+            self.state = ((self.state << 1) | int(value == 0)) & ((1 << 33) - 1)
             self.run += 1
             if self.run == 33:
+                zero = self.TAPS[self.reference][0]
+                self.known = {index - zero - k: (self.state >> k) & 1 for k in range(33)}
+                self.newest = index - zero
+                for position in range(index - zero + 1, index + 1):
+                    self.shift(self.predict(self.state), position)
                 self.mode = "verify"
                 self.count = self.misses = 0
-                self.known = {index - k: (self.state >> k) & 1 for k in range(33)}
             return
-        bit = self.predict(self.state)
-        self.shift(bit, index)
+        self.shift(self.predict(self.state), index)
         self.count += 1
-        self.misses += int(value == 0 or int(value < 0) != bit)
+        self.misses += int(value != self.symbol_of_state(self.reference))
         if self.mode == "verify":
             if self.count == 64:
                 self.mode = "locked" if self.misses <= 4 else "acquire"
@@ -1079,12 +1089,11 @@ class DirectGenerator:
         return self.known[index]
 
     def symbol(self, logical, index):
-        if logical == 0:
-            return -1 if self.bit(index) else 1
-        zero, first, second = [(3, 8, 17), (11, 5, 26), (19, 2, 30)][logical - 1]
+        zero, first, second = self.TAPS[logical]
         if self.bit(index - zero):
             return 0
         return -1 if self.bit(index - first) ^ self.bit(index - second) else 1
+
 
 
 def field(word, shift, bits):
@@ -1477,20 +1486,26 @@ def test_adaptive_path_matches_slow_reference(variant, master):
     assert expected["gain_skips"] > 0 and expected["tail_drains"] > 0
 
 
-def test_reference_generator_matches_direct_walk():
-    rng = np.random.default_rng(72)
+def spoil(stream, positions):
+    """Every listed observation made wrong: a zero becomes +1 and a sign flips."""
+    for position in positions:
+        stream[position] = -stream[position] if stream[position] else 1
+
+
+@pytest.mark.parametrize("reference", range(4))
+def test_reference_generator_matches_direct_walk(reference):
+    rng = np.random.default_rng(72 + reference)
     for master in (0, 1):
-        symbols = trellis.tsg_symbols("slave" if master else "master", 30000)[:, 0].astype(np.int64)
+        every = trellis.tsg_symbols("slave" if master else "master", 30008).astype(np.int64)
+        symbols = every[:30000, reference]
         stream = symbols.copy()
-        # erasures, single errors, a garbage stretch that loses lock, and a polarity flip
-        stream[rng.random(stream.size) < 0.01] = 0
-        flips = rng.random(stream.size) < 0.01
-        stream[flips] = -stream[flips]
+        # single errors, a garbage stretch that loses lock, and a polarity flip
+        spoil(stream, np.flatnonzero(rng.random(stream.size) < 0.01))
         stream[9000:10500] = rng.integers(-1, 2, 1500)
         stream[20000:] = -stream[20000:]
         offset = 5
-        model = rm.ReferenceGenerator(master)
-        direct = DirectGenerator(master)
+        model = rm.ReferenceGenerator(master, reference)
+        direct = DirectGenerator(master, reference)
         locks, transitions = [], 0
         for j, value in enumerate(stream.tolist()):
             model.observe(j + offset, value)
@@ -1502,10 +1517,13 @@ def test_reference_generator_matches_direct_walk():
             if model.locked and j % 7 == 0:
                 for logical in range(4):
                     for ahead in (-5, 0, 3, 7):
-                        assert model.symbol(logical, j + offset + ahead) == direct.symbol(logical, j + offset + ahead)
+                        expected = direct.symbol(logical, j + offset + ahead)
+                        assert model.symbol(logical, j + offset + ahead) == expected
+                        if j < 9000:
+                            assert expected == every[j + ahead, logical]
         # lock, loss in the garbage, relock, and loss at the polarity flip, after which verify fails
         assert transitions == 4, transitions
-        assert not any(locks[20100:])
+        assert not any(locks[20400:])
 
 
 def generator_walk(generator, stream):
@@ -1517,35 +1535,35 @@ def generator_walk(generator, stream):
 
 
 @pytest.mark.parametrize("make", [rm.ReferenceGenerator, DirectGenerator])
-def test_reference_generator_thresholds(make):
-    symbols = trellis.tsg_symbols("master", 2000)[:, 0].astype(np.int64)
+@pytest.mark.parametrize("reference", range(4))
+def test_reference_generator_thresholds(make, reference):
+    symbols = trellis.tsg_symbols("master", 2000)[:, reference].astype(np.int64)
 
-    # 33 signs, then 64 verify observations with 4 (locks) or 5 (back to acquire) mismatches
+    # 33 zero flags, then 64 verify observations with 4 (locks) or 5 (back to acquire) mismatches
     for misses, locked in ((4, True), (5, False)):
         stream = symbols[:33 + 64 + 10].copy()
-        stream[40:40 + misses] = -stream[40:40 + misses]
-        states = generator_walk(make(0), stream.tolist())
+        spoil(stream, range(40, 40 + misses))
+        states = generator_walk(make(0, reference), stream.tolist())
         assert not any(states[:33 + 63]) and states[33 + 63] == locked
 
-    # an erasure in acquire restarts the run count, and an erasure in verify is a mismatch
-    stream = symbols[:200].copy()
-    stream[20] = 0
-    assert generator_walk(make(0), stream.tolist())[21 + 33 + 63]
-    stream[60:65] = 0
-    assert not any(generator_walk(make(0), stream.tolist()))
+    # a wrong zero flag in acquire gives a wrong state, so verify fails and the next 33 + 64 lock
+    stream = symbols[:400].copy()
+    stream[20] = 1 if stream[20] == 0 else 0
+    states = generator_walk(make(0, reference), stream.tolist())
+    assert not any(states[:2 * (33 + 64) - 1]) and states[2 * (33 + 64) - 1]
 
     # locked from observation 96: 63 mismatches in one window of 256 hold the lock, 64 lose it at once
     for misses, lost in ((63, False), (64, True)):
         stream = symbols[:2000].copy()
-        stream[100:100 + misses] = -stream[100:100 + misses]
-        states = generator_walk(make(0), stream.tolist())
+        spoil(stream, range(100, 100 + misses))
+        states = generator_walk(make(0, reference), stream.tolist())
         assert states[96] and states[100 + misses - 2]
         assert states[100 + misses - 1] != lost
 
     # the count restarts with each window: 40 mismatches at the end of one and 40 at the start of the next
     stream = symbols[:2000].copy()
-    stream[97 + 256 - 40:97 + 256 + 40] = -stream[97 + 256 - 40:97 + 256 + 40]
-    assert all(generator_walk(make(0), stream.tolist())[96:])
+    spoil(stream, range(97 + 256 - 40, 97 + 256 + 40))
+    assert all(generator_walk(make(0, reference), stream.tolist())[96:])
 
 
 def test_reference_rebuilds_far_end_symbols():
@@ -2052,8 +2070,10 @@ def test_reference_training_converges():
     coefficients["gain"][:] = 5200
     out = rm.adapt(adc, np.zeros_like(adc), regs, rm.window_from_coefficients(coefficients, "edge"), "edge",
                    master=0)
+    # Decisions of the closed eye can spoil an attempt, now that every pair sends zeros, so the
+    # lock may take several acquire and verify rounds of 33 + 64 observations.
     first = int(np.argmax(out["lock"]))
-    assert 0 < first < 300 and out["lock"][first:].all()
+    assert 0 < first < 9 + 10 * (33 + 64) and out["lock"][first:].all()
     start = rm.slicer_mse(out["e"], first, first + 500)
     end = rm.slicer_mse(out["e"], n - 2000, n - 10)
     assert (end < 0.004).all() and (end < start / 4).all(), (start, end)
