@@ -112,7 +112,7 @@ def decide(correlators, window, min_corr):
              and max(deltas) - min(deltas) <= SKEW_SPAN)
     if not valid:
         return False, None
-    result = identity_map()
+    result = {"phys": [0, 1, 2, 3], "invert": [0, 0, 0, 0], "skew": [0, 0, 0, 0]}
     low = min(deltas)
     for pair, (lane, delta, total) in enumerate(picks):
         result["phys"][lane] = pair
