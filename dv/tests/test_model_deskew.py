@@ -228,3 +228,11 @@ def test_brute_force_sees_a_wrong_polarity():
     misses, _ = lock_attempt(quartets, 50, "master")
     assert misses[0, 0, 1] == 0 and misses[0, 0, 0] > 20
     assert (np.delete(misses[0].reshape(-1), 1) > 10).all()
+
+
+def test_bit_sequence_runs_both_ways():
+    for master in (0, 1):
+        role = role_of(master)
+        bits, _ = trellis.lfsr_bits(role, 300)
+        sequence = dk.BitSequence(dk.FAR_END_TAP[master], bits[150:183].tolist(), 150)
+        assert [sequence.bit(index) for index in range(0, 333)] == bits[:333].tolist()
