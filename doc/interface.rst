@@ -379,6 +379,10 @@ value is seen, so y_l[k] reads zero while clock c0 + k + 9 - SKEW lies before th
 that the postcursors multiply. The map need not be a permutation. The skew of the latest-arriving pair is
 0, so it sets the latency.
 
+The map comes with a reference pair l_ref, the logical pair that the reference generator observes
+(section 6.9). It is the reference pair applied by the deskew search where the search's map is in use,
+and logical pair 0 where ``PAIR_MAP`` and ``SKEW`` are in use (test mode or ``SEQ_CFG.map_ovr`` = 1).
+
 6.7 Lookahead decoder
 ---------------------
 
@@ -471,39 +475,43 @@ the power-on reset only, so neither reset alone moves the sampling clock.
 The reference generator rebuilds the far end's training sequence (section 8.3) from the tentative
 decisions and supplies the reference symbol r_p[k] of every physical pair. It runs the polynomial of
 the far end, so a master (synchronized ``master_select`` = 1) runs the slave polynomial and a slave the
-master polynomial. Pair map, inversion and skew are those in use by the pair map (section 6.6), so
-``PAIR_MAP`` and ``SKEW`` in test mode or with ``SEQ_CFG.map_ovr`` = 1, and the applied search result
-otherwise.
+master polynomial. Pair map, inversion, skew and reference pair l_ref are those in use by the pair map
+(section 6.6), so ``PAIR_MAP``, ``SKEW`` and l_ref = 0 in test mode or with ``SEQ_CFG.map_ovr`` = 1,
+and the applied search result otherwise.
 
-Let m0 be ``PAIR_MAP.phys_0`` and u0 = -1 when ``PAIR_MAP.invert_0`` is 1, +1 otherwise. The
-observation of sample j is o[j] = u0 * b_m0[j], taken in clock c0 + j + 9, and it belongs to sequence
-index n = j + ``SKEW.m0``. The indices are those of the generator's own frame, which differs from the
-far end's step count by a constant. A zero observation is an erasure. A nonzero one carries the bit
-s[n] = 1 when o[j] is negative and 0 when it is positive. The generator has three states, with the rules below
-applied once per observation, j = 0, 1, 2 and so on.
+Let m be ``PAIR_MAP.phys_(l_ref)``, u = -1 when ``PAIR_MAP.invert_(l_ref)`` is 1 and +1 otherwise, and
+Z the zero tap of logical pair l_ref (section 8.3). The observation of sample j is o[j] = u * b_m[j],
+taken in clock c0 + j + 9, and it belongs to sequence index n = j + ``SKEW.m``. The indices are those of
+the generator's own frame, which differs from the far end's step count by a constant. The zero flag of
+an observation is 1 when o[j] is 0 and 0 otherwise, so without decision errors it equals s[n - Z]. The
+generator has three states, with the rules below applied once per observation, j = 0, 1, 2 and so on.
 
 =========  ================================================================================
 State      Rule for observation j
 =========  ================================================================================
-acquire    A nonzero observation shifts its bit into the 33-bit state (bit 0 newest) and
-           increments the run count. An erasure clears the run count. When the count
-           reaches 33, the state holds s[n] to s[n-32] and the generator moves to verify.
-verify     The generator predicts s[n] from its state by the far end's recursion and shifts
-           the prediction in. The observation mismatches when it is an erasure or its bit
-           differs from the prediction. After 64 observations the generator moves to locked
-           when at most 4 mismatched, and to acquire (run count 0) otherwise.
+acquire    The zero flag is shifted into a 33-bit history (bit 0 newest) and the
+           observation count is incremented. At the 33rd observation the history holds
+           s[n - Z - k] for k = 0 to 32. The generator takes from it the state s[n] to
+           s[n - 32] by the far end's recursion (section 8.3) and moves to verify.
+verify     The generator predicts s[n] from its state by the far end's recursion and
+           shifts the prediction in. The prediction of the observation is g_lref[n],
+           formed from the state after that shift. The observation mismatches when it
+           differs from its prediction, zero and five-level values included. After 64
+           observations the generator moves to locked when at most 4 mismatched, and to
+           acquire (observation count 0) otherwise.
 locked     Prediction and mismatch as in verify. Observations are counted in windows of
            256. When 64 mismatches are counted within one window, the generator moves to
-           acquire (run count 0) at once. The mismatch count restarts with every window.
+           acquire (observation count 0) at once. The mismatch count restarts with every
+           window.
 =========  ================================================================================
 
 The lock flag is 1 in the locked state. ``ADAPT_STATUS.ref_locked`` shows it. While the path is
-stopped the generator is in acquire with a zero state and run count, and the lock flag reads 0 from
-the first stopped clock. When the deskew search reports done with a valid result in clock c (section
-6.12) and ``SEQ_CFG.map_ovr`` is 0, the generator is in acquire with a zero state and run count in clock
-c + 1, the first clock of the new map, so it locks again with that map. The observation of clock c is
-discarded. The window and the verify
-count start at 0 on entry to their state.
+stopped the generator is in acquire with a zero history and observation count, and the lock flag reads
+0 from the first stopped clock. When the deskew search reports done with a valid result in clock c
+(section 6.12) and ``SEQ_CFG.map_ovr`` is 0, the generator is in acquire with a zero history and
+observation count in clock c + 1, the first clock of the new map and reference pair, so it locks again
+with them. The observation of clock c is discarded. The window and the verify count start at 0 on entry
+to their state.
 
 While locked, the generator knows s[n] for every index, and the reference of physical pair p for
 sample k is
@@ -513,9 +521,9 @@ sample k is
   When no logical pair maps to p, r_p[k] is 0.
 
 r_p[k] is presented to the tail DFE in clock c0 + k + 8, with the lock flag of that clock. It uses the
-map, inversion and skew held in the clock before. Indices
-ahead of the newest observation are predicted by the recursion, so r_p[k] is defined for every skew
-from 0 to 7. While the flag is 0, r_p[k] reads 0.
+map, inversion, skew and reference pair held in the clock before. Indices ahead of the newest
+observation are predicted by the recursion, so r_p[k] is defined for every skew from 0 to 7. While the
+flag is 0, r_p[k] reads 0.
 
 **Flywheel.** While the flywheel input is 1, a locked generator counts no mismatches, so it stays
 locked. Its window count runs, and its mismatch count is held at 0. The rule for observation j uses the
@@ -739,38 +747,45 @@ lasts 32 units, within which every closed-loop case of ``tb_jj_timing_loop`` loc
 ------------------
 
 The deskew search finds, from the tentative decisions b_q of the four physical pairs, which physical pair
-carries each logical pair of the far end's training sequence, with which polarity and with which skew. It
-runs when the sequencer requests it (section 12) and applies its result to the pair map, the deskew FIFOs
-and the reference generator. An observation is the quartet of tentative decisions visible in one clock
-in which the path runs, b_q[j] for physical pair q, counted j = 0, 1, 2 from the first clock of a stage.
-A search has the stages below.
+carries each logical pair of the far end's training sequence, with which polarity and with which skew,
+and chooses the reference pair of the reference generator. It runs when the sequencer requests it
+(section 12) and applies its result to the pair map, the deskew FIFOs and the reference generator. An
+observation is the quartet of tentative decisions visible in one clock in which the path runs, b_q[j]
+for physical pair q, counted j = 0, 1, 2 from the first clock of a stage. Its zero flag z_q[j] is 1 when
+b_q[j] is 0 and 0 otherwise. A search has the stages below.
 
 =========  ================================================================================
 Stage      Rule
 =========  ================================================================================
 idle       Nothing is observed. A start request in clock c moves the search to lock in
-           clock c + 1, with every count and run cleared.
-lock       Each pair q keeps a run count of consecutive nonzero observations (an erasure
-           clears it). The first pair whose count reaches 33 is the candidate m (the
-           lowest q when several reach 33 in the same clock). Its last 33 signs form the
-           state X (bit 0 newest, a bit is 1 for a negative decision). The next 64
-           observations of pair m are checked against two predictors, one started from X
-           and one from its complement, each predicting the next bit by the far end's
-           recursion (section 8.3) and shifting its prediction in. An observation
-           mismatches the first predictor when it is 0 or its bit differs from the
-           prediction, and the second when it is 0 or its bit equals the prediction. After
-           the 64th, the first predictor with at most 4 mismatches gives the polarity u
-           (+1 for the first, -1 for the second) and the generator state, and the search
-           moves to correlate. When neither qualifies, the search stays in lock with every
-           run count cleared.
-correlate  The generator runs on from the locked state, one step per observation, so that
-           observation j of pair m carries index n = j of the generator frame, and the
-           observations of pair m in lock give the sequence before index 0. For every
-           physical pair q, logical pair l and offset delta from -7 to +7, the correlator
-           ``C[q][l][delta]`` accumulates ``b_q[j] * g_l[j + delta]`` over N = 2^W
-           observations, where g_l is the symbol of logical pair l after each step of the
-           far end's generator (section 8.3) and W is ``DESKEW_CFG.win_log2`` (values below
-           6 act as 6 and above 12 as 12). The 240 correlators run in parallel.
+           clock c + 1, with every count cleared.
+lock       Every physical pair q shifts z_q[j] of every observation into a 33-bit flag
+           history F_q (bit 0 newest). Observations 0 to 32 only fill the histories. From
+           observation 33 on, the search runs attempts of 64 observations on the four
+           pairs in parallel. In the first observation of an attempt, the predictor P_q
+           of every pair starts from F_q as held before that observation, the flags of
+           the 33 observations before it. In every observation of the attempt, P_q
+           predicts the next flag by the far end's recursion (section 8.3) and shifts the
+           prediction in (bit 0 newest). Every physical pair q, logical pair l and
+           polarity u (+1 or -1) form a candidate (q, l, u). It reads bit k of the
+           shifted P_q as s[i - Zl - k] and predicts the decision u * g_l[i] for that
+           index i, so the prediction is 0 when bit 0 is 1. The candidate mismatches
+           when b_q[j] differs from its prediction, zero and five-level values included.
+           After the 64th observation of the attempt, the candidates with at most 4
+           mismatches qualify, and the one with the fewest mismatches wins, ties going to
+           the lowest q, then the lowest l, then u = +1. The winner gives the lock pair
+           q*, its logical pair l*, the polarity u* and the generator state, and the
+           search moves to correlate. When no candidate qualifies, the next attempt
+           starts with the next observation, and the histories keep shifting throughout.
+correlate  The generator runs on from the winner's state, one step per observation, in
+           the frame in which observation j of the lock pair carries index n = j, so that
+           its decisions are u* x g_l*[j] and P_q* after the last observation of the lock
+           held s[-1 - Zl* - k] in bit k. For every physical pair q, logical pair l and
+           offset delta from -7 to +7, the correlator ``C[q][l][delta]`` accumulates
+           ``b_q[j] * g_l[j + delta]`` over N = 2^W observations, where g_l is the symbol
+           of logical pair l after each step of the far end's generator (section 8.3) and
+           W is ``DESKEW_CFG.win_log2`` (values below 6 act as 6 and above 12 as 12). The
+           240 correlators run in parallel.
 decide     For every physical pair q in parallel, the entries are scanned one per clock in
            the order l = 0 to 3 and, within l, delta = -7 to +7. The first entry with the
            largest magnitude gives l_q, delta_q and the sign sigma_q of its sum. The scan
@@ -779,12 +794,13 @@ decide     For every physical pair q in parallel, the entries are scanned one pe
 
 The result is valid when the l_q are all different, every magnitude is at least
 floor(``DESKEW_CFG.min_corr`` x N / 256), and the largest delta_q minus the smallest is at most 7. A
-valid result sets ``phys_l = q`` and ``invert_l = (sigma_q < 0)`` for l = l_q, and the skew of physical
-pair q to delta_q minus the smallest delta_q, so the latest-arriving pair has skew 0. In the clock after
-the scan ends the search reports done with the valid flag and returns to idle, and a valid result is
-applied from the next clock on. An invalid result changes nothing. The applied map and skew are set to the
-identity map (``phys_l = l``, no inversion, skew 0) by the sequencer's clear request, and while the path is
-stopped they hold. ``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
+valid result sets ``phys_l = q`` and ``invert_l = (sigma_q < 0)`` for l = l_q, the skew of physical
+pair q to delta_q minus the smallest delta_q, so the latest-arriving pair has skew 0, and the reference
+pair to l*. In the clock after the scan ends the search reports done with the valid flag and returns to
+idle, and a valid result is applied from the next clock on. An invalid result changes nothing. The
+applied map, skew and reference pair are set to the identity map (``phys_l = l``, no inversion, skew 0)
+and reference pair 0 by the sequencer's clear request, and while the path is stopped they hold.
+``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
 
 While the path is stopped the search is in idle. A stop ends a search in progress without a done, and a
 start in a stopped clock is ignored. A clear request also ends a search in progress without a done, and a
@@ -797,11 +813,13 @@ applied, because a stopped path holds the map and a clear wins over a valid done
 ``min_corr`` in the last clock of the scan.
 
 The generator polynomial is that of the far end, as for the reference generator. A pair whose FIFO skew
-is s carries index j + s in its observation j, so delta_q grows with the skew. A start in clock c gives
-the done in clock c + 158 + N at the earliest, clock c + 414 with the default window of 256, which is small
-against the timeout of the align phase. The offsets span 6 symbols of cable skew plus the one symbol by
-which a pair whose best phase class wraps from 7 to 0 takes its cursor one sample later (section 12.5),
-and the FIFO depth of 8 holds the resulting skews of 0 to 7.
+is s carries index j + s in its observation j, so delta_q grows with the skew. Every clock of a search
+is an observation, so a start in clock c gives the done in clock c + 158 + N + 64 a, where a is the
+number of attempts in which no candidate qualified. The earliest done is in clock c + 158 + N, clock
+c + 414 with the default window of 256, which is small against the timeout of the align phase. The
+offsets span 6 symbols of cable skew plus the one symbol by which a pair whose best phase class wraps
+from 7 to 0 takes its cursor one sample later (section 12.5), and the FIFO depth of 8 holds the
+resulting skews of 0 to 7.
 
 6.13 Error and signal estimator
 -------------------------------
@@ -895,24 +913,25 @@ states 0, 2, 4, 6 when n < 4 and the odd states 1, 3, 5, 7 otherwise, each takin
 A 33-bit LFSR produces the bit sequence s[n]. The master uses s[n] = s[n-13] xor s[n-33] and the slave
 s[n] = s[n-20] xor s[n-33]. State bit k holds s[n-1-k] before step n, and s[n] is shifted in at bit 0.
 The seeds (state before the first step) are 33'h1_2345_6789 (master) and 33'h0_9876_5432 (slave).
-After step n the symbols of the four logical pairs are:
-
-* pair 0: -1 when s[n] is 1, otherwise +1;
-* pair j = 1 to 3: 0 when s[n - Zj] is 1, otherwise -1 when s[n - Gj] xor s[n - Hj] is 1 and +1 when
-  it is 0.
-
-The taps are listed below.
+After step n the symbol g_j[n] of logical pair j = 0 to 3 is 0 when s[n - Zj] is 1, otherwise -1 when
+s[n - Gj] xor s[n - Hj] is 1 and +1 when it is 0. The taps are listed below.
 
 ======  ====  ====  ====
 Pair    Zj    Gj    Hj
 ======  ====  ====  ====
+0       27    4     15
 1       3     8     17
 2       11    5     26
 3       19    2     30
 ======  ====  ====  ====
 
-Pair 0 never sends zero, so a receiver can rebuild the LFSR state from 33 consecutive signs of one pair
-at either polarity.
+Every pair sends 0 at half of the steps and +1 and -1 at a quarter each, so every pair has mean square
+0.5. The zero flags of pair j (1 when its symbol is 0) are the sequence s delayed by Zj, so 33
+consecutive zero flags of any pair hold a state of the LFSR. Any other bit of s is a fixed XOR of those
+33 bits, by the recursion run forwards or backwards (s[n-33] = s[n] xor s[n-13] for the master
+polynomial, s[n-33] = s[n] xor s[n-20] for the slave), and the receivers use these constant transforms
+to predict symbols from zero flags. The zero taps are 8 apart, so within offsets of -7 to +7 no pair's
+zero pattern equals another pair's, and no pair's symbols or their negation equal another pair's.
 
 9 Registers
 ===========
@@ -1021,7 +1040,8 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x14C    TIMING_STATUS  RO      core    [21:0] frequency integrator f, sign extended
 0x150    MSE_01         RO      core    [15:0] pair 0, [31:16] pair 1
 0x154    MSE_23         RO      core    [15:0] pair 2, [31:16] pair 3
-0x158    DESKEW_MAP     RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found
+0x158    DESKEW_MAP     RO      core    [11:0] applied map in the PAIR_MAP layout, [16] found,
+                                        [19:18] reference pair
 0x15C    DESKEW_SKEW    RO      core    [14:0] applied skews in the SKEW layout
 0x160    MON_STATUS     RO      core    [0] impulse flag, [1] hold, [2] rearmed, [3] armed, [4] los,
                                         [11:8] mse_alarm per pair, [15:12] bad windows
