@@ -66,7 +66,7 @@ UNITS = {
                     lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing_loop.sv"],
                     "PASS tb_jj_timing_loop", [{"Seed": 1}, {"Seed": 2}]),
     "deskew": ("tb_jj_deskew",
-               lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew.sv",
+               lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew_lock.sv", "rtl/map/jj_deskew.sv",
                         "dv/units/deskew/tb_jj_deskew.sv"],
                "PASS tb_jj_deskew", [{"Master": 0}, {"Master": 1}]),
     "seq": ("tb_jj_seq",

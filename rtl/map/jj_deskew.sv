@@ -22,11 +22,12 @@ module jj_deskew
     output logic        [NumPairs-1:0][PairIdxW-1:0] map_phys,
     output logic        [NumPairs-1:0]               map_invert,
     output logic        [NumPairs-1:0][   SkewW-1:0] skew,
+    output logic        [PairIdxW-1:0]               ref_pair,
     output logic                                     found
 );
 
   // search rules
-  localparam int RunLength = TsgW;
+  localparam int FillLength = TsgW;
   localparam int CheckLength = 64;
   localparam int CheckMaxMiss = 4;
   localparam int MaxDelta = 7;
@@ -38,13 +39,10 @@ module jj_deskew
 
   // Generator bit k holds index j + MaxDelta - k in observation j, so the
   // symbols of every offset from -MaxDelta to +MaxDelta are fixed taps.
-  localparam int TapSpan = TsgSignTapB[3] + 1;
-  localparam int Lead = MaxDelta + 1;
-  localparam int GenW = 2 * MaxDelta + TapSpan;
-  localparam int PredW = GenW - Lead;
+  localparam int GenW = 2 * MaxDelta + TsgTapSpan;
+  localparam int NumRoles = 2;
+  localparam int RoleMaster = 1;
 
-  localparam int RunCountW = $clog2(RunLength + 1);
-  localparam int MissW = $clog2(CheckMaxMiss + 2);
   localparam int CountW = WinMax;
   localparam int DeltaW = $clog2(NumDeltas);
   localparam int TagW = PairIdxW + DeltaW;
@@ -52,20 +50,19 @@ module jj_deskew
   localparam int MagW = AccW - 1;
   localparam int ScaledW = 8 + WinMax;
 
-  localparam logic [MissW-1:0] MissLimit = MissW'(CheckMaxMiss + 1);
   localparam logic [DeltaW-1:0] LastDelta = DeltaW'(NumDeltas - 1);
   localparam logic [PairIdxW-1:0] LastLogical = PairIdxW'(NumPairs - 1);
 
   typedef enum logic [2:0] {
-    StageIdle      = 3'd0,
-    StageLockRun   = 3'd1,
-    StageLockCheck = 3'd2,
-    StageCorrelate = 3'd3,
-    StageDecide    = 3'd4
+    StageIdle        = 3'd0,
+    StageLockFill    = 3'd1,
+    StageLockAttempt = 3'd2,
+    StageCorrelate   = 3'd3,
+    StageDecide      = 3'd4
   } stage_e;
 
-  typedef logic [PredW-1:0] pred_t;
   typedef logic [GenW-1:0] gen_t;
+  typedef logic [NumRoles-1:0][NumPairs-1:0][GenW-1:0][TsgW-1:0] gen_masks_t;
   typedef logic [DeltaW-1:0] delta_t;
   typedef logic [NumPairs-1:0][PairIdxW-1:0] map_t;
 
@@ -74,17 +71,23 @@ module jj_deskew
     return state[TsgW-1] ^ (local_master ? state[TsgTapSlave-1] : state[TsgTapMaster-1]);
   endfunction
 
-  // Runs the locked history Lead steps ahead. Every bit ahead is one XOR of
-  // history bits because the shorter far-end tap exceeds Lead.
-  function automatic gen_t extend(pred_t history, logic local_master);
-    gen_t extended;
-    extended = {history, Lead'(0)};
-    for (int ahead = 0; ahead < Lead; ahead++) begin
-      extended[Lead-1-ahead] = history[TsgW-1-ahead]
-          ^ (local_master ? history[TsgTapSlave-1-ahead] : history[TsgTapMaster-1-ahead]);
+  // Generator bit k at the first correlation from the lock state, whose bit k
+  // holds s[-1 - Zl - k], for the far end of either local role.
+  function automatic gen_masks_t gen_masks();
+    gen_masks_t masks;
+    tsg_reach_t ahead;
+    for (int role = 0; role < NumRoles; role++) begin
+      ahead = tsg_ahead_masks((role == RoleMaster) ? TsgTapSlave : TsgTapMaster);
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int k = 0; k < GenW; k++) begin
+          masks[role][l][k] = ahead[TsgReach+MaxDelta+1+TsgZeroTap[l]-k];
+        end
+      end
     end
-    return extended;
+    return masks;
   endfunction
+
+  localparam gen_masks_t GenMask = gen_masks();
 
   function automatic map_t identity_map();
     map_t identity;
@@ -112,13 +115,13 @@ module jj_deskew
   logic                  launch;
   logic   [WinLog2W-1:0] win;
   logic   [  CountW-1:0] window_last;
-  logic                  check_last;
+  logic                  fill_last;
+  logic                  attempt_last;
   logic                  correlate_last;
   logic   [  DeltaW-1:0] scan_delta;
   logic   [PairIdxW-1:0] scan_logical;
   logic                  decide_last;
-  logic                  found_candidate;
-  logic   [         1:0] qualifies;
+  logic                  lock_found;
   logic                  scan_end;
   logic                  result_ok;
   logic                  done_q;
@@ -141,7 +144,8 @@ module jj_deskew
 
   // in decide the count holds the logical pair above the delta index
   assign window_last    = CountW'((1 << win) - 1);
-  assign check_last     = count_q == CountW'(CheckLength - 1);
+  assign fill_last      = count_q == CountW'(FillLength - 1);
+  assign attempt_last   = count_q == CountW'(CheckLength - 1);
   assign correlate_last = count_q == window_last;
   assign scan_delta     = count_q[DeltaW-1:0];
   assign scan_logical   = count_q[TagW-1:DeltaW];
@@ -152,15 +156,15 @@ module jj_deskew
     count_next = count_q + 1'b1;
 
     unique case (stage_q)
-      StageLockRun: begin
-        count_next = '0;
-        if (found_candidate) begin
-          stage_next = StageLockCheck;
+      StageLockFill: begin
+        if (fill_last) begin
+          stage_next = StageLockAttempt;
+          count_next = '0;
         end
       end
-      StageLockCheck: begin
-        if (check_last) begin
-          stage_next = (|qualifies) ? StageCorrelate : StageLockRun;
+      StageLockAttempt: begin
+        if (attempt_last) begin
+          stage_next = lock_found ? StageCorrelate : StageLockAttempt;
           count_next = '0;
         end
       end
@@ -184,7 +188,7 @@ module jj_deskew
     endcase
 
     if (launch) begin
-      stage_next = StageLockRun;
+      stage_next = StageLockFill;
       count_next = '0;
     end else if (abort) begin
       stage_next = StageIdle;
@@ -212,116 +216,46 @@ module jj_deskew
   end
 
   // ---------------------------------------------------------------------------
-  // Lock, run counts on every pair
+  // Lock on the zero flags of every pair
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0]                nonzero;
-  logic [NumPairs-1:0]                negative;
-  logic                               hunting;
-  logic [NumPairs-1:0][RunCountW-1:0] run_count_q;
-  logic [NumPairs-1:0][RunCountW-1:0] run_count_next;
-  logic [NumPairs-1:0][RunLength-2:0] signs_q;
-  logic [NumPairs-1:0][RunLength-2:0] signs_next;
-  logic [NumPairs-1:0]                reached;
-  logic [PairIdxW-1:0]                candidate;
-  logic [    TsgW-1:0]                captured;
+  logic                observing;
+  logic                attempting;
+  logic                attempt_first;
+  logic [PairIdxW-1:0] winner_logical;
+  logic [    TsgW-1:0] winner_state;
 
-  assign hunting = stage_q == StageLockRun && !abort;
+  assign observing  = (stage_q == StageLockFill || stage_q == StageLockAttempt) && !abort;
+  assign attempting    = stage_q == StageLockAttempt && !abort;
+  assign attempt_first = count_q == '0;
 
-  always_comb begin
-    for (int q = 0; q < NumPairs; q++) begin
-      nonzero[q]  = tentative[q] != '0;
-      negative[q] = tentative[q][SymW-1];
-      reached[q]  = hunting && nonzero[q] && run_count_q[q] == RunCountW'(RunLength - 1);
-    end
-    found_candidate = |reached;
+  jj_deskew_lock #(
+      .CheckLength (CheckLength),
+      .CheckMaxMiss(CheckMaxMiss)
+  ) u_lock (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .master        (master),
+      .observe       (observing),
+      .attempt       (attempting),
+      .attempt_first (count_q == '0),
+      .attempt_last  (attempt_last),
+      .tentative     (tentative),
+      .found         (lock_found),
+      .winner_logical(winner_logical),
+      .winner_state  (winner_state)
+  );
 
-    // lowest pair wins
-    candidate = '0;
-    for (int q = NumPairs - 1; q >= 0; q--) begin
-      if (reached[q]) candidate = PairIdxW'(q);
-    end
-    captured = {signs_q[candidate], negative[candidate]};
-
-    for (int q = 0; q < NumPairs; q++) begin
-      run_count_next[q] = '0;
-      signs_next[q]     = '0;
-      if (hunting && !found_candidate) begin
-        run_count_next[q] = nonzero[q] ? run_count_q[q] + 1'b1 : '0;
-        signs_next[q]     = {signs_q[q][RunLength-3:0], negative[q]};
-      end
-    end
-  end
+  // logical pair of the lock, held until the next start
+  logic [PairIdxW-1:0] lock_logical_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_count_q <= '0;
-      signs_q     <= '0;
-    end else begin
-      run_count_q <= run_count_next;
-      signs_q     <= signs_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Lock, check of the candidate at both polarities
-  // ---------------------------------------------------------------------------
-
-  // predictor 0 starts from the captured signs, predictor 1 from their complement
-  logic  [PairIdxW-1:0]            pair_m_q;
-  logic  [PairIdxW-1:0]            pair_m_next;
-  pred_t [         1:0]            pred_q;
-  pred_t [         1:0]            pred_next;
-  pred_t [         1:0]            pred_shifted;
-  logic  [         1:0][MissW-1:0] miss_q;
-  logic  [         1:0][MissW-1:0] miss_next;
-  logic  [         1:0][MissW-1:0] miss_total;
-  logic  [         1:0]            predicted;
-  logic  [         1:0]            missed;
-  logic                            checking;
-  logic                            checked_erasure;
-  logic                            checked_bit;
-
-  assign checking        = stage_q == StageLockCheck && !abort;
-  assign checked_erasure = !nonzero[pair_m_q];
-  assign checked_bit     = negative[pair_m_q];
-
-  always_comb begin
-    for (int i = 0; i < 2; i++) begin
-      predicted[i]    = far_bit(pred_q[i][TsgW-1:0], master);
-      pred_shifted[i] = {pred_q[i][PredW-2:0], predicted[i]};
-    end
-    missed[0] = checked_erasure || checked_bit != predicted[0];
-    missed[1] = checked_erasure || checked_bit == predicted[1];
-
-    for (int i = 0; i < 2; i++) begin
-      miss_total[i] = (miss_q[i] == MissLimit) ? MissLimit : miss_q[i] + MissW'(missed[i]);
-      qualifies[i]  = miss_total[i] <= MissW'(CheckMaxMiss);
-    end
-
-    pair_m_next = '0;
-    pred_next   = '0;
-    miss_next   = '0;
-    if (hunting && found_candidate) begin
-      pair_m_next  = candidate;
-      pred_next[0] = PredW'(captured);
-      pred_next[1] = PredW'(~captured);
-    end else if (checking && !check_last) begin
-      pair_m_next = pair_m_q;
-      pred_next   = pred_shifted;
-      miss_next   = miss_total;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_m_q <= '0;
-      pred_q   <= '0;
-      miss_q   <= '0;
-    end else begin
-      pair_m_q <= pair_m_next;
-      pred_q   <= pred_next;
-      miss_q   <= miss_next;
+      lock_logical_q <= '0;
+    end else if (launch) begin
+      lock_logical_q <= '0;
+    end else if (lock_found) begin
+      lock_logical_q <= winner_logical;
     end
   end
 
@@ -331,13 +265,20 @@ module jj_deskew
 
   gen_t                                          gen_q;
   gen_t                                          gen_next;
+  gen_t                                          gen_start;
   logic [ NumDeltas-1:0][NumPairs-1:0][SymW-1:0] step_symbols;
   logic [NumEntries-1:0][    SymW-1:0]           entry_symbols;
 
   always_comb begin
+    for (int k = 0; k < GenW; k++) begin
+      gen_start[k] = ^(winner_state & GenMask[master][winner_logical][k]);
+    end
+  end
+
+  always_comb begin
     gen_next = '0;
-    if (checking && check_last && |qualifies) begin
-      gen_next = extend(qualifies[0] ? pred_shifted[0] : pred_shifted[1], master);
+    if (lock_found) begin
+      gen_next = gen_start;
     end else if (stage_q == StageCorrelate && !abort) begin
       gen_next = {gen_q[GenW-2:0], far_bit(gen_q[TsgW-1:0], master)};
     end
@@ -479,6 +420,7 @@ module jj_deskew
   map_t                           map_phys_q;
   logic [NumPairs-1:0]            map_invert_q;
   logic [NumPairs-1:0][SkewW-1:0] skew_q;
+  logic [PairIdxW-1:0]            ref_pair_q;
   logic                           found_q;
 
   assign done       = done_q;
@@ -490,16 +432,19 @@ module jj_deskew
       map_phys_q   <= identity_map();
       map_invert_q <= '0;
       skew_q       <= '0;
+      ref_pair_q   <= '0;
       found_q      <= 1'b0;
     end else if (clear) begin
       map_phys_q   <= identity_map();
       map_invert_q <= '0;
       skew_q       <= '0;
+      ref_pair_q   <= '0;
       found_q      <= 1'b0;
     end else if (done_valid_q && run) begin
       map_phys_q   <= result_phys;
       map_invert_q <= result_invert;
       skew_q       <= result_skew;
+      ref_pair_q   <= lock_logical_q;
       found_q      <= 1'b1;
     end
   end
@@ -507,6 +452,7 @@ module jj_deskew
   assign map_phys   = map_phys_q;
   assign map_invert = map_invert_q;
   assign skew       = skew_q;
+  assign ref_pair   = ref_pair_q;
   assign found      = found_q;
 
   // ---------------------------------------------------------------------------
@@ -515,9 +461,48 @@ module jj_deskew
 
 `ifndef SYNTHESIS
   initial begin
-    assert (CFG.num_pairs == NumPairs && Lead < TsgTapMaster && Lead < TsgTapSlave
-        && NumDeltas <= 2 ** DeltaW && MaxDelta < 2 ** SkewW)
+    assert (CFG.num_pairs == NumPairs && NumDeltas <= 2 ** DeltaW && MaxDelta < 2 ** SkewW
+        && TsgPairs == NumPairs)
     else $fatal(1, "jj_deskew sizes out of range");
+  end
+
+  // The start transforms must give the far end's own bits around a lock
+  // point on a run of either polynomial from its seed.
+  localparam int CheckSteps = 160;
+  localparam int CheckFirst = 64;
+  localparam int CheckLast = 100;
+
+  function automatic logic gen_masks_hold();
+    logic [CheckSteps-1:0] bits;
+    logic [      TsgW-1:0] state;
+    logic [      TsgW-1:0] window;
+    int                    tap;
+    logic                  hold;
+    hold = 1'b1;
+    for (int role = 0; role < NumRoles; role++) begin
+      state = (role == RoleMaster) ? TsgSeedSlave : TsgSeedMaster;
+      tap   = (role == RoleMaster) ? TsgTapSlave : TsgTapMaster;
+      for (int n = 0; n < CheckSteps; n++) begin
+        bits[n] = state[TsgW-1] ^ state[tap-1];
+        state   = {state[TsgW-2:0], bits[n]};
+      end
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int i = CheckFirst; i <= CheckLast; i++) begin
+          for (int k = 0; k < TsgW; k++) window[k] = bits[i-k];
+          for (int k = 0; k < GenW; k++) begin
+            if ((^(window & GenMask[role][l][k])) != bits[i+MaxDelta+1+TsgZeroTap[l]-k]) begin
+              hold = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    return hold;
+  endfunction
+
+  initial begin
+    assert (gen_masks_hold())
+    else $fatal(1, "jj_deskew start transforms disagree with the generator");
   end
 
   function automatic logic is_permutation(map_t phys);
@@ -528,8 +513,8 @@ module jj_deskew
   endfunction
 
   stage_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_q inside {StageIdle, StageLockRun,
-                                                                        StageLockCheck,
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q inside {StageIdle, StageLockFill,
+                                                                        StageLockAttempt,
                                                                         StageCorrelate,
                                                                         StageDecide});
 
@@ -581,7 +566,8 @@ module jj_deskew
 
   counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stage_q != StageLockCheck || count_q < CountW'(CheckLength))
+    (stage_q != StageLockFill || count_q < CountW'(FillLength))
+      && (stage_q != StageLockAttempt || count_q < CountW'(CheckLength))
       && (stage_q != StageCorrelate || count_q <= window_last)
       && (stage_q != StageDecide || scan_delta <= LastDelta));
 
@@ -594,7 +580,23 @@ module jj_deskew
 
   identity_until_found :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !found_q |-> map_phys_q == identity_map() && map_invert_q == '0 && skew_q == '0);
+    !found_q |-> map_phys_q == identity_map() && map_invert_q == '0 && skew_q == '0
+      && ref_pair_q == '0);
+
+  // correlation only after a winning attempt, from its first clock
+  correlate_after_lock :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q == StageCorrelate && $past(
+      stage_q
+  ) != StageCorrelate |-> $past(
+      lock_found
+  ) && count_q == '0);
+
+  fill_before_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_q == StageLockAttempt && $past(
+      stage_q
+  ) != StageLockAttempt |-> $past(
+      stage_q == StageLockFill && fill_last
+  ));
 
 `endif
 

@@ -19,30 +19,32 @@ module jj_ref_gen
     input  logic [NumPairs-1:0][PairIdxW-1:0] map_phys,
     input  logic [NumPairs-1:0]               map_invert,
     input  logic [NumPairs-1:0][   SkewW-1:0] skew,
+    input  logic [PairIdxW-1:0]               ref_pair,
     input  logic [NumPairs-1:0][    SymW-1:0] tentative,
     output logic [NumPairs-1:0][    SymW-1:0] ref_symbol,
     output logic                              locked
 );
 
   // lock rules
-  localparam int AcquireRun = TsgW;
+  localparam int AcquireLength = TsgW;
   localparam int VerifyLength = 64;
   localparam int VerifyMaxMiss = 4;
   localparam int LockWindow = 256;
   localparam int LockMaxMiss = 64;
 
   // The newest history bit in the clock that presents r[k] has index
-  // k - RefLead + SKEW.m0, and r[k] of pair p needs indices k + SKEW.p - 30
+  // k - RefLead + SKEW.m, and r[k] of pair p needs indices k + SKEW.p - 30
   // to k + SKEW.p.
   localparam int MaxSkew = 2 ** SkewW - 1;
   localparam int RefLead = 2;
-  localparam int TapSpan = TsgSignTapB[3] + 1;
   localparam int Lookahead = MaxSkew + RefLead;
-  localparam int HistoryW = MaxSkew - RefLead + TapSpan;
+  localparam int HistoryW = MaxSkew - RefLead + TsgTapSpan;
   localparam int ExtendedW = Lookahead + HistoryW;
-  localparam int FrameW = MaxSkew + TapSpan;
+  localparam int FrameW = MaxSkew + TsgTapSpan;
+  localparam int NumRoles = 2;
+  localparam int RoleMaster = 1;
 
-  localparam int RunCountW = $clog2(AcquireRun + 1);
+  localparam int AcquireCountW = $clog2(AcquireLength + 1);
   localparam int ObsCountW = $clog2(LockWindow);
   localparam int MissCountW = $clog2(LockMaxMiss + 1);
 
@@ -55,6 +57,7 @@ module jj_ref_gen
   typedef logic [HistoryW-1:0] history_t;
   typedef logic [ExtendedW-1:0] extended_t;
   typedef logic [SymW-1:0] symbol_t;
+  typedef logic [NumRoles-1:0][NumPairs-1:0][HistoryW-1:0][TsgW-1:0] acquire_masks_t;
 
   // History with the bits ahead of it, bit 0 the furthest ahead. Every
   // predicted bit is one XOR of history bits because the shorter far-end tap
@@ -73,57 +76,92 @@ module jj_ref_gen
     return -symbol;
   endfunction
 
+  // History bit k, s[n - k], from zero flags whose bit k holds s[n - Zl - k],
+  // for the far end of either local role
+  function automatic acquire_masks_t acquire_masks();
+    acquire_masks_t masks;
+    tsg_reach_t     ahead;
+    for (int role = 0; role < NumRoles; role++) begin
+      ahead = tsg_ahead_masks((role == RoleMaster) ? TsgTapSlave : TsgTapMaster);
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int k = 0; k < HistoryW; k++) begin
+          masks[role][l][k] = ahead[TsgReach+TsgZeroTap[l]-k];
+        end
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam acquire_masks_t AcquireMask = acquire_masks();
+
   // ---------------------------------------------------------------------------
-  // Observation of logical pair 0
+  // Observation of the reference pair
   // ---------------------------------------------------------------------------
 
   symbol_t observed;
-  logic    erasure;
-  logic    observed_bit;
+  symbol_t raw;
+  logic    zero_flag;
 
-  assign observed     = tentative[map_phys[0]];
-  assign erasure      = observed == '0;
-  assign observed_bit = observed[SymW-1] ^ map_invert[0];
+  assign raw       = tentative[map_phys[ref_pair]];
+  assign observed  = map_invert[ref_pair] ? negate(raw) : raw;
+  assign zero_flag = raw == '0;
 
   // ---------------------------------------------------------------------------
   // Acquire, verify and lock
   // ---------------------------------------------------------------------------
 
-  ref_state_e                  state_q;
-  ref_state_e                  state_next;
-  history_t                    history_q;
-  history_t                    history_next;
-  logic       [ RunCountW-1:0] run_count_q;
-  logic       [ RunCountW-1:0] run_count_next;
-  logic       [ ObsCountW-1:0] obs_count_q;
-  logic       [ ObsCountW-1:0] obs_count_next;
-  logic       [MissCountW-1:0] miss_count_q;
-  logic       [MissCountW-1:0] miss_count_next;
-  logic       [MissCountW-1:0] miss_total;
-  extended_t                   extended_q;
-  logic                        predicted;
-  logic                        mismatch;
+  ref_state_e                     state_q;
+  ref_state_e                     state_next;
+  history_t                       history_q;
+  history_t                       history_next;
+  logic       [AcquireCountW-1:0] acquire_count_q;
+  logic       [AcquireCountW-1:0] acquire_count_next;
+  logic       [    ObsCountW-1:0] obs_count_q;
+  logic       [    ObsCountW-1:0] obs_count_next;
+  logic       [   MissCountW-1:0] miss_count_q;
+  logic       [   MissCountW-1:0] miss_count_next;
+  logic       [   MissCountW-1:0] miss_total;
+  extended_t                      extended_q;
+  logic                           predicted;
+  logic       [         TsgW-1:0] step_state;
+  symbol_t    [     NumPairs-1:0] step_symbols;
+  logic                           mismatch;
+  logic       [         TsgW-1:0] acquired_flags;
+  history_t                       acquired;
 
   // the far end runs the other role's polynomial
-  assign extended_q = extend(history_q, master);
-  assign predicted  = extended_q[Lookahead-1];
-  assign mismatch   = erasure || observed_bit != predicted;
-  assign miss_total = miss_count_q + MissCountW'(mismatch);
+  assign extended_q     = extend(history_q, master);
+  assign predicted      = extended_q[Lookahead-1];
+  assign step_state     = {history_q[TsgW-2:0], predicted};
+  assign step_symbols   = tsg_symbols(step_state);
+  assign mismatch       = observed != step_symbols[ref_pair];
+  assign miss_total     = miss_count_q + MissCountW'(mismatch);
+
+  // generator history of the 33rd zero flag
+  assign acquired_flags = {history_q[TsgW-2:0], zero_flag};
 
   always_comb begin
-    state_next      = state_q;
-    history_next    = history_q;
-    run_count_next  = run_count_q;
-    obs_count_next  = obs_count_q + 1'b1;
-    miss_count_next = miss_total;
+    for (int k = 0; k < HistoryW; k++) begin
+      acquired[k] = ^(acquired_flags & AcquireMask[master][ref_pair][k]);
+    end
+  end
+
+  always_comb begin
+    state_next         = state_q;
+    history_next       = history_q;
+    acquire_count_next = acquire_count_q;
+    obs_count_next     = obs_count_q + 1'b1;
+    miss_count_next    = miss_total;
 
     unique case (state_q)
       Verify, Locked: begin
         history_next = {history_q[HistoryW-2:0], predicted};
       end
       default: begin
-        if (!erasure) begin
-          history_next = {history_q[HistoryW-2:0], observed_bit};
+        if (acquire_count_q == AcquireCountW'(AcquireLength - 1)) begin
+          history_next = acquired;
+        end else begin
+          history_next = {history_q[HistoryW-2:0], zero_flag};
         end
       end
     endcase
@@ -150,40 +188,38 @@ module jj_ref_gen
       default: begin
         obs_count_next  = '0;
         miss_count_next = '0;
-        if (erasure) begin
-          run_count_next = '0;
-        end else if (run_count_q == RunCountW'(AcquireRun - 1)) begin
-          state_next     = Verify;
-          run_count_next = '0;
+        if (acquire_count_q == AcquireCountW'(AcquireLength - 1)) begin
+          state_next         = Verify;
+          acquire_count_next = '0;
         end else begin
-          run_count_next = run_count_q + 1'b1;
+          acquire_count_next = acquire_count_q + 1'b1;
         end
       end
     endcase
 
     // a restart discards the observation of its clock
     if (!run || restart) begin
-      state_next      = Acquire;
-      history_next    = '0;
-      run_count_next  = '0;
-      obs_count_next  = '0;
-      miss_count_next = '0;
+      state_next         = Acquire;
+      history_next       = '0;
+      acquire_count_next = '0;
+      obs_count_next     = '0;
+      miss_count_next    = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= Acquire;
-      history_q    <= '0;
-      run_count_q  <= '0;
-      obs_count_q  <= '0;
-      miss_count_q <= '0;
+      state_q         <= Acquire;
+      history_q       <= '0;
+      acquire_count_q <= '0;
+      obs_count_q     <= '0;
+      miss_count_q    <= '0;
     end else begin
-      state_q      <= state_next;
-      history_q    <= history_next;
-      run_count_q  <= run_count_next;
-      obs_count_q  <= obs_count_next;
-      miss_count_q <= miss_count_next;
+      state_q         <= state_next;
+      history_q       <= history_next;
+      acquire_count_q <= acquire_count_next;
+      obs_count_q     <= obs_count_next;
+      miss_count_q    <= miss_count_next;
     end
   end
 
@@ -191,22 +227,22 @@ module jj_ref_gen
   // Reference symbols of the next clock
   // ---------------------------------------------------------------------------
 
-  extended_t                                        extended_next;
-  logic      [  FrameW-1:0]                         frame;
-  logic      [NumPairs-1:0][ TapSpan-1:0]           window;
-  logic      [NumPairs-1:0][NumPairs-1:0][SymW-1:0] logical_symbols;
-  symbol_t   [NumPairs-1:0]                         reference_next;
-  symbol_t   [NumPairs-1:0]                         reference_q;
-  logic                                             locked_q;
-  logic                                             locked_out;
+  extended_t                                          extended_next;
+  logic      [  FrameW-1:0]                           frame;
+  logic      [NumPairs-1:0][TsgTapSpan-1:0]           window;
+  logic      [NumPairs-1:0][  NumPairs-1:0][SymW-1:0] logical_symbols;
+  symbol_t   [NumPairs-1:0]                           reference_next;
+  symbol_t   [NumPairs-1:0]                           reference_q;
+  logic                                               locked_q;
+  logic                                               locked_out;
 
   // frame bit i holds the index k + MaxSkew - i of the sample k presented next
   assign extended_next = extend(history_next, master);
-  assign frame         = FrameW'(extended_next >> skew[map_phys[0]]);
+  assign frame         = FrameW'(extended_next >> skew[map_phys[ref_pair]]);
 
   always_comb begin
     for (int p = 0; p < NumPairs; p++) begin
-      window[p]          = TapSpan'(frame >> (SkewW'(MaxSkew) - skew[p]));
+      window[p]          = TsgTapSpan'(frame >> (SkewW'(MaxSkew) - skew[p]));
       logical_symbols[p] = tsg_symbols(TsgW'(window[p]));
       reference_next[p]  = '0;
 
@@ -246,9 +282,54 @@ module jj_ref_gen
 
 `ifndef SYNTHESIS
   initial begin
-    assert (CFG.num_pairs == NumPairs && Lookahead < TsgTapMaster && Lookahead < TsgTapSlave)
+    assert (CFG.num_pairs == NumPairs && TsgPairs == NumPairs && Lookahead < TsgTapMaster
+        && Lookahead < TsgTapSlave)
     else $fatal(1, "jj_ref_gen sizes out of range");
   end
+
+  // The acquire transforms must give the far end's own bits from its zero
+  // flags on a run of either polynomial from its seed.
+  localparam int CheckSteps = 160;
+  localparam int CheckFirst = 64;
+  localparam int CheckLast = 100;
+
+  function automatic logic acquire_masks_hold();
+    logic [CheckSteps-1:0] bits;
+    logic [      TsgW-1:0] state;
+    logic [      TsgW-1:0] flags;
+    int                    tap;
+    logic                  hold;
+    hold = 1'b1;
+    for (int role = 0; role < NumRoles; role++) begin
+      state = (role == RoleMaster) ? TsgSeedSlave : TsgSeedMaster;
+      tap   = (role == RoleMaster) ? TsgTapSlave : TsgTapMaster;
+      for (int n = 0; n < CheckSteps; n++) begin
+        bits[n] = state[TsgW-1] ^ state[tap-1];
+        state   = {state[TsgW-2:0], bits[n]};
+      end
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int i = CheckFirst; i <= CheckLast; i++) begin
+          for (int k = 0; k < TsgW; k++) flags[k] = bits[i-TsgZeroTap[l]-k];
+          for (int k = 0; k < HistoryW; k++) begin
+            if ((^(flags & AcquireMask[role][l][k])) != bits[i-k]) hold = 1'b0;
+          end
+        end
+      end
+    end
+    return hold;
+  endfunction
+
+  initial begin
+    assert (acquire_masks_hold())
+    else $fatal(1, "jj_ref_gen acquire transforms disagree with the generator");
+  end
+
+  verify_after_full_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n) state_q == Verify && $past(
+      state_q
+  ) == Acquire |-> $past(
+      acquire_count_q == AcquireCountW'(AcquireLength - 1) && run && !restart
+  ));
 
   run_follows_look_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> run == $past(run_next));
@@ -262,7 +343,7 @@ module jj_ref_gen
 
   restart_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-    restart |=> state_q == Acquire && history_q == '0 && run_count_q == '0 && !locked);
+    restart |=> state_q == Acquire && history_q == '0 && acquire_count_q == '0 && !locked);
 
   flywheel_keeps_lock :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -276,7 +357,7 @@ module jj_ref_gen
 
   counts_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    run_count_q < RunCountW'(AcquireRun) && miss_count_q < MissCountW'(LockMaxMiss)
+    acquire_count_q < AcquireCountW'(AcquireLength) && miss_count_q < MissCountW'(LockMaxMiss)
       && (state_q != Verify || obs_count_q < ObsCountW'(VerifyLength)));
 
   for (genvar p = 0; p < NumPairs; p++) begin : g_check

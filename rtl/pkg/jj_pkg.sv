@@ -466,6 +466,7 @@ package jj_pkg;
     logic [NumPairs-1:0][PairIdxW-1:0]  deskew_phys;
     logic [NumPairs-1:0]                deskew_invert;
     logic [NumPairs-1:0][SkewW-1:0]     deskew_skew;
+    logic [PairIdxW-1:0]                deskew_ref;
     mon_status_t                        mon;
   } jj_status_t;
 

@@ -95,15 +95,19 @@ package jj_trellis_pkg;
     return {state[TsgW-2:0], feedback};
   endfunction
 
-  localparam int TsgZeroTap[1:3] = '{3, 11, 19};
-  localparam int TsgSignTapA[1:3] = '{8, 5, 2};
-  localparam int TsgSignTapB[1:3] = '{17, 26, 30};
+  // taps of the four logical pairs
+  localparam int TsgPairs = 4;
+  localparam int TsgZeroTap[TsgPairs] = '{27, 3, 11, 19};
+  localparam int TsgSignTapA[TsgPairs] = '{4, 8, 5, 2};
+  localparam int TsgSignTapB[TsgPairs] = '{15, 17, 26, 30};
+
+  // oldest bit that any pair reads, plus one
+  localparam int TsgTapSpan = 31;
 
   // three-level symbols of one step, from the state after that step
-  function automatic logic [3:0][2:0] tsg_symbols(logic [TsgW-1:0] state);
-    logic [3:0][2:0] symbols;
-    symbols[0] = state[0] ? 3'b111 : 3'b001;
-    for (int j = 1; j < 4; j++) begin
+  function automatic logic [TsgPairs-1:0][2:0] tsg_symbols(logic [TsgW-1:0] state);
+    logic [TsgPairs-1:0][2:0] symbols;
+    for (int j = 0; j < TsgPairs; j++) begin
       if (state[TsgZeroTap[j]]) begin
         symbols[j] = 3'b000;
       end else begin
@@ -111,6 +115,33 @@ package jj_trellis_pkg;
       end
     end
     return symbols;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Constant transforms of the generator state
+  // ---------------------------------------------------------------------------
+
+  localparam int TsgReach = 64;
+
+  typedef logic [2*TsgReach-1:0][TsgW-1:0] tsg_reach_t;
+
+  // Entry ahead + TsgReach masks the bits of a 33-bit window (bit k holding
+  // s[i-k]) whose XOR is s[i+ahead] under the recursion with the given short
+  // tap. The recursion runs backwards too, so ahead lies from -TsgReach to
+  // TsgReach - 1.
+  function automatic tsg_reach_t tsg_ahead_masks(int tap);
+    tsg_reach_t masks;
+    masks = '0;
+    for (int a = -TsgW + 1; a <= 0; a++) begin
+      masks[a+TsgReach] = TsgW'(1) << (-a);
+    end
+    for (int a = 1; a < TsgReach; a++) begin
+      masks[a+TsgReach] = masks[a-tap+TsgReach] ^ masks[a-TsgW+TsgReach];
+    end
+    for (int a = -TsgW; a >= -TsgReach; a--) begin
+      masks[a+TsgReach] = masks[a+TsgW+TsgReach] ^ masks[a+TsgW-tap+TsgReach];
+    end
+    return masks;
   endfunction
 
 endpackage

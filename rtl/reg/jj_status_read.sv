@@ -95,7 +95,8 @@ module jj_status_read
           read_data[2*pair+:PairIdxW] = status.deskew_phys[pair];
           read_data[8+pair]           = status.deskew_invert[pair];
         end
-        read_data[16] = status.deskew_valid;
+        read_data[16]    = status.deskew_valid;
+        read_data[19:18] = status.deskew_ref;
       end
       AddrDeskewSkew: begin
         for (int pair = 0; pair < NumPairs; pair++) begin

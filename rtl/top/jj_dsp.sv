@@ -259,6 +259,8 @@ module jj_dsp
   logic [NumPairs-1:0][PairIdxW-1:0] search_phys;
   logic [NumPairs-1:0]               search_invert;
   logic [NumPairs-1:0][   SkewW-1:0] search_skew;
+  logic [PairIdxW-1:0]               search_ref;
+  logic [PairIdxW-1:0]               ref_pair;
 
   always_comb begin
     ctrl_eff = ctrl;
@@ -283,6 +285,9 @@ module jj_dsp
       end
     end
   end
+
+  // reference pair of the map in use
+  assign ref_pair = (ctrl.auto_mode && !ctrl.seq.map_ovr) ? search_ref : '0;
 
   // ---------------------------------------------------------------------------
   // Front end
@@ -446,6 +451,7 @@ module jj_dsp
       .map_phys  (ctrl_eff.map_phys),
       .map_invert(ctrl_eff.map_invert),
       .skew      (ctrl_eff.skew),
+      .ref_pair  (ref_pair),
       .tentative (tentative),
       .ref_symbol(ref_symbol),
       .locked    (ref_locked)
@@ -539,6 +545,7 @@ module jj_dsp
       .map_phys  (search_phys),
       .map_invert(search_invert),
       .skew      (search_skew),
+      .ref_pair  (search_ref),
       .found     (search_found)
   );
 
@@ -661,6 +668,7 @@ module jj_dsp
     status.deskew_phys     = search_phys;
     status.deskew_invert   = search_invert;
     status.deskew_skew     = search_skew;
+    status.deskew_ref      = search_ref;
     status.mon             = mon_status;
   end
 

@@ -22,6 +22,7 @@ module jj_syn_deskew
     output logic        [NumPairs-1:0][PairIdxW-1:0] map_phys,
     output logic        [NumPairs-1:0]               map_invert,
     output logic        [NumPairs-1:0][   SkewW-1:0] skew,
+    output logic        [PairIdxW-1:0]               ref_pair,
     output logic                                     found
 );
 

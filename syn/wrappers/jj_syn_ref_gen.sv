@@ -19,6 +19,7 @@ module jj_syn_ref_gen
     input  logic [NumPairs-1:0][PairIdxW-1:0] map_phys,
     input  logic [NumPairs-1:0]               map_invert,
     input  logic [NumPairs-1:0][   SkewW-1:0] skew,
+    input  logic [PairIdxW-1:0]               ref_pair,
     input  logic [NumPairs-1:0][    SymW-1:0] tentative,
     output logic [NumPairs-1:0][    SymW-1:0] ref_symbol,
     output logic                              locked
