@@ -238,7 +238,7 @@ module jj_deskew
       .master        (master),
       .observe       (observing),
       .attempt       (attempting),
-      .attempt_first (count_q == '0),
+      .attempt_first (attempt_first),
       .attempt_last  (attempt_last),
       .tentative     (tentative),
       .found         (lock_found),
