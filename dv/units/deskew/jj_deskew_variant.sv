@@ -21,6 +21,7 @@ module jj_deskew_variant
     output logic        [NumPairs-1:0][PairIdxW-1:0] map_phys,
     output logic        [NumPairs-1:0]               map_invert,
     output logic        [NumPairs-1:0][   SkewW-1:0] skew,
+    output logic        [PairIdxW-1:0]               ref_pair,
     output logic                                     found
 );
 
@@ -40,6 +41,7 @@ module jj_deskew_variant
       .map_phys  (map_phys),
       .map_invert(map_invert),
       .skew      (skew),
+      .ref_pair  (ref_pair),
       .found     (found)
   );
 

@@ -17,6 +17,7 @@ module tb_jj_deskew;
   localparam int RunLength = 33;
   localparam int CheckLength = 64;
   localparam int CheckMaxMiss = 4;
+  localparam int SignLead = 23;
   localparam int MaxDelta = 7;
   localparam int NumDeltas = 15;
   localparam int ScanLength = 60;
@@ -50,6 +51,7 @@ module tb_jj_deskew;
   logic        [NumPairs-1:0][PairIdxW-1:0] map_phys;
   logic        [NumPairs-1:0]               map_invert;
   logic        [NumPairs-1:0][   SkewW-1:0] skew;
+  logic        [PairIdxW-1:0]               ref_pair;
   logic                                     found;
 
   jj_deskew #(
@@ -68,6 +70,7 @@ module tb_jj_deskew;
       .map_phys  (map_phys),
       .map_invert(map_invert),
       .skew      (skew),
+      .ref_pair  (ref_pair),
       .found     (found)
   );
 
@@ -77,9 +80,9 @@ module tb_jj_deskew;
   // Far-end training sequence
   // ---------------------------------------------------------------------------
 
-  localparam int ZeroTap[4] = '{0, 3, 11, 19};
-  localparam int SignTapA[4] = '{0, 8, 5, 2};
-  localparam int SignTapB[4] = '{0, 17, 26, 30};
+  localparam int ZeroTap[4] = '{27, 3, 11, 19};
+  localparam int SignTapA[4] = '{4, 8, 5, 2};
+  localparam int SignTapB[4] = '{15, 17, 26, 30};
 
   // the far end has the other role
   function automatic int far_tap();
@@ -96,16 +99,13 @@ module tb_jj_deskew;
     end
   endfunction
 
-  function automatic int symbol_of(int l, bit now, bit zero_bit, bit sign_a, bit sign_b);
-    if (l == 0) return now ? -1 : 1;
+  function automatic int symbol_of(bit zero_bit, bit sign_a, bit sign_b);
     if (zero_bit) return 0;
     return (sign_a ^ sign_b) ? -1 : 1;
   endfunction
 
   function automatic int far_symbol(int l, int n);
     return symbol_of(
-        l,
-        far_bits[n+SeqOffset],
         far_bits[n-ZeroTap[l]+SeqOffset],
         far_bits[n-SignTapA[l]+SeqOffset],
         far_bits[n-SignTapB[l]+SeqOffset]
@@ -124,7 +124,8 @@ module tb_jj_deskew;
   int erase_rate = 0;
   int wrong_rate = 0;
   bit five_level = 0;
-  // forced fault on one pair in one clock: 1 erasure, 2 sign flip
+  // forced fault on one pair in one clock: 1 zero, 2 wrong (a sign flip, or +1 for a zero),
+  // 3 wrong zero flag (0 for a nonzero value, +1 for a zero)
   int forced         [int]                      [NumPairs];
 
   // a negative source is a silent pair
@@ -135,7 +136,12 @@ module tb_jj_deskew;
     value = far_symbol(source[q], stream + lag[q]);
     if (inverted[q]) value = -value;
     if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 1) return 0;
-    if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 2) return -value;
+    if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 2) begin
+      return (value == 0) ? 1 : -value;
+    end
+    if (forced.exists(int'(clock_number)) && forced[int'(clock_number)][q] == 3) begin
+      return (value == 0) ? 1 : 0;
+    end
     if (pick < erase_rate) return 0;
     if (pick < erase_rate + wrong_rate) begin
       int wrong = five_level ? $urandom_range(0, 4) - 2 : $urandom_range(0, 2) - 1;
@@ -158,19 +164,24 @@ module tb_jj_deskew;
 
   model_stage_e model_stage = ModelIdle;
   int           model_count;
-  int           model_run               [NumPairs];
-  bit           model_signs             [NumPairs] [       $];
-  int           model_candidate;
-  bit           model_pred              [       2] [       $];
-  int           model_miss              [       2];
+  int           model_seen;
+  bit           model_flags             [NumPairs] [       $];
+  bit           model_lookahead         [NumPairs] [       $];
+  int           model_pred              [NumPairs] [NumPairs] [CheckLength];
+  int           model_miss              [NumPairs] [NumPairs] [          2];
+  int           model_lock_pair;
+  int           model_lock_logical;
+  int           model_lock_polarity;
   bit           model_gen               [       $];
   int           model_frame;
-  int           model_corr              [NumPairs] [NumPairs] [NumDeltas];
+  int           model_corr              [NumPairs] [NumPairs] [  NumDeltas];
   bit           model_done_next;
   bit           model_valid;
   int           model_phys              [NumPairs];
   bit           model_invert            [NumPairs];
   int           model_skew              [NumPairs];
+  int           model_ref;
+  int           model_applied_pair;
   int           result_phys             [NumPairs];
   bit           result_invert           [NumPairs];
   int           result_skew             [NumPairs];
@@ -192,19 +203,60 @@ module tb_jj_deskew;
       model_invert[l] = 0;
       model_skew[l]   = 0;
     end
+    model_ref   = 0;
     model_found = 0;
   endfunction
 
   function automatic void model_reset_search();
     model_count = 0;
+    model_seen  = 0;
     for (int q = 0; q < NumPairs; q++) begin
-      model_run[q] = 0;
-      model_signs[q].delete();
+      model_flags[q].delete();
+      model_lookahead[q].delete();
     end
-    model_pred[0].delete();
-    model_pred[1].delete();
-    model_miss = '{0, 0};
     model_gen.delete();
+  endfunction
+
+  // Every pair's last 33 flags start its predictor, which runs ahead far enough
+  // for the sign taps of every logical pair.
+  function automatic void model_start_attempt();
+    for (int q = 0; q < NumPairs; q++) begin
+      model_lookahead[q] = model_flags[q];
+      while (model_lookahead[q].size() < RunLength + CheckLength + SignLead) begin
+        int m = model_lookahead[q].size();
+        model_lookahead[q].push_back(model_lookahead[q][m-far_tap()] ^ model_lookahead[q][m-33]);
+      end
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int k = 0; k < CheckLength; k++) begin
+          int i = RunLength + k;
+          model_pred[q][l][k] = symbol_of(
+              model_lookahead[q][i],
+              model_lookahead[q][i+ZeroTap[l]-SignTapA[l]],
+              model_lookahead[q][i+ZeroTap[l]-SignTapB[l]]
+          );
+        end
+        model_miss[q][l] = '{0, 0};
+      end
+    end
+    model_count = 0;
+  endfunction
+
+  // fewest mismatches wins, ties to the lowest pair, logical pair, then polarity +1
+  function automatic bit model_pick_winner();
+    int best = CheckMaxMiss + 1;
+    for (int q = 0; q < NumPairs; q++) begin
+      for (int l = 0; l < NumPairs; l++) begin
+        for (int u = 0; u < 2; u++) begin
+          if (model_miss[q][l][u] < best) begin
+            best                = model_miss[q][l][u];
+            model_lock_pair     = q;
+            model_lock_logical  = l;
+            model_lock_polarity = u == 0 ? 1 : -1;
+          end
+        end
+      end
+    end
+    return best <= CheckMaxMiss;
   endfunction
 
   function automatic bit gen_bit(int n);
@@ -216,8 +268,7 @@ module tb_jj_deskew;
   endfunction
 
   function automatic int gen_symbol(int l, int n);
-    return symbol_of(l, gen_bit(n), gen_bit(n - ZeroTap[l]), gen_bit(n - SignTapA[l]),
-                     gen_bit(n - SignTapB[l]));
+    return symbol_of(gen_bit(n - ZeroTap[l]), gen_bit(n - SignTapA[l]), gen_bit(n - SignTapB[l]));
   endfunction
 
   function automatic void model_decide();
@@ -274,7 +325,9 @@ module tb_jj_deskew;
         model_invert[l] = result_invert[l];
       end
       for (int q = 0; q < NumPairs; q++) model_skew[q] = result_skew[q];
-      model_found = 1;
+      model_ref          = model_lock_logical;
+      model_applied_pair = model_lock_pair;
+      model_found        = 1;
     end
     model_done_next = 0;
 
@@ -290,50 +343,40 @@ module tb_jj_deskew;
     end
 
     case (model_stage)
-      ModelLock: begin
-        int reached = -1;
+      ModelLock, ModelCheck: begin
         for (int q = 0; q < NumPairs; q++) begin
-          model_run[q] = (observation[q] != 0) ? model_run[q] + 1 : 0;
-          model_signs[q].push_back(observation[q] < 0);
-          if (model_run[q] == RunLength && reached < 0) reached = q;
+          model_flags[q].push_back(observation[q] == 0);
+          if (model_flags[q].size() > RunLength) void'(model_flags[q].pop_front());
         end
-        if (reached >= 0) begin
-          int size = model_signs[reached].size();
-          model_candidate = reached;
-          model_pred[0].delete();
-          model_pred[1].delete();
-          for (int k = size - RunLength; k < size; k++) begin
-            model_pred[0].push_back(model_signs[reached][k]);
-            model_pred[1].push_back(!model_signs[reached][k]);
+        model_seen++;
+        if (model_stage == ModelCheck) begin
+          for (int q = 0; q < NumPairs; q++) begin
+            for (int l = 0; l < NumPairs; l++) begin
+              if (observation[q] != model_pred[q][l][model_count]) model_miss[q][l][0]++;
+              if (observation[q] != -model_pred[q][l][model_count]) model_miss[q][l][1]++;
+            end
           end
-          model_miss  = '{0, 0};
-          model_count = 0;
+          model_count++;
+          if (model_count == CheckLength) begin
+            if (model_pick_winner()) begin
+              // the lock pair's flag of correlate observation j is s[j - Zl*]
+              model_gen   = model_lookahead[model_lock_pair][0:RunLength+CheckLength-1];
+              model_frame = RunLength + CheckLength + ZeroTap[model_lock_logical];
+              model_count = 0;
+              for (int q = 0; q < NumPairs; q++) model_corr[q] = '{default: 0};
+              model_stage = ModelCorrelate;
+              if (verbose) begin
+                $display("lock pair %0d logical %0d polarity %0d", model_lock_pair,
+                         model_lock_logical, model_lock_polarity);
+              end
+            end else begin
+              lock_retries++;
+              model_start_attempt();
+            end
+          end
+        end else if (model_seen == RunLength) begin
+          model_start_attempt();
           model_stage = ModelCheck;
-        end
-      end
-      ModelCheck: begin
-        int o = observation[model_candidate];
-        for (int i = 0; i < 2; i++) begin
-          int m = model_pred[i].size();
-          bit predicted = model_pred[i][m-far_tap()] ^ model_pred[i][m-33];
-          bit differs = (o < 0) != predicted;
-          model_pred[i].push_back(predicted);
-          if (o == 0 || (i == 0 ? differs : !differs)) model_miss[i]++;
-        end
-        model_count++;
-        if (model_count == CheckLength) begin
-          model_count = 0;
-          if (model_miss[0] <= CheckMaxMiss || model_miss[1] <= CheckMaxMiss) begin
-            if (model_miss[0] <= CheckMaxMiss) model_gen = model_pred[0];
-            else model_gen = model_pred[1];
-            model_frame = model_gen.size();
-            for (int q = 0; q < NumPairs; q++) model_corr[q] = '{default: 0};
-            model_stage = ModelCorrelate;
-          end else begin
-            for (int q = 0; q < NumPairs; q++) model_run[q] = 0;
-            lock_retries++;
-            model_stage = ModelLock;
-          end
         end
       end
       ModelCorrelate: begin
@@ -416,6 +459,7 @@ module tb_jj_deskew;
         report("done_valid", int'(done_valid), int'(expect_done && model_valid));
       end
       if (found !== model_found) report("found", int'(found), int'(model_found));
+      if (int'(ref_pair) != model_ref) report("ref_pair", int'(ref_pair), model_ref);
       for (int l = 0; l < NumPairs; l++) begin
         if (int'(map_phys[l]) != model_phys[l]) begin
           report("map_phys", int'(map_phys[l]), model_phys[l]);
@@ -476,13 +520,17 @@ module tb_jj_deskew;
     lag      = lags;
   endtask
 
-  // the map the channel calls for, checked in the clock after done
-  task automatic expect_truth(string what);
+  // the map the channel calls for, checked in the clock after done, with the
+  // logical pair of the lock pair as the reference pair
+  task automatic expect_truth(string what, int lock_pair = 0);
     int lowest = 100;
     tick();
     truth_checks++;
     for (int q = 0; q < NumPairs; q++) if (lag[q] < lowest) lowest = lag[q];
     if (!found) report({what, ": found"}, 0, 1);
+    if (int'(ref_pair) != source[lock_pair]) begin
+      report({what, ": ref_pair"}, int'(ref_pair), source[lock_pair]);
+    end
     for (int q = 0; q < NumPairs; q++) begin
       if (int'(map_phys[source[q]]) != q) report({what, ": phys"}, int'(map_phys[source[q]]), q);
       if (map_invert[source[q]] !== inverted[q]) begin
@@ -503,7 +551,8 @@ module tb_jj_deskew;
     clear_next = 1;
     tick();
     tick();
-    if (found || map_invert != '0 || skew != '0 || map_phys != {2'd3, 2'd2, 2'd1, 2'd0}) begin
+    if (found || map_invert != '0 || skew != '0 || map_phys != {2'd3, 2'd2, 2'd1, 2'd0} ||
+        ref_pair != '0) begin
       report("identity after clear", int'(found), 0);
     end
   endtask
@@ -512,10 +561,12 @@ module tb_jj_deskew;
   // Sequence
   // ---------------------------------------------------------------------------
 
-  longint started;
-  longint first_started;
-  int     random_truths = 0;
-  int     base_clock;
+  longint                              started;
+  longint                              first_started;
+  logic   [NumPairs-1:0][PairIdxW-1:0] phys_before;
+  logic   [PairIdxW-1:0]               ref_before;
+  int                                  random_truths = 0;
+  int                                  base_clock;
 
   initial begin
     static int seed = Seed;
@@ -552,33 +603,94 @@ module tb_jj_deskew;
     end
     cfg_next.win_log2 = 4'd8;
 
-    // an erasure in the run restarts the count
+    // Every logical pair at either polarity on pair 0, which wins, with one other pair at
+    // every offset from -7 to +7 against it.
+    for (int l = 0; l < NumPairs; l++) begin
+      for (int u = 0; u < 2; u++) begin
+        for (int d = -MaxDelta; d <= MaxDelta; d++) begin
+          automatic int src [NumPairs];
+          automatic bit inv [NumPairs] = '{u[0], 1'(l % 2), 1'(d & 1), 1'(u ^ 1)};
+          automatic int lags[NumPairs] = '{7, 7, 7, 7};
+          for (int q = 0; q < NumPairs; q++) src[q] = (l + q) % NumPairs;
+          lags[1+(d+MaxDelta)%3] = 7 + d;
+          set_channel(src, inv, lags);
+          search(started);
+          expect_done_at($sformatf("candidate %0d polarity %0d offset %0d", l, u, d), started, 0,
+                         1);
+          expect_truth($sformatf("candidate %0d polarity %0d offset %0d", l, u, d));
+        end
+      end
+    end
+
+    // a wrong zero flag in the state of pair 0 leaves pair 1 the only clean candidate
     set_channel('{2, 0, 3, 1}, '{1, 0, 0, 1}, '{6, 0, 2, 1});
     base_clock = int'(clock_count) + 1;
-    forced[base_clock+20] = '{0, 1, 0, 0};
+    forced[base_clock+20] = '{3, 0, 0, 0};
     search(started);
-    expect_done_at("erasure in the run", started, 21, 1);
-    expect_truth("erasure in the run");
+    expect_done_at("wrong flag in the state", started, 0, 1);
+    expect_truth("wrong flag in the state", 1);
 
-    // four wrong signs in the check still lock, five do not
-    base_clock = int'(clock_count) + 1;
-    for (int i = 0; i < CheckMaxMiss; i++) forced[base_clock+40+5*i] = '{0, 2, 0, 0};
-    search(started);
-    expect_done_at("four misses", started, 0, 1);
-    base_clock = int'(clock_count) + 1;
-    for (int i = 0; i <= CheckMaxMiss; i++) begin
-      forced[base_clock+40+5*i] = (i == 3) ? '{0, 1, 0, 0} : '{0, 2, 0, 0};
+    // mismatches in the attempt: the fewest win, four still qualify, five do not,
+    // and ties go to the lowest pair
+    set_channel('{3, 1, 0, 2}, '{0, 1, 1, 0}, '{2, 3, 0, 4});
+    for (int shape = 0; shape < 6; shape++) begin
+      // mismatches of pairs 0 to 3 and the pair that must win
+      automatic
+      int
+      misses[6][NumPairs] = '{
+          '{1, 0, 0, 0},
+          '{2, 2, 2, 2},
+          '{4, 5, 5, 5},
+          '{5, 4, 5, 5},
+          '{5, 5, 3, 3},
+          '{3, 4, 4, 2}
+      };
+      automatic int winner[6] = '{1, 0, 0, 1, 2, 3};
+      base_clock = int'(clock_count) + 1;
+      for (int q = 0; q < NumPairs; q++) begin
+        for (int i = 0; i < misses[shape][q]; i++) begin
+          automatic int at = base_clock + RunLength + 3 + 11 * i + q;
+          if (!forced.exists(at)) forced[at] = '{0, 0, 0, 0};
+          forced[at][q] = 2;
+        end
+      end
+      search(started);
+      expect_done_at($sformatf("mismatch shape %0d", shape), started, 0, 1);
+      expect_truth($sformatf("mismatch shape %0d", shape), winner[shape]);
     end
+
+    // five mismatches on every pair start a new attempt, 64 observations later
+    set_channel('{1, 2, 3, 0}, '{1, 1, 0, 0}, '{0, 5, 3, 1});
+    base_clock = int'(clock_count) + 1;
+    for (int i = 0; i <= CheckMaxMiss; i++) forced[base_clock+RunLength+6*i] = '{2, 2, 2, 2};
     search(started);
-    expect_done_at("five misses", started, RunLength + CheckLength, 1);
-    expect_truth("five misses");
+    expect_done_at("attempt restart", started, CheckLength, 1);
+    expect_truth("attempt restart");
+
+    // Two failed attempts, then pair 3 wins the third at polarity -1. Its faults in the
+    // second attempt stay out of the 33 flags that start the third.
+    set_channel('{0, 1, 2, 3}, '{0, 0, 0, 1}, '{1, 1, 1, 1});
+    base_clock = int'(clock_count) + 1;
+    for (int i = 0; i < CheckLength; i += 12) begin
+      forced[base_clock+RunLength+i] = '{2, 2, 2, 2};
+      forced[base_clock+RunLength+CheckLength+i] = '{2, 2, 2, 0};
+      forced[base_clock+RunLength+2*CheckLength+i] = '{2, 2, 2, 0};
+    end
+    for (int i = 0; i < 30; i += 6) forced[base_clock+RunLength+CheckLength+i+1] = '{0, 0, 0, 2};
+    search(started);
+    expect_done_at("third attempt", started, 2 * CheckLength, 1);
+    expect_truth("third attempt", 3);
 
     // the same logical pair on two physical pairs changes nothing
     set_channel('{0, 1, 1, 3}, '{0, 0, 1, 0}, '{1, 2, 3, 4});
+    phys_before = map_phys;
+    ref_before  = ref_pair;
     search(started);
     expect_done_at("duplicate", started, 0, 0);
     tick();
-    if (!found || int'(map_phys[0]) != 1) report("map kept after invalid", int'(map_phys[0]), 1);
+    if (!found || map_phys != phys_before || ref_pair != ref_before) begin
+      report("map kept after invalid", int'(map_phys), int'(phys_before));
+    end
 
     // a spread of 8 is refused
     set_channel('{0, 1, 2, 3}, '{0, 0, 0, 0}, '{3, 10, 2, 3});
@@ -621,7 +733,7 @@ module tb_jj_deskew;
     for (int i = 0; i < 4; i++) begin
       five_level = i[0];
       search(started);
-      expect_truth("noisy");
+      expect_truth("noisy", model_applied_pair);
     end
     erase_rate = 0;
     wrong_rate = 0;
@@ -700,7 +812,7 @@ module tb_jj_deskew;
     clear_next = 1;
     idle(3);
     expect_done_at("clear in the done clock", started, 0, 1);
-    if (found || map_phys != {2'd3, 2'd2, 2'd1, 2'd0}) begin
+    if (found || map_phys != {2'd3, 2'd2, 2'd1, 2'd0} || ref_pair != '0) begin
       report("result applied with a clear in the done clock", int'(found), 0);
     end
     search(started);
@@ -748,7 +860,7 @@ module tb_jj_deskew;
 
       // a map found on a channel that the search can resolve is the channel's
       if (found && channel_resolvable()) begin
-        expect_truth("random");
+        expect_truth("random", model_applied_pair);
         random_truths++;
       end
     end

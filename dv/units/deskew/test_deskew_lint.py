@@ -12,7 +12,7 @@ import pytest
 REPO = Path(__file__).resolve().parents[3]
 
 SOURCES = ["rtl/pkg/jj_pkg.sv", "rtl/pkg/jj_trellis_pkg.sv", "rtl/map/jj_deskew_corr.sv",
-           "rtl/map/jj_deskew.sv", "dv/units/deskew/jj_deskew_variant.sv"]
+           "rtl/map/jj_deskew_lock.sv", "rtl/map/jj_deskew.sv", "dv/units/deskew/jj_deskew_variant.sv"]
 TOP = "jj_deskew_variant"
 
 

@@ -14,7 +14,7 @@ module tb_jj_ref_gen;
   localparam jj_cfg_t CFG = JJ_CFG_EDGE;
 
   // rules of the generator
-  localparam int AcquireRun = 33;
+  localparam int AcquireCount = 33;
   localparam int VerifyLength = 64;
   localparam int VerifyMaxMiss = 4;
   localparam int LockWindow = 256;
@@ -42,6 +42,7 @@ module tb_jj_ref_gen;
   logic [NumPairs-1:0][PairIdxW-1:0] map_phys = '0;
   logic [NumPairs-1:0]               map_invert = '0;
   logic [NumPairs-1:0][   SkewW-1:0] skew = '0;
+  logic [PairIdxW-1:0]               ref_pair = '0;
   logic [NumPairs-1:0][    SymW-1:0] tentative = '0;
   logic [NumPairs-1:0][    SymW-1:0] ref_symbol;
   logic                              locked;
@@ -59,6 +60,7 @@ module tb_jj_ref_gen;
       .map_phys  (map_phys),
       .map_invert(map_invert),
       .skew      (skew),
+      .ref_pair  (ref_pair),
       .tentative (tentative),
       .ref_symbol(ref_symbol),
       .locked    (locked)
@@ -95,20 +97,18 @@ module tb_jj_ref_gen;
     return far_bits[n+SeqOffset];
   endfunction
 
-  // symbol taps of logical pairs 1 to 3
-  localparam int ZeroTap[4] = '{0, 3, 11, 19};
-  localparam int SignTapA[4] = '{0, 8, 5, 2};
-  localparam int SignTapB[4] = '{0, 17, 26, 30};
+  // symbol taps of the logical pairs
+  localparam int ZeroTap[4] = '{27, 3, 11, 19};
+  localparam int SignTapA[4] = '{4, 8, 5, 2};
+  localparam int SignTapB[4] = '{15, 17, 26, 30};
 
-  function automatic int symbol_of(bit now, bit zero_bit, bit sign_a, bit sign_b, int l);
-    if (l == 0) return now ? -1 : 1;
+  function automatic int symbol_of(bit zero_bit, bit sign_a, bit sign_b);
     if (zero_bit) return 0;
     return (sign_a ^ sign_b) ? -1 : 1;
   endfunction
 
   function automatic int far_symbol(int l, int n);
-    return symbol_of(far_bit(n), far_bit(n - ZeroTap[l]), far_bit(n - SignTapA[l]),
-                     far_bit(n - SignTapB[l]), l);
+    return symbol_of(far_bit(n - ZeroTap[l]), far_bit(n - SignTapA[l]), far_bit(n - SignTapB[l]));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -122,6 +122,8 @@ module tb_jj_ref_gen;
   } model_state_e;
 
   model_state_e model_state;
+  int           model_ref;
+  bit           model_flags         [                    $];
   int           model_run;
   int           model_count;
   int           model_miss;
@@ -134,39 +136,42 @@ module tb_jj_ref_gen;
   endfunction
 
   function automatic void model_reset();
-    model_state  = ModelAcquire;
+    model_state = ModelAcquire;
+    model_flags.delete();
     model_run    = 0;
     model_count  = 0;
     model_miss   = 0;
     model_newest = -1;
   endfunction
 
-  // one observation o = u0 * b_m0[j] of sequence index n
+  // one observation o = u * b_m[j] of sequence index n of the reference pair
   function automatic void model_observe(int observation, int n, bit wheel);
-    bit erasure = observation == 0;
-    bit value = observation < 0;
-    bit predicted;
+    int predicted;
     bit mismatch;
     if (model_state == ModelAcquire) begin
-      if (erasure) begin
-        model_run = 0;
-      end else begin
-        model_bits[n+SeqOffset] = value;
-        model_newest = n;
-        model_run++;
-        if (model_run == AcquireRun) begin
-          model_state = ModelVerify;
-          model_count = 0;
-          model_miss  = 0;
+      model_flags.push_back(observation == 0);
+      if (model_flags.size() > AcquireCount) void'(model_flags.pop_front());
+      model_run++;
+      if (model_run == AcquireCount) begin
+        // the flags are s[n - Z - 32] to s[n - Z], and the recursion runs on to s[n]
+        for (int k = 0; k < AcquireCount; k++) begin
+          model_bits[n-ZeroTap[model_ref]-k+SeqOffset] = model_flags[AcquireCount-1-k];
         end
+        for (int m = n - ZeroTap[model_ref] + 1; m <= n; m++) begin
+          model_bits[m+SeqOffset] = model_bits[m-far_tap()+SeqOffset] ^ model_bits[m-33+SeqOffset];
+        end
+        model_newest = n;
+        model_state  = ModelVerify;
+        model_count  = 0;
+        model_miss   = 0;
       end
       return;
     end
 
-    predicted = model_bits[n-far_tap()+SeqOffset] ^ model_bits[n-33+SeqOffset];
-    model_bits[n+SeqOffset] = predicted;
+    model_bits[n+SeqOffset] = model_bits[n-far_tap()+SeqOffset] ^ model_bits[n-33+SeqOffset];
     model_newest = n;
-    mismatch = erasure || value != predicted;
+    predicted = model_symbol(model_ref, n);
+    mismatch = observation != predicted;
     model_count++;
     if (mismatch) model_miss++;
 
@@ -207,21 +212,8 @@ module tb_jj_ref_gen;
   endfunction
 
   function automatic int model_symbol(int l, int n);
-    return symbol_of(
-        model_bit(
-            n
-        ),
-        model_bit(
-            n - ZeroTap[l]
-        ),
-        model_bit(
-            n - SignTapA[l]
-        ),
-        model_bit(
-            n - SignTapB[l]
-        ),
-        l
-    );
+    return symbol_of(model_bit(n - ZeroTap[l]), model_bit(n - SignTapA[l]),
+                     model_bit(n - SignTapB[l]));
   endfunction
 
   // the model holds the far end's bits, not a wrong sequence that passed verify
@@ -245,6 +237,7 @@ module tb_jj_ref_gen;
   logic [NumPairs-1:0][PairIdxW-1:0] true_phys;
   logic [NumPairs-1:0]               true_invert;
   logic [NumPairs-1:0][   SkewW-1:0] true_skew;
+  logic [PairIdxW-1:0]               true_ref;
 
   function automatic int true_owner(int p);
     for (int l = 0; l < NumPairs; l++) begin
@@ -254,15 +247,17 @@ module tb_jj_ref_gen;
   endfunction
 
   function automatic bit config_true();
-    return map_phys == true_phys && map_invert == true_invert && skew == true_skew;
+    return map_phys == true_phys && map_invert == true_invert && skew == true_skew &&
+        ref_pair == true_ref;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Segment stimulus and checks
   // ---------------------------------------------------------------------------
 
-  // per observation j of pair m0: 0 clean, 1 erasure, 2 wrong sign
-  int     fault                    [SeqLength];
+  // per observation j of the observed pair: 0 clean, 1 zero, 2 wrong (a sign flip, or +1 for a
+  // zero), 3 wrong zero flag (0 for a nonzero value, +1 for a zero)
+  int     fault                [SeqLength];
   int     errors = 0;
   int     checks = 0;
   int     truth_checks = 0;
@@ -271,7 +266,6 @@ module tb_jj_ref_gen;
   int     restarts_seen = 0;
   int     restart_requests = 0;
   int     restarts_locked = 0;
-  int     restart_state_checks = 0;
   int     false_locks = 0;
   int     verify_fails = 0;
   int     max_miss_locked = 0;
@@ -290,17 +284,18 @@ module tb_jj_ref_gen;
   // restart request in clock restart_at loads the true map into the configuration
   // from the next clock on.
   task automatic run_segment(int length, int offset, int restart_at = -1);
-    int           m0 = int'(map_phys[0]);
+    int           m0 = int'(map_phys[ref_pair]);
     int           s0 = int'(skew[m0]);
-    int           source                 [NumPairs];
+    int           source                        [NumPairs];
     bit           was_locked = 1'b0;
     model_state_e state_before;
 
     for (int p = 0; p < NumPairs; p++) source[p] = true_owner(p);
 
     model_reset();
+    model_ref = int'(ref_pair);
     first_lock_clock = -1;
-    last_lock_clock  = -1;
+    last_lock_clock = -1;
 
     for (int t = 0; t < length; t++) begin
       int j = t - TentativeDelay;
@@ -315,7 +310,8 @@ module tb_jj_ref_gen;
         map_phys   = true_phys;
         map_invert = true_invert;
         skew       = true_skew;
-        m0         = int'(map_phys[0]);
+        ref_pair   = true_ref;
+        m0         = int'(map_phys[ref_pair]);
         s0         = int'(skew[m0]);
       end
       for (int p = 0; p < NumPairs; p++) begin
@@ -324,7 +320,8 @@ module tb_jj_ref_gen;
           value = far_symbol(source[p], j + int'(true_skew[p]) + offset);
           if (true_invert[source[p]]) value = -value;
           if (p == m0 && fault[j] == 1) value = 0;
-          if (p == m0 && fault[j] == 2) value = -value;
+          if (p == m0 && fault[j] == 2) value = (value == 0) ? 1 : -value;
+          if (p == m0 && fault[j] == 3) value = (value == 0) ? 1 : 0;
         end else if (j >= 0) begin
           value = $urandom_range(0, 2) - 1;
         end
@@ -369,22 +366,15 @@ module tb_jj_ref_gen;
         end
       end
 
-      // acquire (encoded 0) with zero state and run count in the clock after a restart
-      if (restart_at >= 0 && t == restart_at + 1) begin
-        restart_state_checks++;
-        if (u_dut.state_q != '0 || u_dut.history_q != '0 || u_dut.run_count_q != '0) begin
-          report("state after restart", t, 0, int'(u_dut.state_q), 0);
-        end
-      end
-
       // observation of this clock, discarded by a restart
       if (t == restart_at) begin
         restart_requests++;
         if (model_state == ModelLocked) restarts_locked++;
         model_reset();
+        model_ref = int'(true_ref);
       end else if (j >= 0) begin
         int observation = int'($signed(tentative[m0]));
-        if (map_invert[0]) observation = -observation;
+        if (map_invert[ref_pair]) observation = -observation;
         state_before = model_state;
         model_observe(observation, j + s0, flywheel);
         if (state_before == ModelVerify && model_state == ModelAcquire) verify_fails++;
@@ -415,15 +405,17 @@ module tb_jj_ref_gen;
   endtask
 
   task automatic set_config(logic [NumPairs-1:0][PairIdxW-1:0] phys, logic [NumPairs-1:0] invert,
-                            logic [NumPairs-1:0][SkewW-1:0] skews);
+                            logic [NumPairs-1:0][SkewW-1:0] skews, int reference = 0);
     @(posedge clk);
     #1;
     map_phys    = phys;
     map_invert  = invert;
     skew        = skews;
+    ref_pair    = PairIdxW'(reference);
     true_phys   = phys;
     true_invert = invert;
     true_skew   = skews;
+    true_ref    = PairIdxW'(reference);
   endtask
 
   task automatic expect_first_lock(string what, int expected);
@@ -464,25 +456,37 @@ module tb_jj_ref_gen;
     // clean start, 33 observations to acquire and 64 to verify, skew 6 on m0
     set_config(MapSwapped, 4'b1011, SkewMixed);
     run_segment(1200, 0);
-    expect_first_lock("first lock clock", TentativeDelay + AcquireRun + VerifyLength);
+    expect_first_lock("first lock clock", TentativeDelay + AcquireCount + VerifyLength);
 
-    // an erasure at j = 20 restarts the run count
+    // every logical pair as the reference pair, at both polarities
+    for (int l = 0; l < NumPairs; l++) begin
+      for (int u = 0; u < 2; u++) begin
+        clear_faults();
+        set_config(MapSwapped, NumPairs'((u != 0) ? (4'b0001 << l) : ~(4'b0001 << l)), SkewMixed, l);
+        run_segment(500, 1000 * l + 300 * u);
+        expect_first_lock($sformatf("lock from logical pair %0d polarity %0d", l, u),
+                          TentativeDelay + AcquireCount + VerifyLength);
+      end
+    end
+
+    // a wrong zero flag at j = 20 gives a wrong state, so verify fails and the next round locks
     clear_faults();
-    fault[20] = 1;
+    fault[20] = 3;
     run_segment(600, 5000);
-    expect_first_lock("lock after erasure", TentativeDelay + 21 + AcquireRun + VerifyLength);
+    expect_first_lock("lock after a wrong flag",
+                      TentativeDelay + 2 * (AcquireCount + VerifyLength));
 
     // four mismatches in verify still lock
     clear_faults();
     for (int i = 0; i < VerifyMaxMiss; i++) fault[40+10*i] = 2;
     run_segment(400, 300);
-    expect_first_lock("lock with four misses", TentativeDelay + AcquireRun + VerifyLength);
+    expect_first_lock("lock with four misses", TentativeDelay + AcquireCount + VerifyLength);
 
     // five do not, and the next clean acquire locks
     clear_faults();
-    for (int i = 0; i <= VerifyMaxMiss; i++) fault[40+10*i] = (i == 2) ? 1 : 2;
+    for (int i = 0; i <= VerifyMaxMiss; i++) fault[40+10*i] = 2;
     run_segment(600, 300);
-    expect_first_lock("lock with five misses", TentativeDelay + 2 * (AcquireRun + VerifyLength));
+    expect_first_lock("lock with five misses", TentativeDelay + 2 * (AcquireCount + VerifyLength));
 
     // a run of wrong decisions drops the lock, which then returns
     clear_faults();
@@ -512,9 +516,9 @@ module tb_jj_ref_gen;
     run_segment(1200, 901, 600);
     if (drops_seen != drops_before + 1)
       report("lock drop on restart", 0, 0, drops_seen - drops_before, 1);
-    if (last_lock_clock != longint'(600 + 1 + AcquireRun + VerifyLength)) begin
+    if (last_lock_clock != longint'(600 + 1 + AcquireCount + VerifyLength)) begin
       report("lock after restart", int'(last_lock_clock), 0, int'(last_lock_clock),
-             600 + 1 + AcquireRun + VerifyLength);
+             600 + 1 + AcquireCount + VerifyLength);
     end
 
     // a wrong map never locks, and the restart that applies the right one locks with it
@@ -524,14 +528,27 @@ module tb_jj_ref_gen;
     true_invert = 4'b1011;
     true_skew   = SkewMixed;
     run_segment(800, 4321, 300);
-    expect_first_lock("lock on the map applied by a restart", 300 + 1 + AcquireRun + VerifyLength);
+    expect_first_lock("lock on the map applied by a restart",
+                      300 + 1 + AcquireCount + VerifyLength);
+
+    // the restart also brings a new reference pair
+    for (int l = 1; l < NumPairs; l++) begin
+      clear_faults();
+      set_config(MapSwapped, 4'b0101, SkewMixed, 0);
+      true_ref = PairIdxW'(l);
+      run_segment(900, 2222 + l, 150 + 60 * l);
+      if (last_lock_clock != longint'(150 + 60 * l + 1 + AcquireCount + VerifyLength)) begin
+        report("lock on the reference pair applied by a restart", int'(last_lock_clock), l,
+               int'(last_lock_clock), 150 + 60 * l + 1 + AcquireCount + VerifyLength);
+      end
+    end
 
     // every skew of pair m0 with the swapped map
     for (int s = 0; s < 8; s++) begin
       clear_faults();
       set_config(MapSwapped, 4'b0110, {3'(s), 3'(7 - s), 3'(s / 2), 3'(s ^ 5)});
       run_segment(400, 17 * s);
-      expect_first_lock("lock at skew", TentativeDelay + AcquireRun + VerifyLength);
+      expect_first_lock("lock at skew", TentativeDelay + AcquireCount + VerifyLength);
     end
 
     // random maps, skews and faults
@@ -553,11 +570,11 @@ module tb_jj_ref_gen;
       end
       for (int j = 0; j < 3000; j++) begin
         automatic int pick = $urandom_range(0, 999);
-        if (rate == 1 && pick < 5) fault[j] = $urandom_range(1, 2);
-        if (rate == 2 && pick < 60) fault[j] = $urandom_range(1, 2);
-        if (rate == 3 && (j / 200) % 3 == 1 && pick < 400) fault[j] = $urandom_range(1, 2);
+        if (rate == 1 && pick < 5) fault[j] = $urandom_range(1, 3);
+        if (rate == 2 && pick < 60) fault[j] = $urandom_range(1, 3);
+        if (rate == 3 && (j / 200) % 3 == 1 && pick < 400) fault[j] = $urandom_range(1, 3);
       end
-      set_config(phys, NumPairs'($urandom), (NumPairs * SkewW)'($urandom));
+      set_config(phys, NumPairs'($urandom), (NumPairs * SkewW)'($urandom), $urandom_range(0, 3));
       length = $urandom_range(50, 3000);
       wheel_from = $urandom_range(0, 3000);
       wheel_to = wheel_from + $urandom_range(0, 1500);
@@ -568,10 +585,9 @@ module tb_jj_ref_gen;
     $display("checks %0d truth %0d locks %0d drops %0d restarts %0d verify fails %0d", checks,
              truth_checks, locks_seen, drops_seen, restarts_seen, verify_fails);
     $display("false locks %0d largest verify misses at lock %0d", false_locks, max_miss_locked);
-    $display("restart requests %0d (%0d while locked), state checks after restart %0d",
-             restart_requests, restarts_locked, restart_state_checks);
+    $display("restart requests %0d (%0d while locked)", restart_requests, restarts_locked);
     if (locks_seen == 0 || restarts_seen == 0 || verify_fails == 0 || truth_checks == 0 ||
-        restarts_locked < 2 || restart_state_checks < 3) begin
+        restarts_locked < 2) begin
       errors++;
       $display("a directed case was not reached");
     end
