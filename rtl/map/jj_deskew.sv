@@ -225,7 +225,7 @@ module jj_deskew
   logic [PairIdxW-1:0] winner_logical;
   logic [    TsgW-1:0] winner_state;
 
-  assign observing  = (stage_q == StageLockFill || stage_q == StageLockAttempt) && !abort;
+  assign observing     = (stage_q == StageLockFill || stage_q == StageLockAttempt) && !abort;
   assign attempting    = stage_q == StageLockAttempt && !abort;
   assign attempt_first = count_q == '0;
 
