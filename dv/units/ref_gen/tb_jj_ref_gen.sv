@@ -462,7 +462,8 @@ module tb_jj_ref_gen;
     for (int l = 0; l < NumPairs; l++) begin
       for (int u = 0; u < 2; u++) begin
         clear_faults();
-        set_config(MapSwapped, NumPairs'((u != 0) ? (4'b0001 << l) : ~(4'b0001 << l)), SkewMixed, l);
+        set_config(MapSwapped, NumPairs'((u != 0) ? (4'b0001 << l) : ~(4'b0001 << l)), SkewMixed,
+                   l);
         run_segment(500, 1000 * l + 300 * u);
         expect_first_lock($sformatf("lock from logical pair %0d polarity %0d", l, u),
                           TentativeDelay + AcquireCount + VerifyLength);
