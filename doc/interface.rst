@@ -481,8 +481,8 @@ and the applied search result otherwise.
 
 Let m be ``PAIR_MAP.phys_(l_ref)``, u = -1 when ``PAIR_MAP.invert_(l_ref)`` is 1 and +1 otherwise, and
 Z the zero tap of logical pair l_ref (section 8.3). The observation of sample j is o[j] = u * b_m[j],
-taken in clock c0 + j + 9, and it belongs to sequence index n = j + ``SKEW.m``. The indices are those of
-the generator's own frame, which differs from the far end's step count by a constant. The zero flag of
+taken in clock c0 + j + 9, and it belongs to sequence index n = j + ``SKEW.m``. Clocks c0 to c0 + 8
+carry no observation. The indices are those of the generator's own frame, which differs from the far end's step count by a constant. The zero flag of
 an observation is 1 when o[j] is 0 and 0 otherwise, so without decision errors it equals s[n - Z]. The
 generator has three states, with the rules below applied once per observation, j = 0, 1, 2 and so on.
 

@@ -107,6 +107,30 @@ module jj_ref_gen
   assign zero_flag = raw == '0;
 
   // ---------------------------------------------------------------------------
+  // Pipeline fill after the path starts
+  // ---------------------------------------------------------------------------
+
+  // The decisions read zero until the first sample reaches the slicer, and a
+  // zero passes for a zero flag, so observation waits for that clock.
+  localparam int FillClocks = LatFrontEnd + LatFfe + LatDfe;
+  localparam int FillW = $clog2(FillClocks + 1);
+
+  logic [FillW-1:0] fill_q;
+  logic             filled;
+
+  assign filled = fill_q == FillW'(FillClocks);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (!run) begin
+      fill_q <= '0;
+    end else if (!filled) begin
+      fill_q <= fill_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Acquire, verify and lock
   // ---------------------------------------------------------------------------
 
@@ -198,7 +222,7 @@ module jj_ref_gen
     endcase
 
     // a restart discards the observation of its clock
-    if (!run || restart) begin
+    if (!run || restart || !filled) begin
       state_next         = Acquire;
       history_next       = '0;
       acquire_count_next = '0;
@@ -324,11 +348,15 @@ module jj_ref_gen
     else $fatal(1, "jj_ref_gen acquire transforms disagree with the generator");
   end
 
+  nothing_observed_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !filled |=> state_q == Acquire && acquire_count_q == '0);
+
   verify_after_full_acquire :
   assert property (@(posedge clk) disable iff (!rst_n) state_q == Verify && $past(
       state_q
   ) == Acquire |-> $past(
-      acquire_count_q == AcquireCountW'(AcquireLength - 1) && run && !restart
+      acquire_count_q == AcquireCountW'(AcquireLength - 1) && run && !restart && filled
   ));
 
   run_follows_look_ahead :
