@@ -88,25 +88,13 @@ RUN_TIME = {"Seed": "seed", "Master": "master"}
 
 CASES = [(unit, index) for unit, entry in UNITS.items() for index in range(len(entry[3]))]
 
-# units whose testbench fails on the current RTL, with the reason
-KNOWN_ISSUES = {
-    "ref_gen": "known issue: the reference generator takes observations from the first running clock c0, "
-               "not from clock c0 + 9, so the 9 zero decisions before the first tentative decision enter "
-               "its zero-flag history, the first verify fails and the first lock comes 97 clocks late",
-}
-
 
 def case_id(unit, index):
     params = UNITS[unit][3][index]
     return "-".join([unit] + [f"{key}{value}" for key, value in params.items()])
 
 
-def case_param(unit, index):
-    marks = [pytest.mark.xfail(reason=KNOWN_ISSUES[unit], strict=True)] if unit in KNOWN_ISSUES else []
-    return pytest.param(unit, index, id=case_id(unit, index), marks=marks)
-
-
-@pytest.mark.parametrize("unit,index", [case_param(*case) for case in CASES])
+@pytest.mark.parametrize("unit,index", CASES, ids=[case_id(*case) for case in CASES])
 def test_unit(unit, index):
     top, sources, marker, param_sets = UNITS[unit]
     params = {key: value for key, value in param_sets[index].items() if key not in RUN_TIME}
