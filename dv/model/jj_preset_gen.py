@@ -10,25 +10,26 @@ Each of the eight bins holds nine entries per variant: the phase classes 0 to
 on tap 2, the 16 DFE postcursors and the slicer gain at PGA code 16. The FFE
 acts on the residual after the echo and NEXT replicas, which is modelled as
 the far-end signal plus white noise at DESIGN_SNR_DB and the canceller
-residual, white at the sum point. The master searches its classes with the
-cancellers as its echo phase left them, so the entries are designed against
-the residual of the canceller study after the echo dwell (MASTER_RESIDUAL_DB)
-and the echo and NEXT past the span (PAST_SPAN_DB), both fixed at the ADC at
-their level of the study length. The slave is silent until its echo phase,
-and the check runs it with a trained canceller's residual instead.
+residual, white at the sum point. Every logical pair trains three-level with
+mean square 0.5. The master searches its classes with its cancellers frozen
+at their floor (MASTER_FLOOR_DB) plus the echo and NEXT past the span
+(PAST_SPAN_DB); the slave is silent until its echo phase and has none.
 
 Phase is counted in 1/128 symbol past the peak of the far-end pulse of the
 length, without the transformer high-pass, which the DC restore stands for.
 Class c of a bin is designed at origin + 16 c + 8, the centre of its eighth
-of a symbol. A class sees an arrival phase at the sample nearest its centre,
-so the wrap from class 7 to class 0 moves the cursor one sample. The origin
-of each bin is chosen so that, at every arrival phase of the symbol and
-length of the bin, the best class has the smallest worst slicer error.
+of a symbol, and its cursor is the sample of the arrival phase inside the
+symbol that starts at the origin. A class sees an arrival phase at the
+sample nearest its centre, so the wrap from class 7 to class 0 moves the
+cursor one sample.
 
-Every entry is the hybrid MMSE design (solve_entry) over the lengths of its
-bin: postcursors 1 to P are free, P the count inside the decoder, the tail
-P + 1 to 16 is weighted by TAIL_WEIGHT, and everything else is error. The
-gain puts the mean cursor at 1.0 and the postcursors follow it.
+Every entry is the hybrid MMSE design (solve_entry) over the lengths that
+can select its bin (SELECTING_RANGE, the bin read from the mean of
+BIN_WINDOWS estimator windows): postcursors 1 to P are free, P the count
+inside the decoder, the tail P + 1 to 16 is weighted by TAIL_WEIGHT, the
+equalized first postcursor is charged against the cursor with
+FIRST_POST_WEIGHT so that a slicer error spreads little, and everything else
+is error. The gain puts the mean cursor at 1.0 and the postcursors follow it.
 
 The lock entry holds in addition the first precursor of the slicer input and
 h_1 - f_1 at zero at every length of its bin. The Mueller-Muller detector with
@@ -39,12 +40,13 @@ LOCK_POST_WEIGHTS that leaves the FFE healthy. The lock phase has the smallest
 worst slicer error over the bin's lengths (lock_search).
 
 The decision check follows the search: at every arrival phase every class
-runs frozen, the class of the smallest error against its own decisions wins,
-and the winner's three-level error rate must stay within ERROR_LIMIT.
+runs frozen in slicer mode with three-level feedback, the class of the
+smallest error against its own decisions wins, and the winner's error rate
+must stay within ERROR_LIMIT.
 
 The bin follows the rule of the sequencer: the second-lowest of the four
-line levels, with logical pair 0 on its +-1 training. The thresholds are that
-shared level at 20, 40, ..., 140 m at code 16, averaged over the phases.
+line levels. The thresholds are that shared level at 20, 40, ..., 140 m at
+code 16, averaged over the phases.
 
 Commands:
     python3 dv/model/jj_preset_gen.py            write rtl/pkg/jj_preset_pkg.sv
@@ -85,8 +87,8 @@ CHANNEL_TAPS     = 64
 DESIGN_SNR_DB    = 30.0
 LENGTH_STEP      = 2             # m, design grid
 MIN_LENGTH       = 1             # m, shortest cable of the design and the tables
-TRAINING_POWER   = 0.5           # mean square of logical pairs 1 to 3
-PAIR0_POWER      = 1.0           # logical pair 0 never sends zero
+TRAINING_POWER   = 0.5           # mean square of every logical pair
+PAIR0_TAPS       = (27, 4, 15)   # (Z0, G0, H0) of the three-level logical pair 0
 TRELLIS_POWER    = 11.0 / 6.0    # symbol power of the SNR definition
 
 # entries
@@ -99,10 +101,12 @@ FFE_CURSOR          = 2
 PRE_SAMPLES         = 6                 # channel samples before the cursor
 CHANNEL_SAMPLES     = 70
 COMBINED_CURSOR     = PRE_SAMPLES + FFE_CURSOR
-PULSE_BEFORE        = 8                 # symbols kept before the peak
+PULSE_BEFORE        = 10                # symbols kept before the peak
 PULSE_AFTER         = 72
 DECODER_POSTCURSORS = (1, 2)            # EDGE, REACH
 TAIL_WEIGHT         = (0.2, 0.2)        # EDGE, REACH, the designed preset of the float loop model
+FIRST_POST_WEIGHT   = (0.5, 0.5)        # EDGE, REACH, weight of the equalized first postcursor
+FIRST_POST_STEPS    = (1.0, 0.25, 0.0)  # fractions of that weight, in turn, until the FFE is healthy
 LOCK_WEIGHT         = 1.0e4             # weight of the first precursor in the lock design
 LOCK_POST_WEIGHTS   = (1.0e3, 1.0e2, 0.0)  # weights of h_1 - f_1 per length in the lock design, in turn
 MINIMAX_ROUNDS      = 0                 # reweighting rounds toward the worst point of a design
@@ -117,12 +121,12 @@ FFE_MARGIN          = 0.1               # DC gain and real part over c_2
 FFE_RANGE           = 3.99              # largest tap over c_2
 
 # canceller residual at the sum point
-MASTER_RESIDUAL_DB  = (-17.93, -13.21)  # in the span after the echo dwell from stage 1, ADC, re far-end cursor
-TRAINED_RESIDUAL_DB = (-34.91, -31.57)  # in the span in data mode, slicer, re the symbol
+MASTER_FLOOR_DB     = (-34.91, -31.57)  # master's canceller floor in the span, slicer, re the symbol
 PAST_SPAN_DB        = (-28.9, -27.7)    # echo and NEXT past the span, ADC, re far-end peak, from the cable model
 STUDY_LENGTH        = (100, 150)        # m, points of the canceller study
-LOCAL_POWER         = 1.0               # local training on the pair, logical pair 0 at worst
-RESIDUAL_MODES      = ("master", "trained")
+LOCAL_POWER         = TRAINING_POWER    # local training on the pair
+RESIDUAL_MODES      = ("master", "slave")
+CHECK_FLOOR_DB      = MASTER_FLOOR_DB   # floor of the decision check, --floor
 
 # decision check
 ERROR_LIMIT         = 1e-2
@@ -131,8 +135,9 @@ CHECK_WARMUP        = 256
 CHECK_SEED          = 5
 CHECK_PHASE_STEP    = 2
 CHECK_LENGTH_STEP   = 4
-CHECK_PAIRS         = (0, 1)
+CHECK_PAIRS         = (0, 1, 2, 3)
 CHECK_CHUNK         = 1024
+SYMBOL_SHIFTS       = (0, -1, 1)        # alignments of the decided stream, symbols
 LOCK_OFFSET_LIMIT   = 8                 # steps between the frozen lock point and the lock phase
 
 # front end and estimator
@@ -141,8 +146,10 @@ SCALE_FRAC       = 15
 SCALE_W          = 16
 LINE_OFFSET      = 32            # line level = qdb(level) + 32 - code
 LEVEL_MAX        = 65535
-LEVEL_BELOW      = 5             # line-level codes one estimator window reads below its mean
-LEVEL_ABOVE      = 3             # and above it, from window_line_levels at 25 to 150 m
+BIN_WINDOWS      = 4             # estimator windows whose mean line level picks the bin
+LEVEL_BELOW      = 3             # line-level codes the mean of BIN_WINDOWS windows reads below the level
+LEVEL_ABOVE      = 2             # and above it, from mean_line_levels at 10 to 160 m
+SELECTING_RANGE  = ((1, 34), (2, 52), (24, 72), (46, 90), (66, 114), (90, 132), (108, 156), (130, 160))
 LEVEL_WINDOW     = 1024          # clocks, default estimator window
 QDB_TABLE        = (0, 1, 2, 3, 4, 5, 6, 6, 7, 8, 8, 9, 10, 10, 11, 11)
 RESET_GAIN       = 8192          # slicer gain at reset
@@ -300,7 +307,29 @@ def estimator_level(value):
 
 
 def pair_power(logical_pair):
-    return PAIR0_POWER if logical_pair == 0 else TRAINING_POWER
+    return TRAINING_POWER
+
+
+@functools.lru_cache(maxsize=8)
+def _training(role, n):
+    symbols = trellis.tsg_symbols(role, n)
+    if not (symbols[:, 0] == 0).any():
+        # A generator with the two-level logical pair 0 of the earlier training gets the
+        # three-level pair 0 of the training rule here, from the same LFSR bits.
+        bits, _ = trellis.lfsr_bits(role, n)
+        base = trellis.LFSR_BITS
+        zero_tap, sign_tap, sign_tap2 = PAIR0_TAPS
+        zero = bits[base - zero_tap:base - zero_tap + n]
+        sign = bits[base - sign_tap:base - sign_tap + n] ^ bits[base - sign_tap2:base - sign_tap2 + n]
+        symbols = symbols.copy()
+        symbols[:, 0] = np.where(zero == 1, 0, 1 - 2 * sign.astype(np.int8))
+    symbols.setflags(write=False)
+    return symbols
+
+
+def training_symbols(role, n):
+    """Training symbols of steps 0..n-1 of a role, int8 [n, 4], every logical pair three-level."""
+    return _training(role, int(n))
 
 
 def shared_level(levels):
@@ -353,7 +382,7 @@ def settled_code(length, role, pair=1, phase=0):
     A slave settles on the far end (the master's training), a master on its own
     echo and NEXT with the far end silent; both with the register defaults.
     """
-    symbols = trellis.tsg_symbols("master", AGC_WINDOW + 2 * cable.ECHO_TAPS).astype(np.float64)
+    symbols = training_symbols("master", AGC_WINDOW + 2 * cable.ECHO_TAPS).astype(np.float64)
     if role == "slave":
         taps, _ = far_channel(length, True)
         line = np.convolve(symbols[:, pair], taps[phase])[cable.ECHO_TAPS:cable.ECHO_TAPS + AGC_WINDOW]
@@ -408,7 +437,7 @@ def master_headroom():
     lead = cable.ECHO_TAPS
     local, _ = trellis.encode(rng, HEADROOM_SYMBOLS + lead)
     remote, _ = trellis.encode(rng, HEADROOM_SYMBOLS + lead)
-    training = trellis.tsg_symbols("master", AGC_WINDOW + lead).astype(np.float64)
+    training = training_symbols("master", AGC_WINDOW + lead).astype(np.float64)
     taps, _ = far_channel(HEADROOM_LENGTH, True)
     far = {(pair, phase): np.convolve(remote[:, pair].astype(np.float64), taps[phase])[lead:HEADROOM_SYMBOLS + lead]
            for pair in range(4) for phase in HEADROOM_PHASES}
@@ -451,7 +480,7 @@ def agc_lines():
               f"{master_target_limit()}", "",
               f"master codes at the default target over the echo phases",
               f"{'length':>6}  {'pair 0':>6}  {'pair 1':>6}  {'pair 2':>6}  {'pair 3':>6}"]
-    training = trellis.tsg_symbols("master", AGC_WINDOW + cable.ECHO_TAPS).astype(np.float64)
+    training = training_symbols("master", AGC_WINDOW + cable.ECHO_TAPS).astype(np.float64)
     for length in TABLE_LENGTHS:
         spans = []
         for pair in range(4):
@@ -472,7 +501,7 @@ def level_detail(length, role, code=None, phase=None, logical_pair=1, snr_db=Non
     1, the others 0.5. The master's level is the far end alone, as after the
     echo-only level is subtracted.
     """
-    power = PAIR0_POWER if logical_pair == 0 else TRAINING_POWER
+    power = pair_power(logical_pair)
     if code is None:
         code = settled_code(length, role, 0 if logical_pair == 0 else 1, 0 if phase is None else phase)
     levels = far_levels(length, code, power, snr_db)
@@ -549,7 +578,7 @@ def window_line_levels(length, code, phase, logical_pair=1, windows=40, role="sl
     """
     far_role = "slave" if role == "master" else "master"
     lead = CHANNEL_TAPS
-    sent = trellis.tsg_symbols(far_role, windows * LEVEL_WINDOW + lead)[:, logical_pair].astype(np.float64)
+    sent = training_symbols(far_role, windows * LEVEL_WINDOW + lead)[:, logical_pair].astype(np.float64)
     taps, _ = far_channel(length, True)
     line = np.convolve(sent, taps[phase])[lead:lead + windows * LEVEL_WINDOW]
     reset_scale = int(round(RESET_GAIN * gain_per_lsb() * (1 << cfg()["eq_frac"])))
@@ -558,9 +587,54 @@ def window_line_levels(length, code, phase, logical_pair=1, windows=40, role="sl
     return [line_level(min(LEVEL_MAX, int(value)), code) for value in sums]
 
 
-# -----------------------------------------------------------------------------
-# Entry design
-# -----------------------------------------------------------------------------
+def mean_line_levels(length, code, phase, logical_pair=1, windows=64, role="slave"):
+    """Line levels of the mean of BIN_WINDOWS consecutive windows, floor of the sum over the count, at every start."""
+    levels = window_line_levels(length, code, phase, logical_pair, windows, role)
+    sums = np.convolve(levels, np.ones(BIN_WINDOWS, dtype=np.int64), mode="valid")
+    return [int(value) // BIN_WINDOWS for value in sums]
+
+
+@functools.lru_cache(maxsize=None)
+def reading_bins(length, role):
+    """Bins that the mean of BIN_WINDOWS windows can give at a length, any phase, at the role's codes.
+
+    The master's codes are taken at the nearest length of TABLE_LENGTHS,
+    because its settled code follows its own echo and changes little with the
+    length, and its AGC model is slow.
+    """
+    if role == "master":
+        nearest = min(TABLE_LENGTHS, key=lambda table_length: abs(table_length - length))
+        codes = pair_codes(nearest, role)
+    else:
+        codes = None
+    return frozenset(acceptable_bins(length, role, codes))
+
+
+def selecting_range(index):
+    """(shortest, longest) length in meters at which either role can read bin index, from the bin rule."""
+    grid = sorted(set([MIN_LENGTH] + list(range(LENGTH_STEP, BIN_METERS * num_bins() + 1, LENGTH_STEP))))
+    lengths = [length for length in grid
+               if any(index in reading_bins(length, role) for role in ("master", "slave"))]
+    return lengths[0], lengths[-1]
+
+
+def selecting_lengths(index, step=LENGTH_STEP):
+    """Lengths on a grid of step meters within SELECTING_RANGE of bin index, both ends included."""
+    low, high = SELECTING_RANGE[index]
+    grid = range(int(np.ceil(low / step)) * step, high + 1, step)
+    return tuple(sorted(set([low, high] + list(grid))))
+
+
+def design_lengths(index):
+    """Lengths of the entry design of bin index, every length on the design grid that can select the bin."""
+    return selecting_lengths(index, LENGTH_STEP)
+
+
+def check_lengths(index):
+    """Lengths of the decision check and the lock points of bin index."""
+    return selecting_lengths(index, CHECK_LENGTH_STEP)
+
+
 def bin_lengths(index, step=LENGTH_STEP):
     """Lengths of bin index on a grid of step meters, both bin edges included."""
     low = max(MIN_LENGTH, BIN_METERS * index)
@@ -614,32 +688,28 @@ def past_span_variance(variant):
     return LOCAL_POWER * study_peak(variant) ** 2 * 10.0 ** (PAST_SPAN_DB[variant] / 10.0)
 
 
-def master_residual(variant):
-    """Residual of the master's cancellers after the echo dwell, in the span and past it, LSB^2.
-
-    The echo at the ADC depends little on the cable length, and the master's
-    code follows it, so the residual is taken at its level of the study length
-    for every length.
-    """
-    inside = LOCAL_POWER * study_peak(variant) ** 2 * 10.0 ** (MASTER_RESIDUAL_DB[variant] / 10.0)
-    return inside + past_span_variance(variant)
+def floor_variance(variant, entry, floor_db=None):
+    """Master's canceller floor in the span at the sum point, LSB^2, floor_db (MASTER_FLOOR_DB) below the symbol at
+    the slicer through the entry."""
+    level = MASTER_FLOOR_DB[variant] if floor_db is None else floor_db
+    inside = LOCAL_POWER * 10.0 ** (level / 10.0)
+    return inside / (entry["gain"] ** 2 * (np.asarray(entry["ffe"]) ** 2).sum())
 
 
 def residual_variance(variant, entry, mode="master"):
-    """Canceller residual at the sum point, LSB^2: the master's after the dwell, or a trained canceller's.
+    """Canceller residual at the sum point, LSB^2: the master's floor and the echo past the span, none on the slave.
 
-    The trained residual in the span reaches the slicer at TRAINED_RESIDUAL_DB
-    below the symbol through the entry.
+    The master's floor of the decision check is CHECK_FLOOR_DB, which --floor
+    sets without changing the design.
     """
-    if mode == "master":
-        return master_residual(variant)
-    inside = LOCAL_POWER * 10.0 ** (TRAINED_RESIDUAL_DB[variant] / 10.0)
-    return inside / (entry["gain"] ** 2 * (np.asarray(entry["ffe"]) ** 2).sum()) + past_span_variance(variant)
+    if mode == "slave":
+        return 0.0
+    return floor_variance(variant, entry, CHECK_FLOOR_DB[variant]) + past_span_variance(variant)
 
 
 def design_noise(variant, length):
-    """White noise at the sum point of the design, the SNR's and the master's residual."""
-    return thermal_noise(length) + master_residual(variant)
+    """White noise at the sum point of the design before the floor, the SNR's and the echo past the span."""
+    return thermal_noise(length) + past_span_variance(variant)
 
 
 @functools.lru_cache(maxsize=None)
@@ -670,7 +740,7 @@ def convolution(channel):
     return matrix
 
 
-def solve_entry(channels, noises, variant, lock=False, weights=None, post_weight=0.0):
+def solve_entry(channels, noises, variant, lock=False, weights=None, post_weight=0.0, first_weight=0.0):
     """Hybrid MMSE FFE and postcursors shared by several channels.
 
     The cost per channel, in symbol^2 with the training's mean square Es, is
@@ -698,9 +768,11 @@ def solve_entry(channels, noises, variant, lock=False, weights=None, post_weight
         tail[:, :FFE_TAPS] = np.sqrt(TAIL_WEIGHT[variant]) * matrix[cursor + 1 + inside:cursor + 1 + POSTCURSORS]
         white = np.zeros((FFE_TAPS, FFE_TAPS + POSTCURSORS))
         white[:, :FFE_TAPS] = np.sqrt(noise / TRAINING_POWER) * np.eye(FFE_TAPS)
+        first = np.zeros((1, FFE_TAPS + POSTCURSORS))
+        first[0, :FFE_TAPS] = np.sqrt(first_weight) * matrix[cursor + 1]
         scale = np.sqrt(weight)
-        rows += [scale * block, scale * tail, scale * white]
-        targets += [scale * target, np.zeros(tail.shape[0]), np.zeros(FFE_TAPS)]
+        rows += [scale * block, scale * tail, scale * white, scale * first]
+        targets += [scale * target, np.zeros(tail.shape[0]), np.zeros(FFE_TAPS), np.zeros(1)]
         if lock:
             held = np.zeros((2, FFE_TAPS + POSTCURSORS))
             held[0, :FFE_TAPS] = np.sqrt(LOCK_WEIGHT) * matrix[cursor - 1]
@@ -739,16 +811,22 @@ def phase_design(variant, index, phase, lock=False, post_weight=None):
     weight of each point by its slicer error over the mean, to the power
     MINIMAX_POWER, which moves the design toward its worst length and phase.
     """
-    lengths = bin_lengths(index)
+    lengths = design_lengths(index)
     spread = (0,) if lock else CLASS_SPREAD
     points = [(length, phase + offset) for length in lengths for offset in spread]
     channels = [sampled(length, at) for length, at in points]
-    noises = [design_noise(variant, length) for length, _ in points]
+    base = [design_noise(variant, length) for length, _ in points]
     if lock and post_weight is None:
         post_weight = lock_weight(variant, index)
     weights = np.ones(len(points))
     for _ in range(MINIMAX_ROUNDS + 1):
-        entry = solve_entry(channels, noises, variant, lock, weights, post_weight or 0.0)
+        for fraction in FIRST_POST_STEPS:
+            first = fraction * FIRST_POST_WEIGHT[variant]
+            entry = solve_entry(channels, base, variant, lock, weights, post_weight or 0.0, first)
+            noises = [noise + floor_variance(variant, entry) for noise in base]
+            entry = solve_entry(channels, noises, variant, lock, weights, post_weight or 0.0, first)
+            if healthy(entry):
+                break
         errors = np.array([slicer_mse(entry, channel, noise) for channel, noise in zip(channels, noises)])
         weights = weights * (errors / errors.mean()) ** MINIMAX_POWER
         weights = weights / weights.mean()
@@ -766,11 +844,41 @@ def nearest_phase(arrival, centre):
     return int(arrival + cable.OVERSAMPLE * np.round((centre - arrival) / cable.OVERSAMPLE))
 
 
+def sampled_block(length, phases):
+    """Channels of sampled at every phase of phases, [phases, CHANNEL_SAMPLES]."""
+    offsets = (PULSE_BEFORE * cable.OVERSAMPLE + np.asarray(phases)[:, None]
+               + cable.OVERSAMPLE * (np.arange(CHANNEL_SAMPLES)[None, :] - PRE_SAMPLES))
+    if offsets.min() < 0:
+        raise ValueError("phase outside the pulse window")
+    return pulse(length)[offsets]
+
+
+def slicer_mse_block(entry, channels, noise, power=TRAINING_POWER):
+    """slicer_mse of one entry on the rows of channels, [rows]."""
+    ffe = np.asarray(entry["ffe"])
+    toeplitz = np.zeros((CHANNEL_SAMPLES, CHANNEL_SAMPLES + FFE_TAPS - 1))
+    for tap in range(FFE_TAPS):
+        toeplitz[np.arange(CHANNEL_SAMPLES), np.arange(CHANNEL_SAMPLES) + tap] = ffe[tap]
+    combined = entry["gain"] * (channels @ toeplitz)
+    combined[:, COMBINED_CURSOR + 1:COMBINED_CURSOR + 1 + POSTCURSORS] -= entry["post"]
+    combined[:, COMBINED_CURSOR] -= 1.0
+    return power * (combined ** 2).sum(axis=1) + noise * entry["gain"] ** 2 * (ffe ** 2).sum()
+
+
 @functools.lru_cache(maxsize=None)
+def class_errors(variant, index, centre):
+    """Slicer errors of the class entry designed at centre, correct feedback, [check lengths, phase - centre + 64]."""
+    entry, _ = phase_design(variant, index, centre)
+    phases = np.arange(centre - cable.OVERSAMPLE // 2, centre + cable.OVERSAMPLE // 2 + 1)
+    return np.array([slicer_mse_block(entry, sampled_block(length, phases),
+                                      design_noise(variant, length) + floor_variance(variant, entry))
+                     for length in check_lengths(index)])
+
+
 def class_error(variant, index, centre, phase, length):
     """Slicer error of the class entry designed at centre, at a phase and length, correct feedback."""
-    entry, _ = phase_design(variant, index, centre)
-    return slicer_mse(entry, sampled(length, phase), design_noise(variant, length))
+    row = check_lengths(index).index(length)
+    return float(class_errors(variant, index, centre)[row, phase - centre + cable.OVERSAMPLE // 2])
 
 
 @functools.lru_cache(maxsize=None)
@@ -778,13 +886,12 @@ def origin_score(variant, index, origin):
     """(unhealthy classes, worst over arrival phase and length of the best class's slicer error)."""
     centres = [class_centre(origin, cls) for cls in range(NUM_CLASSES)]
     unhealthy = sum(not healthy(phase_design(variant, index, centre)[0]) for centre in centres)
-    worst = 0.0
-    for length in bin_lengths(index, CHECK_LENGTH_STEP):
-        for arrival in range(origin, origin + cable.OVERSAMPLE, ORIGIN_STEP):
-            best = min(class_error(variant, index, centre, nearest_phase(arrival, centre), length)
-                       for centre in centres)
-            worst = max(worst, best)
-    return unhealthy, worst
+    arrivals = np.arange(origin, origin + cable.OVERSAMPLE, ORIGIN_STEP)
+    best = np.full((len(check_lengths(index)), arrivals.size), np.inf)
+    for centre in centres:
+        columns = [nearest_phase(arrival, centre) - centre + cable.OVERSAMPLE // 2 for arrival in arrivals]
+        best = np.minimum(best, class_errors(variant, index, centre)[:, columns])
+    return unhealthy, float(best.max())
 
 
 @functools.lru_cache(maxsize=None)
@@ -969,7 +1076,7 @@ def lock_rows():
     rows = []
     for variant in range(2):
         for index in range(num_bins()):
-            for length in bin_lengths(index, CHECK_LENGTH_STEP):
+            for length in check_lengths(index):
                 rows.append({"variant": variant, "bin": index, "length": length,
                              "lock": lock_phase(variant, index),
                              "frozen": settle_phase(variant, index, length, True),
@@ -1124,7 +1231,7 @@ def search_cases(variant, index):
     origin = class_origin(variant, index)
     centres = [class_centre(origin, cls) for cls in range(NUM_CLASSES)]
     cases = []
-    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+    for length in check_lengths(index):
         for arrival in range(origin, origin + cable.OVERSAMPLE, CHECK_PHASE_STEP):
             for pair in CHECK_PAIRS:
                 cases += [(cls, nearest_phase(arrival, centre), length, pair, arrival)
@@ -1135,7 +1242,7 @@ def search_cases(variant, index):
 def lock_cases(variant, index):
     """(entry, phase, length, logical pair, arrival) of the lock entry where the frozen loop settles on it."""
     cases = []
-    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+    for length in check_lengths(index):
         settled = settle_phase(variant, index, length, True)
         if settled is not None:
             cases += [(LOCK_ENTRY, int(round(settled)), length, pair, int(round(settled))) for pair in CHECK_PAIRS]
@@ -1164,7 +1271,7 @@ def run_cases(variant, index, cases, mode, symbols=CHECK_SYMBOLS, seed=CHECK_SEE
 def _run_part(variant, index, table, cases, mode, symbols, rng):
     lead = CHECK_WARMUP
     total = symbols + lead + COMBINED_CURSOR
-    sent = trellis.tsg_symbols("master", total).astype(np.float64)
+    sent = training_symbols("master", total).astype(np.float64)
 
     entries = [loaded_entry(table["words"][variant][index][case[0]]) for case in cases]
     combined = np.array([entry["gain"] * (convolution(sampled(case[2], case[1])) @ entry["ffe"])
@@ -1193,15 +1300,22 @@ def _run_part(variant, index, table, cases, mode, symbols, rng):
         slicer[:, k] = value
         decided[:, k + POSTCURSORS] = np.clip(np.floor(value + 0.5), -1.0, 1.0)
 
-    reference = np.array([sent[lead:lead + symbols, case[3]] for case in cases])
+    # A stream decided one symbol early or late is absorbed by the deskew search like the class wrap, so each
+    # case is scored at the alignment within one symbol that gives the fewest errors.
     window = slice(lead + COMBINED_CURSOR, lead + COMBINED_CURSOR + symbols)
     own = decided[:, POSTCURSORS:][:, window]
-    errors = (own != reference).mean(axis=1)
+    aligned = [np.array([sent[lead + shift:lead + shift + symbols, case[3]] for case in cases])
+               for shift in SYMBOL_SHIFTS]
+    rates = np.array([(own != reference).mean(axis=1) for reference in aligned])
+    best = np.argmin(rates, axis=0)
+    reference = np.array([aligned[shift][row] for row, shift in enumerate(best)])
+    errors = rates[best, np.arange(len(cases))]
     mse = ((slicer[:, window] - reference) ** 2).mean(axis=1)
     estimated = ((slicer[:, window] - own) ** 2).mean(axis=1)
     return [{"entry": case[0], "phase": case[1], "length": case[2], "pair": case[3], "arrival": case[4],
-             "errors": float(rate), "mse": float(value), "estimate": float(own_value)}
-            for case, rate, value, own_value in zip(cases, errors, mse, estimated)]
+             "errors": float(rate), "mse": float(value), "estimate": float(own_value),
+             "shift": SYMBOL_SHIFTS[shift]}
+            for case, rate, value, own_value, shift in zip(cases, errors, mse, estimated, best)]
 
 
 @functools.lru_cache(maxsize=None)
@@ -1249,7 +1363,7 @@ def bin_summary(mode, variant, index):
         "oracle": max(result["errors"] for result in oracle.values()),
         "points": len(points), "own": own,
         "lock": max(lock, key=lambda result: result["errors"]) if lock else None,
-        "lock_missing": len(bin_lengths(index, CHECK_LENGTH_STEP)) - len({result["length"] for result in lock})}
+        "lock_missing": len(check_lengths(index)) - len({result["length"] for result in lock})}
 
 
 def lock_stability(variant, index):
@@ -1260,7 +1374,7 @@ def lock_stability(variant, index):
     """
     entry = loaded_entry(build_table()["words"][variant][index][LOCK_ENTRY])
     rows = []
-    for length in bin_lengths(index, CHECK_LENGTH_STEP):
+    for length in check_lengths(index):
         settled = settle_phase(variant, index, length, True)
         slope = None
         if settled is not None:
@@ -1275,12 +1389,11 @@ def lock_stability(variant, index):
 def report_lines():
     started = time.time()
     lines, _ = fast_lines()
-    lines += ["", f"canceller residual at the ADC, dB re the far-end peak at {STUDY_LENGTH[0]} m (EDGE) and "
-              f"{STUDY_LENGTH[1]} m (REACH): master after the dwell {MASTER_RESIDUAL_DB[0]:g} and "
-              f"{MASTER_RESIDUAL_DB[1]:g} in the span; past the span {PAST_SPAN_DB[0]:g} and {PAST_SPAN_DB[1]:g} "
-              f"(cable model {past_span_db(0):.2f} and {past_span_db(1):.2f}); trained in the span "
-              f"{TRAINED_RESIDUAL_DB[0]:g} and {TRAINED_RESIDUAL_DB[1]:g} dB re the symbol at the slicer; "
-              f"local symbol power {LOCAL_POWER:g}"]
+    lines += ["", f"canceller residual: master's floor in the span {MASTER_FLOOR_DB[0]:g} (EDGE) and "
+              f"{MASTER_FLOOR_DB[1]:g} (REACH) dB re the symbol at the slicer; echo and NEXT past the span "
+              f"{PAST_SPAN_DB[0]:g} and {PAST_SPAN_DB[1]:g} dB re the far-end peak at {STUDY_LENGTH[0]} m and "
+              f"{STUDY_LENGTH[1]} m at the ADC (cable model {past_span_db(0):.2f} and {past_span_db(1):.2f}); "
+              f"local symbol power {LOCAL_POWER:g}; none on the slave"]
     drift = max(abs(past_span_db(variant) - PAST_SPAN_DB[variant]) for variant in range(2))
     if drift > 0.1:
         lines.append(f"failed: PAST_SPAN_DB is {drift:.2f} dB from the cable model")
@@ -1311,11 +1424,11 @@ def report_lines():
                   f"{', '.join(str(pair) for pair in CHECK_PAIRS)}, lengths {CHECK_LENGTH_STEP} m apart, arrival "
                   f"phases {CHECK_PHASE_STEP} steps apart",
                   "chosen: class of the smallest estimator error at each arrival phase, worst error rate, its class, "
-                  "arrival phase and length, and the arrival phases and lengths above the limit; pairs 1+: the "
-                  "same without logical pair 0; true: worst of the class with the smallest error against the sent "
-                  "symbols; per class: worst over its own span; lock: at the frozen settle phase",
-                  f"{'variant':7}  {'bin':>3}  {'chosen':>7} {'cls':>3} {'phase':>5} {'m':>3} {'above':>7}  "
-                  f"{'pairs 1+':>8}  {'true':>7}  "
+                  "arrival phase, length and logical pair, and the points (arrival phase and length) above the limit; "
+                  "true: worst of the class with the smallest error against the sent symbols; per class: worst over "
+                  "its own span; lock: at the frozen settle phase",
+                  f"{'variant':7}  {'bin':>3}  {'chosen':>7} {'cls':>3} {'phase':>5} {'m':>3} {'pair':>4} "
+                  f"{'above':>7}  {'true':>7}  "
                   + "  ".join(f"{'class ' + str(entry):>7}" for entry in range(NUM_CLASSES)) + f"  {'lock':>7}"]
         for variant in range(2):
             for index in range(num_bins()):
@@ -1326,14 +1439,38 @@ def report_lines():
                 lock = row["lock"]
                 lock_text = f"{'none':>7}" if lock is None else f"{lock['errors']:7.1e}"
                 lines.append(f"{VARIANT_NAMES[variant]:7}  {index:>3}  {worst['errors']:7.1e} {worst['entry']:>3} "
-                             f"{worst['arrival']:>5} {worst['length']:>3} {row['failed']:>3}/{row['points']:<3}  "
-                             f"{row['others']:8.1e}  {row['oracle']:7.1e}  " + "  ".join(cells) + f"  {lock_text}")
+                             f"{worst['arrival']:>5} {worst['length']:>3} {worst['pair']:>4} "
+                             f"{row['failed']:>3}/{row['points']:<3}  {row['oracle']:7.1e}  " + "  ".join(cells)
+                             + f"  {lock_text}")
                 if worst["errors"] > ERROR_LIMIT:
                     failed.append(f"{mode} {VARIANT_NAMES[variant]} bin {index}")
                 if lock is None or lock["errors"] > ERROR_LIMIT or row["lock_missing"]:
                     failed.append(f"{mode} {VARIANT_NAMES[variant]} bin {index} lock")
+    lines += chosen_map_lines()
     lines += ["", f"above {ERROR_LIMIT:g}: " + (", ".join(failed) or "none"),
               f"run time {time.time() - started:.0f} s"]
+    return lines
+
+
+def chosen_map_lines():
+    """Chosen class at every arrival phase, length and logical pair of every bin and residual."""
+    lines = ["", f"chosen class per arrival phase from the class origin in steps of {CHECK_PHASE_STEP}, one character "
+             f"each: the class digit, or the letter a to h for class 0 to 7 where it makes more than {ERROR_LIMIT:g} "
+             "decision errors"]
+    for mode in RESIDUAL_MODES:
+        for variant in range(2):
+            for index in range(num_bins()):
+                chosen = {(result["length"], result["pair"], result["arrival"]): result
+                          for result in chosen_classes(decision_check(mode, variant, index)[0])}
+                origin = build_table()["origin"][variant][index]
+                arrivals = range(origin, origin + cable.OVERSAMPLE, CHECK_PHASE_STEP)
+                for length in check_lengths(index):
+                    for pair in CHECK_PAIRS:
+                        text = "".join(
+                            "abcdefgh"[result["entry"]] if result["errors"] > ERROR_LIMIT else str(result["entry"])
+                            for result in (chosen[(length, pair, arrival)] for arrival in arrivals))
+                        lines.append(f"{mode:6}  {VARIANT_NAMES[variant]:5}  bin {index}  {length:>3} m  pair {pair}  "
+                                     f"{text}")
     return lines
 
 
@@ -1352,7 +1489,15 @@ def main():
     group.add_argument("--report", action="store_true", help="print every check, the decision check included")
     group.add_argument("--agc", action="store_true", help="print the master codes against the 1 m headroom")
     parser.add_argument("--package", type=pathlib.Path, default=PACKAGE_PATH, help="package file")
+    parser.add_argument("--floor", help="master's canceller floor of the decision check, dB re the symbol at the "
+                                        "slicer, EDGE,REACH (the design keeps MASTER_FLOOR_DB)")
     arguments = parser.parse_args()
+
+    if arguments.floor:
+        global CHECK_FLOOR_DB
+        CHECK_FLOOR_DB = tuple(float(value) for value in arguments.floor.split(","))
+        if len(CHECK_FLOOR_DB) != 2:
+            parser.error("--floor takes two values, EDGE,REACH")
 
     if arguments.bins:
         print("\n".join(bin_table_lines()))

@@ -116,13 +116,23 @@ def test_mid_bin_length_reads_its_bin(index):
     assert preset.expected_bin(length, "slave", code=16) == index
 
 
-@pytest.mark.parametrize("length", [25, 50, 100, 150])
-@pytest.mark.parametrize("logical_pair", [1, 0], ids=["pair1", "pair0"])
-def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
+def test_every_training_pair_is_three_level():
+    symbols = preset.training_symbols("master", 1 << 15).astype(np.float64)
+    for pair in range(4):
+        assert set(np.unique(symbols[:, pair])) == {-1.0, 0.0, 1.0}, pair
+        assert abs((symbols[:, pair] == 0).mean() - 0.5) < 0.01, pair
+        assert abs((symbols[:, pair] ** 2).mean() - preset.TRAINING_POWER) < 0.01, pair
+        assert abs(symbols[:, pair].mean()) < 0.02, pair
+
+
+@pytest.mark.parametrize("length", [10, 25, 50, 100, 150, 160])
+@pytest.mark.parametrize("logical_pair", [0, 1, 3], ids=["pair0", "pair1", "pair3"])
+def test_mean_window_levels_stay_in_acceptable_bins(length, logical_pair):
+    """Means of four consecutive windows of one pair against the level and the bins the generator accepts."""
     for phase in (0, 40, 80):
         code = preset.settled_code(length, "slave", 0 if logical_pair == 0 else 1, phase)
         accepted = preset.acceptable_bins(length, "slave", code, phase, logical_pair)
-        levels = preset.window_line_levels(length, code, phase, logical_pair)
+        levels = preset.mean_line_levels(length, code, phase, logical_pair)
         read = {preset.bin_of(level, preset.thresholds()) for level in levels}
         assert read <= accepted, (phase, code, levels, accepted)
         expected = preset.level_detail(length, "slave", code, phase, logical_pair)["line_level"]
@@ -130,15 +140,23 @@ def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
 
 
 @pytest.mark.parametrize("length", [25, 100, 150])
-def test_shared_window_levels_stay_in_acceptable_bins(length):
-    """Windows of the four logical pairs, each at its own code, through the one-bin rule."""
+def test_shared_mean_levels_stay_in_acceptable_bins(length):
+    """Means of four windows of the four logical pairs, each at its own code, through the one-bin rule."""
     for phase in (0, 64):
         codes = preset.pair_codes(length, "slave", None, phase)
-        windows = [preset.window_line_levels(length, code, phase, pair) for pair, code in enumerate(codes)]
+        means = [preset.mean_line_levels(length, code, phase, pair) for pair, code in enumerate(codes)]
         accepted = preset.acceptable_bins(length, "slave", codes, phase)
-        read = {preset.bin_of(preset.shared_level(levels), preset.thresholds()) for levels in zip(*windows)}
+        read = {preset.bin_of(preset.shared_level(levels), preset.thresholds()) for levels in zip(*means)}
         assert preset.expected_bin(length, "slave", codes, phase) in accepted
         assert read <= accepted, (phase, codes, sorted(read), sorted(accepted))
+
+
+def test_selecting_range_follows_the_bin_rule():
+    """The lengths of every bin's design and check are those at which either role can read the bin."""
+    for index in range(8):
+        assert preset.selecting_range(index) == preset.SELECTING_RANGE[index], index
+        low, high = preset.SELECTING_RANGE[index]
+        assert low <= max(preset.MIN_LENGTH, 20 * index) and high >= 20 * index + 20
 
 
 # -----------------------------------------------------------------------------
@@ -170,7 +188,7 @@ def test_entry_puts_mean_cursor_at_slicer_level(variant, index):
         loaded = preset.loaded_entry(table["words"][variant][index][entry])
         phase = preset.entry_phase(variant, index, entry)
         cursors = [preset.response_at(loaded, preset.sampled(length, phase))[preset.COMBINED_CURSOR]
-                   for length in preset.bin_lengths(index)]
+                   for length in preset.design_lengths(index)]
         assert abs(np.mean(cursors) - 1.0) < 0.02, (entry, np.mean(cursors))
 
 
@@ -190,7 +208,7 @@ def test_lock_entry_zeroes_first_precursor_at_best_phase(variant, index):
     table = preset.build_table()
     loaded = preset.loaded_entry(table["words"][variant][index][8])
     phase = preset.lock_phase(variant, index)
-    for length in preset.bin_lengths(index):
+    for length in preset.design_lengths(index):
         response = preset.response_at(loaded, preset.sampled(length, phase))
         assert abs(response[preset.COMBINED_CURSOR - 1]) < 0.03, (length, response[preset.COMBINED_CURSOR - 1])
     best = preset.phase_design(variant, index, phase, True)[1]
@@ -226,7 +244,7 @@ def lock_params(fails, reason):
 def test_frozen_loop_settles_at_lock_phase(variant, index):
     """A stable zero of h_1 - f_1 - h_-1 (falling with phase) within LOCK_OFFSET_LIMIT of the lock phase."""
     entry = preset.loaded_entry(preset.build_table()["words"][variant][index][8])
-    for length in preset.bin_lengths(index, preset.CHECK_LENGTH_STEP):
+    for length in preset.check_lengths(index):
         settled = preset.settle_phase(variant, index, length, True)
         assert settled is not None, length
         assert abs(settled - preset.lock_phase(variant, index)) <= preset.LOCK_OFFSET_LIMIT, (length, settled)
@@ -239,7 +257,7 @@ def test_frozen_loop_settles_at_lock_phase(variant, index):
     LOCK_TRAINED_FAILS, "once the reference trains f_1 the loop of the longest bins settles more than 8 steps "
                         "from the lock phase, or nowhere, at some length (see --report)"))
 def test_trained_loop_settles_at_lock_phase(variant, index):
-    for length in preset.bin_lengths(index, preset.CHECK_LENGTH_STEP):
+    for length in preset.check_lengths(index):
         settled = preset.settle_phase(variant, index, length, False)
         assert settled is not None, length
         assert abs(settled - preset.lock_phase(variant, index)) <= preset.LOCK_OFFSET_LIMIT, (length, settled)
@@ -253,13 +271,16 @@ def test_past_span_level_follows_cable_model(variant):
     assert abs(preset.past_span_db(variant) - preset.PAST_SPAN_DB[variant]) <= 0.1
 
 
-def test_master_residual_is_the_study_level_at_the_adc():
+def test_master_floor_reaches_the_slicer_at_its_level():
+    table = preset.build_table()
     for variant in range(2):
-        peak = preset.pulse(preset.STUDY_LENGTH[variant]).max()
-        inside = preset.master_residual(variant) - preset.past_span_variance(variant)
-        ratio_db = 10.0 * np.log10(inside / (preset.LOCAL_POWER * peak ** 2))
-        assert abs(ratio_db - preset.MASTER_RESIDUAL_DB[variant]) < 1e-9
-        assert preset.design_noise(variant, 100) == preset.thermal_noise(100) + preset.master_residual(variant)
+        entry = preset.loaded_entry(table["words"][variant][3][0])
+        at_slicer = preset.floor_variance(variant, entry) * entry["gain"] ** 2 * (entry["ffe"] ** 2).sum()
+        ratio_db = 10.0 * np.log10(at_slicer / preset.LOCAL_POWER)
+        assert abs(ratio_db - preset.MASTER_FLOOR_DB[variant]) < 1e-9
+        assert preset.residual_variance(variant, entry, "slave") == 0.0
+        master = preset.residual_variance(variant, entry, "master")
+        assert master == preset.floor_variance(variant, entry) + preset.past_span_variance(variant)
 
 
 # -----------------------------------------------------------------------------
@@ -275,10 +296,10 @@ def test_nearest_phase_is_within_half_a_symbol():
 
 @pytest.fixture(scope="module")
 def own_span_results():
-    """Every class of EDGE bin 2 at the arrival phases of its own span, trained residual, 4096 symbols."""
+    """Every class of EDGE bin 2 at the arrival phases of its own span, master residual, 4096 symbols."""
     cases = [case for case in preset.search_cases(0, 2)
              if (case[4] - preset.class_origin(0, 2)) // preset.CLASS_STEPS == case[0]]
-    return preset.run_cases(0, 2, cases, "trained", symbols=4096)
+    return preset.run_cases(0, 2, cases, "master", symbols=4096)
 
 
 def test_simulated_slicer_error_follows_the_response(own_span_results):
@@ -289,8 +310,8 @@ def test_simulated_slicer_error_follows_the_response(own_span_results):
         if result["errors"] > 1e-3:
             continue
         entry = preset.loaded_entry(table["words"][0][2][result["entry"]])
-        power = preset.PAIR0_POWER if result["pair"] == 0 else preset.TRAINING_POWER
-        noise = preset.thermal_noise(result["length"]) + preset.residual_variance(0, entry, "trained")
+        power = preset.TRAINING_POWER
+        noise = preset.thermal_noise(result["length"]) + preset.residual_variance(0, entry, "master")
         expected = preset.slicer_mse(entry, preset.sampled(result["length"], result["phase"]), noise, power)
         assert abs(result["mse"] / expected - 1.0) < 0.15, (result, expected)
         compared += 1
