@@ -1352,95 +1352,90 @@ coefficients, and a load clears the guard bits below them.
 **Signal model.** The FFE acts on the residual w of section 6.2 at ADC scale. The generator models it as
 the far-end signal of sections 10.1 and 10.2 without the transformer high-pass, which the DC restore stands
 for, plus white noise at 30 dB SNR (section 10.7, the SNR of the link-up runs) and the residual of the
-cancellers, white at the sum point. The training symbols of logical pairs 1 to 3 have mean square 0.5, and
-those of logical pair 0 have mean square 1. The residual is driven by the local training, which is taken
-with mean square 1 on every pair, as on the pair that carries the local logical pair 0.
+cancellers, white at the sum point. Every logical pair trains three-level with mean square 0.5 (section
+8.3), and the local training that drives the residual has the same mean square.
 
-The master searches its classes in the timing phase with its cancellers frozen as its echo phase left them
-(section 12.1), so the entries are designed against that residual. Its level is the residual after the
-default echo dwell with the echo phase entered in stage 1 (section 10.9), 17.93 dB (EDGE) and 13.21 dB
-(REACH) below the far-end cursor at the ADC, plus the echo and NEXT past the canceller span, 28.9 dB (EDGE)
-and 27.7 dB (REACH) below the far-end peak in the cable model. The master's echo at the ADC depends little
-on the cable length and its gain code follows that echo, so both levels are taken at the ADC at their value
-of the study length (100 m EDGE, 150 m REACH) for every length, and the residual grows against the far end
-on longer cables. The slave is silent until its echo phase, so its search sees no residual of its own. Its
-check takes a trained canceller instead, with the data-mode residual in the span of section 10.9 (34.91 dB
-and 31.57 dB below the symbol at the slicer, through the entry) and the same echo and NEXT past the span.
+The master searches its classes in the timing phase with its cancellers frozen at the far-end detection
+(section 12.1), after they have trained to their floor in the echo phase. The floor in the span is taken
+34.91 dB (EDGE) and 31.57 dB (REACH) below the symbol at the slicer, through the entry
+(``MASTER_FLOOR_DB``, the data-mode residual of ``make ser-canceller``, section 10.9), plus the echo and
+NEXT past the canceller span, 28.9 dB (EDGE) and 27.7 dB (REACH) below the far-end peak at 100 m and 150 m
+in the cable model, held at the ADC for every length. The floor figure is provisional until the
+floating-point study of the echo dwell gives the training-mode floor, and ``--report --floor EDGE,REACH``
+runs the decision check on another floor without changing the design. The slave is silent until its echo
+phase, so its search sees no residual of its own.
+
+**Lengths of a bin.** The bin is read from the mean of four estimator windows (section 12.5). That mean
+reads the line level of a pair up to 3 codes below and 2 codes above its level (``mean_line_levels``,
+64 windows of the training at 10 to 160 m, three phases, every logical pair). With the phase dependence
+of the level, a bin can be read at the lengths in the following table, on either end at any phase. Both
+the entry design and the decision check of a bin take every length of its range (``SELECTING_RANGE``,
+checked against the bin rule by the test of the generator).
+
+=======  ======  ======  ======  ======  =======  =======  =======  =======
+Bin      0       1       2       3       4        5        6        7
+=======  ======  ======  ======  ======  =======  =======  =======  =======
+Lengths  1-34 m  2-52 m  24-72   46-90   66-114   90-132   108-156  130-160
+=======  ======  ======  ======  ======  =======  =======  =======  =======
 
 **Phase classes.** Phase is counted in steps of 1/128 symbol past the peak of the far-end pulse of the
-length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol. A class
-sees an arrival phase at the sample nearest its centre, so the classes of one bin cover one symbol of
-sampling phase from the origin, and a sampling phase that passes the end of class 7 wraps to class 0 with
-its cursor one sample later. The search gives every arrival phase the class with the smallest error, so
-the origin of each bin is chosen from -192 to +64 in steps of 8 as the one at which the best class, at the
-worst arrival phase (steps of 4) and length (steps of 4 m) of the bin, has the smallest slicer error with
-correct feedback. Only origins at which every class has an FFE with a DC gain and a real part of at least
-0.1 (both over c_2, see the checks below) and no tap of 3.99 or more over c_2 are taken. The origins from
-``--report`` are listed in the following table.
+length. Class c of a bin is designed at origin + 16c + 8, the centre of its eighth of a symbol, and its
+cursor is the sample of the arrival phase inside the symbol that starts at the origin, on FFE tap 2 in
+every class. A class sees an arrival phase at the sample nearest its centre, so the classes of one bin
+cover one symbol of sampling phase from the origin, and a sampling phase that passes the end of class 7
+wraps to class 0 with its cursor one sample later. The origin of each bin is chosen from -192 to +64 in
+steps of 8 as the one at which the best class, at the worst arrival phase (steps of 4) and length (steps
+of 4 m) of the bin, has the smallest slicer error with correct feedback. Only origins at which every class
+has an FFE with a DC gain and a real part of at least 0.1 (both over c_2, see the checks below) and no tap
+of 3.99 or more over c_2 are taken. The origins from ``--report`` are listed in the following table.
 
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
 =======  ======  ======  ======  ======  ======  ======  ======  ======
-EDGE     -80     -80     -80     -80     -88     -96     -112    -128
-REACH    -80     -72     -80     -80     -88     -96     -112    -120
+EDGE     -88     -88     -80     -96     -96     -104    -120    -144
+REACH    -80     -72     -80     -80     -88     -112    -120    -144
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 
-**Entry design.** Every entry is the MMSE design of the hybrid, shared by the lengths of its bin (20b to
-20b + 20 m in 2 m steps, from 1 m in bin 0). The cost per length and phase is
+**Entry design.** Every entry is the MMSE design of the hybrid, shared by the lengths of its bin (2 m
+steps). The cost per length and phase is
 
-* ``Es * (sum of e_n^2 outside n = 1..16) + Es * (sum of (c_n - f_n)^2 for n = 1..16) + w * Es * (sum of c_n^2 for n = P+1..16) + N0 * (sum of FFE taps^2)``
+* ``Es * (sum of e_n^2 outside n = 1..16) + Es * (sum of (c_n - f_n)^2 for n = 1..16) + w * Es * (sum of c_n^2 for n = P+1..16) + w_1 * Es * c_1^2 + N0 * (sum of FFE taps^2)``
 
 where c is the combined response with the cursor target c_0 = 1, e_n is c_n minus that target, f_n are
 the postcursors, Es = 0.5, N0 the noise of the design SNR plus the master's residual above, and P the
 number of postcursors inside the decoder (1 for EDGE, 2 for REACH). The tail weight w is 0.2 for both
-variants (``TAIL_WEIGHT``). A class entry sums the cost over the lengths and over the phases centre - 8,
+variants (``TAIL_WEIGHT``). The term w_1 charges the equalized first postcursor against the cursor, so
+that the FFE keeps c_1, and with it f_1, small and a slicer error spreads little into the next
+decisions. w_1 is 0.5 (``FIRST_POST_WEIGHT``), or a quarter of it, or 0, the first of these at which the
+FFE meets the margins below. A class entry sums the cost over the lengths and over the phases centre - 8,
 centre and centre + 7, and the lock entry over the lengths at its own phase. The FFE is then scaled to
 c_2 = 1.0, the gain puts the mean cursor over the lengths at 1.0, and the postcursors follow that gain.
-Taps are rounded to 2^-13, postcursors to 2^-11 and the gain to its LSB. The generator can also reweight
-the lengths and phases of a design toward its worst point (``MINIMAX_ROUNDS``), which is 0 in this table
-because it moved the worst slicer error of no bin by more than about 5 %.
+Taps are rounded to 2^-13, postcursors to 2^-11 and the gain to its LSB.
 
 **Lock entry.** The Mueller-Muller detector of section 6.11 has the mean h_1 - f_1 - h_-1 at the slicer
 input, with rho = 0 in the tracking gear. The lock entry adds ``10^4 * Es * c_-1^2 + W * Es * (c_1 -
 f_1)^2`` to the cost of each length, so that h_-1 and h_1 - f_1 are both zero at the lock phase at every
 length of the bin, and the loop settles there with the entry frozen and again once the reference trains
-f_1. W is 1000, or 100 where 1000 leaves no phase with a healthy FFE (REACH bins 6 and 7). The lock phase
-is found by designing the lock entry at every phase from -128 to +128, first in steps of 8 and then in
-steps of 1 within 7 of the best coarse phase, and keeping the phase with the smallest worst slicer error
-over the bin's lengths among those whose FFE meets the margins above. At the lock phase the loaded lock
-entry leaves a first precursor of at most 0.002 symbol in bins 0 to 3 and 0.02 in bins 4 to 7 at every
-length, except EDGE bin 6 with up to 0.047, where the hold of h_1 - f_1 over 20 m costs the hold of h_-1. The
-lock phases from ``--report`` are listed in the following table, in the same units as the origins.
+f_1. W is the first of 1000, 100 and 0 that leaves a phase with a healthy FFE. The lock phase is found by
+designing the lock entry at every phase from -128 to +128, first in steps of 8 and then in steps of 1
+within 7 of the best coarse phase, and keeping the phase with the smallest worst slicer error over the
+bin's lengths among those whose FFE meets the margins above. The lock phases from ``--report`` are listed
+in the following table, in the same units as the origins.
 
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 Variant  Bin 0   Bin 1   Bin 2   Bin 3   Bin 4   Bin 5   Bin 6   Bin 7
 =======  ======  ======  ======  ======  ======  ======  ======  ======
-EDGE     -19     -31     -41     -49     -58     -59     -57     -121
-REACH    -19     -31     -40     -50     -58     -59     -103    -116
+EDGE     -55     -60     -53     -56     -61     -120    -118    -130
+REACH    -25     -58     -53     -56     -61     -112    -118    -131
 =======  ======  ======  ======  ======  ======  ======  ======  ======
 
 The lock point is where h_1 - f_1 - h_-1 falls through zero as the phase increases, found at the lengths of
-the bin in 4 m steps within a symbol of the lock phase. Its largest distance from the lock phase, with
-the entry frozen and with f_1 trained, is listed in the following table (``--report``).
-
-=======  ===  ======================  ======================
-Variant  Bin  Frozen (steps)          f_1 trained (steps)
-=======  ===  ======================  ======================
-both     0    1.3                     4.2
-both     1    0.6                     2.3
-both     2    0.9                     1.4
-both     3    0.4                     0.9
-both     4    1.2                     4.1
-both     5    2.0                     6.6
-EDGE     6    9.4 (140 m)             10.8
-EDGE     7    65, none at 152-160 m   12.5
-REACH    6    27, none at 140 m       28, none at 136-140 m
-REACH    7    41, none at 152-160 m   34, none at 156-160 m
-=======  ===  ======================  ======================
-
-In bins 0 to 5 the lock point therefore stays within 2 steps of the lock phase frozen and within 7 steps
-once f_1 trains. In bins 6 and 7 one entry cannot hold h_1 - f_1 at zero over 20 m with a healthy FFE, and
-the frozen loop of the long end finds no stable point within a symbol.
+the bin in 4 m steps within a symbol of the lock phase. ``--report`` lists it per length with the entry
+frozen and with f_1 trained. The frozen lock point stays within 8 steps of the lock phase at every length
+of bins 0 to 4, and the lock point with f_1 trained at every length of bins 0 to 3. Over the lengths that
+can select bins 5 to 7 one entry cannot hold h_1 - f_1 at zero with a healthy FFE, so the frozen loop
+settles further away or finds no stable point at some lengths, and with f_1 trained bins 4 to 7 miss the
+8 steps (``tests/test_preset_gen.py``, expected failures).
 
 **Checks.** ``--check`` compares the committed package with a fresh generation and checks every FFE entry.
 ``--report`` adds the lock points and the decision check. The FFE checks are listed in the following table.
@@ -1456,146 +1451,87 @@ Decision errors of the chosen class           at most 1e-2, see below           
 Lock point                                    within 8 steps of the lock phase            ``--report``
 ============================================  ==========================================  ===========
 
-The smallest DC gain over c_2 is 0.199 (EDGE) and 0.154 (REACH), both at the lock entry of bin 5. The
-smallest real part over c_2 is 0.193 (EDGE, lock entry of bin 7) and 0.103 (REACH, class 7 of bin 7). The
-largest tap is 1.59 times c_2. The real part does not depend on the phase, so every phase of an entry's
-span meets it.
+The smallest DC gain and real part over c_2 are 0.133 (EDGE) and 0.100 (REACH), both at class 7 of bin
+7. The largest tap is 2.53 times c_2 (REACH bin 5). The real part does not depend on the phase, so every phase of an entry's span meets it.
 
 The decision check follows the search of section 12.5. At every arrival phase of the symbol in steps of 2,
-at the lengths of the bin in 4 m steps and on logical pairs 0 and 1, every class runs frozen at the phase
-nearest its centre on the far end's training (4,096 symbols per case after 256, noise seed 5), with
-three-level slicer decisions fed back through all 16 postcursors. The class with the smallest mean square
-of d - b (the estimator's error in the timing phase, against the slicer's own decisions) is chosen, the
-lower class on a tie, and its error rate against the sent symbols is the figure of that point. The lock
-entry runs at the point where the frozen loop settles on it. The taps, postcursors and gain are the
-table's integers, and the rest is floating point without ADC rounding. The worst figures per bin from
-``--report`` are listed in the following table. Chosen is the rule, pairs 1 to 3 leaves out logical pair
-0, and true takes the class with the smallest error against the sent symbols in place of the search's
-choice. Above counts the points (arrival phase and length) out of 384 where the chosen class exceeds 1e-2.
+at the lengths of the bin's range in 4 m steps and on logical pairs 0 to 3, every class runs frozen at the
+phase nearest its centre on the far end's training (4,096 symbols per case after 256, noise seed 5), in
+slicer mode with three-level decisions fed back through all 16 postcursors, so an error propagates. The
+class with the smallest mean square of d - b (the estimator's error in the timing phase, against the
+slicer's own decisions) is chosen, the lower class on a tie, and its error rate against the sent symbols
+is the figure of that point. A decided stream that is one symbol early or late counts at that alignment,
+because the deskew search absorbs it like the class wrap. The lock entry runs at the point where the
+frozen loop settles on it. The taps, postcursors and gain are the table's integers, and the rest is
+floating point without ADC rounding. ``--report`` lists the chosen class at every arrival phase, length
+and pair. The worst figures per bin from ``--report`` are listed in the following table. Chosen is the
+rule, and true takes the class with the smallest error against the sent symbols in place of the search's
+choice. Above counts the points (arrival phase and length) where the chosen class exceeds 1e-2 on some
+pair, out of all points of the bin.
 
-=======  ========  ===  =======  =======  =======  =======  =======
-Variant  Residual  Bin  Chosen   Above    Pairs    True     Lock
-                                          1 to 3
-=======  ========  ===  =======  =======  =======  =======  =======
-EDGE     master    0    5.0e-01  70       2.4e-02  7.0e-02  0
-EDGE     master    1    5.0e-01  71       3.4e-02  1.0e-01  0
-EDGE     master    2    5.0e-01  80       4.3e-02  1.0e-01  2.2e-03
-EDGE     master    3    5.0e-01  124      7.8e-02  1.8e-01  1.5e-02
-EDGE     master    4    5.0e-01  232      1.2e-01  2.1e-01  6.8e-02
-EDGE     master    5    5.0e-01  384      1.9e-01  2.2e-01  1.2e-01
-EDGE     master    6    5.1e-01  384      2.8e-01  2.8e-01  2.1e-01
-EDGE     master    7    5.1e-01  384      3.1e-01  3.1e-01  5.0e-01
-REACH    master    0    5.0e-01  70       2.8e-02  6.1e-02  0
-REACH    master    1    5.0e-01  71       3.3e-02  8.0e-02  0
-REACH    master    2    5.0e-01  82       5.2e-02  1.3e-01  4.9e-04
-REACH    master    3    5.0e-01  118      8.3e-02  1.5e-01  2.4e-02
-REACH    master    4    5.0e-01  222      1.2e-01  2.2e-01  8.2e-02
-REACH    master    5    5.0e-01  379      2.1e-01  2.3e-01  1.2e-01
-REACH    master    6    5.1e-01  384      2.7e-01  2.8e-01  5.5e-01
-REACH    master    7    5.0e-01  384      3.4e-01  3.2e-01  4.1e-01
-EDGE     trained   0    5.0e-01  67       5.1e-03  5.4e-02  0
-EDGE     trained   1    5.0e-01  70       1.6e-02  6.6e-02  0
-EDGE     trained   2    5.0e-01  71       9.8e-03  7.3e-02  0
-EDGE     trained   3    5.0e-01  66       1.3e-02  7.9e-02  0
-EDGE     trained   4    5.0e-01  75       2.1e-02  6.7e-02  2.2e-03
-EDGE     trained   5    5.0e-01  96       3.5e-02  1.3e-01  4.6e-03
-EDGE     trained   6    5.0e-01  182      5.4e-02  1.6e-01  2.9e-02
-EDGE     trained   7    5.0e-01  327      9.6e-02  2.2e-01  4.8e-01
-REACH    trained   0    5.0e-01  68       1.1e-02  2.9e-02  0
-REACH    trained   1    5.0e-01  66       1.1e-02  4.5e-02  0
-REACH    trained   2    5.0e-01  75       9.8e-03  7.5e-02  0
-REACH    trained   3    5.0e-01  68       1.0e-02  6.2e-02  0
-REACH    trained   4    5.0e-01  78       1.9e-02  8.5e-02  3.2e-03
-REACH    trained   5    5.0e-01  103      2.4e-02  1.0e-01  2.2e-03
-REACH    trained   6    5.0e-01  185      5.4e-02  1.7e-01  4.6e-01
-REACH    trained   7    5.0e-01  300      8.8e-02  2.2e-01  1.3e-01
-=======  ========  ===  =======  =======  =======  =======  =======
+The run of every bin on this table was not completed in this round. EDGE bin 0 gives 1.1e-01 (master,
+class 0 at arrival -74, 34 m, 50 of 640 points above) and 9.7e-02 (slave, 47 points above), with the
+true class at 1.1e-01 and 1.0e-01 and the lock entry at 0. The first design attempt, with the same
+criterion on origins that differ by up to 24 steps, gave on the master's floor a chosen class at 1.1e-01
+(EDGE bin 0) and 3.6e-01 to 4.0e-01 in every other bin, the true class at 9.7e-02 to 2.1e-01, and the
+lock entry within the limit in bins 0 to 4 (up to 9.0e-03 in EDGE bin 4) and above it from bin 5 on. A
+second attempt with three rounds of reweighting toward the worst point changed none of these by more
+than a few points.
 
-The rule is not met in any bin. Three causes are visible in the table.
+The rule is not met in any bin. Two causes are visible in the table.
 
-* On logical pair 0 the search takes, at about a fifth of the arrival phases, a class whose centre lies
-  about half a symbol from the arrival. Its cursor is then split over two samples, so the binary training
-  reads -1, 0 and +1 with half of the decisions wrong, but at an estimator error of 0.03 to 0.08, below
-  that of the right class. The table cannot prevent this, because the search compares d - b, which such a
-  class keeps small. This is the split cursor of the design review (finding 23) in the search itself.
-* Near the wrap, where the sampling phase lies more than half a symbol from the peak on either side, the
-  best class against the sent symbols still makes 3 % to 8 % errors in bins 0 to 2 on the trained residual
-  (column true), mostly on logical pair 0. The cursor there is small against its neighbouring sample, and the large first
-  postcursor or precursor spreads each error.
-* The master's residual after the dwell adds about the same power at every length, so from bin 3 on it
-  alone exceeds the error budget of a three-level slicer near the ends of the symbol, and from bin 5 on at
-  every arrival phase. In bins 6 and 7 the bin's 20 m add a mismatch of cursor and postcursors that a
-  frozen entry cannot follow.
-
-The worst error of each class over its own span of 16 phases, the figure of the first attempt at this
-table, is listed in the following table (``--report``, master residual).
-
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
-Variant  Bin  Class 0  Class 1  Class 2  Class 3  Class 4  Class 5  Class 6  Class 7
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
-EDGE     0    7.4e-02  1.4e-02  7.3e-04  0        0        0        1.5e-03  6.9e-02
-EDGE     1    8.7e-02  1.9e-02  1.5e-03  4.9e-04  0        4.9e-04  9.3e-03  1.0e-01
-EDGE     2    7.5e-02  1.8e-02  4.9e-03  9.8e-04  1.7e-03  4.4e-03  3.9e-02  1.6e-01
-EDGE     3    9.8e-02  3.7e-02  1.2e-02  9.0e-03  1.1e-02  4.2e-02  1.1e-01  1.8e-01
-EDGE     4    1.5e-01  8.1e-02  3.8e-02  2.4e-02  4.6e-02  1.0e-01  1.7e-01  2.3e-01
-EDGE     5    2.1e-01  1.3e-01  9.4e-02  1.0e-01  1.3e-01  1.7e-01  2.2e-01  2.5e-01
-EDGE     6    2.7e-01  2.1e-01  1.7e-01  1.9e-01  2.1e-01  2.5e-01  3.0e-01  3.1e-01
-EDGE     7    3.2e-01  2.9e-01  2.7e-01  2.8e-01  2.8e-01  3.1e-01  3.5e-01  3.5e-01
-REACH    0    8.7e-02  1.2e-02  2.0e-03  0        0        0        1.7e-03  6.1e-02
-REACH    1    3.6e-02  2.7e-03  0        0        0        9.8e-04  1.9e-02  1.1e-01
-REACH    2    8.1e-02  2.1e-02  3.2e-03  7.3e-04  9.8e-04  6.3e-03  3.3e-02  1.3e-01
-REACH    3    9.4e-02  3.3e-02  1.0e-02  7.6e-03  1.1e-02  3.3e-02  1.2e-01  1.5e-01
-REACH    4    1.4e-01  7.9e-02  4.8e-02  2.9e-02  3.9e-02  8.9e-02  1.7e-01  2.2e-01
-REACH    5    2.0e-01  1.4e-01  9.7e-02  9.1e-02  1.2e-01  1.7e-01  2.4e-01  2.3e-01
-REACH    6    2.7e-01  2.3e-01  1.9e-01  1.6e-01  2.1e-01  2.4e-01  2.9e-01  3.2e-01
-REACH    7    3.1e-01  2.8e-01  2.5e-01  2.8e-01  3.2e-01  3.3e-01  3.4e-01  3.4e-01
-=======  ===  =======  =======  =======  =======  =======  =======  =======  =======
+* The lengths that can select a bin span 33 to 50 m, and one frozen entry cannot follow the cursor and
+  postcursors over that span. At the ends of the range the best class (column true) leaves a slicer
+  error of 0.05 to 0.1 with correct feedback, and its cursor is off by up to 20 % (1.21 at 8 m in EDGE
+  bin 1, against 1.0 at the mean of the range).
+* The search takes a class whose centre lies about half a symbol from the arrival. Its cursor is split
+  over two samples (0.62 and 0.67 at 8 m in EDGE bin 1), so its decisions land near the three levels and
+  its d - b falls below that of the right class with its cursor error, while about 40 % of its decisions
+  are wrong. It also gives 39 % zero decisions against the 50 % that every training pair carries.
 
 ``dv/tests/test_preset_gen.py`` checks the chosen class and the lock entry of every bin on both residuals
 and the lock points, and lists every bin that misses its limit as an expected failure.
 
 **Thresholds and expected bins.** The level is taken as the estimator computes it (section 6.13) with d =
 2x at the reset gain and the flat FFE, so the mean level of the far end is 4 E[x^2], limited to 65535. The
-generator applies the rule of section 12.5. Each logical pair has its own gain code and line level, with
-mean square 1 on logical pair 0, which never sends zero, and 0.5 on logical pairs 1 to 3, and the second
-smallest of the four line levels picks the bin. A threshold is that shared level at its length with every
-pair at gain code 16, averaged over the phases. Logical pair 0 reads 12 codes (3 dB) above the others, so
-the shared level is the level of logical pairs 1 to 3.
+generator applies the rule of section 12.5. Each logical pair has its own gain code and line level, every
+pair with mean square 0.5, and the second smallest of the four line levels picks the bin. A threshold is
+that shared level at its length with every pair at gain code 16, averaged over the phases.
 
 The level reaches its limit when the line level is 223 - g or more, with g the pair's gain code. The
-strongest far end (1 m) gives the mean line level 213 on logical pairs 1 to 3, so the mean shared level
-stays below the limit at codes of 9 or below. The defaults give codes of 7 or below on cables up to 25 m
-(table below).
-Logical pair 0 reads at the limit at 1 and 10 m, which does not change the shared level.
+strongest far end (1 m) gives the mean line level 213, so the mean shared level stays below the limit at
+codes of 9 or below. The defaults give codes of 8 or below on cables up to 25 m (table below).
 
-One estimator window of 1024 clocks reads the line level up to 5 codes below and 3 codes above its mean
-(40 windows of the training sequence at 25, 50, 100 and 150 m and three phases each). The second
+One estimator window of 1024 clocks reads the line level of a pair up to 5 codes below and 5 codes above
+its mean, and the mean of four consecutive windows up to 3 codes below and 2 codes above (64 windows of the
+training at 10, 25, 50, 75, 100, 125, 150 and 160 m, three phases and every logical pair). The second
 smallest of four values rises and falls with each of them, so the shared level stays in the same range.
 A bin test therefore accepts every bin that a shared level in that range gives, at any sampling phase
 when the phase is not known. The generator provides ``expected_bin(length, role, code, phase,
 logical_pair)`` and ``acceptable_bins`` with the same arguments. With logical_pair None they apply the
 one-bin rule, and code can then hold the four codes of logical pairs 0 to 3. ``--bins`` prints the table
-below.
+below. The AGC defaults (slave target 72, master target 16) stay, because the master's largest target
+within the 1 m overload headroom is 17 with the three-level training (``--agc``).
 
 The expected line levels and bins are listed in the following table, with the mean level over the
 phases, the far end alone on the master and no noise. The gain codes are those that the register
 defaults give in the generator's own AGC model (slave on the far end, master on its echo and NEXT,
 phase 0), for logical pair 0 and for logical pairs 1 to 3. The line column gives the shared level, and
-the window columns the bins that one estimator window can give.
+the window columns the bins that the mean of four windows can give.
 
 ========  ==========  ==========  ==========  ===========  ==========  ==========
 Length    Slave       Slave line  Slave bin   Master       Master      Master bin
           codes                   (window)    codes        line        (window)
 ========  ==========  ==========  ==========  ===========  ==========  ==========
-1 m       0, 1        213         0 (0-1)     0, 0         213         0 (0-1)
-10 m      0, 6        210         0 (0-1)     0, 0         210         0 (0-1)
-25 m      0, 7        204         1 (0-2)     0, 0         205         1 (0-2)
-50 m      4, 16       197         2 (1-3)     0, 0         197         2 (1-3)
-75 m      13, 16      190         3 (2-4)     0, 0         190         3 (2-4)
-100 m     16, 22      184         4 (4-6)     0, 0         184         4 (4-6)
-125 m     17, 27      178         6 (5-7)     0, 0         178         6 (5-7)
-150 m     23, 31      172         7 (6-7)     0, 0         172         7 (6-7)
-160 m     25, 31      170         7 (7)       0, 0         170         7 (7)
+1 m       2, 1        213         0 (0)       0, 0         213         0 (0)
+10 m      8, 6        210         0 (0-1)     0, 0         210         0 (0-1)
+25 m      8, 7        204         1 (0-2)     0, 0         205         1 (0-2)
+50 m      16, 16      197         2 (1-3)     0, 0         197         2 (1-3)
+75 m      18, 16      190         3 (3-4)     0, 0         190         3 (3-4)
+100 m     24, 22      184         4 (4-5)     0, 0         184         4 (4-5)
+125 m     30, 27      178         6 (5-6)     0, 0         178         6 (5-6)
+150 m     31, 31      172         7 (6-7)     0, 0         172         7 (6-7)
+160 m     31, 31      170         7 (7)       0, 0         170         7 (7)
 ========  ==========  ==========  ==========  ===========  ==========  ==========
 
 10.9 Equalizer Study
@@ -2274,7 +2210,9 @@ pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the th
 **Entries.** The preset tables are the constants of the package ``jj_preset_pkg``, generated by
 ``dv/model/jj_preset_gen.py`` from the cable model of section 10 (section 10.8 gives their design). Each
 variant v and bin b has nine entries e. Entries 0 to 7 are the phase classes, which split one symbol
-period of sampling phase into eighths, and entry 8 is the bin's lock entry. An entry holds 16 FFE
+period of sampling phase from the bin's class origin into eighths, and entry 8 is the bin's lock entry.
+Every entry is designed for all cable lengths at which the bin can be read, and every class takes as its
+cursor the sample of the arrival phase inside the symbol that starts at the origin. An entry holds 16 FFE
 coefficients ``PresetFfe[v][b][e][i]`` (FFE format, cursor on tap 2), 16 DFE postcursors
 ``PresetDfe[v][b][e][n-1]`` (DFE format) and a slicer gain ``PresetGain[v][b][e]`` (slicer gain format,
 unsigned). ``PresetCodeScale[32]`` (unsigned, 1.0 = 32768) scales the gain to the gain code, and

@@ -1200,7 +1200,7 @@ def bin_table_lines():
     lines = [f"thresholds {list(thresholds())}",
              "one bin for the four pairs from the second-lowest line level, mean level over the phases at the "
              "role's settled codes,",
-             f"'phases' the bins over the phases, 'window' the bins of one estimator window ({LEVEL_BELOW} codes "
+             f"'phases' the bins over the phases, 'window' the bins of the mean of {BIN_WINDOWS} windows ({LEVEL_BELOW} codes "
              f"below to {LEVEL_ABOVE} above) at any phase",
              f"{'length':>6}  {'role':6}  {'codes':>6}  {'levels':>11}  {'shared':>6}  {'bin':>3}  {'phases':>6}  "
              f"{'window':>6}"]
