@@ -116,13 +116,23 @@ def test_mid_bin_length_reads_its_bin(index):
     assert preset.expected_bin(length, "slave", code=16) == index
 
 
-@pytest.mark.parametrize("length", [25, 50, 100, 150])
-@pytest.mark.parametrize("logical_pair", [1, 0], ids=["pair1", "pair0"])
-def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
+def test_every_training_pair_is_three_level():
+    symbols = preset.training_symbols("master", 1 << 15).astype(np.float64)
+    for pair in range(4):
+        assert set(np.unique(symbols[:, pair])) == {-1.0, 0.0, 1.0}, pair
+        assert abs((symbols[:, pair] == 0).mean() - 0.5) < 0.01, pair
+        assert abs((symbols[:, pair] ** 2).mean() - preset.TRAINING_POWER) < 0.01, pair
+        assert abs(symbols[:, pair].mean()) < 0.02, pair
+
+
+@pytest.mark.parametrize("length", [10, 25, 50, 100, 150, 160])
+@pytest.mark.parametrize("logical_pair", [0, 1, 3], ids=["pair0", "pair1", "pair3"])
+def test_mean_window_levels_stay_in_acceptable_bins(length, logical_pair):
+    """Means of four consecutive windows of one pair against the level and the bins the generator accepts."""
     for phase in (0, 40, 80):
         code = preset.settled_code(length, "slave", 0 if logical_pair == 0 else 1, phase)
         accepted = preset.acceptable_bins(length, "slave", code, phase, logical_pair)
-        levels = preset.window_line_levels(length, code, phase, logical_pair)
+        levels = preset.mean_line_levels(length, code, phase, logical_pair)
         read = {preset.bin_of(level, preset.thresholds()) for level in levels}
         assert read <= accepted, (phase, code, levels, accepted)
         expected = preset.level_detail(length, "slave", code, phase, logical_pair)["line_level"]
@@ -130,15 +140,23 @@ def test_window_levels_stay_in_acceptable_bins(length, logical_pair):
 
 
 @pytest.mark.parametrize("length", [25, 100, 150])
-def test_shared_window_levels_stay_in_acceptable_bins(length):
-    """Windows of the four logical pairs, each at its own code, through the one-bin rule."""
+def test_shared_mean_levels_stay_in_acceptable_bins(length):
+    """Means of four windows of the four logical pairs, each at its own code, through the one-bin rule."""
     for phase in (0, 64):
         codes = preset.pair_codes(length, "slave", None, phase)
-        windows = [preset.window_line_levels(length, code, phase, pair) for pair, code in enumerate(codes)]
+        means = [preset.mean_line_levels(length, code, phase, pair) for pair, code in enumerate(codes)]
         accepted = preset.acceptable_bins(length, "slave", codes, phase)
-        read = {preset.bin_of(preset.shared_level(levels), preset.thresholds()) for levels in zip(*windows)}
+        read = {preset.bin_of(preset.shared_level(levels), preset.thresholds()) for levels in zip(*means)}
         assert preset.expected_bin(length, "slave", codes, phase) in accepted
         assert read <= accepted, (phase, codes, sorted(read), sorted(accepted))
+
+
+def test_selecting_range_follows_the_bin_rule():
+    """The lengths of every bin's design and check are those at which either role can read the bin."""
+    for index in range(8):
+        assert preset.selecting_range(index) == preset.SELECTING_RANGE[index], index
+        low, high = preset.SELECTING_RANGE[index]
+        assert low <= max(preset.MIN_LENGTH, 20 * index) and high >= 20 * index + 20
 
 
 # -----------------------------------------------------------------------------
@@ -170,12 +188,12 @@ def test_entry_puts_mean_cursor_at_slicer_level(variant, index):
         loaded = preset.loaded_entry(table["words"][variant][index][entry])
         phase = preset.entry_phase(variant, index, entry)
         cursors = [preset.response_at(loaded, preset.sampled(length, phase))[preset.COMBINED_CURSOR]
-                   for length in preset.bin_lengths(index)]
+                   for length in preset.design_lengths(index)]
         assert abs(np.mean(cursors) - 1.0) < 0.02, (entry, np.mean(cursors))
 
 
 # (variant, bin) whose lock entry leaves h_-1 above 0.03 at some length of the bin
-LOCK_PRECURSOR_FAILS = {(0, 6)}
+LOCK_PRECURSOR_FAILS = set()
 
 
 @pytest.mark.parametrize("variant, index", [
@@ -190,12 +208,27 @@ def test_lock_entry_zeroes_first_precursor_at_best_phase(variant, index):
     table = preset.build_table()
     loaded = preset.loaded_entry(table["words"][variant][index][8])
     phase = preset.lock_phase(variant, index)
-    for length in preset.bin_lengths(index):
+    for length in preset.design_lengths(index):
         response = preset.response_at(loaded, preset.sampled(length, phase))
         assert abs(response[preset.COMBINED_CURSOR - 1]) < 0.03, (length, response[preset.COMBINED_CURSOR - 1])
     best = preset.phase_design(variant, index, phase, True)[1]
     for offset in (-8, -3, -1, 1, 3, 8):
         assert preset.phase_design(variant, index, phase + offset, True)[1] >= best
+
+
+def test_first_postcursor_is_charged_against_the_cursor():
+    """The charge of the equalized first postcursor lowers it at a class next to the wrap."""
+    variant, index = 0, 2
+    centre = preset.class_centre(preset.class_origin(variant, index), 0)
+    points = [(length, centre + offset) for length in preset.design_lengths(index) for offset in preset.CLASS_SPREAD]
+    channels = [preset.sampled(length, phase) for length, phase in points]
+    noises = [preset.design_noise(variant, length) for length, _ in points]
+    first = []
+    for weight in (0.0, preset.FIRST_POST_WEIGHT[variant]):
+        entry = preset.solve_entry(channels, noises, variant, first_weight=weight)
+        first.append(np.mean([abs(preset.response_at(dict(entry, post=np.zeros(16)), channel)[preset.COMBINED_CURSOR + 1])
+                              for channel in channels]))
+    assert first[1] < 0.8 * first[0], first
 
 
 def test_lock_search_weight_leaves_a_healthy_ffe():
@@ -208,9 +241,9 @@ def test_lock_search_weight_leaves_a_healthy_ffe():
 
 
 # (variant, bin) whose frozen lock point is missing or too far from the lock phase at some length
-LOCK_SETTLE_FAILS = {(0, 6), (0, 7), (1, 6), (1, 7)}
+LOCK_SETTLE_FAILS = {(0, 5), (0, 6), (0, 7), (1, 5), (1, 6), (1, 7)}
 # and with f_1 trained
-LOCK_TRAINED_FAILS = {(0, 6), (0, 7), (1, 6), (1, 7)}
+LOCK_TRAINED_FAILS = {(0, 4), (0, 5), (0, 6), (0, 7), (1, 4), (1, 5), (1, 6), (1, 7)}
 
 
 def lock_params(fails, reason):
@@ -221,12 +254,13 @@ def lock_params(fails, reason):
 
 
 @pytest.mark.parametrize("variant, index", lock_params(
-    LOCK_SETTLE_FAILS, "the frozen lock entry of the long bins has no stable zero of the detector within a symbol "
-                       "at some length, or one more than 8 steps from the lock phase (see --report)"))
+    LOCK_SETTLE_FAILS, "over the lengths that can select bins 5 to 7 the frozen lock entry has no stable zero of "
+                       "the detector within a symbol at some length, or one more than 8 steps from the lock phase "
+                       "(see --report)"))
 def test_frozen_loop_settles_at_lock_phase(variant, index):
     """A stable zero of h_1 - f_1 - h_-1 (falling with phase) within LOCK_OFFSET_LIMIT of the lock phase."""
     entry = preset.loaded_entry(preset.build_table()["words"][variant][index][8])
-    for length in preset.bin_lengths(index, preset.CHECK_LENGTH_STEP):
+    for length in preset.check_lengths(index):
         settled = preset.settle_phase(variant, index, length, True)
         assert settled is not None, length
         assert abs(settled - preset.lock_phase(variant, index)) <= preset.LOCK_OFFSET_LIMIT, (length, settled)
@@ -236,10 +270,10 @@ def test_frozen_loop_settles_at_lock_phase(variant, index):
 
 
 @pytest.mark.parametrize("variant, index", lock_params(
-    LOCK_TRAINED_FAILS, "once the reference trains f_1 the loop of the longest bins settles more than 8 steps "
-                        "from the lock phase, or nowhere, at some length (see --report)"))
+    LOCK_TRAINED_FAILS, "once the reference trains f_1 the loop of bins 4 to 7 settles more than 8 steps from the "
+                        "lock phase, or nowhere, at some length that can select the bin (see --report)"))
 def test_trained_loop_settles_at_lock_phase(variant, index):
-    for length in preset.bin_lengths(index, preset.CHECK_LENGTH_STEP):
+    for length in preset.check_lengths(index):
         settled = preset.settle_phase(variant, index, length, False)
         assert settled is not None, length
         assert abs(settled - preset.lock_phase(variant, index)) <= preset.LOCK_OFFSET_LIMIT, (length, settled)
@@ -253,13 +287,16 @@ def test_past_span_level_follows_cable_model(variant):
     assert abs(preset.past_span_db(variant) - preset.PAST_SPAN_DB[variant]) <= 0.1
 
 
-def test_master_residual_is_the_study_level_at_the_adc():
+def test_master_floor_reaches_the_slicer_at_its_level():
+    table = preset.build_table()
     for variant in range(2):
-        peak = preset.pulse(preset.STUDY_LENGTH[variant]).max()
-        inside = preset.master_residual(variant) - preset.past_span_variance(variant)
-        ratio_db = 10.0 * np.log10(inside / (preset.LOCAL_POWER * peak ** 2))
-        assert abs(ratio_db - preset.MASTER_RESIDUAL_DB[variant]) < 1e-9
-        assert preset.design_noise(variant, 100) == preset.thermal_noise(100) + preset.master_residual(variant)
+        entry = preset.loaded_entry(table["words"][variant][3][0])
+        at_slicer = preset.floor_variance(variant, entry) * entry["gain"] ** 2 * (entry["ffe"] ** 2).sum()
+        ratio_db = 10.0 * np.log10(at_slicer / preset.LOCAL_POWER)
+        assert abs(ratio_db - preset.MASTER_FLOOR_DB[variant]) < 1e-9
+        assert preset.residual_variance(variant, entry, "slave") == 0.0
+        master = preset.residual_variance(variant, entry, "master")
+        assert master == preset.floor_variance(variant, entry) + preset.past_span_variance(variant)
 
 
 # -----------------------------------------------------------------------------
@@ -275,10 +312,10 @@ def test_nearest_phase_is_within_half_a_symbol():
 
 @pytest.fixture(scope="module")
 def own_span_results():
-    """Every class of EDGE bin 2 at the arrival phases of its own span, trained residual, 4096 symbols."""
+    """Every class of EDGE bin 2 at the arrival phases of its own span, master residual, 4096 symbols."""
     cases = [case for case in preset.search_cases(0, 2)
              if (case[4] - preset.class_origin(0, 2)) // preset.CLASS_STEPS == case[0]]
-    return preset.run_cases(0, 2, cases, "trained", symbols=4096)
+    return preset.run_cases(0, 2, cases, "master", symbols=4096)
 
 
 def test_simulated_slicer_error_follows_the_response(own_span_results):
@@ -289,8 +326,8 @@ def test_simulated_slicer_error_follows_the_response(own_span_results):
         if result["errors"] > 1e-3:
             continue
         entry = preset.loaded_entry(table["words"][0][2][result["entry"]])
-        power = preset.PAIR0_POWER if result["pair"] == 0 else preset.TRAINING_POWER
-        noise = preset.thermal_noise(result["length"]) + preset.residual_variance(0, entry, "trained")
+        power = preset.TRAINING_POWER
+        noise = preset.thermal_noise(result["length"]) + preset.residual_variance(0, entry, "master")
         expected = preset.slicer_mse(entry, preset.sampled(result["length"], result["phase"]), noise, power)
         assert abs(result["mse"] / expected - 1.0) < 0.15, (result, expected)
         compared += 1
@@ -313,10 +350,8 @@ def test_search_takes_smallest_estimate_and_lower_class_on_tie():
 CHOSEN_FAILS = {(mode, variant, index) for mode in preset.RESIDUAL_MODES for variant in range(2)
                 for index in range(8)}
 # (residual mode, variant, bin) whose lock entry exceeds the limit at its frozen point, or has none
-LOCK_DECISION_FAILS = {
-    *(("master", variant, index) for variant in range(2) for index in range(3, 8)),
-    *(("trained", variant, index) for variant in range(2) for index in (6, 7)),
-}
+LOCK_DECISION_FAILS = {(mode, variant, index) for mode in preset.RESIDUAL_MODES for variant in range(2)
+                       for index in range(5, 8)}
 
 
 def decision_params(fails, reason):
@@ -328,17 +363,16 @@ def decision_params(fails, reason):
 
 @pytest.mark.parametrize("mode, variant, index", decision_params(
     CHOSEN_FAILS, "the class that the search chooses makes more than 1e-2 three-level errors at some arrival phase "
-                  "and length: on logical pair 0 the search takes a class with the cursor split over two symbols, "
-                  "and from 80 m the master's residual after the echo dwell leaves no class under the limit near "
-                  "the wrap (see --report)"))
+                  "and length: at the ends of the lengths that can select the bin no frozen class stays under the "
+                  "limit, and the search takes a class with the cursor split over two samples (see --report)"))
 def test_chosen_class_decides_within_limit(mode, variant, index):
     worst = preset.bin_summary(mode, variant, index)["worst"]
     assert worst["errors"] <= preset.ERROR_LIMIT, worst
 
 
 @pytest.mark.parametrize("mode, variant, index", decision_params(
-    LOCK_DECISION_FAILS, "the frozen lock entry makes more than 1e-2 three-level errors where the loop settles on "
-                         "it, or the loop finds no point, at some length of the bin (see --report)"))
+    LOCK_DECISION_FAILS, "over the lengths that can select bins 5 to 7 the frozen lock entry makes more than 1e-2 "
+                         "three-level errors where the loop settles on it, or the loop finds no point (see --report)"))
 def test_lock_entry_decides_within_limit(mode, variant, index):
     summary = preset.bin_summary(mode, variant, index)
     assert summary["lock_missing"] == 0, summary["lock_missing"]
