@@ -998,9 +998,9 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         data_count (16), [24] map_ovr (0)
 0x108    SEQ_TIMEOUT0   RW      shadow  [7:0] gain (32), [15:8] echo (255), [23:16] timing (128),
                                         [31:24] align (16)
-0x10C    SEQ_TIMEOUT1   RW      shadow  [7:0] reference (128), [15:8] decision (128), [31:16] attempt
+0x10C    SEQ_TIMEOUT1   RW      shadow  [7:0] reference (224), [15:8] decision (128), [31:16] attempt
                                         (1920)
-0x110    SEQ_DWELL      RW      shadow  [7:0] echo_dwell (16), [15:8] gain_settle (4), [23:16]
+0x110    SEQ_DWELL      RW      shadow  [7:0] echo_dwell (96), [15:8] gain_settle (4), [23:16]
                                         ovl_settle (8), [31:24] holdoff (16)
 0x114    SEQ_THRESH0    RW      shadow  [15:0] timing (1638), [31:16] reference (655)
 0x118    SEQ_THRESH1    RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
@@ -1009,7 +1009,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x124    MON_CFG        RW      shadow  [7:0] imp_level (48), [13:8] imp_count (8), [23:16]
                                         imp_length (96), [27:24] prop_run (8), [28] imp_en (1)
 0x128    MON_THRESH     RW      shadow  [15:0] mse_alarm (2048)
-0x12C    SEQ_FAREND     RW      shadow  [7:0] tx_wait (64), [27:16] presence (24)
+0x12C    SEQ_FAREND     RW      shadow  [7:0] tx_wait (160), [27:16] presence (24)
 0x130    BIN_THRESH0    RW      shadow  [7:0] thresh_0, [15:8] thresh_1, [23:16] thresh_2, [31:24]
                                         thresh_3
 0x134    BIN_THRESH1    RW      shadow  [7:0] thresh_4, [15:8] thresh_5, [23:16] thresh_6, [26:24]
@@ -1972,10 +1972,12 @@ coded data (section 12.4). A failure or retrain of one end therefore restarts th
 5 units and 8,256 clocks, so the rule on the phase alone silences the transmitter long enough.
 
 The slave leaves its reference phase, and so starts to transmit, no earlier than ``SEQ_FAREND.tx_wait``
-units after the last onset of far-end energy (section 12.4). The default of 64 units exceeds the
-master's gain timeout plus its echo dwell (32 + 16 units at the defaults), so the master's echo training
-always sees a silent far end. The master's echo timeout of 255 units covers the slave's acquisition up to
-its echo phase. The testbench models these rules.
+units after the last onset of far-end energy (section 12.4). The default of 160 units exceeds the
+master's gain timeout plus its echo dwell (32 + 96 units at the defaults), so the far end is silent
+through the master's dwell and its echo-only level (section 12.3). The slave's reference timeout
+(``SEQ_TIMEOUT1.reference``) defaults to the wait plus 64 units, 224 units, because its reference phase
+must outlast the wait. The master's echo timeout of 255 units covers the slave's acquisition up to its
+echo phase. The testbench models these rules.
 
 12 Startup Sequencer
 ====================
@@ -2001,7 +2003,8 @@ The role of an attempt is the synchronized ``master_select`` in the clock that s
 ------------------------
 
 The phase is reported in ``rx_status[3:1]`` and ``SEQ_STATUS``. The controls of a clock follow from the
-phase, the role, the join bit and the search state held in that clock, and replace the fields of ``CTRL``
+phase, the role, the join bit, the far-end state of the master's echo phase (waiting or confirming,
+section 12.3) and the search state held in that clock, and replace the fields of ``CTRL``
 and ``ADAPT_CTRL`` named below. The column five is the five-level control of the tail DFE slicer
 (section 6.5). The other configuration (step tables, leak, ``FREEZE``, overrides,
 ``ALIGN``, ``ADAPT_CTRL.timing_pair``) applies in both modes. The class columns of the table list the
@@ -2012,9 +2015,9 @@ Code   Phase       Error mode   Classes, master         Classes, slave          
 =====  ==========  ===========  ======================  ======================  ======  ======  ========  ========
 0      idle        -            path stopped            path stopped            -       0       0         0
 1      gain        zero         none                    none                    1       0       0         0
-2      echo        zero (M),    echo, NEXT              echo, NEXT, and FFE,    0       0       0         0
-                   reference                            gain, DFE once joined
-                   (S)
+2      echo        zero (M),    echo, NEXT while        echo, NEXT, and FFE,    0       0       0         0
+                   reference    waiting, none while     gain, DFE once joined
+                   (S)          confirming
 3      timing      decision     none                    none                    0       0       0         0
 4      align       decision     none                    none                    0       0       0         0
 5      reference   reference    all five                FFE, gain, DFE          0       0       0         0
@@ -2053,9 +2056,11 @@ decision-directed training from a roughly right start can settle in a false solu
 over two symbols, or a third of the decisions wrong) that the MSE exit does not see. Each entry must
 therefore decide well enough by itself for the reference lock and the deskew search, which the preset
 generator checks (section 10.8). From the reference phase on every class trains against the known
-symbols. The master's cancellers, trained against the zero target in its echo phase, are frozen through
-the timing and align phases and adapt again from the reference phase on, so they never train on wrong
-decisions. The slave's cancellers adapt from its echo phase on. **Join.** In the slave's echo phase
+symbols. The master's cancellers train against the zero target from the first clock of its echo phase
+until the far end is detected. They are frozen from the clock after the trigger through the confirm
+windows and the timing and align phases, and adapt again from the reference phase on, so they never
+train on wrong decisions or on the far end. A confirm that fails returns the phase to waiting, and they
+train again from the next clock (section 12.3). The slave's cancellers adapt from its echo phase on. **Join.** In the slave's echo phase
 the cancellers first train alone. The join bit is 0 in the first clock of the phase and becomes 1 at the
 edge that ends the first clock of the phase in which the estimator shows mse_p < ``SEQ_THRESH0.timing``
 on every pair (section 12.3). From the next clock on, to the end of the phase, FFE, gain and DFE adapt
@@ -2126,8 +2131,9 @@ window restart      Move into the start clock, or from one phase to       c + 1
 search start        Move into the align phase, or a search done            c + 1
                     without a valid result in the align phase (not on
                     the move out of it)
-gain-down,          Overload step (section 12.6)                          c + 1
-schedule restart
+gain-down           Overload step (section 12.6)                          c + 1
+schedule restart    Overload step, or move into the master's echo         c + 1
+                    phase
 entry load          Move into the timing phase, a step of the phase-      c + 1
                     class search (section 12.5)
 ==================  ====================================================  ============================
@@ -2152,7 +2158,8 @@ Phase       Exit condition                                                      
 gain        No ``pga_gain`` code has changed for ``SEQ_DWELL.gain_settle`` x U      echo (master),
             clocks (0 acts as 1 unit). The settle count is 0 in the first clock     timing (slave)
             of the phase and in every clock whose codes differ from those of
-            the clock before, and it must reach gain_settle x U - 1.
+            the clock before, and it must reach gain_settle x U - 1. On the
+            slave the settled-window count must also have reached 4 (below)
 echo        Master: the far-end energy is confirmed (below)                         timing
 (master)
 timing      A phase-class search ends (section 12.5) with a score below             align
@@ -2184,19 +2191,54 @@ back-to-back run (``test_link.py::test_link_up``, its trace replayed through the
 266 data windows of its decision phase, with the master still sending training, the smallest of the four
 counts of a window never exceeded 11 and the largest single count was 19.
 
-**Master echo phase.** The cancellers train with the zero target for the dwell, while the far end is
-silent (section 11). The echo-only level E_p of every pair is 0 in the first clock of the phase, and at
-every counted done with n <= D it takes the sig_p held in that clock, so it ends as the level of the last
-window that ended at or before the last dwell clock (n = D - 1). The far-end level is
-``F_p = max(0, sig_p - E_p)``, from sig_p and E_p held in the same clock. After the dwell the phase waits
-for the far end in two steps.
+**Slave's gain windows.** The slave reads its line levels from the last four counted dones of its gain
+phase (section 12.5), and every one of those windows must lie entirely at the codes of the move. W is the
+window length exponent of the estimator (``SEQ_CFG.mse_win_log2`` with values below 4 acting as 4 and
+above 14 as 14, section 6.13). A settled done is a counted done of the gain phase in a clock whose settle
+count is at least 2^W, so no code has changed from the first clock of its window to its done clock. The
+settled-window count is 0 in every clock whose settle count is 0. In every other clock it is the count of
+the clock before, plus 1 when the clock has a settled done, saturating at 4. Because the settle count
+only grows between two code changes, every counted done after the first settled done is settled, so at
+the exit the last four counted dones are settled and share the codes of the move. With the default
+window of 1024 clocks and settle time of 4 units, the rule lengthens the slave's gain phase by at most
+one window. The rule does not apply to the master, which reads its levels in its echo phase.
 
-* **Trigger.** At a counted done with n >= D + 1 and F_p >= ``SEQ_THRESH1.signal`` on every pair, the
-  window restart request is caused, so the next window starts two clocks later and is full of far-end
-  signal, and the phase moves to confirm.
-* **Confirm.** At the next counted done, when F_p >= ``SEQ_THRESH1.signal`` on every pair, the phase exits
-  to timing, and the cable-length bins use the F_p of that clock (section 12.5). Otherwise the phase
-  returns to waiting, and that done is not a trigger.
+**Master echo phase.** The master's echo and NEXT cancellers train against the zero target while the far
+end is silent (section 11) and until it is detected. The phase starts in the waiting state. Let D be the
+echo dwell above. The schedule restart request is caused at the move into the phase (section 12.2), so
+the dwell count of the schedule (section 6.10) is 0 in clock n = 1 and the finest training stage (stage
+2) begins in clock n = 16 x ``STEP_TIME.t2`` + 1. The dwell must be longer than that, which the defaults
+meet (65,537 against D = 98,304 clocks). An overload step in the phase restarts the schedule again, and
+the cancellers then reach stage 2 later, possibly after the dwell, while they keep training until the
+trigger.
+
+The echo-only level E_p of pair p is the lowest sig_p of the windows that ended after the dwell and
+before the far end was detected. A level done is a counted done with n >= D + 1 in the waiting state,
+whose window therefore ended after the last dwell clock (n = D - 1). E_p is 0 and unknown in the first
+clock of the phase. At a level done E_p takes min(E_p, sig_p), or sig_p when it is unknown, and becomes
+known, at the edge that ends that clock. E_p changes at no other clock of the phase, so once known it
+never rises. The far-end level of pair p is ``F_p = max(0, sig_p - E_p)``, from sig_p and E_p held in the
+same clock, so a level done judges F_p with E_p as held before its own update. Because E_p is a minimum,
+a window that the far end fills only in part raises neither E_p nor the level against which later
+windows are judged, and the next full window triggers. The far end must not start to transmit before the
+dwell has ended, or E_p takes in the far end and the phase times out, which ``SEQ_FAREND.tx_wait`` on the
+slave avoids (section 12.4). After the dwell the phase detects the far end in two steps.
+
+* **Trigger.** A level done at which E_p is known in that clock, so after at least one earlier level
+  done, and F_p >= ``SEQ_THRESH1.signal`` on every pair. It causes the window restart, so
+  the next window starts two clocks later and is full of far-end signal, and the state becomes
+  confirming with a confirm count of 0 at the edge that ends the trigger clock. In the controls
+  (section 12.1) the echo and NEXT class enables are 1 in every clock of the phase whose state is
+  waiting and 0 in every clock whose state is confirming, so with the trigger in clock t they are 0 from
+  clock t + 1. The last canceller update is then that of the command of clock t + 1 (section 6.10).
+* **Confirm.** In the confirming state E_p holds. At every counted done, when F_p >=
+  ``SEQ_THRESH1.signal`` on every pair, the done is a confirm window. The confirm count increments,
+  and the phase exits to timing at the fourth confirm window (BinWindows = 4, ``jj_pkg::BinWindows``),
+  whose clock is the clock of the move. The four windows give the line levels of section 12.5.
+  Otherwise the state returns to waiting and the confirm count to 0 at the edge that ends that clock,
+  and the cancellers train again from the next clock. That done is neither a trigger nor a level done.
+
+At every phase move the state returns to waiting, E_p to 0 and unknown, and the confirm count to 0.
 
 12.4 Far end
 ------------
@@ -2259,10 +2301,15 @@ m      0   1   2   3   4   5   6   7   8   9   10  11  12  13  14  15
 T[m]   0   1   2   3   4   5   6   6   7   8   8   9   10  10  11  11
 =====  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==  ==
 
-The line level of pair p is ``L_p = qdb(level_p) + 32 - g_p`` (8 bits, 1 to 223), with g_p the gain
-code of pair p held in the clock of the move. level_p is the F_p of the confirming done on the master
-(section 12.3) and the sig_p held in the clock of the move on the slave, which is the result of the last
-window that ended in its gain phase, or 0 when none did. Let L be the second smallest of L_0 to L_3
+The line level of pair p is read from four estimator windows w = 1 to 4 (BinWindows), because one
+window of a three-level training signal spreads by about one bin. Each window gives the window line
+level ``Lw_p = qdb(level_p,w) + 32 - g_p,w`` (1 to 223), with g_p,w the gain code of pair p held in the
+clock of the window's done. On the master the windows are the four confirm windows of its echo phase
+and level_p,w is F_p of that done (section 12.3). On the slave they are the last four counted dones of
+its gain phase, all settled, and level_p,w is sig_p of that done. The line level is the mean
+``L_p = floor((Lw_p,1 + Lw_p,2 + Lw_p,3 + Lw_p,4) / 4)`` (8 bits, 1 to 223). On both ends the last of
+the four dones can fall in the clock of the move, and on the master it always does. Let L be the second
+smallest of L_0 to L_3
 (with equal values counted separately). Every pair takes the same bin, the number of i from 0 to 6 with
 L < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``. The
 thresholds decrease with i, so bin 0 is the shortest cable. The bin is not chosen per pair because

@@ -449,7 +449,7 @@ def test_far_end_rows_parsed():
         assert registers[name]["access"] == "RW" and registers[name]["domain"] == "shadow", name
     for name in ("BIN_STATUS", "LINE_LEVEL", "OVL_MIN", "CORR_01", "CORR_23"):
         assert registers[name]["access"] == "RO" and registers[name]["domain"] == "core", name
-    assert expected["SEQ_FAREND_RESET"] == (24 << 16) | 64
+    assert expected["SEQ_FAREND_RESET"] == (24 << 16) | 160
     # the threshold resets depend on the variant, so the table gives none
     assert "BIN_THRESH0_RESET" not in expected and "BIN_THRESH1_RESET" not in expected
     for key in ("IRQ_STATUS_OVL_MIN_MASK", "SEQ_STATUS_JOIN_MASK", "SEQ_STATUS_TX_READY_MASK",
