@@ -188,6 +188,25 @@ package jj_pkg;
   localparam int CorrW = 16;
 
   localparam logic [GainCodeW-1:0] GainCodeReset = 5'd16;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer defaults and line-level windows
+  // ---------------------------------------------------------------------------
+
+  localparam int BinWindows = 4;
+  localparam int StepTime2Default = 4096;
+
+  // Provisional figures until the floating-point study sets them. The dwell
+  // must outlast 16 x t2 clocks of the restarted schedule, the wait the
+  // master's gain timeout plus its dwell.
+  localparam int SeqGainTimeoutDefault = 32;
+  localparam int SeqEchoDwellDefault = 96;
+  localparam int SeqTxWaitDefault = 160;
+
+  // The slave's reference phase waits for the transmit wait, so its timeout
+  // follows the wait.
+  localparam int SeqReferenceTimeoutDefault =
+      (SeqTxWaitDefault + 64 > 255) ? 255 : SeqTxWaitDefault + 64;
   localparam logic [PhaseW-1:0] PhaseReset = 7'd0;
 
   typedef logic signed [SymW-1:0] sym_t;

@@ -131,7 +131,7 @@ module jj_shadow_regs
       timing_hold  : 1'b0,
       timing_pair  : '0,
       step_time1   : 16'd1024,
-      step_time2   : 16'd4096,
+      step_time2   : StepTimeW'(StepTime2Default),
       step_sched   : '{16'h0000, 16'hB975, 16'hA865, 16'hA743, 16'hCA86, 16'hDCA8},
       leak         : 20'hE_0000,
       dfe_leak_en  : 1'b1,
@@ -153,14 +153,14 @@ module jj_shadow_regs
           retrain_windows   : 4'd4,
           data_count        : 8'd16,
           map_ovr           : 1'b0,
-          timeout_gain      : 8'd32,
+          timeout_gain      : SeqTimeoutW'(SeqGainTimeoutDefault),
           timeout_echo      : 8'd255,
           timeout_timing    : 8'd128,
           timeout_align     : 8'd16,
-          timeout_reference : 8'd128,
+          timeout_reference : SeqTimeoutW'(SeqReferenceTimeoutDefault),
           timeout_decision  : 8'd128,
           attempt_limit     : 16'd1920,
-          echo_dwell        : 8'd16,
+          echo_dwell        : SeqTimeoutW'(SeqEchoDwellDefault),
           gain_settle       : 8'd4,
           ovl_settle        : 8'd8,
           holdoff           : 8'd16,
@@ -169,7 +169,7 @@ module jj_shadow_regs
           mse_retrain       : 16'd4096,
           signal_level      : 16'd1638,
           agc_master_target : 10'd16,
-          tx_wait           : 8'd64,
+          tx_wait           : SeqTimeoutW'(SeqTxWaitDefault),
           presence          : 12'd24,
           bin_thresh        : preset_thresh(CFG.variant == VariantReach),
           bin_force_en      : 1'b0,
@@ -727,6 +727,15 @@ module jj_shadow_regs
   no_write_before_load :
   assert property (@(posedge clk) disable iff (!apb_rst_n)
       !shadow_loaded |-> !shadow_write && !commit);
+
+  // sequencer defaults that must agree
+  if (SeqEchoDwellDefault * 2 ** SeqUnitLog2 <= 16 * StepTime2Default + 1) begin : g_dwell_short
+    $error("echo dwell default ends before the finest training stage");
+  end
+
+  if (SeqTxWaitDefault <= SeqGainTimeoutDefault + SeqEchoDwellDefault) begin : g_wait_short
+    $error("transmit wait default does not cover the master's gain timeout and dwell");
+  end
 `endif
 
 endmodule

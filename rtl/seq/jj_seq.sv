@@ -205,6 +205,47 @@ module jj_seq
   end
 
   // ---------------------------------------------------------------------------
+  // Settled windows of the slave's gain phase
+  // ---------------------------------------------------------------------------
+
+  localparam int SettledW = $clog2(BinWindows + 1);
+  localparam int WindowLog2Min = 4;
+  localparam int WindowLog2Max = 14;
+
+  logic [WinLog2W-1:0] window_log2;
+  logic                settled_done;
+  logic [SettledW-1:0] settled_prev;
+  logic [SettledW-1:0] settled_count;
+
+  always_comb begin
+    window_log2 = cfg.mse_win_log2;
+    if (window_log2 < WinLog2W'(WindowLog2Min)) window_log2 = WinLog2W'(WindowLog2Min);
+    if (window_log2 > WinLog2W'(WindowLog2Max)) window_log2 = WinLog2W'(WindowLog2Max);
+  end
+
+  // no code change from the first clock of the done's window to the done
+  assign settled_done = state == StateGain && counted_done &&
+      32'(settle_count) >= (32'd1 << window_log2);
+
+  always_comb begin
+    if (settle_count == '0) begin
+      settled_count = '0;
+    end else if (settled_done && settled_prev != SettledW'(BinWindows)) begin
+      settled_count = settled_prev + 1'b1;
+    end else begin
+      settled_count = settled_prev;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_prev <= '0;
+    end else begin
+      settled_prev <= settled_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Echo dwell and far end
   // ---------------------------------------------------------------------------
 
@@ -214,6 +255,9 @@ module jj_seq
   logic                          echo_slave;
   logic [NumPairs-1:0][MseW-1:0] far_level;
   logic                          far_trigger;
+  logic                          confirming;
+  logic                          confirming_next;
+  logic                          confirm_window;
   logic                          far_confirm;
   logic                          far_loss;
   logic                          wait_done;
@@ -236,7 +280,6 @@ module jj_seq
       .phase_move     (phase_move),
       .training       (training),
       .echo_wait      (echo_master),
-      .dwell_open     (phase_count <= dwell),
       .dwell_over     (phase_count > dwell),
       .check_signal   (state inside {StateTiming, StateAlign, StateDecision}),
       .check_corr     (state == StateReference || echo_slave),
@@ -246,6 +289,9 @@ module jj_seq
       .corr           (corr),
       .far_level      (far_level),
       .far_trigger    (far_trigger),
+      .confirming     (confirming),
+      .confirming_next(confirming_next),
+      .confirm_window (confirm_window),
       .far_confirm    (far_confirm),
       .loss           (far_loss),
       .tx_ready       (wait_done)
@@ -449,7 +495,8 @@ module jj_seq
     exit_state = state;
     unique case (state)
       StateGain: begin
-        exit_now   = settle_count >= unit_last(at_least_one(cfg.gain_settle));
+        exit_now = settle_count >= unit_last(at_least_one(cfg.gain_settle)) &&
+            (role || settled_count >= SettledW'(BinWindows));
         exit_state = role ? StateEcho : StateTiming;
       end
       StateEcho: begin
@@ -548,6 +595,7 @@ module jj_seq
       .bin_thresh  (cfg.bin_thresh),
       .bin_force_en(cfg.bin_force_en),
       .bin_force   (cfg.bin_force),
+      .window      (role ? confirm_window : state == StateGain && counted_done),
       .load        (timing_move),
       .level       (role ? far_level : sig),
       .gain_code   (gain_code),
@@ -561,6 +609,11 @@ module jj_seq
   // ---------------------------------------------------------------------------
 
   seq_pulse_t pulse_next;
+  logic       echo_start;
+
+  // The master's cancellers start from the coarsest step whatever the length
+  // of its gain phase.
+  assign echo_start = role && state_next == StateEcho && state != StateEcho;
 
   always_comb begin
     pulse_next = '0;
@@ -570,7 +623,7 @@ module jj_seq
         || (far_trigger && !phase_move) || class_restart;
     pulse_next.search_start   = !cfg.map_ovr && ((state_next == StateAlign && state != StateAlign)
         || (state == StateAlign && !phase_move && search_done && !search_valid));
-    pulse_next.dwell_restart = ovl_step;
+    pulse_next.dwell_restart = ovl_step || echo_start;
     pulse_next.gain_down = ovl_step ? step_pairs : '0;
   end
 
@@ -601,8 +654,8 @@ module jj_seq
       end
       StateEcho: begin
         ctrl_next.adapt_mode          = role_next ? ErrZero : ErrReference;
-        ctrl_next.adapt_en[AdaptEcho] = 1'b1;
-        ctrl_next.adapt_en[AdaptNext] = 1'b1;
+        ctrl_next.adapt_en[AdaptEcho] = !role_next || !confirming_next;
+        ctrl_next.adapt_en[AdaptNext] = !role_next || !confirming_next;
         ctrl_next.adapt_en[AdaptFfe]  = !role_next && join_next;
         ctrl_next.adapt_en[AdaptGain] = !role_next && join_next;
         ctrl_next.adapt_en[AdaptDfe]  = !role_next && join_next;
@@ -783,6 +836,33 @@ module jj_seq
 
   join_only_in_slave_echo :
   assert property (@(posedge clk) disable iff (!rst_n) join_now |-> echo_slave);
+
+  cancellers_frozen_while_confirming :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      echo_master && confirming |-> !seq_ctrl.adapt_en[AdaptEcho] && !seq_ctrl.adapt_en[AdaptNext]);
+
+  cancellers_train_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      echo_master && !confirming |-> seq_ctrl.adapt_en[AdaptEcho] && seq_ctrl.adapt_en[AdaptNext]);
+
+  cancellers_frozen_after_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      far_trigger && !phase_move |=> !seq_ctrl.adapt_en[AdaptEcho] && !seq_ctrl.adapt_en[AdaptNext]);
+
+  schedule_restart_entering_master_echo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      echo_master && phase_count == '0 |-> seq_pulse.dwell_restart);
+
+  master_exit_on_fourth_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      echo_master && state_next == StateTiming |-> far_confirm && confirm_window);
+
+  slave_bin_from_settled_windows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timing_move && !role |-> settled_count >= SettledW'(BinWindows));
+
+  settled_only_after_window :
+  assert property (@(posedge clk) disable iff (!rst_n) settled_done |-> settle_count != '0);
 
   data_loss_only_in_trellis :
   assert property (@(posedge clk) disable iff (!rst_n) data_loss |-> state == StateTrellis);

@@ -11,6 +11,7 @@ module jj_seq_bin
     input  logic [ NumBins-2:0][BinLevelW-1:0] bin_thresh,
     input  logic                               bin_force_en,
     input  logic [    BinW-1:0]                bin_force,
+    input  logic                               window,
     input  logic                               load,
     input  logic [NumPairs-1:0][     MseW-1:0] level,
     input  logic [NumPairs-1:0][GainCodeW-1:0] gain_code,
@@ -24,6 +25,8 @@ module jj_seq_bin
   localparam int LevelW = BinLevelW + 1;
   localparam int LineOffset = 32;
   localparam int NumThresh = NumBins - 1;
+  localparam int ShiftW = $clog2(BinWindows);
+  localparam int SumW = BinLevelW + ShiftW;
 
   // round(40 log10(1 + m / 16))
   localparam logic [3:0] Fraction[2**MantW] = '{
@@ -68,23 +71,57 @@ module jj_seq_bin
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Line level and bin
+  // Window line levels and their mean
   // ---------------------------------------------------------------------------
 
-  logic [NumPairs-1:0][LevelW-1:0] line_next;
-  logic [  LevelW-1:0]             low_01;
-  logic [  LevelW-1:0]             high_01;
-  logic [  LevelW-1:0]             low_23;
-  logic [  LevelW-1:0]             high_23;
-  logic [  LevelW-1:0]             second_level;
-  logic [    BinW-1:0]             common_bin;
+  logic [NumPairs-1:0][    LevelW-1:0]                window_next;
+  logic [NumPairs-1:0][BinWindows-1:0][BinLevelW-1:0] history;
+  logic [NumPairs-1:0][BinWindows-1:0][BinLevelW-1:0] history_next;
+  logic [NumPairs-1:0][      SumW-1:0]                level_sum;
+  logic [NumPairs-1:0][    LevelW-1:0]                line_next;
+  logic [  LevelW-1:0]                                low_01;
+  logic [  LevelW-1:0]                                high_01;
+  logic [  LevelW-1:0]                                low_23;
+  logic [  LevelW-1:0]                                high_23;
+  logic [  LevelW-1:0]                                second_level;
+  logic [    BinW-1:0]                                common_bin;
 
   always_comb begin
     for (int pair = 0; pair < NumPairs; pair++) begin
-      line_next[pair] = LevelW'(level_code(level[pair])) + LevelW'(LineOffset) -
+      window_next[pair] = LevelW'(level_code(level[pair])) + LevelW'(LineOffset) -
           LevelW'(gain_code[pair]);
     end
   end
+
+  // The mean takes the window of this clock, so a load in the clock of the
+  // last window uses it.
+  always_comb begin
+    history_next = history;
+    if (window) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        history_next[pair] = {history[pair][BinWindows-2:0], window_next[pair][BinLevelW-1:0]};
+      end
+    end
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      level_sum[pair] = '0;
+      for (int index = 0; index < BinWindows; index++) begin
+        level_sum[pair] = level_sum[pair] + SumW'(history_next[pair][index]);
+      end
+      line_next[pair] = LevelW'(level_sum[pair] >> ShiftW);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history <= '0;
+    end else begin
+      history <= history_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Common bin
+  // ---------------------------------------------------------------------------
 
   // Second smallest of four
   always_comb begin
@@ -129,6 +166,10 @@ module jj_seq_bin
 
 `ifndef SYNTHESIS
   for (genvar pair = 0; pair < NumPairs; pair++) begin : g_check
+    window_level_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window |-> window_next[pair] >= LevelW'(1) && window_next[pair] <= LevelW'(223));
+
     line_level_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         load |-> line_next[pair] >= LevelW'(1) && line_next[pair] <= LevelW'(223));

@@ -18,7 +18,6 @@ module jj_seq_farend
     input  logic                              phase_move,
     input  logic                              training,
     input  logic                              echo_wait,
-    input  logic                              dwell_open,
     input  logic                              dwell_over,
     input  logic                              check_signal,
     input  logic                              check_corr,
@@ -28,6 +27,9 @@ module jj_seq_farend
     input  logic [   NumPairs-1:0][CorrW-1:0] corr,
     output logic [   NumPairs-1:0][ MseW-1:0] far_level,
     output logic                              far_trigger,
+    output logic                              confirming,
+    output logic                              confirming_next,
+    output logic                              confirm_window,
     output logic                              far_confirm,
     output logic                              loss,
     output logic                              tx_ready
@@ -41,6 +43,8 @@ module jj_seq_farend
   // ---------------------------------------------------------------------------
 
   logic [NumPairs-1:0][MseW-1:0] echo_level;
+  logic                          echo_known;
+  logic                          level_done;
   logic                          far_all;
   logic                          sig_all;
   logic                          sig_none;
@@ -60,32 +64,62 @@ module jj_seq_farend
     end
   end
 
+  // The lowest window after the dwell, so a window that the far end fills in
+  // part never raises the level that later windows are judged against.
+  assign level_done = echo_wait && counted_done && dwell_over && !confirming;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       echo_level <= '0;
+      echo_known <= 1'b0;
     end else if (phase_move) begin
       echo_level <= '0;
-    end else if (echo_wait && counted_done && dwell_open) begin
-      echo_level <= sig;
+      echo_known <= 1'b0;
+    end else if (level_done) begin
+      echo_known <= 1'b1;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        if (!echo_known || sig[pair] < echo_level[pair]) begin
+          echo_level[pair] <= sig[pair];
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Trigger and confirm
+  // Trigger and confirm windows
   // ---------------------------------------------------------------------------
 
-  logic confirming;
+  localparam int ConfirmW = $clog2(BinWindows);
+  localparam logic [ConfirmW-1:0] ConfirmLast = ConfirmW'(BinWindows - 1);
 
-  assign far_trigger = echo_wait && counted_done && dwell_over && !confirming && far_all;
-  assign far_confirm = echo_wait && counted_done && confirming && far_all;
+  logic [ConfirmW-1:0] confirm_count;
+  logic                confirm_fail;
+
+  assign far_trigger    = level_done && echo_known && far_all;
+  assign confirm_window = echo_wait && counted_done && confirming && far_all;
+  assign confirm_fail   = echo_wait && counted_done && confirming && !far_all;
+  assign far_confirm    = confirm_window && confirm_count == ConfirmLast;
+
+  always_comb begin
+    confirming_next = confirming;
+    if (phase_move || confirm_fail) begin
+      confirming_next = 1'b0;
+    end else if (far_trigger) begin
+      confirming_next = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      confirming <= 1'b0;
-    end else if (phase_move) begin
-      confirming <= 1'b0;
-    end else if (echo_wait && counted_done) begin
-      confirming <= !confirming && far_trigger;
+      confirming    <= 1'b0;
+      confirm_count <= '0;
+    end else begin
+      confirming <= confirming_next;
+      if (phase_move || confirm_fail || far_trigger) begin
+        confirm_count <= '0;
+      end else if (confirm_window) begin
+        confirm_count <= confirm_count + 1'b1;
+      end
     end
   end
 
@@ -167,6 +201,28 @@ module jj_seq_farend
 `ifndef SYNTHESIS
   trigger_and_confirm_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(far_trigger && far_confirm));
+
+  trigger_after_echo_known :
+  assert property (@(posedge clk) disable iff (!rst_n) far_trigger |-> echo_known);
+
+  echo_level_only_at_level_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !phase_move && !level_done |=> $stable(
+      echo_level
+  ) && $stable(
+      echo_known
+  ));
+
+  confirm_exit_at_last_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      far_confirm |-> confirming && confirm_count == ConfirmLast && far_all);
+
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_check
+    echo_level_never_rises :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        echo_known && !phase_move |=> echo_level[pair] <= $past(
+        echo_level[pair]
+    ));
+  end
 
   wait_after_energy :
   assert property (@(posedge clk) disable iff (!rst_n) tx_ready |-> energy_seen);

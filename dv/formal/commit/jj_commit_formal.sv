@@ -286,15 +286,15 @@ module jj_commit_formal
       19:      return 32'h2010_2739;
       20:      return 32'h0010_443A;
       21:      return 32'h1080_FF20;
-      22:      return 32'h0780_8080;
-      23:      return 32'h1008_0410;
+      22:      return 32'h0780_80E0;
+      23:      return 32'h1008_0460;
       24:      return 32'h028F_0666;
       25:      return 32'h0666_1000;
       26:      return 32'h0000_0010;
       27:      return 32'h0000_4008;
       28:      return 32'h1860_0830;
       29:      return 32'h0000_0800;
-      30:      return 32'h0018_0040;
+      30:      return 32'h0018_00A0;
       31:      return thresh_word(0, 4);
       32:      return thresh_word(4, 3);
       34:      return 32'h0800_0000;
