@@ -22,7 +22,7 @@ in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" and "held_checksums" [n, 5], "seq_phase" (the phase held, 8 for the
-hold-off), "running", and "attempts", a list of dicts with the first clock
+hold-off), "running", "enables" (the lane classes the sequencer enables), and "attempts", a list of dicts with the first clock
 c0, the number of clocks the path ran, the failure code or None, the
 clock and valid flag of every search done, and the applied map and found
 flag of the deskew search when the path stopped.
@@ -578,6 +578,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_bins = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_class = np.zeros(n, dtype=np.int64)
+    out_enables = np.zeros(n, dtype=np.int64)
     load_plan = {}
     bin_status = [0] * rm.NUM_PAIRS
     level_status = [0] * rm.NUM_PAIRS
@@ -623,6 +624,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         out_bins[clock] = bin_status
         out_levels[clock] = level_status
         out_class[clock] = sequencer.class_status()
+        out_enables[clock] = ctl["adapt_en"] if running else 0
         block.agc_target = block.seq_fields["master_target"] if role else int(config["agc_target"])
 
         # the path starts with a fresh search and stops with its decoder run
@@ -749,7 +751,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
             "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates,
-            "class_status": out_class}
+            "class_status": out_class, "enables": out_enables}
 
 
 # -----------------------------------------------------------------------------

@@ -37,6 +37,7 @@ LOAD_CLOCKS  = 16
 LOAD_DELAY   = 2
 SETTLE_UNIT  = 8
 WINDOW_AGE   = 3
+BIN_WINDOWS  = 4
 
 # phases as reported in rx_status[3:1]
 IDLE, GAIN, ECHO, TIMING, ALIGN, REFERENCE, DECISION, TRELLIS = range(8)
@@ -71,7 +72,7 @@ REG_CORR_23     = 0x17C
 REG_TIMING_CFG1 = 0x180
 REG_SEARCH_CFG  = 0x184
 REG_CLASS_STATUS = 0x188
-SEQ_FAREND_RESET = (24 << 16) | 64
+SEQ_FAREND_RESET = (24 << 16) | 160
 SEARCH_CFG_RESET = 8 << 24
 REG_ADAPT_CTRL  = 0x044
 
@@ -277,11 +278,15 @@ def empty_load(chosen=0):
 # -----------------------------------------------------------------------------
 # Error and signal estimator
 # -----------------------------------------------------------------------------
+def window_log2(win_log2):
+    return min(MSE_LOG2_MAX, max(MSE_LOG2_MIN, int(win_log2)))
+
+
 class Estimator:
     """Windowed mean squares of e_p and d_p and the correlation of d_p with r_p."""
 
     def __init__(self, win_log2):
-        self.log2 = min(MSE_LOG2_MAX, max(MSE_LOG2_MIN, int(win_log2)))
+        self.log2 = window_log2(win_log2)
         self.last = (1 << self.log2) - 1
         self.clear()
 
@@ -334,11 +339,13 @@ class Estimator:
 # -----------------------------------------------------------------------------
 # Controls
 # -----------------------------------------------------------------------------
-def classes_of(phase, master, join):
+def classes_of(phase, master, join, frozen=0):
     if phase in (GAIN, TIMING, ALIGN):
         return 0
+    if phase == ECHO and master:
+        return 0 if frozen else CLASSES_CANCEL
     if phase == ECHO:
-        return CLASSES_CANCEL | (CLASSES_RECEIVE if (not master and join) else 0)
+        return CLASSES_CANCEL | (CLASSES_RECEIVE if join else 0)
     if phase == REFERENCE:
         return CLASSES_ALL if master else CLASSES_RECEIVE
     return CLASSES_ALL
@@ -352,9 +359,9 @@ def mode_of(phase, master):
     return MODE_DECISION
 
 
-def controls(phase, master, settle, join=0, searching=0):
-    """Controls of a clock from its phase, the role of the attempt, the settle flag, the join bit and the
-    search flag."""
+def controls(phase, master, settle, join=0, searching=0, frozen=0):
+    """Controls of a clock from its phase, the role of the attempt, the settle flag, the join bit, the
+    search flag and the freeze of the master's confirm."""
     if phase not in ORDER_MASTER:
         return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
                 "trellis_en": 0, "five_level": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0,
@@ -363,7 +370,7 @@ def controls(phase, master, settle, join=0, searching=0):
     return {
         "run":         1,
         "mode":        mode_of(phase, master),
-        "adapt_en":    0 if searching else classes_of(phase, master, join),
+        "adapt_en":    0 if searching else classes_of(phase, master, join, frozen),
         "agc_en":      int(phase == GAIN),
         "dc_en":       int(after_gain and not searching),
         "loc_ok":      int(phase in (DECISION, TRELLIS)),
@@ -436,9 +443,14 @@ class Sequencer:
     def searching(self):
         return int(self.running and self.search is not None)
 
+    @property
+    def frozen(self):
+        """The master's cancellers held from the clock after the far-end trigger through its confirm."""
+        return int(self.state == ECHO and self.role == 1 and self.confirming)
+
     def controls(self):
         """Controls of the clock held now."""
-        return controls(self.state, self.role, self.settling, self.join, self.searching)
+        return controls(self.state, self.role, self.settling, self.join, self.searching, self.frozen)
 
     def class_status(self):
         """CLASS_STATUS as held now."""
@@ -465,7 +477,12 @@ class Sequencer:
         self.loss = 0
         self.join = 0
         self.echo_level = [0] * NUM_PAIRS
+        self.echo_seen = False
         self.confirming = False
+        self.confirm_count = 0
+        self.level_sum = [0] * NUM_PAIRS
+        self.gain_windows = []
+        self.settled_windows = 0
 
     def _start_attempt(self):
         self.state = GAIN
@@ -572,10 +589,20 @@ class Sequencer:
         mse = inputs["mse"]
         if phase == TRELLIS and n == 0:
             self.link_time = held_link_count
+        counted = bool(inputs["done"]) and n >= 2
         if phase == GAIN:
             changed = inputs["codes"] != inputs["previous_codes"]
             self.gain_settle = 0 if n == 0 or changed else self.gain_settle + 1
-        counted = bool(inputs["done"]) and n >= 2
+
+            # windows that lie entirely at unchanged codes
+            settled = counted and self.gain_settle >= 1 << window_log2(fields["mse_win_log2"])
+            if self.gain_settle == 0:
+                self.settled_windows = 0
+            elif settled:
+                self.settled_windows = min(BIN_WINDOWS, self.settled_windows + 1)
+            if counted:
+                self.gain_windows = (self.gain_windows + [[line_level(value, code) for value, code
+                                                           in zip(sig, inputs["codes"])]])[-BIN_WINDOWS:]
         if counted:
             self.shown = True
         shown = self.shown
@@ -652,22 +679,30 @@ class Sequencer:
         trigger = False
         dwell = unit * at_least_one(fields["echo_dwell"])
         if phase == GAIN:
-            if self.gain_settle >= unit * at_least_one(fields["gain_settle"]) - 1:
+            if (self.gain_settle >= unit * at_least_one(fields["gain_settle"]) - 1
+                    and (role or self.settled_windows >= BIN_WINDOWS)):
                 next_phase = next_phase_of(GAIN, role)
         elif phase == ECHO and role:
             far = [max(0, value - level) for value, level in zip(sig, self.echo_level)]
-            if counted and n <= dwell:
-                self.echo_level = list(sig)
             if counted and n >= dwell + 1:
                 present = all(value >= signal for value in far)
                 if self.confirming:
                     if present:
-                        next_phase = TIMING
-                        self.levels_source = far
+                        self.confirm_count += 1
+                        self.level_sum = [total + line_level(value, code)
+                                          for total, value, code in zip(self.level_sum, far, inputs["codes"])]
+                        if self.confirm_count == BIN_WINDOWS:
+                            next_phase = TIMING
+                            self.levels_source = [total // BIN_WINDOWS for total in self.level_sum]
                     else:
                         self.confirming = False
-                elif present:
-                    trigger = True
+                else:
+                    trigger = present and self.echo_seen
+
+                    # lowest echo-only level since the dwell, which the far end can only raise
+                    self.echo_level = ([min(value, level) for value, level in zip(sig, self.echo_level)]
+                                       if self.echo_seen else list(sig))
+                    self.echo_seen = True
         elif phase == ECHO:
             if n >= dwell - 1 and shown and all(value < fields["thresh_reference"] for value in mse):
                 next_phase = DECISION
@@ -719,17 +754,21 @@ class Sequencer:
         if trigger:
             raised["window_restart"] = 1
             self.confirming = True
+            self.confirm_count = 0
+            self.level_sum = [0] * NUM_PAIRS
         if search_retry and next_phase is None:
             raised["search_start"] = 1
         if next_phase is not None:
             raised["window_restart"] = 1
+            if next_phase == ECHO and role:
+                raised["schedule_restart"] = 1
             if next_phase == TRELLIS:
                 raised["link_up"] = 1
             if next_phase == ALIGN and not fields["map_ovr"]:
                 raised["search_start"] = 1
             self.search = None
             if next_phase == TIMING:
-                self._choose_bins(role, sig, inputs["codes"], raised)
+                self._choose_bins(role, inputs["codes"], raised)
                 self._move_load(role, raised)
             self.state = next_phase
             self._new_phase()
@@ -743,10 +782,13 @@ class Sequencer:
               and mse[fields["timing_pair"]] < fields["thresh_timing"] and self.move_left == 0):
             self._start_search(raised)
 
-    def _choose_bins(self, role, sig, codes, raised):
+    def _choose_bins(self, role, codes, raised):
         fields = self.fields
-        source = self.levels_source if role else sig
-        levels = [line_level(value, code) for value, code in zip(source, codes)]
+        if role:
+            levels = list(self.levels_source)
+        else:
+            windows = self.gain_windows
+            levels = [sum(window[pair] for window in windows) // BIN_WINDOWS for pair in range(NUM_PAIRS)]
         if fields["force_en"]:
             bins = [fields["force_bin"]] * NUM_PAIRS
         else:

@@ -47,7 +47,8 @@ def shown(memory):
 
 
 def exit_gain(memory, inp, fields, unit):
-    return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1
+    settled = memory["role"] == 1 or memory["settled"] == 4
+    return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1 and settled
 
 
 def exit_timing(memory, inp, fields, unit):
@@ -87,12 +88,39 @@ def qdb_reference(value):
     return 12 * exponent + int(np.floor(40 * np.log10(1 + mantissa / 16) + 0.5))
 
 
-def reference_bins(fields, levels, codes):
-    line = [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
+def window_line(levels, codes):
+    return [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
+
+
+def mean_of_windows(windows):
+    """Line level of every pair from four window line levels, the floor of their mean."""
+    return [int(np.floor(sum(window[pair] for window in windows) / 4)) for pair in range(4)]
+
+
+def reference_bins(fields, line):
     if fields["force_en"]:
-        return [fields["force_bin"]] * 4, line
+        return [fields["force_bin"]] * 4
     shared = int(np.sort(line)[1])
-    return [sum(shared < threshold for threshold in fields["bin_thresh"])] * 4, line
+    return [sum(shared < threshold for threshold in fields["bin_thresh"])] * 4
+
+
+# lane classes of the phase table, bits FFE, gain, echo, NEXT, DFE
+ALL_FIVE = 0b11111
+CANCELLERS = 0b01100
+RECEIVER = 0b10011
+
+
+def reference_classes(state, role, join, searching, frozen):
+    """Enabled classes of a clock; the master's cancellers hold from the clock after its trigger."""
+    if state not in PHASES or searching or state in (1, 3, 4):
+        return 0
+    if state == 2:
+        if role == 1:
+            return 0 if frozen else CANCELLERS
+        return ALL_FIVE if join else CANCELLERS
+    if state == 5:
+        return ALL_FIVE if role == 1 else RECEIVER
+    return ALL_FIVE
 
 
 def quiet_outputs():
@@ -188,6 +216,8 @@ def reference_sequencer(fields, unit, stream):
         record = {"state": state, "fail": memory["fail"], "join": memory["join"] if running else 0,
                   "settling": int(running and memory["settle"] > 0), "requests": due,
                   "entries": list(memory["entries"]), "searching": int(running and memory["search"] is not None)}
+        record["classes"] = reference_classes(state, memory["role"], record["join"], record["searching"],
+                                              state == 2 and memory.get("confirm") is not None)
         for name, key in (("failures", "startup_fail"), ("retrains", "retrain"), ("ovl_min", "ovl_min")):
             memory[name] = min(0xFFFF, memory[name] + due[key])
         record["counts"] = (memory["failures"], memory["retrains"], memory["ovl_min"])
@@ -260,22 +290,32 @@ def reference_sequencer(fields, unit, stream):
                             overload.append("fail" if memory["steps"] >= fields["ovl_steps"] else "step")
             link_fail = phase == 7 and bool(inp["link_fail"])
 
-            # master echo phase: echo-only level, trigger and confirm
+            # master echo phase: lowest echo-only level after the dwell, trigger and four confirm windows
             trigger = False
             confirmed = False
             dwell = unit * one(fields["echo_dwell"])
-            if phase == 2 and role == 1:
-                far = [max(0, value - echo) for value, echo in zip(inp["sig"], memory["echo"])]
-                if counted and n <= dwell:
-                    memory["echo"] = list(inp["sig"])
-                if counted and n >= dwell + 1:
-                    present = all_at_least(far, signal)
-                    if memory["confirm"]:
-                        confirmed = present
-                        memory["confirm"] = present
-                        memory["far"] = far
-                    elif present:
-                        trigger = True
+            if phase == 2 and role == 1 and counted and n >= dwell + 1:
+                lowest = memory["echo"]
+                far = None if lowest is None else [max(0, value - echo) for value, echo in zip(inp["sig"], lowest)]
+                present = far is not None and all_at_least(far, signal)
+                if memory["confirm"] is not None:
+                    if present:
+                        memory["confirm"].append(window_line(far, inp["codes"]))
+                        confirmed = len(memory["confirm"]) == 4
+                        if confirmed:
+                            memory["far"] = mean_of_windows(memory["confirm"])
+                    else:
+                        memory["confirm"] = None
+                else:
+                    # a level done, the trigger included
+                    trigger = present
+                    memory["echo"] = list(inp["sig"]) if lowest is None else \
+                        [min(value, echo) for value, echo in zip(inp["sig"], lowest)]
+            if phase == 1 and counted:
+                memory["gain_windows"] = (memory["gain_windows"] + [window_line(inp["sig"], inp["codes"])])[-4:]
+            if phase == 1:
+                whole = counted and memory["settle_count"] >= 2 ** min(14, max(4, fields["mse_win_log2"]))
+                memory["settled"] = 0 if memory["settle_count"] == 0 else min(4, memory["settled"] + int(whole))
             if phase == 3 and memory["search"] is not None:
                 search_events(memory, inp, now)
             exits = {1: exit_gain, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
@@ -315,7 +355,7 @@ def reference_sequencer(fields, unit, stream):
                     memory["settle"] = unit * one(fields["ovl_settle"])
                 if trigger:
                     due["window_restart"] = 1
-                    memory["confirm"] = True
+                    memory["confirm"] = []
             if target[0] == "stay" and phase == 3:
                 if memory["search"] is not None:
                     search_moves(memory, fields, now, due)
@@ -325,13 +365,18 @@ def reference_sequencer(fields, unit, stream):
             if target[0] == "exit":
                 memory["search"] = None
                 due["window_restart"] = 1
+                if following == 2 and role == 1:
+                    due["schedule_restart"] = 1
                 if following == 7:
                     due["link_up"] = 1
                 if following == 4 and not fields["map_ovr"]:
                     due["search_start"] = 1
                 if following == 3:
-                    levels = memory["far"] if role == 1 else inp["sig"]
-                    bins, line = reference_bins(fields, levels, inp["codes"])
+                    if role == 1:
+                        line = memory["far"]
+                    else:
+                        line = mean_of_windows(memory["gain_windows"])
+                    bins = reference_bins(fields, line)
                     due.update(bins=bins, levels=line)
                     memory["bin"] = bins[0]
                     start = 0 if role == 1 else 8
@@ -367,7 +412,8 @@ def reference_sequencer(fields, unit, stream):
             memory["attempts"] = min(255, memory["attempts"] + 1)
             memory.update(state=1, a=0, k=0, steps=0, settle=0, energy=None, tx_ready=0)
             memory.update(n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0, quiet=0, join=0,
-                          join_next=0, echo=[0, 0, 0, 0], confirm=False, far=[0, 0, 0, 0])
+                          join_next=0, echo=None, confirm=None, far=[0, 0, 0, 0], gain_windows=[],
+                          settled=0)
         elif kind == "stay" and state == HOLD:
             memory["hold"] += 1
         elif kind in ("fail", "retrain"):
@@ -379,7 +425,7 @@ def reference_sequencer(fields, unit, stream):
                 memory["code"] = value
         elif kind == "exit":
             memory.update(state=value, n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0,
-                          quiet=0, join=0, join_next=0, echo=[0, 0, 0, 0], confirm=False)
+                          quiet=0, join=0, join_next=0, echo=None, confirm=None)
         record["link_time"] = memory["link_time"]
         record["attempts"] = memory["attempts"]
         record["code"] = memory["code"]
@@ -396,12 +442,14 @@ def random_fields(rng):
         ovl_steps=int(rng.integers(0, 3)), retrain_windows=int(rng.integers(0, 3)),
         data_count=int(rng.integers(0, 4)), map_ovr=int(rng.integers(0, 2)), tx_wait=int(rng.integers(0, 2)),
         presence=int(rng.integers(0, 30)), bin_thresh=sorted(rng.integers(0, 224, 7).tolist(), reverse=True),
-        force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3),
+        force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3), mse_win_log2=int(rng.integers(0, 6)),
         thresh_timing=500, thresh_reference=300, thresh_retrain=800, thresh_signal=400)
     # half of the walks leave the timing phase time for whole phase-class searches
     fields.update(settle=int(rng.integers(0, 3)), timing_pair=int(rng.integers(0, 4)),
                   class_force_en=[int(v) for v in rng.random(4) < 0.25],
                   force_class=[int(v) for v in rng.integers(0, 8, 4)])
+    # the slave's four settled gain windows and the master's five far-end windows need longer phases
+    fields["timeout"].update({phase: int(rng.choice([0, 3, 25, 40])) for phase in (sq.GAIN, sq.ECHO)})
     if rng.random() < 0.5:
         fields["timeout"][sq.TIMING] = 0
         fields["timeout"].update({phase: int(rng.choice([0, 15, 60])) for phase in (sq.ALIGN, sq.REFERENCE, sq.DECISION)})
@@ -416,24 +464,28 @@ def random_stream(rng, n, master=None, calm=False):
     codes = [16, 16, 16, 16]
     locked = 0
     data_rate = 0.6
+    # a far end that comes and goes for stretches lifts every level above the echo-only floor
+    far = 0
     stream = []
     for clock in range(n):
         if master is None and rng.random() < 0.0005:
             role ^= 1
         if rng.random() < 0.003:
             data_rate = 0.6 - data_rate
-        if rng.random() < 0.02:
+        if rng.random() < 0.006:
             codes = list(codes)
             codes[int(rng.integers(0, 4))] = int(rng.integers(0, 3))
         if rng.random() < 0.01:
             locked ^= 1
+        if rng.random() < 0.004:
+            far = 700 - far
         window_end = clock % 8 == 7
         stream.append({
             "enabled": bool(enabled[clock]), "master": role, "codes": codes,
             "window_end": window_end, "event": bool(rng.random() < events),
             "flags": [int(v) for v in rng.random(4) < 0.4],
             "mse": [int(v) for v in rng.integers(0, 1000 if rng.random() < 0.5 else 320, 4)],
-            "sig": [int(v) for v in rng.integers(200, 1000, 4)],
+            "sig": [int(v) + far for v in rng.integers(200, 1000, 4)],
             "corr": [int(v) for v in rng.integers(-10, 80, 4)],
             "done": bool(rng.random() < 0.1), "locked": locked, "search_done": bool(rng.random() < 0.02),
             "search_valid": bool(rng.random() < 0.5), "timing_acquire": bool(rng.random() < 0.3),
@@ -457,6 +509,7 @@ def model_sequencer(fields, unit, stream):
         record = {"state": state, "fail": sequencer.fail_flag,
                   "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling),
                   "entries": list(sequencer.entries), "searching": sequencer.searching}
+        record["classes"] = sequencer.controls()["adapt_en"] if sequencer.running else 0
         step = dict(inp, previous_codes=previous)
         out = sequencer.clock(step)
         previous = list(inp["codes"])
@@ -485,7 +538,7 @@ def visited(records):
     return order
 
 
-WALK_SEEDS = 24
+WALK_SEEDS = 40
 
 
 def walk_of(seed):
@@ -532,6 +585,9 @@ def test_random_walks_reach_every_rule():
     assert ends["exit"] > 0 and ends["again"] > 0, ends
 
 
+# Echo dwell of one unit from about clock 6, so the first level done of windows every 10 clocks is at 20
+ECHO_ONLY_END = 30
+
 # Every pair forced and the shortest settle, so a phase-class search of the directed walks lasts about
 # 200 clocks.
 FAST_SEARCH = {"class_force_en": [1] * 4, "settle": 1}
@@ -554,8 +610,8 @@ def test_sequencer_walks_every_phase(master):
     stream = walk_stream(700, master)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        # the master's echo-only level, then the far end from clock 12
-        if master and clock < 12:
+        # the master's echo-only level through its first level done, then the far end
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     assert visited(got) == [0, START] + ORDER[master]
@@ -570,7 +626,7 @@ def test_decision_exit_needs_coded_data_on_every_pair(master):
     stream = walk_stream(1000, master, data_hits=[True, True, False, True])
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        if master and clock < 12:
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     assert visited(got)[-1] == 6
@@ -597,7 +653,7 @@ def test_trellis_loses_the_far_end_without_coded_data(master, windows):
     stream = walk_stream(needed + 1200, master)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        if master and clock < 12:
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     trellis = [clock for clock, record in enumerate(got) if record["state"] == 7][0]
@@ -674,11 +730,11 @@ def test_attempt_limit_zero_acts_as_one():
 
 
 def test_overload_steps_then_failure():
-    # slave in the timing phase: two gain steps allowed, the third persistence fails with code 9
+    # master in the echo phase: two gain steps allowed, the third persistence fails with code 9
     fields = random_fields(np.random.default_rng(4))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=2, ovl_steps=2, ovl_settle=1, holdoff=3)
-    stream = quiet_stream(300)
+    stream = quiet_stream(300, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock % 2 == 1, event=True, flags=[1, 0, 0, 1], codes=[5, 16, 16, 5])
     got, _ = compare_walk(fields, stream)
@@ -700,11 +756,11 @@ def test_overload_at_gain_floor_is_an_event():
     fields = random_fields(np.random.default_rng(5))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=5, holdoff=3)
-    stream = quiet_stream(40)
+    stream = quiet_stream(40, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock in (20, 30), event=True, flags=[0, 1, 0, 0], codes=[0, 0, 16, 16])
     got, sequencer = compare_walk(fields, stream)
-    assert all(record["state"] == sq.TIMING for record in got[20:40])
+    assert all(record["state"] == sq.ECHO for record in got[20:40])
     assert [clock for clock, record in enumerate(got) if record["requests"]["ovl_min"]] == [21, 31]
     assert sequencer.ovl_min == 2 and sequencer.failures == 0
     assert not any(any(record["requests"]["gain_down"]) for record in got)
@@ -714,7 +770,7 @@ def test_minimum_gain_event_and_step_failure_together():
     fields = random_fields(np.random.default_rng(5))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=0, holdoff=3)
-    stream = quiet_stream(24)
+    stream = quiet_stream(24, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock == 20, event=True, flags=[1, 1, 0, 0], codes=[0, 3, 16, 16])
     got, sequencer = compare_walk(fields, stream)
@@ -1413,11 +1469,12 @@ def short_gear_word(units=2):
     return (rm.SHADOW[rm.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (units << 24)
 
 
-def phase_words(phases, master, timing_pair=0, searching=None):
+def phase_words(phases, master, timing_pair=0, searching=None, frozen=None):
     ctrl, adapt = [], []
     searching = np.zeros(len(phases), dtype=np.int64) if searching is None else searching
-    for phase, search in zip(phases, searching):
-        ctl = sq.controls(int(phase), master, False, searching=int(search))
+    frozen = np.zeros(len(phases), dtype=np.int64) if frozen is None else frozen
+    for phase, search, held in zip(phases, searching, frozen):
+        ctl = sq.controls(int(phase), master, False, searching=int(search), frozen=int(held))
         assert not ctl["flywheel"], "the test-mode path has no flywheel input"
         ctrl.append(ctl["run"] | ctl["trellis_en"] << 1 | ctl["agc_en"] << 2 | ctl["dc_en"] << 3
                     | ctl["loc_ok"] << 4 | ctl["timing_en"] << 6)
@@ -1464,7 +1521,13 @@ def test_attempts_match_test_mode_path(master, ideal_package):
     adc, tx, _ = training_stimulus(n, master, n)
     link = np.ones(n, dtype=np.int64)
     link[3500:3505] = 0
-    registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
+    if master:
+        # the far end is silent through the gain phase, the dwell and the first level window of each attempt
+        for c0 in (4, 3509):
+            adc[c0:c0 + 2200] = np.random.default_rng(c0).integers(-3, 4, (2200, 4))
+    # windows of 64 clocks, so the four settled gain windows and the confirm windows fit the attempts
+    registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13),
+                                rm.REG_SEQ_CFG: (rm.SHADOW[rm.REG_SEQ_CFG][1] & ~0xF) | 6})
     result = am.run_auto(adc, tx, link, np.full(n, master), registers, "edge", phase_initial=40)
     attempts = result["attempts"]
     # idle sees link_enable in clock 2, the start clock is 3 and c0 is 4
@@ -1479,7 +1542,15 @@ def test_attempts_match_test_mode_path(master, ideal_package):
         assert np.any(phases[:stop] == sq.TIMING)
         span = slice(c0, c0 + stop)
         searching = (result["class_status"][c0:c0 + stop] >> 16) & 1
-        ctrl, adapt = phase_words(phases[:stop], master, timing_pair=1, searching=searching)
+        # the master's cancellers hold from the clock after the far-end trigger to the end of the phase
+        frozen = (phases[:stop] == sq.ECHO) & (result["enables"][c0:c0 + stop] == 0)
+        if master:
+            echo = np.flatnonzero(phases[:stop] == sq.ECHO)
+            held = int(np.argmax(frozen))
+            assert frozen[held:echo[-1] + 1].all() and not frozen[:held].any()
+            # four whole confirm windows of 64 clocks from two clocks after the trigger, the exit at the fourth
+            assert echo[-1] - held + 1 == 2 + 4 * 64
+        ctrl, adapt = phase_words(phases[:stop], master, timing_pair=1, searching=searching, frozen=frozen)
         words = dict(registers)
         words.update({rm.REG_CTRL: ctrl, rm.REG_ADAPT_CTRL: adapt})
         config = rm.decode_config(words)
@@ -1527,7 +1598,8 @@ def test_overload_gain_down_in_the_timing_phase(ideal_package):
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), auto_registers(),
                          "edge")
     assert result["attempts"][0]["c0"] == c0
-    assert result["seq_phase"][c0 + 4096] == sq.TIMING
+    # the fourth settled window of the slave's gain phase ends with its done in clock n = 4096
+    assert result["seq_phase"][c0 + 4096] == sq.GAIN and result["seq_phase"][c0 + 4097] == sq.TIMING
     third = c0 + 7167 + 2
     pga = result["pga"]
     assert np.all(pga[c0:third + 2] == 16)
@@ -1549,7 +1621,7 @@ def test_schedule_restart_after_gain_down_matches_test_mode(ideal_package):
     request = c0 + 7167 + 3
     assert result["pga"][request + 1].tolist() == [16, 16, 15, 16] and result["pga"][request].tolist() == [16] * 4
     phases = result["seq_phase"][c0:]
-    assert np.all(phases[4096:] == sq.TIMING)
+    assert np.all(phases[4097:] == sq.TIMING)
     ctrl, adapt = phase_words(phases, 0, timing_pair=1, searching=(result["class_status"][c0:] >> 16) & 1)
     restarted = adapt.copy()
     restarted[request + 1 - c0:] |= 0x3
