@@ -874,31 +874,66 @@ def test_master_echo_waits_without_a_loss_check():
     assert visited(got) == [0, START, sq.GAIN, sq.ECHO]
 
 
-def test_master_echo_trigger_confirm_and_bins():
-    # echo-only level 300 through the dwell, then the far end adds 600: the first full window after
-    # the dwell triggers a restart, the next one confirms and the bins use F = sig - E
-    fields = directed_fields(thresh_signal=400, bin_thresh=[200, 150, 120, 100, 80, 60, 40])
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4, codes=[10, 11, 12, 13])
+def echo_stream(n, sig=300, codes=(16, 16, 16, 16), period=8):
+    """A master with windows every period clocks and an echo-only level of sig."""
+    stream = walk_stream(n, 1, sig=[sig] * 4, data_hits=[False] * 4, codes=list(codes))
     for clock, inp in enumerate(stream):
-        inp["done"] = clock % 8 == 0
+        inp["done"] = clock % period == 0
+    return stream
+
+
+def level_dones(fields, stream):
+    """Clocks of the master's dones after the dwell, where the echo-only level is read."""
     echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
-    dwell = 2 * SMALL_UNIT
-    for clock in range(echo + dwell + 1, 400):
-        stream[clock]["sig"] = [900, 950, 1000, 1050]
-    got, _ = compare_walk(fields, stream)
-    triggers = [clock for clock in range(echo, 400) if got[clock]["requests"]["window_restart"]
-                and got[clock - 1]["state"] == sq.ECHO and got[clock]["state"] == sq.ECHO]
-    first_done = next(clock for clock in range(echo + dwell + 1, 400) if stream[clock]["done"])
-    assert triggers == [first_done + 1]
-    second_done = next(clock for clock in range(first_done + 1, 400) if stream[clock]["done"])
-    assert got[second_done]["state"] == sq.ECHO and got[second_done + 1]["state"] == sq.TIMING
-    load = got[second_done + 1]["requests"]
-    assert load["load"] == {"pairs": [1] * 4, "entries": fields["force_class"], "bin": load["bins"][0]}
+    dwell = SMALL_UNIT * one(fields["echo_dwell"])
+    return echo, [clock for clock in range(echo + dwell + 1, len(stream)) if stream[clock]["done"]]
+
+
+def echo_restarts(got, echo, end):
+    """Clocks of the far-end triggers, one before their window restart."""
+    return [clock - 1 for clock in range(echo + 1, end) if got[clock]["requests"]["window_restart"]
+            and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO]
+
+
+def test_master_echo_trigger_confirm_and_bins():
+    # echo-only level 300 in the first level window, then the far end adds 600 to 750: the second
+    # level done triggers, the four dones after it confirm and their mean line level picks the bin
+    thresholds = [200, 150, 120, 100, 80, 60, 40]
+    fields = directed_fields(thresh_signal=400, bin_thresh=thresholds)
+    stream = echo_stream(400, codes=[10, 11, 12, 13])
+    echo, dones = level_dones(fields, stream)
     far = [600, 650, 700, 750]
+    for clock in range(dones[0] + 1, 400):
+        stream[clock]["sig"] = [300 + value for value in far]
+    got, _ = compare_walk(fields, stream)
+    assert echo_restarts(got, echo, 400) == [dones[1]]
+    assert all(got[clock]["state"] == sq.ECHO for clock in range(echo, dones[5] + 1))
+    assert got[dones[5] + 1]["state"] == sq.TIMING
+    load = got[dones[5] + 1]["requests"]
+    assert load["load"] == {"pairs": [1] * 4, "entries": fields["force_class"], "bin": load["bins"][0]}
     levels = [qdb_reference(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
     assert load["levels"] == levels
     second = sorted(levels)[1]
-    assert load["bins"] == [sum(second < threshold for threshold in [200, 150, 120, 100, 80, 60, 40])] * 4
+    assert load["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
+
+
+def test_master_cancellers_freeze_in_the_clock_after_the_trigger():
+    # echo and NEXT train from the first echo clock through the trigger clock and hold from the next
+    # clock through the confirm, timing and align phases; all five train again in the reference phase
+    fields = directed_fields(thresh_signal=400)
+    stream = echo_stream(600)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] + 1, 600):
+        stream[clock]["sig"] = [900] * 4
+    got, _ = compare_walk(fields, stream)
+    trigger = dones[1]
+    assert echo_restarts(got, echo, 600) == [trigger]
+    assert all(got[clock]["classes"] == sq.CLASSES_CANCEL for clock in range(echo, trigger + 1))
+    timing = phase_clocks(got, sq.TIMING)
+    reference = phase_clocks(got, sq.REFERENCE)
+    assert all(got[clock]["classes"] == 0 for clock in range(trigger + 1, reference[0]))
+    assert got[timing[0] - 1]["state"] == sq.ECHO and got[reference[0]]["classes"] == sq.CLASSES_ALL
+    assert got[reference[0] - 1]["state"] == sq.ALIGN
 
 
 def test_one_bin_from_the_second_lowest_level():
@@ -908,35 +943,205 @@ def test_one_bin_from_the_second_lowest_level():
     cases = [([9000, 300, 2000, 250], [4, 4, 4, 4]), ([300, 300, 9000, 9000], [2, 2, 2, 2]),
              ([40, 30, 900, 20], [10, 0, 16, 8]), ([65535, 1, 1, 65535], [0, 31, 31, 0])]
     for values, codes in cases:
-        raised = {}
-        sq.Sequencer(fields, SMALL_UNIT)._choose_bins(0, values, codes, raised)
         line = [qdb_reference(value) + 32 - code for value, code in zip(values, codes)]
-        assert raised["levels"] == line
-        second = sorted(line)[1]
-        assert raised["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
+        for role in (0, 1):
+            raised = {}
+            sequencer = sq.Sequencer(fields, SMALL_UNIT)
+            sequencer.levels_source = list(line)
+            sequencer.gain_windows = [list(line)] * 4
+            sequencer._choose_bins(role, codes, raised)
+            assert raised["levels"] == line
+            second = sorted(line)[1]
+            assert raised["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
     forced = directed_fields(bin_thresh=thresholds, force_en=1, force_bin=5)
     raised = {}
-    sq.Sequencer(forced, SMALL_UNIT)._choose_bins(0, [1000] * 4, [0] * 4, raised)
+    sequencer = sq.Sequencer(forced, SMALL_UNIT)
+    sequencer.gain_windows = [[100] * 4] * 4
+    sequencer._choose_bins(0, [0] * 4, raised)
     assert raised["bins"] == [5] * 4
 
 
 def test_master_echo_confirm_fails_and_waits_again():
+    # the far end shows for the trigger and one confirm window, then a window without it sends the
+    # phase back to waiting, where the cancellers train again; that done is no level done, so the
+    # echo-only level stays 300 and the far end's return triggers again
     fields = directed_fields(thresh_signal=400)
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4)
-    for clock, inp in enumerate(stream):
-        inp["done"] = clock % 8 == 0
-    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
-    dones = [clock for clock in range(echo + 2 * SMALL_UNIT + 1, 400) if stream[clock]["done"]]
-    for clock in range(dones[0] - 4, dones[0] + 1):
+    stream = echo_stream(500)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] + 1, dones[2] + 1):
         stream[clock]["sig"] = [900] * 4
-    for clock in range(dones[2] - 4, 400):
-        stream[clock]["sig"] = [900] * 4
+    for clock in range(dones[2] + 1, dones[3] + 1):
+        stream[clock]["sig"] = [250, 900, 900, 900]
+    for clock in range(dones[3] + 1, 500):
+        stream[clock]["sig"] = [700] * 4
     got, _ = compare_walk(fields, stream)
-    # trigger at dones[0], failed confirm at dones[1], trigger at dones[2], exit at dones[3]
-    assert got[dones[1] + 1]["state"] == sq.ECHO and got[dones[3]]["state"] == sq.ECHO
-    assert got[dones[3] + 1]["state"] == sq.TIMING
-    assert [clock - 1 for clock in range(echo, dones[3]) if got[clock]["requests"]["window_restart"]
-            and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO] == [dones[0], dones[2]]
+    # trigger at dones[1], confirm at dones[2], failure at dones[3]; the echo-only level 300 makes
+    # dones[4] a trigger (700 - 300 >= 400), confirmed at dones[5] to dones[8]
+    assert echo_restarts(got, echo, 500) == [dones[1], dones[4]]
+    assert all(got[clock]["classes"] == 0 for clock in range(dones[1] + 1, dones[3] + 1))
+    assert all(got[clock]["classes"] == sq.CLASSES_CANCEL for clock in range(dones[3] + 1, dones[4] + 1))
+    assert all(got[clock]["classes"] == 0 for clock in range(dones[4] + 1, dones[8] + 1))
+    assert got[dones[8]]["state"] == sq.ECHO and got[dones[8] + 1]["state"] == sq.TIMING
+    assert got[dones[8] + 1]["requests"]["levels"] == [qdb_reference(400) + 32 - 16] * 4
+
+
+def test_master_needs_a_level_window_before_the_trigger():
+    # the far end already fills the first level window, so it sets the echo-only level itself and
+    # no later window triggers: the phase times out with code 2
+    fields = directed_fields(thresh_signal=400)
+    fields["timeout"][sq.ECHO] = 30
+    stream = echo_stream(300)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] - 7, 300):
+        stream[clock]["sig"] = [900] * 4
+    got, sequencer = compare_walk(fields, stream)
+    assert echo_restarts(got, echo, 300) == []
+    assert got[echo + 30 * SMALL_UNIT]["state"] == HOLD and sequencer.fail_code == sq.ECHO
+
+
+def level_of_code(code):
+    """The smallest mean square whose level code is code."""
+    return next(value for value in range(1, 65536) if qdb_reference(value) >= code)
+
+
+# line-level offsets of four windows within the spread of one window (5 codes low to 3 high), whose
+# mean is one code low while the last window alone reads 5 low
+WINDOW_OFFSETS = (3, -1, 0, -5)
+SPREAD_THRESHOLDS = [204, 198, 192, 186, 180, 174, 168]
+SPREAD_LEVEL = 183
+
+
+@pytest.mark.parametrize("master", [1, 0])
+def test_bin_from_the_mean_of_four_windows(master):
+    fields = directed_fields(thresh_signal=400, bin_thresh=SPREAD_THRESHOLDS, mse_win_log2=4)
+    codes = [6, 6, 6, 6]
+    windows = [[level_of_code(SPREAD_LEVEL + offset - 32 + code) for code in codes] for offset in WINDOW_OFFSETS]
+    stream = walk_stream(600, master, sig=[300] * 4, data_hits=[False] * 4, codes=codes)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 16 == 0
+    if master:
+        echo, dones = level_dones(fields, stream)
+        window_dones = dones[2:6]
+        for clock in range(dones[0] + 1, 600):
+            stream[clock]["sig"] = [300 + windows[0][pair] for pair in range(4)]
+        for done, levels in zip(window_dones, windows):
+            for clock in range(done - 15, done + 1):
+                stream[clock]["sig"] = [300 + value for value in levels]
+    else:
+        gain = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.GAIN)
+        dones = [clock for clock in gain if stream[clock]["done"] and clock - gain[0] >= 16]
+        window_dones = dones[:4]
+        stream[gain[0] + 2]["done"] = True
+        stream[gain[0] + 2]["sig"] = [999] * 4
+        for done, levels in zip(window_dones, windows):
+            stream[done]["sig"] = list(levels)
+    got, _ = compare_walk(fields, stream)
+    move = window_dones[-1]
+    assert got[move]["state"] == (sq.ECHO if master else sq.GAIN) and got[move + 1]["state"] == sq.TIMING
+    raised = got[move + 1]["requests"]
+    assert raised["levels"] == [SPREAD_LEVEL - 1] * 4
+    bin_of = [sum(level < threshold for threshold in SPREAD_THRESHOLDS) for level in (SPREAD_LEVEL,
+              SPREAD_LEVEL - 1, SPREAD_LEVEL + WINDOW_OFFSETS[-1])]
+    assert bin_of[0] == bin_of[1] != bin_of[2]
+    assert raised["bins"] == [bin_of[0]] * 4
+
+
+def test_slave_reads_four_settled_gain_windows():
+    # a code change in the middle of the gain phase: the dones before it and the first done after it,
+    # whose window started before it, are not settled; the exit waits for four settled dones although the
+    # settle time has passed, and the levels come from those four windows at the codes of the move
+    fields = directed_fields(mse_win_log2=4, gain_settle=2)
+    stream = walk_stream(400, 0, sig=[5000] * 4, data_hits=[False] * 4, codes=[6] * 4)
+    gain = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.GAIN)[0]
+    change = gain + 40
+    for clock, inp in enumerate(stream):
+        inp["done"] = (clock - gain - 8) % 16 == 0 and clock > gain
+        inp["codes"] = [6] * 4 if clock < change else [9, 6, 6, 6]
+    dones = [clock for clock in range(change, 400) if stream[clock]["done"]]
+    values = [[1000 + 200 * index + 10 * pair for pair in range(4)] for index in range(6)]
+    for done, value in zip(dones, values):
+        stream[done]["sig"] = value
+    got, _ = compare_walk(fields, stream)
+    # dones[0] is 8 clocks after the change, so its window is not settled; dones[1] to dones[4] are
+    assert got[dones[4]]["state"] == sq.GAIN and got[dones[4] + 1]["state"] == sq.TIMING
+    assert dones[4] - change > 2 * SMALL_UNIT
+    expected = [sum(qdb_reference(values[index][pair]) + 32 - [9, 6, 6, 6][pair] for index in range(1, 5)) // 4
+                for pair in range(4)]
+    assert got[dones[4] + 1]["requests"]["levels"] == expected
+
+
+# -----------------------------------------------------------------------------
+# Master's echo phase with a converging canceller, far end at 160 m
+# -----------------------------------------------------------------------------
+# The echo residual falls by 1/24 of its excess over the floor in every clock in which the sequencer
+# enables the cancellers, so it is still falling after the dwell. Windows are 16 clocks and the dwell
+# 16 units of 4 clocks (64 clocks).
+RESIDUAL_START = 40000
+RESIDUAL_FLOOR = 300
+RESIDUAL_RATE  = 24
+LONG_WINDOW    = 16
+LONG_DWELL     = 16
+
+
+@pytest.fixture(scope="module")
+def far_level_160m():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+    import jj_preset_gen as preset
+    detail = preset.level_detail(160, "master", code=0, logical_pair=1)
+    return detail["level"], preset.acceptable_bins(160, "master", code=0), \
+        [int(value) for value in sq.preset_tables("reach")["thresh"]]
+
+
+def closed_echo_loop(fields, far_level, far_start, n):
+    """Clock-by-clock master with the converging canceller; returns the recorded inputs."""
+    sequencer = sq.Sequencer(fields, SMALL_UNIT)
+    estimator = sq.Estimator(fields["mse_win_log2"])
+    excess = float(RESIDUAL_START)
+    previous = [0] * 4
+    stream = []
+    for clock in range(n):
+        inp = {"enabled": True, "master": 1, "codes": [0] * 4, "window_end": False, "event": False,
+               "flags": [0] * 4, "mse": list(estimator.mse), "sig": list(estimator.sig), "corr": [0] * 4,
+               "done": bool(estimator.done), "locked": 0, "search_done": False, "search_valid": False,
+               "timing_acquire": False, "data_hits": [False] * 4, "retrain": False, "link_fail": False}
+        stream.append(inp)
+        training = sequencer.running and sequencer.controls()["adapt_en"] & sq.CLASSES_CANCEL
+        running = sequencer.running
+        out = sequencer.clock(dict(inp, previous_codes=previous))
+        previous = [0] * 4
+        far = far_level if clock >= far_start else 0
+        word = int(round((RESIDUAL_FLOOR + excess + far) ** 0.5))
+        estimator.clock(running, out["window_restart"], [0] * 4, [word] * 4)
+        if training:
+            excess -= excess / RESIDUAL_RATE
+    return stream
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_lowest_echo_level_finds_the_far_end_at_160m(seed, far_level_160m):
+    far_level, accepted, thresholds = far_level_160m
+    fields = directed_fields(mse_win_log2=4, echo_dwell=LONG_DWELL, thresh_signal=1638, bin_thresh=thresholds)
+    fields["timeout"][sq.ECHO] = 200
+    rng = np.random.default_rng(500 + seed)
+    # the far end starts in a random clock of the second to fourth window after the dwell
+    echo = 2 + SMALL_UNIT
+    dwell = LONG_DWELL * SMALL_UNIT
+    far_start = echo + dwell + LONG_WINDOW * int(rng.integers(2, 5)) + int(rng.integers(0, LONG_WINDOW))
+    stream = closed_echo_loop(fields, far_level, far_start, 800)
+    got, sequencer = compare_walk(fields, stream)
+    assert got[echo]["state"] == sq.ECHO and got[echo - 1]["state"] == sq.GAIN
+    timing = phase_clocks(got, sq.TIMING)
+    assert timing and sequencer.failures == 0, f"far end from clock {far_start}: no exit to timing"
+    move = timing[0] - 1
+    assert got[move + 1]["requests"]["bins"][0] in accepted
+    assert all(level <= qdb_reference(far_level) + 32 for level in got[move + 1]["requests"]["levels"])
+
+    # the last dwell window's level, the rule before the lowest level, never lets the far end through
+    dones = [clock for clock in range(echo, move + 1) if stream[clock]["done"]]
+    last_dwell = max(clock for clock in dones if clock - echo <= dwell)
+    old_echo = stream[last_dwell]["sig"]
+    assert not any(all(value - level >= 1638 for value, level in zip(stream[clock]["sig"], old_echo))
+                   for clock in dones if clock > last_dwell)
 
 
 # a transmit wait that outlasts the timing phase with its search
