@@ -1053,7 +1053,7 @@ def test_slave_reads_four_settled_gain_windows():
     fields = directed_fields(mse_win_log2=4, gain_settle=2)
     stream = walk_stream(400, 0, sig=[5000] * 4, data_hits=[False] * 4, codes=[6] * 4)
     gain = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.GAIN)[0]
-    change = gain + 40
+    change = gain + 44
     for clock, inp in enumerate(stream):
         inp["done"] = (clock - gain - 8) % 16 == 0 and clock > gain
         inp["codes"] = [6] * 4 if clock < change else [9, 6, 6, 6]
@@ -1062,7 +1062,7 @@ def test_slave_reads_four_settled_gain_windows():
     for done, value in zip(dones, values):
         stream[done]["sig"] = value
     got, _ = compare_walk(fields, stream)
-    # dones[0] is 8 clocks after the change, so its window is not settled; dones[1] to dones[4] are
+    # dones[0] is 12 clocks after the change, so its window is not settled; dones[1] to dones[4] are
     assert got[dones[4]]["state"] == sq.GAIN and got[dones[4] + 1]["state"] == sq.TIMING
     assert dones[4] - change > 2 * SMALL_UNIT
     expected = [sum(qdb_reference(values[index][pair]) + 32 - [9, 6, 6, 6][pair] for index in range(1, 5)) // 4

@@ -592,11 +592,15 @@ def test_overload_at_minimum_gain(testbench, variant):
 # -----------------------------------------------------------------------------
 # Lengths of the generator's bin listing, both roles, at the default registers. EDGE runs up to 100 m and
 # REACH at every length. The master's far end starts at a random clock of the second estimator window
-# after the echo dwell of 16 units, the slave's within one window of link_enable.
+# after the default echo dwell of 96 units, so the first window after the dwell reads the echo alone.
+# The slave's far end starts within one window of link_enable. The master needs the gain phase, the
+# dwell, the trigger and four confirm windows, and a phase-class search before the end of the run.
 BIN_LENGTHS   = (1, 10, 25, 50, 75, 100, 125, 150, 160)
 EDGE_REACH_M  = 100
-ECHO_DWELL    = 16 * UNIT
+ECHO_DWELL    = 96 * UNIT
 ESTIMATOR_WIN = 1 << 10
+MASTER_CYCLES = 128 * UNIT
+SLAVE_CYCLES  = 32 * UNIT
 
 
 def bin_params():
@@ -621,10 +625,10 @@ def test_bins_at_every_length(testbench, variant, role, length):
                              "--invert", WIRE_INVERT, "--snr", str(SNR_DB), "--seed", str(120 + length))
     if master:
         plusargs = [f"+far_phase={PHASE_ECHO}", f"+far_start={ECHO_DWELL + ESTIMATOR_WIN + offset}"]
-        cycles = 60 * UNIT
+        cycles = MASTER_CYCLES
     else:
         plusargs = [f"+far_start={offset}"]
-        cycles = 32 * UNIT
+        cycles = SLAVE_CYCLES
     ok, text, output = run_case(binary, variant, folder, meta,
                                 ["+test=auto", f"+cycles={cycles}", "+max_errors=-1", "+require_latency=0"]
                                 + plusargs, cycles + 20000)
@@ -632,6 +636,10 @@ def test_bins_at_every_length(testbench, variant, role, length):
     runs = intervals(phase_changes(output), cycles)
     if not any(phase == PHASE_TIMING for phase, _, _, _ in runs):
         problems.append(f"phases {runs[:10]}: the timing phase, and so the bin load, was not reached")
+    echo = [run for run in runs if run[0] == PHASE_ECHO]
+    # a silent level window after the dwell, then at least a trigger window and four confirm windows
+    if master and echo and echo[0][3] < ECHO_DWELL + 5 * ESTIMATOR_WIN:
+        problems.append(f"the echo phase lasted {echo[0][3]} clocks, less than the dwell and five windows")
     ends = [read for read in sequencer_reads(output) if read["tag"] == "end"]
     seen_bins = unpack_fields(ends[-1]["bin_status"], 3, stride=4) if ends else None
     seen_levels = unpack_fields(ends[-1]["line_level"], 8) if ends else None
