@@ -28,11 +28,12 @@ module tb_jj_seq;
   localparam int Start = 9;
 
   // environment timing
-  localparam int EstWindow = 24;
+  localparam int EstWindow = 16;
   localparam int OvlWindow = 16;
   localparam int SearchTime = 20;
   localparam int DataWindow = 64;
   localparam int DataLevel = 192;
+  localparam int LevelWindows = 4;
 
   // thresholds of the test configuration
   localparam int MseTiming = 1000;
@@ -215,7 +216,12 @@ module tb_jj_seq;
   bit         ref_ovl_min_event;
   seq_pulse_t ref_pulse;
   int         ref_echo          [NumPairs];
+  bit         ref_echo_known;
   bit         ref_confirming;
+  int         ref_confirms;
+  int         ref_confirm_sum   [NumPairs];
+  int         ref_gain_line     [LevelWindows][NumPairs];
+  int         ref_settled;
   int         ref_loss;
   bit         ref_energy_seen;
   longint     ref_wait;
@@ -257,6 +263,17 @@ module tb_jj_seq;
   int seen_empty_step;
   int seen_search_dc_hold;
 
+  // line-level offsets of four windows: the mean reads one code low, the last window alone five
+  localparam int SpreadOffsets[LevelWindows] = '{3, -1, 0, -5};
+  localparam int SpreadLevel = 183;
+  localparam int FarLevel160m = 3049;
+
+  // the smallest mean square of a level code
+  function automatic int level_of_code(int code);
+    for (int value = 1; value < 65536; value++) if (level_code(value) >= code) return value;
+    return 65535;
+  endfunction
+
   // the level code in quarter decibels, from the logarithm
   function automatic int level_code(int value);
     int exponent;
@@ -265,6 +282,12 @@ module tb_jj_seq;
     exponent = $clog2(value + 1) - 1;
     mantissa = (value * 16) / (1 << exponent) - 16;
     return 12 * exponent + $rtoi(40.0 * $log10(1.0 + real'(mantissa) / 16.0) + 0.5);
+  endfunction
+
+  function automatic int window_log2();
+    if (cfg.mse_win_log2 < 4) return 4;
+    if (cfg.mse_win_log2 > 14) return 14;
+    return int'(cfg.mse_win_log2);
   endfunction
 
   function automatic longint one_if_zero(longint value);
@@ -310,6 +333,9 @@ module tb_jj_seq;
     ref_ovl_min_event = 0;
     ref_pulse         = '0;
     ref_confirming    = 0;
+    ref_echo_known    = 0;
+    ref_confirms      = 0;
+    ref_settled       = 0;
     ref_loss          = 0;
     ref_energy_seen   = 0;
     ref_wait          = 0;
@@ -326,6 +352,7 @@ module tb_jj_seq;
       ref_gain_prev[pair] = 0;
       ref_data[pair]      = 0;
       ref_echo[pair]      = 0;
+      ref_confirm_sum[pair] = 0;
       ref_bin[pair]       = 0;
       ref_level[pair]     = 0;
       ref_entries[pair]   = 0;
@@ -371,7 +398,7 @@ module tb_jj_seq;
 
   // controls of a clock, from the phase, role, join and settle held in it
   function automatic seq_ctrl_t controls(int state, bit role, bit joined, bit settling,
-                                         bit searching);
+                                         bit searching, bit frozen);
     seq_ctrl_t expected = '0;
     expected.master_target = role;
     expected.adapt_mode = ErrZero;
@@ -380,6 +407,7 @@ module tb_jj_seq;
       Echo: begin
         expected.adapt_mode = role ? ErrZero : ErrReference;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
+        if (role && frozen) expected.adapt_en = '0;
         expected.flywheel   = !role;
       end
       Timing, Align: expected.adapt_mode = ErrDecision;
@@ -432,6 +460,10 @@ module tb_jj_seq;
     bit                         absent = 0;
     bit                         far_trigger = 0;
     bit                         energy_first;
+    bit                         level_done;
+    bit                         settled_done;
+    int                         settled_now;
+    int                         window_line                                           [NumPairs];
     int                         loss_total;
     int                         far                                                   [NumPairs];
     logic        [NumPairs-1:0] step_pairs = '0;
@@ -462,8 +494,8 @@ module tb_jj_seq;
     for (int pair = 0; pair < NumPairs; pair++) begin
       int value = int'(sig[pair]);
       far[pair] = (value > ref_echo[pair]) ? value - ref_echo[pair] : 0;
-      if (far[pair] < SignalLevel) far_all = 0;
-      if (value < SignalLevel) all_sig = 0;
+      if (far[pair] < int'(cfg.signal_level)) far_all = 0;
+      if (value < int'(cfg.signal_level)) all_sig = 0;
       else no_sig = 0;
       if (int'($signed(corr[pair])) >= int'(cfg.presence)) no_corr = 0;
       if (int'(mse[pair]) >= MseTiming) timing_ok = 0;
@@ -480,12 +512,24 @@ module tb_jj_seq;
       end
     end
     settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
+    if (ref_state == Gain && !ref_role && settle_now >= one_if_zero(cfg.gain_settle) * Unit - 1
+        && ref_settled < LevelWindows) begin
+      seen_settled_wait++;
+    end
+
+    // the slave's gain windows that lie entirely at unchanged codes
+    settled_done = ref_state == Gain && counted && settle_now >= (1 << window_log2());
+    if (settle_now == 0) settled_now = 0;
+    else settled_now = (settled_done && ref_settled < LevelWindows) ? ref_settled + 1 : ref_settled;
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      window_line[pair] = level_code(ref_role ? far[pair] : int'(sig[pair])) + 32 - int'(gain_code[pair]);
+    end
 
     // phase-class search of this clock
     for (int pair = 0; pair < NumPairs; pair++) begin
       searched[pair] = !search_cfg.force_en[pair] && (ref_role || pair != int'(timing_pair));
       if (searched[pair]) searched_count++;
-      if (ref_score[pair] >= MseTiming || ref_class_sig[pair] < SignalLevel) scores_ok = 0;
+      if (ref_score[pair] >= MseTiming || ref_class_sig[pair] < int'(cfg.signal_level)) scores_ok = 0;
     end
     search_end = ref_searching && ref_stage == 1 && clock_index == ref_settle_last
         && ref_step == FinalStep;
@@ -509,8 +553,8 @@ module tb_jj_seq;
       trigger = ref_persist + 1 >= one_if_zero(cfg.ovl_persist);
     end
 
-    far_trigger = running && ref_state == Echo && ref_role && counted && ref_n > dwell
-        && !ref_confirming && far_all;
+    level_done = running && ref_state == Echo && ref_role && counted && ref_n > dwell && !ref_confirming;
+    far_trigger = level_done && ref_echo_known && far_all;
 
     // moves
     if (ref_state == Idle) begin
@@ -551,11 +595,13 @@ module tb_jj_seq;
       end
       case (ref_state)
         Gain: begin
-          exit_phase = settle_now == one_if_zero(cfg.gain_settle) * Unit - 1;
+          exit_phase = settle_now >= one_if_zero(cfg.gain_settle) * Unit - 1
+              && (ref_role || settled_now == LevelWindows);
           exit_to = ref_role ? Echo : Timing;
         end
         Echo: begin
-          if (ref_role) exit_phase = counted && ref_confirming && far_all;
+          if (ref_role) exit_phase = counted && ref_confirming && far_all
+              && ref_confirms == LevelWindows - 1;
           else exit_phase = ref_n >= dwell - 1 && est_shown && reference_ok;
           exit_to = ref_role ? Timing : Decision;
         end
@@ -587,7 +633,7 @@ module tb_jj_seq;
     // outputs of this clock
     expect_equal("seq_pulse", seq_pulse, ref_pulse);
     expect_equal("seq_ctrl", seq_ctrl, controls(
-                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching));
+                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching, ref_confirming));
     expect_equal("preset_req", preset_req, ref_req);
     expect_equal("search_running", search_running, ref_searching);
     for (int pair = 0; pair < NumPairs; pair++) begin
@@ -638,7 +684,7 @@ module tb_jj_seq;
         && next >= Gain && next <= Trellis) || (far_trigger && next == ref_state) || class_restart;
     pulse_next.search_start = !cfg.map_ovr && ((next == Align && ref_state != Align)
         || (ref_state == Align && next == Align && search_done && !search_valid));
-    pulse_next.dwell_restart = step;
+    pulse_next.dwell_restart = step || (running && ref_role && ref_state == Gain && next == Echo);
     pulse_next.gain_down = step ? step_pairs : '0;
     ref_pulse = pulse_next;
 
@@ -647,8 +693,14 @@ module tb_jj_seq;
       int sorted[$];
       int common = 0;
       for (int pair = 0; pair < NumPairs; pair++) begin
-        int level = ref_role ? far[pair] : int'(sig[pair]);
-        ref_level[pair] = level_code(level) + 32 - int'(gain_code[pair]);
+        int total = 0;
+        if (ref_role) begin
+          total = ref_confirm_sum[pair] + window_line[pair];
+        end else begin
+          for (int index = 0; index < LevelWindows; index++) total += ref_gain_line[index][pair];
+          if (counted) total += window_line[pair] - ref_gain_line[0][pair];
+        end
+        ref_level[pair] = total / LevelWindows;
         sorted.push_back(ref_level[pair]);
       end
       sorted.sort();
@@ -814,7 +866,13 @@ module tb_jj_seq;
 
     // state kept within a phase
     if (next != ref_state) begin
-      for (int pair = 0; pair < NumPairs; pair++) ref_echo[pair] = 0;
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        ref_echo[pair] = 0;
+        ref_confirm_sum[pair] = 0;
+      end
+      ref_echo_known = 0;
+      ref_confirms = 0;
+      ref_settled = 0;
       ref_confirming = 0;
       ref_loss = 0;
       ref_est_seen = 0;
@@ -822,10 +880,33 @@ module tb_jj_seq;
       ref_data_loss = 0;
       for (int pair = 0; pair < NumPairs; pair++) ref_data[pair] = 0;
     end else begin
-      if (ref_state == Echo && ref_role && counted && ref_n <= dwell) begin
-        for (int pair = 0; pair < NumPairs; pair++) ref_echo[pair] = int'(sig[pair]);
+      // lowest echo-only level of the windows after the dwell, then four confirm windows
+      if (level_done) begin
+        for (int pair = 0; pair < NumPairs; pair++) begin
+          if (!ref_echo_known || int'(sig[pair]) < ref_echo[pair]) ref_echo[pair] = int'(sig[pair]);
+        end
+        ref_echo_known = 1;
       end
-      if (ref_state == Echo && ref_role && counted) ref_confirming = far_trigger;
+      if (far_trigger) begin
+        ref_confirming = 1;
+        ref_confirms = 0;
+        for (int pair = 0; pair < NumPairs; pair++) ref_confirm_sum[pair] = 0;
+      end else if (ref_state == Echo && ref_role && counted && ref_confirming) begin
+        if (far_all) begin
+          ref_confirms++;
+          for (int pair = 0; pair < NumPairs; pair++) ref_confirm_sum[pair] += window_line[pair];
+        end else begin
+          ref_confirming = 0;
+          ref_confirms = 0;
+        end
+      end
+
+      // last four window line levels of the gain phase, the oldest first
+      if (ref_state == Gain && counted) begin
+        for (int index = 0; index < LevelWindows - 1; index++) ref_gain_line[index] = ref_gain_line[index+1];
+        for (int pair = 0; pair < NumPairs; pair++) ref_gain_line[LevelWindows-1][pair] = window_line[pair];
+      end
+      ref_settled = settled_now;
       if (checked) ref_loss = absent ? loss_total : 0;
       if (counted) ref_est_seen = 1;
       if (ref_state == Align && search_done && search_valid) ref_applied = 1;
@@ -887,6 +968,10 @@ module tb_jj_seq;
   int                                 env_timing_bad;
   int                                 env_bad_pair;
   bit                                 env_gain_jitter;
+  bit                                 env_loop;
+  longint                             env_loop_far_start;
+  int                                 env_loop_far;
+  int                                 env_spread;
 
   // state
   bit                                 env_run;
@@ -903,6 +988,12 @@ module tb_jj_seq;
   int                                 env_mid_left;
   bit                                 env_join_before;
   logic [NumPairs-1:0][GainCodeW-1:0] env_gain;
+  real                                env_excess;
+  real                                env_window_sum;
+  int                                 env_window_mean;
+  int                                 env_spread_index;
+  int                                 env_old_echo;
+  bit                                 env_frozen_before;
 
   // observed events
   int                                 seen_code           [      16];
@@ -919,6 +1010,10 @@ module tb_jj_seq;
   int                                 seen_wait_block;
   int                                 seen_trellis_loss;
   int                                 env_phase_before;
+  int                                 seen_old_rule_trigger;
+  int                                 seen_frozen;
+  int                                 seen_train_again;
+  int                                 seen_settled_wait;
 
   function automatic void environment_reset();
     env_run             = 0;
@@ -933,6 +1028,10 @@ module tb_jj_seq;
     env_blip_windows    = 0;
     env_mid_left        = 0;
     env_join_before     = 0;
+    env_excess          = 0.0;
+    env_window_sum      = 0.0;
+    env_window_mean     = 0;
+    env_spread_index    = 0;
     for (int pair = 0; pair < NumPairs; pair++) begin
       env_gain[pair]       = GainCodeReset;
       env_echo_level[pair] = 300;
@@ -962,6 +1061,10 @@ module tb_jj_seq;
     env_timing_bad     = 0;
     env_bad_pair       = 2;
     env_gain_jitter    = 0;
+    env_loop           = 0;
+    env_loop_far_start = 0;
+    env_loop_far       = 0;
+    env_spread         = 0;
   endfunction
 
   function automatic int phase_now();
@@ -1007,6 +1110,29 @@ module tb_jj_seq;
         sig[pair] = MseW'(level);
       end
       lost = 0;
+    end
+
+    // the converging canceller's residual and the far end, as the mean of the window's clocks
+    if (p == Echo && master && env_loop) begin
+      for (int pair = 0; pair < NumPairs; pair++) sig[pair] = MseW'(env_window_mean);
+    end
+
+    // window levels that spread from 5 codes low to 3 high around the level code env_spread
+    if (env_spread > 0 && p == Echo && master
+        && env_phase_clocks < int'(cfg.echo_dwell) * Unit + env_far_delay) begin
+      for (int pair = 0; pair < NumPairs; pair++) sig[pair] = MseW'(env_echo_level[pair]);
+    end else if (env_spread > 0 && ((p == Echo && master) || (p == Gain && !master))) begin
+      for (int pair = 0; pair < NumPairs; pair++) begin
+        int level = level_of_code(env_spread + SpreadOffsets[env_spread_index] - 32 + int'(gain_code[pair]));
+        sig[pair] = MseW'(master ? level + env_echo_level[pair] : level);
+      end
+      env_spread_index = (env_spread_index + 1) % LevelWindows;
+    end
+
+    // the rule of the last dwell window, which the lowest level replaced, on the closed loop
+    if (p == Echo && master && env_loop) begin
+      if (env_phase_clocks + 1 <= int'(cfg.echo_dwell) * Unit) env_old_echo = int'(sig[0]);
+      else if (int'(sig[0]) - env_old_echo >= int'(cfg.signal_level)) seen_old_rule_trigger++;
     end
 
     // class windows: few levels for ties, or one pair bad for a number of windows
@@ -1125,7 +1251,15 @@ module tb_jj_seq;
     if (fail_event) seen_code[fail_code]++;
     if (est_done && p != env_phase_before && p != Idle) seen_stale_done++;
     env_phase_clocks = (p == env_phase_before) ? env_phase_clocks + 1 : 0;
-    if (p != env_phase_before && p == Echo) env_mid_left = env_mid_windows;
+    if (p != env_phase_before && p == Echo) begin
+      env_mid_left = env_mid_windows;
+      env_excess = 40000.0;
+      env_window_sum = 0.0;
+      env_spread_index = 0;
+    end
+    if (p == Echo && master && seq_ctrl.adapt_en == '0) seen_frozen++;
+    if (p == Echo && master && seq_ctrl.adapt_en[2] && env_frozen_before) seen_train_again++;
+    env_frozen_before = p == Echo && master && seq_ctrl.adapt_en == '0;
     if (p != env_phase_before && p == Gain) begin
       for (int pair = 0; pair < NumPairs; pair++) env_echo_level[pair] = $urandom_range(50, 400);
     end
@@ -1154,6 +1288,19 @@ module tb_jj_seq;
         env_gain[$urandom_range(0, NumPairs-1)] = GainCodeW'($urandom_range(0, 31));
       end
       if (env_floor_pair >= 0 && p >= Echo) env_gain[env_floor_pair] = '0;
+    end
+
+    // residual of the master's echo, which falls while the cancellers train, and its window mean
+    if (env_loop && p == Echo && master) begin
+      real power = 300.0 + env_excess + ((env_phase_clocks >= env_loop_far_start) ? env_loop_far : 0);
+      if (env_est_count == EstWindow - 1) begin
+        env_window_mean = int'((env_window_sum + power) / EstWindow);
+        env_window_sum = 0.0;
+      end else begin
+        env_window_sum += power;
+      end
+      if (seq_pulse.window_restart) env_window_sum = 0.0;
+      if (seq_ctrl.adapt_en[2]) env_excess -= env_excess / 24.0;
     end
 
     // estimator window count, a restart of this clock makes the next the first
@@ -1200,7 +1347,7 @@ module tb_jj_seq;
 
   function automatic void base_config();
     cfg                   = '0;
-    cfg.mse_win_log2      = 4'd10;
+    cfg.mse_win_log2      = 4'd4;
     cfg.ovl_persist       = 4'd3;
     cfg.ovl_steps         = 4'd4;
     cfg.retrain_windows   = 4'd4;
@@ -1860,6 +2007,45 @@ module tb_jj_seq;
     base_config();
   endtask
 
+  // the master's canceller still converging after the dwell, and a far end at the level of REACH at
+  // 160 m (gain code 0, mean square 0.5, 3049) from a random clock of the second to fourth window after
+  // it, against the default signal level
+  task automatic far_end_at_160m();
+    int failures;
+    for (int run = 0; run < 6; run++) begin
+      cfg.echo_dwell = 8'd16;
+      cfg.signal_level = 16'd1638;
+      env_loop = 1;
+      env_loop_far = FarLevel160m;
+      env_loop_far_start = 16 * Unit + EstWindow * $urandom_range(2, 4) + $urandom_range(0, EstWindow - 1);
+      seen_old_rule_trigger = 0;
+      failures = int'(fail_count);
+      master = 1'b1;
+      enable = 1'b1;
+      wait_phase(Timing, limit_clocks);
+      expect_equal("160 m far end found without a failure", fail_count, failures);
+      // with the small unit the residual still falls by more than the margin after the dwell
+      if (Unit <= 16) expect_equal("the last dwell window would have hidden it", seen_old_rule_trigger, 0);
+      go_idle();
+      base_config();
+    end
+  endtask
+
+  // four windows whose levels spread from 5 codes low to 3 high: the mean is one code low
+  task automatic bins_from_four_windows(bit role);
+    cfg.bin_thresh = {8'd168, 8'd174, 8'd180, 8'd186, 8'd192, 8'd198, 8'd204};
+    env_spread = SpreadLevel;
+    master = role;
+    enable = 1'b1;
+    wait_phase(Timing, limit_clocks);
+    for (int pair = 0; pair < NumPairs; pair++) begin
+      expect_equal("line level of four windows", line_levels[pair], SpreadLevel - 1);
+      expect_equal("bin of four windows", bin_codes[pair], 4);
+    end
+    go_idle();
+    base_config();
+  endtask
+
   // random knobs and inputs, checked clock by clock against the reference
   task automatic random_run(int length);
     for (int index = 0; index < length; index++) begin
@@ -1926,6 +2112,10 @@ module tb_jj_seq;
     seen_gain_write_moved = 0;
     seen_empty_step = 0;
     seen_search_dc_hold = 0;
+    seen_old_rule_trigger = 0;
+    seen_frozen = 0;
+    seen_train_again = 0;
+    seen_settled_wait = 0;
     env_phase_before = 0;
     base_config();
     limit_clocks = longint'(cfg.attempt_limit) * Unit;
@@ -1938,6 +2128,15 @@ module tb_jj_seq;
     counter_clears();
     attempt_saturation();
     search_cases();
+    far_end_at_160m();
+    bins_from_four_windows(1'b1);
+    bins_from_four_windows(1'b0);
+
+    // a gain settle of one unit, shorter than four windows at the small unit
+    cfg.gain_settle = 8'd1;
+    walk(1'b0);
+    go_idle();
+    base_config();
 
     // every failure code and event must have been seen
     for (int code = FailGain; code <= FailFarEnd; code++) begin
@@ -1959,6 +2158,9 @@ module tb_jj_seq;
     if (seen_empty_step == 0) report("step without a searched pair never seen", 0, 1);
     if (seen_gain_write_moved == 0) report("gain code moved under a gain write never seen", 0, 1);
     if (seen_search_dc_hold == 0) report("DC restore held in a search never seen", 0, 1);
+    if (seen_frozen == 0) report("master's cancellers frozen in a confirm never seen", 0, 1);
+    if (seen_train_again == 0) report("cancellers training again after a failed confirm never seen", 0, 1);
+    if (Unit <= 16 && seen_settled_wait == 0) report("slave's gain exit held for settled windows never seen", 0, 1);
     $display("searches repeated %0d, ties %0d, loads ended %0d, final loads %0d",
              seen_search_again, seen_tie, seen_cancel, seen_final_load);
 
