@@ -192,11 +192,11 @@ module tb_jj_seq;
   longint     ref_n;
   longint     ref_attempt;
   bit         ref_role;
-  int         ref_gain_prev     [NumPairs];
+  int         ref_gain_prev     [    NumPairs];
   longint     ref_settle;
   bit         ref_est_seen;
   bit         ref_applied;
-  int         ref_data          [NumPairs];
+  int         ref_data          [    NumPairs];
   int         ref_data_loss;
   int         ref_persist;
   int         ref_steps;
@@ -215,20 +215,20 @@ module tb_jj_seq;
   bit         ref_retrain_event;
   bit         ref_ovl_min_event;
   seq_pulse_t ref_pulse;
-  int         ref_echo          [NumPairs];
+  int         ref_echo          [    NumPairs];
   bit         ref_echo_known;
   bit         ref_confirming;
   int         ref_confirms;
-  int         ref_confirm_sum   [NumPairs];
-  int         ref_gain_line     [LevelWindows][NumPairs];
+  int         ref_confirm_sum   [    NumPairs];
+  int         ref_gain_line     [LevelWindows] [NumPairs];
   int         ref_settled;
   int         ref_loss;
   bit         ref_energy_seen;
   longint     ref_wait;
   bit         ref_tx_ready;
   bit         ref_join;
-  int         ref_bin           [NumPairs];
-  int         ref_level         [NumPairs];
+  int         ref_bin           [    NumPairs];
+  int         ref_level         [    NumPairs];
 
   // search: stage 0 none, 1 settle, 2 class window
   localparam int FinalStep = NumClasses;
@@ -349,16 +349,16 @@ module tb_jj_seq;
     ref_window_from   = 0;
     ref_writes.delete();
     for (int pair = 0; pair < NumPairs; pair++) begin
-      ref_gain_prev[pair] = 0;
-      ref_data[pair]      = 0;
-      ref_echo[pair]      = 0;
+      ref_gain_prev[pair]   = 0;
+      ref_data[pair]        = 0;
+      ref_echo[pair]        = 0;
       ref_confirm_sum[pair] = 0;
-      ref_bin[pair]       = 0;
-      ref_level[pair]     = 0;
-      ref_entries[pair]   = 0;
-      ref_score[pair]     = 0;
-      ref_best[pair]      = 0;
-      ref_class_sig[pair] = 0;
+      ref_bin[pair]         = 0;
+      ref_level[pair]       = 0;
+      ref_entries[pair]     = 0;
+      ref_score[pair]       = 0;
+      ref_best[pair]        = 0;
+      ref_class_sig[pair]   = 0;
     end
   endfunction
 
@@ -408,7 +408,7 @@ module tb_jj_seq;
         expected.adapt_mode = role ? ErrZero : ErrReference;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
         if (role && frozen) expected.adapt_en = '0;
-        expected.flywheel   = !role;
+        expected.flywheel = !role;
       end
       Timing, Align: expected.adapt_mode = ErrDecision;
       Reference: begin
@@ -512,8 +512,9 @@ module tb_jj_seq;
       end
     end
     settle_now = (ref_n == 0 || codes_changed) ? 0 : ref_settle + 1;
-    if (ref_state == Gain && !ref_role && settle_now >= one_if_zero(cfg.gain_settle) * Unit - 1
-        && ref_settled < LevelWindows) begin
+    if (ref_state == Gain && !ref_role && settle_now >= one_if_zero(
+            cfg.gain_settle
+        ) * Unit - 1 && ref_settled < LevelWindows) begin
       seen_settled_wait++;
     end
 
@@ -522,14 +523,16 @@ module tb_jj_seq;
     if (settle_now == 0) settled_now = 0;
     else settled_now = (settled_done && ref_settled < LevelWindows) ? ref_settled + 1 : ref_settled;
     for (int pair = 0; pair < NumPairs; pair++) begin
-      window_line[pair] = level_code(ref_role ? far[pair] : int'(sig[pair])) + 32 - int'(gain_code[pair]);
+      window_line[pair] = level_code(ref_role ? far[pair] : int'(sig[pair])) + 32 -
+          int'(gain_code[pair]);
     end
 
     // phase-class search of this clock
     for (int pair = 0; pair < NumPairs; pair++) begin
       searched[pair] = !search_cfg.force_en[pair] && (ref_role || pair != int'(timing_pair));
       if (searched[pair]) searched_count++;
-      if (ref_score[pair] >= MseTiming || ref_class_sig[pair] < int'(cfg.signal_level)) scores_ok = 0;
+      if (ref_score[pair] >= MseTiming || ref_class_sig[pair] < int'(cfg.signal_level))
+        scores_ok = 0;
     end
     search_end = ref_searching && ref_stage == 1 && clock_index == ref_settle_last
         && ref_step == FinalStep;
@@ -595,13 +598,13 @@ module tb_jj_seq;
       end
       case (ref_state)
         Gain: begin
-          exit_phase = settle_now >= one_if_zero(cfg.gain_settle) * Unit - 1
-              && (ref_role || settled_now == LevelWindows);
+          exit_phase = settle_now >= one_if_zero(cfg.gain_settle) * Unit - 1 &&
+              (ref_role || settled_now == LevelWindows);
           exit_to = ref_role ? Echo : Timing;
         end
         Echo: begin
-          if (ref_role) exit_phase = counted && ref_confirming && far_all
-              && ref_confirms == LevelWindows - 1;
+          if (ref_role)
+            exit_phase = counted && ref_confirming && far_all && ref_confirms == LevelWindows - 1;
           else exit_phase = ref_n >= dwell - 1 && est_shown && reference_ok;
           exit_to = ref_role ? Timing : Decision;
         end
@@ -633,7 +636,8 @@ module tb_jj_seq;
     // outputs of this clock
     expect_equal("seq_pulse", seq_pulse, ref_pulse);
     expect_equal("seq_ctrl", seq_ctrl, controls(
-                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching, ref_confirming));
+                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching, ref_confirming
+                 ));
     expect_equal("preset_req", preset_req, ref_req);
     expect_equal("search_running", search_running, ref_searching);
     for (int pair = 0; pair < NumPairs; pair++) begin
@@ -889,7 +893,7 @@ module tb_jj_seq;
       end
       if (far_trigger) begin
         ref_confirming = 1;
-        ref_confirms = 0;
+        ref_confirms   = 0;
         for (int pair = 0; pair < NumPairs; pair++) ref_confirm_sum[pair] = 0;
       end else if (ref_state == Echo && ref_role && counted && ref_confirming) begin
         if (far_all) begin
@@ -897,14 +901,16 @@ module tb_jj_seq;
           for (int pair = 0; pair < NumPairs; pair++) ref_confirm_sum[pair] += window_line[pair];
         end else begin
           ref_confirming = 0;
-          ref_confirms = 0;
+          ref_confirms   = 0;
         end
       end
 
       // last four window line levels of the gain phase, the oldest first
       if (ref_state == Gain && counted) begin
-        for (int index = 0; index < LevelWindows - 1; index++) ref_gain_line[index] = ref_gain_line[index+1];
-        for (int pair = 0; pair < NumPairs; pair++) ref_gain_line[LevelWindows-1][pair] = window_line[pair];
+        for (int index = 0; index < LevelWindows - 1; index++)
+        ref_gain_line[index] = ref_gain_line[index+1];
+        for (int pair = 0; pair < NumPairs; pair++)
+        ref_gain_line[LevelWindows-1][pair] = window_line[pair];
       end
       ref_settled = settled_now;
       if (checked) ref_loss = absent ? loss_total : 0;
@@ -946,74 +952,74 @@ module tb_jj_seq;
   // ---------------------------------------------------------------------------
 
   // knobs set by the scenarios
-  int                                 env_gain_moves;
-  bit                                 env_good            [       8];
-  int                                 env_trellis_mode;
-  int                                 env_search_invalid;
-  bit                                 env_search_never;
-  bit                                 env_lock_allowed;
-  int                                 env_lock_delay;
-  bit                                 env_data;
-  logic [NumPairs-1:0]                env_data_pairs;
-  int                                 env_ovl_windows;
-  logic [         3:0]                env_ovl_pairs;
-  int                                 env_floor_pair;
-  bit                                 env_far_absent;
-  int                                 env_far_delay;
-  int                                 env_far_blips;
-  int                                 env_mid_windows;
-  int                                 env_acquire_time;
-  bit                                 env_acquire_random;
-  bit                                 env_tie;
-  int                                 env_timing_bad;
-  int                                 env_bad_pair;
-  bit                                 env_gain_jitter;
-  bit                                 env_loop;
-  longint                             env_loop_far_start;
-  int                                 env_loop_far;
-  int                                 env_spread;
+  int                                   env_gain_moves;
+  bit                                   env_good              [       8];
+  int                                   env_trellis_mode;
+  int                                   env_search_invalid;
+  bit                                   env_search_never;
+  bit                                   env_lock_allowed;
+  int                                   env_lock_delay;
+  bit                                   env_data;
+  logic   [NumPairs-1:0]                env_data_pairs;
+  int                                   env_ovl_windows;
+  logic   [         3:0]                env_ovl_pairs;
+  int                                   env_floor_pair;
+  bit                                   env_far_absent;
+  int                                   env_far_delay;
+  int                                   env_far_blips;
+  int                                   env_mid_windows;
+  int                                   env_acquire_time;
+  bit                                   env_acquire_random;
+  bit                                   env_tie;
+  int                                   env_timing_bad;
+  int                                   env_bad_pair;
+  bit                                   env_gain_jitter;
+  bit                                   env_loop;
+  longint                               env_loop_far_start;
+  int                                   env_loop_far;
+  int                                   env_spread;
 
   // state
-  bit                                 env_run;
-  int                                 env_est_count;
-  bit                                 env_est_done;
-  int                                 env_trellis_windows;
-  int                                 env_search_left;
-  int                                 env_lock_count;
-  int                                 env_ovl_count;
-  int                                 env_align_clocks;
-  int                                 env_phase_clocks;
-  int                                 env_echo_level      [NumPairs];
-  int                                 env_blip_windows;
-  int                                 env_mid_left;
-  bit                                 env_join_before;
-  logic [NumPairs-1:0][GainCodeW-1:0] env_gain;
-  real                                env_excess;
-  real                                env_window_sum;
-  int                                 env_window_mean;
-  int                                 env_spread_index;
-  int                                 env_old_echo;
-  bit                                 env_frozen_before;
+  bit                                   env_run;
+  int                                   env_est_count;
+  bit                                   env_est_done;
+  int                                   env_trellis_windows;
+  int                                   env_search_left;
+  int                                   env_lock_count;
+  int                                   env_ovl_count;
+  int                                   env_align_clocks;
+  int                                   env_phase_clocks;
+  int                                   env_echo_level        [NumPairs];
+  int                                   env_blip_windows;
+  int                                   env_mid_left;
+  bit                                   env_join_before;
+  logic   [NumPairs-1:0][GainCodeW-1:0] env_gain;
+  real                                  env_excess;
+  real                                  env_window_sum;
+  int                                   env_window_mean;
+  int                                   env_spread_index;
+  int                                   env_old_echo;
+  bit                                   env_frozen_before;
 
   // observed events
-  int                                 seen_code           [      16];
-  int                                 seen_link_up_master;
-  int                                 seen_link_up_slave;
-  int                                 seen_gain_down;
-  int                                 seen_settle_trellis;
-  int                                 seen_retry;
-  int                                 seen_stale_done;
-  int                                 seen_far_restart;
-  int                                 seen_join;
-  int                                 seen_bin_load;
-  int                                 seen_ovl_min;
-  int                                 seen_wait_block;
-  int                                 seen_trellis_loss;
-  int                                 env_phase_before;
-  int                                 seen_old_rule_trigger;
-  int                                 seen_frozen;
-  int                                 seen_train_again;
-  int                                 seen_settled_wait;
+  int                                   seen_code             [      16];
+  int                                   seen_link_up_master;
+  int                                   seen_link_up_slave;
+  int                                   seen_gain_down;
+  int                                   seen_settle_trellis;
+  int                                   seen_retry;
+  int                                   seen_stale_done;
+  int                                   seen_far_restart;
+  int                                   seen_join;
+  int                                   seen_bin_load;
+  int                                   seen_ovl_min;
+  int                                   seen_wait_block;
+  int                                   seen_trellis_loss;
+  int                                   env_phase_before;
+  int                                   seen_old_rule_trigger;
+  int                                   seen_frozen;
+  int                                   seen_train_again;
+  int                                   seen_settled_wait;
 
   function automatic void environment_reset();
     env_run             = 0;
@@ -1123,7 +1129,9 @@ module tb_jj_seq;
       for (int pair = 0; pair < NumPairs; pair++) sig[pair] = MseW'(env_echo_level[pair]);
     end else if (env_spread > 0 && ((p == Echo && master) || (p == Gain && !master))) begin
       for (int pair = 0; pair < NumPairs; pair++) begin
-        int level = level_of_code(env_spread + SpreadOffsets[env_spread_index] - 32 + int'(gain_code[pair]));
+        int level = level_of_code(
+            env_spread + SpreadOffsets[env_spread_index] - 32 + int'(gain_code[pair])
+        );
         sig[pair] = MseW'(master ? level + env_echo_level[pair] : level);
       end
       env_spread_index = (env_spread_index + 1) % LevelWindows;
@@ -1295,7 +1303,7 @@ module tb_jj_seq;
       real power = 300.0 + env_excess + ((env_phase_clocks >= env_loop_far_start) ? env_loop_far : 0);
       if (env_est_count == EstWindow - 1) begin
         env_window_mean = int'((env_window_sum + power) / EstWindow);
-        env_window_sum = 0.0;
+        env_window_sum  = 0.0;
       end else begin
         env_window_sum += power;
       end
@@ -2017,7 +2025,8 @@ module tb_jj_seq;
       cfg.signal_level = 16'd1638;
       env_loop = 1;
       env_loop_far = FarLevel160m;
-      env_loop_far_start = 16 * Unit + EstWindow * $urandom_range(2, 4) + $urandom_range(0, EstWindow - 1);
+      env_loop_far_start = 16 * Unit + EstWindow * $urandom_range(2, 4) +
+          $urandom_range(0, EstWindow - 1);
       seen_old_rule_trigger = 0;
       failures = int'(fail_count);
       master = 1'b1;
@@ -2025,7 +2034,8 @@ module tb_jj_seq;
       wait_phase(Timing, limit_clocks);
       expect_equal("160 m far end found without a failure", fail_count, failures);
       // with the small unit the residual still falls by more than the margin after the dwell
-      if (Unit <= 16) expect_equal("the last dwell window would have hidden it", seen_old_rule_trigger, 0);
+      if (Unit <= 16)
+        expect_equal("the last dwell window would have hidden it", seen_old_rule_trigger, 0);
       go_idle();
       base_config();
     end
@@ -2159,8 +2169,10 @@ module tb_jj_seq;
     if (seen_gain_write_moved == 0) report("gain code moved under a gain write never seen", 0, 1);
     if (seen_search_dc_hold == 0) report("DC restore held in a search never seen", 0, 1);
     if (seen_frozen == 0) report("master's cancellers frozen in a confirm never seen", 0, 1);
-    if (seen_train_again == 0) report("cancellers training again after a failed confirm never seen", 0, 1);
-    if (Unit <= 16 && seen_settled_wait == 0) report("slave's gain exit held for settled windows never seen", 0, 1);
+    if (seen_train_again == 0)
+      report("cancellers training again after a failed confirm never seen", 0, 1);
+    if (Unit <= 16 && seen_settled_wait == 0)
+      report("slave's gain exit held for settled windows never seen", 0, 1);
     $display("searches repeated %0d, ties %0d, loads ended %0d, final loads %0d",
              seen_search_again, seen_tie, seen_cancel, seen_final_load);
 
