@@ -47,7 +47,8 @@ def shown(memory):
 
 
 def exit_gain(memory, inp, fields, unit):
-    return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1
+    settled = memory["role"] == 1 or memory["settled"] == 4
+    return memory["settle_count"] >= unit * one(fields["gain_settle"]) - 1 and settled
 
 
 def exit_timing(memory, inp, fields, unit):
@@ -87,12 +88,39 @@ def qdb_reference(value):
     return 12 * exponent + int(np.floor(40 * np.log10(1 + mantissa / 16) + 0.5))
 
 
-def reference_bins(fields, levels, codes):
-    line = [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
+def window_line(levels, codes):
+    return [qdb_reference(level) + 32 - code for level, code in zip(levels, codes)]
+
+
+def mean_of_windows(windows):
+    """Line level of every pair from four window line levels, the floor of their mean."""
+    return [int(np.floor(sum(window[pair] for window in windows) / 4)) for pair in range(4)]
+
+
+def reference_bins(fields, line):
     if fields["force_en"]:
-        return [fields["force_bin"]] * 4, line
+        return [fields["force_bin"]] * 4
     shared = int(np.sort(line)[1])
-    return [sum(shared < threshold for threshold in fields["bin_thresh"])] * 4, line
+    return [sum(shared < threshold for threshold in fields["bin_thresh"])] * 4
+
+
+# lane classes of the phase table, bits FFE, gain, echo, NEXT, DFE
+ALL_FIVE = 0b11111
+CANCELLERS = 0b01100
+RECEIVER = 0b10011
+
+
+def reference_classes(state, role, join, searching, frozen):
+    """Enabled classes of a clock; the master's cancellers hold from the clock after its trigger."""
+    if state not in PHASES or searching or state in (1, 3, 4):
+        return 0
+    if state == 2:
+        if role == 1:
+            return 0 if frozen else CANCELLERS
+        return ALL_FIVE if join else CANCELLERS
+    if state == 5:
+        return ALL_FIVE if role == 1 else RECEIVER
+    return ALL_FIVE
 
 
 def quiet_outputs():
@@ -188,6 +216,8 @@ def reference_sequencer(fields, unit, stream):
         record = {"state": state, "fail": memory["fail"], "join": memory["join"] if running else 0,
                   "settling": int(running and memory["settle"] > 0), "requests": due,
                   "entries": list(memory["entries"]), "searching": int(running and memory["search"] is not None)}
+        record["classes"] = reference_classes(state, memory["role"], record["join"], record["searching"],
+                                              state == 2 and memory.get("confirm") is not None)
         for name, key in (("failures", "startup_fail"), ("retrains", "retrain"), ("ovl_min", "ovl_min")):
             memory[name] = min(0xFFFF, memory[name] + due[key])
         record["counts"] = (memory["failures"], memory["retrains"], memory["ovl_min"])
@@ -260,22 +290,32 @@ def reference_sequencer(fields, unit, stream):
                             overload.append("fail" if memory["steps"] >= fields["ovl_steps"] else "step")
             link_fail = phase == 7 and bool(inp["link_fail"])
 
-            # master echo phase: echo-only level, trigger and confirm
+            # master echo phase: lowest echo-only level after the dwell, trigger and four confirm windows
             trigger = False
             confirmed = False
             dwell = unit * one(fields["echo_dwell"])
-            if phase == 2 and role == 1:
-                far = [max(0, value - echo) for value, echo in zip(inp["sig"], memory["echo"])]
-                if counted and n <= dwell:
-                    memory["echo"] = list(inp["sig"])
-                if counted and n >= dwell + 1:
-                    present = all_at_least(far, signal)
-                    if memory["confirm"]:
-                        confirmed = present
-                        memory["confirm"] = present
-                        memory["far"] = far
-                    elif present:
-                        trigger = True
+            if phase == 2 and role == 1 and counted and n >= dwell + 1:
+                lowest = memory["echo"]
+                far = None if lowest is None else [max(0, value - echo) for value, echo in zip(inp["sig"], lowest)]
+                present = far is not None and all_at_least(far, signal)
+                if memory["confirm"] is not None:
+                    if present:
+                        memory["confirm"].append(window_line(far, inp["codes"]))
+                        confirmed = len(memory["confirm"]) == 4
+                        if confirmed:
+                            memory["far"] = mean_of_windows(memory["confirm"])
+                    else:
+                        memory["confirm"] = None
+                else:
+                    # a level done, the trigger included
+                    trigger = present
+                    memory["echo"] = list(inp["sig"]) if lowest is None else \
+                        [min(value, echo) for value, echo in zip(inp["sig"], lowest)]
+            if phase == 1 and counted:
+                memory["gain_windows"] = (memory["gain_windows"] + [window_line(inp["sig"], inp["codes"])])[-4:]
+            if phase == 1:
+                whole = counted and memory["settle_count"] >= 2 ** min(14, max(4, fields["mse_win_log2"]))
+                memory["settled"] = 0 if memory["settle_count"] == 0 else min(4, memory["settled"] + int(whole))
             if phase == 3 and memory["search"] is not None:
                 search_events(memory, inp, now)
             exits = {1: exit_gain, 3: exit_timing, 4: exit_align, 5: exit_reference, 6: exit_decision}
@@ -315,7 +355,7 @@ def reference_sequencer(fields, unit, stream):
                     memory["settle"] = unit * one(fields["ovl_settle"])
                 if trigger:
                     due["window_restart"] = 1
-                    memory["confirm"] = True
+                    memory["confirm"] = []
             if target[0] == "stay" and phase == 3:
                 if memory["search"] is not None:
                     search_moves(memory, fields, now, due)
@@ -325,13 +365,18 @@ def reference_sequencer(fields, unit, stream):
             if target[0] == "exit":
                 memory["search"] = None
                 due["window_restart"] = 1
+                if following == 2 and role == 1:
+                    due["schedule_restart"] = 1
                 if following == 7:
                     due["link_up"] = 1
                 if following == 4 and not fields["map_ovr"]:
                     due["search_start"] = 1
                 if following == 3:
-                    levels = memory["far"] if role == 1 else inp["sig"]
-                    bins, line = reference_bins(fields, levels, inp["codes"])
+                    if role == 1:
+                        line = memory["far"]
+                    else:
+                        line = mean_of_windows(memory["gain_windows"])
+                    bins = reference_bins(fields, line)
                     due.update(bins=bins, levels=line)
                     memory["bin"] = bins[0]
                     start = 0 if role == 1 else 8
@@ -367,7 +412,8 @@ def reference_sequencer(fields, unit, stream):
             memory["attempts"] = min(255, memory["attempts"] + 1)
             memory.update(state=1, a=0, k=0, steps=0, settle=0, energy=None, tx_ready=0)
             memory.update(n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0, quiet=0, join=0,
-                          join_next=0, echo=[0, 0, 0, 0], confirm=False, far=[0, 0, 0, 0])
+                          join_next=0, echo=None, confirm=None, far=[0, 0, 0, 0], gain_windows=[],
+                          settled=0)
         elif kind == "stay" and state == HOLD:
             memory["hold"] += 1
         elif kind in ("fail", "retrain"):
@@ -379,7 +425,7 @@ def reference_sequencer(fields, unit, stream):
                 memory["code"] = value
         elif kind == "exit":
             memory.update(state=value, n=0, counted=False, applied=False, hits=[0] * 4, settle_count=0, loss=0,
-                          quiet=0, join=0, join_next=0, echo=[0, 0, 0, 0], confirm=False)
+                          quiet=0, join=0, join_next=0, echo=None, confirm=None)
         record["link_time"] = memory["link_time"]
         record["attempts"] = memory["attempts"]
         record["code"] = memory["code"]
@@ -396,12 +442,14 @@ def random_fields(rng):
         ovl_steps=int(rng.integers(0, 3)), retrain_windows=int(rng.integers(0, 3)),
         data_count=int(rng.integers(0, 4)), map_ovr=int(rng.integers(0, 2)), tx_wait=int(rng.integers(0, 2)),
         presence=int(rng.integers(0, 30)), bin_thresh=sorted(rng.integers(0, 224, 7).tolist(), reverse=True),
-        force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3),
+        force_bin=int(rng.integers(0, 8)), force_en=int(rng.random() < 0.3), mse_win_log2=int(rng.integers(0, 6)),
         thresh_timing=500, thresh_reference=300, thresh_retrain=800, thresh_signal=400)
     # half of the walks leave the timing phase time for whole phase-class searches
     fields.update(settle=int(rng.integers(0, 3)), timing_pair=int(rng.integers(0, 4)),
                   class_force_en=[int(v) for v in rng.random(4) < 0.25],
                   force_class=[int(v) for v in rng.integers(0, 8, 4)])
+    # the slave's four settled gain windows and the master's five far-end windows need longer phases
+    fields["timeout"].update({phase: int(rng.choice([0, 3, 25, 40])) for phase in (sq.GAIN, sq.ECHO)})
     if rng.random() < 0.5:
         fields["timeout"][sq.TIMING] = 0
         fields["timeout"].update({phase: int(rng.choice([0, 15, 60])) for phase in (sq.ALIGN, sq.REFERENCE, sq.DECISION)})
@@ -416,24 +464,28 @@ def random_stream(rng, n, master=None, calm=False):
     codes = [16, 16, 16, 16]
     locked = 0
     data_rate = 0.6
+    # a far end that comes and goes for stretches lifts every level above the echo-only floor
+    far = 0
     stream = []
     for clock in range(n):
         if master is None and rng.random() < 0.0005:
             role ^= 1
         if rng.random() < 0.003:
             data_rate = 0.6 - data_rate
-        if rng.random() < 0.02:
+        if rng.random() < 0.006:
             codes = list(codes)
             codes[int(rng.integers(0, 4))] = int(rng.integers(0, 3))
         if rng.random() < 0.01:
             locked ^= 1
+        if rng.random() < 0.004:
+            far = 700 - far
         window_end = clock % 8 == 7
         stream.append({
             "enabled": bool(enabled[clock]), "master": role, "codes": codes,
             "window_end": window_end, "event": bool(rng.random() < events),
             "flags": [int(v) for v in rng.random(4) < 0.4],
             "mse": [int(v) for v in rng.integers(0, 1000 if rng.random() < 0.5 else 320, 4)],
-            "sig": [int(v) for v in rng.integers(200, 1000, 4)],
+            "sig": [int(v) + far for v in rng.integers(200, 1000, 4)],
             "corr": [int(v) for v in rng.integers(-10, 80, 4)],
             "done": bool(rng.random() < 0.1), "locked": locked, "search_done": bool(rng.random() < 0.02),
             "search_valid": bool(rng.random() < 0.5), "timing_acquire": bool(rng.random() < 0.3),
@@ -457,6 +509,7 @@ def model_sequencer(fields, unit, stream):
         record = {"state": state, "fail": sequencer.fail_flag,
                   "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling),
                   "entries": list(sequencer.entries), "searching": sequencer.searching}
+        record["classes"] = sequencer.controls()["adapt_en"] if sequencer.running else 0
         step = dict(inp, previous_codes=previous)
         out = sequencer.clock(step)
         previous = list(inp["codes"])
@@ -485,7 +538,7 @@ def visited(records):
     return order
 
 
-WALK_SEEDS = 24
+WALK_SEEDS = 40
 
 
 def walk_of(seed):
@@ -532,6 +585,9 @@ def test_random_walks_reach_every_rule():
     assert ends["exit"] > 0 and ends["again"] > 0, ends
 
 
+# Echo dwell of one unit from about clock 6, so the first level done of windows every 10 clocks is at 20
+ECHO_ONLY_END = 30
+
 # Every pair forced and the shortest settle, so a phase-class search of the directed walks lasts about
 # 200 clocks.
 FAST_SEARCH = {"class_force_en": [1] * 4, "settle": 1}
@@ -554,8 +610,8 @@ def test_sequencer_walks_every_phase(master):
     stream = walk_stream(700, master)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        # the master's echo-only level, then the far end from clock 12
-        if master and clock < 12:
+        # the master's echo-only level through its first level done, then the far end
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     assert visited(got) == [0, START] + ORDER[master]
@@ -570,7 +626,7 @@ def test_decision_exit_needs_coded_data_on_every_pair(master):
     stream = walk_stream(1000, master, data_hits=[True, True, False, True])
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        if master and clock < 12:
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     assert visited(got)[-1] == 6
@@ -597,7 +653,7 @@ def test_trellis_loses_the_far_end_without_coded_data(master, windows):
     stream = walk_stream(needed + 1200, master)
     for clock, inp in enumerate(stream):
         inp["done"] = clock % 10 == 0
-        if master and clock < 12:
+        if master and clock < ECHO_ONLY_END:
             inp["sig"] = [200] * 4
     got, _ = compare_walk(fields, stream)
     trellis = [clock for clock, record in enumerate(got) if record["state"] == 7][0]
@@ -674,11 +730,11 @@ def test_attempt_limit_zero_acts_as_one():
 
 
 def test_overload_steps_then_failure():
-    # slave in the timing phase: two gain steps allowed, the third persistence fails with code 9
+    # master in the echo phase: two gain steps allowed, the third persistence fails with code 9
     fields = random_fields(np.random.default_rng(4))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=2, ovl_steps=2, ovl_settle=1, holdoff=3)
-    stream = quiet_stream(300)
+    stream = quiet_stream(300, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock % 2 == 1, event=True, flags=[1, 0, 0, 1], codes=[5, 16, 16, 5])
     got, _ = compare_walk(fields, stream)
@@ -700,11 +756,11 @@ def test_overload_at_gain_floor_is_an_event():
     fields = random_fields(np.random.default_rng(5))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=5, holdoff=3)
-    stream = quiet_stream(40)
+    stream = quiet_stream(40, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock in (20, 30), event=True, flags=[0, 1, 0, 0], codes=[0, 0, 16, 16])
     got, sequencer = compare_walk(fields, stream)
-    assert all(record["state"] == sq.TIMING for record in got[20:40])
+    assert all(record["state"] == sq.ECHO for record in got[20:40])
     assert [clock for clock, record in enumerate(got) if record["requests"]["ovl_min"]] == [21, 31]
     assert sequencer.ovl_min == 2 and sequencer.failures == 0
     assert not any(any(record["requests"]["gain_down"]) for record in got)
@@ -714,7 +770,7 @@ def test_minimum_gain_event_and_step_failure_together():
     fields = random_fields(np.random.default_rng(5))
     fields["timeout"] = {phase: 0 for phase in range(1, 7)}
     fields.update(attempt=1000, gain_settle=1, ovl_persist=1, ovl_steps=0, holdoff=3)
-    stream = quiet_stream(24)
+    stream = quiet_stream(24, master=1)
     for clock, inp in enumerate(stream):
         inp.update(window_end=clock == 20, event=True, flags=[1, 1, 0, 0], codes=[0, 3, 16, 16])
     got, sequencer = compare_walk(fields, stream)
@@ -818,31 +874,66 @@ def test_master_echo_waits_without_a_loss_check():
     assert visited(got) == [0, START, sq.GAIN, sq.ECHO]
 
 
-def test_master_echo_trigger_confirm_and_bins():
-    # echo-only level 300 through the dwell, then the far end adds 600: the first full window after
-    # the dwell triggers a restart, the next one confirms and the bins use F = sig - E
-    fields = directed_fields(thresh_signal=400, bin_thresh=[200, 150, 120, 100, 80, 60, 40])
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4, codes=[10, 11, 12, 13])
+def echo_stream(n, sig=300, codes=(16, 16, 16, 16), period=8):
+    """A master with windows every period clocks and an echo-only level of sig."""
+    stream = walk_stream(n, 1, sig=[sig] * 4, data_hits=[False] * 4, codes=list(codes))
     for clock, inp in enumerate(stream):
-        inp["done"] = clock % 8 == 0
+        inp["done"] = clock % period == 0
+    return stream
+
+
+def level_dones(fields, stream):
+    """Clocks of the master's dones after the dwell, where the echo-only level is read."""
     echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
-    dwell = 2 * SMALL_UNIT
-    for clock in range(echo + dwell + 1, 400):
-        stream[clock]["sig"] = [900, 950, 1000, 1050]
-    got, _ = compare_walk(fields, stream)
-    triggers = [clock for clock in range(echo, 400) if got[clock]["requests"]["window_restart"]
-                and got[clock - 1]["state"] == sq.ECHO and got[clock]["state"] == sq.ECHO]
-    first_done = next(clock for clock in range(echo + dwell + 1, 400) if stream[clock]["done"])
-    assert triggers == [first_done + 1]
-    second_done = next(clock for clock in range(first_done + 1, 400) if stream[clock]["done"])
-    assert got[second_done]["state"] == sq.ECHO and got[second_done + 1]["state"] == sq.TIMING
-    load = got[second_done + 1]["requests"]
-    assert load["load"] == {"pairs": [1] * 4, "entries": fields["force_class"], "bin": load["bins"][0]}
+    dwell = SMALL_UNIT * one(fields["echo_dwell"])
+    return echo, [clock for clock in range(echo + dwell + 1, len(stream)) if stream[clock]["done"]]
+
+
+def echo_restarts(got, echo, end):
+    """Clocks of the far-end triggers, one before their window restart."""
+    return [clock - 1 for clock in range(echo + 1, end) if got[clock]["requests"]["window_restart"]
+            and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO]
+
+
+def test_master_echo_trigger_confirm_and_bins():
+    # echo-only level 300 in the first level window, then the far end adds 600 to 750: the second
+    # level done triggers, the four dones after it confirm and their mean line level picks the bin
+    thresholds = [200, 150, 120, 100, 80, 60, 40]
+    fields = directed_fields(thresh_signal=400, bin_thresh=thresholds)
+    stream = echo_stream(400, codes=[10, 11, 12, 13])
+    echo, dones = level_dones(fields, stream)
     far = [600, 650, 700, 750]
+    for clock in range(dones[0] + 1, 400):
+        stream[clock]["sig"] = [300 + value for value in far]
+    got, _ = compare_walk(fields, stream)
+    assert echo_restarts(got, echo, 400) == [dones[1]]
+    assert all(got[clock]["state"] == sq.ECHO for clock in range(echo, dones[5] + 1))
+    assert got[dones[5] + 1]["state"] == sq.TIMING
+    load = got[dones[5] + 1]["requests"]
+    assert load["load"] == {"pairs": [1] * 4, "entries": fields["force_class"], "bin": load["bins"][0]}
     levels = [qdb_reference(value) + 32 - code for value, code in zip(far, [10, 11, 12, 13])]
     assert load["levels"] == levels
     second = sorted(levels)[1]
-    assert load["bins"] == [sum(second < threshold for threshold in [200, 150, 120, 100, 80, 60, 40])] * 4
+    assert load["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
+
+
+def test_master_cancellers_freeze_in_the_clock_after_the_trigger():
+    # echo and NEXT train from the first echo clock through the trigger clock and hold from the next
+    # clock through the confirm, timing and align phases; all five train again in the reference phase
+    fields = directed_fields(thresh_signal=400)
+    stream = echo_stream(600)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] + 1, 600):
+        stream[clock]["sig"] = [900] * 4
+    got, _ = compare_walk(fields, stream)
+    trigger = dones[1]
+    assert echo_restarts(got, echo, 600) == [trigger]
+    assert all(got[clock]["classes"] == sq.CLASSES_CANCEL for clock in range(echo, trigger + 1))
+    timing = phase_clocks(got, sq.TIMING)
+    reference = phase_clocks(got, sq.REFERENCE)
+    assert all(got[clock]["classes"] == 0 for clock in range(trigger + 1, reference[0]))
+    assert got[timing[0] - 1]["state"] == sq.ECHO and got[reference[0]]["classes"] == sq.CLASSES_ALL
+    assert got[reference[0] - 1]["state"] == sq.ALIGN
 
 
 def test_one_bin_from_the_second_lowest_level():
@@ -852,35 +943,205 @@ def test_one_bin_from_the_second_lowest_level():
     cases = [([9000, 300, 2000, 250], [4, 4, 4, 4]), ([300, 300, 9000, 9000], [2, 2, 2, 2]),
              ([40, 30, 900, 20], [10, 0, 16, 8]), ([65535, 1, 1, 65535], [0, 31, 31, 0])]
     for values, codes in cases:
-        raised = {}
-        sq.Sequencer(fields, SMALL_UNIT)._choose_bins(0, values, codes, raised)
         line = [qdb_reference(value) + 32 - code for value, code in zip(values, codes)]
-        assert raised["levels"] == line
-        second = sorted(line)[1]
-        assert raised["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
+        for role in (0, 1):
+            raised = {}
+            sequencer = sq.Sequencer(fields, SMALL_UNIT)
+            sequencer.levels_source = list(line)
+            sequencer.gain_windows = [list(line)] * 4
+            sequencer._choose_bins(role, codes, raised)
+            assert raised["levels"] == line
+            second = sorted(line)[1]
+            assert raised["bins"] == [sum(second < threshold for threshold in thresholds)] * 4
     forced = directed_fields(bin_thresh=thresholds, force_en=1, force_bin=5)
     raised = {}
-    sq.Sequencer(forced, SMALL_UNIT)._choose_bins(0, [1000] * 4, [0] * 4, raised)
+    sequencer = sq.Sequencer(forced, SMALL_UNIT)
+    sequencer.gain_windows = [[100] * 4] * 4
+    sequencer._choose_bins(0, [0] * 4, raised)
     assert raised["bins"] == [5] * 4
 
 
 def test_master_echo_confirm_fails_and_waits_again():
+    # the far end shows for the trigger and one confirm window, then a window without it sends the
+    # phase back to waiting, where the cancellers train again; that done is no level done, so the
+    # echo-only level stays 300 and the far end's return triggers again
     fields = directed_fields(thresh_signal=400)
-    stream = walk_stream(400, 1, sig=[300] * 4, data_hits=[False] * 4)
-    for clock, inp in enumerate(stream):
-        inp["done"] = clock % 8 == 0
-    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
-    dones = [clock for clock in range(echo + 2 * SMALL_UNIT + 1, 400) if stream[clock]["done"]]
-    for clock in range(dones[0] - 4, dones[0] + 1):
+    stream = echo_stream(500)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] + 1, dones[2] + 1):
         stream[clock]["sig"] = [900] * 4
-    for clock in range(dones[2] - 4, 400):
-        stream[clock]["sig"] = [900] * 4
+    for clock in range(dones[2] + 1, dones[3] + 1):
+        stream[clock]["sig"] = [250, 900, 900, 900]
+    for clock in range(dones[3] + 1, 500):
+        stream[clock]["sig"] = [700] * 4
     got, _ = compare_walk(fields, stream)
-    # trigger at dones[0], failed confirm at dones[1], trigger at dones[2], exit at dones[3]
-    assert got[dones[1] + 1]["state"] == sq.ECHO and got[dones[3]]["state"] == sq.ECHO
-    assert got[dones[3] + 1]["state"] == sq.TIMING
-    assert [clock - 1 for clock in range(echo, dones[3]) if got[clock]["requests"]["window_restart"]
-            and got[clock]["state"] == sq.ECHO and got[clock - 1]["state"] == sq.ECHO] == [dones[0], dones[2]]
+    # trigger at dones[1], confirm at dones[2], failure at dones[3]; the echo-only level 300 makes
+    # dones[4] a trigger (700 - 300 >= 400), confirmed at dones[5] to dones[8]
+    assert echo_restarts(got, echo, 500) == [dones[1], dones[4]]
+    assert all(got[clock]["classes"] == 0 for clock in range(dones[1] + 1, dones[3] + 1))
+    assert all(got[clock]["classes"] == sq.CLASSES_CANCEL for clock in range(dones[3] + 1, dones[4] + 1))
+    assert all(got[clock]["classes"] == 0 for clock in range(dones[4] + 1, dones[8] + 1))
+    assert got[dones[8]]["state"] == sq.ECHO and got[dones[8] + 1]["state"] == sq.TIMING
+    assert got[dones[8] + 1]["requests"]["levels"] == [qdb_reference(400) + 32 - 16] * 4
+
+
+def test_master_needs_a_level_window_before_the_trigger():
+    # the far end already fills the first level window, so it sets the echo-only level itself and
+    # no later window triggers: the phase times out with code 2
+    fields = directed_fields(thresh_signal=400)
+    fields["timeout"][sq.ECHO] = 30
+    stream = echo_stream(300)
+    echo, dones = level_dones(fields, stream)
+    for clock in range(dones[0] - 7, 300):
+        stream[clock]["sig"] = [900] * 4
+    got, sequencer = compare_walk(fields, stream)
+    assert echo_restarts(got, echo, 300) == []
+    assert got[echo + 30 * SMALL_UNIT]["state"] == HOLD and sequencer.fail_code == sq.ECHO
+
+
+def level_of_code(code):
+    """The smallest mean square whose level code is code."""
+    return next(value for value in range(1, 65536) if qdb_reference(value) >= code)
+
+
+# line-level offsets of four windows within the spread of one window (5 codes low to 3 high), whose
+# mean is one code low while the last window alone reads 5 low
+WINDOW_OFFSETS = (3, -1, 0, -5)
+SPREAD_THRESHOLDS = [204, 198, 192, 186, 180, 174, 168]
+SPREAD_LEVEL = 183
+
+
+@pytest.mark.parametrize("master", [1, 0])
+def test_bin_from_the_mean_of_four_windows(master):
+    fields = directed_fields(thresh_signal=400, bin_thresh=SPREAD_THRESHOLDS, mse_win_log2=4)
+    codes = [6, 6, 6, 6]
+    windows = [[level_of_code(SPREAD_LEVEL + offset - 32 + code) for code in codes] for offset in WINDOW_OFFSETS]
+    stream = walk_stream(600, master, sig=[300] * 4, data_hits=[False] * 4, codes=codes)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 16 == 0
+    if master:
+        echo, dones = level_dones(fields, stream)
+        window_dones = dones[2:6]
+        for clock in range(dones[0] + 1, 600):
+            stream[clock]["sig"] = [300 + windows[0][pair] for pair in range(4)]
+        for done, levels in zip(window_dones, windows):
+            for clock in range(done - 15, done + 1):
+                stream[clock]["sig"] = [300 + value for value in levels]
+    else:
+        gain = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.GAIN)
+        dones = [clock for clock in gain if stream[clock]["done"] and clock - gain[0] >= 16]
+        window_dones = dones[:4]
+        stream[gain[0] + 2]["done"] = True
+        stream[gain[0] + 2]["sig"] = [999] * 4
+        for done, levels in zip(window_dones, windows):
+            stream[done]["sig"] = list(levels)
+    got, _ = compare_walk(fields, stream)
+    move = window_dones[-1]
+    assert got[move]["state"] == (sq.ECHO if master else sq.GAIN) and got[move + 1]["state"] == sq.TIMING
+    raised = got[move + 1]["requests"]
+    assert raised["levels"] == [SPREAD_LEVEL - 1] * 4
+    bin_of = [sum(level < threshold for threshold in SPREAD_THRESHOLDS) for level in (SPREAD_LEVEL,
+              SPREAD_LEVEL - 1, SPREAD_LEVEL + WINDOW_OFFSETS[-1])]
+    assert bin_of[0] == bin_of[1] != bin_of[2]
+    assert raised["bins"] == [bin_of[0]] * 4
+
+
+def test_slave_reads_four_settled_gain_windows():
+    # a code change in the middle of the gain phase: the dones before it and the first done after it,
+    # whose window started before it, are not settled; the exit waits for four settled dones although the
+    # settle time has passed, and the levels come from those four windows at the codes of the move
+    fields = directed_fields(mse_win_log2=4, gain_settle=2)
+    stream = walk_stream(400, 0, sig=[5000] * 4, data_hits=[False] * 4, codes=[6] * 4)
+    gain = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.GAIN)[0]
+    change = gain + 44
+    for clock, inp in enumerate(stream):
+        inp["done"] = (clock - gain - 8) % 16 == 0 and clock > gain
+        inp["codes"] = [6] * 4 if clock < change else [9, 6, 6, 6]
+    dones = [clock for clock in range(change, 400) if stream[clock]["done"]]
+    values = [[1000 + 200 * index + 10 * pair for pair in range(4)] for index in range(6)]
+    for done, value in zip(dones, values):
+        stream[done]["sig"] = value
+    got, _ = compare_walk(fields, stream)
+    # dones[0] is 12 clocks after the change, so its window is not settled; dones[1] to dones[4] are
+    assert got[dones[4]]["state"] == sq.GAIN and got[dones[4] + 1]["state"] == sq.TIMING
+    assert dones[4] - change > 2 * SMALL_UNIT
+    expected = [sum(qdb_reference(values[index][pair]) + 32 - [9, 6, 6, 6][pair] for index in range(1, 5)) // 4
+                for pair in range(4)]
+    assert got[dones[4] + 1]["requests"]["levels"] == expected
+
+
+# -----------------------------------------------------------------------------
+# Master's echo phase with a converging canceller, far end at 160 m
+# -----------------------------------------------------------------------------
+# The echo residual falls by 1/24 of its excess over the floor in every clock in which the sequencer
+# enables the cancellers, so it is still falling after the dwell. Windows are 16 clocks and the dwell
+# 16 units of 4 clocks (64 clocks).
+RESIDUAL_START = 40000
+RESIDUAL_FLOOR = 300
+RESIDUAL_RATE  = 24
+LONG_WINDOW    = 16
+LONG_DWELL     = 16
+
+
+@pytest.fixture(scope="module")
+def far_level_160m():
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+    import jj_preset_gen as preset
+    detail = preset.level_detail(160, "master", code=0, logical_pair=1)
+    return detail["level"], preset.acceptable_bins(160, "master", code=0), \
+        [int(value) for value in sq.preset_tables("reach")["thresh"]]
+
+
+def closed_echo_loop(fields, far_level, far_start, n):
+    """Clock-by-clock master with the converging canceller; returns the recorded inputs."""
+    sequencer = sq.Sequencer(fields, SMALL_UNIT)
+    estimator = sq.Estimator(fields["mse_win_log2"])
+    excess = float(RESIDUAL_START)
+    previous = [0] * 4
+    stream = []
+    for clock in range(n):
+        inp = {"enabled": True, "master": 1, "codes": [0] * 4, "window_end": False, "event": False,
+               "flags": [0] * 4, "mse": list(estimator.mse), "sig": list(estimator.sig), "corr": [0] * 4,
+               "done": bool(estimator.done), "locked": 0, "search_done": False, "search_valid": False,
+               "timing_acquire": False, "data_hits": [False] * 4, "retrain": False, "link_fail": False}
+        stream.append(inp)
+        training = sequencer.running and sequencer.controls()["adapt_en"] & sq.CLASSES_CANCEL
+        running = sequencer.running
+        out = sequencer.clock(dict(inp, previous_codes=previous))
+        previous = [0] * 4
+        far = far_level if clock >= far_start else 0
+        word = int(round((RESIDUAL_FLOOR + excess + far) ** 0.5))
+        estimator.clock(running, out["window_restart"], [0] * 4, [word] * 4)
+        if training:
+            excess -= excess / RESIDUAL_RATE
+    return stream
+
+
+@pytest.mark.parametrize("seed", range(8))
+def test_lowest_echo_level_finds_the_far_end_at_160m(seed, far_level_160m):
+    far_level, accepted, thresholds = far_level_160m
+    fields = directed_fields(mse_win_log2=4, echo_dwell=LONG_DWELL, thresh_signal=1638, bin_thresh=thresholds)
+    fields["timeout"][sq.ECHO] = 200
+    rng = np.random.default_rng(500 + seed)
+    # the far end starts in a random clock of the second to fourth window after the dwell
+    echo = 2 + SMALL_UNIT
+    dwell = LONG_DWELL * SMALL_UNIT
+    far_start = echo + dwell + LONG_WINDOW * int(rng.integers(2, 5)) + int(rng.integers(0, LONG_WINDOW))
+    stream = closed_echo_loop(fields, far_level, far_start, 800)
+    got, sequencer = compare_walk(fields, stream)
+    assert got[echo]["state"] == sq.ECHO and got[echo - 1]["state"] == sq.GAIN
+    timing = phase_clocks(got, sq.TIMING)
+    assert timing and sequencer.failures == 0, f"far end from clock {far_start}: no exit to timing"
+    move = timing[0] - 1
+    assert got[move + 1]["requests"]["bins"][0] in accepted
+    assert all(level <= qdb_reference(far_level) + 32 for level in got[move + 1]["requests"]["levels"])
+
+    # the last dwell window's level, the rule before the lowest level, never lets the far end through
+    dones = [clock for clock in range(echo, move + 1) if stream[clock]["done"]]
+    last_dwell = max(clock for clock in dones if clock - echo <= dwell)
+    old_echo = stream[last_dwell]["sig"]
+    assert not any(all(value - level >= 1638 for value, level in zip(stream[clock]["sig"], old_echo))
+                   for clock in dones if clock > last_dwell)
 
 
 # a transmit wait that outlasts the timing phase with its search
@@ -1413,11 +1674,12 @@ def short_gear_word(units=2):
     return (rm.SHADOW[rm.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (units << 24)
 
 
-def phase_words(phases, master, timing_pair=0, searching=None):
+def phase_words(phases, master, timing_pair=0, searching=None, frozen=None):
     ctrl, adapt = [], []
     searching = np.zeros(len(phases), dtype=np.int64) if searching is None else searching
-    for phase, search in zip(phases, searching):
-        ctl = sq.controls(int(phase), master, False, searching=int(search))
+    frozen = np.zeros(len(phases), dtype=np.int64) if frozen is None else frozen
+    for phase, search, held in zip(phases, searching, frozen):
+        ctl = sq.controls(int(phase), master, False, searching=int(search), frozen=int(held))
         assert not ctl["flywheel"], "the test-mode path has no flywheel input"
         ctrl.append(ctl["run"] | ctl["trellis_en"] << 1 | ctl["agc_en"] << 2 | ctl["dc_en"] << 3
                     | ctl["loc_ok"] << 4 | ctl["timing_en"] << 6)
@@ -1464,7 +1726,13 @@ def test_attempts_match_test_mode_path(master, ideal_package):
     adc, tx, _ = training_stimulus(n, master, n)
     link = np.ones(n, dtype=np.int64)
     link[3500:3505] = 0
-    registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13)})
+    if master:
+        # the far end is silent through the gain phase, the dwell and the first level window of each attempt
+        for c0 in (4, 3509):
+            adc[c0:c0 + 2200] = np.random.default_rng(c0).integers(-3, 4, (2200, 4))
+    # windows of 64 clocks, so the four settled gain windows and the confirm windows fit the attempts
+    registers = auto_registers({rm.REG_SEQ_DWELL: 0x0108_0101, rm.REG_ADAPT_CTRL: 0x2 | (1 << 13),
+                                rm.REG_SEQ_CFG: (rm.SHADOW[rm.REG_SEQ_CFG][1] & ~0xF) | 6})
     result = am.run_auto(adc, tx, link, np.full(n, master), registers, "edge", phase_initial=40)
     attempts = result["attempts"]
     # idle sees link_enable in clock 2, the start clock is 3 and c0 is 4
@@ -1479,7 +1747,15 @@ def test_attempts_match_test_mode_path(master, ideal_package):
         assert np.any(phases[:stop] == sq.TIMING)
         span = slice(c0, c0 + stop)
         searching = (result["class_status"][c0:c0 + stop] >> 16) & 1
-        ctrl, adapt = phase_words(phases[:stop], master, timing_pair=1, searching=searching)
+        # the master's cancellers hold from the clock after the far-end trigger to the end of the phase
+        frozen = (phases[:stop] == sq.ECHO) & (result["enables"][c0:c0 + stop] == 0)
+        if master:
+            echo = np.flatnonzero(phases[:stop] == sq.ECHO)
+            held = int(np.argmax(frozen))
+            assert frozen[held:echo[-1] + 1].all() and not frozen[:held].any()
+            # four whole confirm windows of 64 clocks from two clocks after the trigger, the exit at the fourth
+            assert echo[-1] - held + 1 == 2 + 4 * 64
+        ctrl, adapt = phase_words(phases[:stop], master, timing_pair=1, searching=searching, frozen=frozen)
         words = dict(registers)
         words.update({rm.REG_CTRL: ctrl, rm.REG_ADAPT_CTRL: adapt})
         config = rm.decode_config(words)
@@ -1527,7 +1803,8 @@ def test_overload_gain_down_in_the_timing_phase(ideal_package):
     result = am.run_auto(adc, tx, np.ones(n, dtype=np.int64), np.zeros(n, dtype=np.int64), auto_registers(),
                          "edge")
     assert result["attempts"][0]["c0"] == c0
-    assert result["seq_phase"][c0 + 4096] == sq.TIMING
+    # the fourth settled window of the slave's gain phase ends with its done in clock n = 4096
+    assert result["seq_phase"][c0 + 4096] == sq.GAIN and result["seq_phase"][c0 + 4097] == sq.TIMING
     third = c0 + 7167 + 2
     pga = result["pga"]
     assert np.all(pga[c0:third + 2] == 16)
@@ -1549,7 +1826,7 @@ def test_schedule_restart_after_gain_down_matches_test_mode(ideal_package):
     request = c0 + 7167 + 3
     assert result["pga"][request + 1].tolist() == [16, 16, 15, 16] and result["pga"][request].tolist() == [16] * 4
     phases = result["seq_phase"][c0:]
-    assert np.all(phases[4096:] == sq.TIMING)
+    assert np.all(phases[4097:] == sq.TIMING)
     ctrl, adapt = phase_words(phases, 0, timing_pair=1, searching=(result["class_status"][c0:] >> 16) & 1)
     restarted = adapt.copy()
     restarted[request + 1 - c0:] |= 0x3
