@@ -198,4 +198,52 @@ module jj_seq_formal
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Master echo phase and line levels
+  // ---------------------------------------------------------------------------
+
+  logic                          past_valid = 1'b0;
+  logic                          past_known;
+  logic                          past_move;
+  logic [NumPairs-1:0][MseW-1:0] past_echo;
+
+  always_ff @(posedge clk) begin
+    past_valid <= rst_n;
+    past_known <= u_seq.u_farend.echo_known;
+    past_move  <= u_seq.phase_move;
+    past_echo  <= u_seq.u_farend.echo_level;
+  end
+
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_pair
+    always_comb begin
+      if (rst_n && past_valid) begin
+        if (past_known && !past_move) begin
+          echo_level_never_rises : assert (u_seq.u_farend.echo_level[pair] <= past_echo[pair]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && past_valid) begin
+      if (u_seq.echo_master && u_seq.confirming) begin
+        cancellers_frozen : assert (!seq_ctrl.adapt_en[AdaptEcho] && !seq_ctrl.adapt_en[AdaptNext]);
+      end
+      if (u_seq.echo_master && !u_seq.confirming) begin
+        cancellers_train : assert (seq_ctrl.adapt_en[AdaptEcho] && seq_ctrl.adapt_en[AdaptNext]);
+      end
+      if (u_seq.far_trigger) begin
+        trigger_after_level : assert (u_seq.u_farend.echo_known);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      master_bin_load_seen : cover (u_seq.role && u_seq.timing_move);
+      slave_bin_load_seen : cover (!u_seq.role && u_seq.timing_move);
+      confirm_failed_seen : cover (u_seq.echo_master && u_seq.u_farend.confirm_fail);
+    end
+  end
+
 endmodule
