@@ -1112,7 +1112,8 @@ module tb_jj_seq;
       end
       for (int pair = 0; pair < NumPairs; pair++) begin
         int level = env_echo_level[pair] + $urandom_range(0, 100);
-        if (far_on) level += $urandom_range(SignalLevel, 4000);
+        // the echo noise below keeps every far-end window above the signal level
+        if (far_on) level += $urandom_range(SignalLevel + 100, 4000);
         sig[pair] = MseW'(level);
       end
       lost = 0;
@@ -1242,7 +1243,8 @@ module tb_jj_seq;
     int p = phase_now();
     if (seq_pulse.gain_down != '0) seen_gain_down++;
     if (seq_pulse.search_start && p == Align && env_align_clocks > 1) seen_retry++;
-    if (seq_pulse.window_restart && p == Echo && master && env_phase_clocks > 1) begin
+    // a restart within the master's echo phase, not the one of the move into it
+    if (seq_pulse.window_restart && p == Echo && env_phase_before == Echo && master) begin
       seen_far_restart++;
       if (env_far_blips > 0) begin
         env_far_blips--;
@@ -2131,6 +2133,7 @@ module tb_jj_seq;
     limit_clocks = longint'(cfg.attempt_limit) * Unit;
     reset_all();
 
+    expect_equal("windows of a line level", BinWindows, LevelWindows);
     master_and_slave_walks();
     timeouts();
     overload_cases();
