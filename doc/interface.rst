@@ -638,18 +638,30 @@ timing phase on (section 12.1). The timing detector measures the residual precur
 input, so these taps keep the values of the lock entry (section 12.5), which set the lock point.
 
 **Schedule.** Each class has a step table of four shifts (``STEP_FFE`` to ``STEP_DC``): three training
-stages and the data-mode step. The dwell count is 0 in clock c0 and in every clock whose
-``ADAPT_CTRL.mode`` differs from that of the clock before, except that a move from reference mode (1)
-to decision mode (2 or 3) keeps the count. The count increments in every other clock in which the path
-runs, saturating at 2^21 - 1. A slave moving from its reference phase to its decision phase therefore
-keeps the stage reached against the reference, because the stage-0 steps let its coefficients and
-timing drift on the training signal. The stage of a clock is 0 while its dwell count is below
-16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. The dwell count
-is also 0 in the clock after a schedule restart request of the sequencer (section 12). In data mode the
-stage is 3 and the data-mode step applies. ``ADAPT_STATUS.stage`` shows the stage of the clock before,
-which is the stage of the command in use, and in the clock after a stopped clock the stage of a dwell
-count of 0. A command and the DC restore use the stage of the clock before them, as they do every other
-control.
+stages and the data-mode step. The stage of a class follows one of two dwell counts. The echo and NEXT
+classes follow the canceller count, and the FFE, gain and tail DFE classes and the DC restore follow the
+main count.
+
+The main count is 0 in clock c0 and in every clock whose ``ADAPT_CTRL.mode`` differs from that of the
+clock before, except that a move from reference mode (1) to decision mode (2 or 3) keeps the count. A
+slave moving from its reference phase to its decision phase therefore keeps the stage reached against
+the reference, because the stage-0 steps let its coefficients and timing drift on the training signal.
+
+The canceller count is 0 in clock c0 and in every clock in which the canceller start control of the
+sequencer is 1, which is the first clock of the slave's echo phase (section 12.1). A change of
+``ADAPT_CTRL.mode`` never restarts it. The master's cancellers therefore keep the stage that they
+reached in its echo phase when its align phase (decision mode) moves to the reference phase. A restart
+there would put them back on the stage-0 steps, which lift them from their floor while the FFE trains
+against the reference.
+
+Both counts are 0 in the clock after a schedule restart request of the sequencer (section 12.2). Each
+count increments in every other clock in which the path runs, saturating at 2^21 - 1, and is 0 in every
+clock in which the path is stopped. The stage of a count is 0 while the count is below
+16 x ``STEP_TIME.t1``, 1 while it is below 16 x ``STEP_TIME.t2``, and 2 after that. In data mode the
+stage of both counts is 3 and the data-mode step applies. A command and the DC restore use the stage of
+the clock before them, as they do every other control. ``ADAPT_STATUS.stage`` shows the stage of the
+main count in the clock before, which is the stage of the FFE command in use, and in the clock after a
+stopped clock the stage of a count of 0. The stage of the canceller count is not shown.
 
 **Requests that meet.** A coefficient read returns the used value held in the clock after its first
 access clock, so it may fall between two lane updates. An APB write to a coefficient and a lane update
@@ -1009,7 +1021,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
 0x08C    PHASE_CODE     RO      POR     [6:0] live phase code
 0x090    PATH_BREAKS    RO      core    [15:0] decoder path breaks, saturating
-0x094    ADAPT_STATUS   RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
+0x094    ADAPT_STATUS   RO      core    [1:0] stage of the main count, 3 in data mode, [2] ref_locked
 0x100    TIMING_CFG     RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (3), [11:8] kp_trk (7),
                                         [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (32)
 0x104    SEQ_CFG        RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
@@ -1019,7 +1031,7 @@ Offset   Name           Access  Domain  Fields (reset value)
                                         [31:24] align (16)
 0x10C    SEQ_TIMEOUT1   RW      shadow  [7:0] reference (224), [15:8] decision (128), [31:16] attempt
                                         (1920)
-0x110    SEQ_DWELL      RW      shadow  [7:0] echo_dwell (96), [15:8] gain_settle (4), [23:16]
+0x110    SEQ_DWELL      RW      shadow  [7:0] echo_dwell (112), [15:8] gain_settle (4), [23:16]
                                         ovl_settle (8), [31:24] holdoff (16)
 0x114    SEQ_THRESH0    RW      shadow  [15:0] timing (1638), [31:16] reference (655)
 0x118    SEQ_THRESH1    RW      shadow  [15:0] retrain (4096), [31:16] signal (1638)
@@ -1929,7 +1941,7 @@ coded data (section 12.4). A failure or retrain of one end therefore restarts th
 
 The slave leaves its reference phase, and so starts to transmit, no earlier than ``SEQ_FAREND.tx_wait``
 units after the last onset of far-end energy (section 12.4). The default of 160 units exceeds the
-master's gain timeout plus its echo dwell (32 + 96 units at the defaults), so the far end is silent
+master's gain timeout plus its echo dwell (32 + 112 units at the defaults), so the far end is silent
 through the master's dwell and its echo-only level (section 12.3). The slave's reference timeout
 (``SEQ_TIMEOUT1.reference``) defaults to the wait plus 64 units, 224 units, because its reference phase
 must outlast the wait. The master's echo timeout of 255 units covers the slave's acquisition up to its
@@ -1995,6 +2007,9 @@ The other controls follow the rules below.
   master it acts as 0.
 * The flywheel input of the reference generator (section 6.9) is 1 in the slave's echo phase and 0
   otherwise, so the generator keeps its lock while the slave's own echo corrupts the decisions.
+* The canceller start control is 1 in the first clock of the slave's echo phase and 0 in every other
+  clock, and in test mode. It restarts the canceller count of the schedule (section 6.10), so the
+  slave's cancellers start from the stage-0 steps whatever the length of its reference phase.
 * In the gain phase the AGC target is ``SEQ_AGC.master_target`` when the role of the attempt is master and
   ``AGC_CFG.target`` on a slave, so both ends leave headroom for their own echo and for five-level data.
 
@@ -2094,7 +2109,10 @@ entry load          Move into the timing phase, a step of the phase-      c + 1
                     class search (section 12.5)
 ==================  ====================================================  ============================
 
-The first window of every phase therefore starts in the phase's second clock. The search start (of the
+The first window of every phase therefore starts in the phase's second clock. A schedule restart
+restarts both dwell counts of the schedule (section 6.10), so the canceller count of the master is 0
+in the second clock of its echo phase. That of the slave is 0 in the first clock of its echo phase,
+through the canceller start control (section 12.1). The search start (of the
 deskew search) is never raised when ``SEQ_CFG.map_ovr`` is 1. The far-end trigger and the overload step are taken only in a
 clock whose next clock holds a phase from gain to trellis, so every request other than those of the
 start clock is raised in a clock in which the path runs.
