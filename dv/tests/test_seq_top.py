@@ -592,14 +592,14 @@ def test_overload_at_minimum_gain(testbench, variant):
 # -----------------------------------------------------------------------------
 # Lengths of the generator's bin listing, both roles, at the default registers. EDGE runs up to 100 m and
 # REACH at every length. The master's far end starts at a random clock of the second estimator window
-# after the default echo dwell of 96 units, so the first window after the dwell reads the echo alone.
+# after the default echo dwell of 112 units, so the first window after the dwell reads the echo alone.
 # The slave's far end starts within one window of link_enable. The master needs the gain phase, the
 # dwell, the trigger and four confirm windows, and a phase-class search before the end of the run.
 BIN_LENGTHS   = (1, 10, 25, 50, 75, 100, 125, 150, 160)
 EDGE_REACH_M  = 100
-ECHO_DWELL    = 96 * UNIT
+ECHO_DWELL    = 112 * UNIT
 ESTIMATOR_WIN = 1 << 10
-MASTER_CYCLES = 128 * UNIT
+MASTER_CYCLES = 144 * UNIT
 SLAVE_CYCLES  = 32 * UNIT
 
 

@@ -196,11 +196,11 @@ package jj_pkg;
   localparam int BinWindows = 4;
   localparam int StepTime2Default = 4096;
 
-  // Provisional figures until the floating-point study sets them. The dwell
-  // must outlast 16 x t2 clocks of the restarted schedule, the wait the
-  // master's gain timeout plus its dwell.
+  // The dwell covers the time of the master's cancellers to their floor at the
+  // longest cable of either variant, and it must outlast 16 x t2 clocks of the
+  // restarted schedule. The wait must exceed the gain timeout plus the dwell.
   localparam int SeqGainTimeoutDefault = 32;
-  localparam int SeqEchoDwellDefault = 96;
+  localparam int SeqEchoDwellDefault = 112;
   localparam int SeqTxWaitDefault = 160;
 
   // The slave's reference phase waits for the transmit wait, so its timeout

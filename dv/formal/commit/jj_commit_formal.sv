@@ -287,7 +287,7 @@ module jj_commit_formal
       20:      return 32'h0010_443A;
       21:      return 32'h1080_FF20;
       22:      return 32'h0780_80E0;
-      23:      return 32'h1008_0460;
+      23:      return 32'h1008_0470;
       24:      return 32'h028F_0666;
       25:      return 32'h0666_1000;
       26:      return 32'h0000_0010;
