@@ -18,6 +18,7 @@ module jj_adapt
     input  jj_ctrl_t                                         ctrl,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                                             dwell_restart,
+    input  logic                                             canceller_start,
     input  logic                                             ref_locked,
     input  logic       [         NumPairs-1:0][CFG.eq_w-1:0] error,
     input  logic       [         NumPairs-1:0][    SymW-1:0] error_target,
@@ -57,6 +58,13 @@ module jj_adapt
     if (value[EqW-1]) return -2'sd1;
     if (value != '0) return 2'sd1;
     return 2'sd0;
+  endfunction
+
+  function automatic logic [StageW-1:0] training_stage(
+      logic [DwellW-1:0] count, logic [DwellW-1:0] limit1, logic [DwellW-1:0] limit2);
+    if (count < limit1) return StageFirst;
+    if (count < limit2) return StageSecond;
+    return StageThird;
   endfunction
 
   function automatic err_sign_t symbol_sign(logic [SymW-1:0] value);
@@ -103,17 +111,7 @@ module jj_adapt
   assign stage_limit1 = DwellW'({ctrl.step_time1, StepTimeScale'(0)});
   assign stage_limit2 = DwellW'({ctrl.step_time2, StepTimeScale'(0)});
 
-  always_comb begin
-    if (ctrl.data_mode) begin
-      stage_now = StageData;
-    end else if (dwell < stage_limit1) begin
-      stage_now = StageFirst;
-    end else if (dwell < stage_limit2) begin
-      stage_now = StageSecond;
-    end else begin
-      stage_now = StageThird;
-    end
-  end
+  assign stage_now = ctrl.data_mode ? StageData : training_stage(dwell, stage_limit1, stage_limit2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,6 +126,34 @@ module jj_adapt
       end else begin
         dwell_next_q <= DwellMax;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Canceller dwell count and stage
+  // ---------------------------------------------------------------------------
+
+  // The echo and NEXT classes keep their count across mode changes. The
+  // master's cancellers reach their floor in its echo phase, and a restart at
+  // its move into reference mode would put them back on the coarse steps.
+  logic [DwellW-1:0] canceller_next_q;
+  logic [DwellW-1:0] canceller_dwell;
+  logic [StageW-1:0] canceller_stage_now;
+
+  assign canceller_dwell = (run && !canceller_start) ? canceller_next_q : '0;
+  assign canceller_stage_now = ctrl.data_mode ? StageData : training_stage(
+      canceller_dwell, stage_limit1, stage_limit2
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      canceller_next_q <= '0;
+    end else if (!run || dwell_restart) begin
+      canceller_next_q <= '0;
+    end else if (canceller_dwell != DwellMax) begin
+      canceller_next_q <= canceller_dwell + 1'b1;
+    end else begin
+      canceller_next_q <= DwellMax;
     end
   end
 
@@ -171,7 +197,8 @@ module jj_adapt
     for (int c = 0; c < NumLaneClasses; c++) begin
       command_next.enable[c] = active_next && ctrl.adapt_en[c] && !ctrl.freeze[FreezeOfClass[c]]
                                && !hold && reference_ready;
-      command_next.step[c] = ctrl.step_sched[c][stage_now];
+      command_next.step[c] = (c == AdaptEcho || c == AdaptNext) ?
+          ctrl.step_sched[c][canceller_stage_now] : ctrl.step_sched[c][stage_now];
     end
 
     // the cancellers never leak
@@ -272,6 +299,39 @@ module jj_adapt
 
   dwell_restarted :
   assert property (@(posedge clk) disable iff (!rst_n) dwell_restart |=> dwell == '0);
+
+  canceller_dwell_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) run && $past(
+      run
+  ) && !$past(
+      dwell_restart
+  ) && !canceller_start |-> canceller_dwell > $past(
+      canceller_dwell
+  ) || canceller_dwell == DwellMax);
+
+  canceller_dwell_started :
+  assert property (@(posedge clk) disable iff (!rst_n) canceller_start |-> canceller_dwell == '0);
+
+  canceller_dwell_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) dwell_restart |=> canceller_dwell == '0);
+
+  canceller_dwell_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) !run |-> canceller_dwell == '0);
+
+  logic [StepW-1:0] echo_step_now;
+  logic [StepW-1:0] next_step_now;
+
+  assign echo_step_now = ctrl.step_sched[AdaptEcho][canceller_stage_now];
+  assign next_step_now = ctrl.step_sched[AdaptNext][canceller_stage_now];
+
+  canceller_step_from_own_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      run_next
+  ) |-> adapt_cmd.step[AdaptEcho] == $past(
+      echo_step_now
+  ) && adapt_cmd.step[AdaptNext] == $past(
+      next_step_now
+  ));
 
   held_command_idle :
   assert property (@(posedge clk) disable iff (!rst_n) hold |=> adapt_cmd.enable == '0);

@@ -531,6 +531,7 @@ package jj_pkg;
     logic                      timing_hold;
     logic                      timing_run;
     logic                      flywheel;
+    logic                      canceller_start;
   } seq_ctrl_t;
 
   // one-clock requests from the sequencer to the units

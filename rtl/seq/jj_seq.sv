@@ -660,6 +660,7 @@ module jj_seq
         ctrl_next.adapt_en[AdaptGain] = !role_next && join_next;
         ctrl_next.adapt_en[AdaptDfe]  = !role_next && join_next;
         ctrl_next.flywheel            = !role_next;
+        ctrl_next.canceller_start     = !role_next && state != StateEcho;
       end
       StateTiming, StateAlign: begin
         ctrl_next.adapt_mode = ErrDecision;
@@ -833,6 +834,10 @@ module jj_seq
   phase_matches_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase == (running ? seq_phase_e'(state[SeqPhaseW-1:0]) : PhaseIdle));
+
+  canceller_start_entering_slave_echo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ctrl.canceller_start == (echo_slave && phase_count == '0));
 
   join_only_in_slave_echo :
   assert property (@(posedge clk) disable iff (!rst_n) join_now |-> echo_slave);

@@ -461,19 +461,20 @@ module jj_dsp
       .CFG        (CFG),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_adapt (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .run          (run),
-      .run_next     (run_next),
-      .ctrl         (ctrl_eff),
-      .dwell_restart(seq_pulse.dwell_restart),
-      .hold         (mon_hold),
-      .ref_locked   (ref_locked),
-      .error        (slicer_error),
-      .error_target (error_target),
-      .adapt_cmd    (engine_cmd),
-      .dc_cmd       (dc_cmd),
-      .stage        (adapt_stage)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .run            (run),
+      .run_next       (run_next),
+      .ctrl           (ctrl_eff),
+      .dwell_restart  (seq_pulse.dwell_restart),
+      .canceller_start(ctrl.auto_mode && seq_ctrl.canceller_start),
+      .hold           (mon_hold),
+      .ref_locked     (ref_locked),
+      .error          (slicer_error),
+      .error_target   (error_target),
+      .adapt_cmd      (engine_cmd),
+      .dc_cmd         (dc_cmd),
+      .stage          (adapt_stage)
   );
 
   // ---------------------------------------------------------------------------

@@ -16,6 +16,7 @@ module jj_syn_adapt
     input  logic                                             hold,
     input  jj_ctrl_t                                         ctrl,
     input  logic                                             dwell_restart,
+    input  logic                                             canceller_start,
     input  logic                                             ref_locked,
     input  logic       [         NumPairs-1:0][CFG.eq_w-1:0] error,
     input  logic       [         NumPairs-1:0][    SymW-1:0] error_target,

@@ -17,6 +17,7 @@ module jj_engine_lint
     input logic restart,
     input logic flywheel,
     input logic dwell_restart,
+    input logic canceller_start,
     input jj_ctrl_t ctrl,
     input logic [NumPairs-1:0][variant_cfg(VARIANT).eq_w-1:0] error,
     input logic [NumPairs-1:0][SymW-1:0] error_target,
@@ -50,19 +51,20 @@ module jj_engine_lint
       .CFG        (variant_cfg(VARIANT)),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_adapt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .run_next     (run_next),
-      .hold         (hold),
-      .ctrl         (ctrl),
-      .dwell_restart(dwell_restart),
-      .ref_locked   (locked),
-      .error        (error),
-      .error_target (error_target),
-      .adapt_cmd    (adapt_cmd),
-      .dc_cmd       (dc_cmd),
-      .stage        (stage)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .run_next       (run_next),
+      .hold           (hold),
+      .ctrl           (ctrl),
+      .dwell_restart  (dwell_restart),
+      .canceller_start(canceller_start),
+      .ref_locked     (locked),
+      .error          (error),
+      .error_target   (error_target),
+      .adapt_cmd      (adapt_cmd),
+      .dc_cmd         (dc_cmd),
+      .stage          (stage)
   );
 
 endmodule

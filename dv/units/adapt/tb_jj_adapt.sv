@@ -38,6 +38,7 @@ module tb_jj_adapt;
   logic                                hold = 1'b0;
   jj_ctrl_t                            ctrl;
   logic                                dwell_restart = 1'b0;
+  logic                                canceller_start = 1'b0;
   logic                                ref_locked = 1'b0;
   logic       [NumPairs-1:0][ EqW-1:0] error = '0;
   logic       [NumPairs-1:0][SymW-1:0] error_target = '0;
@@ -49,19 +50,20 @@ module tb_jj_adapt;
       .CFG        (CFG),
       .adapt_cmd_t(adapt_cmd_t)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .run          (run),
-      .run_next     (run_lookahead),
-      .hold         (hold),
-      .ctrl         (ctrl),
-      .dwell_restart(dwell_restart),
-      .ref_locked   (ref_locked),
-      .error        (error),
-      .error_target (error_target),
-      .adapt_cmd    (adapt_cmd),
-      .dc_cmd       (dc_cmd),
-      .stage        (stage)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .run            (run),
+      .run_next       (run_lookahead),
+      .hold           (hold),
+      .ctrl           (ctrl),
+      .dwell_restart  (dwell_restart),
+      .canceller_start(canceller_start),
+      .ref_locked     (ref_locked),
+      .error          (error),
+      .error_target   (error_target),
+      .adapt_cmd      (adapt_cmd),
+      .dc_cmd         (dc_cmd),
+      .stage          (stage)
   );
 
   always #4 clk = ~clk;
@@ -82,8 +84,13 @@ module tb_jj_adapt;
   int       clock_index = 0;
   int       model_dwell = 0;
   int       model_stage = 0;
-  int       sample_errors           [ErrorBuffer][NumPairs];
-  int       sample_targets          [ErrorBuffer][NumPairs];
+  // own count of the echo and NEXT classes
+  int       previous_canceller_dwell = 0;
+  int       previous_canceller_stage = 0;
+  int       model_canceller_dwell = 0;
+  int       model_canceller_stage = 0;
+  int       sample_errors                [ErrorBuffer][NumPairs];
+  int       sample_targets               [ErrorBuffer][NumPairs];
 
   function automatic int sign_of(int value);
     return (value > 0) ? 1 : (value < 0) ? -1 : 0;
@@ -127,28 +134,32 @@ module tb_jj_adapt;
   int checks = 0;
 
   // coverage of the rules
-  int seen_stage               [       4];
+  int seen_stage                     [       4];
   int seen_freeze_gate = 0;
   int seen_lock_gate = 0;
   int seen_class_off = 0;
   int seen_data_idle = 0;
   int seen_mode_restart = 0;
   int seen_mode_kept = 0;
-  int seen_hold                [NumPairs];
-  int seen_sign                [       3];
+  int seen_hold                      [NumPairs];
+  int seen_sign                      [       3];
   int seen_dc_on = 0;
   int seen_dc_lock_gate = 0;
   int seen_stop_after_run = 0;
   int seen_dwell_restart = 0;
   int seen_hold_gate = 0;
   int seen_dc_hold_gate = 0;
-  int seen_target_sign         [       3];
+  int seen_target_sign               [       3];
   int seen_tail_tied = 0;
   int seen_tail_below_step = 0;
   int seen_tail_saturated = 0;
   int seen_tail_floor = 0;
   int seen_tail_off = 0;
   int seen_canceller_field = 0;
+  int seen_canceller_kept = 0;
+  int seen_canceller_start = 0;
+  int seen_canceller_restart = 0;
+  int seen_canceller_stage_apart = 0;
 
   task automatic mismatch(string what, longint got, longint expected);
     errors++;
@@ -189,6 +200,24 @@ module tb_jj_adapt;
       if (previous_run) seen_stop_after_run++;
     end
     model_stage = stage_of(model_dwell, ctrl);
+
+    // canceller count: no restart on a mode change
+    if (run) begin
+      if (clock_index == 0 || previous_restart || canceller_start) begin
+        if (clock_index != 0 && previous_canceller_dwell != 0) begin
+          if (previous_restart) seen_canceller_restart++;
+          else seen_canceller_start++;
+        end
+        model_canceller_dwell = 0;
+      end else begin
+        model_canceller_dwell = (previous_canceller_dwell == DwellLimit) ? DwellLimit :
+            previous_canceller_dwell + 1;
+        if (mode_restart && previous_canceller_dwell != 0) seen_canceller_kept++;
+      end
+    end else begin
+      model_canceller_dwell = 0;
+    end
+    model_canceller_stage = stage_of(model_canceller_dwell, ctrl);
 
     // the stage output shows the stage of the clock before
     checks++;
@@ -233,7 +262,10 @@ module tb_jj_adapt;
         bit frozen = previous_ctrl.freeze[FreezeBit[c]];
         bit expected_enable = active && previous_ctrl.adapt_en[c] && !frozen && !previous_hold
             && reference_ok;
-        int expected_step = int'(previous_ctrl.step_sched[c][previous_stage]);
+        bit canceller = c == AdaptEcho || c == AdaptNext;
+        int stage_used = canceller ? previous_canceller_stage : previous_stage;
+        int expected_step = int'(previous_ctrl.step_sched[c][stage_used]);
+        if (canceller && previous_canceller_stage != previous_stage) seen_canceller_stage_apart++;
         if (adapt_cmd.enable[c] != expected_enable) begin
           mismatch($sformatf("enable of class %0d", c), adapt_cmd.enable[c], expected_enable);
         end
@@ -285,6 +317,8 @@ module tb_jj_adapt;
     previous_stage  = model_stage;
     previous_seen   = 1'b1;
     previous_dwell  = model_dwell;
+    previous_canceller_dwell = model_canceller_dwell;
+    previous_canceller_stage = model_canceller_stage;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -295,6 +329,7 @@ module tb_jj_adapt;
   jj_ctrl_t ctrl_next;
   logic     locked_next = 1'b0;
   int       restart_rate = 0;
+  int       start_rate = 0;
   int       hold_rate = 0;
   int       hold_left = 0;
 
@@ -334,6 +369,7 @@ module tb_jj_adapt;
     ctrl = ctrl_next;
     ref_locked = locked_next;
     dwell_restart = $urandom_range(1, 1000) <= restart_rate;
+    canceller_start = run_next && $urandom_range(1, 1000) <= start_rate;
     // impulse holds come in bursts, also across a stop
     if (hold_left == 0 && $urandom_range(1, 1000) <= hold_rate) hold_left = $urandom_range(1, 40);
     hold = hold_left != 0;
@@ -455,6 +491,55 @@ module tb_jj_adapt;
     stop(2);
   endtask
 
+  function automatic int stage_after(int count);
+    return (count < 16) ? 0 : (count < 48) ? 1 : 2;
+  endfunction
+
+  // The master's order of modes: a mode change restarts the main count only,
+  // and the start control restarts the canceller count only.
+  task automatic canceller_across_modes();
+    localparam logic [15:0] Steps = 16'hA743;
+    ctrl_next.data_mode  = 1'b0;
+    ctrl_next.adapt_mode = ErrZero;
+    ctrl_next.step_time1 = 16'd1;
+    ctrl_next.step_time2 = 16'd3;
+    for (int c = 0; c < NumAdaptClasses; c++) ctrl_next.step_sched[c] = step_sched_t'(Steps);
+    restart_rate = 0;
+    start_rate   = 0;
+    stop(2);
+    for (int t = 0; t < 220; t++) begin
+      int earlier = t - 1;
+      int main_start = (earlier < 60) ? 0 : (earlier < 90) ? 60 : 90;
+      int canceller_start_clock = (earlier < 121) ? 0 : 121;
+      int main_expected = stage_after(earlier - main_start);
+      int canceller_expected = stage_after(earlier - canceller_start_clock);
+      case (t)
+        60:      ctrl_next.adapt_mode = ErrDecision;
+        90:      ctrl_next.adapt_mode = ErrReference;
+        default: ;
+      endcase
+      clock_step(1'b1, t - ErrorVisible);
+      if (t > 0) begin
+        if (int'(stage) != main_expected) begin
+          mismatch($sformatf("main stage at c0+%0d", t), stage, main_expected);
+        end
+        if (int'(adapt_cmd.step[AdaptFfe]) != int'(Steps[4*main_expected+:4])) begin
+          mismatch($sformatf("FFE step at c0+%0d", t), adapt_cmd.step[AdaptFfe],
+                   Steps[4*main_expected+:4]);
+        end
+        for (int c = AdaptEcho; c <= AdaptNext; c++) begin
+          if (int'(adapt_cmd.step[c]) != int'(Steps[4*canceller_expected+:4])) begin
+            mismatch($sformatf("canceller step of class %0d at c0+%0d", c, t), adapt_cmd.step[c],
+                     Steps[4*canceller_expected+:4]);
+          end
+        end
+      end
+      if (t == 120) start_rate = 1000;
+      if (t == 121) start_rate = 0;
+    end
+    stop(2);
+  endtask
+
   // the dwell count saturates at 2^21 - 1 instead of wrapping to stage 0
   task automatic dwell_saturation();
     ctrl_next.data_mode  = 1'b0;
@@ -465,6 +550,9 @@ module tb_jj_adapt;
     for (int t = 0; t < DwellLimit + 64; t++) clock_step(1'b1, t - ErrorVisible);
     if (stage != 2'd2) mismatch("stage after saturation", stage, 2);
     if (u_dut.dwell != 21'(DwellLimit)) mismatch("saturated dwell", u_dut.dwell, DwellLimit);
+    if (u_dut.canceller_dwell != 21'(DwellLimit)) begin
+      mismatch("saturated canceller dwell", u_dut.canceller_dwell, DwellLimit);
+    end
     stop(3);
   endtask
 
@@ -497,17 +585,20 @@ module tb_jj_adapt;
     slot_pattern(1'b0);
     stage_steps();
     stage_across_modes();
+    canceller_across_modes();
 
     for (int segment = 0; segment < 300; segment++) begin
       ctrl_next = random_ctrl(ctrl_next);
       locked_next = 1'($urandom);
       restart_rate = ($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 20);
+      start_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 10);
       hold_rate = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 30);
       run_segment($urandom_range(1, 600), $urandom_range(0, 30), $urandom_range(0, 50));
       stop($urandom_range(1, 5));
     end
 
     restart_rate = 0;
+    start_rate = 0;
     hold_rate = 0;
     hold_left = 0;
     dwell_saturation();
@@ -536,6 +627,14 @@ module tb_jj_adapt;
     $display("tail leak tied %0d below the step %0d saturated %0d at 1 %0d off %0d", seen_tail_tied,
              seen_tail_below_step, seen_tail_saturated, seen_tail_floor, seen_tail_off);
     $display("canceller leak fields ignored %0d", seen_canceller_field);
+    $display("canceller count kept over a mode restart %0d, started %0d, restarted %0d, apart %0d",
+             seen_canceller_kept, seen_canceller_start, seen_canceller_restart,
+             seen_canceller_stage_apart);
+    if (seen_canceller_kept == 0 || seen_canceller_start == 0 || seen_canceller_restart == 0 ||
+        seen_canceller_stage_apart == 0) begin
+      errors++;
+      $display("a canceller count rule was not exercised");
+    end
     if (seen_target_sign[0] == 0 || seen_target_sign[1] == 0 || seen_target_sign[2] == 0 ||
         seen_tail_tied == 0 || seen_tail_below_step == 0 || seen_tail_saturated == 0 ||
         seen_tail_floor == 0 || seen_tail_off == 0 ||

@@ -398,7 +398,7 @@ module tb_jj_seq;
 
   // controls of a clock, from the phase, role, join and settle held in it
   function automatic seq_ctrl_t controls(int state, bit role, bit joined, bit settling,
-                                         bit searching, bit frozen);
+                                         bit searching, bit frozen, bit first_clock);
     seq_ctrl_t expected = '0;
     expected.master_target = role;
     expected.adapt_mode = ErrZero;
@@ -409,6 +409,7 @@ module tb_jj_seq;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
         if (role && frozen) expected.adapt_en = '0;
         expected.flywheel = !role;
+        expected.canceller_start = !role && first_clock;
       end
       Timing, Align: expected.adapt_mode = ErrDecision;
       Reference: begin
@@ -636,7 +637,13 @@ module tb_jj_seq;
     // outputs of this clock
     expect_equal("seq_pulse", seq_pulse, ref_pulse);
     expect_equal("seq_ctrl", seq_ctrl, controls(
-                 ref_state, ref_role, ref_join, ref_ovl_settle != 0, ref_searching, ref_confirming
+                 ref_state,
+                 ref_role,
+                 ref_join,
+                 ref_ovl_settle != 0,
+                 ref_searching,
+                 ref_confirming,
+                 ref_n == 0
                  ));
     expect_equal("preset_req", preset_req, ref_req);
     expect_equal("search_running", search_running, ref_searching);
