@@ -235,6 +235,11 @@ module jj_seq_formal
       if (u_seq.far_trigger) begin
         trigger_after_level : assert (u_seq.u_farend.echo_known);
       end
+      canceller_start_in_slave_echo :
+      assert (seq_ctrl.canceller_start == (u_seq.echo_slave && u_seq.phase_count == '0));
+      if (u_seq.echo_master && u_seq.phase_count == '0) begin
+        schedule_restart_in_master_echo : assert (seq_pulse.dwell_restart);
+      end
     end
   end
 
