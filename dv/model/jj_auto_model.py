@@ -89,7 +89,7 @@ class FlywheelGenerator(rm.ReferenceGenerator):
 
 def map_of_registers(config):
     return {"phys": [int(v) for v in config["map_phys"]], "invert": [int(v) for v in config["map_invert"]],
-            "skew": [int(v) for v in config["skew"]]}
+            "skew": [int(v) for v in config["skew"]], "reference": 0}
 
 
 def reference_sources_of(current):
@@ -362,11 +362,13 @@ class Path:
             self.d[row] = d_word
             self.b[row] = b_word
 
-        # reference observation of b[r - 9], with the map held in this clock
+        # reference observation of b[r - 9], with the map and reference pair held in this clock
         sample = r - rm.DFE_FEEDBACK
         if sample >= 0:
-            lead = current["phys"][0]
-            sign = -1 if current["invert"][0] else 1
+            reference = current.get("reference", 0)
+            lead = current["phys"][reference]
+            sign = -1 if current["invert"][reference] else 1
+            self.generator.reference = reference
             self.generator.observe(sample + current["skew"][lead], sign * int(self.b[pad + sample, lead]),
                                    ctl["flywheel"])
 
@@ -882,7 +884,10 @@ def print_auto_report(report, stream=sys.stdout):
     print(f"variant {report['variant']}, {report['clocks']} clocks, automatic mode", file=stream)
     for attempt in report["attempts"]:
         failure = "" if attempt["failure"] is None else f", failure code {attempt['failure']}"
-        print(f"  attempt from clock {attempt['c0']}, {attempt['clocks']} clocks{failure}", file=stream)
+        applied = attempt.get("map")
+        mapping = "" if applied is None else (f", map phys={applied['phys']} invert={applied['invert']} "
+                                              f"skew={applied['skew']} reference={applied['reference']}")
+        print(f"  attempt from clock {attempt['c0']}, {attempt['clocks']} clocks{failure}{mapping}", file=stream)
     print(f"{'signal':10s} {'compared':>10s} {'mismatches':>11s}", file=stream)
     for signal, count in report["compared"].items():
         print(f"{signal:10s} {count:10d} {report['mismatches'][signal]:11d}", file=stream)

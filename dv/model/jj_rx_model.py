@@ -1450,12 +1450,13 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     dc_step = int(config["dc_step"])
     plans = {}
 
-    # reference generator
-    generator = ReferenceGenerator(master)
+    # reference generator on pair l_ref, which test mode holds at 0
+    reference_pair = int(config.get("reference", 0))
+    generator = ReferenceGenerator(master, reference_pair)
     ref_sources = reference_sources(config)
     skew = [int(value) for value in config["skew"]]
-    lead_phys = int(config["map_phys"][0])
-    lead_sign = -1 if config["map_invert"][0] else 1
+    lead_phys = int(config["map_phys"][reference_pair])
+    lead_sign = -1 if config["map_invert"][reference_pair] else 1
     lead_skew = skew[lead_phys]
 
     # write targets in the bank

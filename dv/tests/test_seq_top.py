@@ -132,7 +132,16 @@ def run_auto_model(variant, folder, output=""):
     (folder / "model.log").write_text(" ".join(command) + "\n" + result.stdout + result.stderr)
     if "Traceback (most recent call last)" in result.stderr:
         pytest.fail(f"the automatic-mode model stopped on an exception, see {folder}/model.log")
-    return result.returncode == 0, (result.stdout + result.stderr)[-3000:]
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def model_reference(text):
+    """Reference pair applied in the first attempt of the model's replay that did not fail, or None."""
+    for line in text.splitlines():
+        if line.strip().startswith("attempt from clock") and "failure code" not in line:
+            match = re.search(r"reference=(\d)", line)
+            return int(match.group(1)) if match else None
+    return None
 
 
 def run_case(binary, variant, folder, meta, plusargs, budget):
@@ -215,15 +224,19 @@ def check_failures(runs, reads, timeouts, attempt_units, holdoff_units):
     return failures, problems
 
 
-def expected_map(meta):
+def expected_map(meta, reference):
+    """DESKEW_MAP and DESKEW_SKEW of the wiring, with the reference pair the model applied."""
     mapping = sum(meta["map_phys"][logical] << (2 * logical) for logical in range(4))
     mapping |= sum(meta["map_invert"][logical] << (8 + logical) for logical in range(4))
     skew = sum(meta["skew_reg"][pair] << (4 * pair) for pair in range(4))
-    return mapping | (1 << 16), skew
+    return mapping | (1 << 16) | (reference << 18), skew
 
 
-def check_link(runs, reads, meta, variant, output, slave):
-    """Phase order, deskew result, LINK_TIME, latency and error-free data after link-up."""
+def check_link(runs, reads, meta, variant, output, slave, reference):
+    """Phase order, deskew result, LINK_TIME, latency and error-free data after link-up.
+
+    reference is the reference pair of the model's replay, None when the replay gave none.
+    """
     problems = []
     order = [phase for phase, fail, _, _ in runs]
     while order and order[0] == PHASE_IDLE:
@@ -237,7 +250,10 @@ def check_link(runs, reads, meta, variant, output, slave):
         problems.append("no link-up was read back")
         return problems
     first = links[0]
-    mapping, skew = expected_map(meta)
+    if reference is None:
+        problems.append("the model's replay gave no applied reference pair for DESKEW_MAP[19:18]")
+        reference = 0
+    mapping, skew = expected_map(meta, reference)
     if first["deskew_map"] != mapping or first["deskew_skew"] != skew:
         problems.append(f"DESKEW_MAP 0x{first['deskew_map']:x} DESKEW_SKEW 0x{first['deskew_skew']:x}, "
                         f"the wiring gives 0x{mapping:x} and 0x{skew:x}")
@@ -295,7 +311,7 @@ def test_open_cable(testbench, variant, master, kind):
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
@@ -333,14 +349,14 @@ def test_slave_link_1m(testbench, variant):
                                 cycles + 20000)
     runs = intervals(phase_changes(output), cycles)
     print(f"{variant} slave: runs {runs[:12]}, latency {latencies(output)}")
-    problems = check_link(runs, sequencer_reads(output), meta, variant, output, slave=True)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    problems = check_link(runs, sequencer_reads(output), meta, variant, output, True, model_reference(model_text))
     if any(fail for _, fail, _, _ in runs):
         problems.append("an attempt failed on a clean 1 m cable")
     if not ok:
         problems.append("testbench:\n" + text)
-    model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
@@ -357,7 +373,8 @@ def test_master_link_1m(testbench, variant):
                                  f"+cycles={cycles}", "+max_errors=0"], cycles + 20000)
     runs = intervals(phase_changes(output), cycles)
     print(f"{variant} master: runs {runs[:12]}, latency {latencies(output)}")
-    problems = check_link(runs, sequencer_reads(output), meta, variant, output, slave=False)
+    model_ok, model_text = run_auto_model(variant, folder, output)
+    problems = check_link(runs, sequencer_reads(output), meta, variant, output, False, model_reference(model_text))
     echo = [run for run in runs if run[0] == PHASE_ECHO]
     if echo and echo[0][3] < far_delay:
         problems.append(f"the echo phase ended after {echo[0][3]} clocks, before the far end started at {far_delay}")
@@ -365,9 +382,8 @@ def test_master_link_1m(testbench, variant):
         problems.append("an attempt failed on a clean 1 m cable")
     if not ok:
         problems.append("testbench:\n" + text)
-    model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
@@ -408,7 +424,7 @@ def test_retrain_latency(testbench, variant):
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
@@ -516,7 +532,7 @@ def test_overload_persistence(testbench, variant):
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
@@ -583,7 +599,7 @@ def test_overload_at_minimum_gain(testbench, variant):
         problems.append("testbench:\n" + text)
     model_ok, model_text = run_auto_model(variant, folder, output)
     if not model_ok:
-        problems.append("bit-exact model (automatic mode):\n" + model_text)
+        problems.append("bit-exact model (automatic mode):\n" + model_text[-3000:])
     report(problems)
 
 
