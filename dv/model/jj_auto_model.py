@@ -165,7 +165,9 @@ class Path:
         self.map_before = None
         self.u = 0
         self.dwell = 0
+        self.canceller_dwell = 0
         self.stage_before = 0
+        self.canceller_stage_before = 0
         self.ctl_before = None
         self.lock_before = 0
 
@@ -253,8 +255,11 @@ class Path:
         ctl_before = self.ctl_before
         if ctl_before is None or rm.schedule_restarts(ctl_before["mode"], ctl["mode"]):
             self.dwell = 0
-        stage = int(rm.schedule_stages([self.dwell], [ctl["data_mode"]], block.config["step_t1"],
-                                       block.config["step_t2"])[0])
+        if ctl_before is None or ctl.get("canceller_start"):
+            self.canceller_dwell = 0
+        stage, canceller_stage = (int(value) for value in rm.schedule_stages(
+            [self.dwell, self.canceller_dwell], [ctl["data_mode"]] * 2, block.config["step_t1"],
+            block.config["step_t2"]))
         locked = self.generator.locked
         mode = ctl["mode"]
         ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in rm.CLASSES)
@@ -383,11 +388,11 @@ class Path:
                                 if (enables >> rm.ENABLE_BIT[name]) & 1 and not (frozen >> rm.FREEZE_BIT[name]) & 1)
                 slot = r % rm.SLOTS
                 hold = block.timing_pair if ctl_before["timing_hold"] else None
-                key = (slot, enabled, self.stage_before, hold)
+                key = (slot, enabled, self.stage_before, self.canceller_stage_before, hold)
                 plan = block.plans.get(key)
                 if plan is None:
                     plan = rm.lane_plan(block.table, slot, enabled, self.stage_before, hold, block.steps,
-                                        block.leaks, first)
+                                        block.leaks, first, self.canceller_stage_before)
                     block.plans[key] = plan
                 if plan["flat"].size:
                     sample = r - rm.ERROR_AGE
@@ -400,10 +405,12 @@ class Path:
         self.trellis[r] = bool(ctl["trellis_en"])
         self.ctl_before = ctl
         self.stage_before = stage
+        self.canceller_stage_before = canceller_stage
         self.lock_before = locked
         self.map_before = current
         self.hold_before = impulse_hold
         self.dwell = 0 if schedule_restart else min(self.dwell + 1, rm.DWELL_MAX)
+        self.canceller_dwell = 0 if schedule_restart else min(self.canceller_dwell + 1, rm.DWELL_MAX)
         return changed, stage
 
     def restart_generator(self):
@@ -612,6 +619,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         fail_held = sequencer.fail_flag
         role = sequencer.role
         ctl = sequencer.controls()
+        ctl["canceller_start"] = int(running and state == seq.ECHO and not role and sequencer.phase_count == 0)
         hold = watch.hold
         out_hold[clock] = hold
         out_pga[clock] = codes

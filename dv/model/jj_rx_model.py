@@ -254,6 +254,7 @@ MON_STATUS_STOPPED = 0x0000_0004
 IRQ_MASK_BITS      = 0x1FF
 
 CLASSES = ("ffe", "gain", "echo", "next", "dfe")
+CANCELLER_CLASSES = ("echo", "next")
 
 STEP_REGISTERS = {
     "ffe":  REG_STEP_FFE,
@@ -1069,6 +1070,11 @@ def schedule_restarts(mode_before, mode):
     return not (mode_before == MODE_REFERENCE and mode != MODE_ZERO)
 
 
+def canceller_dwell_counts(clocks):
+    """Canceller dwell count of every clock from c0 in test mode, where nothing restarts it."""
+    return np.minimum(np.arange(int(clocks), dtype=np.int64), DWELL_MAX)
+
+
 def schedule_stages(dwell, data_mode, t1, t2):
     dwell = np.asarray(dwell, dtype=np.int64)
     stage = np.where(dwell < DWELL_UNIT * int(t1), 0, np.where(dwell < DWELL_UNIT * int(t2), 1, 2))
@@ -1359,8 +1365,15 @@ def lane_table(variant, align, starts):
             "offset": table[:, 4], "tap": table[:, 5]}
 
 
-def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
-    """Index and per-coefficient constants of one command."""
+def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first, canceller_stage=None):
+    """Index and per-coefficient constants of one command.
+
+    The echo and NEXT lanes take canceller_stage, the stage of the canceller count, and the
+    other classes stage, that of the main count (the same when canceller_stage is None).
+    """
+    if canceller_stage is None:
+        canceller_stage = stage
+    class_stage = {name: canceller_stage if name in CANCELLER_CLASSES else stage for name in CLASSES}
     klass = table["klass"]
     chosen = (table["slot"] == slot) & np.isin(klass, [CLASS_ORDER[name] for name in enabled])
     ffe = klass == CLASS_ORDER["ffe"]
@@ -1372,7 +1385,7 @@ def lane_plan(table, slot, enabled, stage, hold, steps, leaks, first):
               "dfe": tail_leak(steps["dfe"][stage], leaks["dfe"])}
     tail = np.array([name != "dfe" or tap + 1 >= first for name, tap in zip(names, table["tap"][chosen])],
                     dtype=bool)
-    plan = lane_constants(names, [steps[name][stage] for name in names],
+    plan = lane_constants(names, [steps[name][class_stage[name]] for name in names],
                           np.where(tail, [shifts[name] for name in names], 0))
     plan.update({"flat": table["flat"][chosen], "pair": table["pair"][chosen], "offset": table["offset"][chosen]})
     return plan
@@ -1445,6 +1458,10 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     stage_list = [int(v) for v in np.concatenate([
         schedule_stages([0], [ctl["data_mode"][0]], config["step_t1"], config["step_t2"]),
         schedule_stages(dwell, ctl["data_mode"][1:], config["step_t1"], config["step_t2"])])]
+    canceller_dwell = canceller_dwell_counts(len(ctl["mode"]) - 1)
+    canceller_stage_list = [int(v) for v in np.concatenate([
+        schedule_stages([0], [ctl["data_mode"][0]], config["step_t1"], config["step_t2"]),
+        schedule_stages(canceller_dwell, ctl["data_mode"][1:], config["step_t1"], config["step_t2"])])]
     steps = {name: [int(v) for v in config["steps"][name]] for name in config["steps"]}
     leaks = {name: int(config["leak"][name]) for name in CLASSES}
     dc_step = int(config["dc_step"])
@@ -1602,10 +1619,11 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
                             if (enables >> ENABLE_BIT[name]) & 1 and not (frozen >> FREEZE_BIT[name]) & 1)
             slot = clock % SLOTS
             hold = ctl["timing_pair"][before] if ctl["timing_hold"][before] else None
-            key = (slot, enabled, stage_list[before], hold)
+            key = (slot, enabled, stage_list[before], canceller_stage_list[before], hold)
             plan = plans.get(key)
             if plan is None:
-                plan = lane_plan(table, slot, enabled, stage_list[before], hold, steps, leaks, first)
+                plan = lane_plan(table, slot, enabled, stage_list[before], hold, steps, leaks, first,
+                                 canceller_stage_list[before])
                 plans[key] = plan
             if plan["flat"].size:
                 sample = clock - ERROR_AGE
@@ -1636,6 +1654,7 @@ def engine(adc, tx, config, controls, coefficients, variant, writes, master, ful
     result["hold"] = holds[1:].copy()
     result["monitor"] = {name: values[:n].copy() for name, values in watch_events.items()}
     result["stage"] = np.array(stage_list[0:n], dtype=np.int64)
+    result["canceller_stage"] = np.array(canceller_stage_list[0:n], dtype=np.int64)
     result["coefficients"] = {name: coef[name].copy() for name in CLASSES}
     result["full"] = {name: full_views[name].copy() for name in CLASSES}
     return result

@@ -1138,9 +1138,12 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
     offset -= 16 if offset >= 8 else 0
     ctrl, adapt, freeze = words
 
-    # dwell count and stage of every clock, index c + 1
+    # main and canceller dwell counts and their stages of every clock, index c + 1; in test mode
+    # nothing but c0 restarts the canceller count
     stage = []
+    canceller_stage = []
     dwell = 0
+    canceller_dwell = 0
     for c in range(-1, n):
         mode = field(adapt[c + 1], 0, 2)
         mode_before = field(adapt[c], 0, 2)
@@ -1149,10 +1152,12 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
             dwell = 0
         else:
             dwell = min(dwell + 1, 2 ** 21 - 1)
-        if field(adapt[c + 1], 2, 1):
-            stage.append(3)
-        else:
-            stage.append(0 if dwell < 16 * t1 else (1 if dwell < 16 * t2 else 2))
+        canceller_dwell = 0 if c <= 0 else min(canceller_dwell + 1, 2 ** 21 - 1)
+        for count, stages in ((dwell, stage), (canceller_dwell, canceller_stage)):
+            if field(adapt[c + 1], 2, 1):
+                stages.append(3)
+            else:
+                stages.append(0 if count < 16 * t1 else (1 if count < 16 * t2 else 2))
 
     def tsym(k, p):
         return int(tx[k][p]) if 0 <= k < n else 0
@@ -1265,7 +1270,7 @@ def reference_adaptive(adc, tx, words, regs, coefficients, variant, writes, mast
                 freeze_bit = {"ffe": 0, "echo": 1, "next": 2, "gain": 3, "dfe": 4}[name]
                 if not (enables >> index) & 1 or field(freeze[before], freeze_bit, 1):
                     continue
-                step = steps[name][stage[before]]
+                step = steps[name][(canceller_stage if name in ("echo", "next") else stage)[before]]
                 guard, low, high = HELD[name]
                 tail_shift = min(max(step + offset, 1), 15) if tail_enable else 0
                 for p in range(4):
