@@ -22,7 +22,8 @@ in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" and "held_checksums" [n, 5], "seq_phase" (the phase held, 8 for the
-hold-off), "running", "enables" (the lane classes the sequencer enables), and "attempts", a list of dicts with the first clock
+hold-off), "running", "enables" (the lane classes the sequencer enables), "stages" [n, 2] (the
+schedule stage of the main and of the canceller count in each clock, 0 while stopped), and "attempts", a list of dicts with the first clock
 c0, the number of clocks the path ran, the failure code or None, the
 clock and valid flag of every search done, and the applied map and found
 flag of the deskew search when the path stopped.
@@ -588,6 +589,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_class = np.zeros(n, dtype=np.int64)
     out_enables = np.zeros(n, dtype=np.int64)
+    out_stages = np.zeros((n, 2), dtype=np.int64)
     load_plan = {}
     bin_status = [0] * rm.NUM_PAIRS
     level_status = [0] * rm.NUM_PAIRS
@@ -700,6 +702,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         changed = False
         if running:
             changed, _ = path.clock(r, ctl, current, requests["schedule_restart"], hold)
+            out_stages[clock] = (path.stage_before, path.canceller_stage_before)
             next_codes = path.agc(r, ctl, flags if window_end else None, codes, hold)
             for pair in range(rm.NUM_PAIRS):
                 if requests["gain_down"][pair]:
@@ -761,7 +764,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
             "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates,
-            "class_status": out_class, "enables": out_enables}
+            "class_status": out_class, "enables": out_enables, "stages": out_stages}
 
 
 # -----------------------------------------------------------------------------

@@ -16,6 +16,7 @@ import test_top
 from test_top import REPO, VARIANTS, make_case, tb_passed, testbench  # noqa: F401
 
 sys.path.insert(0, str(REPO / "dv" / "model"))
+import jj_auto_model as auto_model  # noqa: E402
 import jj_cable  # noqa: E402
 import jj_float  # noqa: E402
 import jj_rx_model as model  # noqa: E402
@@ -873,4 +874,67 @@ def test_training_sequence(testbench, variant):
     if not np.array_equal(trace[:, model.COL_TX], local[np.arange(trace.shape[0]) - origin]):
         problems.append(f"local training symbols differ from the {local_role} sequence")
     report_line(f"training {variant}", cycles, seconds, not problems, f"(far end {role})")
+    assert not problems, "\n".join(problems)
+
+
+# -----------------------------------------------------------------------------
+# Canceller stage across the master's move into the reference phase
+# -----------------------------------------------------------------------------
+# A master in automatic mode on a 1 m cable with an echo dwell of 4 units and a short schedule, so that
+# its cancellers reach stage 2 in the echo phase. The far end starts after the dwell. The move from
+# the align phase (decision mode) into the reference phase restarts the main count, while the canceller
+# count runs on, so the echo and NEXT lanes take their stage-2 steps from the first reference command.
+REG_SEQ_DWELL   = 0x110
+SCHEDULE_SHORT  = (128 << 16) | 16                 # stage 1 after 256 clocks, stage 2 after 2048
+DWELL_SHORT     = 4 | (1 << 8) | (8 << 16) | (2 << 24)
+AGC_SHORT       = 48 | (8 << 12) | (8 << 16) | (2 << 24)
+PHASE_ALIGN     = 4
+PHASE_REFERENCE = 5
+MOVE_UNITS      = 96
+
+
+@pytest.mark.parametrize("variant", ["edge"])
+def test_canceller_stage_kept_into_reference(testbench, variant):
+    binary = testbench(variant)
+    folder, meta = make_case(f"adapt_{variant}_canceller_stage", variant, "--auto", "1", "--length", "1",
+                             "--echo", "1", "--master", "1", "--snr", "40", "--seed", "71",
+                             "--reg", f"0x{REG_AGC_CFG:X}=0x{AGC_SHORT:X}",
+                             "--reg", f"0x{REG_SEQ_DWELL:X}=0x{DWELL_SHORT:X}",
+                             "--reg", f"0x{REG_STEP_TIME:X}=0x{SCHEDULE_SHORT:X}")
+    cycles = MOVE_UNITS * 1024
+    ok, text, output, seconds = run_tb(binary, variant, folder, meta["plusargs"] + [
+        "+test=auto", "+far_phase=2", f"+far_start={4 * 1024 + 512}", f"+cycles={cycles}", "+max_errors=-1",
+        "+require_latency=0"], cycles + 20000)
+    problems = [] if ok else ["testbench:\n" + text]
+
+    # the model's replay of the same ports must agree in every clock, held checksums included
+    active, coefficients, _ = model.replay_regs(folder / "regs.txt", variant)
+    trace = auto_model.read_auto_trace(folder / "trace.txt")
+    replay, result = auto_model.replay_auto(trace, active, variant, coefficients)
+    if not replay["passed"]:
+        problems.append(f"bit-exact model: mismatches {replay['mismatches']}, first {replay['first']}")
+
+    # the move from align to reference in the model, and the stages on both sides of it
+    phases = result["seq_phase"]
+    moves = np.flatnonzero((phases[1:] == PHASE_REFERENCE) & (phases[:-1] == PHASE_ALIGN)) + 1
+    stages = result["stages"]
+    held_echo = result["held_checksums"][:, CLASS_INDEX["echo"]]
+    if moves.size == 0:
+        problems.append(f"the master reached no reference phase in {cycles} clocks, phases seen "
+                        f"{sorted(set(phases.tolist()))}")
+    else:
+        move = int(moves[0])
+        end = move + 256
+        if stages[move - 1, 1] != 2:
+            problems.append(f"canceller stage {stages[move - 1, 1]} in the last align clock, 2 expected")
+        if stages[move:end, 0].any():
+            problems.append("the main count did not restart at the move into the reference phase")
+        if (stages[move:end, 1] != 2).any():
+            problems.append(f"canceller stages {sorted(set(stages[move:end, 1].tolist()))} in the first 256 "
+                            f"reference clocks, 2 expected throughout")
+        if not np.any(np.diff(held_echo[move:end]) != 0):
+            problems.append("the echo class did not adapt in the first 256 reference clocks")
+        report_line(f"canceller stage {variant}", cycles, seconds, not problems,
+                    f"(reference from clock {move}, stages before {stages[move - 1].tolist()}, "
+                    f"after {stages[move].tolist()})")
     assert not problems, "\n".join(problems)
