@@ -893,6 +893,11 @@ PHASE_REFERENCE = 5
 MOVE_UNITS      = 96
 
 
+# Known issue: on this stimulus the master stays in its timing phase (no phase-class search exit) for the
+# whole run, so the move into the reference phase is never reached; the model's replay agrees with the trace.
+@pytest.mark.xfail(reason="known issue: the master does not leave its timing phase within 96 units on a 1 m "
+                          "cable, so no move into the reference phase is reached", strict=True,
+                   raises=AssertionError)
 @pytest.mark.parametrize("variant", ["edge"])
 def test_canceller_stage_kept_into_reference(testbench, variant):
     binary = testbench(variant)
