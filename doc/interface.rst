@@ -1021,7 +1021,7 @@ Offset   Name           Access  Domain  Fields (reset value)
 0x088    GAIN_CODE      RO      core    [4:0], [12:8], [20:16], [28:24] live gain codes
 0x08C    PHASE_CODE     RO      POR     [6:0] live phase code
 0x090    PATH_BREAKS    RO      core    [15:0] decoder path breaks, saturating
-0x094    ADAPT_STATUS   RO      core    [1:0] schedule stage, 3 in data mode, [2] ref_locked
+0x094    ADAPT_STATUS   RO      core    [1:0] stage of the main count, 3 in data mode, [2] ref_locked
 0x100    TIMING_CFG     RW      shadow  [3:0] kp_acq (9), [7:4] ki_acq (3), [11:8] kp_trk (7),
                                         [15:12] ki_trk (2), [23:16] rho (16), [31:24] gear_time (32)
 0x104    SEQ_CFG        RW      shadow  [3:0] mse_win_log2 (10), [7:4] ovl_persist (3), [11:8]
