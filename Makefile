@@ -20,7 +20,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-fixed synth-units synth synth-block build-cost master-study clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-fixed synth-units synth synth-block build-cost master-study clean
 
 all: lint elab test
 
@@ -251,6 +251,11 @@ ser-canceller:
 	$(LOOP) --study gradient --out $(BUILD)/ser/canceller/gradient.txt
 	$(LOOP) --study sizing --quantized --out $(BUILD)/ser/canceller/sizing.txt
 	$(LOOP) --study ranges --out $(BUILD)/ser/canceller/ranges.txt
+
+# master's echo phase from its start to the canceller floor, four points on two workers, about 5 minutes
+ser-floor:
+	@mkdir -p $(BUILD)/ser/canceller
+	$(SER_ENV) $(PYTHON) dv/model/jj_master_floor.py --workers $(SER_WORKERS) --out $(BUILD)/ser/canceller/floor.txt
 
 clean:
 	rm -rf $(BUILD)

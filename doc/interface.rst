@@ -1942,6 +1942,35 @@ Stage 1                        -17.93 dB       -13.21 dB
 Stage 1, after 32,768 clocks   -21.21 dB       -16.12 dB
 =============================  ==============  ==============
 
+**Master canceller floor.** With three-level training on every pair the master's cancellers are run from
+the first clock of the echo phase to their floor at the stage-2 shifts (``make ser-floor``). The lanes are
+quantized as in the sizing run, the local symbols are the master's training, the FFE stays flat, the far
+end is silent, the gain code is 0 (the code that the master reaches on its own echo at every length of
+section 10.8), the SNR is 30 dB and the echo and NEXT are sampled at the far-end pulse peak, on seed 101.
+The residual is the replica error energy inside the span over the energy of the far-end cursor, which is
+the same ratio at the ADC and at the slicer because the FFE is flat, as the mean of the four pairs. The
+dwell count at the start of the phase is 0 (a restart), 4,096 (a gain phase of 4 units) or 16,384 (stage
+1). The floor is the mean over units 128 to 192 of the phase, and the floor is reached in the first unit
+after which the mean over four units stays within 0.5 dB of it. The results are listed in the following
+table.
+
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+Variant  Length  Floor      Stage 1     Past span   Reached, entry   Reached, entry   Reached, entry
+                 (dB)       (dB)        (dB)        0 (units)        4,096 (units)    16,384 (units)
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+EDGE     100 m   -33.8      -25.2       -28.2       98               107              83
+REACH    150 m   -29.8      -20.4       -28.5       100              99               80
+EDGE     160 m   -29.7      -20.9       -22.4       106              90               79
+REACH    160 m   -29.1      -19.8       -27.4       95               88               73
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+
+Stage 2 begins 64, 60 or 48 units after the start of the phase for the three entries, and the floor
+follows 35 to 45 units later at the shifts 7 (echo) and 8 (NEXT). The worst pair lies within 0.2 dB of
+the mean floor. The stage-1 level is held from about unit 24 to the start of stage 2, so a dwell that
+ends before stage 2 leaves the residual 8 to 9 dB above the floor. An echo dwell of 112 units covers the
+slowest entry, and the transmit wait must then exceed the gain timeout plus the dwell (144 units at the
+defaults), which 160 units does with 16 units for the echo-only windows after the dwell.
+
 The slave's echo phase is in reference mode, like its reference phase, so the dwell count and the stage
 carry over (section 6.10). When the reference phase has lasted 65,536 clocks or more, the cancellers start
 from zero at the stage-2 shift of 7 and need about 100,000 clocks. The residual at the slicer is then

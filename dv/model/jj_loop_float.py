@@ -63,7 +63,10 @@ PRESET_WEIGHT    = 0.2           # tail weight of the designed preset
 
 # comparison runs set these from the command line, before the workers start
 OPTIONS = {"mode": MODE_DECISION, "lms": 0.0, "preset": 0.0, "quantized": False, "guard": CAN_GUARD,
-           "can_p": CAN_P}
+           "can_p": CAN_P, "local": "data"}
+
+# (Zj, Gj, Hj) of the three-level training of pairs 0 to 3
+TRAINING_TAPS    = ((27, 4, 15), (3, 8, 17), (11, 5, 26), (19, 2, 30))
 
 # step shifts per class: three training stages and data mode
 STEPS = {
@@ -153,13 +156,31 @@ def loop_inputs(point, plan, seed):
     local = np.zeros_like(far)
     if clocks["local"].any():
         local_start = int(np.argmax(clocks["local"]))
-        local[local_start:] = trellis.encode_batch(rng, 1, n - local_start)[0]
+        if OPTIONS["local"] == "training":
+            local[local_start:] = training_symbols("master", n - local_start)
+        else:
+            local[local_start:] = trellis.encode_batch(rng, 1, n - local_start)[0]
         local[clocks["local"] == 0] = 0
     volts = received_volts(point, far, local)
     volts += rng.normal(0.0, np.sqrt(point["noise_variance"]), volts.shape)
     if OPTIONS["quantized"]:
         return far, local, cable.adc_convert(volts, point["code"]).astype(np.float64), coded_start, clocks
     return far, local, volts * volts_to_lsb(point["code"]), coded_start, clocks
+
+
+def training_symbols(role, n):
+    """Three-level training of every pair, mean square 0.5, [n, 4].
+
+    Pair j sends 0 when s[n - Zj] is 1, otherwise -1 when s[n - Gj] xor s[n - Hj] is 1 and +1 when it is 0.
+    """
+    bits, _ = trellis.lfsr_bits(role, n)
+    offset = trellis.LFSR_BITS
+    symbols = np.empty((n, PAIRS), dtype=np.int64)
+    for pair, (zero_tap, sign_tap, sign_tap2) in enumerate(TRAINING_TAPS):
+        zero = bits[offset - zero_tap:offset - zero_tap + n]
+        sign = bits[offset - sign_tap:offset - sign_tap + n] ^ bits[offset - sign_tap2:offset - sign_tap2 + n]
+        symbols[:, pair] = np.where(zero == 1, 0, 1 - 2 * sign.astype(np.int64))
+    return symbols
 
 
 def received_volts(point, far, local):
