@@ -20,7 +20,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-fixed synth-units synth synth-block build-cost master-study clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block build-cost master-study clean
 
 all: lint elab test
 
@@ -256,6 +256,25 @@ ser-canceller:
 ser-floor:
 	@mkdir -p $(BUILD)/ser/canceller
 	$(SER_ENV) $(PYTHON) dv/model/jj_master_floor.py --workers $(SER_WORKERS) --out $(BUILD)/ser/canceller/floor.txt
+
+# reference training from the chosen class at 16 arrival phases with the lane rules and one change each,
+# then every class at every arrival phase, about 4 minutes
+REFERENCE = $(SER_ENV) $(PYTHON) dv/model/jj_ref_adapt.py --workers $(SER_WORKERS)
+ser-reference:
+	@mkdir -p $(BUILD)/ser/reference
+	$(REFERENCE) --save $(BUILD)/ser/reference/chosen.npz --out $(BUILD)/ser/reference/chosen.txt
+	$(REFERENCE) --every-class --rules engine --save $(BUILD)/ser/reference/every.npz \
+	  --out $(BUILD)/ser/reference/every.txt
+
+# real part of the adapted FFE against the canceller regressor, and the drift of the misadjustment
+ser-align: ser-reference
+	$(SER_ENV) $(PYTHON) dv/model/jj_canceller_align.py --workers $(SER_WORKERS) \
+	  --sets $(BUILD)/ser/reference/every.npz $(BUILD)/ser/reference/chosen.npz --out $(BUILD)/ser/reference/align.txt
+
+# SER with every pair at the worst arrival phase, seed 1 per variant
+ser-phase:
+	@mkdir -p $(BUILD)/ser/reference
+	$(SER_ENV) $(PYTHON) dv/model/jj_phase_ser.py --workers $(SER_WORKERS) --out $(BUILD)/ser/reference/phase_ser.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -1983,6 +1983,99 @@ largest NEXT tap 1.9, against the coefficient range of 512. The worst-pattern re
 (echo, REACH span) and 87.8 (NEXT), against the replica range of 32,768 (``make ser-canceller``). Every
 code that the AGC reaches is at or below code 31, so both ranges hold with a margin of at least 11 dB.
 
+**Reference training at every arrival phase.** ``make ser-reference`` trains one pair against the
+reference from the class entry that the search chooses, at 16 arrival phases one symbol apart in steps
+of 8 from the bin's origin (EDGE 100 m, bin 4, and REACH 150 m, bin 7). The chosen class is that of the
+generator's decision check on logical pair 1. The loop follows the lanes of section 6.10 in floating
+point: sign-error updates with an error age of 10, quarter slots, the reset step tables (FFE 8, 10 and 12
+for the residual at 2^-4 ADC LSB, gain 6, 8 and 10 with P = 10, DFE 5, 7 and 9), the schedule from a
+dwell count of 0, the FFE cursor tap held, the gain adapting, the tail leak at an offset of -2 and the
+ranges of the coefficients. The far end sends three-level training (mean square 0.5), the gain code is 0
+(the master's), the noise is white at 30 dB SNR, and training lasts 131,072 clocks. The target is the
+MMSE of the same structure at the class's cursor, with 16 free FFE taps, 16 postcursors and the tail
+weighted by 0.25 (EDGE) or 0.17 (REACH), the weights that the leak offset of -2 gives. The gap is the
+slicer MSE of the adapted set over that MMSE, both with correct feedback. The results are listed in the
+following table, with the arrival phase in 1/128 symbol past the pulse peak.
+
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+EDGE                                          REACH
+--------------------------------------------  ----------------------------------------------
+Arrival    Class  MMSE dB   Gap dB    Cursor  Arrival    Class  MMSE dB   Gap dB    Cursor
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+-88        0      -19.32    0.49      0.991   -120       0      -18.39    1.30      0.989
+-80        0      -20.14    0.43      0.993   -112       0      -18.87    1.70      0.985
+-72        1      -20.95    0.35      0.998   -104       1      -19.32    0.80      0.989
+-64        1      -21.66    0.27      0.999   -96        1      -19.70    0.87      0.989
+-56        2      -22.23    0.19      0.998   -88        2      -20.00    0.55      0.991
+-48        2      -22.67    0.22      0.999   -80        2      -20.21    0.50      0.993
+-40        3      -22.95    0.21      1.000   -72        3      -20.32    0.31      0.996
+-32        3      -23.10    0.20      1.002   -64        4      -20.35    0.33      1.000
+-24        4      -23.11    0.19      0.999   -56        4      -20.28    0.29      0.992
+-16        4      -22.99    0.30      1.000   -48        4      -20.11    0.41      0.995
+-8         5      -22.71    0.20      0.998   -40        5      -19.83    0.45      0.994
+0          5      -22.24    0.33      0.999   -32        5      -19.42    0.64      0.995
+8          6      -21.48    0.26      1.001   -24        6      -18.91    0.65      0.995
+16         6      -20.41    0.69      1.003   -16        6      -18.42    1.02      0.994
+24         7      -19.41    0.62      0.998   -8         7      -18.15    1.22      0.996
+32         7      -19.09    2.11      0.997   0          0      -17.95    0.89      0.988
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+
+The cursor stays between 0.985 and 1.003 at every phase, and no lower than 0.953 during training, so
+the lanes do not collapse the cursor. The gap is largest at the ends of the symbol. At EDGE +32 the MMSE
+FFE of class 7 has a tap 2.88 times c_2, which the FFE approaches slowly at the stage-2 shift. Each
+candidate cause of a collapse was changed in turn (``make ser-reference``): the cursor tap free, the gain
+held with the cursor tap free, f_1 held at the entry, the error in place of its sign, no coefficient
+range and a gain P of 9. The final cursor stays at 0.92 or more in every run. The mean gap moves by at
+most 0.25 dB, except with the held gain on REACH (0.61 dB worse, cursor 0.92 to 0.96), and the held f_1
+leaves 4.11 dB at REACH arrival 0. The error in place of its sign lowers the largest EDGE gap by 0.07 dB
+and raises the mean REACH gap by 0.12 dB, so the sign-error bias is small. Neither the held cursor tap,
+the gain adaptation, the feedback of f_1, the sign of the error nor the range collapses the cursor in the
+floating-point loop.
+
+With every class at every arrival phase (128 runs per variant, ``make ser-reference``) the cursor still
+stays at 0.977 or more. A class used up to half a symbol from its centre keeps its gap of 3 to 15 dB
+after the run, because its FFE must move far from the entry. The real part of the adapted FFE referred to
+the cursor delay (the check of section 10.8) turns negative in one place. EDGE class 7 sampled at -32
+to -8, half a symbol before its centre, ends at -0.25 to -0.03 over c_2. With that FFE the best tap for
+the real part is tap 3 (real part up to 0.25). Every class that the search chooses keeps a real part of
+0.39 or more on EDGE and 0.40 or more on REACH, and every class on REACH keeps 0.19 or more.
+
+**Canceller regressor against the adapted FFE.** A canceller lane takes the symbol aligned to FFE tap 2
+(section 6.10), so its mean update follows the FFE response referred to tap 2 and the misadjustment
+grows along any frequency where that response has a negative real part. ``make ser-align`` follows the
+echo misadjustment of one pair through a frozen adapted FFE with sign-error echo lanes (span of the
+variant, error age 10, quarter slots), starting at the master's floor, with the other slicer error
+Gaussian at the adapted MSE. The runs take 131,072 clocks of reference training on the master's
+training with the schedule restarted at stage 0 (as the move from the align phase into the reference
+phase restarts it), then 1,048,576 clocks of data mode at shift 10 on five-level data, or data mode
+alone. The in-span residual at the slicer is listed in the following table, in dB below the data symbol
+power.
+
+==================================  ===  =========  ========  =========  =========  ==========  ==========
+FFE (arrival, class)                Tap  Start      Clock     End of     After      Data mode   Data mode
+                                                    16,384    reference  1 M data   alone,      alone,
+                                                              phase      clocks     262,144     1 M
+==================================  ===  =========  ========  =========  =========  ==========  ==========
+EDGE -32, class 7 (real -0.25)      2    -27.64     -10.11    -0.65      0.33       -35.56      -32.98
+EDGE -32, class 7                   3    -27.64     -9.61     -18.61     -29.12     -30.57      -32.90
+REACH -64, class 7 (real 0.19)      2    -22.82     -6.40     -19.87     -28.98     -29.13      -31.69
+REACH -64, class 7                  3    -22.82     -3.99     6.16       7.16       -30.90      -28.61
+EDGE -72, class 1 (chosen)          2    -30.06     -17.28    -29.34     -39.58     -38.07      -39.69
+REACH -80, class 2 (chosen)         2    -26.16     -11.50    -26.90     -35.47     -35.29      -35.38
+==================================  ===  =========  ========  =========  =========  ==========  ==========
+
+With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93
+symbol RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the
+collapse of the design review (a residual of 0.87 symbol after reference training on the master, whose
+cancellers adapt from its reference phase on). The floating-point loop without cancellers does not
+collapse, so the canceller regressor against an FFE that has moved its delay is the one candidate found
+that does. In data mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over
+the next 786,432 clocks, so the growth at shift 10 is slow. Aligning the regressor with tap 3, the tap
+nearest the delay of that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose
+best tap is 2 and which runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0
+restart at the reference phase also raises every residual by 13 to 18 dB in the first 16,384 clocks,
+with a healthy FFE as well, because the lanes return to the echo shift of 3.
+
 11 PHY Control Assumptions
 ==========================
 
