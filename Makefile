@@ -271,10 +271,12 @@ ser-align: ser-reference
 	$(SER_ENV) $(PYTHON) dv/model/jj_canceller_align.py --workers $(SER_WORKERS) \
 	  --sets $(BUILD)/ser/reference/every.npz $(BUILD)/ser/reference/chosen.npz --out $(BUILD)/ser/reference/align.txt
 
-# SER with every pair at the worst arrival phase, seed 1 per variant
+# SER with every pair at the worst arrival phase and at the best, seed 1 per variant, about 20 minutes
 ser-phase:
 	@mkdir -p $(BUILD)/ser/reference
 	$(SER_ENV) $(PYTHON) dv/model/jj_phase_ser.py --workers $(SER_WORKERS) --out $(BUILD)/ser/reference/phase_ser.txt
+	$(SER_ENV) $(PYTHON) dv/model/jj_phase_ser.py --best --workers $(SER_WORKERS) \
+	  --out $(BUILD)/ser/reference/phase_ser_best.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -1999,7 +1999,7 @@ following table, with the arrival phase in 1/128 symbol past the pulse peak.
 
 =========  =====  ========  ========  ======  =========  =====  ========  ========  ======
 EDGE                                          REACH
---------------------------------------------  ----------------------------------------------
+--------------------------------------------  --------------------------------------------
 Arrival    Class  MMSE dB   Gap dB    Cursor  Arrival    Class  MMSE dB   Gap dB    Cursor
 =========  =====  ========  ========  ======  =========  =====  ========  ========  ======
 -88        0      -19.32    0.49      0.991   -120       0      -18.39    1.30      0.989
@@ -2047,22 +2047,26 @@ echo misadjustment of one pair through a frozen adapted FFE with sign-error echo
 variant, error age 10, quarter slots), starting at the master's floor, with the other slicer error
 Gaussian at the adapted MSE. The runs take 131,072 clocks of reference training on the master's
 training with the schedule restarted at stage 0 (as the move from the align phase into the reference
-phase restarts it), then 1,048,576 clocks of data mode at shift 10 on five-level data, or data mode
-alone. The in-span residual at the slicer is listed in the following table, in dB below the data symbol
-power.
+phase restarts it), the same with the reference training at the stage-2 shift throughout (stage 2 in
+the table), then 1,048,576 clocks of data mode at shift 10 on five-level data, or data mode alone. The
+in-span residual at the slicer is listed in the following table, in dB below the data symbol power.
 
-==================================  ===  =========  ========  =========  =========  ==========  ==========
-FFE (arrival, class)                Tap  Start      Clock     End of     After      Data mode   Data mode
-                                                    16,384    reference  1 M data   alone,      alone,
-                                                              phase      clocks     262,144     1 M
-==================================  ===  =========  ========  =========  =========  ==========  ==========
-EDGE -32, class 7 (real -0.25)      2    -27.64     -10.11    -0.65      0.33       -35.56      -32.98
-EDGE -32, class 7                   3    -27.64     -9.61     -18.61     -29.12     -30.57      -32.90
-REACH -64, class 7 (real 0.19)      2    -22.82     -6.40     -19.87     -28.98     -29.13      -31.69
-REACH -64, class 7                  3    -22.82     -3.99     6.16       7.16       -30.90      -28.61
-EDGE -72, class 1 (chosen)          2    -30.06     -17.28    -29.34     -39.58     -38.07      -39.69
-REACH -80, class 2 (chosen)         2    -26.16     -11.50    -26.90     -35.47     -35.29      -35.38
-==================================  ===  =========  ========  =========  =========  ==========  ==========
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
+FFE (arrival, class)                Tap  Stages   Start      Clock     End of     After      Data mode   Data mode
+                                                             16,384    reference  1 M data   alone,      alone,
+                                                                       phase      clocks     262,144     1 M
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
+EDGE -32, class 7 (real -0.25)      2    0 to 2   -27.64     -10.11    -0.65      0.33       -35.56      -32.98
+EDGE -32, class 7                   2    2        -27.64     -29.87    -24.93     -20.23     -           -
+EDGE -32, class 7                   3    0 to 2   -27.64     -9.61     -18.61     -29.12     -30.57      -32.90
+REACH -64, class 7 (real 0.19)      2    0 to 2   -22.82     -6.40     -19.87     -28.98     -29.13      -31.69
+REACH -64, class 7                  2    2        -22.82     -21.83    -21.68     -29.09     -           -
+REACH -64, class 7                  3    0 to 2   -22.82     -3.99     6.16       7.16       -30.90      -28.61
+EDGE -72, class 1 (chosen)          2    0 to 2   -30.06     -17.28    -29.34     -39.58     -38.07      -39.69
+EDGE -72, class 1                   2    2        -30.06     -30.88    -29.55     -39.47     -           -
+REACH -80, class 2 (chosen)         2    0 to 2   -26.16     -11.50    -26.90     -35.47     -35.29      -35.38
+REACH -80, class 2                  2    2        -26.16     -25.54    -27.08     -35.65     -           -
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
 
 With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93
 symbol RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the
@@ -2074,7 +2078,45 @@ the next 786,432 clocks, so the growth at shift 10 is slow. Aligning the regress
 nearest the delay of that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose
 best tap is 2 and which runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0
 restart at the reference phase also raises every residual by 13 to 18 dB in the first 16,384 clocks,
-with a healthy FFE as well, because the lanes return to the echo shift of 3.
+with a healthy FFE as well, because the lanes return to the echo shift of 3. With the stage-2 shift
+through the reference phase that rise is gone, and the EDGE FFE with the negative real part ends the
+reference phase at -24.93 dB in place of -0.65 dB, although its residual still grows in data mode, by
+4.7 dB over 1,048,576 clocks.
+
+The cancellers therefore need two things. Their stage must not return to 0 when the master moves from
+the align phase into the reference phase, which a dwell count of the echo and NEXT classes of their own
+gives (0 in clock c0, after a schedule restart request and at the start of the slave's echo phase, but
+not at a change of ``ADAPT_CTRL.mode``). And the adapted FFE must keep a positive real part referred to
+tap 2, which every class that the search chooses does here (0.39 or more) and which a class used half a
+symbol from its centre does not. In every negative case of this study the real part has its minimum at
+the Nyquist frequency, where it is the alternating sum of the taps over c_2.
+
+**SER at the worst arrival phase.** ``make ser-phase`` trains the chosen class at the arrival phase whose
+adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and
+counts the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The
+SNR walks from the target's SNR in steps of 1 dB until the SER crosses 1e-4, at most 12 points, and a point
+halfway between the last two follows. The best arrival phase is run the same way
+(``--best``) to show the loop's own loss. The results are listed in the following table.
+
+=======  ==================  =========  =================================  ============  ============
+Variant  Arrival (class)     MSE at     SER                                SNR at 1e-4   Loss to the
+                             30 dB                                                       reference
+=======  ==================  =========  =================================  ============  ============
+EDGE     +32 (7), worst      -16.98     3.4e-1 at 21.5, 1.5e-2 at 32.5     above 32.5    above 11.99
+EDGE     -24 (4), best       -22.92     6.3e-4 at 20.5, 6.6e-5 at 21.5     21.24         0.73
+REACH    -8 (7), worst       -16.94     3.5e-1 at 24.25, 8.0e-4 at 35.25   above 35.25   above 11.56
+REACH    -64 (4), best       -20.02     1.3e-4 at 25.25, 2.0e-5 at 25.75   25.32         1.63
+=======  ==================  =========  =================================  ============  ============
+
+The reference decoder of seed 1 needs 20.51 dB (EDGE) and 23.69 dB (REACH). At the worst arrival phase
+neither variant comes near its target (1.0 dB EDGE, 0.5 dB REACH), and the SER falls by less than a
+decade per 3 dB. The structure itself limits these phases: at EDGE +32 the MMSE of the structure is
+-16.9 dB for five-level data at 30 dB SNR, because the sample before the cursor is 0.53 of the peak and
+the two precursor taps cannot remove it. The loop's own loss is the gap of the tables above. At the best
+arrival phase EDGE loses 0.73 dB, within its target, and REACH loses 1.63 dB, near the 25.45 dB of the earlier loop
+from the designed set.
+
+
 
 11 PHY Control Assumptions
 ==========================

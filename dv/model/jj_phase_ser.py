@@ -31,14 +31,15 @@ SEED             = 1
 # -----------------------------------------------------------------------------
 # Points
 # -----------------------------------------------------------------------------
-def worst_case(variant, table):
-    """Arrival phase whose chosen class ends reference training with the largest slicer MSE (30 dB SNR)."""
+def worst_case(variant, table, best=False):
+    """Arrival phase whose chosen class ends reference training with the largest slicer MSE (30 dB SNR), or
+    with the smallest when best is set."""
     index, cases = adapt.study_cases(variant, table)
     result = adapt.train([case["channel"] for case in cases], [case["noise"] for case in cases],
                          [case["entry"] for case in cases], adapt.DECODER_POST[variant], {})
     errors = [adapt.slicer_mse(case["channel"], case["noise"], result["ffe"][row], result["gain"][row],
                                result["post"][row]) for row, case in enumerate(cases)]
-    return index, cases[int(np.argmax(errors))], errors
+    return index, cases[int(np.argmin(errors) if best else np.argmax(errors))], errors
 
 
 def adapted_designs(variant, case, snrs):
@@ -62,19 +63,22 @@ def main(argv=None):
     parser.add_argument("--out", required=True)
     parser.add_argument("--variants", default="edge,reach")
     parser.add_argument("--workers", type=int, default=2)
+    parser.add_argument("--best", action="store_true", help="the best arrival phase instead of the worst")
     arguments = parser.parse_args(argv)
     started = time.time()
     table = gen.build_table()
-    lines = ["every pair at the worst arrival phase of the study length, the chosen class trained on the reference "
+    lines = [f"every pair at the {'best' if arguments.best else 'worst'} arrival phase of the study length, the chosen class trained on the reference "
              f"({adapt.REFERENCE_CLOCKS} clocks, engine rules, gain code {adapt.MASTER_CODE}) at the SNR of the point "
              f"and frozen; hybrid decoder with a slicer-fed tail; seed {SEED}; SER of 1D symbols"]
     with multiprocessing.Pool(min(arguments.workers, 2)) as pool:
         for variant in arguments.variants.split(","):
             figures = floating.VARIANTS[variant]
-            index, case, errors = worst_case(variant, table)
-            lines += ["", f"{variant} {adapt.STUDY_LENGTH[variant]} m, bin {index}: worst arrival {case['arrival']} "
-                      f"(class {case['class']}, sampling phase {case['phase']}), adapted slicer MSE at 30 dB "
-                      f"{10 * np.log10(max(errors)):.2f} dB against {10 * np.log10(min(errors)):.2f} dB at the best arrival",
+            index, case, errors = worst_case(variant, table, arguments.best)
+            lines += ["", f"{variant} {adapt.STUDY_LENGTH[variant]} m, bin {index}: "
+                      f"{'best' if arguments.best else 'worst'} arrival {case['arrival']} "
+                      f"(class {case['class']}, sampling phase {case['phase']}), adapted slicer MSE at 30 dB from "
+                      f"{10 * np.log10(min(errors)):.2f} dB (best arrival) to {10 * np.log10(max(errors)):.2f} dB "
+                      "(worst arrival)",
                       f"{'SNR':>6s} {'MSE dB':>7s} {'SER':>9s} {'events':>6s} {'quartets':>9s}"]
             points = []
 
@@ -89,12 +93,15 @@ def main(argv=None):
 
             # walk up in steps of WALK_STEP from the target's SNR, then halve the bracketing step
             snr = START_DB[variant]
+            step = WALK_STEP if run(snr) >= floating.TARGET_SER else -WALK_STEP
+            bracketed = False
             for _ in range(WALK_LIMIT):
-                if run(snr) < floating.TARGET_SER:
+                snr += step
+                if (run(snr) < floating.TARGET_SER) == (step > 0):
+                    bracketed = True
                     break
-                snr += WALK_STEP
-            if snr > START_DB[variant]:
-                run(snr - WALK_STEP / 2)
+            if bracketed:
+                run(snr - step / 2)
             floor_value = 1.0 / min(point[2] for point in points)
             snr_db, bounded = floating.snr_at_target([(point[0], point[1]) for point in points], floor_value)
             if snr_db is None:
