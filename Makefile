@@ -258,7 +258,7 @@ ser-floor:
 	$(SER_ENV) $(PYTHON) dv/model/jj_master_floor.py --workers $(SER_WORKERS) --out $(BUILD)/ser/canceller/floor.txt
 
 # reference training from the chosen class at 16 arrival phases with the lane rules and one change each,
-# then every class at every arrival phase, about 4 minutes
+# then every class at every arrival phase, about 5 minutes
 REFERENCE = $(SER_ENV) $(PYTHON) dv/model/jj_ref_adapt.py --workers $(SER_WORKERS)
 ser-reference:
 	@mkdir -p $(BUILD)/ser/reference

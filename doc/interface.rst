@@ -2094,8 +2094,8 @@ the Nyquist frequency, where it is the alternating sum of the taps over c_2.
 **SER at the worst arrival phase.** ``make ser-phase`` trains the chosen class at the arrival phase whose
 adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and
 counts the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The
-SNR walks from the target's SNR in steps of 1 dB until the SER crosses 1e-4, at most 12 points, and a point
-halfway between the last two follows. The best arrival phase is run the same way
+SNR walks from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 12 points, and
+once it has crossed, a point halfway between the last two follows. The best arrival phase is run the same way
 (``--best``) to show the loop's own loss. The results are listed in the following table.
 
 =======  ==================  =========  =================================  ============  ============

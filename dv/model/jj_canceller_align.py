@@ -14,7 +14,6 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 import jj_float as floating  # noqa: E402
 import jj_loop_float as loop  # noqa: E402
-import jj_master_floor as floor  # noqa: E402
 import jj_ref_adapt as adapt  # noqa: E402
 import jj_trellis as trellis  # noqa: E402
 

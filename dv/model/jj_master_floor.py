@@ -27,6 +27,7 @@ RUNNING_UNITS    = 4
 LINK_SNR_DB      = 30.0          # SNR of the link-up runs and the preset design
 MASTER_CODE      = 0             # gain code of the master on its own echo at every length
 GAIN_TIMEOUT     = 32            # SEQ_TIMEOUT0.gain, units
+DWELL_GRAIN      = 16            # units, the dwell and the wait are proposed in multiples of this
 ENTRIES          = {"restart": 0, "gain 4 U": 4 * UNIT, "stage 1": loop.STAGE_ONE}
 CASES            = (("edge", 100), ("reach", 150), ("edge", 160), ("reach", 160))
 SEED             = 101
@@ -115,6 +116,11 @@ def report(results):
                      f"{str(figure['reached']):>8s} {str(figure['reached_worst']):>8s} "
                      f"{decibel(result['past'].mean()):7.2f} "
                      + " ".join(f"{decibel(figure['mean'][unit - 1]):6.2f}" for unit in (8, 16, 32, 48, 64, 80, 96, 128) if unit <= figure["mean"].size))
+    slowest = max(summary(result)["reached"] or RUN_UNITS for result in results)
+    dwell = -(-slowest // DWELL_GRAIN) * DWELL_GRAIN
+    wait = GAIN_TIMEOUT + dwell + DWELL_GRAIN
+    lines.append(f"slowest reach {slowest} units: echo dwell {dwell} units (next multiple of {DWELL_GRAIN}), transmit "
+                 f"wait {wait} units (gain timeout {GAIN_TIMEOUT} + dwell + {DWELL_GRAIN} for the echo-only windows)")
     lines.append("")
     lines.append("in-span residual per unit of the echo phase (dB, mean of the four pairs)")
     for result in results:

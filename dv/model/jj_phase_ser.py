@@ -91,7 +91,7 @@ def main(argv=None):
                 print(lines[-1], flush=True)
                 return total["ser"]
 
-            # walk up in steps of WALK_STEP from the target's SNR, then halve the bracketing step
+            # walk from the target's SNR until the SER crosses 1e-4, then halve the bracketing step
             snr = START_DB[variant]
             step = WALK_STEP if run(snr) >= floating.TARGET_SER else -WALK_STEP
             bracketed = False

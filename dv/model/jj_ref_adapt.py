@@ -255,7 +255,7 @@ def report(variant, index, cases, results):
              f"regressor), gain {GAIN_STEPS} (2^({GAIN_P} - S) LSB), DFE {DFE_STEPS}, tail leak offset {DFE_OFFSET}",
              "phase: arrival in 1/128 symbol past the pulse peak; class: chosen by the search; h0, h1: class cursor and "
              "first postcursor sample over the peak; MMSE: slicer MSE of the structure at the class's cursor with "
-             f"the leak's tail weight {LEAK_WEIGHT[variant]} (free: weight 0), dB re the symbol; c1/c2: largest tap "
+             f"the leak's tail weight {LEAK_WEIGHT[variant]} (free: weight 0), dB re the symbol; max/c2: largest tap "
              "over c_2 of the MMSE FFE; entry: MSE of the loaded entry; gap: adapted MSE over MMSE, dB; cursor: "
              "adapted cursor; real: smallest real part referred to the cursor delay over c_2 (adapted FFE)"]
     header = (f"{'arrival':>7s} {'class':>5s} {'h0':>5s} {'h1':>5s} {'MMSE':>6s} {'free':>6s} {'max/c2':>7s} "
