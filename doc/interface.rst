@@ -1964,12 +1964,13 @@ EDGE     160 m   -29.7      -20.9       -22.4       106              90         
 REACH    160 m   -29.1      -19.8       -27.4       95               88               73
 =======  ======  =========  ==========  ==========  ===============  ===============  ===============
 
-Stage 2 begins 64, 60 or 48 units after the start of the phase for the three entries, and the floor
-follows 35 to 45 units later at the shifts 7 (echo) and 8 (NEXT). The worst pair lies within 0.2 dB of
-the mean floor. The stage-1 level is held from about unit 24 to the start of stage 2, so a dwell that
-ends before stage 2 leaves the residual 8 to 9 dB above the floor. An echo dwell of 112 units covers the
-slowest entry, and the transmit wait must then exceed the gain timeout plus the dwell (144 units at the
-defaults), which 160 units does with 16 units for the echo-only windows after the dwell.
+Stage 2 begins 64, 60 or 48 units after the start of the phase for the three entries, and the floor follows
+25 to 47 units later at the shifts 7 (echo) and 8 (NEXT). The floor of the worst pair lies within 0.25 dB of
+the mean floor. The stage-1 column is the level of the per-unit series between unit 30 and the start of
+stage 2. That level holds from about unit 24 to the start of stage 2, so a dwell that ends before stage 2
+leaves the residual about 9 dB above the floor. An echo dwell of 112 units covers the slowest entry, and the
+transmit wait must then exceed the gain timeout plus the dwell (32 + 112 = 144 units), which 160 units
+does with 16 units for the echo-only windows after the dwell.
 
 The slave's echo phase is in reference mode, like its reference phase, so the dwell count and the stage
 carry over (section 6.10). When the reference phase has lasted 65,536 clocks or more, the cancellers start
