@@ -2033,6 +2033,32 @@ and raises the mean REACH gap by 0.12 dB, so the sign-error bias is small. Neith
 the gain adaptation, the feedback of f_1, the sign of the error nor the range collapses the cursor in the
 floating-point loop.
 
+**Reference off the class's cursor.** The reference generator and the deskew search lock on the frozen
+decisions. Where the first postcursor at the slicer exceeds the cursor, the decisions follow that
+postcursor, and the reference can lock one symbol late against the class's cursor. ``make
+ser-reference`` trains the chosen classes against a reference one symbol late or early, with the MMSE,
+the cursor and the MSE taken at the delay of that reference. The ranges over the 16 arrival phases are
+listed in the following table.
+
+================================  ============  ============  ============  ============  ============  =============
+Rules                             EDGE gap dB   EDGE cursor   EDGE MSE dB   REACH gap dB  REACH cursor  REACH MSE dB
+================================  ============  ============  ============  ============  ============  =============
+Reference 1 symbol late           11.5 to 22.5  0.86 to 0.98  -8.0 to -0.1  9.8 to 15.8   0.91 to 0.95  -8.4 to -4.3
+Reference 1 symbol early          10.2 to 22.0  0.40 to 0.93  -9.6 to 2.9   7.1 to 11.9   0.82 to 0.94  -11.1 to -5.6
+Late, cursor tap free             10.4 to 15.3  0.80 to 0.88  -9.1 to -5.1  9.8 to 13.2   0.83 to 0.90  -8.4 to -6.9
+Late, gain held, cursor tap free  9.9 to 13.8   0.67 to 0.75  -9.6 to -7.8  8.9 to 12.0   0.71 to 0.77  -9.3 to -8.2
+================================  ============  ============  ============  ============  ============  =============
+
+The MMSE of the structure at the shifted delay is close to that at the cursor (-17.5 to -23.1 dB), but it
+needs the FFE's main tap one place over, with up to several hundred times c_2, and the loop does not move
+there within 131,072 clocks, whatever rule is changed. Without the coefficient range the results are
+those of the late reference, so the range is not what binds. The cursor ends at 0.40 to 0.98 and the
+residual at 0.28 to 1.4 symbol RMS, which is the collapse of the design review (cursor 0.77, residual
+0.87 symbol, on a pair whose first postcursor was above its cursor). A reference one symbol off the
+class's cursor is therefore the cause that matches the review, and the fix lies before the loop: the
+search must not leave a class whose first postcursor at the slicer exceeds its cursor, or the delay of the
+reference must be checked against the class's cursor before training. No rule of the lanes repairs it.
+
 With every class at every arrival phase (128 runs per variant, ``make ser-reference``) the cursor still
 stays at 0.977 or more. A class used up to half a symbol from its centre keeps its gap of 3 to 15 dB
 after the run, because its FFE must move far from the entry. The real part of the adapted FFE referred to
@@ -2072,9 +2098,9 @@ REACH -80, class 2                  2    2        -26.16     -25.54    -27.08   
 With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93
 symbol RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the
 collapse of the design review (a residual of 0.87 symbol after reference training on the master, whose
-cancellers adapt from its reference phase on). The floating-point loop without cancellers does not
-collapse, so the canceller regressor against an FFE that has moved its delay is the one candidate found
-that does. In data mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over
+cancellers adapt from its reference phase on). It arises only for a class used half a symbol before its
+centre, which the search does not choose at these lengths, so it is a second mechanism beside the
+reference offset above. In data mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over
 the next 786,432 clocks, so the growth at shift 10 is slow. Aligning the regressor with tap 3, the tap
 nearest the delay of that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose
 best tap is 2 and which runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0

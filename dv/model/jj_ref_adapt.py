@@ -61,6 +61,11 @@ RULES = {
     "linear error":  {"linear": True},
     "no range":      {"no_range": True},
     "gain P 9":      {"gain_p": 9},
+    "reference late":  {"offset": 1},
+    "reference early": {"offset": -1},
+    "late cursor free": {"offset": 1, "cursor_free": True},
+    "late no range":    {"offset": 1, "no_range": True},
+    "late gain held":   {"offset": 1, "cursor_free": True, "gain_held": True},
 }
 
 
@@ -108,32 +113,32 @@ def combined(channel, ffe):
     return np.convolve(channel, ffe)
 
 
-def slicer_mse(channel, noise, ffe, gain, post):
-    """Mean squared d - a with correct feedback, a of mean square TRAINING_POWER."""
+def slicer_mse(channel, noise, ffe, gain, post, delay=CURSOR):
+    """Mean squared d - a with correct feedback, a of mean square TRAINING_POWER, decided at delay."""
     response = gain * combined(channel, ffe)
-    response[CURSOR] -= 1.0
-    response[CURSOR + 1:CURSOR + 1 + POSTCURSORS] -= post
+    response[delay] -= 1.0
+    response[delay + 1:delay + 1 + POSTCURSORS] -= post
     return TRAINING_POWER * (response ** 2).sum() + noise * gain ** 2 * (ffe ** 2).sum()
 
 
-def mmse(channel, noise, inside, weight):
+def mmse(channel, noise, inside, weight, delay=CURSOR):
     """MMSE of the structure at the class's cursor: 16 free FFE taps (gain folded in), 16 postcursors, the
     tail P + 1..16 weighted. Returns the slicer MSE, the taps with c_2 = 1, the gain and the postcursors."""
     matrix = gen.convolution(channel)
     size = matrix.shape[0]
     block = np.zeros((size, FFE_TAPS + POSTCURSORS))
     block[:, :FFE_TAPS] = matrix
-    block[CURSOR + 1:CURSOR + 1 + POSTCURSORS, FFE_TAPS:] = -np.eye(POSTCURSORS)
+    block[delay + 1:delay + 1 + POSTCURSORS, FFE_TAPS:] = -np.eye(POSTCURSORS)
     target = np.zeros(size)
-    target[CURSOR] = 1.0
+    target[delay] = 1.0
     tail = np.zeros((POSTCURSORS - inside, FFE_TAPS + POSTCURSORS))
-    tail[:, :FFE_TAPS] = np.sqrt(weight) * matrix[CURSOR + 1 + inside:CURSOR + 1 + POSTCURSORS]
+    tail[:, :FFE_TAPS] = np.sqrt(weight) * matrix[delay + 1 + inside:delay + 1 + POSTCURSORS]
     white = np.zeros((FFE_TAPS, FFE_TAPS + POSTCURSORS))
     white[:, :FFE_TAPS] = np.sqrt(noise / TRAINING_POWER) * np.eye(FFE_TAPS)
     rows = np.vstack([block, tail, white])
     solution = np.linalg.lstsq(rows, np.concatenate([target, np.zeros(tail.shape[0] + FFE_TAPS)]), rcond=None)[0]
     taps, post = solution[:FFE_TAPS], solution[FFE_TAPS:]
-    return {"mse": slicer_mse(channel, noise, taps, 1.0, post), "ffe": taps / taps[FFE_HELD],
+    return {"mse": slicer_mse(channel, noise, taps, 1.0, post, delay), "ffe": taps / taps[FFE_HELD],
             "gain": taps[FFE_HELD], "post": post}
 
 
@@ -174,6 +179,7 @@ def train(channels, noises, entries, inside, rules, clocks=REFERENCE_CLOCKS, see
         gain_top = np.inf
     else:
         ffe_limit, dfe_limit, gain_top = FFE_LIMIT, DFE_LIMIT, GAIN_LIMIT * gain_lsb
+    delay = CURSOR + rules.get("offset", 0)
     linear = rules.get("linear", 0.0)
     linear = 5.0 if linear is True else linear
 
@@ -181,8 +187,8 @@ def train(channels, noises, entries, inside, rules, clocks=REFERENCE_CLOCKS, see
     probes = []
     for k in range(lead, clocks + lead):
         window = received[:, k - FFE_TAPS + 1:k + 1][:, ::-1]
-        d = gain * (ffe * window).sum(axis=1) - post @ symbols[k - CURSOR - POSTCURSORS:k - CURSOR][::-1]
-        errors[k] = d - symbols[k - CURSOR]
+        d = gain * (ffe * window).sum(axis=1) - post @ symbols[k - delay - POSTCURSORS:k - delay][::-1]
+        errors[k] = d - symbols[k - delay]
 
         clock = k - lead
         sample = k - ERROR_AGE
@@ -195,9 +201,9 @@ def train(channels, noises, entries, inside, rules, clocks=REFERENCE_CLOCKS, see
             step = sign[:, None] * regressor * 2.0 ** -FFE_STEPS[stage] / FFE_ONE
             ffe[:, taps] = np.where(free[:, taps], np.clip(ffe[:, taps] - step, -ffe_limit, ffe_limit), ffe[:, taps])
             if slot == 0 and not rules.get("gain_held"):
-                target = np.sign(symbols[sample - CURSOR])
+                target = np.sign(symbols[sample - delay])
                 gain = np.clip(gain - sign * target * 2.0 ** (gain_p - GAIN_STEPS[stage]) * gain_lsb, 0.0, gain_top)
-            fed = symbols[sample - CURSOR - 1 - taps]
+            fed = symbols[sample - delay - 1 - taps]
             shift = DFE_STEPS[stage]
             update = sign[:, None] * fed[None, :] * 2.0 ** (DFE_P - shift - DFE_FRAC)
             leak = np.where(tail[taps], 2.0 ** -min(max(shift + DFE_OFFSET, 1), 15), 0.0)
@@ -206,8 +212,8 @@ def train(channels, noises, entries, inside, rules, clocks=REFERENCE_CLOCKS, see
                 new[:, 0] = post[:, 0]
             post[:, taps] = np.clip(new, -dfe_limit, dfe_limit)
         if (clock + 1) % PROBE_EVERY == 0:
-            probes.append((clock + 1, [gain[row] * combined(channels[row], ffe[row])[CURSOR] for row in range(rows)],
-                           [slicer_mse(channels[row], noises[row], ffe[row], gain[row], post[row])
+            probes.append((clock + 1, [gain[row] * combined(channels[row], ffe[row])[delay] for row in range(rows)],
+                           [slicer_mse(channels[row], noises[row], ffe[row], gain[row], post[row], delay)
                             for row in range(rows)]))
     return {"ffe": ffe, "gain": gain, "post": post, "probes": probes}
 
@@ -262,24 +268,27 @@ def report(variant, index, cases, results):
               f"{'entry':>6s}")
     peak = gen.sampled(length, 0)[gen.PRE_SAMPLES] * gen.pga_linear(MASTER_CODE) / gen.pga_linear(gen.REFERENCE_CODE)
     for rule, result in results.items():
+        delay = CURSOR + RULES[rule].get("offset", 0)
         lines.append("")
-        lines.append(f"rules: {rule}")
+        lines.append(f"rules: {rule}" + (f" (reference {delay - CURSOR:+d} symbol, MMSE and cursor at that delay)"
+                                          if delay != CURSOR else ""))
         lines.append(header + f" {'adapted':>7s} {'gap':>6s} {'cursor':>6s} {'min cur':>7s} {'real':>6s} "
                      f"{'DC':>6s} {'f1':>6s} {'taps 0..4 over c2':>30s}")
         for row, case in enumerate(cases):
             channel = case["channel"]
             ffe, gain, post = result["ffe"][row], result["gain"][row], result["post"][row]
-            adapted = slicer_mse(channel, case["noise"], ffe, gain, post)
+            adapted = slicer_mse(channel, case["noise"], ffe, gain, post, delay)
             entry = case["entry"]
             loaded = slicer_mse(channel, case["noise"], entry["ffe"], entry["gain"], entry["post"])
             cursors = [probe[1][row] for probe in result["probes"]]
-            best = case["mmse"]
+            best = case["mmse"] if delay == CURSOR else mmse(channel, case["noise"], DECODER_POST[variant],
+                                                             LEAK_WEIGHT[variant], delay)
             lines.append(f"{case['arrival']:7d} "
                          f"{case['class']:5d} {channel[gen.PRE_SAMPLES] / peak:5.2f} "
                          f"{channel[gen.PRE_SAMPLES + 1] / peak:5.2f} {decibel(best['mse']):6.2f} "
                          f"{decibel(case['mmse_free']['mse']):6.2f} {np.abs(best['ffe']).max():7.2f} "
                          f"{decibel(loaded):6.2f} {decibel(adapted):7.2f} {decibel(adapted / best['mse']):6.2f} "
-                         f"{gain * combined(channel, ffe)[CURSOR]:6.3f} {min(cursors):7.3f} {referred_real(ffe):6.3f} "
+                         f"{gain * combined(channel, ffe)[delay]:6.3f} {min(cursors):7.3f} {referred_real(ffe):6.3f} "
                          f"{gen.ffe_margins(ffe)[0]:6.3f} "
                          f"{post[0]:6.3f} " + " ".join(f"{value:5.2f}" for value in ffe[:5] / ffe[FFE_HELD]))
         lines.append(f"run time {result['seconds']:.0f} s")
