@@ -2095,20 +2095,19 @@ REACH -80, class 2 (chosen)         2    0 to 2   -26.16     -11.50    -26.90   
 REACH -80, class 2                  2    2        -26.16     -25.54    -27.08     -35.65     -           -
 ==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
 
-With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93
-symbol RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the
-collapse of the design review (a residual of 0.87 symbol after reference training on the master, whose
-cancellers adapt from its reference phase on). It arises only for a class used half a symbol before its
-centre, which the search does not choose at these lengths, so it is a second mechanism beside the
-reference offset above. In data mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over
-the next 786,432 clocks, so the growth at shift 10 is slow. Aligning the regressor with tap 3, the tap
-nearest the delay of that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose
-best tap is 2 and which runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0
-restart at the reference phase also raises every residual by 13 to 18 dB in the first 16,384 clocks,
-with a healthy FFE as well, because the lanes return to the echo shift of 3. With the stage-2 shift
-through the reference phase that rise is gone, and the EDGE FFE with the negative real part ends the
-reference phase at -24.93 dB in place of -0.65 dB, although its residual still grows in data mode, by
-4.7 dB over 1,048,576 clocks.
+With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93 symbol
+RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the collapse of the
+design review (a residual of 0.87 symbol after reference training on the master, whose cancellers adapt from
+its reference phase on). It arises only for a class used half a symbol before its centre, which the search
+does not choose at these lengths, so it is a second mechanism beside the reference offset above. In data
+mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over the next 786,432
+clocks, so the growth at shift 10 is slow. Aligning the regressor with tap 3, the tap nearest the delay of
+that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose best tap is 2 and which
+runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0 restart at the reference phase
+also raises every residual by 13 to 18 dB in the first 16,384 clocks, with a healthy FFE as well, because
+the lanes return to the echo shift of 3. With the stage-2 shift through the reference phase that rise is
+gone, and the EDGE FFE with the negative real part ends the reference phase at -24.93 dB in place of -0.65
+dB, although its residual still grows in data mode, by 4.7 dB over 1,048,576 clocks.
 
 The cancellers therefore need two things. Their stage must not return to 0 when the master moves from
 the align phase into the reference phase, which a dwell count of the echo and NEXT classes of their own
@@ -2119,10 +2118,10 @@ symbol from its centre does not. In every negative case of this study the real p
 the Nyquist frequency, where it is the alternating sum of the taps over c_2.
 
 **SER at the worst arrival phase.** ``make ser-phase`` trains the chosen class at the arrival phase whose
-adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and
-counts the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The
-SNR walks from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 12 points, and
-once it has crossed, a point halfway between the last two follows. The best arrival phase is run the same way
+adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and counts
+the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The SNR walks
+from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 12 points, and once it has
+crossed, a point halfway between the last two follows. The best arrival phase is run the same way
 (``--best``) to show the loop's own loss. The results are listed in the following table.
 
 =======  ==================  =========  =================================  ============  ============
