@@ -2120,7 +2120,7 @@ the Nyquist frequency, where it is the alternating sum of the taps over c_2.
 **SER at the worst arrival phase.** ``make ser-phase`` trains the chosen class at the arrival phase whose
 adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and counts
 the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The SNR walks
-from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 12 points, and once it has
+from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 13 points, and once it has
 crossed, a point halfway between the last two follows. The best arrival phase is run the same way
 (``--best``) to show the loop's own loss. The results are listed in the following table.
 
@@ -2128,9 +2128,9 @@ crossed, a point halfway between the last two follows. The best arrival phase is
 Variant  Arrival (class)     MSE at     SER                                SNR at 1e-4   Loss to the
                              30 dB                                                       reference
 =======  ==================  =========  =================================  ============  ============
-EDGE     +32 (7), worst      -16.98     3.4e-1 at 21.5, 1.5e-2 at 32.5     above 32.5    above 11.99
+EDGE     +32 (7), worst      -16.98     3.4e-1 at 21.5, 1.1e-2 at 33.5     above 33.5    above 12.99
 EDGE     -24 (4), best       -22.92     6.3e-4 at 20.5, 6.6e-5 at 21.5     21.24         0.73
-REACH    -8 (7), worst       -16.94     3.5e-1 at 24.25, 8.0e-4 at 35.25   above 35.25   above 11.56
+REACH    -8 (7), worst       -16.94     3.5e-1 at 24.25, 7.1e-4 at 36.25   above 36.25   above 12.56
 REACH    -64 (4), best       -20.02     1.3e-4 at 25.25, 2.0e-5 at 25.75   25.32         1.63
 =======  ==================  =========  =================================  ============  ============
 
