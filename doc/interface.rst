@@ -1377,11 +1377,10 @@ cancellers, white at the sum point. Every logical pair trains three-level with m
 
 The master searches its classes in the timing phase with its cancellers frozen at the far-end detection
 (section 12.1), after they have trained to their floor in the echo phase. The floor in the span is taken
-34.91 dB (EDGE) and 31.57 dB (REACH) below the symbol at the slicer, through the entry
-(``MASTER_FLOOR_DB``, the data-mode residual of ``make ser-canceller``, section 10.9), plus the echo and
-NEXT past the canceller span, 28.9 dB (EDGE) and 27.7 dB (REACH) below the far-end peak at 100 m and 150 m
-in the cable model, held at the ADC for every length. The floor figure is provisional until the
-floating-point study of the echo dwell gives the training-mode floor, and ``--report --floor EDGE,REACH``
+33.8 dB (EDGE) and 29.8 dB (REACH) below the far-end cursor (``MASTER_FLOOR_DB``, the training-mode floor
+at 100 m and 150 m that ``make ser-floor`` measures within the default dwell, section 10.9), plus the echo
+and NEXT past the canceller span, 28.9 dB (EDGE) and 27.7 dB (REACH) below the far-end peak at 100 m and
+150 m in the cable model, held at the ADC for every length. ``--report --floor EDGE,REACH``
 runs the decision check on another floor without changing the design. The slave is silent until its echo
 phase, so its search sees no residual of its own.
 
