@@ -22,7 +22,8 @@ in clock 0.
 
 The result holds per clock: "valid", "rx" [n, 4], "pga" [n, 4], "phase",
 "rx_status", "checksums" and "held_checksums" [n, 5], "seq_phase" (the phase held, 8 for the
-hold-off), "running", "enables" (the lane classes the sequencer enables), and "attempts", a list of dicts with the first clock
+hold-off), "running", "enables" (the lane classes the sequencer enables), "stages" [n, 2] (the
+schedule stage of the main and of the canceller count in each clock, 0 while stopped), and "attempts", a list of dicts with the first clock
 c0, the number of clocks the path ran, the failure code or None, the
 clock and valid flag of every search done, and the applied map and found
 flag of the deskew search when the path stopped.
@@ -89,7 +90,7 @@ class FlywheelGenerator(rm.ReferenceGenerator):
 
 def map_of_registers(config):
     return {"phys": [int(v) for v in config["map_phys"]], "invert": [int(v) for v in config["map_invert"]],
-            "skew": [int(v) for v in config["skew"]]}
+            "skew": [int(v) for v in config["skew"]], "reference": 0}
 
 
 def reference_sources_of(current):
@@ -165,7 +166,9 @@ class Path:
         self.map_before = None
         self.u = 0
         self.dwell = 0
+        self.canceller_dwell = 0
         self.stage_before = 0
+        self.canceller_stage_before = 0
         self.ctl_before = None
         self.lock_before = 0
 
@@ -253,8 +256,11 @@ class Path:
         ctl_before = self.ctl_before
         if ctl_before is None or rm.schedule_restarts(ctl_before["mode"], ctl["mode"]):
             self.dwell = 0
-        stage = int(rm.schedule_stages([self.dwell], [ctl["data_mode"]], block.config["step_t1"],
-                                       block.config["step_t2"])[0])
+        if ctl_before is None or ctl.get("canceller_start"):
+            self.canceller_dwell = 0
+        stage, canceller_stage = (int(value) for value in rm.schedule_stages(
+            [self.dwell, self.canceller_dwell], [ctl["data_mode"]] * 2, block.config["step_t1"],
+            block.config["step_t2"]))
         locked = self.generator.locked
         mode = ctl["mode"]
         ffe_coef, gain_coef, echo_coef, next_coef, dfe_coef = (coef[name] for name in rm.CLASSES)
@@ -362,11 +368,13 @@ class Path:
             self.d[row] = d_word
             self.b[row] = b_word
 
-        # reference observation of b[r - 9], with the map held in this clock
+        # reference observation of b[r - 9], with the map and reference pair held in this clock
         sample = r - rm.DFE_FEEDBACK
         if sample >= 0:
-            lead = current["phys"][0]
-            sign = -1 if current["invert"][0] else 1
+            reference = current.get("reference", 0)
+            lead = current["phys"][reference]
+            sign = -1 if current["invert"][reference] else 1
+            self.generator.reference = reference
             self.generator.observe(sample + current["skew"][lead], sign * int(self.b[pad + sample, lead]),
                                    ctl["flywheel"])
 
@@ -381,11 +389,11 @@ class Path:
                                 if (enables >> rm.ENABLE_BIT[name]) & 1 and not (frozen >> rm.FREEZE_BIT[name]) & 1)
                 slot = r % rm.SLOTS
                 hold = block.timing_pair if ctl_before["timing_hold"] else None
-                key = (slot, enabled, self.stage_before, hold)
+                key = (slot, enabled, self.stage_before, self.canceller_stage_before, hold)
                 plan = block.plans.get(key)
                 if plan is None:
                     plan = rm.lane_plan(block.table, slot, enabled, self.stage_before, hold, block.steps,
-                                        block.leaks, first)
+                                        block.leaks, first, self.canceller_stage_before)
                     block.plans[key] = plan
                 if plan["flat"].size:
                     sample = r - rm.ERROR_AGE
@@ -398,10 +406,12 @@ class Path:
         self.trellis[r] = bool(ctl["trellis_en"])
         self.ctl_before = ctl
         self.stage_before = stage
+        self.canceller_stage_before = canceller_stage
         self.lock_before = locked
         self.map_before = current
         self.hold_before = impulse_hold
         self.dwell = 0 if schedule_restart else min(self.dwell + 1, rm.DWELL_MAX)
+        self.canceller_dwell = 0 if schedule_restart else min(self.canceller_dwell + 1, rm.DWELL_MAX)
         return changed, stage
 
     def restart_generator(self):
@@ -579,6 +589,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
     out_levels = np.zeros((n, rm.NUM_PAIRS), dtype=np.int64)
     out_class = np.zeros(n, dtype=np.int64)
     out_enables = np.zeros(n, dtype=np.int64)
+    out_stages = np.zeros((n, 2), dtype=np.int64)
     load_plan = {}
     bin_status = [0] * rm.NUM_PAIRS
     level_status = [0] * rm.NUM_PAIRS
@@ -610,6 +621,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         fail_held = sequencer.fail_flag
         role = sequencer.role
         ctl = sequencer.controls()
+        ctl["canceller_start"] = int(running and state == seq.ECHO and not role and sequencer.phase_count == 0)
         hold = watch.hold
         out_hold[clock] = hold
         out_pga[clock] = codes
@@ -690,6 +702,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
         changed = False
         if running:
             changed, _ = path.clock(r, ctl, current, requests["schedule_restart"], hold)
+            out_stages[clock] = (path.stage_before, path.canceller_stage_before)
             next_codes = path.agc(r, ctl, flags if window_end else None, codes, hold)
             for pair in range(rm.NUM_PAIRS):
                 if requests["gain_down"][pair]:
@@ -751,7 +764,7 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             "tent": out_tent, "path_break": out_break, "prop_count": prop_count, "events": events, "irq": irq,
             "irq_status": irq_status, "path_breaks": path_breaks, "prop_runs": prop_runs,
             "seq_status": out_seq_status, "bins": out_bins, "levels": out_levels, "estimates": out_estimates,
-            "class_status": out_class, "enables": out_enables}
+            "class_status": out_class, "enables": out_enables, "stages": out_stages}
 
 
 # -----------------------------------------------------------------------------
@@ -882,7 +895,10 @@ def print_auto_report(report, stream=sys.stdout):
     print(f"variant {report['variant']}, {report['clocks']} clocks, automatic mode", file=stream)
     for attempt in report["attempts"]:
         failure = "" if attempt["failure"] is None else f", failure code {attempt['failure']}"
-        print(f"  attempt from clock {attempt['c0']}, {attempt['clocks']} clocks{failure}", file=stream)
+        applied = attempt.get("map")
+        mapping = "" if applied is None else (f", map phys={applied['phys']} invert={applied['invert']} "
+                                              f"skew={applied['skew']} reference={applied['reference']}")
+        print(f"  attempt from clock {attempt['c0']}, {attempt['clocks']} clocks{failure}{mapping}", file=stream)
     print(f"{'signal':10s} {'compared':>10s} {'mismatches':>11s}", file=stream)
     for signal, count in report["compared"].items():
         print(f"{signal:10s} {count:10d} {report['mismatches'][signal]:11d}", file=stream)
