@@ -138,7 +138,6 @@ CHECK_LENGTH_STEP   = 4
 CHECK_PAIRS         = (0, 1, 2, 3)
 CHECK_CHUNK         = 1024
 SYMBOL_SHIFTS       = (0, -1, 1)        # alignments of the decided stream, symbols
-ZERO_BAND           = 1.0 / 8.0         # search band of |2 zeros - N| / N, specification 12.5
 LOCK_OFFSET_LIMIT   = 8                 # steps between the frozen lock point and the lock phase
 
 # front end and estimator
@@ -1313,11 +1312,10 @@ def _run_part(variant, index, table, cases, mode, symbols, rng):
     errors = rates[best, np.arange(len(cases))]
     mse = ((slicer[:, window] - reference) ** 2).mean(axis=1)
     estimated = ((slicer[:, window] - own) ** 2).mean(axis=1)
-    zeros = (own == 0).mean(axis=1)
     return [{"entry": case[0], "phase": case[1], "length": case[2], "pair": case[3], "arrival": case[4],
              "errors": float(rate), "mse": float(value), "estimate": float(own_value),
-             "zeros": float(zero), "shift": SYMBOL_SHIFTS[shift]}
-            for case, rate, value, own_value, zero, shift in zip(cases, errors, mse, estimated, zeros, best)]
+             "shift": SYMBOL_SHIFTS[shift]}
+            for case, rate, value, own_value, shift in zip(cases, errors, mse, estimated, best)]
 
 
 @functools.lru_cache(maxsize=None)
@@ -1327,25 +1325,15 @@ def decision_check(mode, variant, index):
             run_cases(variant, index, lock_cases(variant, index), mode))
 
 
-def qualifies(result):
-    """True when the decided zero fraction lies in the search band around the training's one half."""
-    return abs(2.0 * result.get("zeros", 0.5) - 1.0) <= ZERO_BAND
-
-
 def chosen_classes(results):
-    """Per length, arrival phase and pair, the class that the search keeps.
-
-    That is the qualifying class of the smallest estimator error, or the class
-    of the smallest error when none qualifies, the lower class on a tie.
-    """
+    """Per length, arrival phase and pair, the class of the smallest estimator error (lower class on a tie)."""
     groups = {}
     for result in results:
         key = (result["length"], result["arrival"], result["pair"])
-        rank = (not qualifies(result), result["estimate"], result["entry"])
         best = groups.get(key)
-        if best is None or rank < best[0]:
-            groups[key] = (rank, result)
-    return [result for _, result in groups.values()]
+        if best is None or (result["estimate"], result["entry"]) < (best["estimate"], best["entry"]):
+            groups[key] = result
+    return list(groups.values())
 
 
 def bin_summary(mode, variant, index):
