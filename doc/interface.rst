@@ -851,7 +851,8 @@ a window ends in the clock in which the count is 2^W - 1. At the end of a window
 are formed, including the terms of that clock, and held from the next clock on, with a done flag that is
 1 in that next clock only, also when the path has stopped in it. The sums then restart. mse_p and sig_p
 are in units of 2^-14 symbol squared, so 16384 stands for 1.0, and corr_p is in units of 2^-7 symbol, so
-a far end at symbol level 1.0 gives about 128 on logical pair 0 and 64 on the others. A window restart
+a far end at symbol level 1.0 gives about 64 on every logical pair, whose training symbols are half
+zeros (section 8.3). A window restart
 request in clock c makes clock c + 1 the first clock of a window and clears the sums. The sequencer
 raises the request (section 12.2), and the monitor raises it in every clock in which the impulse hold is
 1 (section 13.2). The estimator belongs to the monitor, and its results leave it through registers. In
@@ -2475,9 +2476,8 @@ the four dones can fall in the clock of the move, and on the master it always do
 smallest of L_0 to L_3
 (with equal values counted separately). Every pair takes the same bin, the number of i from 0 to 6 with
 L < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``. The
-thresholds decrease with i, so bin 0 is the shortest cable. The bin is not chosen per pair because
-logical pair 0 carries only the symbols +1 and -1 in training, so its level reads about 3 dB above the
-cable's and would place that pair two to three bins short. When ``BIN_THRESH1.force_en`` is 1, every
+thresholds decrease with i, so bin 0 is the shortest cable. One bin serves the four pairs, read from
+the second-lowest level, so that one weak or strong pair does not move it. When ``BIN_THRESH1.force_en`` is 1, every
 pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
 ``jj_preset_pkg::PresetThresh[v]`` for variant v.
 
