@@ -20,7 +20,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-fixed synth-units synth synth-block build-cost master-study clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block build-cost master-study clean
 
 all: lint elab test
 
@@ -251,6 +251,32 @@ ser-canceller:
 	$(LOOP) --study gradient --out $(BUILD)/ser/canceller/gradient.txt
 	$(LOOP) --study sizing --quantized --out $(BUILD)/ser/canceller/sizing.txt
 	$(LOOP) --study ranges --out $(BUILD)/ser/canceller/ranges.txt
+
+# master's echo phase from its start to the canceller floor, four points on two workers, about 5 minutes
+ser-floor:
+	@mkdir -p $(BUILD)/ser/canceller
+	$(SER_ENV) $(PYTHON) dv/model/jj_master_floor.py --workers $(SER_WORKERS) --out $(BUILD)/ser/canceller/floor.txt
+
+# reference training from the chosen class at 16 arrival phases with the lane rules and one change each,
+# then every class at every arrival phase, about 5 minutes
+REFERENCE = $(SER_ENV) $(PYTHON) dv/model/jj_ref_adapt.py --workers $(SER_WORKERS)
+ser-reference:
+	@mkdir -p $(BUILD)/ser/reference
+	$(REFERENCE) --save $(BUILD)/ser/reference/chosen.npz --out $(BUILD)/ser/reference/chosen.txt
+	$(REFERENCE) --every-class --rules engine --save $(BUILD)/ser/reference/every.npz \
+	  --out $(BUILD)/ser/reference/every.txt
+
+# real part of the adapted FFE against the canceller regressor, and the drift of the misadjustment
+ser-align: ser-reference
+	$(SER_ENV) $(PYTHON) dv/model/jj_canceller_align.py --workers $(SER_WORKERS) \
+	  --sets $(BUILD)/ser/reference/every.npz $(BUILD)/ser/reference/chosen.npz --out $(BUILD)/ser/reference/align.txt
+
+# SER with every pair at the worst arrival phase and at the best, seed 1 per variant, about 20 minutes
+ser-phase:
+	@mkdir -p $(BUILD)/ser/reference
+	$(SER_ENV) $(PYTHON) dv/model/jj_phase_ser.py --workers $(SER_WORKERS) --out $(BUILD)/ser/reference/phase_ser.txt
+	$(SER_ENV) $(PYTHON) dv/model/jj_phase_ser.py --best --workers $(SER_WORKERS) \
+	  --out $(BUILD)/ser/reference/phase_ser_best.txt
 
 clean:
 	rm -rf $(BUILD)

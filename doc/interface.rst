@@ -851,7 +851,8 @@ a window ends in the clock in which the count is 2^W - 1. At the end of a window
 are formed, including the terms of that clock, and held from the next clock on, with a done flag that is
 1 in that next clock only, also when the path has stopped in it. The sums then restart. mse_p and sig_p
 are in units of 2^-14 symbol squared, so 16384 stands for 1.0, and corr_p is in units of 2^-7 symbol, so
-a far end at symbol level 1.0 gives about 128 on logical pair 0 and 64 on the others. A window restart
+a far end at symbol level 1.0 gives about 64 on every logical pair, whose training symbols are half
+zeros (section 8.3). A window restart
 request in clock c makes clock c + 1 the first clock of a window and clears the sums. The sequencer
 raises the request (section 12.2), and the monitor raises it in every clock in which the impulse hold is
 1 (section 13.2). The estimator belongs to the monitor, and its results leave it through registers. In
@@ -1389,11 +1390,10 @@ cancellers, white at the sum point. Every logical pair trains three-level with m
 
 The master searches its classes in the timing phase with its cancellers frozen at the far-end detection
 (section 12.1), after they have trained to their floor in the echo phase. The floor in the span is taken
-34.91 dB (EDGE) and 31.57 dB (REACH) below the symbol at the slicer, through the entry
-(``MASTER_FLOOR_DB``, the data-mode residual of ``make ser-canceller``, section 10.9), plus the echo and
-NEXT past the canceller span, 28.9 dB (EDGE) and 27.7 dB (REACH) below the far-end peak at 100 m and 150 m
-in the cable model, held at the ADC for every length. The floor figure is provisional until the
-floating-point study of the echo dwell gives the training-mode floor, and ``--report --floor EDGE,REACH``
+33.8 dB (EDGE) and 29.8 dB (REACH) below the far-end cursor (``MASTER_FLOOR_DB``, the training-mode floor
+at 100 m and 150 m that ``make ser-floor`` measures within the default dwell, section 10.9), plus the echo
+and NEXT past the canceller span, 28.9 dB (EDGE) and 27.7 dB (REACH) below the far-end peak at 100 m and
+150 m in the cable model, held at the ADC for every length. ``--report --floor EDGE,REACH``
 runs the decision check on another floor without changing the design. The slave is silent until its echo
 phase, so its search sees no residual of its own.
 
@@ -1910,6 +1910,36 @@ Stage 1                        -17.93 dB       -13.21 dB
 Stage 1, after 32,768 clocks   -21.21 dB       -16.12 dB
 =============================  ==============  ==============
 
+**Master canceller floor.** With three-level training on every pair the master's cancellers are run from
+the first clock of the echo phase to their floor at the stage-2 shifts (``make ser-floor``). The lanes are
+quantized as in the sizing run, the local symbols are the master's training, the FFE stays flat, the far
+end is silent, the gain code is 0 (the code that the master reaches on its own echo at every length of
+section 10.8), the SNR is 30 dB and the echo and NEXT are sampled at the far-end pulse peak, on seed 101.
+The residual is the replica error energy inside the span over the energy of the far-end cursor, which is
+the same ratio at the ADC and at the slicer because the FFE is flat, as the mean of the four pairs. The
+dwell count at the start of the phase is 0 (a restart), 4,096 (a gain phase of 4 units) or 16,384 (stage
+1). The floor is the mean over units 128 to 192 of the phase, and the floor is reached in the first unit
+after which the mean over four units stays within 0.5 dB of it. The results are listed in the following
+table.
+
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+Variant  Length  Floor      Stage 1     Past span   Reached, entry   Reached, entry   Reached, entry
+                 (dB)       (dB)        (dB)        0 (units)        4,096 (units)    16,384 (units)
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+EDGE     100 m   -33.8      -25.2       -28.2       98               107              83
+REACH    150 m   -29.8      -20.4       -28.5       100              99               80
+EDGE     160 m   -29.7      -20.9       -22.4       106              90               79
+REACH    160 m   -29.1      -19.8       -27.4       95               88               73
+=======  ======  =========  ==========  ==========  ===============  ===============  ===============
+
+Stage 2 begins 64, 60 or 48 units after the start of the phase for the three entries, and the floor follows
+25 to 47 units later at the shifts 7 (echo) and 8 (NEXT). The floor of the worst pair lies within 0.25 dB of
+the mean floor. The stage-1 column is the level of the per-unit series between unit 30 and the start of
+stage 2. That level holds from about unit 24 to the start of stage 2, so a dwell that ends before stage 2
+leaves the residual about 9 dB above the floor. An echo dwell of 112 units covers the slowest entry, and the
+transmit wait must then exceed the gain timeout plus the dwell (32 + 112 = 144 units), which 160 units
+does with 16 units for the echo-only windows after the dwell.
+
 The slave's echo phase is in reference mode, like its reference phase, so the dwell count and the stage
 carry over (section 6.10). When the reference phase has lasted 65,536 clocks or more, the cancellers start
 from zero at the stage-2 shift of 7 and need about 100,000 clocks. The residual at the slicer is then
@@ -1921,6 +1951,166 @@ pair and every sampling phase, the largest echo tap at the ADC is 131.8 ADC LSB 
 largest NEXT tap 1.9, against the coefficient range of 512. The worst-pattern replica is 839.7 ADC LSB
 (echo, REACH span) and 87.8 (NEXT), against the replica range of 32,768 (``make ser-canceller``). Every
 code that the AGC reaches is at or below code 31, so both ranges hold with a margin of at least 11 dB.
+
+**Reference training at every arrival phase.** ``make ser-reference`` trains one pair against the
+reference from the class entry that the search chooses, at 16 arrival phases one symbol apart in steps
+of 8 from the bin's origin (EDGE 100 m, bin 4, and REACH 150 m, bin 7). The chosen class is that of the
+generator's decision check on logical pair 1. The loop follows the lanes of section 6.10 in floating
+point: sign-error updates with an error age of 10, quarter slots, the reset step tables (FFE 8, 10 and 12
+for the residual at 2^-4 ADC LSB, gain 6, 8 and 10 with P = 10, DFE 5, 7 and 9), the schedule from a
+dwell count of 0, the FFE cursor tap held, the gain adapting, the tail leak at an offset of -2 and the
+ranges of the coefficients. The far end sends three-level training (mean square 0.5), the gain code is 0
+(the master's), the noise is white at 30 dB SNR, and training lasts 131,072 clocks. The target is the
+MMSE of the same structure at the class's cursor, with 16 free FFE taps, 16 postcursors and the tail
+weighted by 0.25 (EDGE) or 0.17 (REACH), the weights that the leak offset of -2 gives. The gap is the
+slicer MSE of the adapted set over that MMSE, both with correct feedback. The results are listed in the
+following table, with the arrival phase in 1/128 symbol past the pulse peak.
+
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+EDGE                                          REACH
+--------------------------------------------  --------------------------------------------
+Arrival    Class  MMSE dB   Gap dB    Cursor  Arrival    Class  MMSE dB   Gap dB    Cursor
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+-88        0      -19.32    0.49      0.991   -120       0      -18.39    1.30      0.989
+-80        0      -20.14    0.43      0.993   -112       0      -18.87    1.70      0.985
+-72        1      -20.95    0.35      0.998   -104       1      -19.32    0.80      0.989
+-64        1      -21.66    0.27      0.999   -96        1      -19.70    0.87      0.989
+-56        2      -22.23    0.19      0.998   -88        2      -20.00    0.55      0.991
+-48        2      -22.67    0.22      0.999   -80        2      -20.21    0.50      0.993
+-40        3      -22.95    0.21      1.000   -72        3      -20.32    0.31      0.996
+-32        3      -23.10    0.20      1.002   -64        4      -20.35    0.33      1.000
+-24        4      -23.11    0.19      0.999   -56        4      -20.28    0.29      0.992
+-16        4      -22.99    0.30      1.000   -48        4      -20.11    0.41      0.995
+-8         5      -22.71    0.20      0.998   -40        5      -19.83    0.45      0.994
+0          5      -22.24    0.33      0.999   -32        5      -19.42    0.64      0.995
+8          6      -21.48    0.26      1.001   -24        6      -18.91    0.65      0.995
+16         6      -20.41    0.69      1.003   -16        6      -18.42    1.02      0.994
+24         7      -19.41    0.62      0.998   -8         7      -18.15    1.22      0.996
+32         7      -19.09    2.11      0.997   0          0      -17.95    0.89      0.988
+=========  =====  ========  ========  ======  =========  =====  ========  ========  ======
+
+The cursor stays between 0.985 and 1.003 at every phase, and no lower than 0.953 during training, so
+the lanes do not collapse the cursor. The gap is largest at the ends of the symbol. At EDGE +32 the MMSE
+FFE of class 7 has a tap 2.88 times c_2, which the FFE approaches slowly at the stage-2 shift. Each
+candidate cause of a collapse was changed in turn (``make ser-reference``): the cursor tap free, the gain
+held with the cursor tap free, f_1 held at the entry, the error in place of its sign, no coefficient
+range and a gain P of 9. The final cursor stays at 0.92 or more in every run. The mean gap moves by at
+most 0.25 dB, except with the held gain on REACH (0.61 dB worse, cursor 0.92 to 0.96), and the held f_1
+leaves 4.11 dB at REACH arrival 0. The error in place of its sign lowers the largest EDGE gap by 0.07 dB
+and raises the mean REACH gap by 0.12 dB, so the sign-error bias is small. Neither the held cursor tap,
+the gain adaptation, the feedback of f_1, the sign of the error nor the range collapses the cursor in the
+floating-point loop.
+
+**Reference off the class's cursor.** The reference generator and the deskew search lock on the frozen
+decisions. Where the first postcursor at the slicer exceeds the cursor, the decisions follow that
+postcursor, and the reference can lock one symbol late against the class's cursor. ``make
+ser-reference`` trains the chosen classes against a reference one symbol late or early, with the MMSE,
+the cursor and the MSE taken at the delay of that reference. The ranges over the 16 arrival phases are
+listed in the following table.
+
+================================  ============  ============  ============  ============  ============  =============
+Rules                             EDGE gap dB   EDGE cursor   EDGE MSE dB   REACH gap dB  REACH cursor  REACH MSE dB
+================================  ============  ============  ============  ============  ============  =============
+Reference 1 symbol late           11.5 to 22.5  0.86 to 0.98  -8.0 to -0.1  9.8 to 15.8   0.91 to 0.95  -8.4 to -4.3
+Reference 1 symbol early          10.2 to 22.0  0.40 to 0.93  -9.6 to 2.9   7.1 to 11.9   0.82 to 0.94  -11.1 to -5.6
+Late, cursor tap free             10.4 to 15.3  0.80 to 0.88  -9.1 to -5.1  9.8 to 13.2   0.83 to 0.90  -8.4 to -6.9
+Late, gain held, cursor tap free  9.9 to 13.8   0.67 to 0.75  -9.6 to -7.8  8.9 to 12.0   0.71 to 0.77  -9.3 to -8.2
+================================  ============  ============  ============  ============  ============  =============
+
+The MMSE of the structure at the shifted delay is close to that at the cursor (-17.5 to -23.1 dB), but it
+needs the FFE's main tap one place over, with up to several hundred times c_2, and the loop does not move
+there within 131,072 clocks, whatever rule is changed. Without the coefficient range the results are
+those of the late reference, so the range is not what binds. The cursor ends at 0.40 to 0.98 and the
+residual at 0.28 to 1.4 symbol RMS, which is the collapse of the design review (cursor 0.77, residual
+0.87 symbol, on a pair whose first postcursor was above its cursor). A reference one symbol off the
+class's cursor is therefore the cause that matches the review, and the fix lies before the loop: the
+search must not leave a class whose first postcursor at the slicer exceeds its cursor, or the delay of the
+reference must be checked against the class's cursor before training. No rule of the lanes repairs it.
+
+With every class at every arrival phase (128 runs per variant, ``make ser-reference``) the cursor still
+stays at 0.977 or more. A class used up to half a symbol from its centre keeps its gap of 3 to 15 dB
+after the run, because its FFE must move far from the entry. The real part of the adapted FFE referred to
+the cursor delay (the check of section 10.8) turns negative in one place. EDGE class 7 sampled at -32
+to -8, half a symbol before its centre, ends at -0.25 to -0.03 over c_2. With that FFE the best tap for
+the real part is tap 3 (real part up to 0.25). Every class that the search chooses keeps a real part of
+0.39 or more on EDGE and 0.40 or more on REACH, and every class on REACH keeps 0.19 or more.
+
+**Canceller regressor against the adapted FFE.** A canceller lane takes the symbol aligned to FFE tap 2
+(section 6.10), so its mean update follows the FFE response referred to tap 2 and the misadjustment
+grows along any frequency where that response has a negative real part. ``make ser-align`` follows the
+echo misadjustment of one pair through a frozen adapted FFE with sign-error echo lanes (span of the
+variant, error age 10, quarter slots), starting at the master's floor, with the other slicer error
+Gaussian at the adapted MSE. The runs take 131,072 clocks of reference training on the master's
+training with the schedule restarted at stage 0 (as the move from the align phase into the reference
+phase restarts it), the same with the reference training at the stage-2 shift throughout (stage 2 in
+the table), then 1,048,576 clocks of data mode at shift 10 on five-level data, or data mode alone. The
+in-span residual at the slicer is listed in the following table, in dB below the data symbol power.
+
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
+FFE (arrival, class)                Tap  Stages   Start      Clock     End of     After      Data mode   Data mode
+                                                             16,384    reference  1 M data   alone,      alone,
+                                                                       phase      clocks     262,144     1 M
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
+EDGE -32, class 7 (real -0.25)      2    0 to 2   -27.64     -10.11    -0.65      0.33       -35.56      -32.98
+EDGE -32, class 7                   2    2        -27.64     -29.87    -24.93     -20.23     -           -
+EDGE -32, class 7                   3    0 to 2   -27.64     -9.61     -18.61     -29.12     -30.57      -32.90
+REACH -64, class 7 (real 0.19)      2    0 to 2   -22.82     -6.40     -19.87     -28.98     -29.13      -31.69
+REACH -64, class 7                  2    2        -22.82     -21.83    -21.68     -29.09     -           -
+REACH -64, class 7                  3    0 to 2   -22.82     -3.99     6.16       7.16       -30.90      -28.61
+EDGE -72, class 1 (chosen)          2    0 to 2   -30.06     -17.28    -29.34     -39.58     -38.07      -39.69
+EDGE -72, class 1                   2    2        -30.06     -30.88    -29.55     -39.47     -           -
+REACH -80, class 2 (chosen)         2    0 to 2   -26.16     -11.50    -26.90     -35.47     -35.29      -35.38
+REACH -80, class 2                  2    2        -26.16     -25.54    -27.08     -35.65     -           -
+==================================  ===  =======  =========  ========  =========  =========  ==========  ==========
+
+With the negative real part the echo residual runs away in the reference phase, to -0.65 dB (0.93 symbol
+RMS) within 131,072 clocks, and it stays there in data mode. This is the signature of the collapse of the
+design review (a residual of 0.87 symbol after reference training on the master, whose cancellers adapt from
+its reference phase on). It arises only for a class used half a symbol before its centre, which the search
+does not choose at these lengths, so it is a second mechanism beside the reference offset above. In data
+mode alone the same FFE lets the residual fall to -35.6 dB and then rise by 2.6 dB over the next 786,432
+clocks, so the growth at shift 10 is slow. Aligning the regressor with tap 3, the tap nearest the delay of
+that FFE, removes the growth. Tap 3 is wrong for the REACH FFE of the table, whose best tap is 2 and which
+runs away to +7 dB with tap 3, so no fixed tap serves every FFE. The stage-0 restart at the reference phase
+also raises every residual by 13 to 18 dB in the first 16,384 clocks, with a healthy FFE as well, because
+the lanes return to the echo shift of 3. With the stage-2 shift through the reference phase that rise is
+gone, and the EDGE FFE with the negative real part ends the reference phase at -24.93 dB in place of -0.65
+dB, although its residual still grows in data mode, by 4.7 dB over 1,048,576 clocks.
+
+The cancellers therefore need two things. Their stage must not return to 0 when the master moves from
+the align phase into the reference phase, which a dwell count of the echo and NEXT classes of their own
+gives (0 in clock c0, after a schedule restart request and at the start of the slave's echo phase, but
+not at a change of ``ADAPT_CTRL.mode``). And the adapted FFE must keep a positive real part referred to
+tap 2, which every class that the search chooses does here (0.39 or more) and which a class used half a
+symbol from its centre does not. In every negative case of this study the real part has its minimum at
+the Nyquist frequency, where it is the alternating sum of the taps over c_2.
+
+**SER at the worst arrival phase.** ``make ser-phase`` trains the chosen class at the arrival phase whose
+adapted set has the largest slicer MSE at 30 dB, at every SNR of the point as above, freezes it and counts
+the SER with the hybrid decoder and a slicer-fed tail, every pair at that phase, on seed 1. The SNR walks
+from the target's SNR in steps of 1 dB until the SER crosses 1e-4, over at most 13 points, and once it has
+crossed, a point halfway between the last two follows. The best arrival phase is run the same way
+(``--best``) to show the loop's own loss. The results are listed in the following table.
+
+=======  ==================  =========  =================================  ============  ============
+Variant  Arrival (class)     MSE at     SER                                SNR at 1e-4   Loss to the
+                             30 dB                                                       reference
+=======  ==================  =========  =================================  ============  ============
+EDGE     +32 (7), worst      -16.98     3.4e-1 at 21.5, 1.1e-2 at 33.5     above 33.5    above 12.99
+EDGE     -24 (4), best       -22.92     6.3e-4 at 20.5, 6.6e-5 at 21.5     21.24         0.73
+REACH    -8 (7), worst       -16.94     3.5e-1 at 24.25, 7.1e-4 at 36.25   above 36.25   above 12.56
+REACH    -64 (4), best       -20.02     1.3e-4 at 25.25, 2.0e-5 at 25.75   25.32         1.63
+=======  ==================  =========  =================================  ============  ============
+
+The reference decoder of seed 1 needs 20.51 dB (EDGE) and 23.69 dB (REACH). At the worst arrival phase
+neither variant comes near its target (1.0 dB EDGE, 0.5 dB REACH), and the SER falls by less than a
+decade per 3 dB. The structure itself limits these phases: at EDGE +32 the MMSE of the structure is
+-16.9 dB for five-level data at 30 dB SNR, because the sample before the cursor is 0.53 of the peak and
+the two precursor taps cannot remove it. The loop's own loss is the gap of the tables above. At the best
+arrival phase EDGE loses 0.73 dB, within its target, and REACH loses 1.63 dB, near the 25.45 dB of the earlier loop
+from the designed set.
+
+
 
 11 PHY Control Assumptions
 ==========================
@@ -2286,9 +2476,8 @@ the four dones can fall in the clock of the move, and on the master it always do
 smallest of L_0 to L_3
 (with equal values counted separately). Every pair takes the same bin, the number of i from 0 to 6 with
 L < thresh_i, where thresh_0 to thresh_6 are the fields of ``BIN_THRESH0`` and ``BIN_THRESH1``. The
-thresholds decrease with i, so bin 0 is the shortest cable. The bin is not chosen per pair because
-logical pair 0 carries only the symbols +1 and -1 in training, so its level reads about 3 dB above the
-cable's and would place that pair two to three bins short. When ``BIN_THRESH1.force_en`` is 1, every
+thresholds decrease with i, so bin 0 is the shortest cable. One bin serves the four pairs, read from
+the second-lowest level, so that one weak or strong pair does not move it. When ``BIN_THRESH1.force_en`` is 1, every
 pair takes the bin ``BIN_THRESH1.force_bin`` instead. The reset values of the thresholds are
 ``jj_preset_pkg::PresetThresh[v]`` for variant v.
 

@@ -121,7 +121,7 @@ FFE_MARGIN          = 0.1               # DC gain and real part over c_2
 FFE_RANGE           = 3.99              # largest tap over c_2
 
 # canceller residual at the sum point
-MASTER_FLOOR_DB     = (-34.91, -31.57)  # master's canceller floor in the span, slicer, re the symbol
+MASTER_FLOOR_DB     = (-33.8, -29.8)    # master's canceller floor in the span at the trigger, re the symbol (make ser-floor)
 PAST_SPAN_DB        = (-28.9, -27.7)    # echo and NEXT past the span, ADC, re far-end peak, from the cable model
 STUDY_LENGTH        = (100, 150)        # m, points of the canceller study
 LOCAL_POWER         = TRAINING_POWER    # local training on the pair
