@@ -407,7 +407,95 @@ fault that the runs of the new design found in it.
        bit for bit against the model over 114,466 clocks), ``make master-study`` and the generator's
        decision check (``python3 dv/model/jj_preset_gen.py --report``).
 
-5 Review of the Startup RTL
+5 Review of the Every-Arrival-Phase Revision
+============================================
+
+On the phase-class design both ends of the EDGE 100 m link reached the trellis phase, but most of the
+master's decoded quartets were wrong, the REACH master never left its timing phase, and the preset
+generator's decision check missed 1e-2 in every bin (row 29). The plan was revised (three-level training
+on every logical pair, the master's cancellers training until the far end is detected, the bin from
+several windows, the handling of every arrival phase) and reviewed once against the requirements, the
+plan, the specification and the measured results. A first draft widened the FFE's precursor span, which
+finding 30 removed. The plan was fixed for every case below, and the last column states what each named
+run showed at the time of writing.
+
+.. list-table:: Findings on the every-arrival-phase revision
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 30
+     - A draft gave the FFE 4 to 8 precursors and up to 24 taps. The latency becomes 28 + P (EDGE),
+       33 to 36 at P = 5 to 8 against the required 32, and the requirements fix the FFE at 16 taps with
+       two precursors.
+     - Serious
+     - Reverted. The FFE keeps 16 taps with two precursors, the latency limits stay 32 and 40, and
+       every arrival phase is handled within that structure.
+     - The latency is unchanged (30 and 38, ``tests/test_top.py``). The link testbench takes the cursor
+       from the class origin and checks the latency against its limit at every link-up
+       (``tests/test_link.py``), but no link-up delivers data yet, see row 29.
+   * - 31
+     - REACH 150 m slave: one estimator window reads 5 codes low to 3 high, about 12 m short to 21 m
+       long at that end. The timing pair, which never searches, holds a neighbouring bin's lock entry
+       with no stable point there, and the attempt fails in timing (code 3).
+     - Serious
+     - The line level is the mean of four window levels (specification 12.5). The master reads it from
+       four full far-end windows after the trigger, the slave from four windows of its gain phase with
+       settled codes. The generator checks every bin over every length that can select it.
+     - ``tests/test_model_seq.py::test_bin_from_the_mean_of_four_windows`` and the sequencer unit
+       testbench (window offsets of +3, -1, 0 and -5 codes). The generator reads -3 to +2 codes for
+       the mean of four windows against -5 to +5 for one, and its check covers the selecting lengths.
+       ``tests/test_seq_top.py::test_bins_at_every_length`` (``make link``) ran at REACH 160 m (both
+       roles), EDGE 100 m (master) and EDGE 50 m (slave) against the model, not at the other lengths.
+       Mutant rows 82, 83, 84 and 85 (deliberate test bugs) are killed.
+   * - 32
+     - A design criterion of MMSE with correct feedback cannot see row 29's case (a first postcursor of
+       1.1 against a cursor of 1.02 costs nothing with correct feedback yet spreads every slicer
+       error), and a 1 dB phase allowance exceeds the REACH target and the EDGE margin.
+     - Serious
+     - The class designs charge the first equalized postcursor against the cursor, the decision check
+       runs in slicer mode with three-level feedback at every arrival phase and every selecting length,
+       the collapse of row 29 is treated as an adaptation fault, and the SER at the worst arrival phase
+       is measured beside the targets.
+     - Built. The check (``python3 dv/model/jj_preset_gen.py --report``,
+       ``tests/test_preset_gen.py``) still misses 1e-2: the chosen class makes up to 0.1 to 0.4
+       errors at the ends of the selecting lengths, where no frozen class of the bin decides well
+       (strict expected failures). ``make ser-reference``: from the chosen class at 16 arrival phases
+       the floating-point loop never collapses the cursor (0.985 to 1.003, gap 0.19 to 2.11 dB), and
+       the collapse of row 29 is reproduced only with a reference one symbol off the class's cursor.
+       ``make ser-phase``: at the worst arrival phase neither variant reaches 1e-4 within 12 dB of
+       the reference, because the structure's MMSE there is -16.9 dB.
+   * - 33
+     - An FFE that acts as a fractional advance has a real part, referred to its cursor delay, that
+       turns negative near Nyquist. The cancellers' cursor-aligned regressor then has the wrong sign in
+       that band, and the residual grows.
+     - Serious
+     - The floating-point loop checks the real part at 16 arrival phases. Where it turns negative, the
+       canceller lanes of that pair take the regressor aligned to the FFE tap nearest the FFE's delay.
+     - ``make ser-reference`` and ``make ser-align``: the real part turns negative only for EDGE class 7
+       used half a symbol before its centre, which the search does not choose at the studied lengths
+       (every chosen class keeps 0.39 or more). No fixed tap serves every FFE (tap 3 repairs that case
+       and makes a healthy REACH FFE run away to +7 dB), so the regressor was not moved. The same study
+       found the stage-0 restart of the cancellers at the reference phase, which a canceller dwell count
+       of its own now removes (specification 6.10, mutant rows 86 to 89).
+   * - 34
+     - Master echo exit, REACH 150 to 160 m: with the level of the last window before the far end
+       subtracted, a far end that starts mid-window splits its energy over two windows, both stay
+       under the threshold, the subtracted level then holds the far end, and the echo timeout fails
+       the attempt (code 2).
+     - Serious
+     - The exit subtracts the lowest echo-only level of any window since the dwell ended, and the
+       cancellers freeze in the clock after the detection.
+     - ``tests/test_model_seq.py::test_lowest_echo_level_finds_the_far_end_at_160m`` (8 seeds, far end
+       at a random clock of a window at the REACH 160 m level, with an assertion that the old rule
+       would never trigger) and the sequencer unit testbench (6 closed-loop runs), the sequencer proof
+       (the level never rises, the cancellers frozen while confirming), and mutant rows 80 and 81.
+
+6 Review of the Startup RTL
 ===========================
 
 A review of the startup RTL compared the loss and link-fail rules of the sequencer and the monitor.
