@@ -29,6 +29,8 @@ module jj_tb_link_end
     output int               enable_clock,
     output logic [31:0]      report_word    [LinkReportWords],
     output logic [31:0]      class_status,
+    output logic [31:0]      bin_status,
+    output logic             bin_valid,
     output int               fail_code_seen
 );
 
@@ -307,6 +309,8 @@ module jj_tb_link_end
     if (!$value$plusargs("poll_clocks=%d", poll_clocks)) poll_clocks = 0;
     if (!$value$plusargs({"enable_delay_", Role, "=%d"}, enable_delay)) enable_delay = 0;
     class_status = '0;
+    bin_status = '0;
+    bin_valid = 1'b0;
 
     // both resets fall after time 0, so that every asynchronous reset sees an edge
     rst_n = 1'b1;
@@ -333,10 +337,17 @@ module jj_tb_link_end
 
     forever begin
       @(negedge clk);
+      if (!rx_valid) bin_valid = 1'b0;
       if (retrain_request) begin
         apb_write(RegCommit, 32'h2);
         $display("TB RETRAIN %s clock=%0d", Role, apb_access_clock);
         wait (!retrain_request);
+      end else if (rx_valid && !bin_valid && !report_request) begin
+        // the bin of the link-up places the cursor of the receive check
+        apb_read(RegBinStatus, rdata);
+        bin_status = rdata;
+        bin_valid  = 1'b1;
+        $display("TB BIN %s clock=%0d BIN_STATUS 0x%08x", Role, apb_access_clock, rdata);
       end else if (report_request && !report_done) begin
         for (int index = 0; index < LinkReportWords; index++) begin
           apb_read(ReportAddr[index], rdata);

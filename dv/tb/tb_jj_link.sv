@@ -16,6 +16,7 @@ module tb_jj_link
   // ---------------------------------------------------------------------------
 
   localparam int Phases = 128;
+  localparam int NumBins = jj_pkg::NumBins;
   localparam int FarTaps = 64;
   localparam int EchoTaps = 256;
   localparam int Ring = 2048;
@@ -31,6 +32,7 @@ module tb_jj_link
   localparam int SearchWindow = 64;
   localparam int MaxEpochs = 4;
   localparam int MaxReports = 12;
+  localparam int LatencyLimit = jj_pkg::variant_cfg(VARIANT).latency_limit;
   localparam real PeriodPs = 8000.0;
   localparam real StepPs = 62.5;
   // every edge is placed this much later in simulation time, after the resets fall
@@ -70,10 +72,10 @@ module tb_jj_link
   real   slave_offset_ps;
   real   snr_db;
   real   line_gain_db;
-  int    wire_to           [4];
-  int    wire_from         [4];
-  int    wire_invert       [4];
-  real   wire_skew         [4];
+  int    wire_to           [      4];
+  int    wire_from         [      4];
+  int    wire_invert       [      4];
+  real   wire_skew         [      4];
   int    echo_delay;
   int    quartets;
   int    link_ups;
@@ -98,6 +100,10 @@ module tb_jj_link
   int    inject_phase;
   int    inject_delay;
   int    open_cable;
+  int    far_peak;
+  int    class_origin      [NumBins];
+  int    origin_low;
+  int    origin_high;
 
   function automatic int arg_int(string name, int fallback);
     int value;
@@ -143,7 +149,19 @@ module tb_jj_link
     inject_phase      = arg_int("inject_phase", -1);
     inject_delay      = arg_int("inject_delay", 0);
     open_cable        = arg_int("open_cable", 0);
-    used              = '{default: 0};
+    // the cursor of a sample follows the class origins of the chosen bin, so both must be given
+    if (!$value$plusargs("far_peak=%d", far_peak)) $fatal(1, "no +far_peak");
+    origin_low  = 1 << 30;
+    origin_high = -(1 << 30);
+    for (int index = 0; index < NumBins; index++) begin
+      if (!$value$plusargs($sformatf("origin%0d=%%d", index), class_origin[index]))
+        $fatal(1, "no +origin%0d", index);
+      if (class_origin[index] < origin_low) origin_low = class_origin[index];
+      if (class_origin[index] > origin_high) origin_high = class_origin[index];
+    end
+    if (far_peak + origin_low < 0)
+      $fatal(1, "class origin %0d lies before the symbol edge", origin_low);
+    used = '{default: 0};
     for (int cable_pair = 0; cable_pair < 4; cable_pair++) begin
       wire_to[cable_pair]     = arg_int($sformatf("wire%0d", cable_pair), cable_pair);
       wire_invert[cable_pair] = arg_int($sformatf("inv%0d", cable_pair), 0);
@@ -172,7 +190,6 @@ module tb_jj_link
   real         noise_volts;
   real         event_volts;
   real         line_gain;
-  int          latest_wire;
 
   function automatic real word_volts(logic [31:0] word);
     return real'(signed'(word)) / 1048576.0;
@@ -243,12 +260,9 @@ module tb_jj_link
     noise_volts = $sqrt(power / (10.0 ** (snr_db / 10.0)));
     event_volts = $sqrt(power / (10.0 ** (event_snr_db / 10.0)));
     line_gain = 10.0 ** (line_gain_db / 20.0);
-    latest_wire = 0;
-    for (int cable_pair = 1; cable_pair < 4; cable_pair++) begin
-      if (wire_skew[cable_pair] > wire_skew[latest_wire]) latest_wire = cable_pair;
-    end
-    $display("TB CHANNEL far_start=%0d signal_volts_rms=%.6f noise_volts=%.6e line_gain_db=%.2f",
-             far_start, $sqrt(power), noise_volts, line_gain_db);
+    $display(
+        "TB CHANNEL far_start=%0d far_peak=%0d signal_volts_rms=%.6f noise_volts=%.6e line_gain_db=%.2f",
+        far_start, far_peak, $sqrt(power), noise_volts, line_gain_db);
   endtask
 
   // PGA law and ADC of the testbench front end, round half away then clip
@@ -287,6 +301,8 @@ module tb_jj_link
   logic [31:0]      report_word_master[LinkReportWords];
   logic [31:0]      report_word_slave [LinkReportWords];
   logic [31:0]      class_status      [              2];
+  logic [31:0]      bin_status        [              2];
+  logic             bin_valid         [              2];
   int               fail_code_seen    [              2];
 
   jj_tb_link_end #(
@@ -313,6 +329,8 @@ module tb_jj_link
       .enable_clock   (enable_clock[Master]),
       .report_word    (report_word_master),
       .class_status   (class_status[Master]),
+      .bin_status     (bin_status[Master]),
+      .bin_valid      (bin_valid[Master]),
       .fail_code_seen (fail_code_seen[Master])
   );
 
@@ -340,6 +358,8 @@ module tb_jj_link
       .enable_clock   (enable_clock[Slave]),
       .report_word    (report_word_slave),
       .class_status   (class_status[Slave]),
+      .bin_status     (bin_status[Slave]),
+      .bin_valid      (bin_valid[Slave]),
       .fail_code_seen (fail_code_seen[Slave])
   );
 
@@ -364,11 +384,11 @@ module tb_jj_link
 
   // Entry n of an end holds the edge time of its clock n and the symbols it
   // emits from that edge on. Entry n is written in clock n - 1.
-  real           edge_time    [2] [Ring];
-  int            tx_history   [2] [Ring] [4];
+  real           edge_time    [2] [   Ring];
+  int            tx_history   [2] [   Ring] [   4];
   int            emitted      [2];
   int            far_pointer  [2];
-  int            cursor_of    [2] [Ring];
+  int            cursor_of    [2] [NumBins] [Ring];
   int            phase_steps  [2];
   int            code_before  [2];
   bit            code_known   [2];
@@ -469,8 +489,12 @@ module tb_jj_link
 
   // Line voltage at the receive pairs of one end for the sample taken at the
   // edge of its clock. Every far-end symbol uses the phase of its own exact
-  // delay, and the tap of largest magnitude on the latest cable_pair marks the
-  // symbol whose main cursor this sample carries.
+  // delay.
+  //
+  // The cursor of a pair is the symbol whose phase past the far-end peak lies
+  // in [origin, origin + 128) of the bin, which is how the class origin places
+  // the cursor sample, and the latest pair carries the oldest of the four. A
+  // cursor is kept for every bin, because the bin is read only at the link-up.
   function automatic void channel_sample(int side, int clock, output real volts[4]);
     int     far_side;
     int     first;
@@ -486,8 +510,9 @@ module tb_jj_link
     real    sample_time;
     real    delay_ps;
     real    weight;
-    real    cursor_weight;
     real    coefficient;
+    int     peak_steps;
+    int     wire_cursor [4][NumBins];
     far_side    = 1 - side;
     sample_time = edge_time[side][clock%Ring];
     volts       = '{0.0, 0.0, 0.0, 0.0};
@@ -497,8 +522,7 @@ module tb_jj_link
            edge_time[far_side][(far_pointer[side]+1)%Ring] <= sample_time) begin
       far_pointer[side]++;
     end
-    cursor_weight = -1.0;
-    cursor_of[side][clock%Ring] = -1;
+    wire_cursor = '{default: -1};
     first = far_pointer[side] - (far_start + FarTaps + MaxSkew + 1);
     if (first < 0 || cable_cut) first = 0;
     for (int index = cable_cut ? -1 : far_pointer[side]; index >= first; index--) begin
@@ -507,6 +531,16 @@ module tb_jj_link
       for (wire_index = 0; wire_index < 4; wire_index++) begin
         wire_steps = longint'($floor((delay_ps - wire_skew[wire_index] * PeriodPs) / StepPs));
         if (wire_steps < 0) continue;
+        peak_steps = int'(wire_steps) - far_peak;
+        if (peak_steps >= origin_low && peak_steps < origin_high + Phases) begin
+          for (int index_bin = 0; index_bin < NumBins; index_bin++) begin
+            // spacings below 128 steps can put two symbols in the window, the newest is kept
+            if (wire_cursor[wire_index][index_bin] < 0 && peak_steps >= class_origin[index_bin] &&
+                peak_steps < class_origin[index_bin] + Phases) begin
+              wire_cursor[wire_index][index_bin] = index;
+            end
+          end
+        end
         tap   = int'(wire_steps / Phases) - far_start;
         phase = int'(wire_steps % Phases);
         if (tap < 0 || tap >= FarTaps) continue;
@@ -521,10 +555,13 @@ module tb_jj_link
         symbol = tx_history[far_side][slot][source];
         weight = (wire_invert[wire_index] != 0) ? -coefficient : coefficient;
         volts[target] += weight * real'(symbol);
-        if (wire_index == latest_wire && (coefficient > cursor_weight || -coefficient > cursor_weight)) begin
-          cursor_weight = (coefficient < 0.0) ? -coefficient : coefficient;
-          cursor_of[side][clock%Ring] = index;
-        end
+      end
+    end
+    for (int index_bin = 0; index_bin < NumBins; index_bin++) begin
+      cursor_of[side][index_bin][clock%Ring] = wire_cursor[0][index_bin];
+      for (wire_index = 1; wire_index < 4; wire_index++) begin
+        if (wire_cursor[wire_index][index_bin] < cursor_of[side][index_bin][clock%Ring])
+          cursor_of[side][index_bin][clock%Ring] = wire_cursor[wire_index][index_bin];
       end
     end
 
@@ -594,11 +631,12 @@ module tb_jj_link
   int errors          [2] [MaxEpochs];
   int counted         [2] [MaxEpochs];
   int error_reports   [2];
+  int cursor_bin      [2];
 
 
   function automatic bit quartet_matches(int side, int clock, int lag);
     int index;
-    index = cursor_of[side][(clock-lag)%Ring];
+    index = cursor_of[side][cursor_bin[side]][(clock-lag)%Ring];
     if (index < 0 || !rx_valid_history[side][clock%Ring]) return 0;
     for (int pair = 0; pair < 4; pair++) begin
       if (rx_history[side][clock%Ring][pair] != tx_history[1-side][index%Ring][pair]) return 0;
@@ -606,12 +644,23 @@ module tb_jj_link
     return 1;
   endfunction
 
+  // The bin of the cursor is the one of the last load, the same on every pair.
   function automatic void align(int side, int clock);
     int best;
     int best_count;
     int count;
     best = -1;
     best_count = -1;
+    if (!bin_valid[side]) begin
+      fail(side, "BIN_STATUS was not read before the alignment search");
+      latency[side][epoch] = -1;
+      return;
+    end
+    cursor_bin[side] = int'(bin_status[side][2:0]);
+    for (int pair = 1; pair < 4; pair++) begin
+      if (int'(bin_status[side][4*pair+:3]) != cursor_bin[side])
+        fail(side, $sformatf("BIN_STATUS 0x%04x holds more than one bin", bin_status[side][15:0]));
+    end
     for (int lag = LatMin; lag <= LatMax; lag++) begin
       count = 0;
       for (int back = 0; back < SearchWindow; back++) begin
@@ -623,8 +672,13 @@ module tb_jj_link
       end
     end
     latency[side][epoch] = best;
-    $display("TB ALIGN %s epoch=%0d latency=%0d matches=%0d/%0d", role(side), epoch, best,
-             best_count, SearchWindow);
+    $display("TB ALIGN %s epoch=%0d latency=%0d matches=%0d/%0d bin=%0d origin=%0d", role(side),
+             epoch, best, best_count, SearchWindow, cursor_bin[side],
+             class_origin[cursor_bin[side]]);
+    if (best > LatencyLimit) begin
+      fail(side, $sformatf("latency %0d clocks in epoch %0d, limit %0d", best, epoch, LatencyLimit
+           ));
+    end
   endfunction
 
   function automatic void check_receive(int side, int clock);
@@ -698,7 +752,7 @@ module tb_jj_link
             errors[side][epoch]++;
             if (error_reports[side] < MaxReports) begin
               error_reports[side]++;
-              index = cursor_of[side][(clock-latency[side][epoch])%Ring];
+              index = cursor_of[side][cursor_bin[side]][(clock-latency[side][epoch])%Ring];
               $display("TB ERROR %s clock=%0d got %0d %0d %0d %0d sent %0d %0d %0d %0d", role(side
                        ), clock, rx_history[side][slot][0], rx_history[side][slot][1],
                        rx_history[side][slot][2], rx_history[side][slot][3],
@@ -873,7 +927,11 @@ module tb_jj_link
       error_reports[side]   = 0;
       epoch_start[side]     = 0;
       retrain_request[side] = 1'b0;
-      for (int index = 0; index < Ring; index++) cursor_of[side][index] = -1;
+      cursor_bin[side]      = 0;
+      for (int index = 0; index < Ring; index++) begin
+        for (int index_bin = 0; index_bin < NumBins; index_bin++)
+        cursor_of[side][index_bin][index] = -1;
+      end
       for (int index = 0; index < MaxEpochs; index++) begin
         latency[side][index]   = -1;
         link_time[side][index] = -1;
@@ -1048,6 +1106,7 @@ module tb_jj_link
     real high;
     real middle;
     if (!map_word[16]) fail(side, "DESKEW_MAP.found is 0");
+    $display("TB DESKEW %s reference_pair=%0d", role(side), map_word[19:18]);
     classed = 0;
     low = 1.0e9;
     high = -1.0e9;

@@ -3,6 +3,7 @@
 # Back-to-back link-up tests of master and slave
 # =============================================================================
 
+import hashlib
 import json
 import os
 import pathlib
@@ -21,18 +22,22 @@ BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
 DUT_FILES = pathlib.Path(os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f")))
 TB_LIST = REPO / "dv" / "tb" / "tb_link.f"
 CABLE = REPO / "dv" / "model" / "jj_cable.py"
+GENERATOR = REPO / "dv" / "model" / "jj_preset_gen.py"
 EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
 
 # -----------------------------------------------------------------------------
 # Figures of the specification and of the test cases
 # -----------------------------------------------------------------------------
-VARIANTS = {"edge": {"index": 0, "latency": 30}, "reach": {"index": 1, "latency": 38}}
+# design latency of the latency table and the latency limit of the requirements
+VARIANTS = {"edge": {"index": 0, "latency": 30, "limit": 32},
+            "reach": {"index": 1, "latency": 38, "limit": 40}}
 
 LINK_LIMIT    = 1 << 21              # symbol periods from link_enable to data
 ATTEMPT_BOUND = 1920 * 1024          # clocks of one attempt at the default limit
-WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
 SNR_DB        = 30.0
 QUARTETS      = 100000
+WATCHDOG      = LINK_LIMIT + QUARTETS + 65536   # master clocks of one run
+NUM_BINS      = 8
 RUN_TIMEOUT   = 5400                 # wall seconds of one run
 LINK_TIME_SLACK = 8                  # clocks of synchronizer and status registers
 
@@ -96,6 +101,29 @@ def cable(length):
     return folder
 
 
+def cursor_args(variant, length):
+    """Far-end peak of the length and the class origins of the variant's bins.
+
+    The phase of a class counts from the peak of the far-end pulse without the
+    high-pass, and the origins come from the preset generator, which also
+    designed the entries. Both are cached with a digest of the two models.
+    """
+    digest = hashlib.sha256(GENERATOR.read_bytes() + CABLE.read_bytes()).hexdigest()[:16]
+    folder = BUILD / "link_cable" / "cursor"
+    path = folder / f"{variant}_{length}_{digest}.json"
+    with jj_sim.locked(folder):
+        if not path.exists():
+            folder.mkdir(parents=True, exist_ok=True)
+            import jj_cable
+            import jj_preset_gen
+            peak = int(np.argmax(jj_cable.far_response(length, highpass=False)))
+            origins = [int(jj_preset_gen.class_origin(VARIANTS[variant]["index"], index))
+                       for index in range(NUM_BINS)]
+            path.write_text(json.dumps({"far_peak": peak, "origins": origins}) + "\n")
+        figures = json.loads(path.read_text())
+    return [f"far_peak={figures['far_peak']}"] + triple("origin", figures["origins"])
+
+
 def triple(name, values):
     return [f"{name}{index}={value}" for index, value in enumerate(values)]
 
@@ -108,6 +136,7 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     # a plusarg of the case replaces the default of the same name
     arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}", f"echo_delay={ECHO_DELAY}",
                  f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
+    arguments += cursor_args(variant, length)
     arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
     trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
     if trace_clocks > 0:
@@ -258,8 +287,11 @@ def describe(report):
 def check_link(report, variant, link_ups=1, link_time=True):
     """Every end reached data within the limit in every link-up, with no error.
 
-    link_time compares LINK_TIME with the clocks from enable to the first
-    link-up, which a restart before it (an injected failure) moves apart.
+    The latency counts from the sample whose cursor the class origin of the
+    bin places (testbench) and must stay within the limit and be the same at
+    every link-up of an end. link_time compares LINK_TIME with the clocks from
+    enable to the first link-up, which a restart before it (an injected
+    failure) moves apart.
     """
     text = describe(report)
     assert report["returncode"] == 0, text
@@ -271,7 +303,10 @@ def check_link(report, variant, link_ups=1, link_time=True):
         for figures in epochs.values():
             assert 0 <= figures["link_clocks"] < LINK_LIMIT, text
             assert figures["quartets"] >= QUARTETS and figures["errors"] == 0, text
-            assert figures["latency"] == VARIANTS[variant]["latency"], text
+            assert 0 < figures["latency"] <= VARIANTS[variant]["limit"], \
+                text + f"\n{side} latency {figures['latency']}, limit {VARIANTS[variant]['limit']}"
+        latencies = {figures["latency"] for figures in epochs.values()}
+        assert len(latencies) == 1, text + f"\n{side} latency differs between link-ups: {latencies}"
         status = report["registers"][side]["SEQ_STATUS"]
         assert status & 0x7 == 7 and status & 0x8, text
         if link_ups == 1 and link_time:
@@ -850,3 +885,4 @@ def test_held_values_in_link_traces():
     assert replay["mismatches"]["held"] == 1 and replay["first_by_signal"]["held"][0][0] == clock, \
         f"disturbed clock {clock}: {replay['mismatches']} first {replay['first']}"
     assert sum(replay["mismatches"].values()) == 1, f"disturbed clock {clock}: {replay['mismatches']}"
+
