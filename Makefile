@@ -172,11 +172,12 @@ regress:
 	  -m regress
 	$(MAKE) link
 
-# the long back-to-back link runs, two at a time
+# the long back-to-back link runs, two at a time, then the LINK_TIME table of every run in the folder
 LINK_JOBS ?= 2
 link:
 	JJ_BUILD=$(abspath $(BUILD))/test $(THREAD_ENV) $(PYTHON) -m pytest -q -ra -n $(LINK_JOBS) --dist load --maxschedchunk 1 \
-	  dv/tests/test_link.py dv/tests/test_seq_top.py -m link_long
+	  dv/tests/test_link.py dv/tests/test_seq_top.py -m link_long; status=$$?; \
+	  $(PYTHON) dv/tests/test_link.py $(abspath $(BUILD))/test/link; exit $$status
 
 formal:
 	JJ_BUILD=$(abspath $(BUILD))/formal $(PYTHON) -m pytest -q -ra -n $(FORMAL_JOBS) --dist load --maxschedchunk 1 dv/formal

@@ -15,7 +15,10 @@ import time
 import numpy as np
 import pytest
 
-import jj_sim
+# the LINK_TIME table runs as a script as well
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "common"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import jj_sim  # noqa: E402
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
@@ -128,7 +131,7 @@ def triple(name, values):
     return [f"{name}{index}={value}" for index, value in enumerate(values)]
 
 
-def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
+def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1, wires=WIRES, invert=INVERT):
     """Run one back-to-back case; return the parsed report."""
     binary = build(variant)
     folder = BUILD / "link" / name
@@ -137,7 +140,7 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}", f"echo_delay={ECHO_DELAY}",
                  f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
     arguments += cursor_args(variant, length)
-    arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
+    arguments += triple("wire", wires) + triple("inv", invert) + triple("skew", skew)
     trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
     if trace_clocks > 0:
         arguments += [f"trace_master={folder / 'trace_master.txt'}",
@@ -369,6 +372,49 @@ def test_link_up(variant, length, ppm):
 def test_link_up_short(variant, length):
     report = run_link(f"short_{variant}_{length}", variant, length, 200)
     check_link(report, variant)
+
+
+# -----------------------------------------------------------------------------
+# Logical pair 0 on every physical pair, and the longest REACH cable
+# -----------------------------------------------------------------------------
+# Rotating the wiring by p puts the far end's logical pair 0 on slave pair p and
+# the slave's logical pair 0 on master pair (4 - p) mod 4, so over the four cases
+# it reaches every physical pair of both ends, the slave's timing pair (pair 0 of
+# ADAPT_CTRL) included. The inversions and skews rotate with the wiring.
+PAIR_ISSUE = pytest.mark.xfail(
+    strict=True, raises=AssertionError,
+    reason="known issue: the case needs a link-up, which edge-100m-plus200ppm of test_link_up has not "
+           "shown; not yet run on the three-level training")
+
+
+def rotated_wiring(shift):
+    wires = tuple((pair + shift) % 4 for pair in range(4))
+    invert = tuple((pair + shift) % 2 for pair in range(4))
+    skew = tuple(SKEW_A[(pair + shift) % 4] for pair in range(4))
+    return wires, invert, skew
+
+
+@PAIR_ISSUE
+@pytest.mark.link_long
+@pytest.mark.parametrize("shift", [0, 1, 2, 3], ids=lambda shift: f"slave-pair0-on-{shift}")
+def test_link_up_pair_zero(shift):
+    """Logical pair 0 on each physical pair, with swaps, inversions and skews of the other pairs."""
+    wires, invert, skew = rotated_wiring(shift)
+    report = run_link(f"pair_zero_{shift}", "edge", 100, 200, skew=skew, wires=wires, invert=invert)
+    check_link(report, "edge")
+    map_words = {side: report["registers"][side]["DESKEW_MAP"] for side in ("master", "slave")}
+    text = describe(report)
+    assert map_words["slave"] & 0x3 == shift, text
+    assert map_words["master"] & 0x3 == (4 - shift) % 4, text
+
+
+@PAIR_ISSUE
+@pytest.mark.link_long
+def test_link_up_reach_160m():
+    """REACH at 160 m, the far end of its last bin, at the negative offset."""
+    report = run_link("up_reach_160_-200", "reach", 160, -200)
+    check_link(report, "reach")
+    no_overload(report)
 
 
 # -----------------------------------------------------------------------------
@@ -886,3 +932,27 @@ def test_held_values_in_link_traces():
         f"disturbed clock {clock}: {replay['mismatches']} first {replay['first']}"
     assert sum(replay["mismatches"].values()) == 1, f"disturbed clock {clock}: {replay['mismatches']}"
 
+
+# -----------------------------------------------------------------------------
+# LINK_TIME table of the runs in a build folder
+# -----------------------------------------------------------------------------
+def link_time_table(folder):
+    """One line per run: LINK_TIME and the latency of each end, and the run's result."""
+    lines = ["LINK_TIME of the link runs (make link), clocks of 8 ns from leaving idle to the last link-up, "
+             f"limit {LINK_LIMIT}",
+             f"{'case':28}  {'master':>9}  {'slave':>9}  {'ms':>6}  {'latency':>7}  {'result':>6}"]
+    for path in sorted(pathlib.Path(folder).glob("*/result.json")):
+        record = json.loads(path.read_text())
+        times = {side: record.get("registers", {}).get(side, {}).get("LINK_TIME") for side in ("master", "slave")}
+        shown = {side: "-" if value is None else str(value) for side, value in times.items()}
+        known = [value for value in times.values() if value is not None]
+        longest = f"{max(known) * 8e-6:.2f}" if known else "-"
+        latency = sorted({figures["latency"] for epochs in record.get("results", {}).values()
+                          for figures in epochs.values()})
+        lines.append(f"{record['name']:28}  {shown['master']:>9}  {shown['slave']:>9}  {longest:>6}  "
+                     f"{','.join(map(str, latency)) or '-':>7}  {'pass' if record.get('passed') else 'fail':>6}")
+    return "\n".join(lines)
+
+
+if __name__ == "__main__":
+    print(link_time_table(sys.argv[1] if len(sys.argv) > 1 else BUILD / "link"))
