@@ -12,7 +12,11 @@ entries) and align, with the far end's training arriving at a fixed
 sampling phase. The arrival phase is counted in 1/128 symbol past the peak
 of the far-end pulse without the high-pass, as the preset generator counts
 the design phases of its entries. Every arrival phase must reach the
-reference phase with a valid deskew result applied.
+reference phase with a valid deskew result applied. The far end starts two
+units after the default gain settle and echo dwell, the earliest start at
+which the trigger has a window after the dwell, so the cancellers train for
+the dwell alone, the least training that a link gives them. The report
+names the reference pair of the applied result, logical and physical.
 
 Slave: the same model with the ADC sample of every clock formed from the
 phase code held in that clock, so the timing loop closes on the lock entry.
@@ -62,8 +66,8 @@ ECHO_DELAY     = 1
 OWN_PHASE      = 0                  # sampling phase of the own echo and NEXT
 FAR_TAPS       = 64
 NEAR_TAPS      = 256
-FAR_ON         = 22 * 1024          # clock at which the slave starts to send
-MASTER_CLOCKS  = 56 * 1024
+FAR_MARGIN     = 2                  # units after the gain settle and the echo dwell
+AFTER_FAR_ON   = 40 * 1024          # master clocks after the far end starts
 SLAVE_CLOCKS   = 46 * 1024
 LOCK_AVERAGE   = 2048               # clocks before the end of timing over which the lock phase is taken
 PHASES         = cable.OVERSAMPLE
@@ -138,6 +142,13 @@ def registers_for(variant, codes):
     return registers
 
 
+def far_on(variant):
+    """Clock at which the slave starts to send, from the default gain settle and echo dwell."""
+    fields = seq.seq_fields(rm.RegisterFile(variant).active)
+    units = seq.at_least_one(fields["gain_settle"]) + seq.at_least_one(fields["echo_dwell"]) + FAR_MARGIN
+    return units * seq.UNIT
+
+
 def phase_moves(phases):
     return [(int(clock), int(phases[clock])) for clock in np.nonzero(np.diff(phases))[0] + 1]
 
@@ -164,14 +175,15 @@ def run_master(arguments):
     variant, length, arrival, package, generator = arguments
     pg = use_presets(package, generator)
     started = time.time()
-    n = MASTER_CLOCKS
+    start = far_on(variant)
+    n = start + AFTER_FAR_ON
     rng = np.random.default_rng([length, arrival, 1])
     codes = [pg.settled_code(length, "master", pair, OWN_PHASE) for pair in range(rm.NUM_PAIRS)]
 
-    # own training from clock 0, the slave's from FAR_ON
+    # own training from clock 0, the slave's from the far-end start
     tx = trellis.tsg_symbols("master", n).astype(np.int64)
     far_symbols = np.zeros((n, rm.NUM_PAIRS))
-    far_symbols[FAR_ON:] = trellis.tsg_symbols("slave", n - FAR_ON)
+    far_symbols[start:] = trellis.tsg_symbols("slave", n - start)
     rows, peak = far_rows(length)
     taps = rows[(peak + arrival) % PHASES]
     shift = (peak + arrival) // PHASES
@@ -201,6 +213,7 @@ def run_master(arguments):
         origin = pg.build_table()["origin"][VARIANT_INDEX[variant]][chosen]
         expected = nearest_classes(pg, origin, arrival)
     return {"variant": variant, "length": length, "arrival": arrival, "codes": codes, "bin": chosen,
+            "far_on": start, "clocks": n,
             "expected": expected, "entries": entries, "scores": class_scores(result, attempt),
             "timing_at": timing_at, "align_at": align_at, "reference_at": reference_at,
             "searches": attempt["searches"], "found": attempt["found"], "map": attempt["map"],
@@ -288,8 +301,10 @@ def run_slave(arguments):
     index = VARIANT_INDEX[variant]
     design = pg.lock_phase(index, chosen) if chosen is not None else None
     frozen = pg.settle_phase(index, chosen, length, True) if chosen is not None else None
+    reference_at = next((clock for clock, phase in moves if phase == seq.REFERENCE), None)
     return {"variant": variant, "length": length, "start": start, "bin": chosen, "timing_at": timing_at,
             "align_at": None if end == n else end, "lock": lock, "design": design, "frozen": frozen,
+            "reference_at": reference_at, "map": attempt["map"], "found": attempt["found"],
             "failures": [item["failure"] for item in result["attempts"]], "seconds": time.time() - started}
 
 
@@ -297,47 +312,75 @@ def run_slave(arguments):
 # Report
 # -----------------------------------------------------------------------------
 def master_lines(results):
+    first = results[0] if results else {"far_on": 0, "clocks": 0}
     lines = [f"master: arrival phase (1/128 symbol past the far-end peak) against the class chosen per pair, "
-             f"{SNR_DB:g} dB SNR, far end on at clock {FAR_ON}, {MASTER_CLOCKS} clocks per run",
+             f"{SNR_DB:g} dB SNR, echo and NEXT of the own training, far end on at clock {first['far_on']}, "
+             f"{first['clocks']} clocks per run",
              "exp: the class or classes whose design centre lies nearest the arrival phase; worst: the "
-             "largest mse over the pairs at the best class (2^-14 symbol squared); pass: reference phase "
-             "reached with a valid deskew result applied",
+             "largest mse over the pairs at the best class (2^-14 symbol squared); ref: reference pair of the "
+             "applied deskew result, logical/physical; pass: reference phase reached with a valid deskew "
+             "result applied",
              f"{'case':12}  {'arr':>3}  {'bin':>3}  {'exp':>3}  {'classes':>9}  {'worst':>5}  {'timing':>6}  "
-             f"{'align':>6}  {'ref':>6}  {'skew':>9}  {'pass':>4}"]
+             f"{'align':>6}  {'refph':>6}  {'skew':>9}  {'ref':>3}  {'pass':>4}"]
     failed = []
+    unnamed = 0
+    nearest = 0
+    pairs = 0
     for row in results:
         entries = "-" if row["entries"] is None else "".join(str(value) for value in row["entries"])
         worst = "-"
         if row["entries"] is not None and len(row["scores"]) >= seq.CLASSES:
             worst = max(row["scores"][row["entries"][pair]][pair] for pair in range(rm.NUM_PAIRS))
+        if row["entries"] is not None and row["expected"] is not None:
+            pairs += rm.NUM_PAIRS
+            nearest += sum(value in row["expected"] for value in row["entries"])
         passed = row["reference_at"] is not None and bool(row["found"])
         if not passed:
             failed.append(row)
         skew = ",".join(str(value) for value in row["map"]["skew"]) if row["map"] else "-"
+        reference = "-"
+        if passed:
+            logical = (row["map"] or {}).get("reference")
+            if logical is None:
+                unnamed += 1
+                reference = "?"
+            else:
+                reference = f"{logical}/{row['map']['phys'][logical]}"
         lines.append(f"{row['variant'] + ' ' + str(row['length']) + ' m':12}  {row['arrival']:>3}  "
                      f"{'-' if row['bin'] is None else row['bin']:>3}  "
                      f"{'-' if row['expected'] is None else '/'.join(map(str, row['expected'])):>3}  {entries:>9}  {worst:>5}  "
                      f"{row['timing_at'] or '-':>6}  {row['align_at'] or '-':>6}  {row['reference_at'] or '-':>6}  "
-                     f"{skew:>9}  {'yes' if passed else 'no':>4}")
+                     f"{skew:>9}  {reference:>3}  {'yes' if passed else 'no':>4}")
     lines.append("")
+    lines.append(f"pairs whose chosen class is a nearest class: {nearest} of {pairs}")
     lines.append(f"master runs that did not leave align with the map found: {len(failed)} of {len(results)}"
                  + "".join(f"\n  {row['variant']} {row['length']} m arrival {row['arrival']}: failures "
                            f"{row['failures']}, searches {row['searches']}" for row in failed))
-    return lines, not failed
+    if unnamed:
+        lines.append(f"runs whose applied result names no reference pair (the model gives none): {unnamed}")
+    return lines, not failed and not unnamed
 
 
 def slave_lines(results):
     lines = [f"slave: phase (1/128 symbol past the peak) at which the loop holds on the lock entry, mean over the "
              f"last {LOCK_AVERAGE} clocks of the timing phase, against the lock entry's design phase and the "
-             "generator's frozen settle phase",
-             f"{'case':12}  {'start':>5}  {'bin':>3}  {'design':>6}  {'frozen':>6}  {'held':>7}  {'timing':>6}  "
-             f"{'align':>6}"]
+             "generator's frozen settle phase; off: held minus design",
+             f"{'case':12}  {'start':>5}  {'bin':>3}  {'design':>6}  {'frozen':>6}  {'held':>7}  {'off':>6}  "
+             f"{'timing':>6}  {'align':>6}  {'refph':>6}  {'ref':>3}"]
     for row in results:
-        held = "-" if row["lock"] is None else f"{row['lock'] - round((row['lock'] - (row['design'] or 0)) / PHASES) * PHASES:7.1f}"
+        held = off = "-"
+        if row["lock"] is not None and row["design"] is not None:
+            value = row["lock"] - round((row["lock"] - row["design"]) / PHASES) * PHASES
+            held, off = f"{value:7.1f}", f"{value - row['design']:6.1f}"
         frozen = "-" if row["frozen"] is None else f"{row['frozen']:.1f}"
+        reference = "-"
+        if row["reference_at"] is not None and row["found"]:
+            logical = (row["map"] or {}).get("reference")
+            reference = "?" if logical is None else f"{logical}/{row['map']['phys'][logical]}"
         lines.append(f"{row['variant'] + ' ' + str(row['length']) + ' m':12}  {row['start']:>5}  "
                      f"{'-' if row['bin'] is None else row['bin']:>3}  {'-' if row['design'] is None else row['design']:>6}  "
-                     f"{frozen:>6}  {held:>7}  {row['timing_at'] or '-':>6}  {row['align_at'] or '-':>6}")
+                     f"{frozen:>6}  {held:>7}  {off:>6}  {row['timing_at'] or '-':>6}  {row['align_at'] or '-':>6}  "
+                     f"{row['reference_at'] or '-':>6}  {reference:>3}")
     return lines
 
 
