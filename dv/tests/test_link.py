@@ -340,12 +340,10 @@ LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="known issue: both ends reach the trellis phase (105,616 and 105,734 clocks) and both traces "
-               "replay bit-exactly, but the decoded data is wrong from trellis enable (master 3,621 errors in "
-               "4,345 quartets, slave 1,501 in 8,420) and the master retrains on link fail; the deskew is right "
-               "on every pair, and the master's logical pair 3 (class 0) lets its first postcursor grow from "
-               "1.1 to 1.45 symbol while its cursor falls to 0.77 and its residual rises to 0.87 symbol rms "
-               "between the align and the trellis phase")),
+        reason="known issue: the slave never leaves its echo phase, because its cancellers train too slowly "
+               "there (pair 0 mse from about 34,000 to 12,000 in 2^-14 symbol squared over 150,000 clocks, "
+               "against the reference threshold of 655), so the master, which reaches its decision phase, "
+               "times out there (code 6) and the slave loses it (code 10), in all six attempts up to 2^21")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
         reason="known issue: the slave fails its reference phase (code 5) and then its timing phase (code 3) "
