@@ -3,6 +3,7 @@
 # Back-to-back link-up tests of master and slave
 # =============================================================================
 
+import hashlib
 import json
 import os
 import pathlib
@@ -14,25 +15,32 @@ import time
 import numpy as np
 import pytest
 
-import jj_sim
+# the LINK_TIME table runs as a script as well
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "common"))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+import jj_sim  # noqa: E402
 
 REPO = pathlib.Path(__file__).resolve().parents[2]
 BUILD = pathlib.Path(os.environ.get("JJ_BUILD", REPO / "build" / "test"))
 DUT_FILES = pathlib.Path(os.environ.get("JJ_DUT_FILES", str(REPO / "rtl" / "jj_dsp.f")))
 TB_LIST = REPO / "dv" / "tb" / "tb_link.f"
 CABLE = REPO / "dv" / "model" / "jj_cable.py"
+GENERATOR = REPO / "dv" / "model" / "jj_preset_gen.py"
 EXTRA_FLAGS = os.environ.get("JJ_VERILATOR_FLAGS", "").split()
 
 # -----------------------------------------------------------------------------
 # Figures of the specification and of the test cases
 # -----------------------------------------------------------------------------
-VARIANTS = {"edge": {"index": 0, "latency": 30}, "reach": {"index": 1, "latency": 38}}
+# design latency of the latency table and the latency limit of the requirements
+VARIANTS = {"edge": {"index": 0, "latency": 30, "limit": 32},
+            "reach": {"index": 1, "latency": 38, "limit": 40}}
 
 LINK_LIMIT    = 1 << 21              # symbol periods from link_enable to data
 ATTEMPT_BOUND = 1920 * 1024          # clocks of one attempt at the default limit
-WATCHDOG      = LINK_LIMIT + 65536   # master clocks of one run
 SNR_DB        = 30.0
 QUARTETS      = 100000
+WATCHDOG      = LINK_LIMIT + QUARTETS + 65536   # master clocks of one run
+NUM_BINS      = 8
 RUN_TIMEOUT   = 5400                 # wall seconds of one run
 LINK_TIME_SLACK = 8                  # clocks of synchronizer and status registers
 
@@ -96,11 +104,34 @@ def cable(length):
     return folder
 
 
+def cursor_args(variant, length):
+    """Far-end peak of the length and the class origins of the variant's bins.
+
+    The phase of a class counts from the peak of the far-end pulse without the
+    high-pass, and the origins come from the preset generator, which also
+    designed the entries. Both are cached with a digest of the two models.
+    """
+    digest = hashlib.sha256(GENERATOR.read_bytes() + CABLE.read_bytes()).hexdigest()[:16]
+    folder = BUILD / "link_cable" / "cursor"
+    path = folder / f"{variant}_{length}_{digest}.json"
+    with jj_sim.locked(folder):
+        if not path.exists():
+            folder.mkdir(parents=True, exist_ok=True)
+            import jj_cable
+            import jj_preset_gen
+            peak = int(np.argmax(jj_cable.far_response(length, highpass=False)))
+            origins = [int(jj_preset_gen.class_origin(VARIANTS[variant]["index"], index))
+                       for index in range(NUM_BINS)]
+            path.write_text(json.dumps({"far_peak": peak, "origins": origins}) + "\n")
+        figures = json.loads(path.read_text())
+    return [f"far_peak={figures['far_peak']}"] + triple("origin", figures["origins"])
+
+
 def triple(name, values):
     return [f"{name}{index}={value}" for index, value in enumerate(values)]
 
 
-def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
+def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1, wires=WIRES, invert=INVERT):
     """Run one back-to-back case; return the parsed report."""
     binary = build(variant)
     folder = BUILD / "link" / name
@@ -108,7 +139,8 @@ def run_link(name, variant, length, ppm, skew=SKEW_A, plusargs=(), init_seed=1):
     # a plusarg of the case replaces the default of the same name
     arguments = [f"cable={cable(length)}", f"ppm={ppm}", f"snr_db={SNR_DB}", f"echo_delay={ECHO_DELAY}",
                  f"max_clocks={WATCHDOG}", f"link_limit={LINK_LIMIT}", f"quartets={QUARTETS}"]
-    arguments += triple("wire", WIRES) + triple("inv", INVERT) + triple("skew", skew)
+    arguments += cursor_args(variant, length)
+    arguments += triple("wire", wires) + triple("inv", invert) + triple("skew", skew)
     trace_clocks = int(os.environ.get("JJ_LINK_TRACE", "0"))
     if trace_clocks > 0:
         arguments += [f"trace_master={folder / 'trace_master.txt'}",
@@ -258,8 +290,11 @@ def describe(report):
 def check_link(report, variant, link_ups=1, link_time=True):
     """Every end reached data within the limit in every link-up, with no error.
 
-    link_time compares LINK_TIME with the clocks from enable to the first
-    link-up, which a restart before it (an injected failure) moves apart.
+    The latency counts from the sample whose cursor the class origin of the
+    bin places (testbench) and must stay within the limit and be the same at
+    every link-up of an end. link_time compares LINK_TIME with the clocks from
+    enable to the first link-up, which a restart before it (an injected
+    failure) moves apart.
     """
     text = describe(report)
     assert report["returncode"] == 0, text
@@ -271,7 +306,10 @@ def check_link(report, variant, link_ups=1, link_time=True):
         for figures in epochs.values():
             assert 0 <= figures["link_clocks"] < LINK_LIMIT, text
             assert figures["quartets"] >= QUARTETS and figures["errors"] == 0, text
-            assert figures["latency"] == VARIANTS[variant]["latency"], text
+            assert 0 < figures["latency"] <= VARIANTS[variant]["limit"], \
+                text + f"\n{side} latency {figures['latency']}, limit {VARIANTS[variant]['limit']}"
+        latencies = {figures["latency"] for figures in epochs.values()}
+        assert len(latencies) == 1, text + f"\n{side} latency differs between link-ups: {latencies}"
         status = report["registers"][side]["SEQ_STATUS"]
         assert status & 0x7 == 7 and status & 0x8, text
         if link_ups == 1 and link_time:
@@ -302,12 +340,10 @@ LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="known issue: both ends reach the trellis phase (105,616 and 105,734 clocks) and both traces "
-               "replay bit-exactly, but the decoded data is wrong from trellis enable (master 3,621 errors in "
-               "4,345 quartets, slave 1,501 in 8,420) and the master retrains on link fail; the deskew is right "
-               "on every pair, and the master's logical pair 3 (class 0) lets its first postcursor grow from "
-               "1.1 to 1.45 symbol while its cursor falls to 0.77 and its residual rises to 0.87 symbol rms "
-               "between the align and the trellis phase")),
+        reason="known issue: the slave never leaves its echo phase, because its cancellers train too slowly "
+               "there (pair 0 mse from about 34,000 to 12,000 in 2^-14 symbol squared over 150,000 clocks, "
+               "against the reference threshold of 655), so the master, which reaches its decision phase, "
+               "times out there (code 6) and the slave loses it (code 10), in all six attempts up to 2^21")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
         reason="known issue: the slave fails its reference phase (code 5) and then its timing phase (code 3) "
@@ -334,6 +370,49 @@ def test_link_up(variant, length, ppm):
 def test_link_up_short(variant, length):
     report = run_link(f"short_{variant}_{length}", variant, length, 200)
     check_link(report, variant)
+
+
+# -----------------------------------------------------------------------------
+# Logical pair 0 on every physical pair, and the longest REACH cable
+# -----------------------------------------------------------------------------
+# Rotating the wiring by p puts the far end's logical pair 0 on slave pair p and
+# the slave's logical pair 0 on master pair (4 - p) mod 4, so over the four cases
+# it reaches every physical pair of both ends, the slave's timing pair (pair 0 of
+# ADAPT_CTRL) included. The inversions and skews rotate with the wiring.
+PAIR_ISSUE = pytest.mark.xfail(
+    strict=True, raises=AssertionError,
+    reason="known issue: the case needs a link-up, which edge-100m-plus200ppm of test_link_up has not "
+           "shown; not yet run on the three-level training")
+
+
+def rotated_wiring(shift):
+    wires = tuple((pair + shift) % 4 for pair in range(4))
+    invert = tuple((pair + shift) % 2 for pair in range(4))
+    skew = tuple(SKEW_A[(pair + shift) % 4] for pair in range(4))
+    return wires, invert, skew
+
+
+@PAIR_ISSUE
+@pytest.mark.link_long
+@pytest.mark.parametrize("shift", [0, 1, 2, 3], ids=lambda shift: f"slave-pair0-on-{shift}")
+def test_link_up_pair_zero(shift):
+    """Logical pair 0 on each physical pair, with swaps, inversions and skews of the other pairs."""
+    wires, invert, skew = rotated_wiring(shift)
+    report = run_link(f"pair_zero_{shift}", "edge", 100, 200, skew=skew, wires=wires, invert=invert)
+    check_link(report, "edge")
+    map_words = {side: report["registers"][side]["DESKEW_MAP"] for side in ("master", "slave")}
+    text = describe(report)
+    assert map_words["slave"] & 0x3 == shift, text
+    assert map_words["master"] & 0x3 == (4 - shift) % 4, text
+
+
+@PAIR_ISSUE
+@pytest.mark.link_long
+def test_link_up_reach_160m():
+    """REACH at 160 m, the far end of its last bin, at the negative offset."""
+    report = run_link("up_reach_160_-200", "reach", 160, -200)
+    check_link(report, "reach")
+    no_overload(report)
 
 
 # -----------------------------------------------------------------------------
@@ -850,3 +929,28 @@ def test_held_values_in_link_traces():
     assert replay["mismatches"]["held"] == 1 and replay["first_by_signal"]["held"][0][0] == clock, \
         f"disturbed clock {clock}: {replay['mismatches']} first {replay['first']}"
     assert sum(replay["mismatches"].values()) == 1, f"disturbed clock {clock}: {replay['mismatches']}"
+
+
+# -----------------------------------------------------------------------------
+# LINK_TIME table of the runs in a build folder
+# -----------------------------------------------------------------------------
+def link_time_table(folder):
+    """One line per run: LINK_TIME and the latency of each end, and the run's result."""
+    lines = ["LINK_TIME of the link runs (make link), clocks of 8 ns from leaving idle to the last link-up, "
+             f"limit {LINK_LIMIT}",
+             f"{'case':28}  {'master':>9}  {'slave':>9}  {'ms':>6}  {'latency':>7}  {'result':>6}"]
+    for path in sorted(pathlib.Path(folder).glob("*/result.json")):
+        record = json.loads(path.read_text())
+        times = {side: record.get("registers", {}).get(side, {}).get("LINK_TIME") for side in ("master", "slave")}
+        shown = {side: "-" if value is None else str(value) for side, value in times.items()}
+        known = [value for value in times.values() if value is not None]
+        longest = f"{max(known) * 8e-6:.2f}" if known else "-"
+        latency = sorted({figures["latency"] for epochs in record.get("results", {}).values()
+                          for figures in epochs.values()})
+        lines.append(f"{record['name']:28}  {shown['master']:>9}  {shown['slave']:>9}  {longest:>6}  "
+                     f"{','.join(map(str, latency)) or '-':>7}  {'pass' if record.get('passed') else 'fail':>6}")
+    return "\n".join(lines)
+
+
+if __name__ == "__main__":
+    print(link_time_table(sys.argv[1] if len(sys.argv) > 1 else BUILD / "link"))
