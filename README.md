@@ -66,16 +66,21 @@ The features below are built and covered by the tests of `make test`.
   the loop settles where the equalized first precursor of the timing pair is zero. The code wraps
   between 127 and 0 and moves at most one step per clock. The stage is reset only at power-on, and the
   phase holds on a master.
-- Deskew search: lock to the far end's training sequence at either polarity from parallel run counts,
-  then 240 parallel correlators (every physical pair against every logical pair at offsets -7 to +7, six
+- Three-level training on every logical pair (mean square 0.5), with the zero pattern of each pair the
+  generator's bit sequence at its own delay, so that any pair rebuilds the generator state.
+- Deskew search: lock to the far end's training sequence from the zero flags of whichever physical pair
+  first verifies, at either polarity, with its logical pair told by its signs (32 candidates checked in
+  parallel, the fewest mismatches winning), then 240 parallel correlators (every physical pair against every logical pair at offsets -7 to +7, six
   symbols of cable skew plus the one symbol of a class wrap), and a time-shared scan that writes pair
-  map, polarity and skew. Its done and valid outputs are flip-flops. A search takes 414 clocks with the
-  default window.
+  map, polarity, skew and the reference pair of the reference generator. Its done and valid outputs are
+  flip-flops. A search takes 414 clocks with the default window when the first attempt verifies.
 - Startup sequencer with the master order gain, echo, timing, align, reference, decision, trellis and
   the slave order gain, timing, align, reference, echo, decision, trellis. It has a timeout per phase,
   one attempt timer that is never restarted, a start clock that presets the coefficients, failure codes
-  with an interrupt and a hold-off. The master's echo phase stores the echo-only level at the end of its
-  dwell and confirms the far end on a full window after a restart. The slave leaves its reference
+  with an interrupt and a hold-off. In the master's echo phase the cancellers train from its first clock
+  until the far end is detected and freeze in the next clock. The detection subtracts the lowest
+  echo-only level of any window since the dwell (112 units at reset) ended, and four full far-end
+  windows then confirm it and give the line level. The slave leaves its reference
   phase only after a minimum transmit wait from the last onset of far-end energy, which a window
   without the far end restarts, and its echo phase trains the
   cancellers alone until the MSE passes the timing threshold, with the reference generator on its
@@ -86,7 +91,8 @@ The features below are built and covered by the tests of `make test`.
   entries stay frozen, only the slave's timing loop and the DC restore run, and the master's cancellers,
   trained against the zero target in its echo phase, are frozen until the reference phase. At the move
   into the timing phase every pair takes the cable-length bin of the second-lowest line level of the
-  four. The master then runs the phase-class search on every pair: it loads each of the eight class
+  four, each level the mean of four estimator windows (on the slave, four windows of its gain phase with
+  settled codes). The master then runs the phase-class search on every pair: it loads each of the eight class
   entries of the bin, lets it settle, measures one estimator window of the frozen three-level slicer
   error with every lane and the DC restore held, keeps the smallest (the lower class on a tie) and loads
   it. The slave loads the bin's lock entry into every pair and searches the three pairs other than its
@@ -114,7 +120,9 @@ The features below are built and covered by the tests of `make test`.
   refreshed every 4 periods in training and every 16 in data mode. The data-mode steps (FFE 13 on the
   residual at 2^-4 ADC LSB, gain 12, DFE 11) and the tail leak offset of -2 reset to the values of the
   floating-point study of the adaptive loop, and the canceller steps (echo 3, 4, 7 and 10, NEXT 5, 6, 8
-  and 10) to those of the quantized canceller study.
+  and 10) to those of the quantized canceller study. The echo and NEXT classes keep a dwell count of their
+  own, which a change of error mode does not restart, so the master's cancellers keep their finest
+  training step from the echo phase into the reference phase.
 - Update lanes, one for every four coefficients, in the FFE, gain, echo, NEXT and tail DFE units, all
   built from one lane module. The FFE, slicer gain, tail DFE and canceller coefficients hold 15, 6, 9 and
   9 guard bits below the bits their filters use, so every step shift is exact and the leak of a small tap
@@ -129,9 +137,10 @@ The features below are built and covered by the tests of `make test`.
   postcursors and a slicer gain (71,424 bits). One load path shared by the pairs reads it as a ROM of
   packed columns and writes one FFE tap and one DFE postcursor per clock, 16 clocks per pair, with the
   gain scaled to the pair's gain code.
-- Reference generator that locks to the far end's training sequence from the tentative decisions. It
-  detects loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew
-  of the registers, for reference-directed training. In that mode it also drives the tail DFE feedback.
+- Reference generator that locks to the far end's training sequence from the zero flags and signs of
+  the reference pair that the deskew search chose (logical pair 0 with the register map). It detects
+  loss of lock and supplies the reference symbol of every pair, with the map, polarity and skew in use,
+  for reference-directed training. In that mode it also drives the tail DFE feedback.
 - Every block output is driven straight from a flip-flop, and so is every unit output of the top except
   those listed with their reasons in `rtl/lint/unit_outputs.txt`. `make elab` checks both.
 - Reset synchronizers that assert a lone core or APB reset through a clocked path, and bit
