@@ -190,7 +190,8 @@ def float_mse(meta, codes):
 # -----------------------------------------------------------------------------
 # Test mode follows the startup phases of each role with fixed dwell times, the sampling phase and the
 # gain codes held by overrides. The lock entry of the bin of the cable length, which a slave loads at the
-# move into timing, is written over APB from the generated table with the held codes. The
+# move into timing, is written over APB from the generated table with the held codes, and the phase is
+# held at the bin's lock phase, the phase for which that entry is designed. The
 # classes stay frozen in decision mode until the reference generator locks on the preset equalizer, so
 # that the DC restore runs, and then adapt against the reference. Every phase runs at the stage-2
 # training steps (STEP_TIME of 0), because at the stage-0 steps the cancellers drift apart with the far
@@ -329,6 +330,13 @@ def length_bin_of(variant, length, role, codes):
     return int(jj_preset_gen.expected_bin(length, role, code=int(codes[1])))
 
 
+def lock_row(variant, length, length_bin):
+    """Row of the far-end table (1/128 symbol from the file start) at the lock phase of the bin."""
+    import jj_preset_gen
+    index = 0 if variant == "edge" else 1
+    return (jj_preset_gen.far_peak(length) + jj_preset_gen.lock_phase(index, length_bin)) % 128
+
+
 @pytest.mark.regress
 @pytest.mark.parametrize("variant,length,role", CONVERGE_CASES)
 def test_converge_from_reset(testbench, variant, length, role):
@@ -336,13 +344,20 @@ def test_converge_from_reset(testbench, variant, length, role):
     plan = converge_plan(role)
     assert plan["score_from"] <= LINK_BUDGET, "the plan does not fit the link-up budget"
     first_mode = MODE_ZERO | CANCEL if role == "master" else MODE_DECISION
-    folder, meta = make_case(f"adapt_{variant}_converge_{length}m_{role}", variant, "--length", str(length),
-                             "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
-                             "--master", str(ROLES[role]), "--preset", "1", "--gain-ovr", "1",
-                             "--ctrl", str(DC), "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}",
-                             "--reg", f"0x{REG_STEP_TIME:X}={STAGE_TWO}")
+    arguments = ["--length", str(length), "--snr", str(SNR_DB), "--seed", str(500 + length), "--echo", "1",
+                 "--master", str(ROLES[role]), "--preset", "1", "--gain-ovr", "1", "--ctrl", str(DC),
+                 "--reg", f"0x{REG_ADAPT_CTRL:X}={first_mode}", "--reg", f"0x{REG_STEP_TIME:X}={STAGE_TWO}"]
+    name = f"adapt_{variant}_converge_{length}m_{role}"
+    folder, meta = make_case(name, variant, *arguments)
     codes = [pair["pga_code"] for pair in meta["pairs"]]
     length_bin = length_bin_of(variant, length, role, codes)
+
+    # The lock entry is designed for its own sampling phase, so the held phase is moved there.
+    phase = lock_row(variant, length, length_bin)
+    if phase != meta["phase"]:
+        folder, meta = make_case(name, variant, *arguments, "--phase", str(phase))
+        if [pair["pga_code"] for pair in meta["pairs"]] != codes:
+            pytest.fail(f"the gain codes {codes} moved at phase {phase}, so the bin no longer holds")
     converge_schedule(plan, variant, length_bin, codes).write(folder)
     budget = plan["end"] + CYCLE_MARGIN + 8192
     first_far = SILENT if role == "master" else TRAINING
