@@ -210,11 +210,12 @@ ROLES          = {"master": 1, "slave": 0}
 STAGE_TWO      = 0
 
 # Known issues, listed in the README with the figures per case
-MISSED_100M    = pytest.mark.xfail(reason="known issue: slicer MSE 4.21 to 4.94 dB above the float MMSE, "
+MISSED_100M    = pytest.mark.xfail(reason="known issue: the reference generator never locks, no quartet is "
+                                          "decoded and the slicer MSE is 20.9 to 21.1 dB above the float MMSE, "
                                           "margin 3 dB", strict=False, raises=AssertionError)
-MISSED_50M     = pytest.mark.xfail(reason="known issue: slicer MSE 2.66 to 2.91 dB above the float MMSE, with "
-                                          "windows above the 3 dB margin, so it never settles", strict=False,
-                                   raises=AssertionError)
+MISSED_50M     = pytest.mark.xfail(reason="known issue: the reference generator never locks, no quartet is "
+                                          "decoded and the slicer MSE is 16.1 to 17.3 dB above the float MMSE, "
+                                          "margin 3 dB", strict=False, raises=AssertionError)
 MISSED_SLAVE   = pytest.mark.xfail(reason="known issue: slicer MSE 2.61 to 3.06 dB (50 m) and 3.99 to 4.92 dB "
                                           "(100 m) above the float MMSE, margin 3 dB", strict=False,
                                    raises=AssertionError)
