@@ -274,9 +274,11 @@ was written. The last column states what each named run showed at the time of wr
        the reference threshold again, because the equalizer froze just under it and the integrator
        error drifts the phase.
      - Serious
-     - The timing loop keeps tracking on reference symbols, the cancellers train alone until the MSE is
-       under the timing threshold and then FFE, gain and DFE join, the reference generator flywheels,
-       and the exit is on the reference threshold (section 12.1).
+     - The cancellers train alone until the MSE is under the timing threshold and then FFE, gain and
+       DFE join, the reference generator flywheels, and the exit is on the reference threshold (section
+       12.1). The timing loop tracks on reference symbols from the join on. Until the join it holds its
+       frequency and coasts, because in a REACH 150 m run the uncancelled local echo raised the
+       detector noise about twentyfold and ran the frequency integrator away within 12,000 clocks.
      - Sequencer unit testbench (join), reference generator unit testbench (flywheel) and the
        sequencer bound proof, which covers the slave's echo phase. The slave's echo phase at 100 m
        and 150 m is reached only by a link-up, which does not come up yet (known issue).
