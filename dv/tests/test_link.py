@@ -340,15 +340,15 @@ LINK_ISSUE = pytest.mark.xfail(reason="known issue: no link-up of a master and a
 LINK_CASES = [
     pytest.param("edge", 100, 200, id="edge-100m-plus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="known issue: the slave never leaves its echo phase, because its cancellers train too slowly "
-               "there (pair 0 mse from about 34,000 to 12,000 in 2^-14 symbol squared over 150,000 clocks, "
-               "against the reference threshold of 655), so the master, which reaches its decision phase, "
-               "times out there (code 6) and the slave loses it (code 10), in all six attempts up to 2^21")),
+        reason="known issue: both ends reach the trellis phase (279,694 and 279,802 clocks) with a latency of "
+               "30 at both ends, but most decoded quartets are wrong (master 76,271 and slave 87,922 of "
+               "100,000); at the end the slicer MSE of the pairs reads 734 to 2,791 (master) and 1,792 to "
+               "2,246 (slave) in 2^-14 symbol squared, far above what five-level data needs")),
     pytest.param("reach", 150, -200, id="reach-150m-minus200ppm", marks=pytest.mark.xfail(
         strict=True, raises=AssertionError,
-        reason="known issue: the slave fails its reference phase (code 5) and then its timing phase (code 3) "
-               "at 150 m, and the master waits in its echo phase to its timeout (code 2); make master-study "
-               "shows the same slave stall and the master's logical pair 0 above the timing threshold")),
+        reason="known issue: the slave fails its timing phase (code 3) in every attempt, because its loop "
+               "holds 27 to 58 steps away from the lock entry's design phase at 150 m (make master-study), "
+               "and the master waits in its echo phase for a far end that never transmits")),
     pytest.param("edge", 100, -200, id="edge-100m-minus200ppm", marks=pytest.mark.link_long),
     pytest.param("reach", 150, 200, id="reach-150m-plus200ppm", marks=pytest.mark.link_long),
 ]
