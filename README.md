@@ -230,14 +230,14 @@ The table below lists the functional results.
 | Bit-exact match of every coefficient after every lane update, the used value of every class and the held value with its guard bits of the FFE, slicer gain and tail DFE (checksums of each in every clock), lanes with guard bits, symmetric leak, tail leak tied to the step and the gain rule | every traced clock matches in the directed cases of both variants | exact | `make test` (`test_adapt_top.py`) |
 | Lane at its limit, freeze of each class, step schedule, APB write meeting a lane update, data-mode rate with the direction of a missed update at a limit, gain rule on zero targets, entry load at the move into timing, five-level control of test mode | pass, both variants | pass | `make test` (`test_adapt_top.py`, `test_top.py`) |
 | Held values with guard bits against a separately written slow reference of the lanes | pass | exact | `make test` (`test_model_rx.py`) |
-| Convergence from reset in test mode against the floating-point MMSE design | not run on this design (`make regress`, expected failures). The figures of the previous design (EDGE 1 m within 2.5 dB, EDGE 50 m and 100 m 2.6 to 4.9 dB against 3 dB) were measured with the sum point after the FFE | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
+| Convergence from reset in test mode against the floating-point MMSE design | EDGE 1 m master 9.8 to 11.6 dB, EDGE 50 m and 100 m master 16.1 to 17.3 and 20.9 to 21.1 dB above the MMSE design (reference not locked), expected failures; the slave cases and REACH not run to the end on this design | within 3 dB, within 2^21 periods | `make regress` (`test_adapt_top.py::test_converge_from_reset`) |
 | Bit-exact match in automatic mode (start clock, registered requests, both phase orders, far-end trigger, loss and transmit wait, bins, entry loads and the class search), single block | the CI cases match in every traced clock (open cable in both roles, overload persistence, timing loop), and both ends of the EDGE 100 m link run match over 114,466 clocks, through the entry loads, the class search, the align, reference and decision phases and the trellis phase. The 1 m single-block links were not rerun on this design | exact | `make test` (`test_seq_top.py`, `test_link.py`) |
 | Open cable from enable, single block: failure code, interrupt, hold-off, start clock and restart, attempt limit | pass in both roles, at least three failed attempts in 40 units, never a hang, no echo exit on the open cable | pass | `make test` (`test_seq_top.py::test_open_cable`) |
 | Open cable at both ends of a back-to-back pair, EDGE | the slave fails with code 10 (far-end loss) every 39,941 clocks and the master with code 2 after 276,491 clocks, each with the interrupt, and both start again | failure reported, no hang | `make link` (`test_link.py::test_open_cable`) |
 | Overload at gain code 0 (1 m, master target 0, saturating bursts on two pairs) | `OVL_MIN` 2 and `IRQ_STATUS.ovl_min` set, codes held at 0, no failure, every clock matches the model | events, no failure | `make link` (`test_seq_top.py::test_overload_at_minimum_gain`) |
 | Cable-length bins, master and slave, far end starting at a random clock of an estimator window, one bin for every pair from the second-lowest line level | EDGE 1 to 100 m, both roles (12 cases): `BIN_STATUS` and `LINE_LEVEL` equal to the model's, and the bin equal to the generator's expected bin except at 25 m, where both roles read bin 0 against 1 (line levels 207 and 208 against 205 and 204), inside the accepted bins 0 to 2. Masters at 1, 10 and 25 m read bin 0 at gain code 0. REACH at every length of the generator's listing, both roles (18 cases): equal to the model's and inside the accepted bins, bin 0 at 1 to 25 m, 2 at 50 m, 3 at 75 m (shared levels 191 on the master and 190 on the slave against 190), 4 at 100 m (184 and 183 against 184), 5 (master) and 6 (slave) at 125 m against the expected 6, 6 at 150 m (shared level 174, on the last threshold) against the expected 7, and 7 at 160 m. At 75 and 100 m every pair of both roles took the expected bin | the model's bin | `make link` (`test_seq_top.py::test_bins_at_every_length`) |
-| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, pair skews of 0, 6, 3.4 and 1.6 symbols, swapped and inverted pairs, both ends enabled in the same clock | no error-free link, expected failures (see known issues). EDGE: both ends reach the trellis phase at about 105,700 clocks, and both traces replay bit for bit against the model over 114,466 clocks, but most decoded quartets are wrong (master 3,621 of 4,345), because the pair whose arrival phase lies half a symbol from the pulse peak keeps a split-cursor class and degrades after reference training. REACH: no data within 1.7 M clocks, the master fails its timing and align phases | data within 2^21 periods, then 10^5 quartets without error, no overload | `make test` (`test_link.py::test_link_up`) |
-| Master class search and align phase, bit-exact model, 16 arrival phases, first preset package | EDGE: the map is found at 36 of 48 arrival phases and lengths (1, 50 and 100 m); at the other 12 the pair carrying logical pair 0 picks a class about half a symbol from the others. REACH 150 m: no arrival phase leaves the timing phase (pair 0 scores at least 2,900 against the threshold of 1,638). Slave lock phase at EDGE 100 m: -86.6 steps past the pulse peak against a design phase of -74 | every phase leaves align with the map found | `make master-study` |
+| Link-up of a master and a slave back to back, EDGE 100 m at +200 ppm and REACH 150 m at -200 ppm, pair skews of 0, 6, 3.4 and 1.6 symbols, swapped and inverted pairs, both ends enabled in the same clock | no error-free link, expected failures (see known issues). EDGE 100 m at +200 ppm: both ends reach the trellis phase at 279,694 and 279,802 clocks, latency 30 at both ends from the class origin, map, polarities and skews found on every pair, but master 76,271 and slave 87,922 of 100,000 quartets wrong. REACH 150 m: the slave fails its timing phase (code 3) in every attempt | data within 2^21 periods, then 10^5 quartets without error, no overload | `make test` (`test_link.py::test_link_up`) |
+| Master class search and align phase, bit-exact model, 16 arrival phases, first preset package | on this release (three-level training, new presets, far end after the default dwell): the master leaves align with the map found at 64 of 64 arrival phases and lengths (EDGE 1, 50 and 100 m, REACH 150 m), with the reference locked from logical pair 0 in 62 runs and from pair 1 in 2, and the nearest class chosen on 199 of 256 pairs. Slave lock phase against the lock entry's design: EDGE 1, 50 and 100 m within 0.4 to 1.9 steps, REACH 150 m 27 to 58 steps away and no align | every phase leaves align with the map found | `make master-study` |
 | Impulse recovery, 64-symbol burst at 0 dB on every pair, from a loaded equalizer adapting in test mode, EDGE 100 m and REACH 150 m | pass, one impulse, no link-fail request, no gain step | within 512 symbols, no retrain | `make test` (`test_monitor_top.py::test_impulse_recovery`) |
 | Impulse on trellis enable, EDGE 100 m, burst sum on armed clocks only | error-free 0 symbols after the burst end, 60 of the 64 burst clocks at the slicer held | within 512 symbols | `make test` (`test_monitor_top.py::test_impulse_on_trellis_enable`) |
 | Clipping burst, lasting 0 dB disturbance, cable cut, 1 m saturation from a loaded equalizer, MSE and timing held through a burst, AGC with the detector on | pass | pass | `make test` (`test_monitor_top.py`, `test_top.py`) |
@@ -267,6 +267,10 @@ correct quartets between them than the survivor depth. The table below lists the
 | Loss of the bit-exact EDGE hybrid, adapted again at every point with the reset steps (data-mode shifts FFE 9, gain 12, DFE 11) and tail leak (offset -2, enabled), seeds 1 to 3 | Not finished. The reference of the run reached 20.59, 20.53 and 20.50 dB, with 32 to 56 events at every bracketing point. Seed 1 had an SER of 2.33e-4 at 21.25 dB (79 events in 10^6 quartets) and 1.60e-4 at 21.50 dB (52 events in 10^6 quartets), so its loss is above 0.91 dB, and the run stopped before its next point. Seeds 2 and 3 had no qualified point | 1.0 dB | `make ser-fixed` |
 | Loss of the bit-exact REACH hybrid, same settings | Not finished. The reference of the run reached 23.69, 23.89 and 23.82 dB, with 31 to 35 events at every bracketing point (up to 6.2 M quartets). Seed 1 reached 1e-4 at 25.44 dB, a loss of 1.75 dB, missed, between 1.35e-4 at 25.25 dB (32 events in 2.0 M quartets) and 9.07e-5 at 25.50 dB (36 events in 4.0 M quartets). Seeds 2 and 3 had no qualified point yet | 0.5 dB | `make ser-fixed` |
 | Run time of `make ser-fixed` at commit `9cd7c99`, 2 workers on two cores shared with other builds (load average 15 to 26) | float references of both variants and three seeds in 24 min, one adaptation in 434 to 518 s, 10^6 quartets of the frozen path in 16 to 27 worker minutes. The six hybrid walks had not finished 2 h after the start, when the run was stopped | none | `make ser-fixed` |
+| Master canceller floor in the echo phase, three-level training, zero target, reset schedule, mean of four pairs | -33.8 dB (EDGE 100 m) and -29.8 dB (REACH 150 m) below the far-end cursor, reached within 98 and 100 units of the start of the phase, 106 units at the slowest case (EDGE 160 m) | within the echo dwell | `make ser-floor` |
+| Reference training from the chosen class at 16 arrival phases, floating-point loop, EDGE 100 m and REACH 150 m | no cursor collapse (0.985 to 1.003), gap to the structure's MMSE 0.19 to 2.11 dB (EDGE) and 0.29 to 1.70 dB (REACH). A reference one symbol off the class's cursor ends at a cursor of 0.40 to 0.98 and a residual of 0.28 to 1.4 symbol, which matches review row 29 | no collapse | `make ser-reference` |
+| Canceller residual through an adapted FFE with a negative real part (EDGE class 7 half a symbol off) | runs away to -0.65 dB in the reference phase with the stage-0 restart, -24.9 dB with the canceller count of this release | none | `make ser-align` |
+| SER at the worst arrival phase, floating-point loop, seed 1 | EDGE 1.1e-2 at 33.5 dB, REACH 7.1e-4 at 36.25 dB, both more than 12 dB from the reference; at the best phase 0.73 dB (EDGE) and 1.63 dB (REACH) | reported beside the targets | `make ser-phase` |
 | Echo energy beyond the canceller span after the FFE, EDGE and REACH | 30.4 and 31.8 dB below the symbol power | none | `make ser-loop` |
 
 ### 5.4 Synthesis
@@ -301,18 +305,19 @@ but a release needs none.
 
 | Item | Reason |
 |---|---|
-| Link-up from enable | Missed on the first run of the sum-point and phase-class design (`test_link.py::test_link_up`, strict expected failures). EDGE 100 m at +200 ppm: both ends reach the trellis phase at about 105,700 clocks, far inside 2^21, and both traces replay bit for bit against the model over 114,466 clocks, so the RTL follows the specification. The decoded data is wrong: on the master one pair (physical pair 2, class 0 at the 7-to-0 wrap, skew 3) has a first postcursor of 1.1 symbol against a cursor of 1.02 after the align phase, and after reference training its cursor falls to 0.77 and its residual rises to 0.87 symbol, with 39 % of its symbols right against 86 to 89 % on the other pairs, which also spoils their trellis decisions. The slave's residual rises from 0.14 to 0.23 to 0.22 to 0.35 symbol when both ends start five-level data and falls again to 0.13 to 0.20 by clock 110,000. REACH 150 m at -200 ppm: no data within 1.7 M clocks; the slave failed with codes 3, 5 and 10, the master with codes 2, 4 and 10, and the master reached the align phase once. Design review finding 29 gives the cause and the direction of the next design round |
-| Faults seen in the link runs | The canceller and entry-load mismatches found by the first replays of this design were faults of the model (replica coefficients three clocks late, entry loads two clocks early), which now follows the specification. The testbench takes the largest tap of the latest pair's wire as the cursor, while the class origin of the preset table can put the cursor one sample earlier, so the link testbench reads a latency of 29 where the block has 30. The latency check of the link runs is therefore not trusted until the testbench takes the cursor from the class origin |
-| Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) stays an expected failure and was not rerun on this design. The case with logical pair 0 on each physical pair, the timing pair included, was not built |
-| Startup defaults | The defaults of `SEQ_FAREND` (transmit wait 64 units, presence 24), the echo dwell of both ends, the timeouts and the bin thresholds are first values, and no link run has set them. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of the EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). |
-| Convergence from reset | `test_adapt_top.py::test_converge_from_reset` (`make regress`, expected failures) was updated to the lock entry but not run on this design. On the previous design it missed 3 dB at EDGE 50 m and 100 m in both roles and was not run for REACH. |
-| Canceller steps with the far end present | The master's cancellers are now frozen from the timing phase until the reference phase and the slave's train only from its echo phase, so they no longer train on wrong decisions. The slave's echo phase keeps the dwell count of its reference phase, so its cancellers start at the stage-2 shift of 7 and need about 100,000 clocks (REACH) to settle, inside the echo-phase timeout but far past the echo dwell (`make ser-canceller`). A schedule restart at the move into the echo phase would remove this and was not specified |
-| Preset decisions at the master's phase | Missed after two design attempts of the preset generator (`python3 dv/model/jj_preset_gen.py --report`, `test_preset_gen.py`, strict expected failures). The rule that the class the search chooses makes at most 1e-2 three-level errors at every arrival phase and length fails in every bin of both variants: the worst chosen class makes 0.50 errors, because the search prefers a split-cursor class on the pair that carries logical pair 0, whose +1 and -1 read as clean three-level symbols half a symbol off. Without that pair the worst figures over bins 0 to 7 are 2.4e-2 to 0.31 (EDGE) and 2.8e-2 to 0.34 (REACH) with the master's canceller residual after its echo dwell, and 5.1e-3 to 9.6e-2 and 9.8e-3 to 8.8e-2 with a trained residual. Classes next to the wrap stay poor at any origin, and from bin 3 on the master's residual alone exceeds the budget near the ends of the symbol. The lock entry is stable within 2 steps of its design phase in bins 0 to 5, and REACH bins 6 and 7 and EDGE bin 7 have lengths with no stable lock point. The table keeps a tail weight of 0.2 for both variants, while the floating-point study recommends 0.4 (EDGE) and 0.05 (REACH) |
+| Link-up from enable | Missed (`test_link.py::test_link_up`, strict expected failures, measured on the merged design of this release). EDGE 100 m at +200 ppm: both ends reach the trellis phase at 279,694 and 279,802 clocks, far inside 2^21, with the map, polarities and skews found on every pair and a latency of 30 at both ends from the class origin, but most decoded quartets are wrong (master 76,271 and slave 87,922 of 100,000). At the end the slicer MSE of the pairs reads 734 to 2,791 (master) and 1,792 to 2,246 (slave) in 2^-14 symbol squared, far above what five-level data needs. At -200 ppm (`make link`) the same run links up at 279,695 clocks, and both ends retrain after 11,728 and 17,568 quartets with 5,006 and 6,758 errors. The master leaves its reference phase on the MSE threshold after about 1,000 clocks, still at the coarse stage-0 steps, and a 1 m run with a lower threshold decoded without error, so the coefficient noise of the early exit is one suspected cause; it was not confirmed at 100 m, where the slave never met a threshold of 160 in its reference phase. REACH 150 m (both offsets): the slave fails its timing phase (code 3) in every attempt, because its loop holds 27 to 58 steps from the lock entry's design phase (`make master-study`), and the master waits in its echo phase |
+| Faults seen in the link runs | The canceller and entry-load mismatches found by the first replays of this design were faults of the model, which now follows the specification. The link testbench now takes the cursor from the class origin of the bin and checks the latency against its limit and equal at every link-up (30 at both ends of the EDGE runs above) |
+| Linked corner cases | Every `make link` case that needs a link-up (1 m and 50 m on both variants, the other offsets, slave enabled first, phase-code wrap, latency at three link-ups, retrain of either end, master failure in the slave's echo and decision phases, the burst on a linked pair and on trellis enable, lasting disturbance, cable cut, 10^6 quartets at 1 m with the ADC clipping) stays an expected failure and was not rerun on this design. The cases with logical pair 0 on each physical pair, the timing pair included, and the REACH link at 160 m are built (`make link`, strict expected failures) and were not run |
+| Startup defaults | The echo dwell of both ends (112 units) and the transmit wait (160 units) come from the master canceller floor (`make ser-floor`), and the reference timeout (224 units) covers the transmit wait. Presence (24), the other timeouts and the bin thresholds are first values. `SEQ_CFG.data_count` (16) was checked against the slave's decision phase of an earlier EDGE 100 m run, whose training signal reached at most 11 on all four pairs at once. The factor of 32 data windows per retrain window of the trellis rule was chosen so that the monitor's loss of signal comes first, not from a run. `TIMING_CFG.ki_acq` (3) and `gear_time` (32) were set by REACH link runs (section 6.11 of the specification). The reference threshold (655) lets the master leave its reference phase at stage-0 steps (see the link-up row) |
+| Convergence from reset | `test_adapt_top.py::test_converge_from_reset` (`make regress`, expected failures), now held at the lock phase of the bin: EDGE 1 m master 9.8 to 11.6 dB above the floating-point MMSE (every decision matches the model), EDGE 50 m and 100 m master 16.1 to 17.3 and 20.9 to 21.1 dB, with the reference never locked, because the test's echo time of 32,768 clocks leaves the cancellers far from their floor. The slave cases and REACH were not run to the end on this design. Target within 3 dB |
+| Canceller steps with the far end present | The master's cancellers train from the start of their echo phase until the far end is detected and are frozen until the reference phase, and the slave's train only from its echo phase, so they never train on wrong decisions. The echo and NEXT classes keep a dwell count of their own, restarted at the start of the slave's echo phase and never by a change of error mode, so the master keeps its finest training step into the reference phase and the slave's cancellers start at stage 0. The slave's timing loop coasts on its held frequency until the join (specification 12.1). No link run has shown the slave's echo phase with these rules at REACH |
+| Preset decisions at the master's phase | Missed after two design attempts of the preset generator (`python3 dv/model/jj_preset_gen.py --report`, `test_preset_gen.py`, strict expected failures). With three-level training on every pair, a design that charges the first postcursor against the cursor, and the decision check in slicer mode at every arrival phase and every length that can select the bin (bin from the mean of four windows), the class that the search chooses makes 0.097 to 0.40 three-level errors at its worst point in every bin. The worst points lie at the ends of the 33 to 50 m over which a bin can be selected, where no frozen class of the bin decides well (the best class against the sent symbols makes 0.097 to 0.21 there), and at arrival phases where the search prefers a class with the cursor split over two samples. A search rule that rejects classes by their zero fraction was built aside and measured with the generator's check: it changed no worst figure in the eight bins measured, so it was not taken. The lock entry decides within the limit in bins 0 to 4 and misses in bins 5 to 7 of both variants. The reference lock and the deskew search tolerate about 5e-2 with independent errors (one attempt succeeds with 14 % probability at that rate and is repeated every 64 observations) |
 | Slave decision phase | The step schedule restarted at stage 0 when the error mode changed from reference to decision, so in the EDGE 100 m run the slave's MSE rose from 0.03 to about 0.2 symbol squared within 3,000 clocks of entering its decision phase, and its phase code moved at 0.044 to 0.05 steps per clock instead of the 0.0256 of the offset. That move now keeps the dwell count (specification section 6.10). A traced run of the first 150,000 clocks of the same case (`run_link` of `test_link.py` with `max_clocks=150000` and `JJ_LINK_TRACE`) was replayed through the model, which matched the slave's trace in every clock. Over the 67,051 clocks of the slave's decision phase its phase code moved at 0.0254 to 0.0260 steps per clock in spans of 10,000 clocks, and its MSE windows read 0.0075 to 0.019 symbol squared after the first quarter of the phase. Only this case was run, and the exit of the decision phase on coded data has not been seen in a link run, because the master never leaves its timing phase. |
 | Level limit on short cables | The estimator's level still saturates at 65535, which logical pairs 1 to 3 reach only when their line level is 223 - g or more (the mean at 1 m is 213). The master target of 16 puts the master at gain code 0 to 2 on every cable of the generator's table (`python3 dv/model/jj_preset_gen.py --agc`), so no specified length reaches the limit at the defaults, and the EDGE masters at 1, 10 and 25 m read bin 0. A code of 10 or more on a 1 m cable, from a raised master target or a gain override, brings the limit back and reads a short cable as a longer one, and because one window reads up to 4 codes above the mean (217 at 1 m in the EDGE runs), a code of 6 can already reach it. The range of the level was not widened. |
-| Bin tolerance | One estimator window reads the line level up to 5 codes below and 3 above its mean, so `test_bins_at_every_length` accepts up to three bins at a length (for example 4 to 6 at 100 m). The shared line levels of the runs lie 1 code below to 4 codes above the generator's mean over the phases, so 25 m reads bin 0 against the expected 1 in both variants and roles, and the REACH master reads bin 5 at 125 m against 6. At REACH 150 m both roles read the shared level 174, which is the last threshold, and take bin 6 against the expected 7. The generator's own noise-free windows of the training sequence read bins 6 and 7 there, so no single bin is right at every window, and the test passes on the window tolerance rather than on the expected bin. |
-| Decoded data of the single-block 1 m links | Not rerun on this design. On the previous design the master missed 135 of 149,797 quartets within 5,400 clocks of trellis enable and the slave's frequency integrator ran to its limit after trellis enable. The five-level slicer from the decision phase and the tracking bias of 0 address the two causes that were found, the slicer switching on coded data that had been fed back with three levels, and a detector bias that grows with the symbol power of five-level data, but no 1 m link has been measured with them (`test_seq_top.py::test_slave_link_1m`, `test_master_link_1m`, `make regress`, expected failures) |
+| Bin tolerance | The line level is now the mean of four estimator windows, which the generator reads -3 to +2 codes around its mean against -5 to +5 for one window. `test_bins_at_every_length` (`make link`) was rerun on this rule at REACH 160 m (both roles), EDGE 100 m (master) and EDGE 50 m (slave) only, and the figures of the other lengths in section 5.2 are those of the one-window rule. |
+| Decoded data of the single-block 1 m links | The slave's frequency integrator no longer runs to its limit at 1 m (f within -8,536 to 7,368 after trellis enable, both variants). The master's error burst after trellis enable remains in the 1 m cases of `test_seq_top.py` (`make regress`, expected failures), whose echo dwell of 4 units leaves the cancellers unconverged. In experiments outside the suite an echo dwell of 40 units gave no wrong quartet on either EDGE end, and a lower reference threshold removed the last errors of the REACH master, whose reference phase otherwise ends at stage-0 steps |
 | SER targets | Missed on REACH. In floating point, at the link phase with the lock entry, the designed hybrid loses 0.55 dB on EDGE (target 1.0 dB, met) and 0.65 dB on REACH (target 0.5 dB) over seeds 1 to 3. No row of the loss table within the required REACH structure reaches 0.5 dB on the mean of three seeds, the sent-symbol bound of any tail feed loses 0.52 dB or more, and a survivor-fed tail at lag 3 gains at most 0.02 dB over the slicer, so it was not built (section 10.9 of the specification). The bit-exact hybrid on adapted coefficients with the reset steps and the tail leak offset of -2 has no three-seed figure yet, because `make ser-fixed` had not finished. On seed 1 REACH loses 1.75 dB, missed, and seeds 2 and 3 are open. EDGE seed 1 still had 1.60e-4 at 21.50 dB, 0.91 dB above its reference, so its loss is above 0.91 dB, and the run was stopped before the point that decides the 1.0 dB target. Earlier runs with an offset of +1 under the previous unsigned leak rule lost 1.06 and 1.12 dB (EDGE) and 1.78 dB (REACH). A REACH point near the target needs 2 M quartets or more for 30 events, and the bit-exact path takes 16 to 27 worker minutes per 10^6 quartets on a shared machine. The adaptation starts from a flat FFE and does not load the length preset. |
+| SER at the worst arrival phase | A pair that arrives near half a symbol from the pulse peak cannot be equalized by 16 taps with two precursors: at the worst arrival phase the structure's own MMSE is -16.9 dB at 30 dB SNR, and the floating-point loop reaches only 1.1e-2 (EDGE, 33.5 dB) and 7.1e-4 (REACH, 36.25 dB), more than 12 dB from the reference (`make ser-phase`, seed 1). The targets stay measured as the specification states, at the link phase |
 | SER with echo and NEXT, bit-exact | Not measured. In the floating-point loop with the sum point before the FFE and the quantized canceller lanes, the canceller noise costs 0.06 dB (EDGE 100 m) and 0.14 dB (REACH 150 m) at the slicer in data mode (`make ser-canceller`, one seed, an MSE figure, not an SER point) |
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
