@@ -722,7 +722,8 @@ def run_auto(adc, tx, link_enable, master_select, registers, variant="edge", wri
             loop_runs = False
             watch.advance(0)
             search.clock(False, 0, zero_words)
-        loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr, hold)
+        freeze = int(hold or ctl["timing_freeze"])
+        loop.clock(running, loop_runs, u, phase_ovr_en, phase_ovr, freeze)
         if requests["map_clear"]:
             search.clear_map()
 

@@ -365,21 +365,22 @@ def controls(phase, master, settle, join=0, searching=0, frozen=0):
     if phase not in ORDER_MASTER:
         return {"run": 0, "mode": MODE_DECISION, "adapt_en": 0, "agc_en": 0, "dc_en": 0, "loc_ok": 0,
                 "trellis_en": 0, "five_level": 0, "data_mode": 0, "timing_hold": 0, "timing_en": 0,
-                "flywheel": 0}
+                "flywheel": 0, "timing_freeze": 0}
     after_gain = int(phase != GAIN)
     return {
-        "run":         1,
-        "mode":        mode_of(phase, master),
-        "adapt_en":    0 if searching else classes_of(phase, master, join, frozen),
-        "agc_en":      int(phase == GAIN),
-        "dc_en":       int(after_gain and not searching),
-        "loc_ok":      int(phase in (DECISION, TRELLIS)),
-        "trellis_en":  int(phase == TRELLIS),
-        "five_level":  int(phase in (DECISION, TRELLIS)),
-        "data_mode":   int(phase == TRELLIS and not settle),
-        "timing_hold": int(not master and after_gain),
-        "timing_en":   after_gain,
-        "flywheel":    int(phase == ECHO and not master),
+        "run":           1,
+        "mode":          mode_of(phase, master),
+        "adapt_en":      0 if searching else classes_of(phase, master, join, frozen),
+        "agc_en":        int(phase == GAIN),
+        "dc_en":         int(after_gain and not searching),
+        "loc_ok":        int(phase in (DECISION, TRELLIS)),
+        "trellis_en":    int(phase == TRELLIS),
+        "five_level":    int(phase in (DECISION, TRELLIS)),
+        "data_mode":     int(phase == TRELLIS and not settle),
+        "timing_hold":   int(not master and after_gain),
+        "timing_en":     after_gain,
+        "flywheel":      int(phase == ECHO and not master),
+        "timing_freeze": int(phase == ECHO and not master and not join),
     }
 
 

@@ -218,6 +218,7 @@ def reference_sequencer(fields, unit, stream):
                   "entries": list(memory["entries"]), "searching": int(running and memory["search"] is not None)}
         record["classes"] = reference_classes(state, memory["role"], record["join"], record["searching"],
                                               state == 2 and memory.get("confirm") is not None)
+        record["timing_freeze"] = int(state == 2 and memory["role"] == 0 and not record["join"])
         for name, key in (("failures", "startup_fail"), ("retrains", "retrain"), ("ovl_min", "ovl_min")):
             memory[name] = min(0xFFFF, memory[name] + due[key])
         record["counts"] = (memory["failures"], memory["retrains"], memory["ovl_min"])
@@ -510,6 +511,7 @@ def model_sequencer(fields, unit, stream):
                   "join": sequencer.join if sequencer.running else 0, "settling": int(sequencer.settling),
                   "entries": list(sequencer.entries), "searching": sequencer.searching}
         record["classes"] = sequencer.controls()["adapt_en"] if sequencer.running else 0
+        record["timing_freeze"] = sequencer.controls()["timing_freeze"]
         step = dict(inp, previous_codes=previous)
         out = sequencer.clock(step)
         previous = list(inp["codes"])
@@ -1196,6 +1198,50 @@ def test_slave_echo_joins_then_exits():
     exit_clock = phase_clocks(got, sq.ECHO)[-1]
     assert exit_clock >= echo + 2 * SMALL_UNIT - 1 and got[exit_clock + 1]["state"] == sq.DECISION
     assert exit_clock == max(first_low, echo + 2 * SMALL_UNIT - 1)
+
+
+def test_timing_freeze_until_the_join():
+    # slave: 1 from the first echo clock through the clock whose done raises the join, 0 everywhere else
+    fields = directed_fields(thresh_timing=500, thresh_reference=300)
+    stream = walk_stream(800, 0, data_hits=[False] * 4, mse=[100] * 4)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 8 == 0
+    echo = phase_clocks(model_sequencer(fields, SMALL_UNIT, stream)[0], sq.ECHO)[0]
+    # mse above the join threshold, then between the two thresholds, then below the exit threshold
+    join_done = next(clock for clock in range(echo + 20, 800) if stream[clock]["done"])
+    first_low = next(clock for clock in range(echo + 60, 800) if stream[clock]["done"])
+    for clock in range(echo, 800):
+        stream[clock]["mse"] = [600] * 4 if clock < join_done else [400] * 4 if clock < first_low else [100] * 4
+    got, _ = compare_walk(fields, stream)
+    echo_clocks = phase_clocks(got, sq.ECHO)
+    joined = next(clock for clock in echo_clocks if got[clock]["join"])
+    assert joined == join_done + 1 and echo_clocks[-1] > joined + 30
+    expected = [int(record["state"] == sq.ECHO and clock < joined) for clock, record in enumerate(got)]
+    assert [record["timing_freeze"] for record in got] == expected
+    assert sum(expected) == joined - echo
+    assert got[-1]["state"] in (sq.DECISION, sq.TRELLIS)
+
+    # master: its echo phase waits, triggers and confirms with the control at 0
+    fields = random_fields(np.random.default_rng(7))
+    fields["timeout"] = {phase: 0 for phase in range(1, 7)}
+    fields.update(**FAST_SEARCH, attempt=400, gain_settle=1, echo_dwell=1, map_ovr=1, data_count=2, tx_wait=0,
+                  force_en=0)
+    stream = walk_stream(700, 1)
+    for clock, inp in enumerate(stream):
+        inp["done"] = clock % 10 == 0
+        if clock < ECHO_ONLY_END:
+            inp["sig"] = [200] * 4
+    got, _ = compare_walk(fields, stream)
+    assert visited(got) == [0, START] + ORDER[1]
+    assert not any(record["timing_freeze"] for record in got)
+
+    # idle, start and hold-off clocks, and the controls of every phase of a master or a joined slave
+    for phase in (sq.IDLE, sq.START, sq.HOLDOFF):
+        assert sq.controls(phase, 0, False)["timing_freeze"] == 0
+    for phase in sq.ORDER_MASTER:
+        assert sq.controls(phase, 1, False)["timing_freeze"] == 0
+        assert sq.controls(phase, 0, False, 1)["timing_freeze"] == 0
+        assert sq.controls(phase, 0, False, 0)["timing_freeze"] == int(phase == sq.ECHO)
 
 
 def test_requests_one_clock_after_their_cause():
