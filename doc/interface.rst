@@ -690,8 +690,8 @@ The timing loop runs on a slave only. It measures the sampling phase on the timi
 a second-order loop and drives the phase-code output stage (section 6.8). The loop is engaged in clock c
 when the path runs, the synchronized ``master_select`` is 0, ``PHASE_OVR.enable`` is 0 and the loop is
 enabled, and it runs when it is engaged and the freeze input is 0. The sequencer enables it in every phase after the gain phase (section 12.1), and in test mode
-``CTRL.timing_en`` enables it. The freeze input is the impulse hold of the monitor (section 13.2) held in
-clock c.
+``CTRL.timing_en`` enables it. The freeze input in clock c is 1 when the impulse hold of the monitor
+(section 13.2) or the timing freeze control of the sequencer (section 12.1) held in clock c is 1.
 
 The loop holds a phase accumulator theta of 31 bits (7 integer bits and 24 fraction bits of a phase step,
 unsigned modulo 2^31) and a frequency integrator f of 22 bits (two's complement, LSB 2^-24 phase step per
@@ -2189,9 +2189,16 @@ The other controls follow the rules below.
   acts as 0 while the phase-class search runs (section 12.5).
 * ``ADAPT_CTRL.data_mode`` acts as 1 in the trellis phase, except during an overload settle interval
   (section 12.6), and 0 in every other phase.
-* The timing loop is enabled (section 6.11) in every phase after the gain phase. It runs on a slave only,
-  so on a slave it keeps tracking through the echo phase, and its gear count (section 6.11) is then past
-  the acquisition time.
+* The timing loop is enabled (section 6.11) in every phase after the gain phase. It runs on a slave
+  only, and its gear count (section 6.11) is past the acquisition time when the slave's echo phase
+  starts.
+* The timing freeze control is 1 in every clock of the slave's echo phase whose join bit (the join bit
+  held in that same clock) is 0, and 0 in every other clock and in test mode. It is therefore 1 from
+  the first clock of the phase through the clock at whose end the join bit rises, and 0 from the next
+  clock to the end of the phase. While it is 1 the timing loop keeps f and the gear count and advances
+  its phase by f alone (section 6.11). The slave's own echo, not yet cancelled, swamps the timing detector until the
+  cancellers have trained alone to the join point, and a loop that tracked on it would drive f far past
+  the frequency offset. From the join on the loop tracks on the reference symbols.
 * On a slave ``ADAPT_CTRL.timing_hold`` acts as 1 in every phase after the gain phase, because the
   detector measures the residual precursor that FFE taps 0 and 1 of the timing pair would remove. On a
   master it acts as 0.
