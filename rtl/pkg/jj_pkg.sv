@@ -530,6 +530,7 @@ package jj_pkg;
     logic [NumLaneClasses-1:0] adapt_en;
     logic                      timing_hold;
     logic                      timing_run;
+    logic                      timing_freeze;
     logic                      flywheel;
     logic                      canceller_start;
   } seq_ctrl_t;

@@ -659,6 +659,7 @@ module jj_seq
         ctrl_next.adapt_en[AdaptFfe]  = !role_next && join_next;
         ctrl_next.adapt_en[AdaptGain] = !role_next && join_next;
         ctrl_next.adapt_en[AdaptDfe]  = !role_next && join_next;
+        ctrl_next.timing_freeze       = !role_next && !join_next;
         ctrl_next.flywheel            = !role_next;
         ctrl_next.canceller_start     = !role_next && state != StateEcho;
       end
@@ -838,6 +839,10 @@ module jj_seq
   canceller_start_entering_slave_echo :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_ctrl.canceller_start == (echo_slave && phase_count == '0));
+
+  timing_frozen_until_join :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ctrl.timing_freeze == (echo_slave && !join_now));
 
   join_only_in_slave_echo :
   assert property (@(posedge clk) disable iff (!rst_n) join_now |-> echo_slave);

@@ -592,8 +592,10 @@ module jj_dsp
   logic                          loop_active;
   logic        [     PhaseW-1:0] loop_target;
   logic                          timing_enable;
+  logic                          timing_freeze;
 
   assign timing_enable = ctrl.auto_mode ? seq_ctrl.timing_run : ctrl.timing_en;
+  assign timing_freeze = mon_hold || (ctrl.auto_mode && seq_ctrl.timing_freeze);
 
   jj_timing #(
       .CFG(CFG)
@@ -604,7 +606,7 @@ module jj_dsp
       .run_next    (run_next),
       .master      (master_sync),
       .enable      (timing_enable),
-      .freeze      (mon_hold),
+      .freeze      (timing_freeze),
       .ovr_en      (ctrl.phase_ovr_en),
       .timing_pair (ctrl.timing_pair),
       .cfg         (ctrl.timing),
@@ -685,6 +687,10 @@ module jj_dsp
 
   rx_valid_needs_run :
   assert property (@(posedge clk) disable iff (!core_rst_n) rx_valid |-> run);
+
+  timing_freeze_while_enabled :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      ctrl.auto_mode && seq_ctrl.timing_freeze |-> timing_enable && timing_freeze);
 `endif
 
 endmodule
