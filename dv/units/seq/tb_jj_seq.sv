@@ -1008,7 +1008,7 @@ module tb_jj_seq;
   int                                   env_spread_index;
   int                                   env_old_echo;
   bit                                   env_frozen_before;
-  bit                                   env_timing_frozen_before;
+  bit                                   env_freeze_before;
 
   // observed events
   int                                   seen_code             [      16];
@@ -1280,8 +1280,8 @@ module tb_jj_seq;
     if (p == Echo && master && seq_ctrl.adapt_en == '0) seen_frozen++;
     if (p == Echo && master && seq_ctrl.adapt_en[2] && env_frozen_before) seen_train_again++;
     env_frozen_before = p == Echo && master && seq_ctrl.adapt_en == '0;
-    if (p == Echo && !seq_ctrl.timing_freeze && env_timing_frozen_before) seen_timing_release++;
-    env_timing_frozen_before = p == Echo && seq_ctrl.timing_freeze;
+    if (p == Echo && !seq_ctrl.timing_freeze && env_freeze_before) seen_timing_release++;
+    env_freeze_before = p == Echo && seq_ctrl.timing_freeze;
     if (p != env_phase_before && p == Gain) begin
       for (int pair = 0; pair < NumPairs; pair++) env_echo_level[pair] = $urandom_range(50, 400);
     end
@@ -2187,8 +2187,7 @@ module tb_jj_seq;
     if (seen_frozen == 0) report("master's cancellers frozen in a confirm never seen", 0, 1);
     if (seen_train_again == 0)
       report("cancellers training again after a failed confirm never seen", 0, 1);
-    if (seen_timing_release == 0)
-      report("timing freeze released at the join never seen", 0, 1);
+    if (seen_timing_release == 0) report("timing freeze released at the join never seen", 0, 1);
     if (Unit <= 16 && seen_settled_wait == 0)
       report("slave's gain exit held for settled windows never seen", 0, 1);
     $display("searches repeated %0d, ties %0d, loads ended %0d, final loads %0d",
