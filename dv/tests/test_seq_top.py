@@ -557,6 +557,56 @@ def unpack_fields(word, width, count=4, stride=None):
 
 
 # -----------------------------------------------------------------------------
+# Timing freeze of the slave's echo phase
+# -----------------------------------------------------------------------------
+FREEZE_CYCLES = 48 * UNIT
+JOIN_BIT      = 24
+
+
+@pytest.mark.regress
+@pytest.mark.parametrize("variant", ["edge"])
+def test_slave_timing_freeze_until_the_join(testbench, variant, monkeypatch):
+    """The phase code of the RTL follows the model, whose loop is frozen until the join."""
+    sys.path.insert(0, str(MODEL.parent))
+    import jj_rx_model as rx_model
+    import jj_seq_model as seq_model
+    binary = testbench(variant)
+    # a gear of 2 units brings the slave to its echo phase early in the run
+    gear = (rx_model.SHADOW[rx_model.REG_TIMING_CFG][1] & 0x00FF_FFFF) | (2 << 24)
+    folder, meta = link_case(f"{variant}_slave_freeze", variant, 0, *reg(rx_model.REG_TIMING_CFG, gear))
+    ok, text, output = run_case(binary, variant, folder, meta,
+                                ["+test=auto", "+far_start=0", f"+cycles={FREEZE_CYCLES}", "+max_errors=-1",
+                                 "+require_latency=0"], FREEZE_CYCLES + 20000)
+    problems = [] if ok else ["testbench:\n" + text]
+    replayed, result = replay_in_process(variant, folder, output)
+    if not replayed["passed"]:
+        problems.append(f"bit-exact model (automatic mode): {replayed['mismatches']}, first {replayed['first']}")
+
+    # frozen clocks of the model, and the release at the join inside the run
+    echo = result["seq_phase"] == PHASE_ECHO
+    joined = ((result["seq_status"] >> JOIN_BIT) & 1) == 1
+    frozen = np.flatnonzero(echo & ~joined)
+    released = np.flatnonzero(echo & joined)
+    print(f"{variant}: echo from clock {frozen[:1].tolist()}, join from {released[:1].tolist()}, "
+          f"{frozen.size} frozen clocks, phase codes {np.unique(result['phase'][frozen]).tolist()}")
+    if not frozen.size or not released.size or released[0] != frozen[-1] + 1:
+        problems.append(f"the slave's echo phase with its join must fall inside the run ({frozen.size} frozen, "
+                        f"{released.size} joined clocks)")
+    else:
+        # the same trace with the loop left running must not match, or the run cannot see the freeze
+        controls = seq_model.controls
+
+        def unfrozen(*arguments, **keywords):
+            return dict(controls(*arguments, **keywords), timing_freeze=0)
+
+        monkeypatch.setattr(seq_model, "controls", unfrozen)
+        running, _ = replay_in_process(variant, folder, output)
+        if running["mismatches"]["phase"] == 0:
+            problems.append("a loop that tracks through the frozen clocks gives the same phase codes")
+    report(problems)
+
+
+# -----------------------------------------------------------------------------
 # Overload at the minimum gain code
 # -----------------------------------------------------------------------------
 @pytest.mark.link_long
