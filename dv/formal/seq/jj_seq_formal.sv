@@ -237,6 +237,8 @@ module jj_seq_formal
       end
       canceller_start_in_slave_echo :
       assert (seq_ctrl.canceller_start == (u_seq.echo_slave && u_seq.phase_count == '0));
+      timing_frozen_until_join :
+      assert (seq_ctrl.timing_freeze == (u_seq.echo_slave && !u_seq.join_now));
       if (u_seq.echo_master && u_seq.phase_count == '0) begin
         schedule_restart_in_master_echo : assert (seq_pulse.dwell_restart);
       end
