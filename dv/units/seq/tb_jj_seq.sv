@@ -408,7 +408,6 @@ module tb_jj_seq;
         expected.adapt_mode = role ? ErrZero : ErrReference;
         expected.adapt_en   = (!role && joined) ? 5'b11111 : 5'b01100;
         if (role && frozen) expected.adapt_en = '0;
-        expected.timing_freeze = !role && !joined;
         expected.flywheel = !role;
         expected.canceller_start = !role && first_clock;
         expected.timing_freeze = !role && !joined;
