@@ -84,7 +84,7 @@ The features below are built and covered by the tests of `make test`.
   phase only after a minimum transmit wait from the last onset of far-end energy, which a window
   without the far end restarts, and its echo phase trains the
   cancellers alone until the MSE passes the timing threshold, with the reference generator on its
-  flywheel. Loss of the far end fails an attempt from the timing phase on, by the signal level in
+  flywheel and the timing loop coasting on its held frequency. Loss of the far end fails an attempt from the timing phase on, by the signal level in
   decision mode, by the correlation with the reference in reference mode and, in the trellis phase, by
   the absence of five-level decisions. The decision phase ends on five-level decisions counted on every
   pair. Nothing adapts on decisions before the reference phase: in the timing and align phases the loaded
