@@ -23,8 +23,14 @@ File                                            Coverage
                                                 pair map, alignment FIFO, reset synchronizer, phase stage,
                                                 register block, adaptation engine, reference generator,
                                                 timing loop (also closed on a sampled pulse at +-200 ppm),
-                                                deskew search, sequencer, estimator and monitor, each
-                                                against its own reference
+                                                deskew search (the lock from every logical pair at both
+                                                polarities and every offset, a badly deciding pair, the
+                                                attempt restart), sequencer (the master's canceller freeze
+                                                at detection, the lowest echo-only level with the far end
+                                                at random clocks of a window, the four-window line level,
+                                                the slave's settled gain windows, the canceller start and
+                                                the timing freeze until the join), estimator and monitor,
+                                                each against its own reference
 ``dv/units/decoder/test_decoder_unit.py``       Decoder on clean, noisy, saturated and restarted input,
                                                 trellis enable in mid-stream, against the decoder model
 ``dv/units/decoder/test_decoder_relock.py``     Output stage rejoining the survivors after a noise burst
@@ -39,16 +45,20 @@ File                                            Coverage
                                                 ADAPT_STATUS, APB write meeting a lane update, data-mode
                                                 slots and rate with the direction of a missed update at a
                                                 limit, the gain rule on zero targets, the entry load at
-                                                the move into timing, both training sequences, every
+                                                the move into timing, both training sequences, the
+                                                canceller stage kept into the reference phase, every
                                                 clock against the model
 ``dv/tests/test_link.py``                       Master and slave back to back (section 6), both enabled in
                                                 the same clock: link-up of EDGE at 100 m and +200 ppm and
                                                 REACH at 150 m and -200 ppm with crossed, inverted and
                                                 skewed pairs, error-free data within 2^21 periods,
-                                                latency, ``LINK_TIME``, applied map and skew, no overload,
+                                                latency from the class origin within its limit and equal
+                                                at every link-up, ``LINK_TIME``, applied map and skew, no
+                                                overload,
                                                 and the channel against a replay of its own traces
 ``dv/tests/test_link.py`` (``link_long``)       Link-up at 1 m and 50 m on both variants, the other offset
-                                                sign, the slave enabled first with the master at a random
+                                                sign, logical pair 0 on each physical pair (the timing
+                                                pair included), REACH at 160 m, the slave enabled first with the master at a random
                                                 clock up to 64 units later, phase-code wrap, latency at
                                                 three link-ups, retrain of the master or the slave alone,
                                                 a master failure while the slave is in its echo or
