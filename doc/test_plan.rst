@@ -54,12 +54,13 @@ File                                            Coverage
                                                 skewed pairs, error-free data within 2^21 periods,
                                                 latency from the class origin within its limit and equal
                                                 at every link-up, ``LINK_TIME``, applied map and skew, no
-                                                overload,
-                                                and the channel against a replay of its own traces
+                                                overload, and the channel against a replay of its own
+                                                traces
 ``dv/tests/test_link.py`` (``link_long``)       Link-up at 1 m and 50 m on both variants, the other offset
                                                 sign, logical pair 0 on each physical pair (the timing
-                                                pair included), REACH at 160 m, the slave enabled first with the master at a random
-                                                clock up to 64 units later, phase-code wrap, latency at
+                                                pair included), REACH at 160 m, the slave enabled first
+                                                with the master at a random clock up to 64 units later,
+                                                phase-code wrap, latency at
                                                 three link-ups, retrain of the master or the slave alone,
                                                 a master failure while the slave is in its echo or
                                                 decision phase, an open cable at both ends, and the monitor
