@@ -221,15 +221,15 @@ package jj_tb_regs_model;
       32'h2010_2739,  // kp 9 and 7, ki 3 and 2, rho 16, gear time 32
       32'h0010_443A,  // window 10, persistence 3, steps 4, retrain windows 4, data count 16
       32'h1080_FF20,  // gain 32, echo 255, timing 128, align 16
-      32'h0780_8080,  // reference 128, decision 128, attempt 1920
-      32'h1008_0410,  // echo dwell 16, gain settle 4, overload settle 8, hold-off 16
+      32'h0780_80E0,  // reference 224, decision 128, attempt 1920
+      32'h1008_0470,  // echo dwell 112, gain settle 4, overload settle 8, hold-off 16
       32'h028F_0666,  // timing 1638, reference 655
       32'h0666_1000,  // retrain 4096, signal 1638
       32'h0000_0010,
       32'h0000_4008,  // window 8, minimum correlation 64
       32'h1860_0830,  // level 48, count 8, length 96, run 8, detector on
       32'h0000_0800,  // MSE alarm 2048
-      32'h0018_0040,  // transmit wait 64, presence 24
+      32'h0018_00A0,  // transmit wait 160, presence 24
       32'h0000_0000,  // preset thresholds, see shadow_reset
       32'h0000_0000,
       32'h0000_0000,  // tracking bias 0
