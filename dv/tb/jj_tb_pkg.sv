@@ -344,9 +344,9 @@ package jj_tb_pkg;
   // Training-sequence generator
   // ---------------------------------------------------------------------------
 
-  localparam int TrainZero[4] = '{0, 3, 11, 19};
-  localparam int TrainFirst[4] = '{0, 8, 5, 2};
-  localparam int TrainSecond[4] = '{0, 17, 26, 30};
+  localparam int TrainZero[4] = '{27, 3, 11, 19};
+  localparam int TrainFirst[4] = '{4, 8, 5, 2};
+  localparam int TrainSecond[4] = '{15, 17, 26, 30};
 
   // bit k of the state holds s[n - k] after step n
   class jj_tb_training;
@@ -361,9 +361,8 @@ package jj_tb_pkg;
     function void next(output int symbol[4]);
       logic bit_now;
       bit_now = master ? (state[12] ^ state[32]) : (state[19] ^ state[32]);
-      state = {state[31:0], bit_now};
-      symbol[0] = bit_now ? -1 : 1;
-      for (int pair = 1; pair < 4; pair++) begin
+      state   = {state[31:0], bit_now};
+      for (int pair = 0; pair < 4; pair++) begin
         if (state[TrainZero[pair]]) symbol[pair] = 0;
         else symbol[pair] = (state[TrainFirst[pair]] ^ state[TrainSecond[pair]]) ? -1 : 1;
       end
