@@ -937,7 +937,7 @@ def test_master_cancellers_freeze_in_the_clock_after_the_trigger():
 
 
 def test_one_bin_from_the_second_lowest_level():
-    # pair 0 reads high, as it does with its two-level training symbols; ties count separately
+    # one pair reads far above the others, so the bin follows the second lowest; ties count separately
     thresholds = [200, 150, 120, 100, 80, 60, 40]
     fields = directed_fields(thresh_signal=400, bin_thresh=thresholds)
     cases = [([9000, 300, 2000, 250], [4, 4, 4, 4]), ([300, 300, 9000, 9000], [2, 2, 2, 2]),
@@ -1295,20 +1295,23 @@ def test_estimator_window_end_with_restart():
 
 
 def test_correlation_of_a_reference_far_end():
-    # a far end at level 1.0 on logical pair 0 (never zero) and 0.5 mean square on the others
+    # a far end at level 1.0 on every logical pair, each of mean square 0.5
     symbols = trellis.tsg_symbols("master", 4096).astype(np.int64)
     estimator = sq.Estimator(10)
     for row in symbols[:1024]:
         estimator.clock(True, False, [0] * 4, 128 * row, row)
-    assert estimator.done and estimator.corr[0] == 128 and 40 <= min(estimator.corr[1:]) <= max(estimator.corr[1:]) <= 90
+    expected = (128 * symbols[:1024] ** 2).sum(axis=0) // 1024
+    assert estimator.done and estimator.corr == expected.tolist()
+    assert 40 <= min(estimator.corr) <= max(estimator.corr) <= 90
     for row in symbols[1024:2048]:
         estimator.clock(True, False, [0] * 4, 128 * row, -row)
-    assert estimator.corr[0] == -128
+    expected = (-128 * symbols[1024:2048] ** 2).sum(axis=0) // 1024
+    assert estimator.corr == expected.tolist() and max(estimator.corr) < 0
 
 
 def test_flywheel_keeps_the_lock():
-    # locked on a clean sequence, then erasures only: the flywheel holds the lock, a plain generator
-    # loses it after 64 mismatches of one window
+    # locked on a clean sequence, then a five-level value that never matches: the flywheel holds the
+    # lock, a plain generator loses it after 64 mismatches of one window
     sequence = trellis.tsg_symbols("master", 2000)[:, 0].astype(np.int64)
     generators = [am.FlywheelGenerator(0), am.FlywheelGenerator(0)]
     for index in range(200):
@@ -1316,11 +1319,12 @@ def test_flywheel_keeps_the_lock():
             generator.observe(index, int(sequence[index]), 0)
     assert all(generator.locked for generator in generators)
     for index in range(200, 600):
-        generators[0].observe(index, 0, 1)
-        generators[1].observe(index, 0, 0)
+        generators[0].observe(index, 2, 1)
+        generators[1].observe(index, 2, 0)
     assert generators[0].locked and not generators[1].locked
-    # predictions run on: the flywheel generator still predicts the sequence
-    assert all((-1 if generators[0].bit(index) else 1) == sequence[index] for index in range(600, 700))
+
+    # predictions run on: the flywheel generator still predicts the three-level sequence of pair 0
+    assert all(generators[0].symbol(0, index) == sequence[index] for index in range(600, 700))
 
 
 # -----------------------------------------------------------------------------
@@ -1882,12 +1886,15 @@ def test_link_up_decodes_far_end_data(master, ideal_package):
     assert visited == [0, sq.START] + list(sq.ORDER_MASTER if master else sq.ORDER_SLAVE)
     attempt = result["attempts"][0]
     assert attempt["found"] == 1
-    assert attempt["map"] == {"phys": [2, 0, 3, 1], "invert": [0, 1, 0, 1], "skew": [0, 3, 1, 5]}
+    # every pair locks without a mismatch on this clean line, so the tie goes to physical pair 0, which
+    # carries logical pair 1, and that pair becomes the reference
+    assert attempt["map"] == {"phys": [2, 0, 3, 1], "invert": [0, 1, 0, 1], "skew": [0, 3, 1, 5],
+                              "reference": [2, 0, 3, 1].index(0)}
     assert attempt["bins"] is not None and attempt["move_clock"] == phases.index(sq.TIMING) - 1
     assert attempt["loads"][0] == (phases.index(sq.TIMING), {"pairs": [1] * 4, "entries": [0 if master else 8] * 4,
                                                               "bin": attempt["bins"][0]})
 
-    # the generator restarts with the new map: 33 signs, 64 checks, then the align exit
+    # the generator restarts with the new map: 33 zero flags, 64 checks, then the align exit
     done = [clock for clock, valid in attempt["searches"] if valid]
     assert len(done) == 1
     assert phases.index(sq.REFERENCE) == done[0] + 1 + 33 + 64 + 1
