@@ -1583,7 +1583,7 @@ module tb_jj_regs;
     write_reg(16'h05C, 32'hA975, result);
     write_reg(16'h064, 32'h0, result);
     write_reg(16'h100, 32'h2010_2739, result);
-    write_reg(16'h10C, 32'h0780_8080, result);
+    write_reg(16'h10C, 32'h0780_80E0, result);
     write_reg(16'h180, 32'h0, result);
     write_reg(16'h184, 32'h0800_0000, result);
     write_reg(16'h008, 32'h1, result);
