@@ -1903,13 +1903,17 @@ def test_link_up_decodes_far_end_data(master, ideal_package):
     c0 = attempt["c0"]
     applied = done[0] + 1 - c0
     y, y_log = attempt["y"], attempt["y_log"]
+    cleared = []
     for lane, (physical, sign) in enumerate(zip([2, 0, 3, 1], [1, -1, 1, -1])):
         skew = [0, 3, 1, 5][physical]
         for r in range(applied, applied + 12):
             k = r - 9
             expected = 0 if r - skew < applied else sign * y[k - skew, physical]
             assert y_log[k, lane] == expected, (lane, r)
-        assert np.any(y[applied - 9 - skew:applied - 9, physical] != 0) or skew == 0
+        cleared.extend(y[applied - 9 - skew:applied - 9, physical])
+
+    # half of the training symbols are 0, so the clear shows only in the cleared words taken together
+    assert np.any(np.array(cleared) != 0)
     valid = np.flatnonzero(result["valid"])
     assert valid.size > 5000
     c0 = result["attempts"][0]["c0"]
