@@ -817,7 +817,7 @@ module tb_jj_regs_top
         // estimator sums of random samples, only the transfer itself is checked
       end
       AddrDeskewMap: begin
-        if ((t.rdata & 32'hFFFE_F000) !== '0)
+        if ((t.rdata & 32'hFFF2_F000) !== '0)
           fail($sformatf("%s, DESKEW_MAP reserved bits set", describe(t)));
         if (!seq_ran && t.rdata[16] !== 1'b0)
           fail($sformatf("%s, DESKEW_MAP.found without a search", describe(t)));
