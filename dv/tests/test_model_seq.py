@@ -16,6 +16,9 @@ import jj_seq_model as sq  # noqa: E402
 import jj_timing_model as tm  # noqa: E402
 import jj_trellis as trellis  # noqa: E402
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import test_model_deskew as DESKEW_REFERENCE  # noqa: E402
+
 SMALL_UNIT = 4
 
 
@@ -1523,63 +1526,10 @@ def test_gear_moves_to_tracking():
 # Deskew search
 # -----------------------------------------------------------------------------
 def reference_search(quartets, start, role, win_log2, min_corr):
-    """(done clock, valid, map) of a search started in clock start, by brute force."""
-    size = 1 << min(12, max(6, win_log2))
-    quartets = np.asarray(quartets, dtype=np.int64)
-    clock = start + 1
-    while True:
-        runs = np.zeros(4, dtype=np.int64)
-        while True:
-            runs = np.where(quartets[clock] != 0, runs + 1, 0)
-            if (runs >= 33).any():
-                break
-            clock += 1
-        pair = int(np.flatnonzero(runs >= 33)[0])
-        signs = quartets[clock - 32:clock + 1, pair]
-        following = quartets[clock + 1:clock + 65, pair]
-        chosen = None
-        for invert in (False, True):
-            state = trellis.lfsr_state_from_signs(signs, invert)
-            predicted = trellis.tsg_from_state(role, state, 64)[:, 0].astype(np.int64)
-            expected = -predicted if invert else predicted
-            misses = int(np.sum(following != expected))
-            if misses <= 4 and chosen is None:
-                chosen = state
-        clock += 64
-        if chosen is not None:
-            break
-        clock += 1
-    first = clock + 1
-    _, early = trellis.lfsr_bits(role, 57, chosen)
-    symbols = trellis.tsg_from_state(role, early, size + 14).astype(np.int64)
-    correlators = np.zeros((4, 4, 15), dtype=np.int64)
-    for q in range(4):
-        for lane in range(4):
-            for delta in range(-7, 8):
-                correlators[q, lane, delta + 7] = sum(int(quartets[first + j, q]) * int(symbols[j + delta + 7, lane])
-                                                      for j in range(size))
-    picks = []
-    for q in range(4):
-        best = None
-        for lane in range(4):
-            for delta in range(-7, 8):
-                value = int(correlators[q, lane, delta + 7])
-                if best is None or abs(value) > abs(best[2]):
-                    best = (lane, delta, value)
-        picks.append(best)
-    done_clock = first + size + 60
-    lanes = [pick[0] for pick in picks]
-    deltas = [pick[1] for pick in picks]
-    valid = (sorted(lanes) == [0, 1, 2, 3] and min(abs(pick[2]) for pick in picks) >= min_corr * size // 256
-             and max(deltas) - min(deltas) <= 7)
-    if not valid:
-        return done_clock, False, None
-    result = {"phys": [0] * 4, "invert": [0] * 4, "skew": [0] * 4}
-    for q, (lane, delta, value) in enumerate(picks):
-        result["phys"][lane] = q
-        result["invert"][lane] = int(value < 0)
-        result["skew"][q] = delta - min(deltas)
-    return done_clock, True, result
+    """(done clock, valid, map) of a search started in clock start, by the brute-force search of the
+    zero-flag lock in test_model_deskew.py, which is written apart from the model."""
+    done, valid, result, _ = DESKEW_REFERENCE.reference_search(quartets, start, role, win_log2, min_corr)
+    return done, valid, result
 
 
 def far_end_quartets(role, n, phys, invert, skew, rng, noise=0.0, lead=40):
@@ -1618,7 +1568,9 @@ def test_search_finds_swapped_inverted_skewed_map(case, master):
     quartets = far_end_quartets(role, 1200, phys, invert, skew, rng)
     done, valid, result = run_search(quartets, 5, master)
     low = min(skew)
-    assert valid and result == {"phys": phys, "invert": invert, "skew": [s - low for s in skew]}
+    # on a clean line every candidate of physical pair 0 ties at no mismatch, so its own logical pair wins
+    assert valid and result == {"phys": phys, "invert": invert, "skew": [s - low for s in skew],
+                                "reference": phys.index(0)}
     assert (done, valid, result) == reference_search(quartets, 5, role, 6, 64)
 
 
@@ -1639,12 +1591,10 @@ def test_search_matches_brute_force(seed):
 
 
 def test_search_restarts_lock_after_failed_check():
-    # the first 33-run is followed by noise, so the check fails and the lock stage starts over
+    # random decisions on every pair during the first attempt make it fail, so the lock stage starts over
     rng = np.random.default_rng(9)
     quartets = far_end_quartets("master", 1500, [0, 1, 2, 3], [0] * 4, [0] * 4, rng)
-    quartets[40:104, 0] = rng.choice([-1, 1], 64)
-    quartets[:104, 1:] = 0
-    quartets[5:38, 0] = 1
+    quartets[:104] = rng.integers(-1, 2, (104, 4))
     result = run_search(quartets, 0, 0)
     assert result == reference_search(quartets, 0, "master", 6, 64)
     assert result[1] and result[0] > 104 + 64 + 52
