@@ -401,10 +401,11 @@ fault that the runs of the new design found in it.
        The search also prefers a split-cursor class on the pair that carries logical pair 0, whose
        +1 and -1 read as clean three-level symbols half a symbol off.
      - Serious
-     - None yet. A T-spaced FFE with two precursors at a fixed phase half a symbol from the peak faces
-       a first precursor as large as its cursor, which no preset entry decides at 1e-2. The next
-       design round must let the master choose its own sampling phase once before the search, or
-       score the search on more than the slicer error.
+     - The plan was revised and reviewed again (section 5, findings 30 to 34): three-level training on
+       every logical pair, so that no pair sends only +1 and -1, class designs that charge the first
+       postcursor, the master's cancellers trained to their floor, and the bin from four windows. The
+       floating-point loop traces the collapse to a reference one symbol off the class's cursor, not
+       to a rule of the lanes (``make ser-reference``).
      - ``tests/test_link.py::test_link_up[edge-100m-plus200ppm]`` (expected failure, both ends replayed
        bit for bit against the model over 114,466 clocks), ``make master-study`` and the generator's
        decision check (``python3 dv/model/jj_preset_gen.py --report``).
