@@ -213,10 +213,10 @@ The table below lists the checks that CI runs.
 |---|---|---|---|
 | Lint, Verilator -Wall and slang, both variants, slang on the synthesis wrappers, Verible format | clean | clean | `make lint` |
 | Yosys elaboration, latches, loops, multiple drivers, block outputs not driven by a flip-flop, unit outputs not driven by a flip-flop and not listed | none | none | `make elab` |
-| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 798 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 57 expected failures (the two CI link-ups and 55 checks of the preset table, see known issues), with the proofs and the mutant rows in one pool of 8 workers in 1,700 s at commit `bf82e11` | all pass | `make test` |
-| Proofs (alignment FIFO, commit of all 35 shadow words, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, monitor bad-window count and its clears, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 766 and 700 s) except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
-| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 51 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 55, as items of the pool above at commit `bf82e11` (the canceller proof rows 7 and 40 took 1,473 and 1,369 s) | at most 2 waived | `make ci` (`--mutants all`), or `make mutants` alone |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 1,841 s (about 31 min), passed, at commit `bf82e11` (lint and elaboration 141 s, tests, proofs and mutants 1,700 s), missed by about a minute. A whole-block synthesis ran beside it on one core the whole time. The last run without other jobs, at commit `654c23f`, took 1,665 s | 30 min | `bash .ci/run` |
+| Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 900 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 62 expected failures (the two CI link-ups, 58 checks of the preset table, and the canceller-stage and timing-freeze cases, whose 1 m stimulus does not reach the phase they check, all listed in the known issues), with the proofs and the mutant rows in one pool of 8 workers in 1,688 s at commit `80a6fe9` | all pass | `make test` |
+| Proofs (alignment FIFO, commit of all 35 shadow words, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, monitor bad-window count and its clears, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 597 and 567 s), the sequencer proof now with the echo-only level, the canceller freeze while confirming, the canceller start and the timing freeze, except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
+| Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 65 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 69, as items of the pool above at commit `80a6fe9` (the canceller proof rows 7 and 40 took 1,251 and 1,093 s) | at most 2 waived | `make ci` (`--mutants all`), or `make mutants` alone |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 1,824 s (about 30.4 min), passed, at commit `80a6fe9` (lint and elaboration 136 s, tests, proofs and mutants 1,688 s), missed by 24 s, with no other job on the machine | 30 min | `bash .ci/run` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | not run on this release. The last measurement, 6,448 s (about 107 min) at commit `31b5f09`, missed | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
@@ -329,9 +329,10 @@ but a release needs none.
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
 | Largest step shift of the cancellers | Settled. The canceller lanes hold 9 guard bits with a regressor shift of 6, so every step shift from 0 to 15 is exact and unbiased, and the data-mode shift of 10 is 32 times finer than the earlier shift of 15 |
 | Gain reference of the top-level testbench | It takes the impulse hold from the monitor instead of computing it, so in `test_top.py::test_gain_override_and_agc` only the model checks the hold itself. |
+| Top-level checks of the canceller stage and the timing freeze | `test_adapt_top.py::test_canceller_stage_kept_into_reference` and `test_seq_top.py::test_slave_timing_freeze_until_the_join` (strict expected failures) replay every clock against the model, but their 1 m stimulus never leaves the timing phase, so the reference phase of the master and the echo phase of the slave are not reached. The rules are checked clock by clock in the adaptation and sequencer unit testbenches and by mutant rows 86 to 89 and 94 |
 | Coverage target (`make coverage`) | Not built yet. |
 | Full-width REACH decoder metric proof | Runs only with `JJ_FORMAL_LONG=1`. At induction depth 3 it had no result within 33 minutes, so CI proves it at reduced width and full width for EDGE only. |
-| Expected failures and errors | The expected failures of the link-up, convergence, 1 m link and preset cases accept only an `AssertionError`, so a build error, a missing file, a time-out or any other exception fails CI. A simulation that ends on a signal or without its closing line (`TEST PASSED` or `TEST FAILED` of the link testbench, `TB RESULT` of the top-level testbench) fails as well, and so does an exception of the model replay in the 1 m link cases. Within a run that reports, each case still gathers every failed check into one assertion. A design assertion in an expected link-up failure (fewer than the 50 errors that stop the run) or a mismatch against the model in an expected convergence or 1 m link failure therefore still reads as the expected failure. The rule was checked in an earlier release with a missing file and with stand-in simulators that crash or report a miss. In this release the 55 preset checks and the two CI link-ups fail as expected with an `AssertionError` in the CI run of section 5.1. The durations that `make ci` prints show whether the link-ups ran to their watchdog. |
+| Expected failures and errors | The expected failures of the link-up, convergence, 1 m link and preset cases accept only an `AssertionError`, so a build error, a missing file, a time-out or any other exception fails CI. A simulation that ends on a signal or without its closing line (`TEST PASSED` or `TEST FAILED` of the link testbench, `TB RESULT` of the top-level testbench) fails as well, and so does an exception of the model replay in the 1 m link cases. Within a run that reports, each case still gathers every failed check into one assertion. A design assertion in an expected link-up failure (fewer than the 50 errors that stop the run) or a mismatch against the model in an expected convergence or 1 m link failure therefore still reads as the expected failure. The rule was checked in an earlier release with a missing file and with stand-in simulators that crash or report a miss. In this release the 58 preset checks, the two CI link-ups and the two top-level cases below fail as expected with an `AssertionError` in the CI run of section 5.1. The durations that `make ci` prints show whether the link-ups ran to their watchdog. |
 | Coefficient tag check at the top level | A stale response cannot outlive the shortest legal reset pulse, so the tag comparison is exercised only by the register unit testbench. |
 | Reset pulses shorter than three clocks | Outside the specification. Such a pulse can raise the warning without a reset and skip a release load. |
 | Verible default format | It removes the column alignment of parameter lists, so those lists are not aligned. |
