@@ -468,24 +468,16 @@ module jj_deskew
 
   // The start transforms must give the far end's own bits around a lock
   // point on a run of either polynomial from its seed.
-  localparam int CheckSteps = 160;
   localparam int CheckFirst = 64;
   localparam int CheckLast = 100;
 
   function automatic logic gen_masks_hold();
-    logic [CheckSteps-1:0] bits;
-    logic [      TsgW-1:0] state;
-    logic [      TsgW-1:0] window;
-    int                    tap;
-    logic                  hold;
+    logic [TsgRunSteps-1:0] bits;
+    logic [       TsgW-1:0] window;
+    logic                   hold;
     hold = 1'b1;
     for (int role = 0; role < NumRoles; role++) begin
-      state = (role == RoleMaster) ? TsgSeedSlave : TsgSeedMaster;
-      tap   = (role == RoleMaster) ? TsgTapSlave : TsgTapMaster;
-      for (int n = 0; n < CheckSteps; n++) begin
-        bits[n] = state[TsgW-1] ^ state[tap-1];
-        state   = {state[TsgW-2:0], bits[n]};
-      end
+      bits = tsg_far_run(role == RoleMaster);
       for (int l = 0; l < NumPairs; l++) begin
         for (int i = CheckFirst; i <= CheckLast; i++) begin
           for (int k = 0; k < TsgW; k++) window[k] = bits[i-k];

@@ -28,7 +28,6 @@ module jj_deskew_lock
   localparam int CandidateW = $clog2(NumCandidates);
   localparam int MissW = $clog2(CheckMaxMiss + 2);
   localparam int RoleMaster = 1;
-  localparam int CheckSteps = 160;
 
   localparam logic [MissW-1:0] MissLimit = MissW'(CheckMaxMiss + 1);
 
@@ -204,21 +203,14 @@ module jj_deskew_lock
   // The sign masks must give the generator's own signs on a run of either
   // polynomial from its seed.
   function automatic logic sign_masks_hold();
-    logic   [CheckSteps-1:0] bits;
-    flags_t                  state;
-    flags_t                  window;
-    int                      tap;
-    logic                    hold;
+    logic   [TsgRunSteps-1:0] bits;
+    flags_t                   window;
+    logic                     hold;
     hold = 1'b1;
     for (int role = 0; role < NumPolarities; role++) begin
-      state = (role == RoleMaster) ? TsgSeedSlave : TsgSeedMaster;
-      tap   = (role == RoleMaster) ? TsgTapSlave : TsgTapMaster;
-      for (int n = 0; n < CheckSteps; n++) begin
-        bits[n] = state[TsgW-1] ^ state[tap-1];
-        state   = {state[TsgW-2:0], bits[n]};
-      end
+      bits = tsg_far_run(role == RoleMaster);
       for (int l = 0; l < NumPairs; l++) begin
-        for (int i = TsgW + TsgTapSpan; i < CheckSteps; i++) begin
+        for (int i = TsgW + TsgTapSpan; i < TsgRunSteps; i++) begin
           for (int k = 0; k < TsgW; k++) window[k] = bits[i-TsgZeroTap[l]-k];
           if ((^(window & SignMask[role][l])) != (bits[i-TsgSignTapA[l]] ^ bits[i-TsgSignTapB[l]])) begin
             hold = 1'b0;

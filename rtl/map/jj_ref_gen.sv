@@ -313,24 +313,16 @@ module jj_ref_gen
 
   // The acquire transforms must give the far end's own bits from its zero
   // flags on a run of either polynomial from its seed.
-  localparam int CheckSteps = 160;
   localparam int CheckFirst = 64;
   localparam int CheckLast = 100;
 
   function automatic logic acquire_masks_hold();
-    logic [CheckSteps-1:0] bits;
-    logic [      TsgW-1:0] state;
-    logic [      TsgW-1:0] flags;
-    int                    tap;
-    logic                  hold;
+    logic [TsgRunSteps-1:0] bits;
+    logic [       TsgW-1:0] flags;
+    logic                   hold;
     hold = 1'b1;
     for (int role = 0; role < NumRoles; role++) begin
-      state = (role == RoleMaster) ? TsgSeedSlave : TsgSeedMaster;
-      tap   = (role == RoleMaster) ? TsgTapSlave : TsgTapMaster;
-      for (int n = 0; n < CheckSteps; n++) begin
-        bits[n] = state[TsgW-1] ^ state[tap-1];
-        state   = {state[TsgW-2:0], bits[n]};
-      end
+      bits = tsg_far_run(role == RoleMaster);
       for (int l = 0; l < NumPairs; l++) begin
         for (int i = CheckFirst; i <= CheckLast; i++) begin
           for (int k = 0; k < TsgW; k++) flags[k] = bits[i-TsgZeroTap[l]-k];

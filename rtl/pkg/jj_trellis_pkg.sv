@@ -95,6 +95,21 @@ package jj_trellis_pkg;
     return {state[TsgW-2:0], feedback};
   endfunction
 
+  // First bits of the far end's generator from its seed, which the
+  // elaboration checks of the constant transforms compare against
+  localparam int TsgRunSteps = 160;
+
+  function automatic logic [TsgRunSteps-1:0] tsg_far_run(logic local_master);
+    logic [TsgRunSteps-1:0] bits;
+    logic [       TsgW-1:0] state;
+    state = local_master ? TsgSeedSlave : TsgSeedMaster;
+    for (int n = 0; n < TsgRunSteps; n++) begin
+      state   = tsg_step(state, !local_master);
+      bits[n] = state[0];
+    end
+    return bits;
+  endfunction
+
   // taps of the four logical pairs
   localparam int TsgPairs = 4;
   localparam int TsgZeroTap[TsgPairs] = '{27, 3, 11, 19};
