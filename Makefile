@@ -288,7 +288,7 @@ ser-fixed:
 	$(SER_ENV) $(PYTHON) dv/model/jj_ser_fixed.py --variant reach,edge --workers $(SER_WORKERS) \
 	  --out '$(BUILD)/ser/fixed_{variant}.txt' --cache $(BUILD)/ser/fixed
 
-# unit synthesis and timing at the slow corner, outside the repository
+# unit synthesis and timing at both corners, outside the repository
 SYN_BUILD ?= $(abspath ..)/jj_dsp_syn
 # The units of the second loop read no field that differs between the variants.
 synth-units:
@@ -297,7 +297,7 @@ synth-units:
 	@for u in timing deskew seq err_est; do \
 	  syn/run_synth.sh $$u edge $(SYN_BUILD) || exit 1; done
 
-# Full-size synthesis and timing at the slow corner, unit by unit, both
+# Full-size synthesis and timing at both corners, unit by unit, both
 # variants, one run at a time. The whole block in one run outgrew a shared
 # 24 GB machine. The address space of each run is capped, so that a run that
 # outgrows the machine stops itself, and its run time and peak memory are kept.
@@ -311,9 +311,10 @@ synth:
 	    syn/run_synth.sh $$u $$v $(SYN_BUILD) synth || exit 1; done; done
 
 # the whole block in one run, for a machine with the memory to spare
+SYN_VARIANTS ?= edge reach
 synth-block:
 	@mkdir -p $(SYN_BUILD)
-	@for v in edge reach; do \
+	@for v in $(SYN_VARIANTS); do \
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
 

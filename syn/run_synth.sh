@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
 # run_synth.sh
-# Synthesis, floorplan and WC timing of one target
+# Synthesis, floorplan and timing of one target
 # =============================================================================
 
 set -euo pipefail
@@ -100,21 +100,23 @@ fi
 elapsed=$(($(date +%s) - start))
 
 # -----------------------------------------------------------------------------
-# WC timing
+# Timing
 # -----------------------------------------------------------------------------
 
 timing_tcl=$log_dir/jj_timing_$stage.tcl
 timing_log=$log_dir/jj_timing_$stage.log
 
-# Recovery and removal checks are switched off because the reset nets have no
-# buffers before placement. Only data pins are timed.
+# Recovery, removal and the clear-to-output arcs stay off, because the reset
+# nets have no buffers before placement. Only data pins are timed, setup and
+# hold at both corners.
 cat > "$timing_tcl" << 'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(JJ_ODB) $::env(JJ_SDC)
 set sta_recovery_removal_checks_enabled 0
+set sta_preset_clear_arcs_enabled 0
 
-proc worst_end { args } {
-  set ends [find_timing_paths -path_delay max -scenes WC -group_path_count 1 {*}$args]
+proc worst_end { delay scene args } {
+  set ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 {*}$args]
   if { [llength $ends] == 0 } {
     return ""
   }
@@ -151,8 +153,11 @@ proc print_end { label end } {
   puts "jj_timing ${label}_depth [logic_depth $end]"
 }
 
-print_end worst [worst_end]
-print_end internal [worst_end -from [all_registers] -to [all_registers]]
+print_end worst [worst_end max WC]
+print_end internal [worst_end max WC -from [all_registers] -to [all_registers]]
+print_end setup_bc [worst_end max BC]
+print_end hold_wc [worst_end min WC]
+print_end hold_bc [worst_end min BC]
 
 # worst path ending in each unit of the top, the top's own flip-flops as "top"
 set unit_pins [dict create]
@@ -165,9 +170,14 @@ foreach pin [all_registers -data_pins] {
   dict lappend unit_pins $unit $pin
 }
 foreach unit [lsort [dict keys $unit_pins]] {
-  set end [worst_end -to [dict get $unit_pins $unit]]
+  set end [worst_end max WC -to [dict get $unit_pins $unit]]
   if { $end != "" } {
     puts "jj_timing unit $unit [format %.1f [get_property $end slack]]\
+      [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]"
+  }
+  set end [worst_end min BC -to [dict get $unit_pins $unit]]
+  if { $end != "" } {
+    puts "jj_timing unit_hold $unit [format %.1f [get_property $end slack]]\
       [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]"
   }
 }
@@ -215,7 +225,10 @@ foreach key [lsort [array names cell_count]] {
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1
 report_checks -path_delay max -scenes WC -format full -fields {fanout} -digits 1 \
   -from [all_registers] -to [all_registers]
+report_checks -path_delay min -scenes BC -format full -fields {fanout} -digits 1
+report_checks -path_delay min -scenes WC -format full -fields {fanout} -digits 1
 report_tns -max -digits 1
+report_tns -min -digits 1
 EOF
 
 if ! JJ_ODB=$odb JJ_SDC=$sdc "${flow[@]}" run RUN_SCRIPT="$timing_tcl" \
@@ -239,6 +252,11 @@ endpoint=$(field worst_end)
 depth=$(field worst_depth)
 internal=$(field internal_slack)
 internal_depth=$(field internal_depth)
+setup_bc=$(field setup_bc_slack)
+hold_wc=$(field hold_wc_slack)
+hold_bc=$(field hold_bc_slack)
+hold_start=$(field hold_bc_start)
+hold_end=$(field hold_bc_end)
 counted=$(field counted_cells)
 cells=$(sed -nE 's/^ *([0-9]+)( +[0-9.eE+-]+)? +cells$/\1/p' "$stat" 2> /dev/null | tail -n 1)
 area=$(sed -nE "s/^ *Chip area for (top )?module '.*': ([0-9.]+)$/\2/p" "$stat" 2> /dev/null | tail -n 1)
@@ -249,7 +267,8 @@ if [ "$stage" = floorplan ]; then
   fp_area=$(sed -nE 's/^Design area ([0-9.]+) um\^2.*/\1/p' "$log_dir/2_1_floorplan.log" 2> /dev/null | tail -n 1)
 fi
 
-for value in slack startpoint endpoint depth internal internal_depth counted cells area fp_area; do
+for value in slack startpoint endpoint depth internal internal_depth setup_bc hold_wc hold_bc \
+  hold_start hold_end counted cells area fp_area; do
   if [ -z "${!value}" ] || [ "${!value}" = none ]; then
     echo "error: $value missing from the reports" >&2
     exit 1
@@ -263,22 +282,35 @@ if [ "$stage" = synth ] && [ "$counted" != "$cells" ]; then
   exit 1
 fi
 
-if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
-  verdict=violated
-else
-  verdict=met
+negative() {
+  awk -v s="$1" 'BEGIN { exit !(s < 0) }'
+}
+
+setup_verdict=met
+hold_verdict=met
+if negative "$slack" || negative "$setup_bc"; then
+  setup_verdict=violated
+fi
+if negative "$hold_wc" || negative "$hold_bc"; then
+  hold_verdict=violated
 fi
 
 printf '%-15s %s\n' \
   target "$nickname" \
   stage "$stage" \
-  setup "$verdict" \
+  setup "$setup_verdict" \
+  hold "$hold_verdict" \
   wns_wc_ps "$slack" \
+  wns_bc_ps "$setup_bc" \
+  whs_wc_ps "$hold_wc" \
+  whs_bc_ps "$hold_bc" \
   reg2reg_wc_ps "$internal" \
   reg2reg_depth "$internal_depth" \
   startpoint "$startpoint" \
   endpoint "$endpoint" \
   logic_depth "$depth" \
+  hold_start "$hold_start" \
+  hold_end "$hold_end" \
   cells "$cells" \
   area_um2 "$area" \
   fp_area_um2 "$fp_area" \
@@ -286,7 +318,13 @@ printf '%-15s %s\n' \
 
 # unit, worst slack of the paths ending in it, start, end
 sed -n 's/^jj_timing unit /unit           /p' "$timing_log"
+sed -n 's/^jj_timing unit_hold /unit_hold      /p' "$timing_log"
 
 # unit or part, cells, area in um2, flip-flops
 sed -n 's/^jj_timing size /unit_size      /p' "$timing_log"
 sed -n 's/^jj_timing part /unit_part      /p' "$timing_log"
+
+if [ "$setup_verdict" != met ] || [ "$hold_verdict" != met ]; then
+  echo "error: $nickname $stage: setup $setup_verdict, hold $hold_verdict" >&2
+  exit 1
+fi

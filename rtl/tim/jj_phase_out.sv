@@ -8,6 +8,7 @@ module jj_phase_out
 (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              core_rst_warn,
     input  logic              ovr_en,
     input  logic [PhaseW-1:0] ovr_value,
     input  logic              loop_active,
@@ -26,11 +27,13 @@ module jj_phase_out
 
   assign target    = ovr_en ? ovr_value : loop_active ? loop_target : phase_code;
   assign delta     = target - phase_code;
-  assign step_up   = delta != '0 && delta <= HalfTurn;
-  assign step_down = delta > HalfTurn;
+  assign step_up   = !core_rst_warn && delta != '0 && delta <= HalfTurn;
+  assign step_down = !core_rst_warn && delta > HalfTurn;
 
-  // Reset by the power-on reset only. The override comes from the core domain,
-  // whose lone reset asserts through flops, so it never changes asynchronously.
+  // Reset by the power-on reset only. The override and the loop outputs are
+  // cleared through the clear pins of the core flops, a path that no timing
+  // step covers, so the code holds from the core reset's warning clock until
+  // its release and never captures them in the clock after the clear.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_code <= PhaseReset;
@@ -54,6 +57,13 @@ module jj_phase_out
   holds_without_override :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       ovr_en || loop_active
+  ) |-> phase_code == $past(
+      phase_code
+  ));
+
+  holds_in_core_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      core_rst_warn
   ) |-> phase_code == $past(
       phase_code
   ));

@@ -620,13 +620,14 @@ module jj_dsp
   );
 
   jj_phase_out u_phase_out (
-      .clk        (clk),
-      .rst_n      (por_rst_n),
-      .ovr_en     (ctrl.phase_ovr_en),
-      .ovr_value  (ctrl.phase_ovr),
-      .loop_active(loop_active),
-      .loop_target(loop_target),
-      .phase_code (phase_code)
+      .clk          (clk),
+      .rst_n        (por_rst_n),
+      .core_rst_warn(core_rst_warn),
+      .ovr_en       (ctrl.phase_ovr_en),
+      .ovr_value    (ctrl.phase_ovr),
+      .loop_active  (loop_active),
+      .loop_target  (loop_target),
+      .phase_code   (phase_code)
   );
 
   // ---------------------------------------------------------------------------
