@@ -469,6 +469,13 @@ when delta is 65 to 127, and holds when delta is 0. After a commit that changes 
 step is presented in the second clock after the access clock of the commit. The stage is reset to 0 by
 the power-on reset only, so neither reset alone moves the sampling clock.
 
+The code holds from the warning clock of a core reset (section 3.1) until the internal core reset is
+released. It does not change at the edge that ends the warning clock, nor at the edge that ends any clock
+in which the internal core reset is asserted, whatever the target. From the clock that begins at the
+release edge on, the stage follows its target again. The core reset clears the
+override and the loop outputs through the clear pins of their flip-flops, and no timing step covers the
+path from a clear pin into the stage, so the hold keeps that path from being captured.
+
 6.9 Reference generator
 -----------------------
 
