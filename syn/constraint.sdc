@@ -35,9 +35,8 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
 
-# Resets only reach asynchronous clear pins and the reset synchronizer. Their
-# release is timed as recovery from the synchronizer flops at the top, once the
-# reset tree is buffered, so the ports themselves carry no timing.
+# Resets reach only clear pins and, at the top, the reset synchronizer, whose
+# flops assert and release every domain on clk. The ports carry no timing.
 set reset_ports [get_ports -quiet {rst_n presetn core_rst_n apb_rst_n por_rst_n}]
 if { [llength $reset_ports] > 0 } {
   set_false_path -from $reset_ports
