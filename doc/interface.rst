@@ -45,8 +45,10 @@ and decides link fail on high MSE or loss of signal.
 2 Ports
 =======
 
-All ports are synchronous to ``clk``. Multi-pair ports are packed arrays with pair 0 in the least
-significant element. Symbols are 3-bit two's complement values from -2 to +2.
+All ports are synchronous to ``clk``. On a slave the phase code moves ``clk`` with the ADC sampling
+instant. A step of +1, 127 to 0 included, delays the next edge by 1/128 symbol, so a wrap neither skips
+nor repeats a far-end symbol. Multi-pair ports are packed arrays with pair 0 in the least significant
+element. Symbols are 3-bit two's complement values from -2 to +2.
 
 ==================  =====  ==========  ==============================================================
 Port                Dir    Width       Description
@@ -116,7 +118,9 @@ the internal core reset is asserted, completes with PSLVERR. A coefficient trans
 clock is the warning clock, or that is still waiting in it, also completes with PSLVERR, in the first
 clock in which the internal core reset is asserted. The APB reset behaves the same way towards the core. The internal reset of a domain
 is released at the second rising edge of ``clk`` after its input rises (the power-on reset after either
-input rises). An input reset pulse must be at least three clocks long.
+input rises). An input reset pulse must be at least three clocks long. The two inputs must never change
+in opposite directions within three clocks of each other, and a power-on reset holds both low together
+for at least three clocks.
 
 3.2 Core reset alone
 --------------------
@@ -135,7 +139,8 @@ the first clock after release. If the uncommitted flag is set at that moment, th
 active configuration keeps its reset values and ``STATUS.cfg_hold`` is set. Software must then commit to
 leave this state, because a mixture of committed and uncommitted shadows must never reach the link.
 Neither load (this one, or the shadow load of section 3.3) takes place while the other domain's reset is
-due.
+due (from its warning clock to its release). The domain released keeps its reset values, and
+``STATUS.cfg_hold`` stays 0.
 An access to a core-backed location in the first clock after ``rst_n`` rises still completes with
 PSLVERR, because the internal reset is released two clocks later. Core-backed accesses complete normally
 when their setup clock is the third clock after ``rst_n`` rises (the clock after the release) or later.
@@ -147,12 +152,14 @@ An APB reset alone leaves the link running on its active configuration and coeff
 interrupt status, the interrupt mask, ``irq`` and the uncommitted flag, and aborts a transfer in
 progress without a response when the internal APB reset asserts. Until then (two clocks after
 ``presetn`` falls) a waiting transfer can still complete, with ``pready`` raised even if the master has
-already dropped ``psel``. When the internal APB reset is released, the shadow registers are loaded
-from the active configuration in the first clock after release, and ``pready`` stays low until that load
-is done. A transfer presented in the first clock after ``presetn`` rises is therefore held with ``pready``
-low and completes normally once the APB domain is out of reset. A coefficient response that arrives for
-a transfer aborted by an APB reset is discarded because its tag does not match. A coefficient write
-already issued when an APB reset aborts its transfer stays stored.
+already dropped ``psel``. Whether the write of such a transfer, or of one that the reset aborts, takes
+place follows section 9.1. When the internal APB reset is released, the shadow registers are loaded from
+the active configuration in the first clock after release, and ``pready`` stays low until that load is
+done. A transfer presented in the first clock after ``presetn`` rises is therefore held with ``pready``
+low and completes normally once the APB domain is out of reset. It is taken in the clock after the
+shadow load, like a transfer first seen in its access phase (section 9.1), so a read returns the loaded
+shadows. A coefficient response that arrives for a transfer aborted by an APB reset is discarded
+because its tag does not match.
 
 3.4 Synchronized inputs
 -----------------------
@@ -205,13 +212,15 @@ The following operators are used in this specification, for integers v and k >= 
 
 The receive path is described by sample index. While the path is stopped (``CTRL.run`` = 0 or
 ``link_enable`` = 0, or the core in reset) every delay line, pipeline register, decision history,
-accumulator, window counter, FIFO, path metric and survivor of the path is held at zero, the DC estimate
-is zero and every gain code is held at 16 (or at the override). Coefficients and the active configuration
-are not cleared by a stop.
+accumulator, window counter, FIFO, path metric and survivor of the path is held at zero, and the DC
+estimate is zero. ``pga_gain`` takes 16 (or the override codes) at the edge that ends the first stopped
+clock, so in that clock it still shows the codes that the last running clock left. Coefficients and the
+active configuration are not cleared by a stop.
 
 In test mode the path runs from the second clock after the access clock of the commit that sets
 ``CTRL.run``, provided the synchronized ``link_enable`` is 1 by then and ``STATUS.cfg_hold`` is 0, and it
-stops from the second clock after the access clock of the commit that clears ``CTRL.run``.
+stops from the second clock after the access clock of the commit that clears ``CTRL.run``. It follows a
+change of ``link_enable`` three clocks later.
 ``rx_status[0]`` equals ``CTRL.loc_ok`` from clock c0 + 1 through the clock after the path stops. In
 automatic mode the path runs in every clock in which the sequencer holds a phase other than idle, so c0 is
 the first clock of an attempt (section 12). Let c0 be the first clock in
@@ -237,9 +246,9 @@ rx_symbol for index k                       c0 + k + L
 
 L is 30 (EDGE) or 38 (REACH). Status words and counters (``OVL_FLAGS`` and every counter of section
 9.3) are cleared by the core reset, and the counters that section 9.3 lists for ``COMMIT.clear`` also by
-that write, so a stop leaves them unchanged, and no window ends while the path is stopped. While the path is stopped, ``pga_gain`` shows the override codes when ``GAIN_OVR.enable`` is 1
-and 16 otherwise. The configuration must not change while the path runs if a bit-exact
-comparison is made, with the one exception of the phase override.
+that write, so a stop leaves them unchanged, and no window ends while the path is stopped. The
+configuration must not change while the path runs if a bit-exact comparison is made, with the one
+exception of the phase override.
 
 6 Receive Path
 ==============
@@ -260,6 +269,9 @@ pair p. The DC estimate dc_p is a 24-bit accumulator with 2^-14 ADC LSB resoluti
   Otherwise dc_p holds. The DC control reaches the front end through a register of the adaptation engine,
   like the lane command, because the next values of these controls are not known in the engine. DC
   restore has no leakage, because the estimate must hold a real offset.
+
+Because the update follows the decisions, the restore removes an offset below half a symbol level at the
+slicer input. From a larger one it settles a whole number of levels away, with wrong decisions.
 
 Overload detection counts full-scale samples (a_p[k] = -512 or +511) per pair. A window ends with
 sample k when the low W bits of k are all ones, where W is ``OVL_CFG.win_log2`` (values below 4 act as
@@ -818,8 +830,9 @@ pair q to delta_q minus the smallest delta_q, so the latest-arriving pair has sk
 pair to l*. In the clock after the scan ends the search reports done with the valid flag and returns to
 idle, and a valid result is applied from the next clock on. An invalid result changes nothing. The
 applied map, skew and reference pair are set to the identity map (``phys_l = l``, no inversion, skew 0)
-and reference pair 0 by the sequencer's clear request, and while the path is stopped they hold.
-``DESKEW_MAP`` and ``DESKEW_SKEW`` show them.
+and reference pair 0 by the sequencer's clear request, and while the path is stopped they hold. The
+core reset sets the same values, with ``DESKEW_MAP.found`` 0. ``DESKEW_MAP`` and ``DESKEW_SKEW`` show
+them.
 
 While the path is stopped the search is in idle. A stop ends a search in progress without a done, and a
 start in a stopped clock is ignored. A clear request also ends a search in progress without a done, and a
@@ -959,15 +972,22 @@ zero pattern equals another pair's, and no pair's symbols or their negation equa
 9.1 APB protocol
 ----------------
 
-The port is an APB4 slave with a 16-bit byte address. ``paddr[1:0]`` is ignored. ``pready`` and
-``pslverr`` are driven by flip-flops, so no input reaches them combinationally. A configuration or status
-register access completes in its first access clock (no wait state), and a read returns the contents
-held in the clock in which the transfer is first selected. A coefficient write is stored at the edge
-that ends its first access clock and completes one clock later. A coefficient read completes within
-eight wait states (five in this release). A transfer first seen in its access phase, without a setup
-clock, takes one extra wait state. ``pprot`` is ignored. Write strobes apply per byte
-to every register outside the coefficient window, and COMMIT and the write-one-to-clear bits act only
-when ``pstrb[0]`` is 1. A coefficient write needs all four strobes.
+The port is an APB4 slave with a 16-bit byte address. ``paddr[1:0]`` and ``pprot`` are ignored.
+``pready`` and ``pslverr`` are driven by flip-flops, so no input reaches them combinationally. A
+configuration or status register access completes in its first access clock (no wait state), and a read
+returns the contents held in the clock in which the transfer is first selected. A coefficient write is
+stored at the edge that ends its first access clock and completes one clock later. A coefficient read
+completes within eight wait states (five in this release). A coefficient access refused by section 9.5
+completes in its first access clock, like a register access. A transfer first seen in its access phase,
+without a setup clock, takes one extra wait state. It is decided in that clock as in a setup clock, so
+its completion and the store of a coefficient write come one clock later.
+
+A register write takes place only if ``psel`` and ``penable`` are 1 in the clock that raises ``pready``.
+A coefficient write is issued at the edge that ends the clock that decides it, unless the next clock is
+the warning clock of either reset (section 3.1). Once issued, it is stored even if ``psel`` falls or the
+transfer is aborted. Write strobes apply per byte to every register outside the coefficient window, and
+COMMIT and the write-one-to-clear bits act only when ``pstrb[0]`` is 1 (bit 8 of ``IRQ_STATUS`` also
+needs ``pstrb[1]``). A coefficient write needs all four strobes.
 
 9.2 Shadowed configuration
 --------------------------
@@ -1143,7 +1163,7 @@ Class    Filter        Tap field                       Width       Signed       
 4        Tail DFE      1 to 16 (postcursor number)     14          yes          0
 =======  ============  ==============================  ==========  ===========  =================
 
-A coefficient write is in use from the third clock after its access clock. While the path runs, each
+A coefficient write is in use from the clock after its first access clock. While the path runs, each
 product uses the coefficient held in the clock in which the product is formed. The FFE products of s[k]
 use the coefficients held in clock c0 + k + 4 and z[k] uses the slicer gain held in clock c0 + k + 6. In
 the tail DFE each product f_i * b[m] uses f_i as held in clock c0 + m + 9, the clock in which b[m] is first
@@ -2399,8 +2419,8 @@ never rises. The far-end level of pair p is ``F_p = max(0, sig_p - E_p)``, from 
 same clock, so a level done judges F_p with E_p as held before its own update. Because E_p is a minimum,
 a window that the far end fills only in part raises neither E_p nor the level against which later
 windows are judged, and the next full window triggers. The far end must not start to transmit before the
-dwell has ended, or E_p takes in the far end and the phase times out, which ``SEQ_FAREND.tx_wait`` on the
-slave avoids (section 12.4). After the dwell the phase detects the far end in two steps.
+dwell has ended, because E_p would then take in the far end. ``SEQ_FAREND.tx_wait`` on the slave avoids
+this (section 12.4). After the dwell the phase detects the far end in two steps.
 
 * **Trigger.** A level done at which E_p is known in that clock, so after at least one earlier level
   done, and F_p >= ``SEQ_THRESH1.signal`` on every pair. It causes the window restart, so
@@ -2454,9 +2474,10 @@ phases in which the estimator's done flag is 1 and sig_p >= ``SEQ_THRESH1.signal
 silent window is such a clock with the done flag at 1 and sig_p below that level on some pair. An onset
 is the first energy window of the attempt or the first energy window after a silent window. The wait
 count is 0 in the onset clock and increments in every later clock of the attempt, saturating at
-2^18 - 1. A silent window clears it, and it stays 0 until the next onset. The wait has elapsed in every
-clock after an onset whose wait count is at least ``SEQ_FAREND.tx_wait`` x U and that has had no silent
-window since, so it elapses in the clock after the onset at the earliest, also when ``tx_wait`` is 0.
+2^18 - 1. A silent window clears it, and it stays 0 until the next onset. The count runs on after the
+attempt ends and is 0 in the next start clock. The wait has elapsed in every clock after an onset whose
+wait count is at least ``SEQ_FAREND.tx_wait`` x U and that has had no silent window since, so it elapses
+in the clock after the onset at the earliest, also when ``tx_wait`` is 0.
 Only the slave uses it, in the exit of its reference phase. ``SEQ_STATUS.tx_ready`` shows it. A master
 that fails or retrains is silent for its hold-off (section 11), which the slave sees as silent windows,
 so the slave's wait starts again when the master's new gain phase begins to transmit.
@@ -2610,7 +2631,8 @@ so a retrain does not restart it. ``LINK_TIME`` takes the count of the first tre
 start clock into the gain phase, saturating at 255. ``rx_status`` is registered, so in clock c + 1 it
 shows ``loc_rcvr_ok`` = 1 when the phase of clock c is decision or trellis, the phase of clock c, and
 the fail flag of clock c. ``SEQ_STATUS`` shows the values held in the clock in which the transfer is
-first selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``.
+first selected, one clock ahead of ``rx_status`` and ``STATUS.loc_rcvr_ok``. In test mode
+``SEQ_STATUS.loc_rcvr_ok`` is ``CTRL.loc_ok`` in every clock in which the path runs, and 0 otherwise.
 
 12.7 Proof
 ----------
