@@ -61,12 +61,13 @@ concerns is not built yet. Test names are pytest node names under ``dv/``.
      - Overload at the minimum gain code sends the master back to the echo phase forever, and each
        phase entry restarts its timeout, so the sequencer bound is false.
      - Serious
-     - Overload handled within the phase, one attempt timer, overload at the minimum code fails the
-       attempt.
+     - Overload handled within the phase, one attempt timer, overload at the minimum code is an
+       event with no failure (Interface Specification, sections 12.2 and 12.6).
      - ``formal/test_formal.py`` (sequencer bound, k-induction at a unit of 4 clocks and 4-bit fields),
        the ``attempt_within_limit`` assertion in every simulation,
-       ``units/test_units.py::test_unit[seq-UnitLog22]`` (overload at code 0 fails with code 8, step
-       limit with code 9) and ``tests/test_link.py::test_overload_at_minimum_gain``.
+       ``units/test_units.py::test_unit[seq-UnitLog22]`` (overload at code 0 raises the event and keeps
+       the link, step limit fails with code 9) and
+       ``tests/test_seq_top.py::test_overload_at_minimum_gain`` (EDGE, ``make link``, outside CI).
    * - 6
      - A core reset while a coefficient read waits leaves PREADY low forever, and an APB reset lets a
        stale response land in the next transfer.
