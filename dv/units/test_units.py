@@ -63,7 +63,8 @@ UNITS = {
                lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing.sv"],
                "PASS tb_jj_timing", [{"Seed": 1}, {"Seed": 2}]),
     "timing_loop": ("tb_jj_timing_loop",
-                    lambda: unit_list("rtl/tim/tim.f") + ["dv/units/timing/tb_jj_timing_loop.sv"],
+                    lambda: ["rtl/wrap/jj_reset_sync.sv"] + unit_list("rtl/tim/tim.f")
+                    + ["dv/units/timing/tb_jj_timing_loop.sv"],
                     "PASS tb_jj_timing_loop", [{"Seed": 1}, {"Seed": 2}]),
     "deskew": ("tb_jj_deskew",
                lambda: ["rtl/map/jj_deskew_corr.sv", "rtl/map/jj_deskew_lock.sv", "rtl/map/jj_deskew.sv",

@@ -11,6 +11,7 @@ module jj_timing_variant
     input  logic                                                         clk,
     input  logic                                                         rst_n,
     input  logic                                                         por_rst_n,
+    input  logic                                                         core_rst_warn,
     input  logic                                                         run,
     input  logic                                                         run_next,
     input  logic                                                         master,
@@ -53,13 +54,14 @@ module jj_timing_variant
   );
 
   jj_phase_out u_phase_out (
-      .clk        (clk),
-      .rst_n      (por_rst_n),
-      .ovr_en     (ovr_en),
-      .ovr_value  (ovr_value),
-      .loop_active(loop_active),
-      .loop_target(loop_target),
-      .phase_code (phase_code)
+      .clk          (clk),
+      .rst_n        (por_rst_n),
+      .core_rst_warn(core_rst_warn),
+      .ovr_en       (ovr_en),
+      .ovr_value    (ovr_value),
+      .loop_active  (loop_active),
+      .loop_target  (loop_target),
+      .phase_code   (phase_code)
   );
 
 endmodule

@@ -69,14 +69,17 @@ module tb_jj_timing;
       .freq        (freq)
   );
 
+  // The core reset is applied straight to the loop without its warning clock,
+  // so the stage holds in exactly the clocks of that reset.
   jj_phase_out u_phase_out (
-      .clk        (clk),
-      .rst_n      (por_rst_n),
-      .ovr_en     (ovr_en),
-      .ovr_value  (ovr_value),
-      .loop_active(loop_active),
-      .loop_target(loop_target),
-      .phase_code (phase_code)
+      .clk          (clk),
+      .rst_n        (por_rst_n),
+      .core_rst_warn(!rst_n),
+      .ovr_en       (ovr_en),
+      .ovr_value    (ovr_value),
+      .loop_active  (loop_active),
+      .loop_target  (loop_target),
+      .phase_code   (phase_code)
   );
 
   always #4 clk = ~clk;

@@ -20,7 +20,7 @@ module tb_jj_timing_loop;
   localparam int SymbolScale = 128;
   localparam int CaseClocks = 65536;
   localparam int SettleWindow = 16384;
-  localparam int NumCases = 4;
+  localparam int NumCases = 5;
 
   // pulse table, Steps entries per symbol over +-Span symbols
   localparam int Span = 6;
@@ -40,13 +40,24 @@ module tb_jj_timing_loop;
   localparam real FreqTolerance = 0.05;
   localparam int MinWraps = 3;
 
+  // Core reset pulses last ResetClocks to ResetClocks + 3 clocks. In the last
+  // case they fall when the code moved in the last MoveClocks clocks, at least
+  // ResetGap clocks apart, and the loop runs again RestartClocks after release.
+  localparam int ResetClocks = 3;
+  localparam int MoveClocks = 2;
+  localparam int ResetGap = 512;
+  localparam int RestartClocks = 4;
+
   // ---------------------------------------------------------------------------
   // Device under test, wired as at the top
   // ---------------------------------------------------------------------------
 
   logic                                    clk = 1'b0;
-  logic                                    rst_n = 1'b0;
-  logic                                    por_rst_n = 1'b0;
+  logic                                    rst_n = 1'b1;
+  logic                                    presetn = 1'b1;
+  logic                                    por_rst_n;
+  logic                                    core_rst_n;
+  logic                                    core_rst_warn;
   logic                                    run = 1'b0;
   logic                                    run_lookahead = 1'b0;
   logic                                    enable = 1'b0;
@@ -62,11 +73,27 @@ module tb_jj_timing_loop;
   logic        [     PhaseW-1:0]           loop_target;
   logic signed [TimingFreqW-1:0]           freq;
 
+  // both resets fall just after time zero, so the synchronizers see an edge
+  initial #0.1{rst_n, presetn} = 2'b00;
+
+  jj_reset_sync u_reset_sync (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .presetn             (presetn),
+      .por_rst_n           (por_rst_n),
+      .core_rst_n          (core_rst_n),
+      .apb_rst_n           (),
+      .core_rst_warn       (core_rst_warn),
+      .apb_rst_warn        (),
+      .core_rst_warn_next_n(),
+      .apb_rst_warn_next_n ()
+  );
+
   jj_timing #(
       .CFG(CFG)
   ) u_timing (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (core_rst_n),
       .run         (run),
       .run_next    (run_lookahead),
       .master      (1'b0),
@@ -85,13 +112,14 @@ module tb_jj_timing_loop;
   );
 
   jj_phase_out u_phase_out (
-      .clk        (clk),
-      .rst_n      (por_rst_n),
-      .ovr_en     (ovr_en),
-      .ovr_value  (ovr_value),
-      .loop_active(loop_active),
-      .loop_target(loop_target),
-      .phase_code (phase_code)
+      .clk          (clk),
+      .rst_n        (por_rst_n),
+      .core_rst_warn(core_rst_warn),
+      .ovr_en       (ovr_en),
+      .ovr_value    (ovr_value),
+      .loop_active  (loop_active),
+      .loop_target  (loop_target),
+      .phase_code   (phase_code)
   );
 
   always #4 clk = ~clk;
@@ -165,12 +193,89 @@ module tb_jj_timing_loop;
     real ppm;
     real noise;
     int  start_offset;
+    int  core_resets;
   } case_t;
 
   case_t cases[NumCases];
 
   int errors = 0;
   bit trace = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Core resets while the loop moves the code
+  // ---------------------------------------------------------------------------
+
+  // Edges are counted from the fall of rst_n. The warning clock begins at edge
+  // 2, the internal core reset asserts at edge 3 and is released at edge
+  // pulse_clocks + 2, so the code must not change from edge 2 to that edge.
+  int reset_edge;
+  int pulse_clocks;
+  int held_code;
+  int last_move_clock;
+  int next_reset_clock;
+  int restart_clock;
+  bit loop_stopped;
+
+  int resets_done;
+  int held_clocks;
+  int due_steps;
+  int hold_errors;
+
+  function automatic void clear_reset_counts();
+    reset_edge       = -1;
+    last_move_clock  = -MoveClocks;
+    next_reset_clock = ResetGap;
+    restart_clock    = -1;
+    loop_stopped     = 1'b0;
+    resets_done      = 0;
+    held_clocks      = 0;
+    due_steps        = 0;
+    hold_errors      = 0;
+  endfunction
+
+  // one clock, called after edge k with the code that edge left
+  task automatic core_reset_clock(int k, int planned);
+    if (reset_edge < 0) begin
+      if (k == restart_clock) loop_stopped = 1'b0;
+      if (resets_done < planned && k >= next_reset_clock && k < CaseClocks - ResetGap
+          && loop_active && k - last_move_clock < MoveClocks) begin
+        rst_n        = 1'b0;
+        reset_edge   = 0;
+        pulse_clocks = $urandom_range(ResetClocks, ResetClocks + 3);
+        resets_done++;
+      end
+      return;
+    end
+
+    reset_edge++;
+    if (reset_edge == 2) begin
+      held_code = int'(phase_code);
+
+      // run falls at edge 3 with the core flops, as the sequencer's would
+      loop_stopped = 1'b1;
+    end
+    if (reset_edge >= 3) begin
+      held_clocks++;
+      if (int'(phase_code) != held_code) begin
+        hold_errors++;
+        $display("FAILED at clock %0d: code %0d at edge %0d of a %0d-clock core reset, held %0d",
+                 k, phase_code, reset_edge, pulse_clocks, held_code);
+      end
+    end
+
+    // a step the stage would take at the next edge without the hold
+    if (reset_edge >= 2 && reset_edge < pulse_clocks + 2 && loop_active
+        && loop_target != phase_code) begin
+      due_steps++;
+    end
+
+    if (reset_edge == pulse_clocks) rst_n = 1'b1;
+    if (reset_edge == pulse_clocks + 2) begin
+      reset_edge       = -1;
+      restart_clock    = k + RestartClocks;
+      next_reset_clock = k + ResetGap;
+    end
+  endtask
 
   task automatic run_case(int number, case_t setup);
     real epsilon;
@@ -222,8 +327,7 @@ module tb_jj_timing_loop;
     run = 1'b0;
     run_lookahead = 1'b0;
     enable = 1'b0;
-    repeat (2) @(posedge clk);
-    #1;
+    repeat (ResetClocks) @(negedge clk);
     rst_n      = 1'b1;
     start_code = $urandom_range(0, Steps - 1);
     ovr_value  = PhaseW'(start_code);
@@ -259,21 +363,25 @@ module tb_jj_timing_loop;
     error_square  = 0.0;
     settled       = 0;
     previous_code = int'(phase_code);
+    clear_reset_counts();
 
-    run           = 1'b1;
-    enable        = 1'b1;
+    enable = 1'b1;
     for (int k = 0; k < CaseClocks; k++) begin
+      run  = run_lookahead;
+
       // sample k, taken with the code of this clock
       move = (int'(phase_code) - previous_code + Steps) % Steps;
       if (move == 1) unwrapped++;
       else if (move == Steps - 1) unwrapped--;
       else if (move != 0) big_moves++;
+      if (move != 0) last_move_clock = k;
       previous_code = int'(phase_code);
+      if (setup.core_resets != 0) core_reset_clock(k, setup.core_resets);
 
-      time_k = k + real'(unwrapped) / Steps;
-      cursor = int'($floor((time_k - delay) / (1.0 + epsilon) + 0.5));
+      time_k   = k + real'(unwrapped) / Steps;
+      cursor   = int'($floor((time_k - delay) / (1.0 + epsilon) + 0.5));
       position = time_k - cursor * (1.0 + epsilon) - delay;
-      signal = 0.0;
+      signal   = 0.0;
       for (int m = 0; m <= Precursors; m++) begin
         signal += symbols[cursor+m+Span] * pulse(position - m * (1.0 + epsilon));
       end
@@ -326,15 +434,40 @@ module tb_jj_timing_loop;
         slicer_input = '0;
         feedback     = '0;
       end
-      run_lookahead = k < CaseClocks - 1;
+      run_lookahead = k < CaseClocks - 1 && !loop_stopped;
       @(posedge clk);
       #1;
     end
-    run        = 1'b0;
-    enable     = 1'b0;
+    run    = 1'b0;
+    enable = 1'b0;
 
     // whole turns of the code, whichever way
-    wraps      = (unwrapped > start_code ? unwrapped - start_code : start_code - unwrapped) / Steps;
+    wraps  = (unwrapped > start_code ? unwrapped - start_code : start_code - unwrapped) / Steps;
+
+    // The resets restart acquisition, so this case is judged on the hold alone.
+    if (setup.core_resets != 0) begin
+      $display("case %0d: %0.0f ppm, noise %0.2f, %0d core resets", number, setup.ppm, setup.noise,
+               setup.core_resets);
+      $display(
+          "  %0d resets after a move of the code, %0d held clocks, %0d of them with a step due",
+          resets_done, held_clocks, due_steps);
+      $display("  held clocks with a change of the code %0d, moves larger than one step %0d",
+               hold_errors, big_moves);
+      if (resets_done < setup.core_resets) begin
+        $display("FAILED case %0d: %0d of %0d core resets fell while the loop moved the code",
+                 number, resets_done, setup.core_resets);
+        errors++;
+      end
+      if (due_steps == 0) begin
+        $display("FAILED case %0d: no held clock had a step due", number);
+        errors++;
+      end
+      if (hold_errors != 0 || big_moves != 0) begin
+        $display("FAILED case %0d: the code moved in a core reset", number);
+        errors++;
+      end
+      return;
+    end
 
     freq_mean  = freq_sum / settled;
     error_mean = error_sum / settled;
@@ -400,15 +533,16 @@ module tb_jj_timing_loop;
     $display("gains kp_acq %0d ki_acq %0d kp_trk %0d ki_trk %0d rho %0d gear_time %0d rho_trk %0d",
              cfg.kp_acq, cfg.ki_acq, cfg.kp_trk, cfg.ki_trk, cfg.rho, cfg.gear_time, cfg.rho_trk);
 
-    cases[0] = '{ppm: 200.0, noise: 0.0, start_offset: 20};
-    cases[1] = '{ppm: -200.0, noise: 0.0, start_offset: -20};
-    cases[2] = '{ppm: 200.0, noise: 0.1, start_offset: -20};
-    cases[3] = '{ppm: -200.0, noise: 0.1, start_offset: 20};
+    cases[0] = '{ppm: 200.0, noise: 0.0, start_offset: 20, core_resets: 0};
+    cases[1] = '{ppm: -200.0, noise: 0.0, start_offset: -20, core_resets: 0};
+    cases[2] = '{ppm: 200.0, noise: 0.1, start_offset: -20, core_resets: 0};
+    cases[3] = '{ppm: -200.0, noise: 0.1, start_offset: 20, core_resets: 0};
+    cases[4] = '{ppm: 200.0, noise: 0.1, start_offset: 20, core_resets: 96};
 
     build_table();
     repeat (2) @(posedge clk);
     #1;
-    por_rst_n = 1'b1;
+    presetn = 1'b1;
 
     for (int i = 0; i < NumCases; i++) begin
       if (only < 0 || only == i) run_case(i, cases[i]);
