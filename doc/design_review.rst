@@ -526,3 +526,34 @@ The finding below was fixed in the RTL without a change of cycle behaviour.
        sets), the sequencer bound proof, the CI cases of ``tests/test_seq_top.py`` (every traced clock
        against the bit-exact model), every case of ``tests/test_monitor_top.py``, and mutant row 51
        (a deliberate test bug in the limit compare), which the sequencer unit testbench kills.
+
+7 Review of the Reset Paths
+===========================
+
+A review of the synthesis timing traced the paths that start at a reset flip-flop and pass through the
+clear pins of the flip-flops that it resets, which no timing step of the project covers.
+
+.. list-table:: Findings on the reset paths
+   :header-rows: 1
+   :widths: 4 40 8 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 35
+     - A core reset alone asserts while the slave's timing loop or the phase override moves the code.
+       The hold flip-flop of the core reset clears the override and the loop's ``active`` and
+       ``target`` through clear pins, and the phase-code stage of the power-on domain captures them at
+       the next edge. A slow reset net would let that edge capture a partly cleared value and move the
+       sampling clock, although a core reset alone must never move it.
+     - Serious
+     - The stage holds its code from the core reset's warning clock until the release (Interface
+       Specification, section 6.8), so nothing launched through a clear pin reaches it. The APB
+       domain was already held off in the warning clock.
+     - ``units/test_units.py::test_unit[timing_loop-Seed1]`` and ``[timing_loop-Seed2]`` (96 core
+       resets alone, each while the closed loop moves the code, with the code checked unchanged from
+       the warning clock to the release), ``units/test_units.py::test_unit[phase_out]`` (random
+       warning clocks against the stage's own model), and the ``holds_in_core_reset`` assertion in
+       every simulation.
