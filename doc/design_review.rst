@@ -551,7 +551,7 @@ clear pins of the flip-flops that it resets, which no timing step of the project
      - Serious
      - The stage holds its code from the core reset's warning clock until the release (Interface
        Specification, section 6.8), so nothing launched through a clear pin reaches it. The APB
-       domain was already held off in the warning clock.
+       domain blocks the core signals in the same clocks (section 3.1).
      - ``units/test_units.py::test_unit[timing_loop-Seed1]`` and ``[timing_loop-Seed2]`` (96 core
        resets alone, each while the closed loop moves the code, with the code checked unchanged from
        the warning clock to the release), ``units/test_units.py::test_unit[phase_out]`` (random
