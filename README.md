@@ -173,8 +173,11 @@ make ci
 | `make master-study` | Bit-exact study of the master's class search and align phase at 16 arrival phases (EDGE 1, 50 and 100 m, REACH 150 m) and of the slave's lock phase against the lock entry's design phase (outside CI, about 15 min on 3 workers) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients at the reset steps and tail leak (outside CI). With `make ser-loop`, which sweeps the tail leak offset, it replaces the leak study of the previous lanes (`make ser-leak`) |
 | `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
-| `make synth-block` | Synthesis and timing of the whole block in one run, both variants, one module per unit (outside CI) |
-| `make synth-units` | Unit synthesis and timing at the slow corner with the OpenROAD flow (outside CI) |
+| `make synth-block` | Synthesis and timing of the whole block in one run, both variants (`SYN_VARIANTS` selects them), one module per unit (outside CI) |
+| `make synth-units` | Unit synthesis to the floorplan and timing with the OpenROAD flow (outside CI) |
+
+The three synthesis targets time setup and hold at the slow and the fast corner, and each stops with an
+error when either is violated.
 | `make build-cost` | CPU seconds of one testbench build with the compiler cache disabled, and the clocks per CPU second of the link CI case (outside CI) |
 
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers.
