@@ -1667,34 +1667,52 @@ module tb_jj_dsp
   logic [6:0] phase_previous;
   int         phase_mismatches = 0;
   int         phase_moves = 0;
+  int         phase_hold_clocks = 0;
   bit         phase_seen = 0;
 
+  // rst_n low at the last three edges, [0] the latest
+  logic [2:0] rst_low_edges = '0;
+
+  // code held in each recent clock, indexed by cycle
+  localparam int PhaseLogDepth = 256;
+  logic [6:0] phase_log[PhaseLogDepth];
+
+  // Clock k is the warning clock of a core reset, or has the internal core
+  // reset asserted, when rst_n was low at the edge that ends clock k - 2. The
+  // code must not change at the edge that ends such a clock, whatever the
+  // target, so neither a target change nor the loop excuses that check.
   always @(posedge clk) begin
     logic [31:0] override;
     int          target;
     int          delta;
     int          expected;
     bit          loop_may_run;
+    bit          core_hold;
+    core_hold = rst_low_edges[2];
+    rst_low_edges = {rst_low_edges[1:0], !rst_n};
+    phase_log[cycle%PhaseLogDepth] = phase_code;
     if (power_on) phase_seen = 0;
     else begin
       override = regs.active_value(RegPhaseOvr);
       loop_may_run = !override[8] && master == 0 && (auto_mode || regs.active_bit(RegCtrl, 6));
-      if (phase_seen && cycle > phase_change_clock + 3 && !loop_may_run) begin
-        target = override[8] ? int'(override[6:0]) : int'(phase_previous);
+      if (phase_seen && (core_hold || (cycle > phase_change_clock + 3 && !loop_may_run))) begin
+        target = (override[8] && !core_hold) ? int'(override[6:0]) : int'(phase_previous);
         delta = (target - int'(phase_previous) + 128) % 128;
         expected = int'(phase_previous);
         if (delta >= 1 && delta <= 64) expected = (expected + 1) % 128;
         else if (delta > 64) expected = (expected + 127) % 128;
+        if (core_hold) phase_hold_clocks++;
         if (int'(phase_code) != expected) begin
           phase_mismatches++;
           if (phase_mismatches <= MaxReports) begin
             fail($sformatf(
-                 "phase_code %0d after %0d, expected %0d (target %0d, override %0d)",
+                 "phase_code %0d after %0d, expected %0d (target %0d, override %0d, core reset hold %0d)",
                  phase_code,
                  phase_previous,
                  expected,
                  target,
-                 override[8]
+                 override[8],
+                 core_hold
                  ));
           end
         end
@@ -2075,9 +2093,9 @@ module tb_jj_dsp
              local_mode);
     if (miss_handle != 0) $fclose(miss_handle);
     $display(
-        "TB STATS phase_moves=%0d gain_compared=%0d gain_hold_clocks=%0d pga_gain=%0d,%0d,%0d,%0d",
+        "TB STATS phase_moves=%0d gain_compared=%0d gain_hold_clocks=%0d pga_gain=%0d,%0d,%0d,%0d phase_hold_clocks=%0d",
         phase_moves, gain_compared, gain_hold_clocks, pga_gain[0], pga_gain[1], pga_gain[2],
-        pga_gain[3]);
+        pga_gain[3], phase_hold_clocks);
     $display(
         "TB CHECKS valid_mismatches=%0d status_mismatches=%0d phase_mismatches=%0d gain_mismatches=%0d apb_assertions=%0d",
         valid_mismatches, status_mismatches, phase_mismatches, gain_mismatches, apb_check.failures);
@@ -2534,6 +2552,76 @@ module tb_jj_dsp
     wait_clocks(20);
     if (int'(phase_code) != 70)
       fail($sformatf("phase_code %0d after the override release", phase_code));
+
+    // a core reset in the middle of a walk of 60 steps down
+    walk_through_core_reset(10);
+  endtask
+
+  // The override walks toward a far target, and a core reset alone falls while
+  // the code is still moving. The code must hold from the warning clock to the
+  // release edge, and the override reloaded from the committed shadows must
+  // then finish the walk.
+  task automatic walk_through_core_reset(int target);
+    int start_code;
+    int limit;
+    int warning;
+    int release_clock;
+    int held;
+    int first_change;
+    int resumed;
+
+    start_code = int'(phase_code);
+    apb_write(RegPhaseOvr, 32'h100 | 32'(target));
+    apb_write(RegCommit, 32'h1);
+    apb_idle();
+    limit = cycle + 40;
+    while (int'(phase_code) == start_code && cycle < limit) @(posedge clk);
+    wait_clocks(8);
+    core_reset_alone();
+
+    // warning clock and release edge from the rst_n drive of section 3.1
+    warning       = core_block_start;
+    release_clock = core_block_end + 1;
+    for (int clock = warning - 3; clock < warning; clock++) begin
+      if (phase_log[(clock+1)%PhaseLogDepth] == phase_log[clock%PhaseLogDepth])
+        fail($sformatf(
+             "phase_code not moving in clock %0d, before the warning clock %0d", clock, warning));
+    end
+    if (int'(phase_log[warning%PhaseLogDepth]) == target)
+      fail($sformatf("phase_code reached %0d before the warning clock %0d", target, warning));
+
+    // no change from the warning clock to the clock that begins at the release edge
+    held = 0;
+    first_change = -1;
+    for (int clock = warning; clock < release_clock; clock++) begin
+      if (phase_log[(clock+1)%PhaseLogDepth] == phase_log[clock%PhaseLogDepth]) held++;
+      else if (first_change < 0) first_change = clock;
+    end
+    if (held != release_clock - warning) begin
+      fail($sformatf(
+           "phase_code held %0d of the %0d clocks from the warning clock %0d, first change at the edge that ends clock %0d",
+           held,
+           release_clock - warning,
+           warning,
+           first_change
+           ));
+    end
+
+    // the reloaded override finishes the walk
+    limit = cycle + 200;
+    while (int'(phase_code) != target && cycle < limit) @(posedge clk);
+    resumed = -1;
+    for (int clock = release_clock; clock < cycle && resumed < 0; clock++) begin
+      if (phase_log[clock%PhaseLogDepth] != phase_log[warning%PhaseLogDepth]) resumed = clock;
+    end
+    $display(
+        "TB PHASE_HOLD from=%0d target=%0d warning=%0d release=%0d held=%0d code=%0d resumed=%0d reached=%0d",
+        start_code, target, warning, release_clock, held, phase_log[warning%PhaseLogDepth],
+        resumed, cycle);
+    if (int'(phase_code) != target)
+      fail($sformatf(
+           "phase_code %0d never reached target %0d after the core reset", phase_code, target));
+    wait_clocks(8);
   endtask
 
   task automatic run_gain();

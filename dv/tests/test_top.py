@@ -276,9 +276,13 @@ def test_phase_override_walk(testbench, variant):
     ok, text = tb_passed(code, output)
     moves = [int(line.split("phase_moves=")[1].split()[0]) for line in output.splitlines()
              if line.startswith("TB STATS phase_moves=")]
-    expected = phase_walk_steps([0, meta["phase"], 120, 8, 100, 36, 101, meta["phase"], 70])
+    # the last walk, 70 to 10, is cut by a core reset that must hold the code
+    expected = phase_walk_steps([0, meta["phase"], 120, 8, 100, 36, 101, meta["phase"], 70, 10])
     if moves != [expected]:
         ok, text = False, text + f"\nphase code moved {moves} steps, the shortest walk is {expected}"
+    holds = [line for line in output.splitlines() if line.startswith("TB PHASE_HOLD ")]
+    if len(holds) != 1:
+        ok, text = False, text + f"\nexpected one walk through a core reset, got {len(holds)}"
     model_ok, model_text = run_model(variant, folder)
     check(ok, text, model_ok, model_text)
 
