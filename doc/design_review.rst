@@ -555,5 +555,6 @@ clear pins of the flip-flops that it resets, which no timing step of the project
      - ``units/test_units.py::test_unit[timing_loop-Seed1]`` and ``[timing_loop-Seed2]`` (96 core
        resets alone, each while the closed loop moves the code, with the code checked unchanged from
        the warning clock to the release), ``units/test_units.py::test_unit[phase_out]`` (random
-       warning clocks against the stage's own model), and the ``holds_in_core_reset`` assertion in
-       every simulation.
+       warning clocks against the stage's own model),
+       ``tests/test_top.py::test_phase_override_walk`` (a core reset alone in the middle of an override
+       walk, both variants), and the ``holds_in_core_reset`` assertion in every simulation.

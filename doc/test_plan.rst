@@ -20,9 +20,11 @@ The table below lists the test files of ``make test`` and ``make formal`` and wh
 File                                            Coverage
 ==============================================  ==========================================================
 ``dv/units/test_units.py``                      Front end, FFE with sum and gain, cancellers, tail DFE,
-                                                pair map, alignment FIFO, reset synchronizer, phase stage,
+                                                pair map, alignment FIFO, reset synchronizer, phase stage
+                                                (with random warning clocks of a core reset),
                                                 register block, adaptation engine, reference generator,
-                                                timing loop (also closed on a sampled pulse at +-200 ppm),
+                                                timing loop (also closed on a sampled pulse at +-200 ppm,
+                                                and through 96 core resets while it moves the code),
                                                 deskew search (the lock from every logical pair at both
                                                 polarities and every offset, a badly deciding pair, the
                                                 attempt restart), sequencer (the master's canceller freeze
@@ -35,7 +37,8 @@ File                                            Coverage
                                                 trellis enable in mid-stream, against the decoder model
 ``dv/units/decoder/test_decoder_relock.py``     Output stage rejoining the survivors after a noise burst
 ``dv/tests/test_top.py``                        Cable lengths, crossover with inversion and skew, latency
-                                                at two starts, random initial state, phase walk, gain
+                                                at two starts, random initial state, phase walk (also
+                                                through a core reset in mid-walk), gain
                                                 override and AGC, DC restore, echo and NEXT, resets alone,
                                                 random APB traffic, all against the model and the data
 ``dv/tests/test_adapt_top.py``                  Convergence of master and slave from the lock entry
