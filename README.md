@@ -219,7 +219,7 @@ The table below lists the checks that CI runs.
 | Unit, model and top-level tests (CI selection, markers `regress` and `link_long` left out) | 900 passed, 1 skipped (the full-width REACH metric proof, see known issues) and 62 expected failures (the two CI link-ups, 58 checks of the preset table, and the canceller-stage and timing-freeze cases, whose 1 m stimulus does not reach the phase they check, all listed in the known issues), with the proofs and the mutant rows in one pool of 8 workers in 1,688 s at commit `80a6fe9` | all pass | `make test` |
 | Proofs (alignment FIFO, commit of all 35 shadow words, decoder metrics and bounds, legal output, update lane with guard bits at 4-bit width, sequencer bound, monitor flag and hold bounds, monitor bad-window count and its clears, equivalence check control) | every proof passes in the pool above (the two `acs_bound` bounds proofs 597 and 567 s), the sequencer proof now with the echo-only level, the canceller freeze while confirming, the canceller start and the timing freeze, except the full-width REACH metric proof, which is skipped | all pass | `make formal` |
 | Mutants (deliberate test bugs) in `dv/mutants/mutants.csv`, rows from every unit | 65 killed, 3 proved equivalent, 1 waived (row 33), 0 failed, of 69, as items of the pool above at commit `80a6fe9` (the canceller proof rows 7 and 40 took 1,251 and 1,093 s) | at most 2 waived | `make ci` (`--mutants all`), or `make mutants` alone |
-| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 1,824 s (about 30.4 min), passed, at commit `80a6fe9` (lint and elaboration 136 s, tests, proofs and mutants 1,688 s), missed by 24 s, with no other job on the machine | 30 min | `bash .ci/run` |
+| CI run time, `bash .ci/run` on a clean clone with an empty HOME, 8 cores | 1,824 s (about 30.4 min), passed, at commit `80a6fe9` (lint and elaboration 136 s, tests, proofs and mutants 1,688 s), missed by 24 s, with no other job on the machine. At commit `32ce867` it passed in 3,516 s (900 passed, 1 skipped, 62 expected failures, mutants 65 killed, 3 proved equivalent, 1 waived of 69) beside the two whole-block syntheses of section 5.4, which held two to four of the eight cores, so that figure is not a run time of CI alone | 30 min | `bash .ci/run` |
 | CI run time, `bash .ci/run` on a clean clone with an empty HOME, 2 cores | not run on this release. The last measurement, 6,448 s (about 107 min) at commit `31b5f09`, missed | 100 min | `taskset -c 6,7 bash .ci/run` |
 
 ### 5.2 Receive path, lanes and startup
