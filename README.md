@@ -278,13 +278,15 @@ correct quartets between them than the survivor depth. The table below lists the
 
 ### 5.4 Synthesis
 
-The slack figures are at the slow corner after synthesis, before placement, so they carry no wire
-delay or clock tree and time data pins only. The table below lists them.
+The slack figures are after synthesis, before placement, so they carry no wire delay or clock tree and
+time data pins only. The rows of commit `f58776b` time setup and hold at the slow (WC) and the fast (BC)
+corner, and the targets stop on a violation. The earlier rows time setup at the slow corner only. The
+table below lists them.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
-| Whole EDGE block in one run, commit `6d50262` (sum point before the FFE, canceller guard bits, preset ROM and load path, class search), every path timed | every path met, worst 4.99 ns (`adapt_cmd` to an FFE coefficient), 1,187,001 cells and 137,594 um2 (13.6 % more cells than at `70b38dd`); canceller 95,800 um2, FFE with sum 151,822 cells and 18,400 um2, preset ROM and load path 5,547 cells and 597 um2; 1 h 26 min, 6.1 GB peak, beside a CI run | positive at 8 ns | `make synth-block` |
-| Whole REACH block in one run, same commit, every path timed | every path met, worst 5.05 ns (`adapt_cmd` to an FFE coefficient), 1,407,287 cells and 163,117 um2 (13.2 % more cells than at `70b38dd`), preset ROM and load path 6,307 cells and 674 um2; Yosys 1 h 37 min and 6.8 GB peak beside a CI run. The synthesis clone was removed before the timing step, which was then rerun on the kept netlist (`JJ_TIMING_ONLY=1 syn/run_synth.sh dsp reach BUILD synth`) | positive at 8 ns | `make synth-block` |
+| Whole EDGE block in one run, commit `f58776b` (phase-code hold of a core reset), setup and hold at both corners | met. Worst setup slack 4.81 ns at WC (estimator level to the sequencer's class search, 64 cells) and 5.65 ns at BC, worst hold slack 67.2 ps at WC and 30.8 ps at BC (reset synchronizer, stage to stage). 1,194,086 cells, 138,189 um2 and 58,469 flip-flops; canceller 852,692 cells, FFE with sum 153,537, preset ROM and load path 5,853. 2 h 17 min and 6.1 GB peak, started with the REACH run and beside a CI run | setup and hold slack positive at 8 ns, both corners | `make synth-block SYN_VARIANTS=edge` |
+| Whole REACH block in one run, same commit and conditions | met. Worst setup slack 4.88 ns at WC (same path, 62 cells) and 5.65 ns at BC, worst hold slack 67.2 ps at WC and 30.8 ps at BC. 1,415,976 cells, 164,078 um2 and 70,911 flip-flops; canceller 1,015,209 cells, decoder 110,464, preset ROM and load path 7,572. 2 h 37 min and 7.2 GB peak. Per unit in `syn/README.rst` section 7 | setup and hold slack positive at 8 ns, both corners | `make synth-block SYN_VARIANTS=reach` |
 | REACH at full size, unit by unit, RTL of commit `06048ee` (before this release's lanes and startup), worst setup slack and cells | every unit met, worst 3.09 ns (monitor, `run` to `link_fail`), canceller 4.42 ns (972,349 cells, 109,201 um2, 76 min, 5.6 GB peak), 1,300,815 cells and 150,066 um2 in 13 units | positive at 8 ns | `make synth` |
 | EDGE at full size, unit by unit, same RTL, without the canceller | every unit met, worst 3.12 ns (monitor, `run` to `link_fail`), 273,071 cells and 33,813 um2 in 12 units; the EDGE canceller was not run | positive at 8 ns | `make synth` |
 | EDGE tail DFE and FFE with sum on the lanes of this release (commit `b5fc1aa`) | 44,754 cells, 3.90 ns and 133,179 cells, 3.75 ns (32 % and 19 % more cells than at `06048ee`, guard bits and the length preset); no other unit was run on this RTL | positive at 8 ns | `make synth` |
@@ -325,7 +327,7 @@ but a release needs none.
 | Guard bits in the link traces | Both ends of the back-to-back testbench now trace the held FFE, gain and DFE checksums, and `replay --link` compares them in every clock and refuses a trace without them. Only the first 80,000 clocks of the EDGE 100 m run at +200 ppm were replayed (`make link`, `test_link.py::test_held_values_in_link_traces`). Both ends matched the model in every clock, with the slave in its timing, align, reference and echo phases and the master in its timing phase from clock 68,619, and a copy of the slave's trace with the held FFE checksum raised by 1 in clock 20,637, where only guard bits had moved, failed on that clock alone. No REACH trace and no trellis phase were compared, and the case is outside CI. |
 | Slave echo phase in test mode | The reference generator's flywheel acts in automatic mode only, so the slave convergence case trains its cancellers in zero mode while the far end pauses. |
 | Unit outputs | 6 ports of 4 units are not flip-flops, all kept by design: the tail DFE feedback closes the decision feedback loop, the run and trellis look-aheads of the sequencer (`run_next`, `trellis_next`) and the register block (`auto_next`, `trellis_en_next`) let `run` and `rx_valid` leave flip-flops in the clock they change, and the decoder's `break_event_next` lets the monitor register its path-break event without a clock of delay. The deskew search's `done` and `done_valid` are flip-flops, decided in the last scan clock, and a stop or clear in the done clock reports them but applies no result (specification section 6.12). `make elab` fails on any other such output and on a listed one that has become a flip-flop |
-| Synthesis | The whole EDGE and REACH blocks of commit `6d50262`, with the sum point before the FFE, the preset ROM and the class search, meet 8 ns in one run each (section 5.4), before placement. The preset ROM is read through one packed column per tap, because read as one table the flow inferred memories of up to 32,768 bits and stopped on its 4,096-bit memory limit. `make synth` runs unit by unit, and those runs time no path between two units. Layout (`make pnr`) is not built. |
+| Synthesis | The whole EDGE and REACH blocks of commit `f58776b` meet setup and hold at 8 ns at both corners in one run each (section 5.4), before placement, with an ideal clock. The preset ROM is read through one packed column per tap, because read as one table the flow inferred memories of up to 32,768 bits and stopped on its 4,096-bit memory limit. `make synth` runs unit by unit, and those runs time no path between two units. Layout (`make pnr`) is not built. |
 | Reset recovery, removal and clear arcs | Not timed by any target. Before placement the reset nets have no buffers, so `run_synth.sh` times data pins only, and layout (`make pnr`) is not built. A domain reset alone is asserted and released by flip-flops on `clk`, and the flip-flops of the other domains that capture its signals hold off from its warning clock until its release (specification sections 3.1 and 6.8), so a path through a clear pin ends in the domain being reset |
 | CI run time | The 8-core run of this release took 1,841 s with a whole-block synthesis beside it, about a minute over the 30-minute aim (section 5.1). The test pools now run with one BLAS thread per worker: with a thread per core in every worker, the preset table tests of the first run of this release took 600 to 730 s each on the loaded machine, and 85 s in all with one thread. The 2-core aim was missed at commit `31b5f09` (6,448 s), and this release was not run on 2 cores. The figures below are from the earlier runs. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. The 8-core CI with the mutant rows in the pool took 1,665 s (section 5.1). The 2-core CI was estimated from the stage times above at about 5,800 to 6,000 s (97 to 100 min) before the link testbench moved to -O1, because on 2 cores the pool had little idle time to fill. That estimate was not measured. On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s), and 367 s in a repeat through `make build-cost`. Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
