@@ -175,10 +175,10 @@ make ci
 | `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
 | `make synth-block` | Synthesis and timing of the whole block in one run, both variants (`SYN_VARIANTS` selects them), one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis to the floorplan and timing with the OpenROAD flow (outside CI) |
+| `make build-cost` | CPU seconds of one testbench build with the compiler cache disabled, and the clocks per CPU second of the link CI case (outside CI) |
 
 The three synthesis targets time setup and hold at the slow and the fast corner, and each stops with an
 error when either is violated.
-| `make build-cost` | CPU seconds of one testbench build with the compiler cache disabled, and the clocks per CPU second of the link CI case (outside CI) |
 
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers.
 The pool hands out the two link-ups, the two `acs_bound` bounds proofs, the builds of the top-level and
