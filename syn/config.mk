@@ -13,11 +13,22 @@ JJ_UNIT                      ?= dsp
 JJ_VARIANT                   ?= 0
 JJ_VARIANT_NAME              := $(if $(filter 1,$(JJ_VARIANT)),reach,edge)
 
+# The reset and bit synchronizers take no configuration and need no wrapper.
 ifeq ($(JJ_UNIT),dsp)
   JJ_TOP := jj_dsp
+else ifneq ($(filter reset_sync bit_sync,$(JJ_UNIT)),)
+  JJ_TOP := jj_$(JJ_UNIT)
 else
   JJ_TOP := jj_syn_$(JJ_UNIT)
 endif
+
+# JJ_LAYOUT=1 selects the layout sizes. The units past 40,000 cells at full
+# size are laid out with fewer taps per filter, and every other unit at full
+# size. The formats, the pipeline and the number of pairs and paths are kept.
+JJ_LAYOUT                    ?= 0
+JJ_LAYOUT_canceller          := ECHO_TAPS 9 NEXT_TAPS 2
+JJ_LAYOUT_ffe_sum            := FFE_TAPS 5
+JJ_LAYOUT_tail_dfe           := DFE_TAPS 8
 
 # file lists nest with -f, paths relative to the repository root
 JJ_RTL                       := $(shell cd $(JJ_ROOT) && \
@@ -37,7 +48,8 @@ export PLATFORM              = asap7
 export DESIGN_NAME           = $(JJ_TOP)
 export DESIGN_NICKNAME       = $(JJ_UNIT)_$(JJ_VARIANT_NAME)
 export VERILOG_FILES         = $(JJ_RTL) $(wildcard $(JJ_SYN_DIR)/wrappers/*.sv)
-export VERILOG_TOP_PARAMS    = VARIANT $(JJ_VARIANT)
+export VERILOG_TOP_PARAMS    = $(if $(filter jj_syn_% jj_dsp,$(JJ_TOP)),VARIANT $(JJ_VARIANT)) \
+                               $(if $(filter 1,$(JJ_LAYOUT)),$(JJ_LAYOUT_$(JJ_UNIT)))
 export SDC_FILE              = $(JJ_SYN_DIR)/constraint.sdc
 
 # -----------------------------------------------------------------------------
@@ -78,7 +90,9 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION      = 50
+# The adaptation engine has 819 port bits on 130 um2 of cells, so its core is
+# sized for the pins.
+export CORE_UTILIZATION      = $(if $(filter adapt,$(JJ_UNIT)),20,50)
 export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY         = 0.60

@@ -3,11 +3,21 @@
 // Synthesis top for the echo and NEXT cancellers
 // =============================================================================
 
+// Layout runs take fewer taps per path. Zero keeps the variant's count.
+function automatic jj_pkg::jj_cfg_t canceller_layout_cfg(int variant, int echo_taps, int next_taps);
+  jj_pkg::jj_cfg_t cfg = jj_pkg::variant_cfg(variant);
+  if (echo_taps > 0) cfg.echo_taps = echo_taps;
+  if (next_taps > 0) cfg.next_taps = next_taps;
+  return cfg;
+endfunction
+
 module jj_syn_canceller
   import jj_pkg::*;
 #(
-    parameter  int      VARIANT = VariantEdge,
-    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+    parameter  int      VARIANT   = VariantEdge,
+    parameter  int      ECHO_TAPS = 0,
+    parameter  int      NEXT_TAPS = 0,
+    localparam jj_cfg_t CFG       = canceller_layout_cfg(VARIANT, ECHO_TAPS, NEXT_TAPS)
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

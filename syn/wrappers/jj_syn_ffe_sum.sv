@@ -3,11 +3,19 @@
 // Synthesis top for the FFE, sum stage and gain
 // =============================================================================
 
+// Layout runs take fewer FFE taps. Zero keeps the variant's count.
+function automatic jj_pkg::jj_cfg_t ffe_layout_cfg(int variant, int ffe_taps);
+  jj_pkg::jj_cfg_t cfg = jj_pkg::variant_cfg(variant);
+  if (ffe_taps > 0) cfg.ffe_taps = ffe_taps;
+  return cfg;
+endfunction
+
 module jj_syn_ffe_sum
   import jj_pkg::*;
 #(
-    parameter  int      VARIANT = VariantEdge,
-    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+    parameter  int      VARIANT  = VariantEdge,
+    parameter  int      FFE_TAPS = 0,
+    localparam jj_cfg_t CFG      = ffe_layout_cfg(VARIANT, FFE_TAPS)
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,

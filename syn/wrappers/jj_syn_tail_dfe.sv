@@ -3,11 +3,19 @@
 // Synthesis top for the tail DFE
 // =============================================================================
 
+// Layout runs take fewer DFE taps. Zero keeps the variant's count.
+function automatic jj_pkg::jj_cfg_t dfe_layout_cfg(int variant, int dfe_taps);
+  jj_pkg::jj_cfg_t cfg = jj_pkg::variant_cfg(variant);
+  if (dfe_taps > 0) cfg.dfe_taps = dfe_taps;
+  return cfg;
+endfunction
+
 module jj_syn_tail_dfe
   import jj_pkg::*;
 #(
-    parameter  int      VARIANT = VariantEdge,
-    localparam jj_cfg_t CFG     = variant_cfg(VARIANT)
+    parameter  int      VARIANT  = VariantEdge,
+    parameter  int      DFE_TAPS = 0,
+    localparam jj_cfg_t CFG      = dfe_layout_cfg(VARIANT, DFE_TAPS)
 ) (
     input  logic                                                            clk,
     input  logic                                                            rst_n,
