@@ -20,7 +20,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block build-cost master-study clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block pnr build-cost master-study clean
 
 all: lint elab test
 
@@ -303,7 +303,7 @@ synth-units:
 # outgrows the machine stops itself, and its run time and peak memory are kept.
 SYN_MEM   ?= 16000000000
 SYN_UNITS := canceller ffe_sum tail_dfe decoder seq monitor deskew frontend regs timing \
-  pair_map ref_gen adapt
+  pair_map ref_gen adapt preset_load reset_sync bit_sync
 synth:
 	@mkdir -p $(SYN_BUILD)
 	@for v in edge reach; do for u in $(SYN_UNITS); do \
@@ -317,6 +317,29 @@ synth-block:
 	@for v in $(SYN_VARIANTS); do \
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
+
+# Layout of every unit, both variants, at the layout sizes of syn/config.mk,
+# PNR_JOBS runs at a time with PNR_CORES threads each. Every run goes on after
+# a failure, and the target fails at the end when any layout failed or missed
+# a check.
+PNR_BUILD ?= $(abspath ..)/jj_dsp_pnr
+PNR_JOBS  ?= 4
+PNR_CORES ?= 2
+PNR_UNITS := decoder canceller ffe_sum deskew tail_dfe monitor seq regs preset_load frontend \
+  pair_map timing ref_gen adapt reset_sync bit_sync
+pnr:
+	@mkdir -p $(PNR_BUILD)
+	@rm -f $(PNR_BUILD)/status.txt
+	@for u in $(PNR_UNITS); do for v in edge reach; do echo "$$u $$v"; done; done | \
+	  NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -L 1 sh -c \
+	    'syn/run_pnr.sh $$0 $$1 $(PNR_BUILD) > $(PNR_BUILD)/summary_$$0_$$1.txt 2>&1; \
+	     echo "$$0 $$1 exit $$?" | tee -a $(PNR_BUILD)/status.txt'
+	@for u in $(PNR_UNITS); do for v in edge reach; do \
+	  printf '%-12s %-6s' $$u $$v; \
+	  awk '$$1 ~ /^(layout|unrouted|drc|wns_wc_ps|wns_bc_ps|whs_wc_ps|whs_bc_ps)$$/ { printf " %s=%s", $$1, $$2 }' \
+	    $(PNR_BUILD)/summary_$${u}_$$v.txt; echo; done; done
+	@test $$(grep -c ' exit 0$$' $(PNR_BUILD)/status.txt) -eq $$(( $(words $(PNR_UNITS)) * 2 )) || \
+	  { grep -v ' exit 0$$' $(PNR_BUILD)/status.txt; echo "error: layouts failed or missed" >&2; exit 1; }
 
 # bit-exact master class search and slave lock phase (outside CI)
 STUDY_WORKERS ?= 3
