@@ -199,6 +199,18 @@ if [ ! -f "$drc_report" ]; then
 fi
 drc=$(grep -c "violation type" "$drc_report" || true)
 
+# the router's own count after its last iteration must agree
+route_log=$log_dir/5_2_route.log
+drc_log=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" 2> /dev/null | tail -n 1)
+if [ -z "$drc_log" ]; then
+  echo "error: $nickname: no violation count in $route_log" >&2
+  exit 1
+fi
+if [ "$drc_log" != "$drc" ]; then
+  echo "error: $nickname: router log counts $drc_log violations, its report $drc" >&2
+  exit 1
+fi
+
 nets=$(field routed_nets)
 unrouted=$(field unrouted)
 setup_wc=$(field setup_wc_slack)

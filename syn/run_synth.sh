@@ -9,7 +9,8 @@ set -euo pipefail
 usage() {
   echo "usage: $0 UNIT VARIANT BUILD_DIR [synth|floorplan]" >&2
   echo "  UNIT     decoder, tail_dfe, ffe_sum, regs, canceller, timing, deskew, seq," >&2
-  echo "           err_est, monitor, frontend, pair_map, ref_gen, adapt or dsp" >&2
+  echo "           err_est, monitor, frontend, pair_map, ref_gen, adapt, preset_load," >&2
+  echo "           reset_sync, bit_sync or dsp" >&2
   echo "  VARIANT  edge or reach" >&2
   exit 2
 }
@@ -23,7 +24,7 @@ stage=${4:-floorplan}
 
 case $unit in
   decoder | tail_dfe | ffe_sum | regs | canceller | timing | deskew | seq | err_est | monitor) ;;
-  frontend | pair_map | ref_gen | adapt | dsp) ;;
+  frontend | pair_map | ref_gen | adapt | preset_load | reset_sync | bit_sync | dsp) ;;
   *) usage ;;
 esac
 
