@@ -10,14 +10,14 @@ usage() {
   echo "usage: $0 UNIT VARIANT BUILD_DIR" >&2
   echo "  UNIT     adapt, canceller, decoder, deskew, ffe_sum, frontend, monitor, pair_map," >&2
   echo "           preset_load, ref_gen, regs, seq, tail_dfe, timing, reset_sync or bit_sync" >&2
-  echo "  VARIANT  edge or reach" >&2
+  echo "  VARIANT  edge, reach or both" >&2
   exit 2
 }
 
 [ $# -eq 3 ] || usage
 
 unit=$1
-variant_name=$2
+variants=$2
 build=$3
 
 case $unit in
@@ -26,9 +26,8 @@ case $unit in
   *) usage ;;
 esac
 
-case $variant_name in
-  edge) variant=0 ;;
-  reach) variant=1 ;;
+case $variants in
+  edge | reach | both) ;;
   *) usage ;;
 esac
 
@@ -53,52 +52,38 @@ case $build/ in
     ;;
 esac
 
-nickname=${unit}_${variant_name}
-log_dir=$build/logs/asap7/$nickname/base
-result_dir=$build/results/asap7/$nickname/base
-report_dir=$build/reports/asap7/$nickname/base
-mkdir -p "$build" "$log_dir"
+mkdir -p "$build"
+cd "$build"
 
 # Yosys's abc can hang when TMPDIR is a long path.
 export TMPDIR=/tmp
 
-flow=(make -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$syn_dir/config.mk"
-  WORK_HOME="$build"
-  JJ_ROOT="$root"
-  JJ_UNIT="$unit"
-  JJ_VARIANT="$variant"
-  JJ_LAYOUT=1
-  NUM_CORES="${NUM_CORES:-2}")
+flow() {
+  local variant_name=$1
+  shift
+  make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$syn_dir/config.mk" \
+    WORK_HOME="$build" \
+    JJ_ROOT="$root" \
+    JJ_UNIT="$unit" \
+    JJ_VARIANT="$([ "$variant_name" = reach ] && echo 1 || echo 0)" \
+    JJ_LAYOUT=1 \
+    NUM_CORES="${NUM_CORES:-2}" \
+    "$@"
+}
+
+# netlist of one variant without its attribute lines, which name source files
+netlist() {
+  sed '/^ *(\* .* \*)$/d' "$build/results/asap7/${unit}_$1/base/1_2_yosys.v"
+}
 
 # -----------------------------------------------------------------------------
-# Flow
+# Check script
 # -----------------------------------------------------------------------------
 
-cd "$build"
+check_tcl=$build/jj_check_layout.tcl
 
-flow_log=$log_dir/jj_flow_layout.log
-start=$(date +%s)
-if [ "${JJ_CHECK_ONLY:-0}" = 1 ]; then
-  [ -f "$result_dir/6_final.odb" ] || {
-    echo "error: no 6_final.odb in $build for $nickname" >&2
-    exit 1
-  }
-elif ! "${flow[@]}" finish > "$flow_log" 2>&1; then
-  tail -n 30 "$flow_log" >&2
-  echo "error: $nickname: flow failed, see $flow_log" >&2
-  exit 1
-fi
-elapsed=$(($(date +%s) - start))
-
-# -----------------------------------------------------------------------------
-# Checks
-# -----------------------------------------------------------------------------
-
-check_tcl=$log_dir/jj_check_layout.tcl
-check_log=$log_dir/jj_check_layout.log
-
-cat > "$check_tcl" << 'EOF'
+cat > "$check_tcl.$$" << 'EOF'
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -175,100 +160,160 @@ report_tns -max -digits 1
 report_tns -min -digits 1
 report_check_types -max_slew -max_capacitance -violators
 EOF
-
-if ! "${flow[@]}" run RUN_SCRIPT="$check_tcl" RUN_LOG_NAME_STEM=jj_check_layout_run \
-  > "$check_log" 2>&1; then
-  tail -n 30 "$check_log" >&2
-  echo "error: $nickname: layout check failed, see $check_log" >&2
-  exit 1
-fi
+mv "$check_tcl.$$" "$check_tcl"
 
 # -----------------------------------------------------------------------------
-# Summary
+# Layout of one variant
 # -----------------------------------------------------------------------------
 
-field() {
-  sed -n "s/^jj_layout $1 //p" "$check_log" | head -n 1
-}
+layout() {
+  local variant_name=$1
+  local nickname=${unit}_$variant_name
+  local log_dir=$build/logs/asap7/$nickname/base
+  local result_dir=$build/results/asap7/$nickname/base
+  local report_dir=$build/reports/asap7/$nickname/base
+  local flow_log=$log_dir/jj_flow_layout.log
+  local check_log=$log_dir/jj_check_layout.log
+  local start elapsed
 
-# The router writes one entry per violation, each with a line naming its type.
-drc_report=$report_dir/5_route_drc.rpt
-if [ ! -f "$drc_report" ]; then
-  echo "error: $nickname: no router DRC report $drc_report" >&2
-  exit 1
-fi
-drc=$(grep -c "violation type" "$drc_report" || true)
-
-# the router's own count after its last iteration must agree
-route_log=$log_dir/5_2_route.log
-drc_log=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" 2> /dev/null | tail -n 1)
-if [ -z "$drc_log" ]; then
-  echo "error: $nickname: no violation count in $route_log" >&2
-  exit 1
-fi
-if [ "$drc_log" != "$drc" ]; then
-  echo "error: $nickname: router log counts $drc_log violations, its report $drc" >&2
-  exit 1
-fi
-
-nets=$(field routed_nets)
-unrouted=$(field unrouted)
-setup_wc=$(field setup_wc_slack)
-setup_bc=$(field setup_bc_slack)
-hold_wc=$(field hold_wc_slack)
-hold_bc=$(field hold_bc_slack)
-setup_start=$(field setup_wc_start)
-setup_end=$(field setup_wc_end)
-hold_start=$(field hold_bc_start)
-hold_end=$(field hold_bc_end)
-die=$(field die_um)
-cells=$(field cells)
-area=$(field area_um2)
-
-for value in nets unrouted setup_wc setup_bc hold_wc hold_bc setup_start setup_end hold_start \
-  hold_end die cells area; do
-  if [ -z "${!value}" ] || [ "${!value}" = none ]; then
-    echo "error: $nickname: $value missing from the layout check" >&2
-    exit 1
+  mkdir -p "$log_dir"
+  start=$(date +%s)
+  if [ "${JJ_CHECK_ONLY:-0}" = 1 ]; then
+    if [ ! -f "$result_dir/6_final.odb" ]; then
+      echo "error: no 6_final.odb in $build for $nickname" >&2
+      return 1
+    fi
+  elif ! flow "$variant_name" finish > "$flow_log" 2>&1; then
+    tail -n 30 "$flow_log" >&2
+    echo "error: $nickname: flow failed, see $flow_log" >&2
+    return 1
   fi
-done
+  elapsed=$(($(date +%s) - start))
+
+  if ! flow "$variant_name" run RUN_SCRIPT="$check_tcl" RUN_LOG_NAME_STEM=jj_check_layout_run \
+    > "$check_log" 2>&1; then
+    tail -n 30 "$check_log" >&2
+    echo "error: $nickname: layout check failed, see $check_log" >&2
+    return 1
+  fi
+
+  field() {
+    sed -n "s/^jj_layout $1 //p" "$check_log" | head -n 1
+  }
+
+  # The router writes one entry per violation, each with a line naming its
+  # type, and its log gives the count after the last iteration.
+  local drc_report=$report_dir/5_route_drc.rpt
+  local route_log=$log_dir/5_2_route.log
+  local drc drc_log
+  if [ ! -f "$drc_report" ]; then
+    echo "error: $nickname: no router DRC report $drc_report" >&2
+    return 1
+  fi
+  drc=$(grep -c "violation type" "$drc_report" || true)
+  drc_log=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" 2> /dev/null | tail -n 1)
+  if [ -z "$drc_log" ]; then
+    echo "error: $nickname: no violation count in $route_log" >&2
+    return 1
+  fi
+  if [ "$drc_log" != "$drc" ]; then
+    echo "error: $nickname: router log counts $drc_log violations, its report $drc" >&2
+    return 1
+  fi
+
+  local nets unrouted setup_wc setup_bc hold_wc hold_bc setup_start setup_end hold_start hold_end
+  local die cells area value
+  nets=$(field routed_nets)
+  unrouted=$(field unrouted)
+  setup_wc=$(field setup_wc_slack)
+  setup_bc=$(field setup_bc_slack)
+  hold_wc=$(field hold_wc_slack)
+  hold_bc=$(field hold_bc_slack)
+  setup_start=$(field setup_wc_start)
+  setup_end=$(field setup_wc_end)
+  hold_start=$(field hold_bc_start)
+  hold_end=$(field hold_bc_end)
+  die=$(field die_um)
+  cells=$(field cells)
+  area=$(field area_um2)
+
+  for value in nets unrouted setup_wc setup_bc hold_wc hold_bc setup_start setup_end hold_start \
+    hold_end die cells area; do
+    if [ -z "${!value}" ] || [ "${!value}" = none ]; then
+      echo "error: $nickname: $value missing from the layout check" >&2
+      return 1
+    fi
+  done
+
+  local verdict=met
+  local failures=()
+  [ "$unrouted" = 0 ] || failures+=("$unrouted unrouted nets")
+  [ "$drc" = 0 ] || failures+=("$drc router DRC violations")
+  if negative "$setup_wc" || negative "$setup_bc"; then
+    failures+=("negative setup slack")
+  fi
+  if negative "$hold_wc" || negative "$hold_bc"; then
+    failures+=("negative hold slack")
+  fi
+  [ ${#failures[@]} = 0 ] || verdict=missed
+
+  printf '%-13s %s\n' \
+    target "$nickname" \
+    layout "$verdict" \
+    cells "$cells" \
+    area_um2 "$area" \
+    die_um "$die" \
+    nets "$nets" \
+    unrouted "$unrouted" \
+    drc "$drc" \
+    wns_wc_ps "$setup_wc" \
+    wns_bc_ps "$setup_bc" \
+    whs_wc_ps "$hold_wc" \
+    whs_bc_ps "$hold_bc" \
+    setup_start "$setup_start" \
+    setup_end "$setup_end" \
+    hold_start "$hold_start" \
+    hold_end "$hold_end" \
+    flow_s "$elapsed"
+
+  if [ "$verdict" != met ]; then
+    echo "error: $nickname layout: $(IFS=,; echo "${failures[*]}")" >&2
+    return 1
+  fi
+}
 
 negative() {
   awk -v s="$1" 'BEGIN { exit !(s < 0) }'
 }
 
-verdict=met
-failures=()
-[ "$unrouted" = 0 ] || failures+=("$unrouted unrouted nets")
-[ "$drc" = 0 ] || failures+=("$drc router DRC violations")
-if negative "$setup_wc" || negative "$setup_bc"; then
-  failures+=("negative setup slack")
-fi
-if negative "$hold_wc" || negative "$hold_bc"; then
-  failures+=("negative hold slack")
-fi
-[ ${#failures[@]} = 0 ] || verdict=missed
+# -----------------------------------------------------------------------------
+# Variants
+# -----------------------------------------------------------------------------
 
-printf '%-13s %s\n' \
-  target "$nickname" \
-  layout "$verdict" \
-  cells "$cells" \
-  area_um2 "$area" \
-  die_um "$die" \
-  nets "$nets" \
-  unrouted "$unrouted" \
-  drc "$drc" \
-  wns_wc_ps "$setup_wc" \
-  wns_bc_ps "$setup_bc" \
-  whs_wc_ps "$hold_wc" \
-  whs_bc_ps "$hold_bc" \
-  setup_start "$setup_start" \
-  setup_end "$setup_end" \
-  hold_start "$hold_start" \
-  hold_end "$hold_end" \
-  flow_s "$elapsed"
-
-if [ "$verdict" != met ]; then
-  echo "error: $nickname layout: $(IFS=,; echo "${failures[*]}")" >&2
-  exit 1
-fi
+# With both variants, REACH is synthesized and laid out only when its netlist
+# differs from the EDGE netlist, because most units read no field that differs
+# between the variants.
+status=0
+case $variants in
+  edge | reach)
+    layout "$variants" || status=1
+    ;;
+  both)
+    layout edge || status=1
+    mkdir -p "$build/logs/asap7/${unit}_reach/base"
+    if ! flow reach synth > "$build/logs/asap7/${unit}_reach/base/jj_flow_synth.log" 2>&1; then
+      echo "error: ${unit}_reach: synthesis failed" >&2
+      exit 1
+    fi
+    if [ ! -f "$build/results/asap7/${unit}_edge/base/1_2_yosys.v" ]; then
+      echo "error: ${unit}_edge: no netlist to compare" >&2
+      exit 1
+    fi
+    if cmp -s <(netlist edge) <(netlist reach); then
+      printf '%-13s %s\n' target "${unit}_reach" layout "same netlist as ${unit}_edge"
+    else
+      layout reach || status=1
+    fi
+    ;;
+esac
+exit $status
