@@ -318,10 +318,10 @@ synth-block:
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
 
-# Layout of every unit at the layout sizes of syn/config.mk, PNR_JOBS units at
-# a time with PNR_CORES threads each. REACH is laid out where its netlist
-# differs from EDGE. Every unit runs after a failure of another, and the
-# target fails at the end when any layout failed or missed a check.
+# Layout of every unit at the layout sizes of syn/config.mk, PNR_JOBS runs at
+# a time with PNR_CORES threads each. A REACH run lays out only a unit whose
+# netlist differs from EDGE. Every run goes on after a failure of another, and
+# the target fails at the end when any layout failed or missed a check.
 PNR_BUILD ?= $(abspath ..)/jj_dsp_pnr
 PNR_JOBS  ?= 4
 PNR_CORES ?= 2
@@ -330,16 +330,16 @@ PNR_UNITS := decoder canceller ffe_sum deskew tail_dfe monitor seq regs preset_l
 pnr:
 	@mkdir -p $(PNR_BUILD)
 	@rm -f $(PNR_BUILD)/status.txt
-	@for u in $(PNR_UNITS); do echo $$u; done | \
-	  NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -I UNIT sh -c \
-	    'syn/run_pnr.sh UNIT both $(PNR_BUILD) > $(PNR_BUILD)/summary_UNIT.txt 2>&1; \
-	     echo "UNIT exit $$?" | tee -a $(PNR_BUILD)/status.txt'
-	@for u in $(PNR_UNITS); do \
-	  awk '$$1 == "target" { if (row) print row; row = sprintf("%-18s", $$2); next } \
+	@for u in $(PNR_UNITS); do echo "$$u edge"; echo "$$u reach"; done | \
+	  NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -L 1 sh -c \
+	    'syn/run_pnr.sh $$0 $$1 $(PNR_BUILD) > $(PNR_BUILD)/summary_$$0_$$1.txt 2>&1; \
+	     echo "$$0 $$1 exit $$?" | tee -a $(PNR_BUILD)/status.txt'
+	@for u in $(PNR_UNITS); do for v in edge reach; do \
+	  awk '$$1 == "target" { row = sprintf("%-18s", $$2); next } \
 	    $$1 ~ /^(layout|unrouted|drc|wns_wc_ps|wns_bc_ps|whs_wc_ps|whs_bc_ps)$$/ { \
 	      $$1 = $$1 "="; sub(/= /, "="); row = row " " $$0 } \
-	    /^error/ { print } END { if (row) print row }' $(PNR_BUILD)/summary_$$u.txt; done
-	@test $$(grep -c ' exit 0$$' $(PNR_BUILD)/status.txt) -eq $(words $(PNR_UNITS)) || \
+	    /^error/ { print } END { print row }' $(PNR_BUILD)/summary_$${u}_$$v.txt; done; done
+	@test $$(grep -c ' exit 0$$' $(PNR_BUILD)/status.txt) -eq $$(( 2 * $(words $(PNR_UNITS)) )) || \
 	  { grep -v ' exit 0$$' $(PNR_BUILD)/status.txt; echo "error: layouts failed or missed" >&2; exit 1; }
 
 # bit-exact master class search and slave lock phase (outside CI)

@@ -10,14 +10,14 @@ usage() {
   echo "usage: $0 UNIT VARIANT BUILD_DIR" >&2
   echo "  UNIT     adapt, canceller, decoder, deskew, ffe_sum, frontend, monitor, pair_map," >&2
   echo "           preset_load, ref_gen, regs, seq, tail_dfe, timing, reset_sync or bit_sync" >&2
-  echo "  VARIANT  edge, reach or both" >&2
+  echo "  VARIANT  edge or reach" >&2
   exit 2
 }
 
 [ $# -eq 3 ] || usage
 
 unit=$1
-variants=$2
+variant_name=$2
 build=$3
 
 case $unit in
@@ -26,8 +26,8 @@ case $unit in
   *) usage ;;
 esac
 
-case $variants in
-  edge | reach | both) ;;
+case $variant_name in
+  edge | reach) ;;
   *) usage ;;
 esac
 
@@ -58,12 +58,16 @@ cd "$build"
 # Yosys's abc can hang when TMPDIR is a long path.
 export TMPDIR=/tmp
 
+# The first argument is the variant, the second the flow variant, which keeps
+# the comparison netlist of EDGE apart from the EDGE layout run.
 flow() {
   local variant_name=$1
-  shift
+  local flow_variant=$2
+  shift 2
   make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$syn_dir/config.mk" \
     WORK_HOME="$build" \
+    FLOW_VARIANT="$flow_variant" \
     JJ_ROOT="$root" \
     JJ_UNIT="$unit" \
     JJ_VARIANT="$([ "$variant_name" = reach ] && echo 1 || echo 0)" \
@@ -74,7 +78,7 @@ flow() {
 
 # netlist of one variant without its attribute lines, which name source files
 netlist() {
-  sed '/^ *(\* .* \*)$/d' "$build/results/asap7/${unit}_$1/base/1_2_yosys.v"
+  sed '/^ *(\* .* \*)$/d' "$build/results/asap7/${unit}_$1/$2/1_2_yosys.v"
 }
 
 # -----------------------------------------------------------------------------
@@ -183,14 +187,14 @@ layout() {
       echo "error: no 6_final.odb in $build for $nickname" >&2
       return 1
     fi
-  elif ! flow "$variant_name" finish > "$flow_log" 2>&1; then
+  elif ! flow "$variant_name" base finish > "$flow_log" 2>&1; then
     tail -n 30 "$flow_log" >&2
     echo "error: $nickname: flow failed, see $flow_log" >&2
     return 1
   fi
   elapsed=$(($(date +%s) - start))
 
-  if ! flow "$variant_name" run RUN_SCRIPT="$check_tcl" RUN_LOG_NAME_STEM=jj_check_layout_run \
+  if ! flow "$variant_name" base run RUN_SCRIPT="$check_tcl" RUN_LOG_NAME_STEM=jj_check_layout_run \
     > "$check_log" 2>&1; then
     tail -n 30 "$check_log" >&2
     echo "error: $nickname: layout check failed, see $check_log" >&2
@@ -211,7 +215,7 @@ layout() {
     return 1
   fi
   drc=$(grep -c "violation type" "$drc_report" || true)
-  drc_log=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" 2> /dev/null | tail -n 1)
+  drc_log=$(sed -n 's/.*Number of violations = \([0-9]*\)\..*/\1/p' "$route_log" 2> /dev/null | tail -n 1 || true)
   if [ -z "$drc_log" ]; then
     echo "error: $nickname: no violation count in $route_log" >&2
     return 1
@@ -290,30 +294,28 @@ negative() {
 # Variants
 # -----------------------------------------------------------------------------
 
-# With both variants, REACH is synthesized and laid out only when its netlist
-# differs from the EDGE netlist, because most units read no field that differs
-# between the variants.
-status=0
-case $variants in
-  edge | reach)
-    layout "$variants" || status=1
-    ;;
-  both)
-    layout edge || status=1
-    mkdir -p "$build/logs/asap7/${unit}_reach/base"
-    if ! flow reach synth > "$build/logs/asap7/${unit}_reach/base/jj_flow_synth.log" 2>&1; then
-      echo "error: ${unit}_reach: synthesis failed" >&2
+# REACH is laid out only when its netlist differs from the EDGE netlist,
+# because most units read no field that differs between the variants. The
+# EDGE netlist for the comparison is synthesized apart from the EDGE layout,
+# so that the two runs of a unit can go side by side.
+if [ "$variant_name" = reach ]; then
+  compare_log=$build/logs/asap7/${unit}_reach/jj_compare.log
+  mkdir -p "$(dirname "$compare_log")"
+  if ! { flow reach base synth && flow edge compare synth; } > "$compare_log" 2>&1; then
+    tail -n 30 "$compare_log" >&2
+    echo "error: ${unit}_reach: synthesis for the comparison failed, see $compare_log" >&2
+    exit 1
+  fi
+  for path in edge/compare reach/base; do
+    if [ ! -s "$build/results/asap7/${unit}_${path%/*}/${path#*/}/1_2_yosys.v" ]; then
+      echo "error: ${unit}_reach: no ${path%/*} netlist to compare" >&2
       exit 1
     fi
-    if [ ! -f "$build/results/asap7/${unit}_edge/base/1_2_yosys.v" ]; then
-      echo "error: ${unit}_edge: no netlist to compare" >&2
-      exit 1
-    fi
-    if cmp -s <(netlist edge) <(netlist reach); then
-      printf '%-13s %s\n' target "${unit}_reach" layout "same netlist as ${unit}_edge"
-    else
-      layout reach || status=1
-    fi
-    ;;
-esac
-exit $status
+  done
+  if cmp -s <(netlist edge compare) <(netlist reach base); then
+    printf '%-13s %s\n' target "${unit}_reach" layout "same netlist as ${unit}_edge"
+    exit 0
+  fi
+fi
+
+layout "$variant_name"
