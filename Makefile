@@ -319,18 +319,19 @@ synth-block:
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
 
 # Layout of every unit at the layout sizes of syn/config.mk, PNR_JOBS runs at
-# a time with PNR_CORES threads each. A REACH run lays out only a unit whose
+# a time with PNR_CORES threads each. The detailed router takes up to 12 GB on
+# a unit, so one run at a time is the default. A REACH run lays out only a unit whose
 # netlist differs from EDGE. Every run goes on after a failure of another, and
 # the target fails at the end when any layout failed or missed a check.
 PNR_BUILD ?= $(abspath ..)/jj_dsp_pnr
-PNR_JOBS  ?= 4
+PNR_JOBS  ?= 1
 PNR_CORES ?= 2
 PNR_UNITS := decoder canceller ffe_sum deskew tail_dfe monitor seq regs preset_load frontend \
   pair_map timing ref_gen adapt reset_sync bit_sync
 pnr:
 	@mkdir -p $(PNR_BUILD)
 	@rm -f $(PNR_BUILD)/status.txt
-	@for u in $(PNR_UNITS); do echo "$$u edge"; echo "$$u reach"; done | \
+	@{ for u in $(PNR_UNITS); do echo "$$u edge"; done; for u in $(PNR_UNITS); do echo "$$u reach"; done; } | \
 	  NUM_CORES=$(PNR_CORES) xargs -P $(PNR_JOBS) -L 1 sh -c \
 	    'syn/run_pnr.sh $$0 $$1 $(PNR_BUILD) > $(PNR_BUILD)/summary_$$0_$$1.txt 2>&1; \
 	     echo "$$0 $$1 exit $$?" | tee -a $(PNR_BUILD)/status.txt'

@@ -149,8 +149,8 @@ The features below are built and covered by the tests of `make test`.
 ## 4 Build and Test
 
 The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys, Python 3 with
-NumPy, pytest and pytest-xdist. The synthesis targets also need the OpenROAD flow with the ASAP7
-platform (`FLOW_HOME`), `prlimit` and GNU time. The test command, which CI runs through `bash .ci/run`, is:
+NumPy, pytest and pytest-xdist. The synthesis and layout targets also need the OpenROAD flow with the
+ASAP7 platform (`FLOW_HOME`), `prlimit` and GNU time. The test command, which CI runs through `bash .ci/run`, is:
 
 ```
 make ci
@@ -172,13 +172,15 @@ make ci
 | `make ser-canceller` | Floating-point loop with the sum point before the FFE: canceller gradient through the FFE, lane sizing with quantized guard bits, and coefficient and replica ranges (outside CI, about 12 min on 2 workers) |
 | `make master-study` | Bit-exact study of the master's class search and align phase at 16 arrival phases (EDGE 1, 50 and 100 m, REACH 150 m) and of the slave's lock phase against the lock entry's design phase (outside CI, about 15 min on 3 workers) |
 | `make ser-fixed` | SER of the bit-exact hybrid on adapted coefficients at the reset steps and tail leak (outside CI). With `make ser-loop`, which sweeps the tail leak offset, it replaces the leak study of the previous lanes (`make ser-leak`) |
-| `make synth`   | Synthesis and timing at full size, unit by unit, both variants, one run at a time with a memory cap (outside CI) |
+| `make synth`   | Synthesis and timing at full size, unit by unit (every instance of the top), both variants, one run at a time with a memory cap (outside CI) |
 | `make synth-block` | Synthesis and timing of the whole block in one run, both variants (`SYN_VARIANTS` selects them), one module per unit (outside CI) |
 | `make synth-units` | Unit synthesis to the floorplan and timing with the OpenROAD flow (outside CI) |
+| `make pnr`     | Layout of every unit with the OpenROAD flow, both variants, the canceller, FFE and tail DFE at fewer taps, each checked for unrouted nets, router DRC violations and setup and hold at both corners after extraction (outside CI, `syn/README.rst` section 8) |
 | `make build-cost` | CPU seconds of one testbench build with the compiler cache disabled, and the clocks per CPU second of the link CI case (outside CI) |
 
 The three synthesis targets time setup and hold at the slow and the fast corner, and each stops with an
-error when either is violated.
+error when either is violated. `make pnr` goes on to the next unit after a failed or missed layout and
+fails at the end.
 
 Every stage of `make ci` takes its job count from `nproc`, so a 2-core machine runs two pytest workers.
 The pool hands out the two link-ups, the two `acs_bound` bounds proofs, the builds of the top-level and
