@@ -20,7 +20,7 @@ RTL_F    := rtl/jj_dsp.f
 RTL_SV   := $(shell find rtl -name '*.sv' | sort)
 DV_SV    := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block pnr build-cost master-study clean
+.PHONY: ci ci-pool all lint lint-verilator lint-slang lint-format elab unit-outputs elab-units test regress link formal mutants ser ser-depth ser-table ser-scan ser-held ser-loop ser-canceller ser-floor ser-reference ser-align ser-phase ser-fixed synth-units synth synth-block gate pnr build-cost master-study clean
 
 all: lint elab test
 
@@ -317,6 +317,20 @@ synth-block:
 	@for v in $(SYN_VARIANTS); do \
 	  prlimit --as=$(SYN_MEM) /usr/bin/time -v -o $(SYN_BUILD)/time_dsp_$$v.txt \
 	    syn/run_synth.sh dsp $$v $(SYN_BUILD) synth || exit 1; done
+
+# Gate-level test of the whole-block netlist in Icarus with the ASAP7 cell
+# models: reset from X with every control output known, then register and
+# coefficient accesses. GATE_MODELS can name other models, for example
+# Yosys's simlib.v and simcells.v for a netlist of Yosys cells. The flow
+# writes the synthesized netlist as 1_2_yosys.v. A flow release that names it
+# 1_synth.v needs GATE_NETLIST set.
+GATE_VARIANT ?= edge
+GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/dsp_$(GATE_VARIANT)/base/1_2_yosys.v
+GATE_CELLS   := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS  ?= $(sort $(wildcard $(GATE_CELLS)/*RVT*.v)) $(GATE_CELLS)/empty.v
+gate:
+	@test -n "$(VARIANT_$(GATE_VARIANT))" || { echo "error: GATE_VARIANT must be edge or reach" >&2; exit 1; }
+	dv/gate/run_gate.sh $(VARIANT_$(GATE_VARIANT)) $(GATE_NETLIST) $(abspath $(BUILD))/gate $(GATE_MODELS)
 
 # Layout of every unit, both variants, at the layout sizes of syn/config.mk,
 # PNR_JOBS runs at a time with PNR_CORES threads each. Every run goes on after
