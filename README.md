@@ -316,7 +316,7 @@ below lists the results.
 
 | Figure | Measured | Target | Make target or command |
 |---|---|---|---|
-| Units laid out, commit `4550112` | 18 layouts met every check: deskew search, tail DFE, monitor and registers (both variants), sequencer, front end, preset load and pair map (both variants), timing with phase output, reference generator, adaptation engine, reset synchronizer and bit synchronizer. No unrouted net and no router DRC violation in any. Worst setup slack 2.09 ns at WC (sequencer), worst hold slack 8.7 ps at WC (timing) and 21.8 ps at BC (monitor) | every net routed, no router DRC violation, setup and hold slack positive at WC and BC | `make pnr` (its `syn/run_pnr.sh` step per unit) |
+| Units laid out, commit `4550112` (the bit synchronizer on this release) | 19 layouts met every check: deskew search, tail DFE, monitor, registers and sequencer (both variants), front end, preset load and pair map (both variants), timing with phase output, reference generator, adaptation engine, reset synchronizer and bit synchronizer. No unrouted net and no router DRC violation in any. Worst setup slack 2.09 ns at WC (sequencer), worst hold slack 8.7 ps at WC (timing) and 21.8 ps at BC (monitor) | every net routed, no router DRC violation, setup and hold slack positive at WC and BC | `make pnr` (its `syn/run_pnr.sh` step per unit) |
 | Units not laid out | canceller, FFE with sum and decoder (both variants): stopped by the out-of-memory killer in detailed routing beside other layouts (section 6) | as above | `make pnr` |
 | Gate-level test | not run on a synthesized netlist. `make gate` passed on a netlist of Yosys cells made from the RTL, which is a development vehicle only. The whole-block synthesis that would give the netlist was stopped by the out-of-memory killer | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | `make gate` |
 
