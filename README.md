@@ -348,7 +348,7 @@ but a release needs none.
 | Layout (`make pnr`) | Missed. `make pnr` fails, because the layouts of the canceller, the FFE with sum and the decoder of both variants did not finish. Each was stopped by the out-of-memory killer in the detailed router while other layouts ran beside it on the 24 GB machine, and none was rerun alone in the time available: the canceller (43,548 cells) twice at 8.7 GB in the first routing iteration, the FFE with sum (54,531) at 14.4 GB, the EDGE decoder (55,598) at 12.5 GB at 70 % of the first iteration, and the REACH decoder (112,753) as routing began. Every unit laid out to the end met every check (section 5.5). The layouts are unit by unit, so no path between units is timed after placement, and the smaller canceller, FFE and tail DFE have shorter adder trees and lighter broadcast nets than at full size. The REACH netlists of the deskew search, front end, timing, reference generator, FFE and synchronizers were not compared with EDGE in this release. `make pnr` now runs one layout at a time by default |
 | Gate-level test (`make gate`) | Not run on a synthesized netlist, because the whole-block synthesis of this release was stopped by the out-of-memory killer beside the layouts. On a netlist of Yosys cells made from the RTL it passed for both variants (482 and 487 clocks), and it failed as it should when run with the wrong variant and with `irq` forced to X. A test of the whole block in Icarus is estimated at about 14 GB to compile from a 112,753-cell decoder netlist (1.37 GB), which needs a machine with nothing else running |
 | Reset recovery, removal and clear arcs | Not timed by any target. Before placement the reset nets have no buffers, so `run_synth.sh` times data pins only. The layouts time recovery and removal, but inside a unit every reset is a port with a false path, so no such path is timed. A domain reset alone is asserted and released by flip-flops on `clk`, and the flip-flops of the other domains that capture its signals hold off from its warning clock until its release (specification sections 3.1 and 6.8), so a path through a clear pin ends in the domain being reset |
-| CI run time | The 8-core run of this release took 1,841 s with a whole-block synthesis beside it, about a minute over the 30-minute aim (section 5.1). The test pools now run with one BLAS thread per worker: with a thread per core in every worker, the preset table tests of the first run of this release took 600 to 730 s each on the loaded machine, and 85 s in all with one thread. The 2-core aim was missed at commit `31b5f09` (6,448 s), and this release was not run on 2 cores. The figures below are from the earlier runs. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. The 8-core CI with the mutant rows in the pool took 1,665 s (section 5.1). The 2-core CI was estimated from the stage times above at about 5,800 to 6,000 s (97 to 100 min) before the link testbench moved to -O1, because on 2 cores the pool had little idle time to fill. That estimate was not measured. On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s), and 367 s in a repeat through `make build-cost`. Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
+| CI run time | Missed. The 8-core run of this release (commit `36a4196`, clean clone, nothing else running) took 3,016 s, over the 30-minute aim. The mutant rows 7 and 40 with an equivalence proof took 1,803 and 1,595 s of it and the REACH link-up 1,484 s, far longer than in earlier runs (section 5.1), and the cause was not examined. The test pools now run with one BLAS thread per worker: with a thread per core in every worker, the preset table tests of the first run of this release took 600 to 730 s each on the loaded machine, and 85 s in all with one thread. The 2-core aim was missed at commit `31b5f09` (6,448 s), and this release was not run on 2 cores. The figures below are from the earlier runs. In the 2-core pool the Verilator builds of the clean clone add up to 4,293 s (link testbench 822 and 838 s, top-level testbench 615 and 491 s, register testbench 234 and 198 s, canceller unit 218 and 257 s), the two link-ups simulate for about 820 and 960 s after their builds, and the two `acs_bound` bounds proofs take 576 and 559 s. The link-ups run to the 2^21-clock limit because no link comes up. No watchdog on failed attempts was added, because the specification bounds an attempt from above only. After a failure a new attempt can still link up in time while more clocks are left than the hold-off (16 units) and the shortest master attempt (gain settle and echo dwell, 20 units), and the last master failures of the recorded runs came at 1,953,840 (EDGE) and 1,830,957 (REACH) clocks, so such a watchdog would have ended neither run early. The four `test_adapt_top.py` cases of 570 to 630 s in the 8-core log spent that time building the top-level testbench or waiting on its lock, not simulating (3,000 to 6,656 clocks), so their cycle counts were kept. No faster setting was found for the bounds proofs. On the shared cores yices and boolector gave no result within 12 minutes of wall time, `abc pdr` none within 7 minutes and bitwuzla at induction depth 2 none within 25 minutes, so the proofs keep bitwuzla at depth 3. In the 2-core mutant stage the two canceller rows with an equivalence proof (rows 7 and 40) took 1,166 and 706 s, and row 40 ran last on its own. With those rows started first, a replay of the measured row times gave 1,598 s for that stage. The mutant rows are now items of the test pool, so they fill the cores that the pool left idle while the two link-ups and the two `acs_bound` proofs ran alone, about the last 15 minutes of the 8-core pool. The 8-core CI with the mutant rows in the pool took 1,665 s (section 5.1). The 2-core CI was estimated from the stage times above at about 5,800 to 6,000 s (97 to 100 min) before the link testbench moved to -O1, because on 2 cores the pool had little idle time to fill. That estimate was not measured. On a clean clone a mutant row can also start before the test that fills the compiler cache with its unit, and then compiles that unit itself, which the estimates leave out. The C++ levels of the link testbench were measured on two cores with the compiler cache disabled (user and system CPU seconds, JJ_BUILD_JOBS=2), by a script whose build and run steps `make build-cost` now keeps (for example `make build-cost COST_ARGS="link edge --fast=-O2"`). At -O2 for the fast path the EDGE build took 754 CPU s (37 s to verilate, 717 s to compile), and at -O1 it took 304 s (44 s and 259 s), and 367 s in a repeat through `make build-cost`. Run back to back on the CI case to 300,000 master clocks, the -O2 binary simulated 3,855 clocks per CPU second and the -O1 binary 4,121. The whole EDGE CI case, run side by side on the two cores, ended at 2,097,150 master clocks after 813 CPU s at -O2 and 761 CPU s at -O1, with the same log. Build and run together fell from 1,567 to 1,065 CPU s, so the link testbench is now compiled at -O1. The REACH build was not measured, because the build lock was not free in time. Both builds were made while other jobs shared the two cores, and a repeated canceller build read 130 and 253 CPU s under different loads, so every figure here carries that spread. The generated link model holds one `jj_dsp` class (80.6 of its 86.4 MB of C++) that both ends share, so no code is duplicated. For the canceller unit (EDGE) -Os (the default) took 130 CPU s to build and 7.6 s to run, -O1 116 s and 9.6 s, -O0 63 s and 80 s, and -fno-inline 173 s and 16 s. For REACH -Os took 250 s and 36 s and -O1 223 s and 42 s. The gain of -O1 lies inside the spread, so the unit levels were kept. The top-level and register testbenches were not measured. In the equivalence proofs of rows 7 and 40, `equiv_simple -seq 2` takes 90 to 95 % of each induction step (70 to 170 s per harness), and the whole proof took 650 and 479 CPU s. Without `equiv_simple`, `equiv_induct` gave no result within 12 CPU minutes on one harness, `equiv_simple -short` none within 3.5 minutes, and `equiv_simple` at depth 1 (173 s) and an `opt -fast` pass before `equiv_make` (169 s) proved the harness but were not cheaper than the 139 s of the current setting. The bounded reset checks spend 16 of their 20 s in Yosys, not in the solver, so the proof settings were kept. |
 | Burst clocks before the flag | The clocks of a burst before the flag rises (up to eight at the defaults and 0 dB) reach adaptation, the estimator and the timing loop. The tests bound their effect, but they are not held. |
 | Mutant 33 | Waived, because it reads past the pair array, which has no defined value in simulation (`dv/mutants/waivers.csv`). |
 | False lock of the reference generator | The verify rule (at most 4 mismatches in 64 observations) accepted a wrong sequence twice in the generator's unit testbench under heavy bursts of wrong decisions. The locked-state rule drops such a lock within one 256-observation window. |
