@@ -333,9 +333,9 @@ gate:
 	dv/gate/run_gate.sh $(VARIANT_$(GATE_VARIANT)) $(GATE_NETLIST) $(abspath $(BUILD))/gate $(GATE_MODELS)
 
 # Layout of every unit at the layout sizes of syn/config.mk, PNR_JOBS runs at
-# a time with PNR_CORES threads each. The detailed router takes up to 12 GB on
-# a unit, so one run at a time is the default. A REACH run lays out only a unit whose
-# netlist differs from EDGE. Every run goes on after a failure of another, and
+# a time with PNR_CORES threads each. The detailed router took up to 14.4 GB
+# on one unit, so one run at a time is the default. A REACH run lays out only
+# a unit whose netlist differs from EDGE. Every run goes on after a failure of another, and
 # the target fails at the end when any layout failed or missed a check.
 PNR_BUILD ?= $(abspath ..)/jj_dsp_pnr
 PNR_JOBS  ?= 1

@@ -93,7 +93,9 @@ export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The adaptation engine has 819 port bits on 130 um2 of cells, so its core is
 # sized for the pins. The bit synchronizer's two flip-flops need a core wider
 # than one flip-flop.
-export CORE_UTILIZATION      = $(if $(filter adapt,$(JJ_UNIT)),20,$(if $(filter bit_sync,$(JJ_UNIT)),2,50))
+JJ_UTILIZATION_adapt         := 20
+JJ_UTILIZATION_bit_sync      := 2
+export CORE_UTILIZATION      = $(or $(JJ_UTILIZATION_$(JJ_UNIT)),50)
 export CORE_ASPECT_RATIO     = 1
 export CORE_MARGIN           = 2
 export PLACE_DENSITY         = 0.60

@@ -110,8 +110,11 @@ echo "compile: $(wall_s "$build/compile_time.txt") s, peak $(peak_mb "$build/com
 # simulated clocks are timed apart. The testbench flushes a line at time 0.
 launch=$EPOCHREALTIME
 {
-  /usr/bin/time -v -o "$build/run_time.txt" vvp -n "$build/gate.vvp" 2>&1
-  echo "vvp exit $?"
+  if /usr/bin/time -v -o "$build/run_time.txt" vvp -n "$build/gate.vvp" 2>&1; then
+    echo "vvp exit 0"
+  else
+    echo "vvp exit $?"
+  fi
 } | while IFS= read -r line; do
   echo "$EPOCHREALTIME $line"
 done > "$build/sim_stamped.log"
